@@ -1,0 +1,75 @@
+# Heath-RTSA build
+
+SHELL := /bin/bash
+BUILD ?= build
+TOP   := hth_rtsa
+RTL_F := rtl/hth_rtsa.f
+
+include tools/flow.mk
+
+TESTS :=
+include $(sort $(wildcard dv/units/*/tests.mk))
+include $(wildcard dv/tests/tests.mk)
+
+KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
+
+.PHONY: all lint elab test mutants clean $(addprefix test-,$(TESTS))
+
+all: lint test elab
+
+# Lint every shipped file list
+lint:
+	@mkdir -p $(BUILD)/lint
+	@echo "lint: $(RTL_F) with Verilator"
+	@$(call LINT_VERILATOR,$(TOP),-f rtl/lint.vlt -f $(RTL_F)) 2>&1 | tee $(BUILD)/lint/verilator.log; \
+	  test $${PIPESTATUS[0]} -eq 0
+	@echo "lint: $(RTL_F) with slang"
+	@$(call LINT_SLANG,$(TOP),-f $(RTL_F)) 2>&1 | tee $(BUILD)/lint/slang.log; \
+	  test $${PIPESTATUS[0]} -eq 0
+	@echo "lint: passed"
+
+# Elaborate the whole design for synthesis
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $(TOP)"
+	@$(call ELAB_RUN,$(TOP),-f $(RTL_F)) 2>&1 | tee $(BUILD)/elab/elab.log; \
+	  test $${PIPESTATUS[0]} -eq 0
+	@echo "elab: passed"
+
+# One test: pass only with exit status 0 and the closing TEST PASSED line
+$(addprefix test-,$(TESTS)): test-%:
+	@mkdir -p $(BUILD)/test
+	@echo "test $*: running"
+	@start=$$(date +%s); \
+	( $(call SIM_RUN,$($*_TOP),$($*_FILES),$($*_C),$(or $($*_SEED),1),$($*_DUT),$($*_ARGS)) ) \
+	  > $(BUILD)/test/$*.log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/test/$*.log && \
+	   ! grep -q '^TEST FAILED' $(BUILD)/test/$*.log; then \
+	  echo "test $*: PASS ($$(( $$(date +%s) - start )) s)"; echo pass > $(BUILD)/test/$*.result; \
+	else \
+	  echo "test $*: FAIL (exit $$rc, log $(BUILD)/test/$*.log)"; tail -n 20 $(BUILD)/test/$*.log; \
+	  echo fail > $(BUILD)/test/$*.result; \
+	fi; \
+	grep '^RESULT ' $(BUILD)/test/$*.log || true
+
+# All tests, then the measured figures and the closing count
+test:
+	@rm -f $(BUILD)/test/*.result
+	@$(MAKE) --no-print-directory -k -j$${JOBS:-$$(nproc)} $(addprefix test-,$(TESTS))
+	@pass=0; fail=0; known=0; unexpected=0; \
+	for t in $(TESTS); do \
+	  r=$$(cat $(BUILD)/test/$$t.result 2>/dev/null || echo fail); \
+	  if [ "$$r" = pass ]; then pass=$$((pass+1)); else fail=$$((fail+1)); \
+	    if echo " $(KNOWN_FAILURES) " | grep -q " $$t "; then known=$$((known+1)); \
+	    else unexpected=$$((unexpected+1)); echo "unexpected failure: $$t"; fi; fi; \
+	done; \
+	echo "measured figures:"; cat $(BUILD)/test/*.log | grep '^RESULT ' | sort -u || echo "  none"; \
+	echo "known failures (doc/known_issues.rst): $$known"; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$unexpected -eq 0
+
+mutants:
+	@python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

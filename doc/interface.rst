@@ -1,0 +1,943 @@
+Heath-RTSA interface specification
+==================================
+
+Heath-RTSA takes up to eight complex sample streams on one AXI4-Stream port,
+cuts each channel's stream into overlapping frames, windows and transforms
+them, and writes one record per frame into a ring of slots in external memory
+through a 128-bit AXI4 write master. You configure it through an APB4 slave.
+Everything runs in one clock domain, with one synchronous active-low reset.
+This document specifies what you see at the ports and registers. Every number
+that a testbench needs is given here once.
+
+Ports
+-----
+
+All ports are sampled on the rising edge of ``i_clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 80 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_s_tvalid``
+     - in
+     - 1
+     - Sample stream valid
+   * - ``o_s_tready``
+     - out
+     - 1
+     - Sample stream ready
+   * - ``i_s_tdata``
+     - in
+     - 32
+     - Sample, I in bits 31:16 and Q in bits 15:0, two's complement
+   * - ``i_s_tdest``
+     - in
+     - 3
+     - Channel number
+   * - ``i_s_tuser``
+     - in
+     - 64
+     - Sample time stamp
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 16
+     - APB4 byte address, bits 1:0 ignored
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 error
+   * - ``o_m_awvalid``, ``i_m_awready``
+     - out, in
+     - 1 each
+     - AXI4 write address handshake
+   * - ``o_m_awid``
+     - out
+     - 4
+     - Always 0
+   * - ``o_m_awaddr``
+     - out
+     - 32
+     - Burst byte address, a multiple of 16
+   * - ``o_m_awlen``
+     - out
+     - 8
+     - Beats minus one, at most 15
+   * - ``o_m_awsize``
+     - out
+     - 3
+     - Always 4 (16 bytes a beat)
+   * - ``o_m_awburst``
+     - out
+     - 2
+     - Always 1 (INCR)
+   * - ``o_m_awlock``
+     - out
+     - 1
+     - Always 0
+   * - ``o_m_awcache``
+     - out
+     - 4
+     - Always 4'b0011
+   * - ``o_m_awprot``
+     - out
+     - 3
+     - Always 0
+   * - ``o_m_awqos``
+     - out
+     - 4
+     - Always 0
+   * - ``o_m_wvalid``, ``i_m_wready``
+     - out, in
+     - 1 each
+     - AXI4 write data handshake
+   * - ``o_m_wdata``
+     - out
+     - 128
+     - Write data, byte k in bits 8k+7:8k
+   * - ``o_m_wstrb``
+     - out
+     - 16
+     - Always all ones
+   * - ``o_m_wlast``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``i_m_bvalid``, ``o_m_bready``
+     - in, out
+     - 1 each
+     - AXI4 write response handshake
+   * - ``i_m_bid``
+     - in
+     - 4
+     - Response ID, expected 0
+   * - ``i_m_bresp``
+     - in
+     - 2
+     - Response, OKAY (0), EXOKAY (1), SLVERR (2) or DECERR (3)
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, level, active high
+
+Reset
+-----
+
+While ``i_rst_n`` is low, ``o_s_tready``, ``o_pready``, ``o_m_awvalid``,
+``o_m_wvalid`` and ``o_m_bready`` are low, so no port accepts or offers a
+transfer. Every register takes its reset value, every channel is disabled,
+every queue is empty, every counter is zero and both engines are idle. The
+coefficient tables and masks are RAMs and are not cleared, so you must load
+them again after a reset before you enable a channel that uses them. Nothing
+in the block depends on RAM contents from before the reset.
+
+A reset in the middle of a transfer abandons it. An APB access in progress
+completes nothing, a stream beat offered in reset is not taken, and AXI bursts
+whose address, data or response have not completed are abandoned. Because the
+block has a single reset, the memory system behind the AXI port must be reset
+with it, or it must tolerate abandoned bursts. Every port works from the first
+clock cycle after ``i_rst_n`` rises: ``o_s_tready`` is high in that cycle and an
+APB access that starts in it completes normally.
+
+Sample stream
+-------------
+
+``o_s_tready`` is high in every cycle out of reset, so a sample is taken in
+every cycle in which ``i_s_tvalid`` is high. A sample whose channel
+(``i_s_tdest``) is disabled is discarded and counted in that channel's
+``DISCARDS`` counter. A sample of an enabled channel is stored in the
+channel's frame store partition.
+
+Frames
+~~~~~~
+
+A channel's samples form a stream, and frames of N samples start on a grid
+every HOP samples of that stream. The first accepted sample after the channel
+is enabled starts the first frame. A frame completes when its last sample has
+been accepted, and it is then queued for the engines. Every frame that starts
+gets the next sequence number of the channel, which starts at 0 on enable.
+Dropped frames use up their numbers, so a gap in the sequence numbers of the
+records shows you how many frames were lost. A frame's time stamp is the
+``i_s_tuser`` value of its first sample.
+
+N is a power of two from 64 to 4096, and HOP is any value from N/4 to N. At
+most four frames of one channel are open at a time.
+
+Frame store partitions
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each channel keeps its samples in a partition of the 32,768-sample frame
+store, made of ``COUNT`` granules of 512 samples starting at granule ``BASE``
+(register ``FS_PART``). The partition is used as a circular buffer. A sample
+stays in the partition until every frame containing it has been read by its
+engine, and, for an armed channel, until the trigger no longer needs it (see
+Trigger and capture). A sample that arrives when the partition holds no free
+place is dropped. Every open frame of the channel is then dropped too, and the
+channel's grid restarts at the next sample, whose frame carries the
+discontinuity flag in its record. The sample is counted in ``SAMPLE_DROPS``
+and the frames in ``FRAME_DROPS``. This happens only when the partition is
+smaller than admission requires or when the channel is unreserved and the
+engines are busy with reserved work.
+
+Numeric processing
+------------------
+
+This section defines every result bit for bit. Integer division written as
+``>>`` is an arithmetic shift, which rounds towards minus infinity.
+
+Window
+~~~~~~
+
+A window table holds 2048 unsigned 16-bit coefficients. A coefficient value c
+stands for c/65536. A channel uses table ``WIN_TABLE`` from entry
+``32 * WIN_BASE`` on. Sample n of an N-point frame (n from 0 to N-1) is
+multiplied by
+
+``w[n] = TABLE[WIN_TABLE][32 * WIN_BASE + min(n, N-1-n)]``
+
+so a table holds the first half of an even-symmetric window, and you load
+N/2 entries for it. Several half-windows can share a table at different
+bases. The product keeps full precision, ``p[n] = (I[n] * w[n]) + j (Q[n] * w[n])``,
+with 32-bit signed components.
+
+FFT
+~~~
+
+The transform is a decimation-in-frequency FFT with ``S = ceil(log2(N) / 2)``
+stages. All stages are radix-4, except that the last stage is radix-2 when
+log2(N) is odd. Stage s (s = 1 .. S) works on blocks of ``Ns = N / 4^(s-1)``
+consecutive positions. A radix-4 stage takes, for every block starting at
+position b and every n from 0 to Ns/4-1, the inputs
+``a_q = x[b + n + q*Ns/4]`` (q = 0 .. 3), forms
+
+- ``y0 = a0 + a1 + a2 + a3``
+- ``y1 = a0 - j*a1 - a2 + j*a3``
+- ``y2 = a0 - a1 + a2 - a3``
+- ``y3 = a0 + j*a1 - a2 - j*a3``
+
+and writes ``x'[b + n + k*Ns/4] = R(y_k * T(n*k*(N/Ns)), sh_s)``. A radix-2
+stage takes ``a0 = x[b]`` and ``a1 = x[b+1]`` for every block of two, forms
+``y0 = a0 + a1`` and ``y1 = a0 - a1``, and writes ``x'[b+k] = R(y_k * T(0), sh_s)``.
+
+The twiddle ``T(r)`` is an integer pair (Tr, Ti) of the 4096-point circle,
+taken at index ``r * 4096 / N``. For index i,
+``Tr = round(65536 * cos(2*pi*i/4096))`` and ``Ti = round(-65536 * sin(2*pi*i/4096))``,
+rounded to nearest. Where ``Tr^2 + Ti^2 > 2^32`` after rounding, both
+components are moved one step towards zero, and this repeats until the
+magnitude is at most 2^32. ``T(0)`` is (65536, 0). Every component fits in 18
+bits.
+
+The product ``y * T`` is exact: ``(yr*Tr - yi*Ti) + j (yr*Ti + yi*Tr)``. The one
+rounding of a stage is ``R(v, sh) = (v + 2^(15+sh)) >> (16 + sh)`` on each
+component, which rounds to nearest with halves towards plus infinity.
+
+Block floating point
+~~~~~~~~~~~~~~~~~~~~
+
+The stage shift sh_s is decided as follows.
+
+- Stage 1 uses ``sh_1 = 17``.
+- After each stage s < S, the block takes ``B_s``, the maximum over all the
+  stage's outputs of ``m(I, Q) = max(|I|, |Q|) + ((7 * min(|I|, |Q|) + 15) >> 4)``.
+- Stage s+1 uses the smallest ``sh >= 0`` with ``G * B_s <= 131071 * 2^sh``,
+  where G is 4 when stage s+1 is radix-4 and 2 when it is radix-2.
+
+m(I, Q) is never below the magnitude of (I, Q), every twiddle has magnitude
+at most 1, and a stage multiplies the largest input magnitude by at most G.
+So every exact stage output component lies within plus or minus 131071, and
+the rounded one too. Every stage output therefore fits in 18 bits and the
+arithmetic never saturates. For stage 1 the rule gives 17 for the largest
+possible window product, which is why sh_1 is fixed.
+
+The block exponent of a frame is ``E = sh_1 + ... + sh_S - 16``. It is always
+at least 1. The output is in natural bin order: bin k is ``X[k]`` with
+``X[k] * 2^E`` approximating the sum over n of ``p[n] / 65536 * exp(-2*pi*j*n*k/N)``.
+The block takes the mixed-radix digit reversal into account when it stores
+the last stage, so bin k is the value that the last stage computes for
+frequency k.
+
+Power and log
+~~~~~~~~~~~~~
+
+For bin k with 18-bit components (I, Q), ``p = I^2 + Q^2``. If p is 0, the log
+value is L = 0. Otherwise, with ``e = floor(log2(p))`` and the ten bits below
+the leading one, ``f = floor(p * 2^10 / 2^e) - 1024``,
+
+``L = (((e + 2*E) * 49321 + 128) >> 8) + LOGT[f]``
+
+where ``LOGT[f] = round(640 * log10(1 + f/1024))``. L is the power of the
+frame's true spectrum in units of 1/64 dB, relative to a power of 1. It is an
+unsigned 16-bit value.
+
+Decimation
+~~~~~~~~~~
+
+A trace has P = 2^LOG2P points, with 8 <= P <= N, and point j takes the bins
+``j*D`` to ``j*D + D - 1`` with ``D = N/P``. The detector gives:
+
+- peak (0): the largest L of the D bins,
+- sample (1): the L of bin ``j*D``,
+- average (2): ``(sum of the D values of L) >> log2(D)``.
+
+The result v is the point's live value, which the mask trigger compares.
+
+Trace modes
+~~~~~~~~~~~
+
+Each trace point keeps a 24-bit state s, and the record carries ``s >> 8``.
+A trace restarts on the first frame after the channel is enabled, after a
+commit that changes N, P, the detector or the trace mode, and after a write of
+``CTRL.RESTART``. On the first frame of a restart every mode sets ``s = v << 8``.
+After that:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - TRACE_MODE
+     - Update and output
+   * - Clear-write
+     - 0
+     - ``s = v << 8``
+   * - Exponential average
+     - 1
+     - ``s = s + (((v << 8) - s) >> AVG_SHIFT)`` with a signed difference
+   * - Block average
+     - 2
+     - Frames are counted in blocks of 2^AVG_SHIFT from the restart. The first
+       frame of a block sets ``s = v``, the others add v. Only the last frame of
+       a block produces a record, whose points are ``s >> AVG_SHIFT``.
+       AVG_SHIFT is at most 8
+   * - Max hold
+     - 3
+     - ``s = max(s, v << 8)``
+   * - Min hold
+     - 4
+     - ``s = min(s, v << 8)``
+
+Trigger and capture
+-------------------
+
+A channel whose committed ``TRIG_CFG.ARM`` is 1 compares the live value v of
+every point of every frame with its mask ``MASK[TR_BASE + j]``. A point is
+above the mask when ``v > MASK``. A frame with at least one point above its
+mask has the mask-hit flag in its record. The first such frame after the
+trigger was armed fires the trigger. The channel's ``TRIGGER`` event is set,
+``STATUS.FIRED`` is set, the record gets the fired flag and the trigger
+captures the channel's samples from PRE samples before to POST samples after
+the firing frame's first sample into the channel's capture window. While
+``STATUS.FIRED`` is set the trigger does not fire again. It is cleared, and
+the trigger armed again, by any commit and by enabling the channel.
+
+Records
+-------
+
+Every frame produces one record, except the frames of a block average that
+are not the last of their block. A record is a 64-byte header followed by the
+payload, written into one slot of the channel's ring. Multi-byte fields are
+little-endian.
+
+.. list-table:: Record header
+   :header-rows: 1
+
+   * - Byte
+     - Size
+     - Field
+   * - 0
+     - 1
+     - Kind: 1 trace, 2 raw bins, 3 capture
+   * - 1
+     - 1
+     - Channel
+   * - 2
+     - 1
+     - log2(N)
+   * - 3
+     - 1
+     - log2(P) for a trace, 0 otherwise
+   * - 4
+     - 4
+     - Sequence number of the frame
+   * - 8
+     - 8
+     - Time stamp of the frame's first sample
+   * - 16
+     - 2
+     - Block exponent E, signed (0 for a capture)
+   * - 18
+     - 2
+     - Flags: bit 0 discontinuity, bit 1 mask hit, bit 2 trace restarted,
+       bit 3 trigger fired, bit 4 capture truncated, other bits 0
+   * - 20
+     - 4
+     - Payload length in bytes
+   * - 24
+     - 1
+     - Detector
+   * - 25
+     - 1
+     - Trace mode
+   * - 26
+     - 1
+     - AVG_SHIFT
+   * - 27
+     - 1
+     - Window table
+   * - 28
+     - 2
+     - HOP
+   * - 30
+     - 2
+     - 0
+   * - 32
+     - 32
+     - Peaks: eight entries of a 16-bit point index and a 16-bit value, largest
+       first. Unused entries have index 0xFFFF and value 0
+
+The trace payload is P 16-bit points, point j at byte ``64 + 2*j``. The peaks
+are the eight largest local maxima of the output trace, a point being a local
+maximum when it is larger than both neighbours (one neighbour at either end).
+Equal values are ordered by lower index first.
+
+The raw-bin payload (``FFT_CFG.RAW`` = 1) is N bins of eight bytes, bin k at
+byte ``64 + 8*k`` with I as a signed 32-bit value and Q at ``68 + 8*k``. The
+values are the 18-bit bins, sign-extended, and the block exponent E applies.
+Raw records carry no trace and update no trace state.
+
+The capture payload is ``PRE + POST`` samples of four bytes in the format of
+``i_s_tdata``, starting with the sample PRE before the firing frame's first
+sample.
+
+Rings
+~~~~~
+
+A channel's ring has ``SLOT_COUNT`` slots of ``2^SLOT_LOG2`` bytes starting at
+``RING_BASE``. Slot i starts at ``RING_BASE + i * 2^SLOT_LOG2``. The block owns
+the producer index ``PROD_IDX`` and you own the consumer index ``CONS_IDX``.
+Records are in slots ``CONS_IDX`` up to ``PROD_IDX - 1`` (modulo SLOT_COUNT).
+You read them and then write ``CONS_IDX``. The ring holds at most
+``SLOT_COUNT - 1`` records that have not been consumed. The block reserves a
+slot when a record starts. A record that starts when no slot is free is
+dropped whole and counted in ``RECORD_DROPS``, and the trace state is still
+updated. A record larger than its slot is dropped and raises ``CFG_ERR``. Every
+burst address is checked against the ring before it is issued, so no byte is
+written outside the ring. ``PROD_IDX`` advances by one in record order after
+the last write response of each record. The record-done event and the
+``RECORDS`` counter follow the same step. A response of SLVERR or DECERR is
+counted in ``AXI_ERRORS`` and raises ``AXI_ERR``, and the record still
+completes.
+
+Captures go to the capture window, ``CAP_SIZE`` bytes from ``CAP_BASE``, as one
+record at its start.
+
+AXI4 writes
+~~~~~~~~~~~
+
+The block writes INCR bursts of 1 to 16 beats of 16 bytes that never cross a
+4 KB boundary, all with ID 0, and it has at most eight bursts whose response
+has not arrived. The order of bursts of different records, and of records of
+different channels, is free. A record's payload may be written before its
+header. The data of a burst may be offered before its address. Responses are
+expected in issue order.
+
+Registers
+---------
+
+The APB4 slave has a 16-bit byte address space. Every register is 32 bits
+wide. Reserved bits read as 0 and ignore writes. Byte strobes are honoured on
+register writes. An access to an address that is not in the map gets
+``PSLVERR`` and reads 0. A transfer completes within 32 cycles. Accesses are
+served in the order they arrive.
+
+.. list-table:: Address map
+   :header-rows: 1
+
+   * - Address
+     - Contents
+   * - 0x0000 - 0x00FF
+     - Global registers
+   * - 0x1000 + 0x100 * ch
+     - Channel ch registers (ch = 0 .. 7)
+   * - 0x4000 - 0x7FFF
+     - Coefficient tables, write only, table t at ``0x4000 + 0x1000 * t``,
+       entries 2i and 2i+1 at offset 4i in bits 15:0 and 31:16
+   * - 0x8000 - 0xBFFF
+     - Masks, write only, points 2i and 2i+1 at ``0x8000 + 4*i`` in bits 15:0
+       and 31:16
+
+Table and mask words read as 0. A table entry or mask point is written only
+when both of its byte strobes are set.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x48525441
+     - Block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - Major version in bits 31:16, minor in 15:0
+   * - 0x008
+     - CH_STATE
+     - RO
+     - 0
+     - Bits 7:0 enabled channels, bits 15:8 draining channels
+   * - 0x00C
+     - IRQ_STATUS
+     - RO
+     - 0
+     - Bit ch is set when channel ch has an event that is enabled in its
+       ``IRQ_EN``
+   * - 0x010
+     - ADM_USED
+     - RO
+     - 0
+     - Bits 16:0, engine cycles reserved per window by the enabled channels
+   * - 0x014
+     - ADM_LIMIT
+     - RO
+     - 117964
+     - Admission limit in engine cycles per window
+   * - 0x020 + 4 * (log2N - 6)
+     - COST
+     - RO
+     - see Architecture
+     - Bits 12:0 charged cost of a trace frame, bits 28:16 of a raw frame, in
+       engine cycles
+
+Channel registers
+~~~~~~~~~~~~~~~~~
+
+A channel's fields are of four kinds. Static fields can be written only while
+the channel is disabled and not draining, and a write at another time gets
+``PSLVERR`` and changes nothing. Shadowed fields are written to the shadow set,
+read back from it, and copied to the committed set by a commit. Reservation
+fields are checked by admission when written. The rest are control, status
+and counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Kind
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - CTRL
+     - control
+     - RW
+     - 0
+     - Bit 0 ENABLE. Bit 1 COMMIT, write 1 to request a commit, reads 1 while
+       one is pending. Bit 2 RESTART, write 1 to restart the trace, reads 0
+   * - 0x04
+     - STATUS
+     - status
+     - RO
+     - 0
+     - Bit 0 ENABLED, bit 1 DRAINING, bit 2 COMMIT_PENDING, bit 3 ARMED, bit 4
+       FIRED, bit 5 CAPTURE_ACTIVE
+   * - 0x08
+     - EVENTS
+     - status
+     - W1C
+     - 0
+     - See Events
+   * - 0x0C
+     - IRQ_EN
+     - control
+     - RW
+     - 0
+     - Bit per event, as EVENTS
+   * - 0x10
+     - FS_PART
+     - static
+     - RW
+     - 0
+     - Bits 5:0 BASE granule, bits 14:8 COUNT granules (1 to 64)
+   * - 0x14
+     - TR_PART
+     - static
+     - RW
+     - 0
+     - Bits 12:0 BASE point (a multiple of 8), bits 29:16 SIZE in points
+   * - 0x18
+     - RING_BASE
+     - static
+     - RW
+     - 0
+     - Byte address, a multiple of 64
+   * - 0x1C
+     - RING_CFG
+     - static
+     - RW
+     - 0
+     - Bits 4:0 SLOT_LOG2 (6 to 20), bits 31:16 SLOT_COUNT (2 to 65535)
+   * - 0x20
+     - CAP_BASE
+     - static
+     - RW
+     - 0
+     - Byte address, a multiple of 64
+   * - 0x24
+     - CAP_SIZE
+     - static
+     - RW
+     - 0
+     - Bytes
+   * - 0x28
+     - RESERVE
+     - reservation
+     - RW
+     - 0
+     - Bits 10:0 frames reserved per 65,536-cycle window
+   * - 0x2C
+     - PERIOD
+     - reservation
+     - RW
+     - 0
+     - Bits 19:0 frame period in cycles
+   * - 0x30
+     - QUANTUM
+     - reservation
+     - RW
+     - 0
+     - Bits 15:0 deficit round robin quantum in engine cycles
+   * - 0x40
+     - FFT_CFG
+     - shadowed
+     - RW
+     - 0x6
+     - Bits 3:0 LOG2N (6 to 12), bit 4 RAW, bits 9:8 WIN_TABLE, bits 21:16
+       WIN_BASE
+   * - 0x44
+     - HOP
+     - shadowed
+     - RW
+     - 64
+     - Bits 12:0 HOP (N/4 to N)
+   * - 0x48
+     - DET_CFG
+     - shadowed
+     - RW
+     - 0x3
+     - Bits 3:0 LOG2P (3 to LOG2N), bits 5:4 DETECTOR (0 to 2), bits 10:8
+       TRACE_MODE (0 to 4), bits 15:12 AVG_SHIFT
+   * - 0x4C
+     - TRIG_CFG
+     - shadowed
+     - RW
+     - 0
+     - Bit 0 ARM
+   * - 0x50
+     - PRE
+     - shadowed
+     - RW
+     - 0
+     - Bits 14:0 pre-trigger samples
+   * - 0x54
+     - POST
+     - shadowed
+     - RW
+     - 0
+     - Bits 15:0 post-trigger samples
+   * - 0x80 - 0x94
+     - committed set
+     - status
+     - RO
+     - as shadow
+     - The committed values of 0x40 to 0x54, same layout
+   * - 0xC0
+     - DISCARDS
+     - counter
+     - RO
+     - 0
+     - Samples discarded while disabled
+   * - 0xC4
+     - SAMPLE_DROPS
+     - counter
+     - RO
+     - 0
+     - Samples dropped for lack of space
+   * - 0xC8
+     - FRAME_DROPS
+     - counter
+     - RO
+     - 0
+     - Frames dropped
+   * - 0xCC
+     - RECORD_DROPS
+     - counter
+     - RO
+     - 0
+     - Records dropped on a full ring
+   * - 0xD0
+     - AXI_ERRORS
+     - counter
+     - RO
+     - 0
+     - Write responses with SLVERR or DECERR
+   * - 0xD4
+     - RECORDS
+     - counter
+     - RO
+     - 0
+     - Records published
+   * - 0xD8
+     - TRIGGERS
+     - counter
+     - RO
+     - 0
+     - Trigger firings
+   * - 0xDC
+     - FRAMES
+     - counter
+     - RO
+     - 0
+     - Frames queued for the engines
+   * - 0xE0
+     - PROD_IDX
+     - status
+     - RO
+     - 0
+     - Bits 15:0 producer index
+   * - 0xE4
+     - CONS_IDX
+     - control
+     - RW
+     - 0
+     - Bits 15:0 consumer index
+
+Counters are 32 bits wide and wrap. They are cleared by reset and by enabling
+the channel. Enabling a channel also sets ``PROD_IDX`` and ``CONS_IDX`` to 0.
+
+Events
+~~~~~~
+
+An event bit is set by the block and cleared by writing 1 to it. When the block
+sets a bit in the cycle you clear it, the bit stays set. ``o_irq`` is high while
+any channel has a bit set in both ``EVENTS`` and ``IRQ_EN``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - REC_DONE
+     - A record was published
+   * - 1
+     - TRIGGER
+     - The trigger fired
+   * - 2
+     - CAP_DONE
+     - A capture record was published
+   * - 3
+     - FRAME_DROP
+     - A frame was dropped
+   * - 4
+     - SAMPLE_DROP
+     - A sample was dropped for lack of space
+   * - 5
+     - REC_DROP
+     - A record was dropped on a full ring
+   * - 6
+     - CFG_ERR
+     - An enable, commit, table write or record was refused for its
+       configuration
+   * - 7
+     - AXI_ERR
+     - A write response was SLVERR or DECERR
+   * - 8
+     - ADM_REFUSED
+     - Admission refused a reservation, an enable or a commit
+   * - 9
+     - CAP_SKIPPED
+     - A capture was skipped because its samples were gone
+   * - 10
+     - DISCARD
+     - A sample for the disabled channel was discarded
+
+Enabling a channel
+~~~~~~~~~~~~~~~~~~
+
+Write the static fields and the shadowed fields, write ``CTRL.COMMIT`` (which
+takes effect at once on a disabled channel), then set ``CTRL.ENABLE``. The
+enable is checked and refused with ``PSLVERR`` and ``CFG_ERR`` unless:
+
+- ``FS_PART`` has ``1 <= COUNT``, ``BASE + COUNT <= 64`` and at least N samples,
+- ``TR_PART`` has BASE a multiple of 8, ``BASE + SIZE <= 8192`` and ``SIZE >= P``,
+- ``RING_BASE`` and ``CAP_BASE`` are multiples of 64, SLOT_LOG2 is 6 to 20,
+  SLOT_COUNT is at least 2 and the ring ends at or below 2^32,
+- the committed set is valid (see Commits) and its record fits one slot,
+- neither partition overlaps that of another enabled or draining channel.
+
+A refused enable leaves the channel disabled.
+
+Commits
+~~~~~~~
+
+A commit copies the shadow set into the committed set. It is checked when you
+write ``CTRL.COMMIT``, and refused with ``PSLVERR`` and ``CFG_ERR`` unless LOG2N is
+6 to 12, HOP is N/4 to N, LOG2P is 3 to LOG2N, DETECTOR is at most 2,
+TRACE_MODE is at most 4, AVG_SHIFT is at most 8 in block averaging,
+``32 * WIN_BASE + N/2 <= 2048`` and, on an enabled channel, the record fits one
+slot and ``P`` fits ``TR_PART.SIZE``. A refused commit leaves the committed set
+and the pending state as they were.
+
+On a disabled channel the commit takes effect at once. On an enabled channel
+it is pending (``CTRL.COMMIT`` and ``STATUS.COMMIT_PENDING`` read 1) until the
+channel's next frame start, and that frame uses the new set. A commit that
+changes neither N nor HOP keeps the grid. A commit that changes N or HOP ends
+the old grid instead. The frame that would have started is not opened, no new
+frame opens until the old grid's open frames have completed, and the new grid
+starts at the sample after the last sample of the last old frame. No sample
+is lost and frames complete in order. A write to a shadowed field while a
+commit is pending gets ``PSLVERR`` and changes nothing. A frame keeps the
+configuration it started with until its record is published.
+
+Disabling a channel
+~~~~~~~~~~~~~~~~~~~
+
+Clearing ``CTRL.ENABLE`` puts the channel into the draining state
+(``STATUS.DRAINING``). Its later samples are discarded, its open and queued
+frames are dropped and counted, an active capture ends at the last stored
+sample with the truncated flag, and the frames already on an engine finish
+and publish their records. The channel keeps its partitions, ring and capture
+window until its last frame, capture and write response have retired, and
+then ``STATUS.DRAINING`` clears. Draining always ends within the time its
+frames on the engines and their records take. Static writes and an enable get
+``PSLVERR`` while the channel drains.
+
+Coefficient tables and masks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A coefficient write to an entry that the committed or pending configuration
+of an enabled or draining channel uses is refused with ``PSLVERR`` and
+``CFG_ERR`` on that channel. Writes to other entries take effect with no
+effect on running frames, so you can load a new window next to one in use
+and then commit to it. A mask write is always accepted. While a frame is being
+compared, each point is compared with either the old or the new mask value,
+so you should change the masks of an armed channel between frames if you need
+the whole frame to use one set.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Table write to entries in use by a frame
+     - Refused, see Coefficient tables and masks
+   * - Mask write while a pipeline compares the point
+     - Old or new value per point, order free
+   * - Commit pending on the frame where the trigger fires
+     - The firing frame and its capture use the firing frame's own
+       configuration. The commit applies at the next frame start and clears
+       ``STATUS.FIRED``
+   * - ``CONS_IDX`` write while a record of that ring completes or starts
+     - A record start sees ``CONS_IDX`` as written in an earlier cycle. A write
+       in the same cycle is seen by the next record start
+   * - Enable of a channel whose partitions a draining channel still holds
+     - Refused with ``PSLVERR`` and ``CFG_ERR``
+   * - Event set by the block while you clear it
+     - The event stays set
+   * - Counter read while it counts
+     - The value before or after the count, order free
+   * - Two events of one channel in one cycle
+     - Both are counted
+   * - Samples of two channels, and records of two channels
+     - Channels are independent. Records of one channel are published in
+       frame order; the order between channels is free
+   * - Reset during a stream, APB or AXI transfer
+     - The transfer is abandoned, see Reset
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Action
+     - Counter and event
+   * - Sample for a disabled channel
+     - Discarded
+     - ``DISCARDS``, DISCARD
+   * - Partition full
+     - Sample and open frames dropped, grid restarted with discontinuity flag
+     - ``SAMPLE_DROPS``, ``FRAME_DROPS``, SAMPLE_DROP, FRAME_DROP
+   * - Ready queue full when a frame completes
+     - Frame dropped
+     - ``FRAME_DROPS``, FRAME_DROP
+   * - Channel disabled with open or queued frames
+     - Frames dropped, frames on an engine finish
+     - ``FRAME_DROPS``, FRAME_DROP
+   * - Ring full at record start
+     - Record dropped, trace state still updated
+     - ``RECORD_DROPS``, REC_DROP
+   * - Record larger than its slot, burst outside its ring
+     - Record dropped
+     - CFG_ERR
+   * - Write response SLVERR or DECERR
+     - Record completes
+     - ``AXI_ERRORS``, AXI_ERR
+   * - Bad static field on enable, bad commit, table write in use
+     - Old state kept, ``PSLVERR``
+     - CFG_ERR
+   * - Reservation, enable or commit beyond admission
+     - Old state kept, ``PSLVERR``
+     - ADM_REFUSED
+   * - Capture samples no longer stored
+     - Capture skipped
+     - CAP_SKIPPED

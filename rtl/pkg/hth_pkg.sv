@@ -1,0 +1,308 @@
+// Heath-RTSA shared types
+
+package hth_pkg;
+
+  // Channels and samples
+  localparam int unsigned NUM_CH = 8;
+  localparam int unsigned CH_W = 3;
+  localparam int unsigned SAMPLE_W = 16;
+  localparam int unsigned TS_W = 64;
+  localparam int unsigned SCNT_W = 32;
+  localparam int unsigned SEQ_W = 32;
+
+  // Frame sizes
+  localparam int unsigned LOG2N_W = 4;
+  localparam int unsigned LOG2N_MIN = 6;
+  localparam int unsigned LOG2N_MAX = 12;
+  localparam int unsigned N_MAX = 4096;
+  localparam int unsigned HOP_W = 13;
+  localparam int unsigned MAX_OPEN = 4;
+
+  // Frame store
+  localparam int unsigned FS_BANKS = 16;
+  localparam int unsigned FS_ROWS = 512;
+  localparam int unsigned FS_SPW = 4;
+  localparam int unsigned FS_WORD_W = 128;
+  localparam int unsigned FS_WADDR_W = 13;
+  localparam int unsigned FS_SADDR_W = 15;
+  localparam int unsigned FS_GRAN_SAMPLES = 512;
+  localparam int unsigned FS_GRANULES = 64;
+  localparam int unsigned GRAN_W = 6;
+  localparam int unsigned GCNT_W = 7;
+
+  // Window tables
+  localparam int unsigned WIN_TABLES = 4;
+  localparam int unsigned WIN_ENTRIES = 2048;
+  localparam int unsigned WIN_IDX_W = 11;
+  localparam int unsigned WIN_BASE_W = 6;
+  localparam int unsigned WIN_BASE_UNIT = 32;
+  localparam int unsigned COEF_W = 16;
+  localparam int unsigned WPROD_W = 32;
+
+  // Engines
+  localparam int unsigned NUM_ENG = 2;
+  localparam int unsigned LANES = 8;
+  localparam int unsigned DATA_W = 18;
+  localparam int unsigned TW_W = 18;
+  localparam int signed TW_ONE = 65536;
+  localparam int unsigned TW_FRAC = 16;
+  localparam int unsigned STAGE1_SHIFT = 17;
+  localparam int unsigned BEXP_W = 8;
+  localparam int unsigned STAGE_GAP_MAX = 16;
+  localparam int unsigned FRAME_SETUP = 16;
+
+  // Detectors and trace store
+  localparam int unsigned TRACE_POINTS = 8192;
+  localparam int unsigned TP_W = 13;
+  localparam int unsigned TPSZ_W = 14;
+  localparam int unsigned LOG2P_W = 4;
+  localparam int unsigned LOG2P_MIN = 3;
+  localparam int unsigned TVAL_W = 16;
+  localparam int unsigned TSTATE_W = 24;
+  localparam int unsigned MASK_W = 16;
+  localparam int unsigned AVG_W = 4;
+
+  // AXI4 write master and records
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_MAX_BURST = 16;
+  localparam int unsigned AXI_MAX_OUTSTANDING = 8;
+  localparam int unsigned HDR_BEATS = 4;
+  localparam int unsigned HDR_BYTES = 64;
+  localparam int unsigned BEAT_BYTES = 16;
+  localparam int unsigned REC_BEATS_W = 12;
+  localparam int unsigned SLOT_LOG2_W = 5;
+  localparam int unsigned RING_IDX_W = 16;
+
+  // APB4 slave
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // Scheduling
+  localparam int unsigned WINDOW_CYCLES = 65536;
+  localparam int unsigned ADMIT_LIMIT = 117964;
+  localparam int unsigned RQ_DEPTH = 64;
+  localparam int unsigned RESV_W = 11;
+  localparam int unsigned PERIOD_W = 20;
+  localparam int unsigned QUANTUM_W = 16;
+  localparam int unsigned COST_W = 13;
+
+  // Samples and complex values
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] i;
+    logic signed [SAMPLE_W-1:0] q;
+  } sample_t;
+
+  typedef struct packed {
+    logic signed [WPROD_W-1:0] re;
+    logic signed [WPROD_W-1:0] im;
+  } wprod_t;
+
+  typedef struct packed {
+    logic signed [DATA_W-1:0] re;
+    logic signed [DATA_W-1:0] im;
+  } cplx_t;
+
+  typedef struct packed {
+    logic signed [TW_W-1:0] re;
+    logic signed [TW_W-1:0] im;
+  } twid_t;
+
+  // Per-channel configuration
+  typedef enum logic [1:0] {
+    DET_PEAK    = 2'd0,
+    DET_SAMPLE  = 2'd1,
+    DET_AVERAGE = 2'd2
+  } det_mode_e;
+
+  typedef enum logic [2:0] {
+    TRACE_CLEAR = 3'd0,
+    TRACE_EXP   = 3'd1,
+    TRACE_BLOCK = 3'd2,
+    TRACE_MAX   = 3'd3,
+    TRACE_MIN   = 3'd4
+  } trace_mode_e;
+
+  typedef struct packed {
+    logic [LOG2N_W-1:0]    log2n;
+    logic                  out_raw;
+    logic [1:0]            win_table;
+    logic [WIN_BASE_W-1:0] win_base;
+    logic [HOP_W-1:0]      hop;
+    logic [LOG2P_W-1:0]    log2p;
+    det_mode_e             det_mode;
+    trace_mode_e           trace_mode;
+    logic [AVG_W-1:0]      avg_shift;
+    logic                  arm;
+    logic [14:0]           pre;
+    logic [15:0]           post;
+  } shadow_cfg_t;
+
+  typedef struct packed {
+    logic [GRAN_W-1:0]      fs_base;
+    logic [GCNT_W-1:0]      fs_count;
+    logic [TP_W-1:0]        tr_base;
+    logic [TPSZ_W-1:0]      tr_size;
+    logic [AXI_ADDR_W-1:0]  ring_base;
+    logic [SLOT_LOG2_W-1:0] slot_log2;
+    logic [RING_IDX_W-1:0]  slot_count;
+    logic [AXI_ADDR_W-1:0]  cap_base;
+    logic [AXI_ADDR_W-1:0]  cap_size;
+  } static_cfg_t;
+
+  typedef struct packed {
+    logic [RESV_W-1:0]    frames;
+    logic [PERIOD_W-1:0]  period;
+    logic [QUANTUM_W-1:0] quantum;
+  } resv_cfg_t;
+
+  // Frame descriptor, fixed at the frame's first sample
+  typedef struct packed {
+    logic [CH_W-1:0]       ch;
+    logic [SEQ_W-1:0]      seq;
+    logic [TS_W-1:0]       ts;
+    logic [SCNT_W-1:0]     start_cnt;
+    logic [FS_SADDR_W-1:0] start_off;
+    logic                  disc;
+    logic                  restart;
+    shadow_cfg_t           cfg;
+  } frame_desc_t;
+
+  // Intake to frame store
+  typedef struct packed {
+    logic [FS_WADDR_W-1:0] waddr;
+    logic [FS_SPW-1:0]     smask;
+    logic [FS_WORD_W-1:0]  data;
+  } fs_wr_t;
+
+  // Engine to frame store, stage-1 read request
+  typedef struct packed {
+    logic [CH_W-1:0]       ch;
+    logic [FS_SADDR_W-1:0] start_off;
+    logic [SCNT_W-1:0]     start_cnt;
+    logic [LOG2N_W-1:0]    log2n;
+    logic [1:0]            win_table;
+    logic [WIN_BASE_W-1:0] win_base;
+  } s1_req_t;
+
+  // Frame store to intake, stage-1 read progress per engine
+  typedef struct packed {
+    logic              active;
+    logic [CH_W-1:0]   ch;
+    logic [SCNT_W-1:0] pos_cnt;
+  } rd_prog_t;
+
+  // Frame store to window unit, per engine
+  typedef struct packed {
+    logic                go;
+    s1_req_t             req;
+    logic                valid;
+    logic                last;
+    sample_t [LANES-1:0] samples;
+  } fs_stream_t;
+
+  // Window unit to engine, per engine; lane 2q+b holds sample n+b+qN/4
+  typedef struct packed {
+    logic               valid;
+    logic               last;
+    wprod_t [LANES-1:0] prod;
+  } s1_stream_t;
+
+  // Engine status to the scheduler
+  typedef struct packed {
+    logic            accept;
+    logic            computing;
+    logic [CH_W-1:0] ch_compute;
+    logic            result_held;
+    logic [CH_W-1:0] ch_result;
+    logic [9:0]      unload_rows_left;
+    logic            s1_issued;
+    logic            frame_done;
+    logic            unload_done;
+  } eng_stat_t;
+
+  // Engine unload to detector pipeline, info stable through the frame
+  typedef struct packed {
+    frame_desc_t              desc;
+    logic signed [BEXP_W-1:0] bexp;
+  } ul_info_t;
+
+  // Detector pipeline to trigger, one live point
+  typedef struct packed {
+    logic              valid;
+    logic [CH_W-1:0]   ch;
+    logic              armed;
+    logic              last;
+    logic [TVAL_W-1:0] value;
+    logic [MASK_W-1:0] mask;
+  } trig_pt_t;
+
+  // Trigger decision per detector pipeline frame
+  typedef struct packed {
+    logic valid;
+    logic hit;
+    logic fired;
+  } trig_res_t;
+
+  // Record kinds
+  typedef enum logic [7:0] {
+    REC_TRACE   = 8'd1,
+    REC_RAW     = 8'd2,
+    REC_CAPTURE = 8'd3
+  } rec_kind_e;
+
+  // Record beat to the DMA; ch and beats hold through the record
+  typedef struct packed {
+    logic [CH_W-1:0]        ch;
+    logic [REC_BEATS_W-1:0] beats;
+    logic                   first;
+    logic                   last;
+    logic [AXI_DATA_W-1:0]  data;
+  } rec_beat_t;
+
+  // Per-channel events counted by the registers
+  typedef struct packed {
+    logic       discard;
+    logic       sample_drop;
+    logic [2:0] frame_drop;
+    logic       frame_queued;
+    logic       record_done;
+    logic       record_drop;
+    logic       cfg_err;
+    logic       axi_err;
+    logic       trigger;
+  } ch_evt_t;
+
+  // Table and mask writes from the registers
+  typedef struct packed {
+    logic [1:0]           table_sel;
+    logic [WIN_IDX_W-2:0] pair;
+    logic [2*COEF_W-1:0]  data;
+  } coef_wr_t;
+
+  typedef struct packed {
+    logic [TP_W-2:0]     pair;
+    logic [2*MASK_W-1:0] data;
+  } mask_wr_t;
+
+  // Record header flags
+  localparam int unsigned FLAG_DISC = 0;
+  localparam int unsigned FLAG_TRIG_HIT = 1;
+  localparam int unsigned FLAG_RESTART = 2;
+  localparam int unsigned FLAG_TRIG_FIRED = 3;
+
+  // Stage count for a frame size
+  function automatic logic [2:0] stages_of(input logic [LOG2N_W-1:0] log2n);
+    return 3'((log2n + 4'd1) >> 1);
+  endfunction
+
+  // Engine cost of a trace frame, S x (N/8 + L) + setup
+  function automatic logic [COST_W-1:0] cost_of(input logic [LOG2N_W-1:0] log2n);
+    logic [COST_W-1:0] per_stage;
+    per_stage = COST_W'((1 << log2n) >> 3) + COST_W'(STAGE_GAP_MAX);
+    return COST_W'(stages_of(log2n)) * per_stage + COST_W'(FRAME_SETUP);
+  endfunction
+
+endpackage
