@@ -1,0 +1,104 @@
+/* Heath-RTSA reference model */
+
+#ifndef HTH_MODEL_H
+#define HTH_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * Every call takes and returns scalars only, so the SystemVerilog side
+ * imports them as plain DPI-C functions with int and longint arguments.
+ * Byte accessors return an int from 0 to 255.
+ */
+
+/* FFT engine */
+
+void hth_m_fft_clear(void);                  /* zero all 4096 input products */
+void hth_m_fft_put(int idx, int re, int im); /* window product p[idx], 32-bit components */
+void hth_m_fft_run(int log2n);               /* transform p[0 .. N-1], N = 2^log2n, 6..12 */
+int hth_m_fft_re(int k);                     /* bin k, natural order, 18-bit real part */
+int hth_m_fft_im(int k);                     /* bin k, natural order, 18-bit imaginary part */
+int hth_m_fft_bexp(void);                    /* block exponent E of the last run */
+int hth_m_fft_shift(int s);                  /* sh_s of the last run, s = 1..S */
+
+int hth_m_fft_stages(void);       /* S of the last run */
+int hth_m_fft_stage_bound(int s); /* B_s, largest m(I,Q) over the outputs of stage s */
+int hth_m_fft_stage_peak(int s);  /* largest |I| or |Q| over the outputs of stage s */
+int hth_m_fft_stage_re(int s, int pos); /* stage s output at position pos, storage order */
+int hth_m_fft_stage_im(int s, int pos);
+
+/* Numeric primitives */
+
+int hth_m_twiddle_re(int i);               /* Tr of index i of the 4096-point circle */
+int hth_m_twiddle_im(int i);               /* Ti of index i */
+int hth_m_logt(int f);                     /* LOGT[f], f = 0..1023 */
+int hth_m_log(int re, int im, int bexp);   /* log value L of one bin */
+int hth_m_window(int table, int log2n, int win_base, int n); /* w[n] for a table and base */
+
+/* Model state */
+
+void hth_m_reset(void);                           /* block reset: channels disabled, registers at reset values */
+void hth_m_table_write(int table, int entry, int coef); /* coefficient table entry, 16 bits */
+void hth_m_mask_write(int point, int value);      /* mask point 0..8191, 16 bits */
+int hth_m_mask_read(int point);                   /* mask point as stored */
+
+/* Channel registers */
+
+/*
+ * offset is the channel register offset of the register map (0x10 to 0x30
+ * static and reservation, 0x40 to 0x54 shadowed, 0xE4 CONS_IDX). The value
+ * is the whole 32-bit word with reserved bits ignored. A write is applied
+ * as given: the model leaves PSLVERR timing (static field of an enabled
+ * channel, shadow write while a commit is pending) to the caller.
+ * hth_m_reg_read also returns the committed set at 0x80 to 0x94.
+ */
+void hth_m_reg_write(int ch, int offset, int value);
+int hth_m_reg_read(int ch, int offset);
+
+/*
+ * Commit: returns 1 when the commit is accepted and 0 when the specification's
+ * commit checks refuse it. On a disabled channel the set takes effect at once.
+ * On an enabled one it is pending and is taken by the next frame passed to
+ * hth_m_frame_run, so call it in frame start order.
+ */
+int hth_m_commit(int ch);
+int hth_m_commit_pending(int ch);         /* 1 while an accepted commit waits for a frame */
+
+int hth_m_enable(int ch);                 /* 1 accepted, 0 refused by the enable checks */
+void hth_m_disable(int ch);               /* channel goes to draining */
+void hth_m_drained(int ch);               /* draining has ended, partitions released */
+void hth_m_restart(int ch);               /* CTRL.RESTART, taken by the next trace frame */
+int hth_m_status(int ch);                 /* STATUS bits 0 ENABLED .. 4 FIRED as the model sees them */
+
+/* Frames and records */
+
+void hth_m_frame_sample(int ch, int n, int tdata); /* sample n of the channel's next frame, i_s_tdata format */
+
+/*
+ * Process the frame held for channel ch with the committed set (after taking
+ * a pending commit). seq and stamp are the frame's sequence number and time
+ * stamp, discont is 1 when the frame carries the discontinuity flag. Returns
+ * 1 when the frame produces a record and 0 when it does not (a block-average
+ * frame that is not the last of its block). The trace and trigger state are
+ * updated in both cases.
+ */
+int hth_m_frame_run(int ch, int seq, long long stamp, int discont);
+
+int hth_m_rec_len(int ch);           /* bytes of the channel's last record, header and payload */
+int hth_m_rec_byte(int ch, int i);   /* byte i of that record */
+
+int hth_m_frame_bexp(int ch);        /* E of the channel's last frame */
+int hth_m_frame_bin_re(int ch, int k);
+int hth_m_frame_bin_im(int ch, int k);
+int hth_m_frame_bin_log(int ch, int k); /* L of bin k, trace frames only */
+int hth_m_frame_point(int ch, int j);   /* live value v of point j, trace frames only */
+int hth_m_frame_hit(int ch);            /* 1 when the last frame had a point above its mask */
+int hth_m_frame_fired(int ch);          /* 1 when the last frame fired the trigger */
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
