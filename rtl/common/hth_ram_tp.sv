@@ -15,39 +15,46 @@ module hth_ram_tp #(
 );
 
 `ifdef HTH_SRAM_MACROS
-  hth_ram_tp_macro #(
-      .DEPTH (DEPTH),
-      .WIDTH (WIDTH),
-      .ADDR_W(ADDR_W)
-  ) u_macro (
-      .i_clk  (i_clk),
-      .i_re   (i_re),
-      .i_raddr(i_raddr),
-      .o_rdata(o_rdata),
-      .i_we   (i_we),
-      .i_waddr(i_waddr),
-      .i_wdata(i_wdata)
-  );
+  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096);
 `else
-  logic [WIDTH-1:0] mem_r[DEPTH];
-  logic [WIDTH-1:0] rdata_r;
-
-  // Write port
-  always_ff @(posedge i_clk) begin
-    if (i_we) begin
-      mem_r[i_waddr] <= i_wdata;
-    end
-  end
-
-  // Read port; a read of the address written in the same cycle is undefined
-  always_ff @(posedge i_clk) begin
-    if (i_re) begin
-      rdata_r <= (i_we && i_waddr == i_raddr) ? 'x : mem_r[i_raddr];
-    end
-  end
-
-  assign o_rdata = rdata_r;
+  localparam bit USE_MACRO = 1'b0;
 `endif
+
+  // Map large arrays to macros in synthesis, keep small ones in flip-flops
+  if (USE_MACRO) begin : g_macro
+    hth_ram_tp_macro #(
+        .DEPTH (DEPTH),
+        .WIDTH (WIDTH),
+        .ADDR_W(ADDR_W)
+    ) u_macro (
+        .i_clk  (i_clk),
+        .i_re   (i_re),
+        .i_raddr(i_raddr),
+        .o_rdata(o_rdata),
+        .i_we   (i_we),
+        .i_waddr(i_waddr),
+        .i_wdata(i_wdata)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    // Write port
+    always_ff @(posedge i_clk) begin
+      if (i_we) begin
+        mem_r[i_waddr] <= i_wdata;
+      end
+    end
+
+    // Read port; a read of the address written in the same cycle is undefined
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        rdata_r <= (i_we && i_waddr == i_raddr) ? 'x : mem_r[i_raddr];
+      end
+    end
+
+    assign o_rdata = rdata_r;
+  end
 
 `ifndef SYNTHESIS
   a_raddr_range :
