@@ -18,3 +18,10 @@ ELAB_RUN = $(SYN) lint --top $(1) --rules chip --no-latches $(2)
 # Lint with both open linters
 LINT_VERILATOR = $(VERILATOR) --lint-only -Wall --top-module $(1) $(2)
 LINT_SLANG     = $(SLANG) --top $(1) $(2)
+
+# Fail early when a bound tool is missing
+.PHONY: tools-check
+tools-check:
+	@for t in $(SIM) $(SYN) $(VERILATOR) $(SLANG); do \
+	  command -v $$t > /dev/null || { echo "missing tool: $$t"; exit 1; }; \
+	  echo "found $$t: $$($$t --version 2>&1 | head -n 1)"; done
