@@ -13,7 +13,9 @@ include $(wildcard dv/tests/tests.mk)
 
 KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
-.PHONY: all lint elab test mutants clean $(addprefix test-,$(TESTS))
+ci: lint test elab mutants
+
+.PHONY: all ci lint elab test mutants clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 

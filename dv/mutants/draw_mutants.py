@@ -1,0 +1,139 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults and append them to the mutant table."""
+
+import argparse
+import csv
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne_to_eq", r"!=(?!=)", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("le_to_lt", r"(?<![<>=!])<=(?=\s*[\w(']) ", "< "),
+    ("lt_to_le", r"(?<![<])<(?![<=])", "<="),
+    ("gt_to_ge", r"(?<![->])>(?![>=])", ">="),
+    ("plus_to_minus", r"(?<![+])\+(?![+:=])", "-"),
+    ("minus_to_plus", r"(?<![-])-(?![-:>=])", "+"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("drop_not", r"!(?!=)", ""),
+]
+
+CONTROL = re.compile(r"\b(if|else|case|state|valid|ready|en|enable|full|empty|last|first|"
+                     r"done|busy|grant|req|ack|pend|drop|commit|stall|start)\b|_valid|_ready|"
+                     r"_en\b|_state|_done|_full|_last|_first|_req|_ack|_busy")
+SKIP = re.compile(r"^\s*(//|assert|assume|cover|\$|`|import|module|endmodule|localparam|"
+                  r"parameter|input|output|logic|typedef|function|endfunction|end\b|begin\b)|"
+                  r"else \$error|\$display|\$error|a_\w+\s*:")
+
+# Units and the test that must catch a fault in them
+UNITS = {
+    "intake": "intake_unit",
+    "fstore": "fstore_unit",
+    "window": "window_unit",
+    "sched": "sched_unit",
+    "engine": "eng_fft",
+    "detect": "detect_unit",
+    "trigger": "detect_unit",
+    "dma": "dma_unit",
+    "regs": "top_regs",
+}
+
+
+def in_assertion_section(lines, index):
+    """Lines after the first assertion guard are checks, not design."""
+    for text in lines[:index]:
+        if text.strip().startswith("`ifndef SYNTHESIS"):
+            return True
+    return False
+
+
+def candidates(unit):
+    rows = []
+    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        lines = path.read_text().splitlines()
+        for index, text in enumerate(lines):
+            if SKIP.search(text) or in_assertion_section(lines, index):
+                continue
+            for name, pattern, replacement in OPERATORS:
+                if re.search(pattern, text):
+                    kind = "control" if CONTROL.search(text) else "data"
+                    rows.append((path.relative_to(ROOT).as_posix(), index + 1, kind))
+                    break
+    return rows
+
+
+def mutate(text):
+    for name, pattern, replacement in OPERATORS:
+        new, count = re.subn(pattern, replacement, text, count=1)
+        if count and new != text:
+            return name, new
+    return None, None
+
+
+def shuf(items, count, seed_file):
+    """Draw with shuf from a fixed random source so the draw can be repeated."""
+    if not items or count <= 0:
+        return []
+    text = "\n".join(f"{i}" for i in range(len(items))) + "\n"
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={seed_file}"],
+                         input=text, capture_output=True, text=True, check=True).stdout
+    return [items[int(x)] for x in out.split()]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed-file", default=str(ROOT / "dv" / "mutants" / "draw_seed.txt"))
+    args = parser.parse_args()
+
+    existing = []
+    if TABLE.exists():
+        with TABLE.open() as handle:
+            existing = [row for row in csv.DictReader(
+                (line for line in handle if not line.startswith("#")), delimiter="\t")]
+    taken = {(row["file"], int(row["line"])) for row in existing}
+
+    pool = {"control": [], "data": []}
+    for unit in UNITS:
+        for file, line, kind in candidates(unit):
+            if (file, line) not in taken:
+                pool[kind].append((unit, file, line, kind))
+    print(f"draw: {len(pool['control'])} control and {len(pool['data'])} data lines")
+
+    half = args.count // 2
+    drawn = shuf(pool["control"], half, args.seed_file)
+    drawn += shuf(pool["data"], args.count - len(drawn), args.seed_file)
+
+    next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
+    rows = list(existing)
+    for unit, file, line, kind in drawn:
+        text = (ROOT / file).read_text().splitlines()[line - 1]
+        operator, new = mutate(text)
+        if operator is None:
+            continue
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": str(line),
+                     "kind": kind, "operator": operator, "old": text.strip(),
+                     "new": new.strip(), "test": UNITS[unit]})
+        next_id += 1
+
+    with TABLE.open("w", newline="") as handle:
+        handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the\n")
+        handle.write("# design and run against its test. Drawn by dv/mutants/draw_mutants.py.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"draw: table has {len(rows)} rows")
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+"""Apply each mutant to a copy of the design and run the test that must catch it."""
+
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+ENABLED = ROOT / "dv" / "mutants" / "enabled_units.txt"
+WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
+COPY = ["rtl", "dv", "tools", "Makefile", "sw"]
+
+
+def read_list(path):
+    if not path.exists():
+        return set()
+    return {line.split("#")[0].strip() for line in path.read_text().splitlines()} - {""}
+
+
+def run(cmd, cwd, log):
+    with open(log, "w") as handle:
+        return subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT).returncode
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/mutants")
+    args = parser.parse_args()
+    build = (ROOT / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t"))
+    enabled = read_list(ENABLED)
+    waived = read_list(WAIVED)
+    selected = [row for row in rows if row["unit"] in enabled]
+    print(f"mutants: {len(selected)} of {len(rows)} rows belong to units whose tests pass")
+
+    killed = survived = broken = 0
+    survivors = []
+    for row in selected:
+        work = build / row["id"]
+        shutil.rmtree(work, ignore_errors=True)
+        work.mkdir(parents=True)
+        for item in COPY:
+            src = ROOT / item
+            if src.is_dir():
+                shutil.copytree(src, work / item, ignore=shutil.ignore_patterns("build"))
+            elif src.exists():
+                shutil.copy2(src, work / item)
+
+        target = work / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            print(f"mutant {row['id']}: FAIL, line {row['line']} of {row['file']} no longer holds the old text")
+            return 1
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        target.write_text("".join(lines))
+
+        log = build / f"{row['id']}.log"
+        rc = run(["make", "--no-print-directory", f"test-{row['test']}", "BUILD=build"], work, log)
+        result = (work / "build" / "test" / f"{row['test']}.result")
+        test_log = work / "build" / "test" / f"{row['test']}.log"
+        text = test_log.read_text(errors="replace") if test_log.exists() else ""
+        started = "TEST " in text or "RESULT " in text or "progress" in text.lower()
+        status = result.read_text().strip() if result.exists() else "missing"
+        if status == "fail" and started:
+            killed += 1
+            verdict = "killed"
+        elif status == "fail":
+            broken += 1
+            verdict = "no build (not a kill)"
+        else:
+            survived += 1
+            verdict = "SURVIVED" + (" (waived)" if row["id"] in waived else "")
+            if row["id"] not in waived:
+                survivors.append(row["id"])
+        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} by {row['test']}: {verdict}")
+
+    print(f"mutants: {killed} killed, {survived} survived, {broken} did not build")
+    if broken:
+        print("mutants: a mutant that does not build must leave the table")
+    return 1 if survivors or broken else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
