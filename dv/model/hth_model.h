@@ -94,6 +94,7 @@ int hth_m_frame_bin_re(int ch, int k);
 int hth_m_frame_bin_im(int ch, int k);
 int hth_m_frame_bin_log(int ch, int k); /* L of bin k, trace frames only */
 int hth_m_frame_point(int ch, int j);   /* live value v of point j, trace frames only */
+int hth_m_frame_trace(int ch, int j);   /* output point j of the last trace frame */
 int hth_m_frame_hit(int ch);            /* 1 when the last frame had a point above its mask */
 int hth_m_frame_fired(int ch);          /* 1 when the last frame fired the trigger */
 

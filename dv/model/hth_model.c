@@ -1,0 +1,797 @@
+/* Heath-RTSA reference model */
+
+#include "hth_model.h"
+
+#include <math.h>
+#include <stdint.h>
+#include <string.h>
+
+#define NMAX 4096
+#define LOG2NMAX 12
+#define SMAX 6
+#define CHANNELS 8
+#define TABLES 4
+#define TABLE_SIZE 2048
+#define MASK_POINTS 8192
+#define HDR_BYTES 64
+#define REC_MAX (HDR_BYTES + 8 * NMAX)
+#define PEAKS 8
+#define BIN_MAX 131071
+
+#define PI 3.14159265358979323846
+
+/* Register offsets */
+#define R_FS_PART 0x10
+#define R_TR_PART 0x14
+#define R_RING_BASE 0x18
+#define R_RING_CFG 0x1C
+#define R_CAP_BASE 0x20
+#define R_CAP_SIZE 0x24
+#define R_RESERVE 0x28
+#define R_PERIOD 0x2C
+#define R_QUANTUM 0x30
+#define R_FFT_CFG 0x40
+#define R_HOP 0x44
+#define R_DET_CFG 0x48
+#define R_TRIG_CFG 0x4C
+#define R_PRE 0x50
+#define R_POST 0x54
+#define R_COMMITTED 0x80
+#define R_CONS_IDX 0xE4
+
+#define SHADOW_REGS 6
+#define STATIC_REGS 9
+
+enum { KIND_TRACE = 1, KIND_RAW = 2 };
+
+enum {
+  FLAG_DISCONT = 1 << 0,
+  FLAG_HIT = 1 << 1,
+  FLAG_RESTART = 1 << 2,
+  FLAG_FIRED = 1 << 3
+};
+
+enum { MODE_CLEAR, MODE_EXP, MODE_BLOCK, MODE_MAX, MODE_MIN };
+
+static const uint32_t shadow_mask[SHADOW_REGS] = {0x003F031Fu, 0x00001FFFu, 0x0000F73Fu,
+                                                   0x00000001u, 0x00007FFFu, 0x0000FFFFu};
+static const uint32_t shadow_reset[SHADOW_REGS] = {0x6u, 64u, 0x3u, 0u, 0u, 0u};
+static const uint32_t static_mask[STATIC_REGS] = {0x00007F3Fu, 0x3FFF1FFFu, 0xFFFFFFFFu,
+                                                   0xFFFF001Fu, 0xFFFFFFFFu, 0xFFFFFFFFu,
+                                                   0x000007FFu, 0x000FFFFFu, 0x0000FFFFu};
+
+/* Decoded configuration */
+typedef struct {
+  int log2n, raw, win_table, win_base;
+  int hop;
+  int log2p, detector, mode, avg_shift;
+  int arm, pre, post;
+} cfg_t;
+
+typedef struct {
+  uint32_t stat[STATIC_REGS];
+  uint32_t cons_idx;
+  uint32_t shadow[SHADOW_REGS];
+  uint32_t committed[SHADOW_REGS];
+  uint32_t staged[SHADOW_REGS];
+  int pending;
+  int enabled, draining;
+  int fired;
+  int restart_pending;
+  uint32_t block_count;
+  int carried_flags;
+  int32_t trace[NMAX];
+  int32_t sample[NMAX];
+
+  /* last frame */
+  int bexp;
+  int32_t bin[NMAX][2];
+  uint16_t logv[NMAX];
+  uint16_t live[NMAX];
+  uint16_t point[NMAX];
+  int hit, fire;
+  uint8_t rec[REC_MAX];
+  int rec_len;
+} chan_t;
+
+/* FFT state */
+static int32_t fft_in[NMAX][2];
+static int32_t fft_stage[SMAX + 1][NMAX][2];
+static int32_t fft_out[NMAX][2];
+static int fft_sh[SMAX + 1];
+static int fft_bound[SMAX + 1];
+static int fft_peak[SMAX + 1];
+static int fft_s;
+static int fft_e;
+
+/* Constant tables */
+static int tables_ready;
+static int32_t tw_re[NMAX];
+static int32_t tw_im[NMAX];
+static int32_t logt[1024];
+
+/* Block state */
+static uint16_t win_table[TABLES][TABLE_SIZE];
+static uint16_t mask_mem[MASK_POINTS];
+static chan_t chan[CHANNELS];
+
+/* Floor shift, independent of how the compiler shifts negative values */
+static int64_t asr(int64_t v, int k) {
+  if (v >= 0) return v >> k;
+  return -((-(v + 1)) >> k) - 1;
+}
+
+static int64_t iabs64(int64_t v) { return v < 0 ? -v : v; }
+
+static int round_half_away(double x) { return (int)(x < 0.0 ? -floor(-x + 0.5) : floor(x + 0.5)); }
+
+static void build_tables(void) {
+  int i;
+  if (tables_ready) return;
+
+  /* Round the circle, then pull both parts in until the magnitude is at most 1 */
+  for (i = 0; i < NMAX; i++) {
+    double angle = 2.0 * PI * (double)i / (double)NMAX;
+    int64_t re = round_half_away(65536.0 * cos(angle));
+    int64_t im = round_half_away(-65536.0 * sin(angle));
+    while (re * re + im * im > ((int64_t)1 << 32)) {
+      re -= (re > 0) - (re < 0);
+      im -= (im > 0) - (im < 0);
+    }
+    tw_re[i] = (int32_t)re;
+    tw_im[i] = (int32_t)im;
+  }
+
+  for (i = 0; i < 1024; i++) logt[i] = round_half_away(640.0 * log10(1.0 + (double)i / 1024.0));
+
+  tables_ready = 1;
+}
+
+/* FFT */
+
+void hth_m_fft_clear(void) { memset(fft_in, 0, sizeof(fft_in)); }
+
+void hth_m_fft_put(int idx, int re, int im) {
+  if (idx < 0 || idx >= NMAX) return;
+  fft_in[idx][0] = re;
+  fft_in[idx][1] = im;
+}
+
+static int64_t stage_round(int64_t v, int sh) { return asr(v + ((int64_t)1 << (15 + sh)), 16 + sh); }
+
+static int bound_m(int64_t re, int64_t im) {
+  int64_t a = iabs64(re);
+  int64_t b = iabs64(im);
+  int64_t hi = a > b ? a : b;
+  int64_t lo = a > b ? b : a;
+  return (int)(hi + asr(7 * lo + 15, 4));
+}
+
+static int shift_for(int bound, int gain) {
+  int sh = 0;
+  while ((int64_t)gain * bound > (int64_t)BIN_MAX << sh) sh++;
+  return sh;
+}
+
+void hth_m_fft_run(int log2n) {
+  static int64_t x[NMAX][2];
+  static int64_t y[NMAX][2];
+  int n_points;
+  int s, pos;
+
+  build_tables();
+  if (log2n < 1) log2n = 1;
+  if (log2n > LOG2NMAX) log2n = LOG2NMAX;
+  n_points = 1 << log2n;
+  fft_s = (log2n + 1) / 2;
+
+  for (pos = 0; pos < n_points; pos++) {
+    x[pos][0] = fft_in[pos][0];
+    x[pos][1] = fft_in[pos][1];
+  }
+
+  fft_sh[1] = 17;
+  for (s = 1; s <= fft_s; s++) {
+    int block = n_points >> (2 * (s - 1));
+    int radix = block >= 4 ? 4 : 2;
+    int quarter = block / radix;
+    int sh = fft_sh[s];
+    int b, n, k, q;
+    int peak = 0;
+    int bound = 0;
+
+    for (b = 0; b < n_points; b += block) {
+      for (n = 0; n < quarter; n++) {
+        int64_t a[4][2];
+        int64_t sum[4][2];
+        for (q = 0; q < radix; q++) {
+          a[q][0] = x[b + n + q * quarter][0];
+          a[q][1] = x[b + n + q * quarter][1];
+        }
+
+        /* Form the butterfly sums */
+        if (radix == 4) {
+          sum[0][0] = a[0][0] + a[1][0] + a[2][0] + a[3][0];
+          sum[0][1] = a[0][1] + a[1][1] + a[2][1] + a[3][1];
+          /* y1 = a0 - j*a1 - a2 + j*a3 */
+          sum[1][0] = a[0][0] + a[1][1] - a[2][0] - a[3][1];
+          sum[1][1] = a[0][1] - a[1][0] - a[2][1] + a[3][0];
+          sum[2][0] = a[0][0] - a[1][0] + a[2][0] - a[3][0];
+          sum[2][1] = a[0][1] - a[1][1] + a[2][1] - a[3][1];
+          /* y3 = a0 + j*a1 - a2 - j*a3 */
+          sum[3][0] = a[0][0] - a[1][1] - a[2][0] + a[3][1];
+          sum[3][1] = a[0][1] + a[1][0] - a[2][1] - a[3][0];
+        } else {
+          sum[0][0] = a[0][0] + a[1][0];
+          sum[0][1] = a[0][1] + a[1][1];
+          sum[1][0] = a[0][0] - a[1][0];
+          sum[1][1] = a[0][1] - a[1][1];
+        }
+
+        /* Rotate and round */
+        for (k = 0; k < radix; k++) {
+          int index = (radix == 4) ? (n * k * (NMAX / block)) % NMAX : 0;
+          int64_t tr = tw_re[index];
+          int64_t ti = tw_im[index];
+          int64_t re = sum[k][0] * tr - sum[k][1] * ti;
+          int64_t im = sum[k][0] * ti + sum[k][1] * tr;
+          int out = b + n + k * quarter;
+          y[out][0] = stage_round(re, sh);
+          y[out][1] = stage_round(im, sh);
+        }
+      }
+    }
+
+    for (pos = 0; pos < n_points; pos++) {
+      int m = bound_m(y[pos][0], y[pos][1]);
+      int a0 = (int)iabs64(y[pos][0]);
+      int a1 = (int)iabs64(y[pos][1]);
+      if (m > bound) bound = m;
+      if (a0 > peak) peak = a0;
+      if (a1 > peak) peak = a1;
+      x[pos][0] = y[pos][0];
+      x[pos][1] = y[pos][1];
+      fft_stage[s][pos][0] = (int32_t)y[pos][0];
+      fft_stage[s][pos][1] = (int32_t)y[pos][1];
+    }
+    fft_bound[s] = bound;
+    fft_peak[s] = peak;
+
+    /* Choose the next stage shift */
+    if (s < fft_s) {
+      int next_block = block >> 2;
+      int gain = next_block >= 4 ? 4 : 2;
+      fft_sh[s + 1] = shift_for(bound, gain);
+    }
+  }
+
+  fft_e = -16;
+  for (s = 1; s <= fft_s; s++) fft_e += fft_sh[s];
+
+  /* Undo the mixed-radix digit reversal */
+  for (pos = 0; pos < n_points; pos++) {
+    int freq = 0;
+    int weight = 1;
+    for (s = 1; s <= fft_s; s++) {
+      int block = n_points >> (2 * (s - 1));
+      int radix = block >= 4 ? 4 : 2;
+      int digit = (pos % block) / (block / radix);
+      freq += digit * weight;
+      weight *= radix;
+    }
+    fft_out[freq][0] = (int32_t)x[pos][0];
+    fft_out[freq][1] = (int32_t)x[pos][1];
+  }
+}
+
+int hth_m_fft_re(int k) { return (k >= 0 && k < NMAX) ? fft_out[k][0] : 0; }
+int hth_m_fft_im(int k) { return (k >= 0 && k < NMAX) ? fft_out[k][1] : 0; }
+int hth_m_fft_bexp(void) { return fft_e; }
+int hth_m_fft_shift(int s) { return (s >= 1 && s <= fft_s) ? fft_sh[s] : 0; }
+int hth_m_fft_stages(void) { return fft_s; }
+int hth_m_fft_stage_bound(int s) { return (s >= 1 && s <= fft_s) ? fft_bound[s] : 0; }
+int hth_m_fft_stage_peak(int s) { return (s >= 1 && s <= fft_s) ? fft_peak[s] : 0; }
+
+int hth_m_fft_stage_re(int s, int pos) {
+  return (s >= 1 && s <= fft_s && pos >= 0 && pos < NMAX) ? fft_stage[s][pos][0] : 0;
+}
+
+int hth_m_fft_stage_im(int s, int pos) {
+  return (s >= 1 && s <= fft_s && pos >= 0 && pos < NMAX) ? fft_stage[s][pos][1] : 0;
+}
+
+/* Numeric primitives */
+
+int hth_m_twiddle_re(int i) {
+  build_tables();
+  return tw_re[i & (NMAX - 1)];
+}
+
+int hth_m_twiddle_im(int i) {
+  build_tables();
+  return tw_im[i & (NMAX - 1)];
+}
+
+int hth_m_logt(int f) {
+  build_tables();
+  return logt[f & 1023];
+}
+
+int hth_m_log(int re, int im, int bexp) {
+  int64_t power = (int64_t)re * re + (int64_t)im * im;
+  int e = 0;
+  int f;
+  int64_t level;
+
+  build_tables();
+  if (power == 0) return 0;
+  while ((power >> (e + 1)) != 0) e++;
+  if (e >= 10)
+    f = (int)(power >> (e - 10)) - 1024;
+  else
+    f = (int)(power << (10 - e)) - 1024;
+  level = asr((int64_t)(e + 2 * bexp) * 49321 + 128, 8) + logt[f];
+  return (int)(level & 0xFFFF);
+}
+
+int hth_m_window(int table, int log2n, int win_base, int n) {
+  int n_points = 1 << log2n;
+  int mirror = n < n_points - 1 - n ? n : n_points - 1 - n;
+  int entry = 32 * win_base + mirror;
+  if (table < 0 || table >= TABLES || entry < 0 || entry >= TABLE_SIZE) return 0;
+  return win_table[table][entry];
+}
+
+/* Model state */
+
+static void channel_reset(chan_t *c) {
+  memset(c, 0, sizeof(*c));
+  memcpy(c->shadow, shadow_reset, sizeof(shadow_reset));
+  memcpy(c->committed, shadow_reset, sizeof(shadow_reset));
+}
+
+void hth_m_reset(void) {
+  int ch;
+  build_tables();
+  for (ch = 0; ch < CHANNELS; ch++) channel_reset(&chan[ch]);
+}
+
+void hth_m_table_write(int table, int entry, int coef) {
+  if (table < 0 || table >= TABLES || entry < 0 || entry >= TABLE_SIZE) return;
+  win_table[table][entry] = (uint16_t)coef;
+}
+
+void hth_m_mask_write(int point, int value) {
+  if (point < 0 || point >= MASK_POINTS) return;
+  mask_mem[point] = (uint16_t)value;
+}
+
+int hth_m_mask_read(int point) { return (point >= 0 && point < MASK_POINTS) ? mask_mem[point] : 0; }
+
+/* Channel registers */
+
+static chan_t *chan_at(int ch) { return (ch >= 0 && ch < CHANNELS) ? &chan[ch] : 0; }
+
+void hth_m_reg_write(int ch, int offset, int value) {
+  chan_t *c = chan_at(ch);
+  uint32_t word = (uint32_t)value;
+  if (!c) return;
+  if (offset >= R_FS_PART && offset <= R_QUANTUM && (offset & 3) == 0) {
+    int i = (offset - R_FS_PART) / 4;
+    c->stat[i] = word & static_mask[i];
+  } else if (offset >= R_FFT_CFG && offset <= R_POST && (offset & 3) == 0) {
+    int i = (offset - R_FFT_CFG) / 4;
+    c->shadow[i] = word & shadow_mask[i];
+  } else if (offset == R_CONS_IDX) {
+    c->cons_idx = word & 0xFFFFu;
+  }
+}
+
+int hth_m_reg_read(int ch, int offset) {
+  chan_t *c = chan_at(ch);
+  if (!c) return 0;
+  if (offset >= R_FS_PART && offset <= R_QUANTUM && (offset & 3) == 0)
+    return (int)c->stat[(offset - R_FS_PART) / 4];
+  if (offset >= R_FFT_CFG && offset <= R_POST && (offset & 3) == 0)
+    return (int)c->shadow[(offset - R_FFT_CFG) / 4];
+  if (offset >= R_COMMITTED && offset <= R_COMMITTED + R_POST - R_FFT_CFG && (offset & 3) == 0)
+    return (int)c->committed[(offset - R_COMMITTED) / 4];
+  if (offset == R_CONS_IDX) return (int)c->cons_idx;
+  return 0;
+}
+
+static void decode(const uint32_t *set, cfg_t *cfg) {
+  cfg->log2n = set[0] & 0xF;
+  cfg->raw = (set[0] >> 4) & 1;
+  cfg->win_table = (set[0] >> 8) & 3;
+  cfg->win_base = (set[0] >> 16) & 0x3F;
+  cfg->hop = set[1] & 0x1FFF;
+  cfg->log2p = set[2] & 0xF;
+  cfg->detector = (set[2] >> 4) & 3;
+  cfg->mode = (set[2] >> 8) & 7;
+  cfg->avg_shift = (set[2] >> 12) & 0xF;
+  cfg->arm = set[3] & 1;
+  cfg->pre = set[4] & 0x7FFF;
+  cfg->post = set[5] & 0xFFFF;
+}
+
+static int payload_bytes(const cfg_t *cfg) {
+  return cfg->raw ? 8 << cfg->log2n : 2 << cfg->log2p;
+}
+
+static int set_valid(const uint32_t *set) {
+  cfg_t cfg;
+  int n_points;
+  decode(set, &cfg);
+  if (cfg.log2n < 6 || cfg.log2n > LOG2NMAX) return 0;
+  n_points = 1 << cfg.log2n;
+  if (cfg.hop < n_points / 4 || cfg.hop > n_points) return 0;
+  if (cfg.log2p < 3 || cfg.log2p > cfg.log2n) return 0;
+  if (cfg.detector > 2 || cfg.mode > MODE_MIN) return 0;
+  if (cfg.mode == MODE_BLOCK && cfg.avg_shift > 8) return 0;
+  if (32 * cfg.win_base + n_points / 2 > TABLE_SIZE) return 0;
+  return 1;
+}
+
+/* Checks of a set against the channel's static fields */
+static int set_fits(const chan_t *c, const uint32_t *set) {
+  cfg_t cfg;
+  int slot_log2 = c->stat[(R_RING_CFG - R_FS_PART) / 4] & 0x1F;
+  int tr_size = (c->stat[(R_TR_PART - R_FS_PART) / 4] >> 16) & 0x3FFF;
+  decode(set, &cfg);
+  if (slot_log2 > 20) return 0;
+  if (HDR_BYTES + payload_bytes(&cfg) > (1 << slot_log2)) return 0;
+  if ((1 << cfg.log2p) > tr_size) return 0;
+  return 1;
+}
+
+static int restart_needed(const uint32_t *old_set, const uint32_t *new_set) {
+  cfg_t a, b;
+  decode(old_set, &a);
+  decode(new_set, &b);
+  return a.log2n != b.log2n || a.log2p != b.log2p || a.detector != b.detector || a.mode != b.mode;
+}
+
+static void take_set(chan_t *c, const uint32_t *set) {
+  if (restart_needed(c->committed, set)) c->restart_pending = 1;
+  memcpy(c->committed, set, sizeof(c->committed));
+  c->fired = 0;
+}
+
+int hth_m_commit(int ch) {
+  chan_t *c = chan_at(ch);
+  if (!c) return 0;
+  if (!set_valid(c->shadow)) return 0;
+  if (c->enabled && !set_fits(c, c->shadow)) return 0;
+  if (c->enabled) {
+    memcpy(c->staged, c->shadow, sizeof(c->staged));
+    c->pending = 1;
+  } else {
+    take_set(c, c->shadow);
+  }
+  return 1;
+}
+
+int hth_m_commit_pending(int ch) {
+  chan_t *c = chan_at(ch);
+  return c ? c->pending : 0;
+}
+
+static int ranges_overlap(uint32_t a_base, uint32_t a_size, uint32_t b_base, uint32_t b_size) {
+  if (a_size == 0 || b_size == 0) return 0;
+  return a_base < b_base + b_size && b_base < a_base + a_size;
+}
+
+int hth_m_enable(int ch) {
+  chan_t *c = chan_at(ch);
+  cfg_t cfg;
+  uint32_t fs, tr, fs_base, fs_count, tr_base, tr_size;
+  uint32_t ring_base, ring_cfg, slot_log2, slot_count;
+  int other;
+
+  if (!c) return 0;
+  if (c->enabled) return 1;
+  if (c->draining) return 0;
+
+  /* Check the static fields */
+  decode(c->committed, &cfg);
+  fs = c->stat[(R_FS_PART - R_FS_PART) / 4];
+  tr = c->stat[(R_TR_PART - R_FS_PART) / 4];
+  fs_base = fs & 0x3F;
+  fs_count = (fs >> 8) & 0x7F;
+  tr_base = tr & 0x1FFF;
+  tr_size = (tr >> 16) & 0x3FFF;
+  ring_base = c->stat[(R_RING_BASE - R_FS_PART) / 4];
+  ring_cfg = c->stat[(R_RING_CFG - R_FS_PART) / 4];
+  slot_log2 = ring_cfg & 0x1F;
+  slot_count = ring_cfg >> 16;
+
+  if (!set_valid(c->committed)) return 0;
+  if (fs_count < 1 || fs_base + fs_count > 64 || fs_count * 512 < (1u << cfg.log2n)) return 0;
+  if ((tr_base & 7) != 0 || tr_base + tr_size > MASK_POINTS || tr_size < (1u << cfg.log2p)) return 0;
+  if ((ring_base & 63) != 0 || (c->stat[(R_CAP_BASE - R_FS_PART) / 4] & 63) != 0) return 0;
+  if (slot_log2 < 6 || slot_log2 > 20 || slot_count < 2) return 0;
+  if ((uint64_t)ring_base + ((uint64_t)slot_count << slot_log2) > ((uint64_t)1 << 32)) return 0;
+  if (!set_fits(c, c->committed)) return 0;
+
+  /* Check the partitions of the other active channels */
+  for (other = 0; other < CHANNELS; other++) {
+    const chan_t *o = &chan[other];
+    uint32_t ofs, otr;
+    if (other == ch || !(o->enabled || o->draining)) continue;
+    ofs = o->stat[0];
+    otr = o->stat[1];
+    if (ranges_overlap(fs_base, fs_count, ofs & 0x3F, (ofs >> 8) & 0x7F)) return 0;
+    if (ranges_overlap(tr_base, tr_size, otr & 0x1FFF, (otr >> 16) & 0x3FFF)) return 0;
+  }
+
+  c->enabled = 1;
+  c->fired = 0;
+  c->restart_pending = 1;
+  c->block_count = 0;
+  c->carried_flags = 0;
+  c->cons_idx = 0;
+  return 1;
+}
+
+void hth_m_disable(int ch) {
+  chan_t *c = chan_at(ch);
+  if (!c || !c->enabled) return;
+  c->enabled = 0;
+  c->draining = 1;
+}
+
+void hth_m_drained(int ch) {
+  chan_t *c = chan_at(ch);
+  if (c) c->draining = 0;
+}
+
+void hth_m_restart(int ch) {
+  chan_t *c = chan_at(ch);
+  if (c) c->restart_pending = 1;
+}
+
+int hth_m_status(int ch) {
+  chan_t *c = chan_at(ch);
+  int armed;
+  if (!c) return 0;
+  armed = c->enabled && (c->committed[3] & 1) && !c->fired;
+  return c->enabled | (c->draining << 1) | (c->pending << 2) | (armed << 3) | (c->fired << 4);
+}
+
+/* Frames and records */
+
+void hth_m_frame_sample(int ch, int n, int tdata) {
+  chan_t *c = chan_at(ch);
+  if (c && n >= 0 && n < NMAX) c->sample[n] = tdata;
+}
+
+static void put16(uint8_t *p, uint32_t v) {
+  p[0] = (uint8_t)v;
+  p[1] = (uint8_t)(v >> 8);
+}
+
+static void put32(uint8_t *p, uint32_t v) {
+  put16(p, v);
+  put16(p + 2, v >> 16);
+}
+
+static void build_header(chan_t *c, int ch, const cfg_t *cfg, int kind, int seq, long long stamp,
+                         int flags) {
+  uint8_t *h = c->rec;
+  int i;
+  memset(h, 0, HDR_BYTES);
+  h[0] = (uint8_t)kind;
+  h[1] = (uint8_t)ch;
+  h[2] = (uint8_t)cfg->log2n;
+  h[3] = (uint8_t)(kind == KIND_TRACE ? cfg->log2p : 0);
+  put32(h + 4, (uint32_t)seq);
+  put32(h + 8, (uint32_t)((unsigned long long)stamp & 0xFFFFFFFFu));
+  put32(h + 12, (uint32_t)((unsigned long long)stamp >> 32));
+  put16(h + 16, (uint32_t)(c->bexp & 0xFFFF));
+  put16(h + 18, (uint32_t)flags);
+  put32(h + 20, (uint32_t)payload_bytes(cfg));
+  h[24] = (uint8_t)cfg->detector;
+  h[25] = (uint8_t)cfg->mode;
+  h[26] = (uint8_t)cfg->avg_shift;
+  h[27] = (uint8_t)cfg->win_table;
+  put16(h + 28, (uint32_t)cfg->hop);
+  for (i = 0; i < PEAKS; i++) put32(h + 32 + 4 * i, 0x0000FFFFu);
+}
+
+/* Pick the eight largest local maxima, lower index first on equal values */
+static void write_peaks(chan_t *c, int points) {
+  int index[PEAKS];
+  int count = 0;
+  int j, i;
+  for (j = 0; j < points; j++) {
+    uint16_t v = c->point[j];
+    int left = j == 0 || v > c->point[j - 1];
+    int right = j == points - 1 || v > c->point[j + 1];
+    if (!(left && right)) continue;
+    for (i = count; i > 0 && c->point[index[i - 1]] < v; i--)
+      if (i < PEAKS) index[i] = index[i - 1];
+    if (i < PEAKS) {
+      index[i] = j;
+      if (count < PEAKS) count++;
+    }
+  }
+  for (i = 0; i < count; i++) {
+    put16(c->rec + 32 + 4 * i, (uint32_t)index[i]);
+    put16(c->rec + 34 + 4 * i, c->point[index[i]]);
+  }
+}
+
+static int detect(const chan_t *c, const cfg_t *cfg, int j) {
+  int log2d = cfg->log2n - cfg->log2p;
+  int span = 1 << log2d;
+  int first = j * span;
+  int k;
+  uint32_t best = 0;
+  uint32_t sum = 0;
+  if (cfg->detector == 1) return c->logv[first];
+
+  for (k = first; k < first + span; k++) {
+    if (c->logv[k] > best) best = c->logv[k];
+    sum += c->logv[k];
+  }
+  return cfg->detector == 0 ? (int)best : (int)(sum >> log2d);
+}
+
+int hth_m_frame_run(int ch, int seq, long long stamp, int discont) {
+  chan_t *c = chan_at(ch);
+  cfg_t cfg;
+  int n_points, points, tr_base;
+  int n, k, j;
+  int restart, record, flags;
+  uint32_t block_len = 1;
+
+  if (!c) return 0;
+
+  /* Take a pending commit at this frame start */
+  if (c->pending) {
+    take_set(c, c->staged);
+    c->pending = 0;
+  }
+  decode(c->committed, &cfg);
+  n_points = 1 << cfg.log2n;
+
+  /* Window and transform */
+  hth_m_fft_clear();
+  for (n = 0; n < n_points; n++) {
+    int32_t i_part = (int16_t)((uint32_t)c->sample[n] >> 16);
+    int32_t q_part = (int16_t)((uint32_t)c->sample[n] & 0xFFFF);
+    int32_t w = hth_m_window(cfg.win_table, cfg.log2n, cfg.win_base, n);
+    hth_m_fft_put(n, i_part * w, q_part * w);
+  }
+  hth_m_fft_run(cfg.log2n);
+  c->bexp = fft_e;
+  for (k = 0; k < n_points; k++) {
+    c->bin[k][0] = fft_out[k][0];
+    c->bin[k][1] = fft_out[k][1];
+  }
+  c->hit = 0;
+  c->fire = 0;
+
+  /* Raw bins */
+  if (cfg.raw) {
+    build_header(c, ch, &cfg, KIND_RAW, seq, stamp, discont ? FLAG_DISCONT : 0);
+    for (k = 0; k < n_points; k++) {
+      put32(c->rec + HDR_BYTES + 8 * k, (uint32_t)c->bin[k][0]);
+      put32(c->rec + HDR_BYTES + 8 * k + 4, (uint32_t)c->bin[k][1]);
+    }
+    c->rec_len = HDR_BYTES + payload_bytes(&cfg);
+    return 1;
+  }
+
+  /* Log, detector and mask */
+  points = 1 << cfg.log2p;
+  tr_base = c->stat[1] & 0x1FFF;
+  for (k = 0; k < n_points; k++) c->logv[k] = (uint16_t)hth_m_log(c->bin[k][0], c->bin[k][1], c->bexp);
+  for (j = 0; j < points; j++) {
+    int v = detect(c, &cfg, j);
+    c->live[j] = (uint16_t)v;
+    if (cfg.arm && v > mask_mem[(tr_base + j) % MASK_POINTS]) c->hit = 1;
+  }
+  if (c->hit && !c->fired) {
+    c->fire = 1;
+    c->fired = 1;
+  }
+
+  /* Update the trace state */
+  restart = c->restart_pending;
+  c->restart_pending = 0;
+  if (restart) c->block_count = 0;
+  if (cfg.mode == MODE_BLOCK) block_len = 1u << cfg.avg_shift;
+  record = 1;
+  for (j = 0; j < points; j++) {
+    int32_t v = c->live[j];
+    int32_t live = v << 8;
+    int32_t *s = &c->trace[j];
+    switch (cfg.mode) {
+      case MODE_EXP:
+        *s = restart ? live : *s + (int32_t)asr((int64_t)live - *s, cfg.avg_shift);
+        break;
+      case MODE_BLOCK:
+        *s = (c->block_count % block_len == 0) ? v : *s + v;
+        break;
+      case MODE_MAX:
+        *s = (restart || live > *s) ? live : *s;
+        break;
+      case MODE_MIN:
+        *s = (restart || live < *s) ? live : *s;
+        break;
+      default:
+        *s = live;
+        break;
+    }
+    c->point[j] = (uint16_t)(cfg.mode == MODE_BLOCK ? *s >> cfg.avg_shift : *s >> 8);
+  }
+  if (cfg.mode == MODE_BLOCK) record = (c->block_count % block_len) == block_len - 1;
+  c->block_count++;
+
+  /* Carry the flags of frames without a record into the next record */
+  flags = c->carried_flags | (discont ? FLAG_DISCONT : 0) | (c->hit ? FLAG_HIT : 0) |
+          (restart ? FLAG_RESTART : 0) | (c->fire ? FLAG_FIRED : 0);
+  if (!record) {
+    c->carried_flags = flags;
+    return 0;
+  }
+  c->carried_flags = 0;
+
+  build_header(c, ch, &cfg, KIND_TRACE, seq, stamp, flags);
+  write_peaks(c, points);
+  for (j = 0; j < points; j++) put16(c->rec + HDR_BYTES + 2 * j, c->point[j]);
+  c->rec_len = HDR_BYTES + payload_bytes(&cfg);
+  return 1;
+}
+
+int hth_m_rec_len(int ch) {
+  chan_t *c = chan_at(ch);
+  return c ? c->rec_len : 0;
+}
+
+int hth_m_rec_byte(int ch, int i) {
+  chan_t *c = chan_at(ch);
+  return (c && i >= 0 && i < c->rec_len) ? c->rec[i] : 0;
+}
+
+int hth_m_frame_bexp(int ch) {
+  chan_t *c = chan_at(ch);
+  return c ? c->bexp : 0;
+}
+
+int hth_m_frame_bin_re(int ch, int k) {
+  chan_t *c = chan_at(ch);
+  return (c && k >= 0 && k < NMAX) ? c->bin[k][0] : 0;
+}
+
+int hth_m_frame_bin_im(int ch, int k) {
+  chan_t *c = chan_at(ch);
+  return (c && k >= 0 && k < NMAX) ? c->bin[k][1] : 0;
+}
+
+int hth_m_frame_bin_log(int ch, int k) {
+  chan_t *c = chan_at(ch);
+  return (c && k >= 0 && k < NMAX) ? c->logv[k] : 0;
+}
+
+int hth_m_frame_point(int ch, int j) {
+  chan_t *c = chan_at(ch);
+  return (c && j >= 0 && j < NMAX) ? c->live[j] : 0;
+}
+
+int hth_m_frame_trace(int ch, int j) {
+  chan_t *c = chan_at(ch);
+  return (c && j >= 0 && j < NMAX) ? c->point[j] : 0;
+}
+
+int hth_m_frame_hit(int ch) {
+  chan_t *c = chan_at(ch);
+  return c ? c->hit : 0;
+}
+
+int hth_m_frame_fired(int ch) {
+  chan_t *c = chan_at(ch);
+  return c ? c->fire : 0;
+}
