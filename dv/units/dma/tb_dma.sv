@@ -1,0 +1,580 @@
+// Result DMA testbench
+
+`timescale 1ns / 1ps
+
+module tb_dma;
+  import hth_pkg::*;
+
+  localparam int unsigned NUM_SRC = NUM_ENG;
+  localparam int unsigned WATCHDOG = 3_000_000;
+
+  logic                                         clk;
+  logic                                         rst_n;
+
+  static_cfg_t [    NUM_CH-1:0]                 scfg;
+  logic        [    NUM_CH-1:0]                 ch_reset;
+  logic        [   NUM_SRC-1:0]                 rec_valid;
+  logic        [   NUM_SRC-1:0]                 rec_ready;
+  rec_beat_t   [   NUM_SRC-1:0]                 rec;
+  logic        [   NUM_SRC-1:0][ REC_BEATS_W:0] fifo_free;
+  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] cons_idx;
+  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] prod_idx;
+  ch_evt_t     [    NUM_CH-1:0]                 evt;
+
+  logic                                         awvalid;
+  logic                                         awready;
+  logic        [  AXI_ID_W-1:0]                 awid;
+  logic        [AXI_ADDR_W-1:0]                 awaddr;
+  logic        [           7:0]                 awlen;
+  logic        [           2:0]                 awsize;
+  logic        [           1:0]                 awburst;
+  logic                                         awlock;
+  logic        [           3:0]                 awcache;
+  logic        [           2:0]                 awprot;
+  logic        [           3:0]                 awqos;
+  logic                                         wvalid;
+  logic                                         wready;
+  logic        [AXI_DATA_W-1:0]                 wdata;
+  logic        [AXI_STRB_W-1:0]                 wstrb;
+  logic                                         wlast;
+  logic                                         bvalid;
+  logic                                         bready;
+  logic        [  AXI_ID_W-1:0]                 bid;
+  logic        [           1:0]                 bresp;
+
+  hth_dma dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_static_cfg(scfg),
+      .i_ch_reset  (ch_reset),
+      .i_rec_valid (rec_valid),
+      .o_rec_ready (rec_ready),
+      .i_rec       (rec),
+      .o_fifo_free (fifo_free),
+      .i_cons_idx  (cons_idx),
+      .o_prod_idx  (prod_idx),
+      .o_m_awvalid (awvalid),
+      .i_m_awready (awready),
+      .o_m_awid    (awid),
+      .o_m_awaddr  (awaddr),
+      .o_m_awlen   (awlen),
+      .o_m_awsize  (awsize),
+      .o_m_awburst (awburst),
+      .o_m_awlock  (awlock),
+      .o_m_awcache (awcache),
+      .o_m_awprot  (awprot),
+      .o_m_awqos   (awqos),
+      .o_m_wvalid  (wvalid),
+      .i_m_wready  (wready),
+      .o_m_wdata   (wdata),
+      .o_m_wstrb   (wstrb),
+      .o_m_wlast   (wlast),
+      .i_m_bvalid  (bvalid),
+      .o_m_bready  (bready),
+      .i_m_bid     (bid),
+      .i_m_bresp   (bresp),
+      .o_evt       (evt)
+  );
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  int unsigned cycle;
+  int unsigned errors;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 20) begin
+      $display("ERROR cycle %0d: %s", cycle, msg);
+    end
+  endtask
+
+  // Test knobs
+  int unsigned n_records;
+  int unsigned aw_ready_pct;
+  int unsigned w_ready_pct;
+  int unsigned b_delay_max;
+  int unsigned err_pct;
+  int unsigned cons_pct;
+  logic        stop_sources;
+
+  // Expected layout of accepted records
+  typedef struct {
+    int unsigned id;
+    int unsigned ch;
+    int unsigned idx;
+    int unsigned beats;
+    logic [31:0] slot;
+  } exp_rec_t;
+
+  exp_rec_t                     pending         [NUM_CH]          [$];
+  logic        [AXI_DATA_W-1:0] exp_mem         [logic    [31:0]];
+  bit                           exp_written     [logic    [31:0]];
+  bit                           exp_acked       [logic    [31:0]];
+  int unsigned                  resv_model      [NUM_CH];
+  int unsigned                  n_accepted;
+  int unsigned                  n_dropped_model [NUM_CH];
+  int unsigned                  n_big_model     [NUM_CH];
+  int unsigned                  n_axierr_model  [NUM_CH];
+  int unsigned                  n_drop_evt      [NUM_CH];
+  int unsigned                  n_cfgerr_evt    [NUM_CH];
+  int unsigned                  n_axierr_evt    [NUM_CH];
+  int unsigned                  n_done_evt      [NUM_CH];
+  int unsigned                  n_published;
+  int unsigned                  max_outstanding;
+  int unsigned                  n_bursts;
+  int unsigned                  n_page_splits;
+
+  function automatic logic [AXI_DATA_W-1:0] beat_data(int unsigned id, int unsigned ch,
+                                                      int unsigned b);
+    logic [31:0] h;
+    h = (id * 32'h9E37_79B1) ^ (b * 32'h85EB_CA6B) ^ (ch << 28);
+    return {id[31:0], b[31:0], h, ~h ^ 32'h5A5A_0000};
+  endfunction
+
+  function automatic int unsigned ring_next(int unsigned idx, int unsigned count);
+    return (idx + 1 == count) ? 0 : idx + 1;
+  endfunction
+
+  function automatic int ch_of_addr(logic [31:0] addr);
+    for (int c = 0; c < NUM_CH; c++) begin
+      longint unsigned lo = scfg[c].ring_base;
+      longint unsigned hi = lo + (longint'(scfg[c].slot_count) << scfg[c].slot_log2);
+      if (addr >= lo && addr < hi) return c;
+    end
+    return -1;
+  endfunction
+
+  // Ring configuration: rings near 4 KB boundaries with few slots
+  task automatic configure();
+    for (int c = 0; c < NUM_CH; c++) begin
+      int unsigned log2;
+      log2 = 7 + ($urandom % 8);
+      scfg[c] = '0;
+      scfg[c].ring_base = 32'h1000_0000 + c * 32'h0100_0000 + (($urandom % 64) * 64);
+      scfg[c].slot_log2 = SLOT_LOG2_W'(log2);
+      scfg[c].slot_count = RING_IDX_W'(2 + ($urandom % 6));
+      $display("config ch %0d ring %h slot %0d bytes x %0d", c, scfg[c].ring_base, 1 << log2,
+               scfg[c].slot_count);
+    end
+  endtask
+
+  // Sources: trace-like records back to back after a free-space check,
+  // raw-like records with random gaps
+  int unsigned next_id;
+  int          busy_ch [NUM_SRC];
+  int unsigned sent    [NUM_SRC];
+
+  task automatic run_source(int s);
+    int unsigned ch, beats, id, max_beats;
+    bit raw, ok;
+    while (!stop_sources && sent[s] < n_records) begin
+      do begin
+        ch = $urandom % NUM_CH;
+      end while (busy_ch[1-s] == int'(ch));
+      busy_ch[s] = ch;
+      raw = ($urandom % 100) < 25;
+      max_beats = 1 << (scfg[ch].slot_log2 - 4);
+      if (max_beats > 2052) max_beats = 2052;
+      case ($urandom % 10)
+        0: beats = max_beats + 1 + ($urandom % 8);
+        1, 2: beats = 5 + ($urandom % (max_beats - 4));
+        default: beats = 5 + ($urandom % 36);
+      endcase
+      if (beats > 2052) beats = 2052;
+      if (!raw && beats > 516) beats = 516;
+      id = next_id++;
+      if (!raw) begin
+        while (int'(fifo_free[s]) < int'(beats)) @(posedge clk);
+      end
+      for (int b = 0; b < int'(beats); b++) begin
+        rec_valid[s] <= 1'b1;
+        rec[s].ch    <= CH_W'(ch);
+        rec[s].beats <= REC_BEATS_W'(beats);
+        rec[s].first <= (b == 0);
+        rec[s].last  <= (b == int'(beats) - 1);
+        rec[s].data  <= beat_data(id, ch, b);
+        do begin
+          @(posedge clk);
+          ok = rec_ready[s];
+          if (!raw && !ok) fail($sformatf("source %0d stalled inside a checked record", s));
+        end while (!ok);
+        if (raw && ($urandom % 4) == 0) begin
+          rec_valid[s] <= 1'b0;
+          repeat ($urandom % 4) @(posedge clk);
+        end
+      end
+      rec_valid[s] <= 1'b0;
+      busy_ch[s] = -1;
+      sent[s]++;
+      repeat ($urandom % 3) @(posedge clk);
+    end
+  endtask
+
+  // Reference ring model, one cycle after the first beat as the DMA decides
+  logic [NUM_SRC-1:0] first_seen;
+  int unsigned first_ch[NUM_SRC], first_beats[NUM_SRC], first_id[NUM_SRC];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (first_seen[s]) begin
+          int unsigned c;
+          exp_rec_t e;
+          c = first_ch[s];
+          if (longint'(first_beats[s]) * 16 > (longint'(1) << scfg[c].slot_log2)) begin
+            n_big_model[c]++;
+          end else if (ring_next(resv_model[c], scfg[c].slot_count) == cons_idx[c]) begin
+            n_dropped_model[c]++;
+          end else begin
+            e.id = first_id[s];
+            e.ch = c;
+            e.idx = resv_model[c];
+            e.beats = first_beats[s];
+            e.slot = scfg[c].ring_base + (resv_model[c] << scfg[c].slot_log2);
+            for (int b = 0; b < int'(e.beats); b++) begin
+              logic [31:0] a;
+              a = (b < int'(e.beats) - 4) ? e.slot + 64 + 16 * b :
+                  e.slot + 16 * (b - (int'(e.beats) - 4));
+              if (exp_mem.exists(a)) fail($sformatf("slot %h reused before publication", a));
+              exp_mem[a] = beat_data(e.id, c, b);
+              exp_written[a] = 1'b0;
+              exp_acked[a] = 1'b0;
+            end
+            pending[c].push_back(e);
+            resv_model[c] = ring_next(resv_model[c], scfg[c].slot_count);
+            n_accepted++;
+          end
+        end
+      end
+      for (int s = 0; s < NUM_SRC; s++) begin
+        first_seen[s] <= rec_valid[s] && rec_ready[s] && rec[s].first;
+        first_ch[s] <= rec[s].ch;
+        first_beats[s] <= rec[s].beats;
+        first_id[s] <= rec[s].data[127:96];
+      end
+    end else begin
+      first_seen <= '0;
+    end
+  end
+
+  // AXI4 memory model: random stalls, in-order responses with random delays
+  typedef struct {
+    logic [31:0] addr;
+    int unsigned len;
+  } aw_ent_t;
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic last;
+  } w_ent_t;
+  typedef struct {
+    int unsigned due;
+    logic [1:0]  resp;
+    logic [31:0] addr;
+    int unsigned len;
+  } b_ent_t;
+
+  aw_ent_t     aw_q        [$];
+  w_ent_t      w_q         [$];
+  b_ent_t      b_q         [$];
+  int unsigned outstanding;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      aw_q.delete();
+      w_q.delete();
+      b_q.delete();
+      outstanding = 0;
+    end else begin
+      // Address handshake
+      if (awvalid && awready) begin
+        aw_ent_t a;
+        a.addr = awaddr;
+        a.len  = awlen + 1;
+        n_bursts++;
+        if (awid != 0 || awsize != 3'd4 || awburst != 2'd1 || awlock || awcache != 4'b0011 ||
+            awprot != 0 || awqos != 0)
+          fail($sformatf("fixed AW field wrong at %h", awaddr));
+        if (awlen > 15) fail($sformatf("burst of %0d beats", a.len));
+        if (awaddr[3:0] != 0) fail($sformatf("unaligned burst %h", awaddr));
+        if ((awaddr & 32'hFFF) + a.len * 16 > 4096)
+          fail($sformatf("burst %h of %0d beats crosses 4 KB", awaddr, a.len));
+        if ((awaddr & 32'hFFF) + a.len * 16 == 4096 && a.len < 16) n_page_splits++;
+        if (ch_of_addr(awaddr) < 0 || ch_of_addr(awaddr) != ch_of_addr(awaddr + a.len * 16 - 1))
+          fail($sformatf("burst %h outside a ring", awaddr));
+        aw_q.push_back(a);
+        outstanding++;
+        if (outstanding > max_outstanding) max_outstanding = outstanding;
+        if (outstanding > AXI_MAX_OUTSTANDING)
+          fail($sformatf("%0d bursts outstanding", outstanding));
+      end
+      if (wvalid && wready) begin
+        w_ent_t w;
+        w.data = wdata;
+        w.last = wlast;
+        if (wstrb != '1) fail("write strobes not all set");
+        w_q.push_back(w);
+      end
+      // Retire complete bursts into memory
+      while (aw_q.size() > 0 && w_q.size() >= aw_q[0].len) begin
+        aw_ent_t a;
+        b_ent_t  bq;
+        a = aw_q.pop_front();
+        for (int i = 0; i < int'(a.len); i++) begin
+          w_ent_t w;
+          logic [31:0] ad;
+          w  = w_q.pop_front();
+          ad = a.addr + 16 * i;
+          if (w.last != (i == int'(a.len) - 1))
+            fail($sformatf("WLAST %0d on beat %0d of %0d", w.last, i, a.len));
+          if (!exp_mem.exists(ad)) begin
+            fail($sformatf("write to %h, which no accepted record owns", ad));
+          end else begin
+            if (w.data !== exp_mem[ad])
+              fail($sformatf("data at %h: %h, expected %h", ad, w.data, exp_mem[ad]));
+            if (exp_written[ad]) fail($sformatf("address %h written twice", ad));
+            exp_written[ad] = 1'b1;
+          end
+        end
+        bq.due  = cycle + ($urandom % (b_delay_max + 1));
+        bq.addr = a.addr;
+        bq.len  = a.len;
+        bq.resp = 2'd0;
+        if (($urandom % 100) < err_pct) bq.resp = ($urandom % 2) ? 2'd2 : 2'd3;
+        else if (($urandom % 8) == 0) bq.resp = 2'd1;
+        b_q.push_back(bq);
+      end
+      // Response handshake
+      if (bvalid && bready) begin
+        b_ent_t bq;
+        bq = b_q.pop_front();
+        outstanding--;
+        if (bq.resp[1]) n_axierr_model[ch_of_addr(bq.addr)]++;
+        for (int i = 0; i < int'(bq.len); i++) exp_acked[bq.addr+16*i] = 1'b1;
+      end
+      awready <= ($urandom % 100) < aw_ready_pct;
+      wready  <= ($urandom % 100) < w_ready_pct;
+      if (b_q.size() > 0 && b_q[0].due <= cycle) begin
+        bvalid <= 1'b1;
+        bresp  <= b_q[0].resp;
+      end else begin
+        bvalid <= 1'b0;
+        bresp  <= 2'bxx;
+      end
+    end
+  end
+  assign bid = '0;
+
+  // Publication monitor and events
+  logic [NUM_CH-1:0][RING_IDX_W-1:0] prod_seen;
+  logic [NUM_CH-1:0] ch_reset_seen;
+  always @(posedge clk) begin
+    ch_reset_seen <= ch_reset;
+    if (rst_n && ch_reset_seen == '0) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (evt[c].record_drop) n_drop_evt[c]++;
+        if (evt[c].cfg_err) n_cfgerr_evt[c]++;
+        if (evt[c].axi_err) n_axierr_evt[c]++;
+        if (evt[c].record_done) n_done_evt[c]++;
+        if (evt[c].record_done != (prod_idx[c] != prod_seen[c]))
+          fail($sformatf(
+               "ch %0d record_done %0d with producer index %0d -> %0d",
+               c,
+               evt[c].record_done,
+               prod_seen[c],
+               prod_idx[c]
+               ));
+        if (prod_idx[c] != prod_seen[c]) begin
+          exp_rec_t e;
+          if (prod_idx[c] != ring_next(prod_seen[c], scfg[c].slot_count))
+            fail($sformatf("ch %0d producer index jumped %0d -> %0d", c, prod_seen[c], prod_idx[c]
+                 ));
+          if (pending[c].size() == 0) begin
+            fail($sformatf("ch %0d published a record that was not accepted", c));
+          end else begin
+            e = pending[c].pop_front();
+            if (e.idx != prod_seen[c])
+              fail($sformatf("ch %0d published slot %0d, expected %0d", c, prod_seen[c], e.idx));
+            for (int b = 0; b < int'(e.beats); b++) begin
+              logic [31:0] a;
+              a = (b < int'(e.beats) - 4) ? e.slot + 64 + 16 * b :
+                  e.slot + 16 * (b - (int'(e.beats) - 4));
+              if (!exp_written[a] || !exp_acked[a])
+                fail($sformatf(
+                     "ch %0d record %0d published with beat %0d at %h %s",
+                     c,
+                     e.id,
+                     b,
+                     a,
+                     exp_written[a] ? "unacknowledged" : "unwritten"
+                     ));
+              exp_mem.delete(a);
+              exp_written.delete(a);
+              exp_acked.delete(a);
+            end
+            n_published++;
+          end
+        end
+      end
+    end
+    prod_seen <= prod_idx;
+  end
+
+  // Consumer: reads published slots at a varying pace
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cons_idx <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (ch_reset[c]) cons_idx[c] <= '0;
+        else if (cons_idx[c] != prod_idx[c] && ($urandom % 100) < cons_pct) begin
+          cons_idx[c] <= RING_IDX_W'(ring_next(cons_idx[c], scfg[c].slot_count));
+        end
+      end
+    end
+  end
+
+  // Reset values of the AXI outputs
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 1 && (awvalid || wvalid || bready))
+      fail("AXI valid or ready high in reset");
+  end
+
+  task automatic drain();
+    int unsigned t0;
+    t0 = cycle;
+    while ((pending[0].size() + pending[1].size() + pending[2].size() + pending[3].size() +
+            pending[4].size() + pending[5].size() + pending[6].size() + pending[7].size()) != 0 ||
+           aw_q.size() != 0 || b_q.size() != 0) begin
+      @(posedge clk);
+      if (cycle - t0 > 200000) begin
+        fail("records not published after the sources stopped");
+        break;
+      end
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic run_phase(string name, int unsigned records);
+    n_records = records;
+    sent[0] = 0;
+    sent[1] = 0;
+    stop_sources = 1'b0;
+    $display(
+        "phase %s: %0d records per source, AW %0d%% W %0d%% ready, B delay <= %0d, %0d%% errors, consumer %0d%%",
+        name, records, aw_ready_pct, w_ready_pct, b_delay_max, err_pct, cons_pct);
+    fork
+      run_source(0);
+      run_source(1);
+    join
+    cons_pct = 100;
+    drain();
+    $display("phase %s: done at cycle %0d, %0d published, %0d bursts", name, cycle, n_published,
+             n_bursts);
+  endtask
+
+  initial begin
+    int unsigned drops, bigs, axierrs;
+    rst_n = 1'b0;
+    ch_reset = '0;
+    rec_valid = '0;
+    rec = '0;
+    bresp = '0;
+    busy_ch[0] = -1;
+    busy_ch[1] = -1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      resv_model[c] = 0;
+      n_dropped_model[c] = 0;
+      n_big_model[c] = 0;
+      n_axierr_model[c] = 0;
+      n_drop_evt[c] = 0;
+      n_cfgerr_evt[c] = 0;
+      n_axierr_evt[c] = 0;
+      n_done_evt[c] = 0;
+    end
+    configure();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    ch_reset <= '1;
+    @(posedge clk);
+    ch_reset <= '0;
+    @(posedge clk);
+
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_delay_max = 0;
+    err_pct = 0;
+    cons_pct = 100;
+    run_phase("open", 60);
+
+    aw_ready_pct = 40;
+    w_ready_pct = 60;
+    b_delay_max = 40;
+    err_pct = 5;
+    cons_pct = 3;
+    run_phase("stalls", 150);
+
+    // Restart every ring from slot 0
+    for (int c = 0; c < NUM_CH; c++) resv_model[c] = 0;
+    ch_reset <= '1;
+    @(posedge clk);
+    ch_reset <= '0;
+    repeat (2) @(posedge clk);
+    for (int c = 0; c < NUM_CH; c++)
+    if (prod_idx[c] != 0) fail($sformatf("ch %0d producer index %0d after reset", c, prod_idx[c]));
+
+    aw_ready_pct = 80;
+    w_ready_pct = 30;
+    b_delay_max = 100;
+    err_pct = 10;
+    cons_pct = 20;
+    run_phase("slow", 120);
+
+    drops = 0;
+    bigs = 0;
+    axierrs = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (n_drop_evt[c] != n_dropped_model[c])
+        fail($sformatf("ch %0d record drops %0d, expected %0d", c, n_drop_evt[c], n_dropped_model[c]
+             ));
+      if (n_cfgerr_evt[c] != n_big_model[c])
+        fail($sformatf("ch %0d cfg errors %0d, expected %0d", c, n_cfgerr_evt[c], n_big_model[c]));
+      if (n_axierr_evt[c] != n_axierr_model[c])
+        fail($sformatf("ch %0d AXI errors %0d, expected %0d", c, n_axierr_evt[c], n_axierr_model[c]
+             ));
+      drops += n_dropped_model[c];
+      bigs += n_big_model[c];
+      axierrs += n_axierr_model[c];
+    end
+    if (n_published != n_accepted)
+      fail($sformatf("%0d records published, %0d accepted", n_published, n_accepted));
+    if (exp_mem.size() != 0) fail($sformatf("%0d expected beats never published", exp_mem.size()));
+    if (drops == 0) fail("no full-ring drop was exercised");
+    if (bigs == 0) fail("no oversized record was exercised");
+    if (axierrs == 0) fail("no error response was exercised");
+    if (n_page_splits == 0) fail("no burst was cut at a 4 KB boundary");
+    $display(
+        "records: %0d published, %0d dropped on a full ring, %0d oversized, %0d error responses, %0d bursts cut at 4 KB",
+        n_published, drops, bigs, axierrs, n_page_splits);
+    $display("RESULT dma_max_outstanding %0d bursts (target at most %0d)", max_outstanding,
+             AXI_MAX_OUTSTANDING);
+    if (errors == 0) $display("TEST PASSED dma: %0d records checked beat by beat", n_published);
+    else $display("TEST FAILED dma: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

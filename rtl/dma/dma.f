@@ -1,0 +1,2 @@
+rtl/dma/hth_dma_src.sv
+rtl/dma/hth_dma.sv

@@ -1,0 +1,474 @@
+// Result DMA and AXI4 write master
+
+module hth_dma
+  import hth_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input static_cfg_t [NUM_CH-1:0] i_static_cfg,
+    input logic        [NUM_CH-1:0] i_ch_reset,
+
+    input  logic      [NUM_ENG-1:0]                 i_rec_valid,
+    output logic      [NUM_ENG-1:0]                 o_rec_ready,
+    input  rec_beat_t [NUM_ENG-1:0]                 i_rec,
+    output logic      [NUM_ENG-1:0][ REC_BEATS_W:0] o_fifo_free,
+    input  logic      [ NUM_CH-1:0][RING_IDX_W-1:0] i_cons_idx,
+    output logic      [ NUM_CH-1:0][RING_IDX_W-1:0] o_prod_idx,
+
+    output logic                  o_m_awvalid,
+    input  logic                  i_m_awready,
+    output logic [  AXI_ID_W-1:0] o_m_awid,
+    output logic [AXI_ADDR_W-1:0] o_m_awaddr,
+    output logic [           7:0] o_m_awlen,
+    output logic [           2:0] o_m_awsize,
+    output logic [           1:0] o_m_awburst,
+    output logic                  o_m_awlock,
+    output logic [           3:0] o_m_awcache,
+    output logic [           2:0] o_m_awprot,
+    output logic [           3:0] o_m_awqos,
+    output logic                  o_m_wvalid,
+    input  logic                  i_m_wready,
+    output logic [AXI_DATA_W-1:0] o_m_wdata,
+    output logic [AXI_STRB_W-1:0] o_m_wstrb,
+    output logic                  o_m_wlast,
+    input  logic                  i_m_bvalid,
+    output logic                  o_m_bready,
+    input  logic [  AXI_ID_W-1:0] i_m_bid,
+    input  logic [           1:0] i_m_bresp,
+
+    output ch_evt_t [NUM_CH-1:0] o_evt
+);
+
+  localparam int unsigned NUM_SRC = NUM_ENG;
+  localparam int unsigned WDATA_DEPTH = 4;
+  localparam int unsigned WDATA_CNT_W = $clog2(WDATA_DEPTH + 1);
+
+  // Burst bookkeeping, in issue order
+  typedef struct packed {
+    logic [CH_W-1:0] ch;
+    logic            rec_last;
+    logic            no_resp;
+  } resp_ent_t;
+
+  typedef struct packed {
+    logic       src;
+    logic [4:0] len;
+    logic       discard;
+  } wbeat_ent_t;
+
+  typedef struct packed {
+    logic                  last;
+    logic [AXI_DATA_W-1:0] data;
+  } wdata_t;
+
+  // Ring state
+  logic       [     NUM_CH-1:0][   AXI_ADDR_W:0] ring_end_r;
+  logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] resv_idx_r;
+  logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] resv_idx_nxt;
+  logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] issue_idx_r;
+  logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] issue_idx_nxt;
+  logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] prod_idx_r;
+  logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] prod_idx_nxt;
+
+  // Slot decisions
+  logic       [    NUM_SRC-1:0]                  stg_first;
+  logic       [    NUM_SRC-1:0][       CH_W-1:0] stg_ch;
+  logic       [    NUM_SRC-1:0][REC_BEATS_W-1:0] stg_beats;
+  logic       [    NUM_SRC-1:0]                  stg_keep;
+  logic       [    NUM_SRC-1:0][ RING_IDX_W-1:0] stg_idx;
+  logic       [    NUM_SRC-1:0]                  stg_full;
+  logic       [    NUM_SRC-1:0]                  stg_big;
+
+  // Burst candidates and arbitration
+  logic       [    NUM_SRC-1:0]                  cand_valid;
+  logic       [    NUM_SRC-1:0][ AXI_ADDR_W-1:0] cand_addr;
+  logic       [    NUM_SRC-1:0][            4:0] cand_len;
+  logic       [    NUM_SRC-1:0][       CH_W-1:0] cand_ch;
+  logic       [    NUM_SRC-1:0][ RING_IDX_W-1:0] cand_idx;
+  logic       [    NUM_SRC-1:0]                  cand_rec_last;
+  logic       [    NUM_SRC-1:0]                  cand_in_ring;
+  logic       [    NUM_SRC-1:0]                  eligible;
+  logic       [    NUM_SRC-1:0]                  grant;
+  logic                                          rr_r;
+  logic                                          issue_room;
+  logic                                          issue;
+  logic                                          issue_src;
+
+  // Address channel
+  logic                                          aw_valid_r;
+  logic       [ AXI_ADDR_W-1:0]                  aw_addr_r;
+  logic       [            7:0]                  aw_len_r;
+  logic       [       CH_W-1:0]                  aw_ch_r;
+
+  // Response tracking
+  resp_ent_t                                     resp_in;
+  resp_ent_t                                     resp_head;
+  logic                                          resp_push;
+  logic                                          resp_ready;
+  logic                                          resp_valid;
+  logic                                          resp_pop;
+  logic       [            3:0]                  resp_count;
+  logic                                          bready_r;
+  logic                                          b_take;
+
+  // Write data path
+  wbeat_ent_t                                    wbeat_in;
+  wbeat_ent_t                                    wbeat_head;
+  logic                                          wbeat_ready;
+  logic                                          wbeat_valid;
+  logic                                          wbeat_pop;
+  logic       [            3:0]                  wbeat_count;
+  logic       [            3:0]                  fetch_cnt_r;
+  logic                                          fetch;
+  logic       [    NUM_SRC-1:0]                  rd_en;
+  logic       [    NUM_SRC-1:0][ AXI_DATA_W-1:0] rd_data;
+  logic                                          pend_valid_r;
+  logic                                          pend_src_r;
+  logic                                          pend_last_r;
+  wdata_t                                        wdata_in;
+  wdata_t                                        wdata_out;
+  logic                                          wdata_ready;
+  logic       [WDATA_CNT_W-1:0]                  wdata_count;
+
+  ch_evt_t    [     NUM_CH-1:0]                  evt_r;
+  ch_evt_t    [     NUM_CH-1:0]                  evt_nxt;
+
+  function automatic logic [RING_IDX_W-1:0] ring_next(input logic [RING_IDX_W-1:0] idx,
+                                                      input logic [RING_IDX_W-1:0] count);
+    return (idx == count - 1'b1) ? '0 : idx + 1'b1;
+  endfunction
+
+  // Ring windows
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      ring_end_r[c] <= {1'b0, i_static_cfg[c].ring_base} +
+          ((AXI_ADDR_W + 1)'(i_static_cfg[c].slot_count) << i_static_cfg[c].slot_log2);
+    end
+  end
+
+  // Sources
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+    hth_dma_src u_src (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_rec_valid    (i_rec_valid[s]),
+        .o_rec_ready    (o_rec_ready[s]),
+        .i_rec          (i_rec[s]),
+        .o_fifo_free    (o_fifo_free[s]),
+        .o_stg_first    (stg_first[s]),
+        .o_stg_ch       (stg_ch[s]),
+        .o_stg_beats    (stg_beats[s]),
+        .i_stg_keep     (stg_keep[s]),
+        .i_stg_idx      (stg_idx[s]),
+        .i_static_cfg   (i_static_cfg),
+        .i_ring_end     (ring_end_r),
+        .o_cand_valid   (cand_valid[s]),
+        .o_cand_addr    (cand_addr[s]),
+        .o_cand_len     (cand_len[s]),
+        .o_cand_ch      (cand_ch[s]),
+        .o_cand_idx     (cand_idx[s]),
+        .o_cand_rec_last(cand_rec_last[s]),
+        .o_cand_in_ring (cand_in_ring[s]),
+        .i_cand_grant   (grant[s]),
+        .i_rd_en        (rd_en[s]),
+        .o_rd_data      (rd_data[s])
+    );
+  end
+
+  // Reserve slots; source 1 sees the slot that source 0 takes in the same cycle
+  always_comb begin
+    resv_idx_nxt = resv_idx_r;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      stg_idx[s] = resv_idx_nxt[stg_ch[s]];
+      stg_big[s] = ({17'd0, stg_beats[s], 4'b0000} > (33'd1 << i_static_cfg[stg_ch[s]].slot_log2));
+      stg_full[s] = (ring_next(stg_idx[s], i_static_cfg[stg_ch[s]].slot_count) ==
+                     i_cons_idx[stg_ch[s]]);
+      stg_keep[s] = !stg_big[s] && !stg_full[s];
+      if (stg_first[s] && stg_keep[s]) begin
+        resv_idx_nxt[stg_ch[s]] = ring_next(stg_idx[s], i_static_cfg[stg_ch[s]].slot_count);
+      end
+    end
+  end
+
+  // Pick one burst per cycle, alternating between sources
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      eligible[s] = cand_valid[s] &&
+          (!cand_rec_last[s] || (cand_idx[s] == issue_idx_r[cand_ch[s]]));
+    end
+  end
+
+  assign issue_room = resp_ready && wbeat_ready && (!aw_valid_r || i_m_awready);
+  assign issue_src  = eligible[rr_r] ? rr_r : !rr_r;
+  assign issue      = issue_room && (eligible != '0);
+
+  always_comb begin
+    grant = '0;
+    if (issue) begin
+      grant[issue_src] = 1'b1;
+    end
+  end
+
+  // Record order per channel: a record's last burst waits for the older records
+  always_comb begin
+    issue_idx_nxt = issue_idx_r;
+    if (issue && cand_rec_last[issue_src]) begin
+      issue_idx_nxt[cand_ch[issue_src]] =
+          ring_next(cand_idx[issue_src], i_static_cfg[cand_ch[issue_src]].slot_count);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_r <= 1'b0;
+    end else if (issue) begin
+      rr_r <= !issue_src;
+    end
+  end
+
+  // Address channel
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_valid_r <= 1'b0;
+    end else if (issue && cand_in_ring[issue_src]) begin
+      aw_valid_r <= 1'b1;
+    end else if (i_m_awready) begin
+      aw_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue && cand_in_ring[issue_src]) begin
+      aw_addr_r <= cand_addr[issue_src];
+      aw_len_r  <= 8'(cand_len[issue_src] - 1'b1);
+      aw_ch_r   <= cand_ch[issue_src];
+    end
+  end
+
+  assign o_m_awvalid = aw_valid_r;
+  assign o_m_awid    = '0;
+  assign o_m_awaddr  = aw_addr_r;
+  assign o_m_awlen   = aw_len_r;
+  assign o_m_awsize  = 3'd4;
+  assign o_m_awburst = 2'd1;
+  assign o_m_awlock  = 1'b0;
+  assign o_m_awcache = 4'b0011;
+  assign o_m_awprot  = '0;
+  assign o_m_awqos   = '0;
+
+  // Responses expected, one entry a burst; a burst outside its ring gets none
+  assign resp_push   = issue;
+  assign resp_in.ch  = cand_ch[issue_src];
+  assign resp_in.rec_last = cand_rec_last[issue_src];
+  assign resp_in.no_resp = !cand_in_ring[issue_src];
+
+  hth_fifo #(
+      .WIDTH($bits(resp_ent_t)),
+      .DEPTH(AXI_MAX_OUTSTANDING)
+  ) u_resp (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(resp_push),
+      .o_ready(resp_ready),
+      .i_data (resp_in),
+      .o_valid(resp_valid),
+      .i_ready(resp_pop),
+      .o_data (resp_head),
+      .o_count(resp_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bready_r <= 1'b0;
+    end else begin
+      bready_r <= 1'b1;
+    end
+  end
+
+  assign o_m_bready = bready_r && !(resp_valid && resp_head.no_resp);
+  assign b_take     = i_m_bvalid && o_m_bready;
+  assign resp_pop   = resp_valid && (resp_head.no_resp || b_take);
+
+  // Publish a record after its last response
+  always_comb begin
+    prod_idx_nxt = prod_idx_r;
+    if (resp_pop && resp_head.rec_last) begin
+      prod_idx_nxt[resp_head.ch] =
+          ring_next(prod_idx_r[resp_head.ch], i_static_cfg[resp_head.ch].slot_count);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resv_idx_r  <= '0;
+      issue_idx_r <= '0;
+      prod_idx_r  <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (i_ch_reset[c]) begin
+          resv_idx_r[c]  <= '0;
+          issue_idx_r[c] <= '0;
+          prod_idx_r[c]  <= '0;
+        end else begin
+          resv_idx_r[c]  <= resv_idx_nxt[c];
+          issue_idx_r[c] <= issue_idx_nxt[c];
+          prod_idx_r[c]  <= prod_idx_nxt[c];
+        end
+      end
+    end
+  end
+
+  assign o_prod_idx = prod_idx_r;
+
+  // Beats of issued bursts, in issue order
+  assign wbeat_in.src = issue_src;
+  assign wbeat_in.len = cand_len[issue_src];
+  assign wbeat_in.discard = !cand_in_ring[issue_src];
+
+  hth_fifo #(
+      .WIDTH($bits(wbeat_ent_t)),
+      .DEPTH(AXI_MAX_OUTSTANDING)
+  ) u_wbeat (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(issue),
+      .o_ready(wbeat_ready),
+      .i_data (wbeat_in),
+      .o_valid(wbeat_valid),
+      .i_ready(wbeat_pop),
+      .o_data (wbeat_head),
+      .o_count(wbeat_count)
+  );
+
+  // Read one beat a cycle while the data queue has room
+  assign fetch = wbeat_valid && ((32'(wdata_count) + 32'(pend_valid_r)) < WDATA_DEPTH);
+  assign wbeat_pop = fetch && (5'(fetch_cnt_r) == wbeat_head.len - 1'b1);
+
+  always_comb begin
+    rd_en = '0;
+    rd_en[wbeat_head.src] = fetch;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_cnt_r  <= '0;
+      pend_valid_r <= 1'b0;
+    end else begin
+      pend_valid_r <= fetch && !wbeat_head.discard;
+      if (wbeat_pop) begin
+        fetch_cnt_r <= '0;
+      end else if (fetch) begin
+        fetch_cnt_r <= fetch_cnt_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch) begin
+      pend_src_r  <= wbeat_head.src;
+      pend_last_r <= wbeat_pop;
+    end
+  end
+
+  assign wdata_in.last = pend_last_r;
+  assign wdata_in.data = rd_data[pend_src_r];
+
+  hth_fifo #(
+      .WIDTH($bits(wdata_t)),
+      .DEPTH(WDATA_DEPTH)
+  ) u_wdata (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(pend_valid_r),
+      .o_ready(wdata_ready),
+      .i_data (wdata_in),
+      .o_valid(o_m_wvalid),
+      .i_ready(i_m_wready),
+      .o_data (wdata_out),
+      .o_count(wdata_count)
+  );
+
+  assign o_m_wdata = wdata_out.data;
+  assign o_m_wlast = wdata_out.last;
+  assign o_m_wstrb = '1;
+
+  // Events
+  always_comb begin
+    evt_nxt = '0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (stg_first[s] && stg_big[s]) begin
+        evt_nxt[stg_ch[s]].cfg_err = 1'b1;
+      end else if (stg_first[s] && stg_full[s]) begin
+        evt_nxt[stg_ch[s]].record_drop = 1'b1;
+      end
+    end
+    if (issue && !cand_in_ring[issue_src]) begin
+      evt_nxt[cand_ch[issue_src]].cfg_err = 1'b1;
+    end
+    if (b_take && ((i_m_bresp == 2'd2) || (i_m_bresp == 2'd3))) begin
+      evt_nxt[resp_head.ch].axi_err = 1'b1;
+    end
+    if (resp_pop && resp_head.rec_last) begin
+      evt_nxt[resp_head.ch].record_done = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_r <= '0;
+    end else begin
+      evt_r <= evt_nxt;
+    end
+  end
+
+  assign o_evt = evt_r;
+
+`ifndef SYNTHESIS
+  logic [AXI_ADDR_W:0] aw_end;
+  assign aw_end = {1'b0, aw_addr_r} + {21'd0, aw_len_r + 1'b1, 4'b0000};
+
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(
+      o_m_awaddr
+  ) && $stable(
+      o_m_awlen
+  ))
+  else $error("hth_dma: address changed while stalled");
+  a_aw_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_awvalid |-> o_m_awlen < 8'd16)
+  else $error("hth_dma: burst of %0d beats", o_m_awlen + 1);
+  a_aw_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_awvalid |-> aw_addr_r[31:12] == 20'(32'(aw_end - 1'b1) >> 12))
+  else $error("hth_dma: burst at %h crosses a 4 KB boundary", aw_addr_r);
+  a_aw_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_awvalid |-> aw_addr_r >= i_static_cfg[aw_ch_r].ring_base && aw_end <= ring_end_r[aw_ch_r])
+  else $error("hth_dma: burst at %h outside the ring of channel %0d", aw_addr_r, aw_ch_r);
+  a_aw_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_awvalid |-> aw_addr_r[3:0] == 4'd0)
+  else $error("hth_dma: unaligned burst address %h", aw_addr_r);
+  a_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(resp_count) <= AXI_MAX_OUTSTANDING)
+  else $error("hth_dma: %0d bursts outstanding", resp_count);
+  a_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> resp_valid)
+  else $error("hth_dma: write response without a burst");
+  a_bid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> i_m_bid == '0)
+  else $error("hth_dma: response ID %0d", i_m_bid);
+  a_wdata_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_valid_r |-> wdata_ready)
+  else $error("hth_dma: write data queue overflow");
+  a_wbeat_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wbeat_count <= resp_count)
+  else $error("hth_dma: more bursts being read than outstanding");
+  a_same_ch_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stg_first[0] && stg_first[1] |-> stg_ch[0] != stg_ch[1])
+  else $warning("hth_dma: both sources start records of channel %0d", stg_ch[0]);
+`endif
+
+endmodule

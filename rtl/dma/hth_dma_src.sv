@@ -1,0 +1,387 @@
+// Record queue and burst former of one source
+
+module hth_dma_src
+  import hth_pkg::*;
+#(
+    parameter int unsigned DEPTH      = 2048,
+    parameter int unsigned DESC_DEPTH = 512
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic                      i_rec_valid,
+    output logic                      o_rec_ready,
+    input  rec_beat_t                 i_rec,
+    output logic      [REC_BEATS_W:0] o_fifo_free,
+
+    // Slot decision on a record's first beat
+    output logic                   o_stg_first,
+    output logic [       CH_W-1:0] o_stg_ch,
+    output logic [REC_BEATS_W-1:0] o_stg_beats,
+    input  logic                   i_stg_keep,
+    input  logic [ RING_IDX_W-1:0] i_stg_idx,
+
+    input static_cfg_t [NUM_CH-1:0]               i_static_cfg,
+    input logic        [NUM_CH-1:0][AXI_ADDR_W:0] i_ring_end,
+
+    // Next burst
+    output logic                  o_cand_valid,
+    output logic [AXI_ADDR_W-1:0] o_cand_addr,
+    output logic [           4:0] o_cand_len,
+    output logic [      CH_W-1:0] o_cand_ch,
+    output logic [RING_IDX_W-1:0] o_cand_idx,
+    output logic                  o_cand_rec_last,
+    output logic                  o_cand_in_ring,
+    input  logic                  i_cand_grant,
+
+    // Beat reads, data one cycle later
+    input  logic                  i_rd_en,
+    output logic [AXI_DATA_W-1:0] o_rd_data
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned DPTR_W = $clog2(DESC_DEPTH);
+  localparam int unsigned DCNT_W = $clog2(DESC_DEPTH + 1);
+  localparam int unsigned DESC_W = CH_W + RING_IDX_W + REC_BEATS_W;
+
+  typedef struct packed {
+    logic [CH_W-1:0]        ch;
+    logic [RING_IDX_W-1:0]  idx;
+    logic [REC_BEATS_W-1:0] beats;
+  } desc_t;
+
+  typedef enum logic [1:0] {
+    LD_IDLE   = 2'd0,
+    LD_READ   = 2'd1,
+    LD_OFFSET = 2'd2,
+    LD_BASE   = 2'd3
+  } load_state_e;
+
+  // Input stage
+  logic                          stg_valid_r;
+  rec_beat_t                     stg_beat_r;
+  logic                          drop_r;
+  logic                          accept;
+  logic                          keep;
+  logic                          ram_we;
+
+  // Queue pointers and counts
+  logic        [      PTR_W-1:0] wr_ptr_r;
+  logic        [      PTR_W-1:0] rd_ptr_r;
+  logic        [      CNT_W-1:0] count_r;
+  logic        [      CNT_W-1:0] count_nxt;
+  logic        [      CNT_W-1:0] avail_r;
+  logic        [      CNT_W-1:0] avail_nxt;
+
+  // Descriptor queue
+  logic        [     DPTR_W-1:0] desc_wr_ptr_r;
+  logic        [     DPTR_W-1:0] desc_rd_ptr_r;
+  logic        [     DCNT_W-1:0] desc_count_r;
+  logic                          desc_push;
+  logic                          desc_pop;
+  desc_t                         desc_wdata;
+  logic        [     DESC_W-1:0] desc_rdata;
+  desc_t                         desc_out;
+
+  // Current record
+  load_state_e                   load_state_r;
+  logic                          rec_active_r;
+  logic        [       CH_W-1:0] cur_ch_r;
+  logic        [ RING_IDX_W-1:0] cur_idx_r;
+  logic        [REC_BEATS_W-1:0] cur_beats_r;
+  logic        [ AXI_ADDR_W-1:0] slot_off_r;
+  logic        [ AXI_ADDR_W-1:0] slot_addr_r;
+  logic        [ AXI_ADDR_W-1:0] cur_addr_r;
+  logic        [REC_BEATS_W-1:0] seg_left_r;
+  logic                          seg_header_r;
+
+  // Burst candidate
+  logic                          cand_valid_r;
+  logic        [ AXI_ADDR_W-1:0] cand_addr_r;
+  logic        [            4:0] cand_len_r;
+  logic        [       CH_W-1:0] cand_ch_r;
+  logic        [ RING_IDX_W-1:0] cand_idx_r;
+  logic                          cand_rec_last_r;
+  logic                          cand_in_ring_r;
+  logic                          cand_load;
+  logic        [            8:0] to_page;
+  logic        [REC_BEATS_W-1:0] burst_len;
+  logic                          seg_end;
+  logic        [ AXI_ADDR_W-1:0] burst_end_addr;
+  logic        [   AXI_ADDR_W:0] burst_end;
+  logic                          burst_in_ring;
+
+  assign o_rec_ready = (count_r < CNT_W'(DEPTH));
+  assign o_fifo_free = (REC_BEATS_W + 1)'(CNT_W'(DEPTH) - count_r);
+  assign accept      = i_rec_valid && o_rec_ready;
+
+  // Capture one beat per cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stg_valid_r <= 1'b0;
+    end else begin
+      stg_valid_r <= accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      stg_beat_r <= i_rec;
+    end
+  end
+
+  assign o_stg_first = stg_valid_r && stg_beat_r.first;
+  assign o_stg_ch    = stg_beat_r.ch;
+  assign o_stg_beats = stg_beat_r.beats;
+
+  // Keep or drop the beat, the record decision coming from its first beat
+  assign keep        = stg_beat_r.first ? i_stg_keep : !drop_r;
+  assign ram_we      = stg_valid_r && keep;
+  assign desc_push   = o_stg_first && i_stg_keep;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r <= 1'b0;
+    end else if (o_stg_first) begin
+      drop_r <= !i_stg_keep;
+    end
+  end
+
+  // Beat queue
+  hth_ram_tp #(
+      .DEPTH(DEPTH),
+      .WIDTH(AXI_DATA_W)
+  ) u_beats (
+      .i_clk  (i_clk),
+      .i_re   (i_rd_en),
+      .i_raddr(rd_ptr_r),
+      .o_rdata(o_rd_data),
+      .i_we   (ram_we),
+      .i_waddr(wr_ptr_r),
+      .i_wdata(stg_beat_r.data)
+  );
+
+  // Count accepted beats until they are read, dropped ones until decided
+  always_comb begin
+    count_nxt = count_r;
+    if (accept) begin
+      count_nxt = count_nxt + 1'b1;
+    end
+    if (stg_valid_r && !keep) begin
+      count_nxt = count_nxt - 1'b1;
+    end
+    if (i_rd_en) begin
+      count_nxt = count_nxt - 1'b1;
+    end
+  end
+
+  // Count stored beats that no burst has claimed yet
+  always_comb begin
+    avail_nxt = avail_r;
+    if (ram_we) begin
+      avail_nxt = avail_nxt + 1'b1;
+    end
+    if (i_cand_grant) begin
+      avail_nxt = avail_nxt - CNT_W'(cand_len_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r  <= '0;
+      avail_r  <= '0;
+    end else begin
+      count_r <= count_nxt;
+      avail_r <= avail_nxt;
+      if (ram_we) begin
+        wr_ptr_r <= wr_ptr_r + 1'b1;
+      end
+      if (i_rd_en) begin
+        rd_ptr_r <= rd_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  // Descriptor queue
+  assign desc_wdata.ch    = stg_beat_r.ch;
+  assign desc_wdata.idx   = i_stg_idx;
+  assign desc_wdata.beats = stg_beat_r.beats;
+  assign desc_pop         = (load_state_r == LD_IDLE) && !rec_active_r && (desc_count_r != '0);
+  assign desc_out         = desc_t'(desc_rdata);
+
+  hth_ram_tp #(
+      .DEPTH(DESC_DEPTH),
+      .WIDTH(DESC_W)
+  ) u_desc (
+      .i_clk  (i_clk),
+      .i_re   (desc_pop),
+      .i_raddr(desc_rd_ptr_r),
+      .o_rdata(desc_rdata),
+      .i_we   (desc_push),
+      .i_waddr(desc_wr_ptr_r),
+      .i_wdata(desc_wdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_wr_ptr_r <= '0;
+      desc_rd_ptr_r <= '0;
+      desc_count_r  <= '0;
+    end else begin
+      if (desc_push) begin
+        desc_wr_ptr_r <= desc_wr_ptr_r + 1'b1;
+      end
+      if (desc_pop) begin
+        desc_rd_ptr_r <= desc_rd_ptr_r + 1'b1;
+      end
+      case ({
+        desc_push, desc_pop
+      })
+        2'b10:   desc_count_r <= desc_count_r + 1'b1;
+        2'b01:   desc_count_r <= desc_count_r - 1'b1;
+        default: desc_count_r <= desc_count_r;
+      endcase
+    end
+  end
+
+  // Next burst of the current record: payload from offset 64, then the header
+  assign to_page = 9'd256 - {1'b0, cur_addr_r[11:4]};
+  always_comb begin
+    burst_len = seg_left_r;
+    if (burst_len > REC_BEATS_W'(AXI_MAX_BURST)) begin
+      burst_len = REC_BEATS_W'(AXI_MAX_BURST);
+    end
+    if (burst_len > REC_BEATS_W'(to_page)) begin
+      burst_len = REC_BEATS_W'(to_page);
+    end
+  end
+  assign seg_end = (burst_len == seg_left_r);
+  assign burst_end_addr = cur_addr_r + {23'd0, burst_len[4:0], 4'b0000};
+  assign burst_end = {1'b0, cur_addr_r} + {{(AXI_ADDR_W - 8) {1'b0}}, burst_len[4:0], 4'b0000};
+  assign burst_in_ring  = (cur_addr_r >= i_static_cfg[cur_ch_r].ring_base) &&
+      (burst_end <= i_ring_end[cur_ch_r]);
+  assign cand_load = rec_active_r && (!cand_valid_r || i_cand_grant);
+
+  // Load a record: read its descriptor, shift the slot index, add the base
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_state_r <= LD_IDLE;
+      rec_active_r <= 1'b0;
+      cand_valid_r <= 1'b0;
+    end else begin
+      case (load_state_r)
+        LD_IDLE: begin
+          if (desc_pop) begin
+            load_state_r <= LD_READ;
+          end
+        end
+        LD_READ:   load_state_r <= LD_OFFSET;
+        LD_OFFSET: load_state_r <= LD_BASE;
+        default: begin
+          load_state_r <= LD_IDLE;
+          rec_active_r <= 1'b1;
+        end
+      endcase
+      if (cand_load && seg_end && seg_header_r) begin
+        rec_active_r <= 1'b0;
+      end
+      if (cand_load) begin
+        cand_valid_r <= 1'b1;
+      end else if (i_cand_grant) begin
+        cand_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_state_r == LD_READ) begin
+      cur_ch_r    <= desc_out.ch;
+      cur_idx_r   <= desc_out.idx;
+      cur_beats_r <= desc_out.beats;
+    end
+    if (load_state_r == LD_OFFSET) begin
+      slot_off_r <= AXI_ADDR_W'(cur_idx_r) << i_static_cfg[cur_ch_r].slot_log2;
+    end
+    if (load_state_r == LD_BASE) begin
+      slot_addr_r  <= i_static_cfg[cur_ch_r].ring_base + slot_off_r;
+      cur_addr_r   <= i_static_cfg[cur_ch_r].ring_base + slot_off_r + AXI_ADDR_W'(HDR_BYTES);
+      seg_left_r   <= cur_beats_r - REC_BEATS_W'(HDR_BEATS);
+      seg_header_r <= 1'b0;
+    end else if (cand_load) begin
+      if (seg_end) begin
+        cur_addr_r   <= slot_addr_r;
+        seg_left_r   <= REC_BEATS_W'(HDR_BEATS);
+        seg_header_r <= 1'b1;
+      end else begin
+        cur_addr_r <= burst_end_addr;
+        seg_left_r <= seg_left_r - burst_len;
+      end
+    end
+    if (cand_load) begin
+      cand_addr_r     <= cur_addr_r;
+      cand_len_r      <= burst_len[4:0];
+      cand_ch_r       <= cur_ch_r;
+      cand_idx_r      <= cur_idx_r;
+      cand_rec_last_r <= seg_end && seg_header_r;
+      cand_in_ring_r  <= burst_in_ring;
+    end
+  end
+
+  assign o_cand_valid    = cand_valid_r && (avail_r >= CNT_W'(cand_len_r));
+  assign o_cand_addr     = cand_addr_r;
+  assign o_cand_len      = cand_len_r;
+  assign o_cand_ch       = cand_ch_r;
+  assign o_cand_idx      = cand_idx_r;
+  assign o_cand_rec_last = cand_rec_last_r;
+  assign o_cand_in_ring  = cand_in_ring_r;
+
+`ifndef SYNTHESIS
+  logic [REC_BEATS_W-1:0] in_rec_cnt_r;
+
+  // Track the position inside the incoming record
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_rec_cnt_r <= '0;
+    end else if (accept) begin
+      in_rec_cnt_r <= i_rec.last ? '0 : in_rec_cnt_r + 1'b1;
+    end
+  end
+
+  a_first_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> (i_rec.first == (in_rec_cnt_r == '0)))
+  else $error("hth_dma_src: first flag at beat %0d", in_rec_cnt_r);
+  a_last_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> (i_rec.last == (in_rec_cnt_r == i_rec.beats - 1'b1)))
+  else $error("hth_dma_src: last flag at beat %0d of %0d", in_rec_cnt_r, i_rec.beats);
+  a_min_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && i_rec.first |-> i_rec.beats > REC_BEATS_W'(HDR_BEATS))
+  else $error("hth_dma_src: record of %0d beats", i_rec.beats);
+  a_stage_first_not_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stg_first |-> !stg_beat_r.last)
+  else $error("hth_dma_src: one-beat record");
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH)
+  else $error("hth_dma_src: count %0d above depth", count_r);
+  a_desc_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    desc_push |-> 32'(desc_count_r) < DESC_DEPTH)
+  else $error("hth_dma_src: descriptor queue overflow");
+  a_avail_le_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) avail_r <= count_r)
+  else $error("hth_dma_src: %0d claimable beats above %0d stored", avail_r, count_r);
+  a_grant_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cand_grant |-> o_cand_valid)
+  else $error("hth_dma_src: grant without a burst");
+  a_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cand_valid |-> ({1'b0, cand_addr_r[11:0]} + {4'd0, cand_len_r, 4'b0000}) <= 13'd4096)
+  else $error("hth_dma_src: burst at %h of %0d beats crosses 4 KB", cand_addr_r, cand_len_r);
+`endif
+
+endmodule

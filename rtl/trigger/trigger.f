@@ -1,0 +1,1 @@
+rtl/trigger/hth_trigger.sv
