@@ -1,0 +1,3 @@
+rtl/sched/hth_sched_arb.sv
+rtl/sched/hth_sched_queue.sv
+rtl/sched/hth_sched.sv
