@@ -1,0 +1,792 @@
+/* Reference model self-test */
+
+#include <math.h>
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "hth_model.h"
+
+#define PI 3.14159265358979323846
+#define NMAX 4096
+#define BIN_MAX 131071
+#define SQNR_POINTS 4096
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+int hth_mt_count(void);
+const char *hth_mt_name(int group);
+int hth_mt_run(int group);
+double hth_mt_sqnr(const char *cases);
+#ifdef __cplusplus
+}
+#endif
+
+static int failures;
+static int checks;
+
+static void fail(const char *format, ...) {
+  va_list args;
+  printf("  error: ");
+  va_start(args, format);
+  vprintf(format, args);
+  va_end(args);
+  printf("\n");
+  fflush(stdout);
+  failures++;
+}
+
+#define CHECK(cond, ...)            \
+  do {                              \
+    checks++;                       \
+    if (!(cond)) fail(__VA_ARGS__); \
+  } while (0)
+
+/* Small deterministic generator, independent of libc rand */
+static uint32_t lcg_state = 1;
+
+static void lcg_seed(uint32_t seed) { lcg_state = seed * 2654435761u + 1u; }
+
+static int32_t lcg_range(int32_t low, int32_t high) {
+  lcg_state = lcg_state * 1664525u + 1013904223u;
+  return low + (int32_t)((uint64_t)(lcg_state >> 8) * (uint64_t)(high - low + 1) >> 24);
+}
+
+/* Double-precision references */
+static double ref_re[NMAX];
+static double ref_im[NMAX];
+static int32_t in_re[NMAX];
+static int32_t in_im[NMAX];
+
+static void load_input(int log2n) {
+  int n;
+  hth_m_fft_clear();
+  for (n = 0; n < (1 << log2n); n++) hth_m_fft_put(n, in_re[n], in_im[n]);
+}
+
+/* Plain O(N^2) DFT of p[n]/65536 */
+static void plain_dft(int log2n) {
+  static double cosine[NMAX];
+  static double sine[NMAX];
+  int n_points = 1 << log2n;
+  int n, k;
+  for (n = 0; n < n_points; n++) {
+    cosine[n] = cos(2.0 * PI * n / n_points);
+    sine[n] = sin(2.0 * PI * n / n_points);
+  }
+  for (k = 0; k < n_points; k++) {
+    double sum_re = 0.0;
+    double sum_im = 0.0;
+    for (n = 0; n < n_points; n++) {
+      int index = (int)(((int64_t)n * k) % n_points);
+      double re = in_re[n] / 65536.0;
+      double im = in_im[n] / 65536.0;
+      sum_re += re * cosine[index] + im * sine[index];
+      sum_im += im * cosine[index] - re * sine[index];
+    }
+    ref_re[k] = sum_re;
+    ref_im[k] = sum_im;
+  }
+}
+
+/* Largest twiddle error relative to the unit circle */
+static double twiddle_error(void) {
+  double worst = 0.0;
+  int i;
+  for (i = 0; i < NMAX; i++) {
+    double dr = hth_m_twiddle_re(i) - 65536.0 * cos(2.0 * PI * i / NMAX);
+    double di = hth_m_twiddle_im(i) + 65536.0 * sin(2.0 * PI * i / NMAX);
+    double d = sqrt(dr * dr + di * di) / 65536.0;
+    if (d > worst) worst = d;
+  }
+  return worst;
+}
+
+/*
+ * Bound on the norm of the output error of the last run, in output units.
+ * Stage s with exact twiddles and no rounding scales the norm by
+ * sqrt(radix)/2^sh. Its own error is at most delta times its exact output
+ * norm from the twiddles plus sqrt(N/2) from rounding, and every later stage
+ * passes that error on with its gain.
+ */
+static double error_bound(int log2n) {
+  int n_points = 1 << log2n;
+  int stages = hth_m_fft_stages();
+  double delta = twiddle_error();
+  double in_norm = 0.0;
+  double bound = 0.0;
+  int s, pos;
+
+  for (pos = 0; pos < n_points; pos++)
+    in_norm += (double)in_re[pos] * in_re[pos] + (double)in_im[pos] * in_im[pos];
+  in_norm = sqrt(in_norm);
+
+  for (s = 1; s <= stages; s++) {
+    int radix = (n_points >> (2 * (s - 1))) >= 4 ? 4 : 2;
+    double gain = sqrt((double)radix) / ldexp(1.0, hth_m_fft_shift(s));
+    double exact_norm = gain * in_norm;
+    double out_norm = 0.0;
+    bound = bound * gain + delta * exact_norm + sqrt(0.5 * n_points);
+    for (pos = 0; pos < n_points; pos++) {
+      double re = hth_m_fft_stage_re(s, pos);
+      double im = hth_m_fft_stage_im(s, pos);
+      out_norm += re * re + im * im;
+    }
+    in_norm = sqrt(out_norm);
+  }
+  return bound;
+}
+
+/* Compare the last run with the plain DFT, bin by bin and in total */
+static void compare_dft(int log2n, const char *what) {
+  int n_points = 1 << log2n;
+  double scale = ldexp(1.0, hth_m_fft_bexp());
+  double bound = error_bound(log2n) * scale;
+  double err = 0.0;
+  double ref = 0.0;
+  double out = 0.0;
+  double worst = 0.0;
+  int worst_bin = 0;
+  int k;
+
+  plain_dft(log2n);
+  for (k = 0; k < n_points; k++) {
+    double dr = hth_m_fft_re(k) * scale - ref_re[k];
+    double di = hth_m_fft_im(k) * scale - ref_im[k];
+    double d = sqrt(dr * dr + di * di);
+    err += d * d;
+    ref += ref_re[k] * ref_re[k] + ref_im[k] * ref_im[k];
+    out += pow(hth_m_fft_re(k) * scale, 2) + pow(hth_m_fft_im(k) * scale, 2);
+    if (d > worst) {
+      worst = d;
+      worst_bin = k;
+    }
+  }
+  bound += 1e-9 * sqrt(ref);
+
+  CHECK(sqrt(err) <= bound, "%s N=%d: error norm %.4g above bound %.4g", what, n_points, sqrt(err), bound);
+  CHECK(worst <= bound, "%s N=%d: bin %d error %.4g above bound %.4g", what, n_points, worst_bin, worst,
+        bound);
+  CHECK(fabs(sqrt(out) - sqrt(ref)) <= bound, "%s N=%d: Parseval norm %.6g against %.6g, bound %.4g", what,
+        n_points, sqrt(out), sqrt(ref), bound);
+
+  /* Keep the bound well below the error of a misplaced bin */
+  CHECK(ref == 0.0 || bound <= 0.05 * sqrt(ref), "%s N=%d: bound %.4g too loose for norm %.4g", what,
+        n_points, bound, sqrt(ref));
+}
+
+/* Stage outputs and the shift rule of the last run */
+static void check_stages(int log2n, const char *what) {
+  int n_points = 1 << log2n;
+  int stages = hth_m_fft_stages();
+  int total = 0;
+  int s, pos;
+
+  CHECK(stages == (log2n + 1) / 2, "%s N=%d: %d stages", what, n_points, stages);
+  CHECK(hth_m_fft_shift(1) == 17, "%s N=%d: sh_1 is %d", what, n_points, hth_m_fft_shift(1));
+  for (s = 1; s <= stages; s++) {
+    int bound = 0;
+    int peak = 0;
+    total += hth_m_fft_shift(s);
+    for (pos = 0; pos < n_points; pos++) {
+      int re = abs(hth_m_fft_stage_re(s, pos));
+      int im = abs(hth_m_fft_stage_im(s, pos));
+      int hi = re > im ? re : im;
+      int lo = re > im ? im : re;
+      int m = hi + ((7 * lo + 15) >> 4);
+      if (m > bound) bound = m;
+      if (hi > peak) peak = hi;
+    }
+    CHECK(peak <= BIN_MAX, "%s N=%d: stage %d output %d outside 18 bits", what, n_points, s, peak);
+    CHECK(bound == hth_m_fft_stage_bound(s), "%s N=%d: stage %d bound %d, model %d", what, n_points, s,
+          bound, hth_m_fft_stage_bound(s));
+    if (s < stages) {
+      int gain = (n_points >> (2 * s)) >= 4 ? 4 : 2;
+      int sh = hth_m_fft_shift(s + 1);
+      int64_t limit = (int64_t)BIN_MAX << sh;
+      CHECK((int64_t)gain * bound <= limit, "%s N=%d: sh_%d = %d too small", what, n_points, s + 1, sh);
+      CHECK(sh == 0 || (int64_t)gain * bound > (limit >> 1), "%s N=%d: sh_%d = %d not the smallest", what,
+            n_points, s + 1, sh);
+    }
+  }
+  CHECK(hth_m_fft_bexp() == total - 16, "%s N=%d: E %d, shifts sum to %d", what, n_points, hth_m_fft_bexp(),
+        total);
+  CHECK(hth_m_fft_bexp() >= 1, "%s N=%d: E %d below 1", what, n_points, hth_m_fft_bexp());
+}
+
+/* Twiddle table */
+static void test_twiddles(void) {
+  int i;
+  CHECK(hth_m_twiddle_re(0) == 65536 && hth_m_twiddle_im(0) == 0, "T(0) is (%d, %d)", hth_m_twiddle_re(0),
+        hth_m_twiddle_im(0));
+  for (i = 0; i < NMAX; i++) {
+    int64_t re = hth_m_twiddle_re(i);
+    int64_t im = hth_m_twiddle_im(i);
+    int64_t re_out = re + (re > 0) - (re < 0);
+    int64_t im_out = im + (im > 0) - (im < 0);
+    double exact_re = 65536.0 * cos(2.0 * PI * i / NMAX);
+    double exact_im = -65536.0 * sin(2.0 * PI * i / NMAX);
+    int pulled = re != llround(exact_re) || im != llround(exact_im);
+    CHECK(re * re + im * im <= ((int64_t)1 << 32), "T index %d magnitude above 1", i);
+    CHECK(re >= -131072 && re <= 131071 && im >= -131072 && im <= 131071, "T index %d outside 18 bits", i);
+    CHECK(fabs(re - exact_re) < 2.5 && fabs(im - exact_im) < 2.5, "T index %d far from the circle", i);
+    CHECK(!pulled || re_out * re_out + im_out * im_out > ((int64_t)1 << 32),
+          "T index %d pulled in further than needed", i);
+    CHECK(hth_m_twiddle_re((i + 1024) % NMAX) == im && hth_m_twiddle_im((i + 1024) % NMAX) == -re,
+          "T index %d not a quarter turn from index %d", (i + 1024) % NMAX, i);
+  }
+}
+
+/* LOGT and the log value */
+static void test_log(void) {
+  int f, trial;
+  double worst = 0.0;
+  double worst_truncated = 0.0;
+  CHECK(hth_m_logt(0) == 0, "LOGT[0] is %d", hth_m_logt(0));
+  for (f = 0; f < 1024; f++) {
+    double exact = 640.0 * log10(1.0 + f / 1024.0);
+    CHECK(fabs(hth_m_logt(f) - exact) <= 0.5, "LOGT[%d] = %d, exact %.3f", f, hth_m_logt(f), exact);
+    CHECK(f == 0 || hth_m_logt(f) >= hth_m_logt(f - 1), "LOGT not monotonic at %d", f);
+  }
+  CHECK(hth_m_log(0, 0, 5) == 0, "log of zero power is %d", hth_m_log(0, 0, 5));
+
+  /*
+   * L rounds twice (LOGT and the shift by 8) and 49321/256 exceeds
+   * 640*log10(2) by about 0.001, so the distance to the exact log of the
+   * truncated power may pass one unit by that excess times (e + 2E). The
+   * truncated mantissa costs up to 640*log10(1+1/1024) more against the
+   * true power.
+   */
+  lcg_seed(7);
+  for (trial = 0; trial < 200000; trial++) {
+    int re = lcg_range(-131072, 131071);
+    int im = lcg_range(-131072, 131071);
+    int bexp = lcg_range(1, 20);
+    int shift = lcg_range(0, 17);
+    int64_t power;
+    int e = 0;
+    double mantissa, level, exact, slope;
+    re >>= shift;
+    im >>= shift;
+    power = (int64_t)re * re + (int64_t)im * im;
+    if (power == 0) continue;
+    while ((power >> (e + 1)) != 0) e++;
+    mantissa = floor(ldexp((double)power, 10 - e)) / 1024.0;
+    level = hth_m_log(re, im, bexp);
+    exact = 640.0 * (log10(mantissa) + (e + 2.0 * bexp) * log10(2.0));
+    slope = (e + 2.0 * bexp) * (49321.0 / 256.0 - 640.0 * log10(2.0));
+    if (fabs(level - exact) > worst_truncated) worst_truncated = fabs(level - exact);
+    CHECK(fabs(level - exact) <= 1.0 + slope, "L(%d, %d, E=%d) = %.0f, exact %.3f", re, im, bexp, level, exact);
+    exact = 640.0 * (log10((double)power) + 2.0 * bexp * log10(2.0));
+    if (fabs(level - exact) > worst) worst = fabs(level - exact);
+    CHECK(fabs(level - exact) <= 1.0 + slope + 640.0 * log10(1.0 + 1.0 / 1024.0),
+          "L(%d, %d, E=%d) = %.0f, true power %.3f", re, im, bexp, level, exact);
+  }
+  printf("  largest log error %.3f units against the truncated power\n", worst_truncated);
+  printf("  largest log error %.3f units against the true power\n", worst);
+}
+
+/* DC input */
+static void test_dc(void) {
+  int log2n, n, k;
+  for (log2n = 6; log2n <= 12; log2n++) {
+    int n_points = 1 << log2n;
+    int nonzero = 0;
+    for (n = 0; n < n_points; n++) {
+      in_re[n] = -32768 * 65535;
+      in_im[n] = 12345 * 40000;
+    }
+    load_input(log2n);
+    hth_m_fft_run(log2n);
+    check_stages(log2n, "DC");
+    compare_dft(log2n, "DC");
+    for (k = 1; k < n_points; k++) nonzero += hth_m_fft_re(k) != 0 || hth_m_fft_im(k) != 0;
+    CHECK(nonzero == 0, "DC N=%d: %d bins other than 0 are not zero", n_points, nonzero);
+  }
+}
+
+/* On-bin tones */
+static void test_tone(void) {
+  int log2n, n, k;
+  for (log2n = 6; log2n <= 12; log2n++) {
+    int n_points = 1 << log2n;
+    int tone = (n_points * 3) / 8 + 1;
+    double amplitude = 30000.0 * 65535.0;
+    int best = 0;
+    double best_power = -1.0;
+    double expected, level;
+    for (n = 0; n < n_points; n++) {
+      double angle = 2.0 * PI * (double)(((int64_t)tone * n) % n_points) / n_points;
+      in_re[n] = (int32_t)lround(amplitude * cos(angle));
+      in_im[n] = (int32_t)lround(amplitude * sin(angle));
+    }
+    load_input(log2n);
+    hth_m_fft_run(log2n);
+    check_stages(log2n, "tone");
+    compare_dft(log2n, "tone");
+    for (k = 0; k < n_points; k++) {
+      double p = pow(hth_m_fft_re(k), 2) + pow(hth_m_fft_im(k), 2);
+      if (p > best_power) {
+        best_power = p;
+        best = k;
+      }
+    }
+    CHECK(best == tone, "tone N=%d: peak at bin %d, expected %d", n_points, best, tone);
+
+    /* Level in 1/64 dB of N * amplitude / 65536 */
+    expected = 1280.0 * log10(n_points * amplitude / 65536.0);
+    level = hth_m_log(hth_m_fft_re(tone), hth_m_fft_im(tone), hth_m_fft_bexp());
+    CHECK(fabs(level - expected) <= 2.0, "tone N=%d: level %.0f, expected %.2f", n_points, level, expected);
+  }
+}
+
+/* Random frames against the plain DFT */
+static void test_random(void) {
+  int log2n, trial, n;
+  for (log2n = 6; log2n <= 12; log2n++) {
+    for (trial = 0; trial < (log2n < 11 ? 4 : 1); trial++) {
+      int32_t limit = trial == 0 ? 32768 : (32768 >> (3 * trial));
+      lcg_seed((uint32_t)(log2n * 16 + trial));
+      for (n = 0; n < (1 << log2n); n++) {
+        in_re[n] = lcg_range(-limit, limit - 1) * lcg_range(0, 65535);
+        in_im[n] = lcg_range(-limit, limit - 1) * lcg_range(0, 65535);
+      }
+      load_input(log2n);
+      hth_m_fft_run(log2n);
+      check_stages(log2n, "random");
+      compare_dft(log2n, "random");
+    }
+  }
+}
+
+/* Full-scale square waves and other worst cases */
+static void test_overflow(void) {
+  static const int periods[] = {0, 2, 4, 8, 16};
+  int log2n, case_index, n;
+  int64_t top = (int64_t)32768 * 65535;
+  int64_t hi = top + ((7 * top + 15) >> 4);
+  int sh = 0;
+
+  /* Stage 1 shift from the rule for the largest product */
+  while (4 * hi > ((int64_t)BIN_MAX << sh)) sh++;
+  CHECK(sh == 17, "rule gives sh_1 = %d for the largest product", sh);
+
+  for (log2n = 6; log2n <= 12; log2n++) {
+    int n_points = 1 << log2n;
+    for (case_index = 0; case_index < 7; case_index++) {
+      for (n = 0; n < n_points; n++) {
+        int period = case_index < 5 ? periods[case_index] : 0;
+        int high;
+        if (case_index == 0)
+          high = n < n_points / 2;
+        else if (case_index == 5)
+          high = 0;
+        else if (case_index == 6)
+          high = ((n * 5) / 3) % 2;
+        else
+          high = (n % period) < period / 2;
+        in_re[n] = high ? 32767 * 65535 : -32768 * 65535;
+        in_im[n] = (case_index == 6) != high ? 32767 * 65535 : -32768 * 65535;
+      }
+      load_input(log2n);
+      hth_m_fft_run(log2n);
+      check_stages(log2n, "square");
+      compare_dft(log2n, "square");
+    }
+  }
+}
+
+/* Record helpers */
+static int rec16(int ch, int at) { return hth_m_rec_byte(ch, at) | hth_m_rec_byte(ch, at + 1) << 8; }
+
+static uint32_t rec32(int ch, int at) { return (uint32_t)rec16(ch, at) | (uint32_t)rec16(ch, at + 2) << 16; }
+
+static void set_channel(int ch, int fft_cfg, int hop, int det_cfg, int arm) {
+  hth_m_reg_write(ch, 0x40, fft_cfg);
+  hth_m_reg_write(ch, 0x44, hop);
+  hth_m_reg_write(ch, 0x48, det_cfg);
+  hth_m_reg_write(ch, 0x4C, arm);
+}
+
+static void feed_tone(int ch, int n_points, int bin, int amplitude) {
+  int n;
+  for (n = 0; n < n_points; n++) {
+    double angle = 2.0 * PI * (double)((bin * n) % n_points) / n_points;
+    int i_part = (int)lround(amplitude * cos(angle));
+    int q_part = (int)lround(amplitude * sin(angle));
+    hth_m_frame_sample(ch, n, (int)((uint32_t)(i_part & 0xFFFF) << 16 | (uint32_t)(q_part & 0xFFFF)));
+  }
+}
+
+/* Detector of point j recomputed from the bin log values */
+static int expected_point(int ch, int log2n, int log2p, int detector, int j) {
+  int span = 1 << (log2n - log2p);
+  int k, best = 0;
+  uint32_t sum = 0;
+  for (k = j * span; k < (j + 1) * span; k++) {
+    int v = hth_m_frame_bin_log(ch, k);
+    if (v > best) best = v;
+    sum += (uint32_t)v;
+  }
+  if (detector == 0) return best;
+  if (detector == 1) return hth_m_frame_bin_log(ch, j * span);
+  return (int)(sum >> (log2n - log2p));
+}
+
+static void check_peaks(int ch, int points) {
+  int i, j, count = 0;
+  int expected_count = 0;
+  for (j = 0; j < points; j++) {
+    int v = hth_m_frame_trace(ch, j);
+    int left = j == 0 || v > hth_m_frame_trace(ch, j - 1);
+    int right = j == points - 1 || v > hth_m_frame_trace(ch, j + 1);
+    expected_count += left && right;
+  }
+  if (expected_count > 8) expected_count = 8;
+  for (i = 0; i < 8; i++) {
+    int index = rec16(ch, 32 + 4 * i);
+    int value = rec16(ch, 34 + 4 * i);
+    if (index == 0xFFFF) {
+      CHECK(value == 0, "peak %d unused with value %d", i, value);
+      continue;
+    }
+    count++;
+    CHECK(index < points && value == hth_m_frame_trace(ch, index), "peak %d index %d value %d", i, index,
+          value);
+    if (i > 0 && rec16(ch, 32 + 4 * (i - 1)) != 0xFFFF) {
+      int prev_index = rec16(ch, 28 + 4 * i);
+      int prev_value = rec16(ch, 30 + 4 * i);
+      CHECK(prev_value > value || (prev_value == value && prev_index < index), "peaks %d and %d out of order",
+            i - 1, i);
+    }
+  }
+  CHECK(count == expected_count, "%d peaks, expected %d", count, expected_count);
+}
+
+/* Whether the record of frame covers a flag raised on frame marked */
+static int same_record(int mode, int block, int frame, int marked) {
+  return mode == 2 ? frame / block == marked / block : frame == marked;
+}
+
+/* Trace records through all modes */
+static void test_trace(void) {
+  static const int mode_shift[5] = {0, 3, 2, 0, 0};
+  static int32_t state[NMAX];
+  const int ch = 3;
+  const int log2n = 8;
+  const int log2p = 6;
+  const int points = 1 << log2p;
+  const long long stamp = 0x0123456789ABCDEFLL;
+  int mode, detector, frame, j, k;
+  int seq = 0;
+
+  hth_m_reset();
+  for (k = 0; k < 128; k++) hth_m_table_write(1, 64 + k, 65535 - 3 * k);
+  hth_m_reg_write(ch, 0x10, 0x0400);
+  hth_m_reg_write(ch, 0x14, 0x00400008);
+  hth_m_reg_write(ch, 0x1C, 0x0010000A);
+
+  for (mode = 0; mode <= 4; mode++) {
+    for (detector = 0; detector <= 2; detector++) {
+      int shift = mode_shift[mode];
+      int block = 1 << shift;
+      int det_cfg = log2p | detector << 4 | mode << 8 | shift << 12;
+      int fft_cfg = log2n | 1 << 8 | 2 << 16;
+
+      /* Set up and enable with a fresh trace */
+      set_channel(ch, fft_cfg, 200, det_cfg, 0);
+      CHECK(hth_m_commit(ch), "mode %d: commit refused", mode);
+      if (mode == 0 && detector == 0) CHECK(hth_m_enable(ch), "enable refused");
+      if (mode == 0 && detector == 0) hth_m_restart(ch);
+
+      for (frame = 0; frame < 12; frame++) {
+        int produced;
+        int amplitude = 2000 + 2500 * ((frame * 7) % 11);
+        int bin = 40 + 9 * (frame % 3);
+        int restart = frame == 0;
+        int record_expected = mode != 2 || frame % block == block - 1;
+        feed_tone(ch, 1 << log2n, bin, amplitude);
+        produced = hth_m_frame_run(ch, seq, stamp + seq, frame == 5);
+        seq++;
+        CHECK(produced == record_expected, "mode %d frame %d: record %d, expected %d", mode, frame, produced,
+              record_expected);
+
+        /* Recompute the live values and the trace state */
+        for (j = 0; j < points; j++) {
+          int v = hth_m_frame_point(ch, j);
+          int32_t live = v << 8;
+          int out;
+          CHECK(v == expected_point(ch, log2n, log2p, detector, j), "mode %d frame %d point %d: live %d", mode,
+                frame, j, v);
+          if (restart || mode == 0)
+            state[j] = mode == 2 ? v : live;
+          else if (mode == 1)
+            state[j] += (int32_t)floor((double)(live - state[j]) / (1 << shift));
+          else if (mode == 2)
+            state[j] = frame % block == 0 ? v : state[j] + v;
+          else if (mode == 3)
+            state[j] = live > state[j] ? live : state[j];
+          else
+            state[j] = live < state[j] ? live : state[j];
+          out = mode == 2 ? state[j] >> shift : state[j] >> 8;
+          CHECK(hth_m_frame_trace(ch, j) == out, "mode %d frame %d point %d: trace %d, expected %d", mode, frame,
+                j, hth_m_frame_trace(ch, j), out);
+        }
+        for (k = 0; k < (1 << log2n); k++)
+          CHECK(hth_m_frame_bin_log(ch, k) ==
+                    hth_m_log(hth_m_frame_bin_re(ch, k), hth_m_frame_bin_im(ch, k), hth_m_frame_bexp(ch)),
+                "bin %d log value", k);
+        if (!produced) continue;
+
+        /* Header */
+        CHECK(hth_m_rec_len(ch) == 64 + 2 * points, "record length %d", hth_m_rec_len(ch));
+        CHECK(hth_m_rec_byte(ch, 0) == 1 && hth_m_rec_byte(ch, 1) == ch, "kind or channel");
+        CHECK(hth_m_rec_byte(ch, 2) == log2n && hth_m_rec_byte(ch, 3) == log2p, "log2 N or P");
+        CHECK(rec32(ch, 4) == (uint32_t)(seq - 1), "sequence %u", rec32(ch, 4));
+        CHECK(rec32(ch, 8) == (uint32_t)(stamp + seq - 1) && rec32(ch, 12) == (uint32_t)((stamp + seq - 1) >> 32),
+              "time stamp");
+        CHECK(rec16(ch, 16) == hth_m_frame_bexp(ch), "exponent %d", rec16(ch, 16));
+        CHECK(rec32(ch, 20) == (uint32_t)(2 * points), "payload length %u", rec32(ch, 20));
+        CHECK(hth_m_rec_byte(ch, 24) == detector && hth_m_rec_byte(ch, 25) == mode &&
+                  hth_m_rec_byte(ch, 26) == shift && hth_m_rec_byte(ch, 27) == 1,
+              "detector, mode, shift or table");
+        CHECK(rec16(ch, 28) == 200 && rec16(ch, 30) == 0, "HOP or reserved");
+        CHECK((rec16(ch, 18) & 4) == (same_record(mode, block, frame, 0) ? 4 : 0), "mode %d frame %d: restart flag",
+              mode, frame);
+        CHECK((rec16(ch, 18) & 1) == (same_record(mode, block, frame, 5) ? 1 : 0),
+              "mode %d frame %d: discontinuity flag", mode, frame);
+        CHECK((rec16(ch, 18) & ~0xF) == 0, "reserved flags");
+        for (j = 0; j < points; j++)
+          CHECK(rec16(ch, 64 + 2 * j) == hth_m_frame_trace(ch, j), "payload point %d", j);
+        check_peaks(ch, points);
+      }
+    }
+  }
+}
+
+/* Mask hits, firing and re-arming */
+static void test_trigger(void) {
+  const int ch = 5;
+  const int tr_base = 256;
+  int j, frame;
+  hth_m_reset();
+  for (j = 0; j < 32; j++) hth_m_table_write(0, j, 65535);
+  for (j = 0; j < 8192; j++) hth_m_mask_write(j, 0xFFFF);
+  hth_m_reg_write(ch, 0x10, 0x0100);
+  hth_m_reg_write(ch, 0x14, 0x00100000 | tr_base);
+  hth_m_reg_write(ch, 0x1C, 0x00040008);
+  set_channel(ch, 6, 64, 3, 1);
+  CHECK(hth_m_commit(ch) && hth_m_enable(ch), "setup refused");
+
+  /* No point above a full mask */
+  feed_tone(ch, 64, 8, 20000);
+  hth_m_frame_run(ch, 0, 0, 0);
+  CHECK(!hth_m_frame_hit(ch) && !hth_m_frame_fired(ch), "hit against a full mask");
+
+  /* Lower the mask of the tone's point */
+  hth_m_mask_write(tr_base + 1, hth_m_frame_point(ch, 1) - 1);
+  for (frame = 1; frame < 4; frame++) {
+    feed_tone(ch, 64, 8, 20000);
+    hth_m_frame_run(ch, frame, 0, 0);
+    CHECK(hth_m_frame_hit(ch) && (rec16(ch, 18) & 2), "frame %d: no mask hit", frame);
+    CHECK(hth_m_frame_fired(ch) == (frame == 1) && ((rec16(ch, 18) & 8) != 0) == (frame == 1),
+          "frame %d: fired %d", frame, hth_m_frame_fired(ch));
+  }
+  CHECK((hth_m_status(ch) & 0x18) == 0x10, "status after firing 0x%x", hth_m_status(ch));
+
+  /* A value equal to the mask is not above it */
+  hth_m_mask_write(tr_base + 1, hth_m_frame_point(ch, 1));
+  feed_tone(ch, 64, 8, 20000);
+  hth_m_frame_run(ch, 4, 0, 0);
+  CHECK(!hth_m_frame_hit(ch), "hit on a value equal to the mask");
+
+  /* A commit re-arms at the next frame */
+  hth_m_mask_write(tr_base + 1, 0);
+  CHECK(hth_m_commit(ch), "commit refused");
+  CHECK(hth_m_commit_pending(ch), "commit not pending on an enabled channel");
+  feed_tone(ch, 64, 8, 20000);
+  hth_m_frame_run(ch, 5, 0, 0);
+  CHECK(hth_m_frame_fired(ch) && !hth_m_commit_pending(ch), "no firing after a commit");
+  CHECK((rec16(ch, 18) & 4) == 0, "commit without a change restarted the trace");
+
+  /* A disarmed channel never hits */
+  hth_m_reg_write(ch, 0x4C, 0);
+  CHECK(hth_m_commit(ch), "commit refused");
+  feed_tone(ch, 64, 8, 20000);
+  hth_m_frame_run(ch, 6, 0, 0);
+  CHECK(!hth_m_frame_hit(ch) && !hth_m_frame_fired(ch), "hit while disarmed");
+
+  /* A change of detector restarts the trace */
+  hth_m_reg_write(ch, 0x48, 0x13);
+  CHECK(hth_m_commit(ch), "commit refused");
+  feed_tone(ch, 64, 8, 20000);
+  hth_m_frame_run(ch, 7, 0, 0);
+  CHECK((rec16(ch, 18) & 4) != 0, "detector change without restart");
+}
+
+/* Raw records */
+static void test_raw(void) {
+  const int ch = 1;
+  int k;
+  hth_m_reset();
+  for (k = 0; k < 512; k++) hth_m_table_write(2, k, 40000 + k);
+  set_channel(ch, 10 | 1 << 4 | 2 << 8, 1024, 0x3 | 2 << 8 | 4 << 12, 1);
+  CHECK(hth_m_commit(ch), "commit refused");
+  feed_tone(ch, 1024, 100, -30000);
+  CHECK(hth_m_frame_run(ch, 77, -2, 1) == 1, "no raw record");
+  CHECK(hth_m_rec_len(ch) == 64 + 8 * 1024 && rec32(ch, 20) == 8 * 1024, "raw record length");
+  CHECK(hth_m_rec_byte(ch, 0) == 2 && hth_m_rec_byte(ch, 2) == 10 && hth_m_rec_byte(ch, 3) == 0, "raw kind or sizes");
+  CHECK(rec32(ch, 4) == 77 && rec32(ch, 8) == 0xFFFFFFFEu && rec32(ch, 12) == 0xFFFFFFFFu, "raw sequence or stamp");
+  CHECK(rec16(ch, 18) == 1, "raw flags 0x%x", rec16(ch, 18));
+  for (k = 0; k < 8; k++) CHECK(rec32(ch, 32 + 4 * k) == 0xFFFF, "raw peak entry %d", k);
+  for (k = 0; k < 1024; k++) {
+    CHECK((int32_t)rec32(ch, 64 + 8 * k) == hth_m_frame_bin_re(ch, k), "raw bin %d real", k);
+    CHECK((int32_t)rec32(ch, 68 + 8 * k) == hth_m_frame_bin_im(ch, k), "raw bin %d imaginary", k);
+  }
+}
+
+/* Commit and enable checks */
+static void test_checks(void) {
+  const int ch = 2;
+  hth_m_reset();
+  set_channel(ch, 5, 64, 3, 0);
+  CHECK(!hth_m_commit(ch), "LOG2N 5 accepted");
+  set_channel(ch, 8, 63, 3, 0);
+  CHECK(!hth_m_commit(ch), "HOP below N/4 accepted");
+  set_channel(ch, 8, 64, 9, 0);
+  CHECK(!hth_m_commit(ch), "LOG2P above LOG2N accepted");
+  set_channel(ch, 8, 64, 3 | 2 << 8 | 9 << 12, 0);
+  CHECK(!hth_m_commit(ch), "AVG_SHIFT 9 in block average accepted");
+  set_channel(ch, 8, 64, 3 | 1 << 8 | 9 << 12, 0);
+  CHECK(hth_m_commit(ch), "AVG_SHIFT 9 in exponential average refused");
+  set_channel(ch, 12 | 33 << 16, 4096, 3, 0);
+  CHECK(!hth_m_commit(ch), "window past the table accepted");
+  set_channel(ch, 8, 256, 6, 0);
+  CHECK(hth_m_commit(ch), "valid commit refused");
+  CHECK(hth_m_reg_read(ch, 0x80) == 8 && hth_m_reg_read(ch, 0x88) == 6, "committed set not copied");
+
+  /* Enable checks */
+  hth_m_reg_write(ch, 0x10, 0x0100);
+  hth_m_reg_write(ch, 0x14, 0x00400000);
+  hth_m_reg_write(ch, 0x1C, 0x00020008);
+  CHECK(hth_m_enable(ch), "valid enable refused");
+  hth_m_reg_write(4, 0x10, 0x0100);
+  hth_m_reg_write(4, 0x14, 0x00400040);
+  hth_m_reg_write(4, 0x1C, 0x00020007);
+  CHECK(!hth_m_enable(4), "overlapping frame store partition accepted");
+  hth_m_reg_write(4, 0x10, 0x0101);
+  hth_m_reg_write(4, 0x14, 0x00400038);
+  CHECK(!hth_m_enable(4), "overlapping trace partition accepted");
+  hth_m_reg_write(4, 0x14, 0x00400040);
+  hth_m_reg_write(4, 0x1C, 0x00020006);
+  CHECK(!hth_m_enable(4), "record larger than its slot accepted");
+  hth_m_reg_write(4, 0x1C, 0x00020007);
+  hth_m_reg_write(4, 0x18, 0xFFFFFF40);
+  CHECK(!hth_m_enable(4), "ring past 2^32 accepted");
+  hth_m_reg_write(4, 0x18, 0x1000);
+  CHECK(hth_m_enable(4), "valid enable refused");
+  hth_m_disable(ch);
+  CHECK((hth_m_status(ch) & 3) == 2, "disable does not drain");
+  CHECK(!hth_m_enable(ch), "enable while draining accepted");
+}
+
+/* Multitone SQNR of the model, in dB */
+static int read_hex(const char *path, uint32_t *words, int count) {
+  FILE *file = fopen(path, "r");
+  char line[256];
+  int n = 0;
+  if (!file) return -1;
+  while (fgets(line, sizeof(line), file)) {
+    char *end;
+    unsigned long value;
+    if (line[0] == '/' || line[0] == '#' || line[0] == '\n') continue;
+    value = strtoul(line, &end, 16);
+    if (end == line || n >= count) break;
+    words[n++] = (uint32_t)value;
+  }
+  fclose(file);
+  return n == count ? 0 : -1;
+}
+
+double hth_mt_sqnr(const char *cases) {
+  static uint32_t samples[SQNR_POINTS];
+  static uint32_t half[SQNR_POINTS / 2];
+  char path[1024];
+  double signal = 0.0;
+  double noise = 0.0;
+  double scale;
+  int n, k;
+
+  snprintf(path, sizeof(path), "%s/multitone_4096_iq.hex", cases);
+  if (read_hex(path, samples, SQNR_POINTS)) {
+    printf("  error: cannot read %s\n", path);
+    fflush(stdout);
+    return -1.0;
+  }
+  snprintf(path, sizeof(path), "%s/multitone_4096_win.hex", cases);
+  if (read_hex(path, half, SQNR_POINTS / 2)) {
+    printf("  error: cannot read %s\n", path);
+    fflush(stdout);
+    return -1.0;
+  }
+
+  /* Run a raw frame and the plain DFT of the same products */
+  hth_m_reset();
+  for (k = 0; k < SQNR_POINTS / 2; k++) hth_m_table_write(0, k, (int)half[k]);
+  set_channel(0, 12 | 1 << 4, SQNR_POINTS, 12, 0);
+  if (!hth_m_commit(0)) return -1.0;
+  for (n = 0; n < SQNR_POINTS; n++) {
+    int w = (int)half[n < SQNR_POINTS / 2 ? n : SQNR_POINTS - 1 - n];
+    hth_m_frame_sample(0, n, (int)samples[n]);
+    in_re[n] = (int16_t)(samples[n] >> 16) * w;
+    in_im[n] = (int16_t)(samples[n] & 0xFFFF) * w;
+  }
+  hth_m_frame_run(0, 0, 0, 0);
+  plain_dft(12);
+
+  scale = ldexp(1.0, hth_m_frame_bexp(0));
+  for (k = 0; k < SQNR_POINTS; k++) {
+    double dr = hth_m_frame_bin_re(0, k) * scale - ref_re[k];
+    double di = hth_m_frame_bin_im(0, k) * scale - ref_im[k];
+    signal += ref_re[k] * ref_re[k] + ref_im[k] * ref_im[k];
+    noise += dr * dr + di * di;
+  }
+  if (noise == 0.0) return 1000.0;
+  return 10.0 * log10(signal / noise);
+}
+
+/* Groups */
+typedef struct {
+  const char *name;
+  void (*run)(void);
+} group_t;
+
+static const group_t groups[] = {
+    {"twiddle table", test_twiddles},
+    {"LOGT and log value", test_log},
+    {"DC input", test_dc},
+    {"on-bin tones", test_tone},
+    {"random frames against the plain DFT", test_random},
+    {"full-scale square waves", test_overflow},
+    {"trace records in every mode", test_trace},
+    {"mask and trigger", test_trigger},
+    {"raw records", test_raw},
+    {"commit and enable checks", test_checks},
+};
+
+int hth_mt_count(void) { return (int)(sizeof(groups) / sizeof(groups[0])); }
+
+const char *hth_mt_name(int group) { return (group >= 0 && group < hth_mt_count()) ? groups[group].name : ""; }
+
+int hth_mt_run(int group) {
+  if (group < 0 || group >= hth_mt_count()) return 1;
+  failures = 0;
+  checks = 0;
+  groups[group].run();
+  printf("  %d checks, %d failed\n", checks, failures);
+  fflush(stdout);
+  return failures;
+}
