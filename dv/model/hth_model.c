@@ -42,13 +42,15 @@
 #define SHADOW_REGS 6
 #define STATIC_REGS 9
 
-enum { KIND_TRACE = 1, KIND_RAW = 2 };
+enum { KIND_TRACE = 1, KIND_RAW = 2, KIND_CAPTURE = 3 };
+#define CAP_MAX (0x7FFF + 0xFFFF)
 
 enum {
   FLAG_DISCONT = 1 << 0,
   FLAG_HIT = 1 << 1,
   FLAG_RESTART = 1 << 2,
-  FLAG_FIRED = 1 << 3
+  FLAG_FIRED = 1 << 3,
+  FLAG_TRUNCATED = 1 << 4
 };
 
 enum { MODE_CLEAR, MODE_EXP, MODE_BLOCK, MODE_MAX, MODE_MIN };
@@ -92,6 +94,14 @@ typedef struct {
   int hit, fire;
   uint8_t rec[REC_MAX];
   int rec_len;
+
+  /* capture of the last firing frame */
+  uint32_t fire_set[SHADOW_REGS];
+  int fire_seq;
+  long long fire_stamp;
+  uint32_t cap_sample[CAP_MAX];
+  uint8_t cap_rec[HDR_BYTES + 4 * CAP_MAX];
+  int cap_len;
 } chan_t;
 
 /* FFT state */
@@ -576,9 +586,8 @@ static void put32(uint8_t *p, uint32_t v) {
   put16(p + 2, v >> 16);
 }
 
-static void build_header(chan_t *c, int ch, const cfg_t *cfg, int kind, int seq, long long stamp,
-                         int flags) {
-  uint8_t *h = c->rec;
+static void build_header(uint8_t *h, const chan_t *c, int ch, const cfg_t *cfg, int kind, int seq,
+                         long long stamp, int flags) {
   int i;
   memset(h, 0, HDR_BYTES);
   h[0] = (uint8_t)kind;
@@ -588,9 +597,9 @@ static void build_header(chan_t *c, int ch, const cfg_t *cfg, int kind, int seq,
   put32(h + 4, (uint32_t)seq);
   put32(h + 8, (uint32_t)((unsigned long long)stamp & 0xFFFFFFFFu));
   put32(h + 12, (uint32_t)((unsigned long long)stamp >> 32));
-  put16(h + 16, (uint32_t)(c->bexp & 0xFFFF));
+  put16(h + 16, kind == KIND_CAPTURE ? 0u : (uint32_t)(c->bexp & 0xFFFF));
   put16(h + 18, (uint32_t)flags);
-  put32(h + 20, (uint32_t)payload_bytes(cfg));
+  put32(h + 20, kind == KIND_CAPTURE ? 0u : (uint32_t)payload_bytes(cfg));
   h[24] = (uint8_t)cfg->detector;
   h[25] = (uint8_t)cfg->mode;
   h[26] = (uint8_t)cfg->avg_shift;
@@ -675,7 +684,7 @@ int hth_m_frame_run(int ch, int seq, long long stamp, int discont) {
 
   /* Raw bins */
   if (cfg.raw) {
-    build_header(c, ch, &cfg, KIND_RAW, seq, stamp, discont ? FLAG_DISCONT : 0);
+    build_header(c->rec, c, ch, &cfg, KIND_RAW, seq, stamp, discont ? FLAG_DISCONT : 0);
     for (k = 0; k < n_points; k++) {
       put32(c->rec + HDR_BYTES + 8 * k, (uint32_t)c->bin[k][0]);
       put32(c->rec + HDR_BYTES + 8 * k + 4, (uint32_t)c->bin[k][1]);
@@ -696,6 +705,9 @@ int hth_m_frame_run(int ch, int seq, long long stamp, int discont) {
   if (c->hit && !c->fired) {
     c->fire = 1;
     c->fired = 1;
+    memcpy(c->fire_set, c->committed, sizeof(c->fire_set));
+    c->fire_seq = seq;
+    c->fire_stamp = stamp;
   }
 
   /* Update the trace state */
@@ -739,7 +751,7 @@ int hth_m_frame_run(int ch, int seq, long long stamp, int discont) {
   }
   c->carried_flags = 0;
 
-  build_header(c, ch, &cfg, KIND_TRACE, seq, stamp, flags);
+  build_header(c->rec, c, ch, &cfg, KIND_TRACE, seq, stamp, flags);
   write_peaks(c, points);
   for (j = 0; j < points; j++) put16(c->rec + HDR_BYTES + 2 * j, c->point[j]);
   c->rec_len = HDR_BYTES + payload_bytes(&cfg);
@@ -794,4 +806,47 @@ int hth_m_frame_hit(int ch) {
 int hth_m_frame_fired(int ch) {
   chan_t *c = chan_at(ch);
   return c ? c->fire : 0;
+}
+
+/* Captures */
+
+void hth_m_capture_sample(int ch, int i, int tdata) {
+  chan_t *c = chan_at(ch);
+  if (c && i >= 0 && i < CAP_MAX) c->cap_sample[i] = (uint32_t)tdata;
+}
+
+int hth_m_capture_run(int ch, int count, int truncated) {
+  chan_t *c = chan_at(ch);
+  cfg_t cfg;
+  int i;
+  if (!c) return 0;
+  decode(c->fire_set, &cfg);
+  if (count < 0) count = 0;
+  if (count > CAP_MAX) count = CAP_MAX;
+  build_header(c->cap_rec, c, ch, &cfg, KIND_CAPTURE, c->fire_seq, c->fire_stamp,
+               truncated ? FLAG_TRUNCATED : 0);
+  put32(c->cap_rec + 20, (uint32_t)(4 * count));
+  for (i = 0; i < count; i++) put32(c->cap_rec + HDR_BYTES + 4 * i, c->cap_sample[i]);
+  c->cap_len = HDR_BYTES + 4 * count;
+  return c->cap_len;
+}
+
+int hth_m_cap_len(int ch) {
+  chan_t *c = chan_at(ch);
+  return c ? c->cap_len : 0;
+}
+
+int hth_m_cap_byte(int ch, int i) {
+  chan_t *c = chan_at(ch);
+  return (c && i >= 0 && i < c->cap_len) ? c->cap_rec[i] : 0;
+}
+
+int hth_m_capture_pre(int ch) {
+  chan_t *c = chan_at(ch);
+  return c ? (int)(c->fire_set[4] & 0x7FFF) : 0;
+}
+
+int hth_m_capture_post(int ch) {
+  chan_t *c = chan_at(ch);
+  return c ? (int)(c->fire_set[5] & 0xFFFF) : 0;
 }

@@ -98,6 +98,23 @@ int hth_m_frame_trace(int ch, int j);   /* output point j of the last trace fram
 int hth_m_frame_hit(int ch);            /* 1 when the last frame had a point above its mask */
 int hth_m_frame_fired(int ch);          /* 1 when the last frame fired the trigger */
 
+/* Captures */
+
+/*
+ * The capture record of the channel's last firing frame. Pass the captured
+ * samples in order, sample 0 being PRE samples before the firing frame's
+ * first sample, then build the record with the number of samples actually
+ * written (PRE + POST, or fewer when truncated). The header takes the firing
+ * frame's sequence number, time stamp and configuration, E = 0 and only the
+ * truncated flag.
+ */
+void hth_m_capture_sample(int ch, int i, int tdata);
+int hth_m_capture_run(int ch, int count, int truncated); /* returns the record length */
+int hth_m_cap_len(int ch);
+int hth_m_cap_byte(int ch, int i);
+int hth_m_capture_pre(int ch);  /* PRE of the firing frame's configuration */
+int hth_m_capture_post(int ch); /* POST of the firing frame's configuration */
+
 #ifdef __cplusplus
 }
 #endif

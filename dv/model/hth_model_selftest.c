@@ -597,6 +597,18 @@ static void test_trigger(void) {
   }
   CHECK((hth_m_status(ch) & 0x18) == 0x10, "status after firing 0x%x", hth_m_status(ch));
 
+  /* Capture record of the firing frame */
+  for (j = 0; j < 10; j++) hth_m_capture_sample(ch, j, (int)(0x80000001u + 0x01010101u * (uint32_t)j));
+  CHECK(hth_m_capture_run(ch, 10, 1) == 64 + 40 && hth_m_cap_len(ch) == 104, "capture length");
+  CHECK(hth_m_cap_byte(ch, 0) == 3 && hth_m_cap_byte(ch, 1) == ch && hth_m_cap_byte(ch, 2) == 6 &&
+            hth_m_cap_byte(ch, 3) == 0 && hth_m_cap_byte(ch, 4) == 1,
+        "capture kind, channel, sizes or sequence");
+  CHECK(hth_m_cap_byte(ch, 16) == 0 && hth_m_cap_byte(ch, 17) == 0 && hth_m_cap_byte(ch, 18) == 0x10,
+        "capture exponent or flags");
+  CHECK(hth_m_cap_byte(ch, 20) == 40 && hth_m_cap_byte(ch, 64) == 0x01 && hth_m_cap_byte(ch, 67) == 0x80 &&
+            hth_m_cap_byte(ch, 100) == 0x0A && hth_m_cap_byte(ch, 103) == 0x89,
+        "capture payload");
+
   /* A value equal to the mask is not above it */
   hth_m_mask_write(tr_base + 1, hth_m_frame_point(ch, 1));
   feed_tone(ch, 64, 8, 20000);
