@@ -1,0 +1,147 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it,
+working concrete cases through it. A second review of the plan added cases
+R2-1 to R2-6. Each row gives the failing case, its severity, what was done
+about it and the test or run that covers it. A row that names no test says
+so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - DR-1
+     - An engine finishes a 4096-point frame and starts a 64-point frame,
+       whose stages 2 and 3 would use the set that the 512-cycle unload still
+       reads, and the frame after it would overwrite that set
+     - Data corruption
+     - Stage 2 starts only after the unload of the engine's previous result.
+       Admission charges reserved frames larger than the smallest reserved N
+       for that wait, and unreserved frames go only to an engine whose unload
+       they outlast. A third set was not adopted because the charged wait
+       covers the case
+     - ``eng_fft`` (4096 followed by 64, odd and even stage counts, bank
+       assertions, measured cost)
+   * - DR-2
+     - A channel alternating 4096 and 64 points finishes its 64-point frame
+       on one engine long before its 4096-point frame leaves the other
+       pipeline, so the engine stalls about 3,000 cycles uncharged
+     - Another channel disturbed
+     - A channel's next frame is dispatched only when it cannot finish before
+       its predecessor's unload ends. The free engine serves other channels
+     - ``sched_unit`` (dispatch rule check). The isolation test at the top
+       level is not yet written
+   * - DR-3
+     - A commit from 4096 points and hop 1024 to 256 points and hop 64 opens
+       seven frames at once, and new frames complete before old ones
+     - Lost or reordered frames
+     - A commit that changes N or HOP opens no frame until the old open frames
+       close, and the new grid starts after the last old frame
+     - ``intake_unit`` (grid change), ``top_commit``
+   * - DR-4
+     - At 80 MS/s, 4096 points and 50% overlap with a 4,608-sample partition,
+       the writer reaches a frame's first sample before stage 1 has released
+       it, so every frame drops
+     - Real-time target missed
+     - Stage 1 releases first-quarter samples as it reads them. Admission is
+       to require the partition to cover N plus the samples arriving within
+       the service bound, N/8 and a margin (admission not yet built)
+     - ``top_realtime`` (200 frames at 80 MS/s)
+   * - DR-5
+     - An armed channel at 80 MS/s gets its mask decision about 7,800 samples
+       after the frame's first sample, long after the pre-trigger samples are
+       overwritten
+     - Capture unobtainable
+     - An armed channel pins each frame's samples back to PRE until its
+       decision, arming requires a partition that covers PRE and the decision
+       latency, and an unavailable range skips the capture with a flag
+     - Not yet written (IQ capture not built)
+   * - DR-6
+     - Channel A is disabled with a frame on an engine and channel B is
+       enabled at once on A's resources, so A's late frame lands in B's trace
+       and ring
+     - Another channel corrupted
+     - Disabling drains the channel, which keeps its resources until its
+       frames and responses retire. Enabling a channel that overlaps a
+       draining one is refused
+     - Not yet written (draining not built)
+   * - DR-7
+     - Rounding the inputs after the shift and three guard bits give 66 to
+       74 dB at 4096 points
+     - Accuracy target missed
+     - The shift is applied inside the one rounding after the twiddle
+       multiply and is decided from a magnitude bound with growth 4 and 2
+     - ``model_self`` (the C model's SQNR on the multitone), ``top_sqnr``
+   * - DR-8
+     - A reserved 64-point channel waits behind four 4096-point channels
+       served round robin, and 25 frames arrive against a 4-deep queue
+     - Lost frames in an admitted mix
+     - Reserved frames are served earliest deadline first, and ready queues
+       hold 64 descriptors per channel
+     - Queue depth in ``sched_unit``. Earliest-deadline-first service is not
+       built yet
+   * - DR-9
+     - At 64 points and 75% overlap, 40 MS/s needs 137% of the engines
+     - Capacity of small frames
+     - Not adopted. The rate targets are at 4096 points and for admitted
+       mixes. Admission is to refuse what exceeds the capacity
+     - Not yet written (admission not built)
+   * - R2-1
+     - A channel disabled during its capture stops writing, so its capture
+       never reaches POST, the channel drains for ever and the single capture
+       reader is held
+     - Hang
+     - Disabling ends an active capture at the last stored sample with the
+       truncated flag and drops open as well as queued frames (specification,
+       Disabling a channel)
+     - Open frames dropped on disable in ``intake_unit``. Capture part not
+       yet written (IQ capture not built)
+   * - R2-2
+     - A channel's long post-trigger capture holds the one capture reader, so
+       a reserved channel that triggers meanwhile fills its partition and
+       drops frames
+     - Lost frames in an admitted mix
+     - The capture reader serves all active captures word by word in turn,
+       with a bounded service time per channel, and admission adds the
+       samples arriving during that time to an armed channel's partition
+     - Not yet written (IQ capture not built)
+   * - R2-3
+     - One raw-bin channel at 80 MS/s and 4096 points is charged 3,184 cycles
+       a frame but occupies an engine about 4,700, and its records exceed the
+       AXI port
+     - Lost frames in an admitted mix
+     - Every raw frame is charged its longer unload (the raw column of the
+       COST registers, 3N/8 more), and admission is to keep a second sum of
+       output beats per window
+     - COST read-back in ``top_regs``. Admission not built yet
+   * - R2-4
+     - A 64-point channel with a 200-cycle period waits for an engine behind
+       two raw 4096-point frames and then for a 2,048-cycle unload, 5,280
+       cycles against a 4,400-cycle limit
+     - Latency target missed
+     - Admission is to compute each reserved channel's latency bound,
+       including engine blocking, the unload wait and the output queue, and
+       to refuse a mix that exceeds two frame periods plus 4,000 cycles
+     - Not yet written (admission not built)
+   * - R2-5
+     - Queued frames carry only a tag of their configuration, and later
+       commits overwrite the single committed set before the frames run
+     - Wrong configuration applied
+     - The frame descriptor carries the frame's whole shadowed configuration,
+       so every queued frame keeps its own
+     - ``top_commit``
+   * - R2-6
+     - Four tables tied to one N each cannot serve five channels with Hann
+       windows of five sizes
+     - Wrong spectrum
+     - Each channel has a shadowed WIN_BASE in units of 32 entries, so a
+       table holds several half-windows, and the in-use check covers only the
+       entries in use
+     - ``window_unit``, ``top_one_channel`` (several bases),
+       ``top_regs`` (table write in use)

@@ -1,0 +1,19 @@
+# Heath-RTSA timing constraints, 80 MHz
+
+set clock_period 12.5
+create_clock -name clk -period $clock_period [get_ports i_clk]
+set_clock_uncertainty 0.3 [get_clocks clk]
+
+# Port budgets for the neighbouring logic
+set data_inputs [remove_from_collection [all_inputs] [get_ports {i_clk i_rst_n}]]
+set_input_delay -clock clk -max 4.0 $data_inputs
+set_input_delay -clock clk -min 0.5 $data_inputs
+set_output_delay -clock clk -max 4.0 [all_outputs]
+set_output_delay -clock clk -min 0.5 [all_outputs]
+
+# Reset arrives from a synchronizer outside the block
+set_input_delay -clock clk -max 6.0 [get_ports i_rst_n]
+set_input_delay -clock clk -min 0.5 [get_ports i_rst_n]
+
+set_load 0.02 [all_outputs]
+set_driving_cell -lib_cell sg13g2_buf_2 $data_inputs
