@@ -25,3 +25,21 @@ tools-check:
 	@for t in $(SIM) $(SYN) $(VERILATOR) $(SLANG); do \
 	  command -v $$t > /dev/null || { echo "missing tool: $$t"; exit 1; }; \
 	  echo "found $$t: $$($$t --version 2>&1 | head -n 1)"; done
+
+# IHP SG13G2 libraries for synthesis and the SRAM macro models
+PDK_ROOT   ?= /opt/pdk
+IHP_REF    := $(PDK_ROOT)/ihp-sg13g2/libs.ref
+STD_LIB    := $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+TECH_LEF   := $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef
+SRAM_DIR   := $(IHP_REF)/sg13g2_sram
+SRAM_LIBS   = $(wildcard $(SRAM_DIR)/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)
+SRAM_MODELS = $(filter-out %_core_behavioral.v %_core_behavioral_bm_bist.v,$(wildcard $(SRAM_DIR)/verilog/RM_IHPSG13_*.v)) \
+  $(wildcard $(SRAM_DIR)/verilog/RM_IHPSG13_*_core_behavioral*.v)
+
+# Elaborate with the macros as trusted models
+ELAB_MACROS = -DHTH_SRAM_MACROS $(addprefix --ours ,$(SRAM_MODELS))
+
+# Synthesize: $(1) top, $(2) sources, $(3) netlist, $(4) report folder, $(5) constraints
+SYNTH_RUN = $(SYN) --top $(1) --lib $(STD_LIB) $(addprefix --lib ,$(SRAM_LIBS)) --lef $(TECH_LEF) \
+  --sdc $(5) --same-polarity --threads $$(nproc) -DHTH_SRAM_MACROS \
+  --stat $(4)/cells.txt -o $(3) $(2)
