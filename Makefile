@@ -15,7 +15,7 @@ KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
 ci: lint test elab mutants
 
-.PHONY: all ci lint elab test mutants clean $(addprefix test-,$(TESTS))
+.PHONY: all ci lint elab synth test mutants clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -34,7 +34,7 @@ lint:
 elab:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: $(TOP)"
-	@$(call ELAB_RUN,$(TOP),-f $(RTL_F)) 2>&1 | tee $(BUILD)/elab/elab.log; \
+	@$(call ELAB_RUN,$(TOP),$(ELAB_MACROS) -f $(RTL_F)) 2>&1 | tee $(BUILD)/elab/elab.log; \
 	  test $${PIPESTATUS[0]} -eq 0
 	@echo "elab: passed"
 
@@ -69,6 +69,14 @@ test:
 	echo "known failures (doc/known_issues.rst): $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$unexpected -eq 0
+
+# Synthesize the full-size design and report cells and timing
+synth:
+	@mkdir -p $(BUILD)/synth
+	@echo "synth: $(TOP) at 80 MHz"
+	@$(call SYNTH_RUN,$(TOP),-f $(RTL_F),$(BUILD)/synth/$(TOP).v,$(BUILD)/synth,syn/hth_rtsa.sdc) \
+	  2>&1 | tee $(BUILD)/synth/synth.log; test $${PIPESTATUS[0]} -eq 0
+	@echo "synth: passed"
 
 mutants:
 	@python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
