@@ -1,0 +1,216 @@
+Reference model
+===============
+
+The reference model is one C99 file, ``dv/model/hth_model.c``, with its
+interface in ``dv/model/hth_model.h``. It needs only libc and libm, and every
+call takes and returns scalars (``int`` and ``long long``), so you import the
+calls into a SystemVerilog testbench as plain DPI-C functions. The model
+computes, bit for bit, what the interface specification defines under
+Numeric processing and Records: the window products, the block floating-point
+FFT with its twiddles, stage shifts and block exponent, the power and log
+values, the three detectors, the five trace modes with restart, the top-eight
+peaks, the mask comparison and trigger firing, and the header and payload of
+trace, raw and capture records.
+
+The model works at the level of frames and records. It does not model time,
+so it has no notion of admission, deficit round robin, frame store occupancy,
+ring occupancy, ``PROD_IDX``, AXI bursts, events or counters. You decide in
+the testbench which frame a commit or a restart applies to, which frames are
+dropped, and whether a record finds a free slot. Every channel keeps its
+register words, including the reservation fields, so that admission
+accounting can be added to the same state later.
+
+Interface
+---------
+
+Byte accessors return an ``int`` from 0 to 255. The header file has a short
+description of every call.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Calls
+     - Use
+   * - FFT engine
+     - ``hth_m_fft_clear``, ``hth_m_fft_put``, ``hth_m_fft_run``,
+       ``hth_m_fft_re``, ``hth_m_fft_im``, ``hth_m_fft_bexp``,
+       ``hth_m_fft_shift``
+     - Transform N window products and read the natural-order bins, E and
+       every stage shift
+   * - FFT stages
+     - ``hth_m_fft_stages``, ``hth_m_fft_stage_bound``,
+       ``hth_m_fft_stage_peak``, ``hth_m_fft_stage_re``,
+       ``hth_m_fft_stage_im``
+     - Read S, B_s and the stored output of any stage
+   * - Primitives
+     - ``hth_m_twiddle_re``, ``hth_m_twiddle_im``, ``hth_m_logt``,
+       ``hth_m_log``, ``hth_m_window``
+     - Check one table entry or one conversion
+   * - Block state
+     - ``hth_m_reset``, ``hth_m_table_write``, ``hth_m_mask_write``,
+       ``hth_m_mask_read``
+     - Reset, load coefficient tables and masks
+   * - Channel registers
+     - ``hth_m_reg_write``, ``hth_m_reg_read``, ``hth_m_commit``,
+       ``hth_m_commit_pending``, ``hth_m_enable``, ``hth_m_disable``,
+       ``hth_m_drained``, ``hth_m_restart``, ``hth_m_status``
+     - Mirror the register writes of a channel. Commit and enable return 0
+       when the specification's checks refuse them
+   * - Frames
+     - ``hth_m_frame_sample``, ``hth_m_frame_run``
+     - Pass the N samples of a frame, then process it with its sequence
+       number, time stamp and discontinuity flag
+   * - Records
+     - ``hth_m_rec_len``, ``hth_m_rec_byte``
+     - Read the expected trace or raw record of the channel's last frame
+   * - Frame details
+     - ``hth_m_frame_bexp``, ``hth_m_frame_bin_re``, ``hth_m_frame_bin_im``,
+       ``hth_m_frame_bin_log``, ``hth_m_frame_point``, ``hth_m_frame_trace``,
+       ``hth_m_frame_hit``, ``hth_m_frame_fired``
+     - Locate a mismatch inside the last frame
+   * - Captures
+     - ``hth_m_capture_sample``, ``hth_m_capture_run``, ``hth_m_cap_len``,
+       ``hth_m_cap_byte``, ``hth_m_capture_pre``, ``hth_m_capture_post``
+     - Build the capture record of the last firing frame from the samples
+       you captured
+
+A commit on an enabled channel stays pending in the model until the next
+call of ``hth_m_frame_run`` on that channel. Call ``hth_m_frame_run`` in
+frame start order, and place ``hth_m_commit`` before the first frame that
+starts after the commit was written.
+
+Readings of the specification
+-----------------------------
+
+The model takes the following readings where the interface specification
+leaves a choice.
+
+- In block averaging, the first frame of a restart is also the first frame
+  of a block and sets ``s = v``, not ``v << 8``. Blocks are counted from the
+  restart in frames, with the current AVG_SHIFT.
+- A block-average record carries the sequence number, time stamp and E of the
+  last frame of its block. Its flags are those of every frame since the
+  channel's previous trace record, so the restart, mask-hit, fired and
+  discontinuity flags of a frame without a record appear in the next one.
+- The restart that follows an enable, a commit or ``CTRL.RESTART`` is taken
+  by the next trace frame. Raw frames leave it pending.
+- Raw frames are not compared with the mask and never fire the trigger.
+- A raw record has every peak entry unused and carries the committed
+  detector, trace mode, AVG_SHIFT and window table in bytes 24 to 27.
+- A capture record takes the header of its firing frame (log2 N, sequence
+  number, time stamp, bytes 24 to 29), with log2 P = 0, E = 0, the truncated
+  flag only and no peaks.
+- ``STATUS.ARMED`` is read as an enabled channel with ``TRIG_CFG.ARM`` set
+  that has not fired.
+
+Self-test
+---------
+
+``make test-model_selftest`` runs ``dv/model/tb_model.sv``, which calls the
+check groups of ``dv/model/hth_model_selftest.c`` one per clock cycle and
+prints each group's count of checks and failures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Checks
+   * - Twiddle table
+     - T(0), magnitude at most 2^32, 18-bit range, distance from the circle,
+       no step more than needed, quarter-turn symmetry
+   * - LOGT and log value
+     - LOGT within 0.5 of ``640*log10(1+f/1024)`` and monotonic, L of 200,000
+       random bins against double-precision log10
+   * - DC input, on-bin tones
+     - Only bin 0 is non-zero for DC, the tone's bin is the peak and its
+       level is within 2 units of ``1280*log10(N*A/65536)``, for every N
+   * - Random frames
+     - Every bin against a plain O(N^2) DFT of ``p[n]/65536`` and Parseval's
+       sum, within a bound derived from the stage shifts, twiddle error and
+       rounding of the run
+   * - Full-scale square waves
+     - Every stage output within 131071, each shift the smallest the rule
+       allows, sh_1 = 17 from the rule for the largest product
+   * - Trace records
+     - Every detector in every mode, recomputed outside the model, with the
+       header, flags, payload and peaks
+   * - Mask and trigger, raw records, checks
+     - Hit and fire once, re-arm on commit, capture record, raw payload,
+       refused commits and enables
+
+The log check allows 1 unit plus ``(e + 2E) * (49321/256 - 640*log10(2))``
+against the log of the truncated power, because the specification's constant
+49321/256 is about 0.001 above ``640*log10(2)``. The largest distance seen is
+1.04 units against the truncated power and 1.17 units against the true power.
+
+SQNR stimulus
+-------------
+
+The SQNR figure is measured on one 4096-point frame of 16 complex tones of
+equal amplitude. The frequencies are drawn uniform in [0, 4096) bins and then
+the phases uniform in [0, 2pi), both from ``numpy.random.default_rng(78)``.
+The sum of the tones is scaled so that ``I = round(Re * 32767 / M)`` and
+``Q = round(Im * 32767 / M)``, where M is the largest ``max(|Re|, |Im|)`` over
+the frame. The window is SciPy's ``hann(4096, sym=True)`` quantized to
+``min(65535, round(65536 * w))``, and its first 2048 entries are loaded into
+table 0 with ``WIN_BASE`` = 0.
+
+``dv/tests/cases/gen_multitone.py`` writes the stimulus into
+``dv/tests/cases/``. Both files start with comment lines, which
+``$readmemh`` skips.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``multitone_4096_iq.hex``
+     - 4096 words of eight hex digits in the format of ``i_s_tdata``
+   * - ``multitone_4096_win.hex``
+     - 2048 coefficients of four hex digits, table 0 entries 0 to 2047
+
+The SQNR is
+
+``SQNR = 10*log10(sum |X_ref|^2 / sum |X_dut * 2^E - X_ref|^2)``
+
+with ``X_ref = numpy.fft.fft((I + jQ) * w_int / 65536)`` in complex128.
+
+``dv/scripts/sqnr.py BINS`` prints ``RESULT sqnr_4096 <value> dB (target >= 78)``.
+BINS is a text file whose first line is ``bexp <E>``, followed by 4096 lines
+``<re> <im>`` in decimal, bin 0 first. Lines starting with ``#`` or ``//``
+are skipped. The script exits with 0 when the target is met, 1 when it is
+not, and 2 when a file is missing or malformed.
+``dv/scripts/model_bins.c`` writes the model's bins in this format.
+
+Model result
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Model
+     - Measured by
+   * - ``model_sqnr_4096``
+     - >= 78 dB
+     - 77.34 dB
+     - ``make test-model_sqnr``
+
+The model does not reach the target, so ``test-model_sqnr`` fails. The
+figure is set by the numeric definition itself, not by the model.
+``dv/scripts/bfp_check.py`` is a second implementation of the stage
+recursion in numpy. It checks that the model's bins are identical to its own
+and prints the SQNR of the same recursion with exact twiddles and with no
+rounding at all, which shows that the loss comes from rounding every stage
+output to 18 bits with the shifts that the block floating-point rule chooses
+(17, 0, 1, 1, 2, 1 on this frame).
+
+.. code-block:: sh
+
+   gcc -std=c99 -O2 -Idv/model -o build/model/model_bins \
+       dv/scripts/model_bins.c dv/model/hth_model.c -lm
+   build/model/model_bins dv/tests/cases build/model/multitone_bins.txt
+   python3 dv/scripts/sqnr.py build/model/multitone_bins.txt
+   python3 dv/scripts/bfp_check.py build/model/multitone_bins.txt
