@@ -1,0 +1,2 @@
+rtl/fstore/hth_fstore_rd.sv
+rtl/fstore/hth_fstore.sv

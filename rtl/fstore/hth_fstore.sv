@@ -1,0 +1,249 @@
+// Frame store with slot wheel
+
+module hth_fstore
+  import hth_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input static_cfg_t [NUM_CH-1:0] i_static_cfg,
+
+    input logic   i_wr_valid,
+    input fs_wr_t i_wr,
+
+    input  logic       [NUM_ENG-1:0] i_s1_req_valid,
+    output logic       [NUM_ENG-1:0] o_s1_req_ready,
+    input  s1_req_t    [NUM_ENG-1:0] i_s1_req,
+    output fs_stream_t [NUM_ENG-1:0] o_stream,
+    output rd_prog_t   [NUM_ENG-1:0] o_rd_prog
+);
+
+  localparam int unsigned WHEEL_W = 5;
+  localparam int unsigned ROW_W = 9;
+  localparam int unsigned BANK_W = 4;
+  localparam int unsigned WB_DEPTH = 8;
+  localparam int unsigned WB_AGE_W = 4;
+  localparam int unsigned WR_WAIT_MAX = 6;
+
+  typedef struct packed {
+    logic [ROW_W-1:0]     row;
+    logic [BANK_W-1:0]    bank;
+    logic [FS_SPW-1:0]    smask;
+    logic [FS_WORD_W-1:0] data;
+  } wb_entry_t;
+
+  // Free-running wheel
+  logic [WHEEL_W-1:0] wheel_r;
+  logic [ BANK_W-1:0] hand;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wheel_r <= '0;
+    end else begin
+      wheel_r <= wheel_r + 1'b1;
+    end
+  end
+
+  assign hand = wheel_r[WHEEL_W-1:1];
+
+  // Stage-1 readers
+  logic [NUM_ENG-1:0][1:0]                slot_valid;
+  logic [NUM_ENG-1:0][1:0][    ROW_W-1:0] slot_row;
+  logic [NUM_ENG-1:0][1:0][   BANK_W-1:0] slot_bank;
+  logic [NUM_ENG-1:0][1:0][   BANK_W-1:0] slot_bank_r;
+  logic [NUM_ENG-1:0][1:0][FS_WORD_W-1:0] slot_rdata;
+
+  for (genvar e = 0; e < NUM_ENG; e++) begin : g_rd
+    hth_fstore_rd #(
+        .ENG_ID (e),
+        .WHEEL_W(WHEEL_W)
+    ) u_rd (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_wheel     (wheel_r),
+        .i_static_cfg(i_static_cfg),
+        .i_req_valid (i_s1_req_valid[e]),
+        .o_req_ready (o_s1_req_ready[e]),
+        .i_req       (i_s1_req[e]),
+        .o_slot_valid(slot_valid[e]),
+        .o_slot_row  (slot_row[e]),
+        .o_slot_bank (slot_bank[e]),
+        .i_slot_rdata(slot_rdata[e]),
+        .o_stream    (o_stream[e]),
+        .o_rd_prog   (o_rd_prog[e])
+    );
+  end
+
+  // Write buffer entries and their relative age
+  wb_entry_t [WB_DEPTH-1:0]               wb_r;
+  logic      [WB_DEPTH-1:0]               wb_valid_r;
+  logic      [WB_DEPTH-1:0][WB_DEPTH-1:0] wb_older_r;
+  logic      [WB_DEPTH-1:0][WB_AGE_W-1:0] wb_age_r;
+  logic      [WB_DEPTH-1:0]               wb_grant;
+  logic      [WB_DEPTH-1:0]               wb_alloc;
+  logic      [FS_BANKS-1:0]               bank_free;
+
+  // Banks that no engine owns in this cycle
+  always_comb begin
+    for (int b = 0; b < FS_BANKS; b++) begin
+      logic [1:0] rel;
+      rel          = 2'(BANK_W'(b) - hand);
+      bank_free[b] = (rel != 2'd0);
+    end
+  end
+
+  // Grant the oldest waiting entry of every free bank
+  always_comb begin
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      wb_grant[i] = wb_valid_r[i] && bank_free[wb_r[i].bank];
+      for (int j = 0; j < WB_DEPTH; j++) begin
+        if (wb_valid_r[j] && (wb_r[j].bank == wb_r[i].bank) && wb_older_r[j][i]) begin
+          wb_grant[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Allocate the lowest free entry
+  always_comb begin
+    logic found;
+    found    = 1'b0;
+    wb_alloc = '0;
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      if (i_wr_valid && !wb_valid_r[i] && !found) begin
+        wb_alloc[i] = 1'b1;
+        found       = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r <= '0;
+    end else begin
+      for (int i = 0; i < WB_DEPTH; i++) begin
+        if (wb_alloc[i]) begin
+          wb_valid_r[i] <= 1'b1;
+        end else if (wb_grant[i]) begin
+          wb_valid_r[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      if (wb_alloc[i]) begin
+        wb_r[i].row   <= i_wr.waddr[FS_WADDR_W-1:BANK_W];
+        wb_r[i].bank  <= i_wr.waddr[BANK_W-1:0];
+        wb_r[i].smask <= i_wr.smask;
+        wb_r[i].data  <= i_wr.data;
+        wb_age_r[i]   <= '0;
+        for (int j = 0; j < WB_DEPTH; j++) begin
+          wb_older_r[j][i] <= wb_valid_r[j] && !wb_grant[j];
+          wb_older_r[i][j] <= 1'b0;
+        end
+      end else if (wb_valid_r[i] && (wb_age_r[i] != '1)) begin
+        wb_age_r[i] <= wb_age_r[i] + 1'b1;
+      end
+    end
+  end
+
+  // Bank ports: owned banks read for their engine, the others take writes
+  logic [FS_BANKS-1:0]                ram_en;
+  logic [FS_BANKS-1:0]                ram_we;
+  logic [FS_BANKS-1:0][    ROW_W-1:0] ram_addr;
+  logic [FS_BANKS-1:0][FS_WORD_W-1:0] ram_wdata;
+  logic [FS_BANKS-1:0][FS_WORD_W-1:0] ram_wmask;
+  logic [FS_BANKS-1:0][FS_WORD_W-1:0] ram_rdata;
+
+  always_comb begin
+    for (int b = 0; b < FS_BANKS; b++) begin
+      ram_en[b]    = 1'b0;
+      ram_we[b]    = 1'b0;
+      ram_addr[b]  = '0;
+      ram_wdata[b] = '0;
+      ram_wmask[b] = '0;
+      for (int e = 0; e < NUM_ENG; e++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (slot_valid[e][s] && (slot_bank[e][s] == BANK_W'(b))) begin
+            ram_en[b]   = 1'b1;
+            ram_addr[b] = slot_row[e][s];
+          end
+        end
+      end
+      for (int i = 0; i < WB_DEPTH; i++) begin
+        if (wb_grant[i] && (wb_r[i].bank == BANK_W'(b))) begin
+          ram_en[b]    = 1'b1;
+          ram_we[b]    = 1'b1;
+          ram_addr[b]  = wb_r[i].row;
+          ram_wdata[b] = wb_r[i].data;
+          for (int k = 0; k < FS_SPW; k++) begin
+            ram_wmask[b][32*k+:32] = {32{wb_r[i].smask[k]}};
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < FS_BANKS; b++) begin : g_bank
+    hth_ram_sp #(
+        .DEPTH(FS_ROWS),
+        .WIDTH(FS_WORD_W)
+    ) u_bank (
+        .i_clk  (i_clk),
+        .i_en   (ram_en[b]),
+        .i_we   (ram_we[b]),
+        .i_addr (ram_addr[b]),
+        .i_wdata(ram_wdata[b]),
+        .i_wmask(ram_wmask[b]),
+        .o_rdata(ram_rdata[b])
+    );
+  end
+
+  // Return read data to the slot that asked for it
+  always_ff @(posedge i_clk) begin
+    slot_bank_r <= slot_bank;
+  end
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENG; e++) begin
+      for (int s = 0; s < 2; s++) begin
+        slot_rdata[e][s] = ram_rdata[slot_bank_r[e][s]];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Buffer bound and bank ownership
+  a_wb_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !(&wb_valid_r))
+  else $error("hth_fstore: write buffer overflow");
+  for (genvar i = 0; i < WB_DEPTH; i++) begin : g_wb_chk
+    a_wb_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wb_valid_r[i] |-> 32'(wb_age_r[i]) < WR_WAIT_MAX)
+    else $error("hth_fstore: write waited %0d cycles", wb_age_r[i]);
+  end
+  for (genvar b = 0; b < FS_BANKS; b++) begin : g_bank_chk
+    logic [2*NUM_ENG-1:0] readers;
+    always_comb begin
+      for (int e = 0; e < NUM_ENG; e++) begin
+        for (int s = 0; s < 2; s++) begin
+          readers[2*e+s] = slot_valid[e][s] && (slot_bank[e][s] == BANK_W'(b));
+        end
+      end
+    end
+    a_one_reader :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(readers))
+    else $error("hth_fstore: bank %0d read by two slots", b);
+    a_read_owned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) |readers |-> !bank_free[b])
+    else $error("hth_fstore: bank %0d read outside an owned slot", b);
+    a_write_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_we[b] |-> !(|readers))
+    else $error("hth_fstore: bank %0d read and written together", b);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,458 @@
+// Channel intake
+
+module hth_intake
+  import hth_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic            i_s_tvalid,
+    output logic            o_s_tready,
+    input  logic [    31:0] i_s_tdata,
+    input  logic [CH_W-1:0] i_s_tdest,
+    input  logic [TS_W-1:0] i_s_tuser,
+
+    input  logic        [NUM_CH-1:0] i_enable,
+    input  static_cfg_t [NUM_CH-1:0] i_static_cfg,
+    input  shadow_cfg_t [NUM_CH-1:0] i_shadow_cfg,
+    input  shadow_cfg_t [NUM_CH-1:0] i_committed_cfg,
+    input  logic        [NUM_CH-1:0] i_commit_req,
+    output logic        [NUM_CH-1:0] o_commit_ack,
+    input  logic        [NUM_CH-1:0] i_restart_req,
+
+    output logic   o_fs_wr_valid,
+    output fs_wr_t o_fs_wr,
+
+    output logic        o_frm_valid,
+    output frame_desc_t o_frm_desc,
+
+    input logic     [ NUM_CH-1:0]             i_hold_valid,
+    input logic     [ NUM_CH-1:0][SCNT_W-1:0] i_hold_cnt,
+    input rd_prog_t [NUM_ENG-1:0]             i_rd_prog,
+
+    output ch_evt_t [NUM_CH-1:0] o_evt
+);
+
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned DESC_DEPTH = NUM_CH << SLOT_W;
+  localparam int unsigned DESC_ADDR_W = CH_W + SLOT_W;
+  localparam int unsigned DESC_DELAY = 8;
+  localparam int unsigned POST_HOLD = DESC_DELAY + 6;
+  localparam int unsigned POST_W = 5;
+  localparam int unsigned SIZE_W = FS_SADDR_W + 1;
+
+  typedef struct packed {
+    logic [SCNT_W-1:0]     cnt;
+    logic [FS_SADDR_W-1:0] woff;
+    logic [FS_WORD_W-1:0]  stage;
+    logic [FS_SPW-1:0]     flushed;
+    logic [HOP_W-1:0]      gap;
+    logic [SEQ_W-1:0]      seq;
+    logic [2:0]            n_open;
+    logic [SCNT_W-1:0]     open_start;
+    logic [SLOT_W-1:0]     slot_next;
+    logic [LOG2N_W-1:0]    grid_log2n;
+    logic [HOP_W-1:0]      grid_hop;
+    logic                  draining;
+    logic                  restart_pend;
+    logic                  disc_pend;
+    logic                  post_valid;
+    logic [SCNT_W-1:0]     post_start;
+    logic [POST_W-1:0]     post_timer;
+  } ch_state_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [CH_W-1:0]   ch;
+    logic [SLOT_W-1:0] slot;
+  } close_t;
+
+  // Stream input register
+  logic            in_valid_r;
+  logic [CH_W-1:0] in_ch_r;
+  logic [    31:0] in_data_r;
+  logic [TS_W-1:0] in_ts_r;
+
+  assign o_s_tready = i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_s_tvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_ch_r   <= i_s_tdest;
+    in_data_r <= i_s_tdata;
+    in_ts_r   <= i_s_tuser;
+  end
+
+  // Enable as seen with each sample, and its edges
+  logic [NUM_CH-1:0] en_r;
+  logic [NUM_CH-1:0] en_prev_r;
+  logic [NUM_CH-1:0] en_rise;
+  logic [NUM_CH-1:0] en_fall;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      en_r      <= '0;
+      en_prev_r <= '0;
+    end else begin
+      en_r      <= i_enable;
+      en_prev_r <= en_r;
+    end
+  end
+
+  assign en_rise = en_r & ~en_prev_r;
+  assign en_fall = ~en_r & en_prev_r;
+
+  // Channel state
+  ch_state_t [NUM_CH-1:0] st_r;
+  ch_state_t [NUM_CH-1:0] st_nxt;
+  logic      [NUM_CH-1:0] stored_r;
+  logic      [NUM_CH-1:0] full0;
+  logic      [NUM_CH-1:0] full1;
+
+  function automatic ch_state_t fresh_state();
+    ch_state_t s;
+    s              = '0;
+    s.restart_pend = 1'b1;
+    return s;
+  endfunction
+
+  // Space for the next sample of each channel
+  logic [NUM_CH-1:0]             open_valid;
+  logic [NUM_CH-1:0][SCNT_W-1:0] open_cnt;
+  logic [NUM_CH-1:0]             post_valid;
+  logic [NUM_CH-1:0][SCNT_W-1:0] post_cnt;
+  logic [NUM_CH-1:0][SCNT_W-1:0] wr_cnt;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      open_valid[c] = en_r[c] && (st_r[c].n_open != '0);
+      open_cnt[c]   = st_r[c].open_start;
+      post_valid[c] = en_r[c] && st_r[c].post_valid;
+      post_cnt[c]   = st_r[c].post_start;
+      wr_cnt[c]     = st_r[c].cnt;
+    end
+  end
+
+  hth_intake_space u_space (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_static_cfg(i_static_cfg),
+      .i_wr_cnt    (wr_cnt),
+      .i_open_valid(open_valid),
+      .i_open_cnt  (open_cnt),
+      .i_post_valid(post_valid),
+      .i_post_cnt  (post_cnt),
+      .i_hold_valid(i_hold_valid),
+      .i_hold_cnt  (i_hold_cnt),
+      .i_rd_prog   (i_rd_prog),
+      .o_full0     (full0),
+      .o_full1     (full1)
+  );
+
+  // One sample against its channel's state
+  ch_state_t                    view;
+  ch_state_t                    upd;
+  shadow_cfg_t                  shadow;
+  shadow_cfg_t                  committed;
+  shadow_cfg_t                  snap;
+  logic                         smp_on;
+  logic                         smp_discard;
+  logic                         smp_drop;
+  logic                         smp_store;
+  logic                         at_start;
+  logic                         commit;
+  logic                         grid_change;
+  logic                         cfg_restart;
+  logic                         opens;
+  logic                         enter_drain;
+  logic                         closing;
+  logic        [           2:0] n_left;
+  logic        [    SIZE_W-1:0] part_size;
+  logic        [           1:0] lane;
+  logic                         word_full;
+  logic        [    FS_SPW-1:0] filled;
+  logic        [    FS_SPW-1:0] wr_mask;
+  logic        [FS_WADDR_W-1:0] wr_addr;
+  logic        [    SLOT_W-1:0] close_slot;
+  frame_desc_t                  new_desc;
+
+  always_comb begin
+    view = en_rise[in_ch_r] ? fresh_state() : st_r[in_ch_r];
+    shadow = i_shadow_cfg[in_ch_r];
+    committed = i_committed_cfg[in_ch_r];
+    part_size = SIZE_W'({i_static_cfg[in_ch_r].fs_count, 9'd0});
+
+    smp_on = in_valid_r && en_r[in_ch_r];
+    smp_discard = in_valid_r && !en_r[in_ch_r];
+    smp_drop = smp_on && !en_rise[in_ch_r] && (stored_r[in_ch_r] ? full1[in_ch_r] : full0[in_ch_r]);
+    smp_store = smp_on && !smp_drop;
+
+    // Frame close, grid start and commit
+    closing     = (view.n_open != '0)
+        && (view.cnt == view.open_start + (SCNT_W'(1) << view.grid_log2n) - 1'b1);
+    n_left = view.n_open - 3'(closing);
+    at_start = !view.draining && (view.gap == '0);
+    commit = at_start && i_commit_req[in_ch_r];
+    grid_change = commit && ((shadow.log2n != view.grid_log2n) || (shadow.hop != view.grid_hop));
+    cfg_restart = commit && ((shadow.log2n != committed.log2n) || (shadow.log2p != committed.log2p)
+        || (shadow.det_mode != committed.det_mode) || (shadow.trace_mode != committed.trace_mode));
+    opens = at_start && !(grid_change && (view.n_open != '0));
+    enter_drain = at_start && grid_change && (view.n_open != '0);
+    snap = commit ? shadow : committed;
+
+    // Staging word
+    lane = view.woff[1:0];
+    word_full = (lane == 2'd3);
+    filled = FS_SPW'((5'd2 << lane) - 1'b1);
+    wr_mask = filled & ~view.flushed;
+    wr_addr = FS_WADDR_W'({i_static_cfg[in_ch_r].fs_base, 7'd0}) + FS_WADDR_W'(view.woff >> 2);
+    close_slot = view.slot_next - SLOT_W'(view.n_open);
+
+    new_desc = '0;
+    new_desc.ch = in_ch_r;
+    new_desc.seq = view.seq;
+    new_desc.ts = in_ts_r;
+    new_desc.start_cnt = view.cnt;
+    new_desc.start_off = view.woff;
+    new_desc.disc = view.disc_pend;
+    new_desc.restart = view.restart_pend || cfg_restart;
+    new_desc.cfg = snap;
+
+    upd = view;
+    if (smp_drop) begin
+      upd.n_open    = '0;
+      upd.gap       = '0;
+      upd.draining  = 1'b0;
+      upd.disc_pend = 1'b1;
+    end else if (smp_store) begin
+      upd.stage[32*lane+:32] = in_data_r;
+      upd.cnt                = view.cnt + 1'b1;
+      upd.woff               = (SIZE_W'(view.woff) + 1'b1 == part_size) ? '0 : view.woff + 1'b1;
+      if (word_full) begin
+        upd.flushed = '0;
+      end else if (closing) begin
+        upd.flushed = view.flushed | wr_mask;
+      end
+
+      // Close the oldest frame and hold it until its descriptor has left
+      if (closing) begin
+        upd.open_start = view.open_start + SCNT_W'(view.grid_hop);
+        upd.post_valid = 1'b1;
+        upd.post_start = view.open_start;
+        upd.post_timer = POST_W'(POST_HOLD);
+      end
+
+      // Open a frame, or wait for the old grid to close
+      if (opens) begin
+        upd.seq          = view.seq + 1'b1;
+        upd.slot_next    = view.slot_next + 1'b1;
+        upd.grid_log2n   = snap.log2n;
+        upd.grid_hop     = snap.hop;
+        upd.gap          = snap.hop - 1'b1;
+        upd.restart_pend = 1'b0;
+        upd.disc_pend    = 1'b0;
+        if (n_left == '0) begin
+          upd.open_start = view.cnt;
+        end
+      end else if ((view.draining || enter_drain) && (n_left == '0)) begin
+        upd.draining = 1'b0;
+        upd.gap      = '0;
+      end else if (enter_drain) begin
+        upd.draining = 1'b1;
+      end else if (view.gap != '0) begin
+        upd.gap = view.gap - 1'b1;
+      end
+      if (enter_drain && cfg_restart) begin
+        upd.restart_pend = 1'b1;
+      end
+      upd.n_open = n_left + 3'(opens);
+    end
+  end
+
+  // Per-channel updates, sample last
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      st_nxt[c] = st_r[c];
+      if (en_rise[c]) begin
+        st_nxt[c] = fresh_state();
+      end
+      if (st_nxt[c].post_valid) begin
+        if (st_nxt[c].post_timer == '0) begin
+          st_nxt[c].post_valid = 1'b0;
+        end else begin
+          st_nxt[c].post_timer = st_nxt[c].post_timer - 1'b1;
+        end
+      end
+      if (i_restart_req[c] && en_r[c]) begin
+        st_nxt[c].restart_pend = 1'b1;
+      end
+      if (smp_on && (in_ch_r == CH_W'(c))) begin
+        st_nxt[c] = upd;
+        if (i_restart_req[c]) begin
+          st_nxt[c].restart_pend = 1'b1;
+        end
+      end
+      if (en_fall[c]) begin
+        st_nxt[c].n_open     = '0;
+        st_nxt[c].post_valid = 1'b0;
+        st_nxt[c].draining   = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        st_r[c] <= fresh_state();
+      end
+      stored_r <= '0;
+    end else begin
+      st_r     <= st_nxt;
+      stored_r <= '0;
+      if (smp_store) begin
+        stored_r[in_ch_r] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    o_commit_ack = '0;
+    if (smp_store && commit) begin
+      o_commit_ack[in_ch_r] = 1'b1;
+    end
+  end
+
+  // Frame store write of full words and of words ending a frame
+  fs_wr_t wr_r;
+  logic   wr_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+    end else begin
+      wr_valid_r <= smp_store && (word_full || closing);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (smp_store) begin
+      wr_r.waddr <= wr_addr;
+      wr_r.smask <= word_full ? ~view.flushed : wr_mask;
+      wr_r.data  <= upd.stage;
+    end
+  end
+
+  assign o_fs_wr_valid = wr_valid_r;
+  assign o_fs_wr       = wr_r;
+
+  // Descriptor store, written at the first sample and read once visible
+  close_t [ DESC_DELAY-1:0]      close_r;
+  logic                          desc_re;
+  logic   [DESC_ADDR_W-1:0]      desc_raddr;
+  logic   [     NUM_CH-1:0][2:0] killed;
+  logic                          frm_valid_r;
+
+  always_comb begin
+    killed = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int k = 0; k < DESC_DELAY; k++) begin
+        if (close_r[k].valid && (close_r[k].ch == CH_W'(c)) && en_fall[c]) begin
+          killed[c] = killed[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      close_r     <= '0;
+      frm_valid_r <= 1'b0;
+    end else begin
+      close_r[0].valid <= smp_store && closing;
+      close_r[0].ch    <= in_ch_r;
+      close_r[0].slot  <= close_slot;
+      for (int k = 1; k < DESC_DELAY; k++) begin
+        close_r[k] <= close_r[k-1];
+      end
+      for (int k = 0; k < DESC_DELAY; k++) begin
+        if (close_r[k].valid && en_fall[close_r[k].ch]) begin
+          if (k + 1 < DESC_DELAY) begin
+            close_r[k+1].valid <= 1'b0;
+          end
+        end
+      end
+      frm_valid_r <= desc_re;
+    end
+  end
+
+  assign desc_re    = close_r[DESC_DELAY-1].valid && !en_fall[close_r[DESC_DELAY-1].ch];
+  assign desc_raddr = {close_r[DESC_DELAY-1].ch, close_r[DESC_DELAY-1].slot};
+
+  hth_ram_tp #(
+      .DEPTH(DESC_DEPTH),
+      .WIDTH($bits(frame_desc_t))
+  ) u_desc (
+      .i_clk  (i_clk),
+      .i_re   (desc_re),
+      .i_raddr(desc_raddr),
+      .o_rdata(o_frm_desc),
+      .i_we   (smp_store && opens),
+      .i_waddr({in_ch_r, view.slot_next}),
+      .i_wdata(new_desc)
+  );
+
+  assign o_frm_valid = frm_valid_r;
+
+  // Events
+  ch_evt_t [NUM_CH-1:0] evt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        evt_r[c] <= '0;
+        if (in_valid_r && (in_ch_r == CH_W'(c))) begin
+          evt_r[c].discard     <= smp_discard;
+          evt_r[c].sample_drop <= smp_drop;
+          if (smp_drop) begin
+            evt_r[c].frame_drop <= view.n_open;
+          end
+        end
+        if (en_fall[c]) begin
+          evt_r[c].frame_drop <= st_r[c].n_open + killed[c];
+        end
+      end
+    end
+  end
+
+  assign o_evt = evt_r;
+
+`ifndef SYNTHESIS
+  // Bounds, open frames and descriptor slots
+  a_wr_in_partition :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    smp_store |-> (view.woff < FS_SADDR_W'(part_size))
+      && (wr_addr >= FS_WADDR_W'({i_static_cfg[in_ch_r].fs_base, 7'd0}))
+      && (32'(wr_addr) < 32'({i_static_cfg[in_ch_r].fs_base, 7'd0})
+          + 32'({i_static_cfg[in_ch_r].fs_count, 7'd0})))
+  else $error("hth_intake: write outside channel %0d partition", in_ch_r);
+  a_open_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) smp_store |-> upd.n_open <= 3'(MAX_OPEN))
+  else $error("hth_intake: channel %0d has more than %0d open frames", in_ch_r, MAX_OPEN);
+  a_one_desc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_commit_ack))
+  else $error("hth_intake: two commits acknowledged at once");
+  a_desc_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    desc_re && smp_store && opens |-> desc_raddr != {in_ch_r, view.slot_next})
+  else $error("hth_intake: descriptor slot reused before it was read");
+`endif
+
+endmodule

@@ -1,0 +1,84 @@
+// Partition space check per channel
+
+module hth_intake_space
+  import hth_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input static_cfg_t [ NUM_CH-1:0]             i_static_cfg,
+    input logic        [ NUM_CH-1:0][SCNT_W-1:0] i_wr_cnt,
+    input logic        [ NUM_CH-1:0]             i_open_valid,
+    input logic        [ NUM_CH-1:0][SCNT_W-1:0] i_open_cnt,
+    input logic        [ NUM_CH-1:0]             i_post_valid,
+    input logic        [ NUM_CH-1:0][SCNT_W-1:0] i_post_cnt,
+    input logic        [ NUM_CH-1:0]             i_hold_valid,
+    input logic        [ NUM_CH-1:0][SCNT_W-1:0] i_hold_cnt,
+    input rd_prog_t    [NUM_ENG-1:0]             i_rd_prog,
+
+    // Full for the next sample, and for the one after it
+    output logic [NUM_CH-1:0] o_full0,
+    output logic [NUM_CH-1:0] o_full1
+);
+
+  localparam int unsigned HOLDERS = 3 + NUM_ENG;
+  localparam int unsigned SIZE_W = FS_SADDR_W + 1;
+
+  logic [NUM_CH-1:0] full0_r;
+  logic [NUM_CH-1:0] full1_r;
+
+  // Compare the distance to every holder with the partition size
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full0_r <= '0;
+      full1_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        logic [HOLDERS-1:0]             held;
+        logic [HOLDERS-1:0][SCNT_W-1:0] cnt;
+        logic [ SCNT_W-1:0]             size;
+        logic                           f0;
+        logic                           f1;
+        held[0] = i_open_valid[c];
+        cnt[0]  = i_open_cnt[c];
+        held[1] = i_post_valid[c];
+        cnt[1]  = i_post_cnt[c];
+        held[2] = i_hold_valid[c];
+        cnt[2]  = i_hold_cnt[c];
+        for (int e = 0; e < NUM_ENG; e++) begin
+          held[3+e] = i_rd_prog[e].active && (i_rd_prog[e].ch == CH_W'(c));
+          cnt[3+e]  = i_rd_prog[e].pos_cnt;
+        end
+        size = SCNT_W'({i_static_cfg[c].fs_count, 9'd0});
+        f0   = 1'b0;
+        f1   = 1'b0;
+        for (int k = 0; k < HOLDERS; k++) begin
+          logic [SCNT_W-1:0] distance;
+          distance = i_wr_cnt[c] - cnt[k];
+          if (held[k] && (distance >= size)) begin
+            f0 = 1'b1;
+          end
+          if (held[k] && (distance + 1'b1 >= size)) begin
+            f1 = 1'b1;
+          end
+        end
+        full0_r[c] <= f0;
+        full1_r[c] <= f1;
+      end
+    end
+  end
+
+  assign o_full0 = full0_r;
+  assign o_full1 = full1_r;
+
+`ifndef SYNTHESIS
+  // A holder never lies ahead of the writer
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
+    a_open_behind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_open_valid[c] |-> (i_wr_cnt[c] - i_open_cnt[c]) <= SCNT_W'(1 << SIZE_W))
+    else $error("hth_intake_space: channel %0d open frame ahead of writer", c);
+  end
+`endif
+
+endmodule

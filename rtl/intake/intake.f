@@ -1,0 +1,2 @@
+rtl/intake/hth_intake_space.sv
+rtl/intake/hth_intake.sv

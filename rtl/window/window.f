@@ -1,0 +1,2 @@
+rtl/window/hth_window_coef.sv
+rtl/window/hth_window.sv
