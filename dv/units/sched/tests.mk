@@ -17,3 +17,10 @@ sched_stall_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/units/sched/tb_sche
 sched_stall_SEED  := 3
 sched_stall_DUT   := hth_sched
 sched_stall_ARGS  := +stall=1
+
+# Register unit test of the commit, enable and error rules
+TESTS += regs_rules
+regs_rules_TOP   := tb_regs
+regs_rules_FILES := -f rtl/common.f -f rtl/regs/regs.f dv/units/sched/tb_regs.sv
+regs_rules_SEED  := 1
+regs_rules_DUT   := hth_regs

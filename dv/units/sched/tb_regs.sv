@@ -1,0 +1,506 @@
+// Register unit testbench: commit, enable and error rules
+
+module tb_regs;
+  import hth_pkg::*;
+
+  localparam int unsigned WATCHDOG = 200000;
+  localparam logic [15:0] CH0 = 16'h1000;
+  localparam logic [15:0] CH1 = 16'h1100;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic                                         psel;
+  logic                                         penable;
+  logic                                         pwrite;
+  logic        [APB_ADDR_W-1:0]                 paddr;
+  logic        [APB_DATA_W-1:0]                 pwdata;
+  logic        [           3:0]                 pstrb;
+  logic                                         pready;
+  logic        [APB_DATA_W-1:0]                 prdata;
+  logic                                         pslverr;
+  logic        [    NUM_CH-1:0]                 enable;
+  static_cfg_t [    NUM_CH-1:0]                 static_cfg;
+  shadow_cfg_t [    NUM_CH-1:0]                 shadow_cfg;
+  shadow_cfg_t [    NUM_CH-1:0]                 committed_cfg;
+  resv_cfg_t   [    NUM_CH-1:0]                 resv_cfg;
+  logic        [    NUM_CH-1:0]                 commit_req;
+  logic        [    NUM_CH-1:0]                 commit_ack;
+  logic        [    NUM_CH-1:0]                 restart_req;
+  logic        [    NUM_CH-1:0]                 ch_reset;
+  logic        [    NUM_CH-1:0]                 rearm;
+  logic        [    NUM_CH-1:0]                 fired;
+  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] cons_idx;
+  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] prod_idx;
+  logic                                         coef_wr_valid;
+  logic                                         coef_wr_ready;
+  coef_wr_t                                     coef_wr;
+  logic                                         mask_wr_valid;
+  logic                                         mask_wr_ready;
+  mask_wr_t                                     mask_wr;
+  ch_evt_t     [    NUM_CH-1:0]                 intake_evt;
+  ch_evt_t     [    NUM_CH-1:0]                 sched_evt;
+  ch_evt_t     [    NUM_CH-1:0]                 trig_evt;
+  ch_evt_t     [    NUM_CH-1:0]                 dma_evt;
+  logic                                         irq;
+
+  hth_regs dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_psel         (psel),
+      .i_penable      (penable),
+      .i_pwrite       (pwrite),
+      .i_paddr        (paddr),
+      .i_pwdata       (pwdata),
+      .i_pstrb        (pstrb),
+      .i_pprot        (3'b000),
+      .o_pready       (pready),
+      .o_prdata       (prdata),
+      .o_pslverr      (pslverr),
+      .o_enable       (enable),
+      .o_static_cfg   (static_cfg),
+      .o_shadow_cfg   (shadow_cfg),
+      .o_committed_cfg(committed_cfg),
+      .o_resv_cfg     (resv_cfg),
+      .o_commit_req   (commit_req),
+      .i_commit_ack   (commit_ack),
+      .o_restart_req  (restart_req),
+      .o_ch_reset     (ch_reset),
+      .o_rearm        (rearm),
+      .i_fired        (fired),
+      .o_cons_idx     (cons_idx),
+      .i_prod_idx     (prod_idx),
+      .o_coef_wr_valid(coef_wr_valid),
+      .i_coef_wr_ready(coef_wr_ready),
+      .o_coef_wr      (coef_wr),
+      .o_mask_wr_valid(mask_wr_valid),
+      .i_mask_wr_ready(mask_wr_ready),
+      .o_mask_wr      (mask_wr),
+      .i_intake_evt   (intake_evt),
+      .i_sched_evt    (sched_evt),
+      .i_trig_evt     (trig_evt),
+      .i_dma_evt      (dma_evt),
+      .o_irq          (irq)
+  );
+
+  int unsigned        errors = 0;
+  int unsigned        cycle = 0;
+  int unsigned        max_access = 0;
+  int unsigned        checks = 0;
+  int unsigned        rearm_seen     [NUM_CH];
+  int unsigned        ch_reset_seen  [NUM_CH];
+  int unsigned        restart_seen   [NUM_CH];
+  int unsigned        coef_seen = 0;
+  int unsigned        mask_seen = 0;
+  coef_wr_t           coef_last;
+  mask_wr_t           mask_last;
+  logic        [31:0] rdata;
+  logic               rerr;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED regs: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      rearm_seen[ch] += int'(rearm[ch]);
+      ch_reset_seen[ch] += int'(ch_reset[ch]);
+      restart_seen[ch] += int'(restart_req[ch]);
+    end
+    if (coef_wr_valid && coef_wr_ready) begin
+      coef_seen++;
+      coef_last = coef_wr;
+    end
+    if (mask_wr_valid && mask_wr_ready) begin
+      mask_seen++;
+      mask_last = mask_wr;
+    end
+  end
+
+  // Table and mask ports accept after a random delay
+  always @(posedge clk) begin
+    coef_wr_ready <= coef_wr_valid && !coef_wr_ready && ($urandom % 3 == 0);
+    mask_wr_ready <= mask_wr_valid && !mask_wr_ready && ($urandom % 3 == 0);
+  end
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  task automatic expect_eq(string what, logic [31:0] got, logic [31:0] want);
+    checks++;
+    if (got !== want) fail($sformatf("%s: got 0x%08h, expected 0x%08h", what, got, want));
+  endtask
+
+  // One APB transfer
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rd, output logic err);
+    int unsigned waited;
+    @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= data;
+    pstrb <= write ? strb : 4'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!pready && waited < 64);
+    if (waited > max_access) max_access = waited;
+    if (waited > 32) fail($sformatf("access to 0x%04h took %0d cycles", addr, waited));
+    rd  = prdata;
+    err = pslverr;
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input bit want_err = 0,
+                    input logic [3:0] strb = 4'hF);
+    logic [31:0] rd;
+    logic        err;
+    apb(1'b1, addr, data, strb, rd, err);
+    checks++;
+    if (err !== want_err) begin
+      fail($sformatf("write 0x%08h to 0x%04h: PSLVERR %0d, expected %0d", data, addr, err, want_err
+           ));
+    end
+  endtask
+
+  task automatic rd_expect(input logic [15:0] addr, input logic [31:0] want,
+                           input bit want_err = 0);
+    logic [31:0] rd;
+    logic        err;
+    apb(1'b0, addr, '0, 4'h0, rd, err);
+    checks++;
+    if (err !== want_err)
+      fail($sformatf("read 0x%04h: PSLVERR %0d, expected %0d", addr, err, want_err));
+    expect_eq($sformatf("read 0x%04h", addr), rd, want);
+  endtask
+
+  task automatic rd_get(input logic [15:0] addr, output logic [31:0] value);
+    logic err;
+    apb(1'b0, addr, '0, 4'h0, value, err);
+  endtask
+
+  // Charged cost of a trace frame from the specification's formula
+  function automatic int unsigned cost(int unsigned log2n);
+    return ((log2n + 1) / 2) * ((1 << log2n) / 8 + 16) + 16;
+  endfunction
+
+  // Configure channel 0 or 1 with a valid static set
+  task automatic set_static(logic [15:0] base, int unsigned fs_base, int unsigned tr_base);
+    wr(base + 16'h10, (8 << 8) | fs_base);  // 8 granules
+    wr(base + 16'h14, (1024 << 16) | tr_base);
+    wr(base + 16'h18, 32'h0001_0000);
+    wr(base + 16'h1C, (16 << 16) | 12);  // 16 slots of 4 KB
+    wr(base + 16'h20, 32'h0008_0000);
+    wr(base + 16'h24, 32'h0000_1000);
+  endtask
+
+  initial begin
+    logic [31:0] v;
+    logic [31:0] mark;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    commit_ack = '0;
+    fired = '0;
+    intake_evt = '0;
+    sched_evt = '0;
+    trig_evt = '0;
+    dma_evt = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) prod_idx[ch] = 16'(ch * 3 + 1);
+
+    $display("regs: reset");
+    repeat (4) begin
+      @(posedge clk);
+      checks++;
+      if (pready !== 1'b0) fail("PREADY high in reset");
+    end
+    rst_n <= 1'b1;
+
+    $display("regs: global registers and unmapped addresses");
+    rd_expect(16'h0000, 32'h4852_5441);
+    rd_expect(16'h0004, 32'h0001_0000);
+    rd_expect(16'h0008, 32'h0);
+    rd_expect(16'h0010, 32'h0);
+    rd_expect(16'h0014, 32'd117964);
+    for (int n = 6; n <= 12; n++) begin
+      rd_expect(16'h0020 + 16'(4 * (n - 6)), ((cost(n) + 3 * (1 << n) / 8) << 16) | cost(n));
+    end
+    rd_expect(16'h0018, 32'h0, 1);
+    rd_expect(16'h003C, 32'h0, 1);
+    rd_expect(16'h0100, 32'h0, 1);
+    rd_expect(16'h1034, 32'h0, 1);
+    rd_expect(16'h10F0, 32'h0, 1);
+    rd_expect(16'h1800, 32'h0, 1);
+    rd_expect(16'h3000, 32'h0, 1);
+    rd_expect(16'hC000, 32'h0, 1);
+    wr(16'h0104, 32'h1234, 1);
+    rd_expect(16'h4000, 32'h0);
+    rd_expect(16'h8000, 32'h0);
+
+    $display("regs: reset values of a channel");
+    rd_expect(CH0 + 16'h40, 32'h6);
+    rd_expect(CH0 + 16'h44, 32'd64);
+    rd_expect(CH0 + 16'h48, 32'h3);
+    rd_expect(CH0 + 16'h80, 32'h6);
+    rd_expect(CH0 + 16'h84, 32'd64);
+    rd_expect(CH0 + 16'h88, 32'h3);
+    rd_expect(CH0 + 16'hE0, 32'd1);
+    rd_expect(CH1 + 16'hE0, 32'd4);
+
+    $display("regs: static fields, reserved bits and strobes");
+    wr(CH0 + 16'h10, 32'hFFFF_FFFF);
+    rd_expect(CH0 + 16'h10, 32'h0000_7F3F);
+    wr(CH0 + 16'h1C, 32'hFFFF_FFFF);
+    rd_expect(CH0 + 16'h1C, 32'hFFFF_001F);
+    wr(CH0 + 16'h44, 32'h0000_0000, 0, 4'b0001);
+    rd_expect(CH0 + 16'h44, 32'd64 & 32'hFF00);
+    wr(CH0 + 16'h44, 32'd64);
+    wr(CH0 + 16'h28, 32'hFFFF_FFFF);
+    rd_expect(CH0 + 16'h28, 32'h7FF);
+
+    $display("regs: refused enable");
+    wr(CH0 + 16'h10, 32'h0000_0000);
+    wr(CH0 + 16'h00, 32'h1, 1);
+    rd_expect(CH0 + 16'h04, 32'h0);
+    rd_get(CH0 + 16'h08, v);
+    @(posedge clk);
+    expect_eq("CFG_ERR after refused enable", v & 32'h40, 32'h40);
+    wr(CH0 + 16'h08, 32'h40);
+    rd_expect(CH0 + 16'h08, 32'h0);
+
+    $display("regs: commit on a disabled channel");
+    set_static(CH0, 0, 0);
+    mark = rearm_seen[0];
+    wr(CH0 + 16'h40, 32'h0000_000A);  // 1024 points
+    wr(CH0 + 16'h44, 32'd512);
+    wr(CH0 + 16'h48, 32'h0000_0208);  // 256 points, average detector
+    rd_expect(CH0 + 16'h80, 32'h6);
+    wr(CH0 + 16'h00, 32'h2);
+    rd_expect(CH0 + 16'h80, 32'hA);
+    rd_expect(CH0 + 16'h84, 32'd512);
+    rd_expect(CH0 + 16'h88, 32'h208);
+    rd_expect(CH0 + 16'h00, 32'h0);
+    @(posedge clk);
+    expect_eq("rearm pulses on a disabled commit", rearm_seen[0] - mark, 1);
+
+    $display("regs: commit refused for its configuration");
+    wr(CH0 + 16'h44, 32'd2048);  // HOP above N
+    wr(CH0 + 16'h00, 32'h2, 1);
+    rd_expect(CH0 + 16'h84, 32'd512);
+    wr(CH0 + 16'h44, 32'd255);  // HOP below N/4
+    wr(CH0 + 16'h00, 32'h2, 1);
+    wr(CH0 + 16'h44, 32'd256);
+    wr(CH0 + 16'h4C, 32'h0);
+    wr(CH0 + 16'h48, 32'h0000_020B);  // P above N
+    wr(CH0 + 16'h00, 32'h2, 1);
+    wr(CH0 + 16'h48, 32'h0000_0238);  // detector 3
+    wr(CH0 + 16'h00, 32'h2, 1);
+    wr(CH0 + 16'h48, 32'h0000_9208);  // block average with shift 9
+    wr(CH0 + 16'h00, 32'h2, 1);
+    wr(CH0 + 16'h48, 32'h0000_8208);  // block average with shift 8
+    wr(CH0 + 16'h40, 32'h003F_000A);  // window past the table end
+    wr(CH0 + 16'h00, 32'h2, 1);
+    wr(CH0 + 16'h40, 32'h0000_000A);
+    wr(CH0 + 16'h44, 32'd512);
+    wr(CH0 + 16'h48, 32'h0000_0208);
+    rd_expect(CH0 + 16'h88, 32'h208);
+
+    $display("regs: enable, then static writes refused");
+    mark = ch_reset_seen[0];
+    wr(CH0 + 16'h00, 32'h1);
+    rd_expect(CH0 + 16'h04, 32'h1);
+    rd_expect(16'h0008, 32'h1);
+    @(posedge clk);
+    expect_eq("ch_reset pulses on enable", ch_reset_seen[0] - mark, 1);
+    wr(CH0 + 16'h10, 32'h0000_0101, 1);
+    rd_expect(CH0 + 16'h10, 32'h0000_0800);
+    wr(CH0 + 16'h18, 32'h0, 1);
+    wr(CH0 + 16'hE4, 32'h0000_0005);
+    rd_expect(CH0 + 16'hE4, 32'h5);
+
+    $display("regs: commit pending on an enabled channel");
+    wr(CH0 + 16'h44, 32'd1024);
+    wr(CH0 + 16'h00, 32'h3);
+    rd_expect(CH0 + 16'h00, 32'h3);
+    rd_expect(CH0 + 16'h04, 32'h5);
+    checks++;
+    if (commit_req !== 8'h01) fail("o_commit_req not raised by a pending commit");
+    wr(CH0 + 16'h44, 32'd700, 1);
+    rd_expect(CH0 + 16'h44, 32'd1024);
+    rd_expect(CH0 + 16'h84, 32'd512);
+    mark = rearm_seen[0];
+    @(posedge clk);
+    commit_ack[0] <= 1'b1;
+    @(posedge clk);
+    commit_ack[0] <= 1'b0;
+    @(posedge clk);
+    checks++;
+    if (commit_req !== 8'h00) fail("o_commit_req held after the acknowledge");
+    rd_expect(CH0 + 16'h84, 32'd1024);
+    rd_expect(CH0 + 16'h00, 32'h1);
+    @(posedge clk);
+    expect_eq("rearm pulses on an acknowledged commit", rearm_seen[0] - mark, 1);
+    wr(CH0 + 16'h44, 32'd700);
+
+    $display("regs: commit refused on an enabled channel for its record or trace size");
+    wr(CH0 + 16'h40, 32'h0000_000B);  // 2048 points, P = 2048 above SIZE 1024
+    wr(CH0 + 16'h48, 32'h0000_020B);
+    wr(CH0 + 16'h00, 32'h3, 1);
+    wr(CH0 + 16'h48, 32'h0000_0208);
+    wr(CH0 + 16'h40, 32'h0000_001A);  // raw bins, 8256-byte record in a 4 KB slot
+    wr(CH0 + 16'h00, 32'h3, 1);
+    rd_expect(CH0 + 16'h00, 32'h1);
+    wr(CH0 + 16'h40, 32'h0000_000A);
+
+    $display("regs: partition overlap on enable");
+    set_static(CH1, 4, 2048);
+    wr(CH1 + 16'h00, 32'h1, 1);
+    set_static(CH1, 8, 512);
+    wr(CH1 + 16'h00, 32'h1, 1);
+    set_static(CH1, 8, 2048);
+    wr(CH1 + 16'h00, 32'h1);
+    rd_expect(16'h0008, 32'h3);
+
+    $display("regs: coefficient and mask writes");
+    // Channel 0 uses table 0 entries 0 to 511
+    mark = coef_seen;
+    wr(16'h4000 + 16'(4 * 10), 32'h1111_2222, 1);
+    wr(16'h4000 + 16'(4 * 255), 32'h1111_2222, 1);
+    @(posedge clk);
+    expect_eq("refused coefficient writes", coef_seen - mark, 0);
+    wr(16'h4000 + 16'(4 * 256), 32'h3333_4444);
+    @(posedge clk);
+    expect_eq("accepted coefficient write", coef_seen - mark, 1);
+    @(posedge clk);
+    expect_eq("coefficient pair", 32'(coef_last.pair), 256);
+    @(posedge clk);
+    expect_eq("coefficient table", 32'(coef_last.table_sel), 0);
+    @(posedge clk);
+    expect_eq("coefficient data", coef_last.data, 32'h3333_4444);
+    wr(16'h6000 + 16'(4 * 7), 32'h5555_6666);
+    @(posedge clk);
+    expect_eq("coefficient table 2", 32'(coef_last.table_sel), 2);
+    @(posedge clk);
+    expect_eq("coefficient pair in table 2", 32'(coef_last.pair), 7);
+    // Pending configuration counts as in use
+    wr(CH0 + 16'h40, 32'h0000_010A);  // table 1
+    wr(CH0 + 16'h00, 32'h3);
+    wr(16'h5000 + 16'(4 * 3), 32'h0, 1);
+    commit_ack[0] <= 1'b1;
+    @(posedge clk);
+    commit_ack[0] <= 1'b0;
+    // Channel 1 now uses table 0 entries 0 to 31, channel 0 table 1 entries 0 to 511
+    wr(16'h4000 + 16'(4 * 15), 32'h0, 1);
+    wr(16'h4000 + 16'(4 * 16), 32'h0);
+    wr(16'h5000 + 16'(4 * 3), 32'h0, 1);
+    mark = mask_seen;
+    wr(16'h8000 + 16'(4 * 4095), 32'h7777_8888);
+    @(posedge clk);
+    expect_eq("mask write", mask_seen - mark, 1);
+    @(posedge clk);
+    expect_eq("mask pair", 32'(mask_last.pair), 4095);
+    @(posedge clk);
+    expect_eq("mask data", mask_last.data, 32'h7777_8888);
+
+    $display("regs: events, counters and interrupt");
+    wr(CH0 + 16'h08, 32'h7FF);
+    wr(CH1 + 16'h08, 32'h7FF);
+    rd_expect(CH0 + 16'hC8, 32'h0);
+    @(posedge clk);
+    intake_evt[0].frame_drop <= 3'd3;
+    sched_evt[0].frame_drop <= 3'd2;
+    sched_evt[0].frame_queued <= 1'b1;
+    dma_evt[0].record_done <= 1'b1;
+    trig_evt[0].trigger <= 1'b1;
+    dma_evt[0].axi_err <= 1'b1;
+    intake_evt[0].discard <= 1'b1;
+    dma_evt[0].discard <= 1'b1;
+    @(posedge clk);
+    intake_evt <= '0;
+    sched_evt <= '0;
+    trig_evt <= '0;
+    dma_evt <= '0;
+    repeat (3) @(posedge clk);
+    rd_expect(CH0 + 16'hC0, 32'd2);
+    rd_expect(CH0 + 16'hC8, 32'd5);
+    rd_expect(CH0 + 16'hD0, 32'd1);
+    rd_expect(CH0 + 16'hD4, 32'd1);
+    rd_expect(CH0 + 16'hD8, 32'd1);
+    rd_expect(CH0 + 16'hDC, 32'd1);
+    rd_expect(CH0 + 16'h08, 32'h0000_048B);
+    checks++;
+    if (irq !== 1'b0) fail("interrupt without IRQ_EN");
+    wr(CH0 + 16'h0C, 32'h0000_0008);
+    repeat (2) @(posedge clk);
+    checks++;
+    if (irq !== 1'b1) fail("interrupt missing for FRAME_DROP");
+    rd_expect(16'h000C, 32'h1);
+    wr(CH0 + 16'h08, 32'h0000_0008);
+    repeat (2) @(posedge clk);
+    checks++;
+    if (irq !== 1'b0) fail("interrupt held after the clear");
+
+    // Pulse an event at every offset around a clear; the bit ends set only for pulses at or
+    // after the clear, so the outcomes must change once, from clear to set
+    begin
+      bit outcome[12];
+      int unsigned changes;
+      changes = 0;
+      for (int d = 0; d < 12; d++) begin
+        wr(CH0 + 16'h08, 32'h0000_0008);
+        repeat (4) @(posedge clk);
+        fork
+          begin
+            repeat (d) @(posedge clk);
+            sched_evt[0].frame_drop <= 3'd1;
+            @(posedge clk);
+            sched_evt[0].frame_drop <= 3'd0;
+          end
+          wr(CH0 + 16'h08, 32'h0000_0008);
+        join
+        repeat (4) @(posedge clk);
+        rd_get(CH0 + 16'h08, v);
+        outcome[d] = v[3];
+        if (d > 0 && outcome[d] != outcome[d-1]) changes++;
+      end
+      checks++;
+      if (outcome[0] != 1'b0 || outcome[11] != 1'b1 || changes != 1) begin
+        fail("event pulses around a clear do not change once from cleared to set");
+      end
+    end
+    wr(CH0 + 16'h0C, 32'h0);
+
+    $display("regs: disable, counters cleared by enable");
+    wr(CH0 + 16'h00, 32'h0);
+    rd_expect(CH0 + 16'h04, 32'h0);
+    rd_expect(CH0 + 16'hC8, 32'd17);  // 5 + 12 single drops
+    wr(CH0 + 16'h00, 32'h1);
+    rd_expect(CH0 + 16'hC8, 32'h0);
+    rd_expect(CH0 + 16'hE4, 32'h0);
+    mark = restart_seen[0];
+    wr(CH0 + 16'h00, 32'h5);
+    @(posedge clk);
+    expect_eq("restart pulse", restart_seen[0] - mark, 1);
+    rd_expect(CH0 + 16'h00, 32'h1);
+
+    $display("regs: %0d checks, longest access %0d cycles", checks, max_access);
+    $display("RESULT regs_access_max %0d cycles (target <= 32)", max_access);
+    if (errors == 0) $display("TEST PASSED regs: %0d checks", checks);
+    else $display("TEST FAILED regs: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,68 @@
+// Configuration checks for enable and commit
+
+module hth_regs_check
+  import hth_pkg::*;
+(
+    // The capture size and the trigger fields take no part in these checks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  static_cfg_t i_static,
+    input  shadow_cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        o_cfg_ok,
+    output logic        o_fit_ok,
+    output logic        o_static_ok
+);
+
+  localparam int unsigned RING_END_W = AXI_ADDR_W + 6;
+
+  logic [          12:0] n_samples;
+  logic [          12:0] p_points;
+  logic [          15:0] record_bytes;
+  logic [          31:0] slot_bytes;
+  logic [          12:0] win_end;
+  logic [      GCNT_W:0] fs_end;
+  logic [      TPSZ_W:0] tr_end;
+  logic [RING_END_W-1:0] ring_end;
+  logic [RING_END_W-1:0] ring_span;
+
+  // Sizes of the configured frame and trace
+  always_comb begin
+    n_samples = (i_cfg.log2n <= 4'(LOG2N_MAX)) ? (13'd1 << i_cfg.log2n) : 13'd0;
+    p_points  = (i_cfg.log2p <= 4'(LOG2N_MAX)) ? (13'd1 << i_cfg.log2p) : 13'd0;
+    win_end   = 13'(WIN_BASE_UNIT) * 13'(i_cfg.win_base) + (n_samples >> 1);
+    if (i_cfg.out_raw) begin
+      record_bytes = 16'(HDR_BYTES) + (16'(n_samples) << 3);
+    end else begin
+      record_bytes = 16'(HDR_BYTES) + (16'(p_points) << 1);
+    end
+    slot_bytes = (i_static.slot_log2 <= 5'd20) ? (32'd1 << i_static.slot_log2) : 32'd0;
+  end
+
+  // Shadow or committed set on its own
+  always_comb begin
+    o_cfg_ok = (i_cfg.log2n >= 4'(LOG2N_MIN)) && (i_cfg.log2n <= 4'(LOG2N_MAX)) &&
+        (14'(i_cfg.hop) >= 14'(n_samples >> 2)) && (14'(i_cfg.hop) <= 14'(n_samples)) &&
+        (i_cfg.log2p >= 4'(LOG2P_MIN)) && (i_cfg.log2p <= i_cfg.log2n) &&
+        (i_cfg.det_mode <= DET_AVERAGE) && (i_cfg.trace_mode <= TRACE_MIN) &&
+        ((i_cfg.trace_mode != TRACE_BLOCK) || (i_cfg.avg_shift <= 4'd8)) &&
+        (win_end <= 13'(WIN_ENTRIES));
+  end
+
+  // Record fits a slot and the trace fits its partition
+  assign o_fit_ok = (32'(record_bytes) <= slot_bytes) && (i_static.tr_size >= TPSZ_W'(p_points));
+
+  // Static fields checked on enable
+  always_comb begin
+    fs_end = (GCNT_W + 1)'(i_static.fs_base) + (GCNT_W + 1)'(i_static.fs_count);
+    tr_end = (TPSZ_W + 1)'(i_static.tr_base) + (TPSZ_W + 1)'(i_static.tr_size);
+    ring_span = RING_END_W'(i_static.slot_count) << i_static.slot_log2;
+    ring_end = RING_END_W'(i_static.ring_base) + ring_span;
+    o_static_ok = (i_static.fs_count != '0) && (32'(fs_end) <= FS_GRANULES) &&
+        ((20'(i_static.fs_count) << 9) >= 20'(n_samples)) &&
+        (i_static.tr_base[2:0] == 3'd0) && (32'(tr_end) <= TRACE_POINTS) &&
+        (i_static.ring_base[5:0] == 6'd0) && (i_static.cap_base[5:0] == 6'd0) &&
+        (i_static.slot_log2 >= 5'd6) && (i_static.slot_log2 <= 5'd20) &&
+        (i_static.slot_count >= 16'd2) && (ring_end <= (RING_END_W'(1) << AXI_ADDR_W));
+  end
+
+endmodule
