@@ -1,0 +1,263 @@
+// Window unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_window;
+  import hth_pkg::*;
+
+  localparam int unsigned WATCHDOG = 2_000_000;
+  localparam int unsigned GO_LEAD = 20;
+
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  fs_stream_t [NUM_ENG-1:0] stream;
+  s1_stream_t [NUM_ENG-1:0] s1;
+  logic                     coef_valid;
+  logic                     coef_ready;
+  coef_wr_t                 coef_wr;
+
+  always #6.25 clk = !clk;
+
+  hth_window dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_stream       (stream),
+      .o_s1           (s1),
+      .i_coef_wr_valid(coef_valid),
+      .o_coef_wr_ready(coef_ready),
+      .i_coef_wr      (coef_wr)
+  );
+
+  // Reference tables, written in the testbench only
+  logic [COEF_W-1:0] table_model[WIN_TABLES][WIN_ENTRIES];
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+  int unsigned products = 0;
+  int unsigned frames_done[NUM_ENG] = '{0, 0};
+  int unsigned table_writes = 0;
+  int unsigned write_wait_max = 0;
+
+  // Entries reserved by a frame of each engine, from before its go to its end
+  int unsigned use_on[NUM_ENG] = '{0, 0};
+  int unsigned use_table[NUM_ENG];
+  int unsigned use_lo[NUM_ENG];
+  int unsigned use_hi[NUM_ENG];
+  int unsigned streaming = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, msg);
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  // One table write through valid and ready
+  task automatic write_pair(input int unsigned t, input int unsigned pair, input logic [31:0] data);
+    int unsigned waited;
+    @(negedge clk);
+    coef_valid <= 1'b1;
+    coef_wr.table_sel <= 2'(t);
+    coef_wr.pair <= (WIN_IDX_W - 1)'(pair);
+    coef_wr.data <= data;
+    waited = 0;
+    @(posedge clk);
+    while (!coef_ready) begin
+      waited++;
+      @(posedge clk);
+    end
+    if (waited > write_wait_max) write_wait_max = waited;
+    table_model[t][2*pair]   = data[15:0];
+    table_model[t][2*pair+1] = data[31:16];
+    table_writes++;
+    @(negedge clk);
+    coef_valid <= 1'b0;
+  endtask
+
+  function automatic logic in_use(input int unsigned t, input int unsigned entry);
+    for (int e = 0; e < NUM_ENG; e++) begin
+      if (use_on[e] != 0 && use_table[e] == t && entry >= use_lo[e] && entry < use_hi[e])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Expected products, queued per engine at the window input
+  typedef struct {
+    logic last;
+    logic signed [31:0] re[LANES];
+    logic signed [31:0] im[LANES];
+  } expect_t;
+
+  expect_t expect_q[NUM_ENG][$];
+
+  task automatic run_frame(input int e, input int unsigned log2n, input int unsigned t,
+                           input int unsigned base);
+    int unsigned n;
+    int unsigned w [];
+    n = 1 << log2n;
+    w = new[n];
+    use_table[e] = t;
+    use_lo[e] = 32 * base;
+    use_hi[e] = 32 * base + n / 2;
+    use_on[e] = 1;
+    repeat (6) @(negedge clk);
+    for (int k = 0; k < int'(n); k++) begin
+      int unsigned m;
+      m = (k < int'(n) - 1 - k) ? k : n - 1 - k;
+      w[k] = table_model[t][32*base+m];
+    end
+
+    // Go, then the samples GO_LEAD cycles later
+    stream[e].go <= 1'b1;
+    stream[e].req.log2n <= LOG2N_W'(log2n);
+    stream[e].req.win_table <= 2'(t);
+    stream[e].req.win_base <= WIN_BASE_W'(base);
+    stream[e].req.ch <= CH_W'($urandom());
+    @(negedge clk);
+    stream[e].go <= 1'b0;
+    repeat (GO_LEAD - 1) @(negedge clk);
+    for (int i = 0; i < int'(n / 8); i++) begin
+      expect_t x;
+      sample_t [LANES-1:0] smp;
+      for (int q = 0; q < 4; q++) begin
+        for (int b = 0; b < 2; b++) begin
+          int unsigned   k;
+          longint signed pi;
+          longint signed pq;
+          k = 2 * i + b + q * n / 4;
+          smp[2*q+b].i = SAMPLE_W'($urandom());
+          smp[2*q+b].q = SAMPLE_W'($urandom());
+          if (i % 7 == 3) smp[2*q+b].i = -16'sd32768;
+          if (i % 11 == 5) smp[2*q+b].q = 16'sd32767;
+          pi = longint'(smp[2*q+b].i) * longint'(w[k]);
+          pq = longint'(smp[2*q+b].q) * longint'(w[k]);
+          x.re[2*q+b] = pi[31:0];
+          x.im[2*q+b] = pq[31:0];
+        end
+      end
+      x.last = (i == n / 8 - 1);
+      expect_q[e].push_back(x);
+      stream[e].valid <= 1'b1;
+      stream[e].last <= x.last;
+      stream[e].samples <= smp;
+      @(negedge clk);
+    end
+    stream[e].valid <= 1'b0;
+    stream[e].last  <= 1'b0;
+    repeat (3) @(negedge clk);
+    use_on[e] = 0;
+  endtask
+
+  // Compare every product with the queued expectation
+  for (genvar e = 0; e < NUM_ENG; e++) begin : g_mon
+    always @(posedge clk) begin
+      if (rst_n && s1[e].valid) begin
+        if (expect_q[e].size() == 0) begin
+          fail($sformatf("engine %0d: unexpected product", e));
+        end else begin
+          expect_t x;
+          x = expect_q[e].pop_front();
+          for (int l = 0; l < LANES; l++) begin
+            if (s1[e].prod[l].re !== x.re[l] || s1[e].prod[l].im !== x.im[l]) begin
+              fail($sformatf(
+                   "engine %0d lane %0d: got (%0d, %0d) want (%0d, %0d)",
+                   e,
+                   l,
+                   s1[e].prod[l].re,
+                   s1[e].prod[l].im,
+                   x.re[l],
+                   x.im[l]
+                   ));
+            end
+            products += 2;
+          end
+          if (s1[e].last !== x.last) fail($sformatf("engine %0d: last flag", e));
+          if (x.last) frames_done[e]++;
+        end
+      end
+    end
+  end
+
+  task automatic run_engine(input int e, input int unsigned frames);
+    for (int f = 0; f < int'(frames); f++) begin
+      int unsigned log2n;
+      int unsigned t;
+      int unsigned base;
+      log2n = 6 + (f % 7);
+      if (f >= 7) log2n = $urandom_range(6, 12);
+      t = $urandom_range(0, 3);
+      base = $urandom_range(0, (WIN_ENTRIES - (1 << log2n) / 2) / 32);
+      run_frame(e, log2n, t, base);
+      repeat ($urandom_range(0, 12)) @(negedge clk);
+    end
+  endtask
+
+  // Writes to entries no frame uses while the engines stream
+  task automatic background_writes();
+    while (streaming != 0) begin
+      int unsigned t;
+      int unsigned pair;
+      t = $urandom_range(0, 3);
+      pair = $urandom_range(0, WIN_ENTRIES / 2 - 1);
+      if (!in_use(t, 2 * pair) && !in_use(t, 2 * pair + 1)) write_pair(t, pair, $urandom());
+      else @(negedge clk);
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("tb_window: seed %0d", seed);
+    stream = '0;
+    coef_valid = 1'b0;
+    coef_wr = '0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Load all four tables
+    $display("tb_window: loading %0d table entries", WIN_TABLES * WIN_ENTRIES);
+    for (int t = 0; t < int'(WIN_TABLES); t++) begin
+      for (int p = 0; p < int'(WIN_ENTRIES / 2); p++) begin
+        logic [31:0] d;
+        d = $urandom();
+        if (p % 97 == 0) d = 32'hFFFF_FFFF;
+        write_pair(t, p, d);
+      end
+    end
+    $display("tb_window: tables loaded at cycle %0d", cycle);
+
+    // Both engines stream every frame size while writes go on elsewhere
+    streaming = 1;
+    fork
+      begin
+        fork
+          run_engine(0, 40);
+          run_engine(1, 40);
+        join
+        streaming = 0;
+      end
+      background_writes();
+    join
+    repeat (20) @(negedge clk);
+    $display("tb_window: frames %0d/%0d, products %0d, table writes %0d", frames_done[0],
+             frames_done[1], products, table_writes);
+    if (expect_q[0].size() != 0 || expect_q[1].size() != 0) fail("products missing at the end");
+    $display("RESULT win_products %0d products (target none)", products);
+    $display("RESULT win_table_write_wait_max %0d cycles (target none)", write_wait_max);
+    if (errors == 0 && frames_done[0] == 40 && frames_done[1] == 40)
+      $display(
+          "TEST PASSED tb_window: %0d frames, %0d products",
+          frames_done[0] + frames_done[1],
+          products
+      );
+    else $display("TEST FAILED tb_window: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
