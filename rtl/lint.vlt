@@ -1,5 +1,5 @@
 `verilator_config
 // Waivers, each with its reason
 
-// APB PPROT is accepted at the port and ignored by the specification
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/regs/hth_regs.sv" -match "*i_pprot*"
+// Shared constants of the package are not all used by every unit
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hth_pkg.sv"
