@@ -1,0 +1,742 @@
+// Channel intake testbench
+
+`timescale 1ns / 1ps
+
+module tb_intake;
+  import hth_pkg::*;
+
+  localparam int unsigned WATCHDOG = 2_000_000;
+  localparam int unsigned VISIBLE_AFTER = 7;
+
+  logic                                  clk = 1'b0;
+  logic                                  rst_n = 1'b0;
+  logic                                  s_tvalid;
+  logic                                  s_tready;
+  logic        [       31:0]             s_tdata;
+  logic        [   CH_W-1:0]             s_tdest;
+  logic        [   TS_W-1:0]             s_tuser;
+  logic        [ NUM_CH-1:0]             enable;
+  static_cfg_t [ NUM_CH-1:0]             static_cfg;
+  shadow_cfg_t [ NUM_CH-1:0]             shadow;
+  shadow_cfg_t [ NUM_CH-1:0]             committed;
+  logic        [ NUM_CH-1:0]             commit_req;
+  logic        [ NUM_CH-1:0]             commit_ack;
+  logic        [ NUM_CH-1:0]             restart_req;
+  logic                                  fs_wr_valid;
+  fs_wr_t                                fs_wr;
+  logic                                  frm_valid;
+  frame_desc_t                           frm_desc;
+  logic        [ NUM_CH-1:0]             hold_valid;
+  logic        [ NUM_CH-1:0][SCNT_W-1:0] hold_cnt;
+  rd_prog_t    [NUM_ENG-1:0]             rd_prog;
+  ch_evt_t     [ NUM_CH-1:0]             evt;
+
+  always #6.25 clk = !clk;
+
+  hth_intake dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_s_tvalid     (s_tvalid),
+      .o_s_tready     (s_tready),
+      .i_s_tdata      (s_tdata),
+      .i_s_tdest      (s_tdest),
+      .i_s_tuser      (s_tuser),
+      .i_enable       (enable),
+      .i_static_cfg   (static_cfg),
+      .i_shadow_cfg   (shadow),
+      .i_committed_cfg(committed),
+      .i_commit_req   (commit_req),
+      .o_commit_ack   (commit_ack),
+      .i_restart_req  (restart_req),
+      .o_fs_wr_valid  (fs_wr_valid),
+      .o_fs_wr        (fs_wr),
+      .o_frm_valid    (frm_valid),
+      .o_frm_desc     (frm_desc),
+      .i_hold_valid   (hold_valid),
+      .i_hold_cnt     (hold_cnt),
+      .i_rd_prog      (rd_prog),
+      .o_evt          (evt)
+  );
+
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 30) $display("ERROR at cycle %0d: %s", cycle, msg);
+  endtask
+
+  // Reference model of one channel, from the specification's frame rules
+  typedef struct {
+    frame_desc_t d;
+    longint unsigned close_cycle;
+  } frame_t;
+
+  typedef struct {
+    logic                          valid;
+    logic [CH_W-1:0]               ch;
+    logic [31:0]                   data;
+    logic [TS_W-1:0]               ts;
+    logic [NUM_CH-1:0]             en;
+    logic [NUM_CH-1:0]             hold_valid;
+    logic [NUM_CH-1:0][SCNT_W-1:0] hold_cnt;
+    rd_prog_t [NUM_ENG-1:0]        rd_prog;
+  } record_t;
+
+  logic                         m_en              [                 NUM_CH];
+  int unsigned                  m_cnt             [                 NUM_CH];
+  int unsigned                  m_woff            [                 NUM_CH];
+  int unsigned                  m_seq             [                 NUM_CH];
+  int unsigned                  m_next_start      [                 NUM_CH];
+  logic                         m_draining        [                 NUM_CH];
+  logic                         m_restart_pend    [                 NUM_CH];
+  logic                         m_disc_pend       [                 NUM_CH];
+  int unsigned                  m_grid_log2n      [                 NUM_CH];
+  int unsigned                  m_grid_hop        [                 NUM_CH];
+  frame_t                       m_open            [                 NUM_CH] [$];
+  frame_t                       m_closed          [                 NUM_CH] [$];
+  logic            [      31:0] m_hist            [                 NUM_CH] [int unsigned];
+
+  // Totals, expected and seen
+  int unsigned                  exp_discard       [                 NUM_CH];
+  int unsigned                  exp_sample_drop   [                 NUM_CH];
+  int unsigned                  exp_frame_drop    [                 NUM_CH];
+  int unsigned                  got_discard       [                 NUM_CH];
+  int unsigned                  got_sample_drop   [                 NUM_CH];
+  int unsigned                  got_frame_drop    [                 NUM_CH];
+  int unsigned                  frames_seen       [                 NUM_CH];
+  int unsigned                  frames_opened     [                 NUM_CH];
+  int unsigned                  commits_seen = 0;
+  int unsigned                  grid_commits = 0;
+  int unsigned                  restarts_seen = 0;
+  int unsigned                  disc_seen = 0;
+  ch_evt_t         [NUM_CH-1:0] evt_expect;
+  logic            [NUM_CH-1:0] evt_check;
+  logic            [NUM_CH-1:0] ack_expect;
+
+  // Frame store image built from the writes
+  logic            [      31:0] fs_image          [FS_BANKS*FS_ROWS*FS_SPW];
+  longint unsigned              fs_written        [FS_BANKS*FS_ROWS*FS_SPW];
+
+  function automatic int unsigned part_size(input int unsigned c);
+    return static_cfg[c].fs_count * FS_GRAN_SAMPLES;
+  endfunction
+
+  function automatic int unsigned frame_n(input shadow_cfg_t cfg);
+    return 1 << cfg.log2n;
+  endfunction
+
+  function automatic logic cfg_restarts(input shadow_cfg_t a, input shadow_cfg_t b);
+    return (a.log2n != b.log2n) || (a.log2p != b.log2p) || (a.det_mode != b.det_mode)
+        || (a.trace_mode != b.trace_mode);
+  endfunction
+
+  task automatic model_reset(input int unsigned c);
+    m_cnt[c] = 0;
+    m_woff[c] = 0;
+    m_seq[c] = 0;
+    m_next_start[c] = 0;
+    m_draining[c] = 1'b0;
+    m_restart_pend[c] = 1'b1;
+    m_disc_pend[c] = 1'b0;
+    m_open[c].delete();
+    m_hist[c].delete();
+  endtask
+
+  // One accepted sample of an enabled channel
+  task automatic model_sample(input record_t r, output logic acked);
+    int unsigned c;
+    int unsigned size;
+    logic drop;
+    logic had_open;
+    c = r.ch;
+    acked = 1'b0;
+    size = part_size(c);
+
+    // Overflow against every holder
+    drop = 1'b0;
+    if (m_open[c].size() > 0 && m_cnt[c] - m_open[c][0].d.start_cnt >= size) drop = 1'b1;
+    if (r.hold_valid[c] && m_cnt[c] - r.hold_cnt[c] >= size) drop = 1'b1;
+    for (int e = 0; e < NUM_ENG; e++) begin
+      if (r.rd_prog[e].active && r.rd_prog[e].ch == CH_W'(c) && m_cnt[c] - r.rd_prog[e].pos_cnt >= size)
+        drop = 1'b1;
+    end
+    if (drop) begin
+      exp_sample_drop[c]++;
+      exp_frame_drop[c] += m_open[c].size();
+      evt_expect[c].sample_drop = 1'b1;
+      evt_expect[c].frame_drop  = 3'(m_open[c].size());
+      m_open[c].delete();
+      m_draining[c]   = 1'b0;
+      m_next_start[c] = m_cnt[c];
+      m_disc_pend[c]  = 1'b1;
+      return;
+    end
+
+    m_hist[c][m_cnt[c]] = r.data;
+    had_open = (m_open[c].size() > 0);
+
+    // Frames whose last sample this is
+    if (had_open && m_open[c][0].d.start_cnt + frame_n(m_open[c][0].d.cfg) - 1 == m_cnt[c]) begin
+      frame_t f;
+      f = m_open[c].pop_front();
+      f.close_cycle = cycle;
+      m_closed[c].push_back(f);
+    end
+    for (int k = 0; k < m_open[c].size(); k++) begin
+      if (m_open[c][k].d.start_cnt + frame_n(m_open[c][k].d.cfg) - 1 == m_cnt[c])
+        fail($sformatf("model: channel %0d frames out of order", c));
+    end
+
+    // A frame start on the grid, with any pending commit
+    if (!m_draining[c] && m_cnt[c] == m_next_start[c]) begin
+      shadow_cfg_t cfg;
+      logic restart;
+      logic open_now;
+      cfg = committed[c];
+      restart = m_restart_pend[c];
+      open_now = 1'b1;
+      if (commit_req[c]) begin
+        acked = 1'b1;
+        cfg = shadow[c];
+        restart = restart || cfg_restarts(shadow[c], committed[c]);
+        if ((shadow[c].log2n != m_grid_log2n[c] || shadow[c].hop != m_grid_hop[c]) && had_open) begin
+          open_now = 1'b0;
+          m_draining[c] = 1'b1;
+          m_restart_pend[c] = restart;
+        end
+      end
+      if (open_now) begin
+        frame_t f;
+        f.d = '0;
+        f.d.ch = CH_W'(c);
+        f.d.seq = m_seq[c];
+        f.d.ts = r.ts;
+        f.d.start_cnt = m_cnt[c];
+        f.d.start_off = FS_SADDR_W'(m_woff[c]);
+        f.d.disc = m_disc_pend[c];
+        f.d.restart = restart;
+        f.d.cfg = cfg;
+        m_open[c].push_back(f);
+        m_seq[c]++;
+        frames_opened[c]++;
+        m_grid_log2n[c] = cfg.log2n;
+        m_grid_hop[c] = cfg.hop;
+        m_next_start[c] = m_cnt[c] + cfg.hop;
+        m_restart_pend[c] = 1'b0;
+        m_disc_pend[c] = 1'b0;
+        if (m_open[c].size() > MAX_OPEN)
+          fail($sformatf("model: channel %0d over four open frames", c));
+      end
+    end
+
+    // The old grid has closed, so the new one starts with the next sample
+    if (m_draining[c] && m_open[c].size() == 0) begin
+      m_draining[c]   = 1'b0;
+      m_next_start[c] = m_cnt[c] + 1;
+    end
+    m_cnt[c]++;
+    m_woff[c] = (m_woff[c] + 1) % size;
+  endtask
+
+  // Stream and register emulation, driven at the falling edge
+  record_t rec_prev;
+  logic [NUM_CH-1:0] en_prev;
+  logic [NUM_CH-1:0] fall_seen;
+  int unsigned traffic_on = 0;
+  int unsigned traffic_pct = 90;
+  int unsigned weight[NUM_CH];
+
+  function automatic int unsigned pick_channel();
+    int unsigned total;
+    int unsigned x;
+    total = 0;
+    for (int c = 0; c < NUM_CH; c++) total += weight[c];
+    x = $urandom_range(0, total - 1);
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (x < weight[c]) return c;
+      x -= weight[c];
+    end
+    return 0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && traffic_on != 0 && $urandom_range(1, 100) <= traffic_pct) begin
+      s_tvalid <= 1'b1;
+      s_tdest  <= CH_W'(pick_channel());
+      s_tdata  <= $urandom();
+      s_tuser  <= {32'(cycle), 32'($urandom())};
+    end else begin
+      s_tvalid <= $urandom_range(0, 1);
+      s_tdest  <= CH_W'($urandom());
+      s_tdata  <= $urandom();
+      s_tuser  <= '0;
+      if (!rst_n || traffic_on == 0) s_tvalid <= 1'b0;
+    end
+  end
+
+  // Check a descriptor against the model and the written frame store
+  task automatic check_desc(input frame_desc_t d);
+    int unsigned c;
+    frame_t f;
+    c = d.ch;
+    frames_seen[c]++;
+    if (m_closed[c].size() == 0) begin
+      fail($sformatf("channel %0d: descriptor seq %0d not expected", c, d.seq));
+      return;
+    end
+    f = m_closed[c].pop_front();
+    if (d !== f.d) begin
+      fail($sformatf(
+           "channel %0d: descriptor seq %0d/%0d ts %0h/%0h cnt %0d/%0d off %0d/%0d disc %0b/%0b restart %0b/%0b cfg %0h/%0h",
+           c,
+           d.seq,
+           f.d.seq,
+           d.ts,
+           f.d.ts,
+           d.start_cnt,
+           f.d.start_cnt,
+           d.start_off,
+           f.d.start_off,
+           d.disc,
+           f.d.disc,
+           d.restart,
+           f.d.restart,
+           d.cfg,
+           f.d.cfg
+           ));
+    end
+    if (d.restart) restarts_seen++;
+    if (d.disc) disc_seen++;
+    for (int k = 0; k < int'(frame_n(f.d.cfg)); k++) begin
+      int unsigned abs;
+      abs = static_cfg[c].fs_base * FS_GRAN_SAMPLES + (f.d.start_off + k) % part_size(c);
+      if (fs_image[abs] !== m_hist[c][f.d.start_cnt+k]) begin
+        fail($sformatf(
+             "channel %0d seq %0d sample %0d: store %08h want %08h",
+             c,
+             f.d.seq,
+             k,
+             fs_image[abs],
+             m_hist[c][f.d.start_cnt+k]
+             ));
+        break;
+      end
+      if (cycle < fs_written[abs] + VISIBLE_AFTER)
+        fail($sformatf(
+             "channel %0d seq %0d: descriptor %0d cycles after its last write",
+             c,
+             f.d.seq,
+             cycle - fs_written[abs]
+             ));
+    end
+  endtask
+
+  // Cycle monitor: model, outputs and register updates
+  always @(posedge clk) begin
+    record_t r;
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED watchdog at cycle %0d", cycle);
+      $finish;
+    end
+    if (!rst_n) begin
+      if (s_tready !== 1'b0) fail("tready high in reset");
+      rec_prev = '{default: '0};
+      en_prev = '0;
+      evt_check = '0;
+      ack_expect = '0;
+    end else begin
+      if (s_tready !== 1'b1) fail("tready low out of reset");
+
+      // Registered events of the previous cycle
+      for (int c = 0; c < NUM_CH; c++) begin
+        got_discard[c] += evt[c].discard;
+        got_sample_drop[c] += evt[c].sample_drop;
+        got_frame_drop[c] += evt[c].frame_drop;
+        if (evt_check[c] && (evt[c].discard !== evt_expect[c].discard
+            || evt[c].sample_drop !== evt_expect[c].sample_drop
+            || evt[c].frame_drop !== evt_expect[c].frame_drop))
+          fail($sformatf(
+               "channel %0d: events %0b/%0b/%0d want %0b/%0b/%0d",
+               c,
+               evt[c].discard,
+               evt[c].sample_drop,
+               evt[c].frame_drop,
+               evt_expect[c].discard,
+               evt_expect[c].sample_drop,
+               evt_expect[c].frame_drop
+               ));
+      end
+
+      // Frame store writes
+      if (fs_wr_valid) begin
+        for (int k = 0; k < FS_SPW; k++) begin
+          if (fs_wr.smask[k]) begin
+            fs_image[4*fs_wr.waddr+k]   = fs_wr.data[32*k+:32];
+            fs_written[4*fs_wr.waddr+k] = cycle;
+          end
+        end
+      end
+      if (frm_valid) check_desc(frm_desc);
+
+      // Model the sample taken in the previous cycle
+      r = rec_prev;
+      evt_expect = '0;
+      evt_check = '1;
+      ack_expect = '0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (r.en[c] && !en_prev[c]) begin
+          model_reset(c);
+          m_en[c] = 1'b1;
+        end
+        if (!r.en[c] && en_prev[c]) begin
+          exp_frame_drop[c] += m_open[c].size();
+          m_open[c].delete();
+          m_en[c] = 1'b0;
+          fall_seen[c] = 1'b1;
+          evt_check[c] = 1'b0;
+        end
+      end
+      if (r.valid) begin
+        if (!r.en[r.ch]) begin
+          exp_discard[r.ch]++;
+          evt_expect[r.ch].discard = 1'b1;
+        end else begin
+          logic acked;
+          model_sample(r, acked);
+          ack_expect[r.ch] = acked;
+        end
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (restart_req[c] && r.en[c]) m_restart_pend[c] = 1'b1;
+      end
+      en_prev = r.en;
+
+      // Commit handshake as the registers do it
+      if (commit_ack !== ack_expect)
+        fail($sformatf("commit ack %08b want %08b", commit_ack, ack_expect));
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (commit_ack[c]) begin
+          commits_seen++;
+          if (shadow[c].log2n != committed[c].log2n || shadow[c].hop != committed[c].hop)
+            grid_commits++;
+          committed[c]  <= shadow[c];
+          commit_req[c] <= 1'b0;
+        end
+      end
+    end
+
+    // Capture this cycle's inputs for the next step
+    rec_prev.valid = s_tvalid && rst_n;
+    rec_prev.ch = s_tdest;
+    rec_prev.data = s_tdata;
+    rec_prev.ts = s_tuser;
+    rec_prev.en = enable;
+    rec_prev.hold_valid = hold_valid;
+    rec_prev.hold_cnt = hold_cnt;
+    rec_prev.rd_prog = rd_prog;
+  end
+
+  // Stimulus helpers
+  function automatic shadow_cfg_t make_cfg(input int unsigned log2n, input int unsigned hop);
+    shadow_cfg_t cfg;
+    cfg = '0;
+    cfg.log2n = LOG2N_W'(log2n);
+    cfg.hop = HOP_W'(hop);
+    cfg.win_table = 2'($urandom());
+    cfg.win_base = '0;
+    cfg.log2p = LOG2P_W'($urandom_range(3, log2n));
+    cfg.det_mode = det_mode_e'($urandom_range(0, 2));
+    cfg.trace_mode = trace_mode_e'($urandom_range(0, 4));
+    cfg.avg_shift = AVG_W'($urandom_range(0, 8));
+    return cfg;
+  endfunction
+
+  function automatic int unsigned random_hop(input int unsigned log2n);
+    int unsigned n;
+    n = 1 << log2n;
+    case ($urandom_range(
+        0, 5
+    ))
+      0: return n / 4;
+      1: return n;
+      2: return n - 1;
+      3: return n / 4 + 1;
+      default: return $urandom_range(n / 4, n) | 1;
+    endcase
+  endfunction
+
+  // Largest frame a partition holds with room for the writer
+  function automatic int unsigned max_log2n(input int unsigned c);
+    int unsigned l;
+    l = 6;
+    while (l < 12 && (2 << l) + 64 <= part_size(c)) l++;
+    return l;
+  endfunction
+
+  task automatic enable_channel(input int unsigned c, input shadow_cfg_t cfg);
+    @(negedge clk);
+    shadow[c] = cfg;
+    committed[c] = cfg;
+    enable[c] = 1'b1;
+  endtask
+
+  task automatic disable_channel(input int unsigned c);
+    @(negedge clk);
+    enable[c] = 1'b0;
+    commit_req[c] = 1'b0;
+  endtask
+
+  task automatic request_commit(input int unsigned c, input shadow_cfg_t cfg);
+    @(negedge clk);
+    if (!enable[c] || commit_req[c]) return;
+    shadow[c] = cfg;
+    commit_req[c] = 1'b1;
+  endtask
+
+  task automatic run(input int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Scheduler hold a little behind the writer, so that drops happen
+  task automatic squeeze(input int unsigned c, input int unsigned slack, input int unsigned cycles);
+    @(negedge clk);
+    hold_valid[c] = 1'b1;
+    hold_cnt[c]   = SCNT_W'(m_cnt[c] + slack - part_size(c));
+    run(cycles);
+    @(negedge clk);
+    hold_valid[c] = 1'b0;
+  endtask
+
+  // Engine progress as a holder
+  task automatic engine_hold(input int unsigned e, input int unsigned c, input int unsigned slack,
+                             input int unsigned cycles);
+    @(negedge clk);
+    rd_prog[e].active = 1'b1;
+    rd_prog[e].ch = CH_W'(c);
+    rd_prog[e].pos_cnt = SCNT_W'(m_cnt[c] + slack - part_size(c));
+    repeat (cycles) begin
+      @(negedge clk);
+      if ($urandom_range(0, 3) == 0) rd_prog[e].pos_cnt = rd_prog[e].pos_cnt + 1;
+    end
+    rd_prog[e].active = 1'b0;
+  endtask
+
+  task automatic check_totals(input string phase);
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (got_discard[c] != exp_discard[c])
+        fail($sformatf(
+             "%s: channel %0d discards %0d want %0d", phase, c, got_discard[c], exp_discard[c]));
+      if (got_sample_drop[c] != exp_sample_drop[c])
+        fail($sformatf(
+             "%s: channel %0d sample drops %0d want %0d",
+             phase,
+             c,
+             got_sample_drop[c],
+             exp_sample_drop[c]
+             ));
+    end
+  endtask
+
+  // Frames never described after a disable are counted as dropped
+  task automatic settle_disabled();
+    run(20);
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (fall_seen[c]) begin
+        if (m_closed[c].size() > 1)
+          fail($sformatf("channel %0d: %0d completed frames lost at disable", c, m_closed[c].size()
+               ));
+        exp_frame_drop[c] += m_closed[c].size();
+        m_closed[c].delete();
+        fall_seen[c] = 1'b0;
+      end
+    end
+  endtask
+
+  int unsigned grans[NUM_CH] = '{9, 9, 9, 9, 5, 5, 2, 2};
+  int unsigned log2n_start[NUM_CH] = '{12, 11, 10, 9, 8, 7, 6, 6};
+
+  initial begin
+    int unsigned seed;
+    int unsigned next_gran;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("tb_intake: seed %0d", seed);
+    s_tvalid = 1'b0;
+    enable = '0;
+    commit_req = '0;
+    restart_req = '0;
+    hold_valid = '0;
+    hold_cnt = '0;
+    rd_prog = '0;
+    fall_seen = '0;
+    next_gran = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      static_cfg[c] = '0;
+      static_cfg[c].fs_base = GRAN_W'(next_gran);
+      static_cfg[c].fs_count = GCNT_W'(grans[c]);
+      next_gran += grans[c];
+      shadow[c] = make_cfg(6, 64);
+      committed[c] = shadow[c];
+      weight[c] = 1 + (12 - log2n_start[c]) * 2;
+      m_en[c] = 1'b0;
+      exp_discard[c] = 0;
+      exp_sample_drop[c] = 0;
+      exp_frame_drop[c] = 0;
+      got_discard[c] = 0;
+      got_sample_drop[c] = 0;
+      got_frame_drop[c] = 0;
+      frames_seen[c] = 0;
+      frames_opened[c] = 0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Discards before any channel is enabled
+    traffic_on = 1;
+    run(200);
+
+    // Grid: every N, hops from N/4 to N, odd hops included
+    $display("tb_intake: grid and hops");
+    for (int c = 0; c < NUM_CH; c++) begin
+      int unsigned l;
+      l = (log2n_start[c] > max_log2n(c)) ? max_log2n(c) : log2n_start[c];
+      enable_channel(c, make_cfg(l, random_hop(l)));
+      run($urandom_range(0, 5));
+    end
+    run(60000);
+    check_totals("grid");
+
+    // Commits with and without a grid change, and trace restarts
+    $display("tb_intake: commits and restarts");
+    repeat (60) begin
+      int unsigned c;
+      int unsigned l;
+      shadow_cfg_t cfg;
+      c   = $urandom_range(0, NUM_CH - 1);
+      cfg = committed[c];
+      case ($urandom_range(
+          0, 3
+      ))
+        0: begin
+          cfg.win_table = 2'($urandom());
+          cfg.win_base  = WIN_BASE_W'($urandom_range(0, 3));
+        end
+        1: begin
+          cfg.log2p = LOG2P_W'($urandom_range(3, cfg.log2n));
+          cfg.det_mode = det_mode_e'($urandom_range(0, 2));
+        end
+        2: cfg.hop = HOP_W'(random_hop(cfg.log2n));
+        default: begin
+          l = $urandom_range(6, max_log2n(c));
+          cfg.log2n = LOG2N_W'(l);
+          cfg.hop = HOP_W'(random_hop(l));
+          if (cfg.log2p > cfg.log2n) cfg.log2p = cfg.log2n;
+        end
+      endcase
+      request_commit(c, cfg);
+      if ($urandom_range(0, 3) == 0) begin
+        @(negedge clk);
+        restart_req[$urandom_range(0, NUM_CH-1)] = 1'b1;
+        @(negedge clk);
+        restart_req = '0;
+      end
+      run($urandom_range(200, 3000));
+    end
+    run(9000);
+    check_totals("commits");
+
+    // The mid-stream grid change of 4096 points, hop 1024, to 256 points, hop 64
+    $display("tb_intake: 4096/1024 to 256/64 commit");
+    begin
+      shadow_cfg_t cfg;
+      disable_channel(0);
+      settle_disabled();
+      cfg = make_cfg(12, 1024);
+      enable_channel(0, cfg);
+      weight[0] = 40;
+      run(9000);
+      cfg.log2n = 8;
+      cfg.hop   = 64;
+      cfg.log2p = 3;
+      request_commit(0, cfg);
+      run(9000);
+      weight[0] = 1;
+    end
+    check_totals("grid change");
+
+    // Drops from the scheduler's hold and from engine progress
+    $display("tb_intake: overflow drops");
+    repeat (40) begin
+      int unsigned c;
+      c = $urandom_range(0, NUM_CH - 1);
+      if ($urandom_range(0, 1) == 0) squeeze(c, $urandom_range(0, 40), $urandom_range(50, 600));
+      else engine_hold($urandom_range(0, 1), c, $urandom_range(0, 40), $urandom_range(50, 600));
+      run($urandom_range(100, 2000));
+    end
+    run(9000);
+    check_totals("drops");
+
+    // Disable and enable while samples flow
+    $display("tb_intake: disable and enable");
+    repeat (30) begin
+      int unsigned c;
+      c = $urandom_range(0, NUM_CH - 1);
+      disable_channel(c);
+      run($urandom_range(5, 400));
+      settle_disabled();
+      begin
+        int unsigned l;
+        l = $urandom_range(6, max_log2n(c));
+        enable_channel(c, make_cfg(l, random_hop(l)));
+      end
+      run($urandom_range(100, 3000));
+    end
+
+    // Close down and account for every frame
+    traffic_on = 0;
+    run(40);
+    for (int c = 0; c < NUM_CH; c++) disable_channel(c);
+    settle_disabled();
+    run(40);
+    check_totals("end");
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (frames_seen[c] + got_frame_drop[c] != frames_opened[c])
+        fail($sformatf(
+             "channel %0d: %0d described + %0d dropped != %0d opened",
+             c,
+             frames_seen[c],
+             got_frame_drop[c],
+             frames_opened[c]
+             ));
+      if (got_frame_drop[c] != exp_frame_drop[c])
+        fail($sformatf(
+             "channel %0d: frame drops %0d want %0d", c, got_frame_drop[c], exp_frame_drop[c]));
+    end
+
+    begin
+      int unsigned seen;
+      int unsigned drops;
+      int unsigned fdrops;
+      seen   = 0;
+      drops  = 0;
+      fdrops = 0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        seen += frames_seen[c];
+        drops += got_sample_drop[c];
+        fdrops += got_frame_drop[c];
+      end
+      $display("tb_intake: %0d frames described, %0d commits (%0d grid), %0d restarts, %0d disc",
+               seen, commits_seen, grid_commits, restarts_seen, disc_seen);
+      $display("RESULT intake_frames %0d frames (target none)", seen);
+      $display("RESULT intake_sample_drops %0d samples (target none)", drops);
+      $display("RESULT intake_frame_drops %0d frames (target none)", fdrops);
+      if (seen < 1000 || commits_seen < 20 || grid_commits < 5 || drops == 0 || disc_seen == 0)
+        fail("stimulus did not reach every case");
+    end
+    if (errors == 0) $display("TEST PASSED tb_intake");
+    else $display("TEST FAILED tb_intake: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+TESTS += in_frames
+in_frames_TOP   := tb_intake
+in_frames_FILES := -f rtl/common.f -f rtl/intake/intake.f dv/units/intake/tb_intake.sv
+in_frames_SEED  := 1
+in_frames_DUT   := hth_intake
