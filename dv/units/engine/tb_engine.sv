@@ -1,0 +1,426 @@
+// Engine testbench against the reference model
+
+module tb_engine;
+
+  import hth_pkg::*;
+
+  import "DPI-C" function void hth_m_fft_clear();
+  import "DPI-C" function void hth_m_fft_put(
+    input int idx,
+    input int re,
+    input int im
+  );
+  import "DPI-C" function void hth_m_fft_run(input int log2n);
+  import "DPI-C" function int hth_m_fft_re(input int k);
+  import "DPI-C" function int hth_m_fft_im(input int k);
+  import "DPI-C" function int hth_m_fft_bexp();
+  import "DPI-C" function int hth_m_twiddle_re(input int i);
+  import "DPI-C" function int hth_m_twiddle_im(input int i);
+
+  localparam longint WATCHDOG = 3_000_000;
+
+  typedef enum int {
+    DATA_RANDOM,
+    DATA_TONE,
+    DATA_SQUARE,
+    DATA_DC,
+    DATA_NYQUIST
+  } data_e;
+
+  typedef struct {
+    int          log2n;
+    frame_desc_t desc;
+    int          bexp;
+    int          re[];
+    int          im[];
+    longint      accept_cycle;
+    longint      first_beat_cycle;
+  } frame_t;
+
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+  longint                  cycle = 0;
+
+  logic                    disp_valid;
+  logic                    disp_ready;
+  frame_desc_t             disp_desc;
+  logic                    s1_req_valid;
+  logic                    s1_req_ready;
+  s1_req_t                 s1_req;
+  s1_stream_t              s1;
+  logic                    ul_valid;
+  logic                    ul_ready;
+  cplx_t       [LANES-1:0] ul_row;
+  logic                    ul_first;
+  logic                    ul_last;
+  ul_info_t                ul_info;
+  eng_stat_t               stat;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  hth_engine #(
+      .ENG_ID(0)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_disp_valid  (disp_valid),
+      .o_disp_ready  (disp_ready),
+      .i_disp_desc   (disp_desc),
+      .o_s1_req_valid(s1_req_valid),
+      .i_s1_req_ready(s1_req_ready),
+      .o_s1_req      (s1_req),
+      .i_s1          (s1),
+      .o_ul_valid    (ul_valid),
+      .i_ul_ready    (ul_ready),
+      .o_ul_row      (ul_row),
+      .o_ul_first    (ul_first),
+      .o_ul_last     (ul_last),
+      .o_ul_info     (ul_info),
+      .o_stat        (stat)
+  );
+
+  int errors = 0;
+  int frames_sent = 0;
+  int frames_checked = 0;
+  int ready_percent = 100;
+  int stream_delay_max = 16;
+  int stream_delay_fixed = -1;
+  frame_t pending[$];
+  frame_t computing[$];
+  longint done_cycles[int];
+  longint stream_cycles[int];
+  int done_count[int];
+
+  int products_r[];
+  int products_i[];
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  // Window product of a 16-bit sample and a 16-bit coefficient
+  function automatic int product(int sample, int coef);
+    return sample * coef;
+  endfunction
+
+  function automatic int clip16(real value);
+    int v = $rtoi(value >= 0.0 ? value + 0.5 : value - 0.5);
+    if (v > 32767) v = 32767;
+    if (v < -32768) v = -32768;
+    return v;
+  endfunction
+
+  // Build one frame's products and its expected bins
+  task automatic make_frame(int log2n, data_e kind, ref frame_t f);
+    int n = 1 << log2n;
+    int pr[], pi[];
+    int  bin = $urandom_range(n - 1);
+    real phase = ($urandom_range(1000) / 1000.0) * 6.283185307;
+    pr = new[n];
+    pi = new[n];
+    for (int i = 0; i < n; i++) begin
+      int coef;
+      int si, sq;
+      unique case (kind)
+        DATA_RANDOM: begin
+          coef = $urandom_range(65535);
+          si   = int'($urandom_range(65535)) - 32768;
+          sq   = int'($urandom_range(65535)) - 32768;
+        end
+        DATA_TONE: begin
+          real w = 0.5 - 0.5 * $cos(6.283185307 * i / n);
+          real a = 6.283185307 * bin * i / n + phase;
+          coef = $rtoi(w * 65535.0);
+          si   = clip16(32767.0 * $cos(a));
+          sq   = clip16(32767.0 * $sin(a));
+        end
+        DATA_SQUARE: begin
+          coef = 65535;
+          si   = (i < n / 2) ? 32767 : -32768;
+          sq   = ((i + n / 4) % n < n / 2) ? 32767 : -32768;
+        end
+        DATA_DC: begin
+          coef = 65535;
+          si   = -32768;
+          sq   = -32768;
+        end
+        default: begin
+          coef = 65535;
+          si   = (i % 2 == 0) ? 32767 : -32768;
+          sq   = (i % 2 == 0) ? -32768 : 32767;
+        end
+      endcase
+      pr[i] = product(si, coef);
+      pi[i] = product(sq, coef);
+    end
+    hth_m_fft_clear();
+    for (int i = 0; i < n; i++) hth_m_fft_put(i, pr[i], pi[i]);
+    hth_m_fft_run(log2n);
+    f.log2n = log2n;
+    f.re = new[n];
+    f.im = new[n];
+    for (int k = 0; k < n; k++) begin
+      f.re[k] = hth_m_fft_re(k);
+      f.im[k] = hth_m_fft_im(k);
+    end
+    f.bexp = hth_m_fft_bexp();
+    f.desc = '0;
+    f.desc.ch = CH_W'($urandom);
+    f.desc.seq = SEQ_W'(frames_sent);
+    f.desc.ts = {$urandom, $urandom};
+    f.desc.start_cnt = $urandom;
+    f.desc.start_off = FS_SADDR_W'($urandom);
+    f.desc.disc = 1'($urandom);
+    f.desc.cfg.log2n = LOG2N_W'(log2n);
+    f.desc.cfg.win_table = 2'($urandom);
+    f.desc.cfg.win_base = WIN_BASE_W'($urandom);
+    f.desc.cfg.hop = HOP_W'($urandom);
+    products_r = pr;
+    products_i = pi;
+  endtask
+
+  // Dispatch a frame, answer its stage-1 request and stream its products
+  task automatic run_frame(int log2n, data_e kind, int idle_max);
+    frame_t f;
+    int n = 1 << log2n;
+    int delay;
+    make_frame(log2n, kind, f);
+    repeat ($urandom_range(idle_max)) @(posedge clk);
+    disp_valid <= 1'b1;
+    disp_desc  <= f.desc;
+    @(posedge clk iff disp_ready);
+    f.accept_cycle = cycle;
+    disp_valid <= 1'b0;
+    disp_desc  <= '0;
+    frames_sent++;
+    pending.push_back(f);
+    @(posedge clk iff s1_req_valid);
+    if (s1_req.ch != f.desc.ch || s1_req.log2n != f.desc.cfg.log2n
+        || s1_req.start_off != f.desc.start_off || s1_req.start_cnt != f.desc.start_cnt
+        || s1_req.win_table != f.desc.cfg.win_table || s1_req.win_base != f.desc.cfg.win_base)
+      fail("stage-1 request fields differ from the descriptor");
+    if (stream_delay_fixed < 0) repeat ($urandom_range(2)) @(posedge clk);
+    s1_req_ready <= 1'b1;
+    @(posedge clk);
+    s1_req_ready <= 1'b0;
+    delay = (stream_delay_fixed >= 0) ? stream_delay_fixed : $urandom_range(1, stream_delay_max);
+    repeat (delay) @(posedge clk);
+    pending[$].first_beat_cycle = cycle;
+    computing.push_back(pending[$]);
+    for (int g = 0; g < n / 8; g++) begin
+      s1.valid <= 1'b1;
+      s1.last  <= (g == n / 8 - 1);
+      for (int q = 0; q < 4; q++) begin
+        for (int b = 0; b < 2; b++) begin
+          s1.prod[2*q+b].re <= products_r[2*g+b+q*(n/4)];
+          s1.prod[2*q+b].im <= products_i[2*g+b+q*(n/4)];
+        end
+      end
+      @(posedge clk);
+    end
+    s1.valid <= 1'b0;
+    s1.last  <= 1'b0;
+    s1.prod  <= '0;
+  endtask
+
+  // Sink the unload with random back-pressure and compare every bin
+  int row_index = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ul_valid && ul_ready) begin
+        if (pending.size() == 0) begin
+          fail("unload row with no frame expected");
+        end else begin
+          automatic frame_t f = pending[0];
+          automatic int rows = (1 << f.log2n) / 8;
+          if (ul_first != (row_index == 0)) fail("first flag misplaced");
+          if (ul_last != (row_index == rows - 1)) fail("last flag misplaced");
+          if (ul_info.desc != f.desc)
+            fail($sformatf("frame %0d: unload descriptor differs", f.desc.seq));
+          if (int'(ul_info.bexp) != f.bexp)
+            fail($sformatf(
+                 "frame %0d N=%0d: block exponent %0d, model %0d",
+                 f.desc.seq,
+                 1 << f.log2n,
+                 ul_info.bexp,
+                 f.bexp
+                 ));
+          for (int i = 0; i < LANES; i++) begin
+            automatic int k = row_index * 8 + i;
+            if (int'(ul_row[i].re) != f.re[k] || int'(ul_row[i].im) != f.im[k])
+              fail($sformatf(
+                   "frame %0d N=%0d bin %0d: (%0d,%0d), model (%0d,%0d)",
+                   f.desc.seq,
+                   1 << f.log2n,
+                   k,
+                   ul_row[i].re,
+                   ul_row[i].im,
+                   f.re[k],
+                   f.im[k]
+                   ));
+          end
+          if (stat.unload_rows_left != 10'(rows - row_index)) fail("rows left differs");
+          if (!stat.result_held || stat.ch_result != f.desc.ch) fail("result status differs");
+          if (row_index == rows - 1) begin
+            row_index <= 0;
+            frames_checked++;
+            void'(pending.pop_front());
+          end else begin
+            row_index <= row_index + 1;
+          end
+        end
+      end
+      ul_ready <= ($urandom_range(99) < ready_percent);
+    end
+  end
+
+  // Time each frame from its stream to frame_done
+  always @(posedge clk) begin
+    if (rst_n && stat.frame_done) begin
+      if (computing.size() == 0) begin
+        fail("frame_done with no frame computing");
+      end else begin
+        automatic frame_t f = computing.pop_front();
+        done_cycles[f.log2n]   = cycle - f.accept_cycle;
+        stream_cycles[f.log2n] = cycle - f.first_beat_cycle;
+        done_count[f.log2n]++;
+      end
+    end
+  end
+
+  // Count the status pulses
+  int issued = 0;
+  int done = 0;
+  int unloaded = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      issued += stat.s1_issued;
+      done += stat.frame_done;
+      unloaded += stat.unload_done;
+      if (stat.accept != disp_ready) fail("accept differs from ready");
+      if (stat.computing == disp_ready) fail("computing while ready");
+    end
+  end
+
+  task automatic wait_idle();
+    @(posedge clk iff (disp_ready && pending.size() == 0));
+    @(posedge clk);
+  endtask
+
+  // Check every table entry against the model's twiddles
+  task automatic check_twiddle_table();
+    logic [32:0] entry;
+    int bad = 0;
+    for (int o = 0; o <= 512; o++) begin
+      rom_index = 10'(o);
+      #1;
+      entry = rom_data;
+      if (int'(entry[32:16]) != hth_m_twiddle_re(o) || int'(entry[15:0]) != -hth_m_twiddle_im(o))
+        bad++;
+    end
+    if (bad != 0) fail($sformatf("%0d twiddle table entries differ from the model", bad));
+    else $display("twiddle table: 513 entries equal the model");
+  endtask
+
+  logic [ 9:0] rom_index;
+  logic [32:0] rom_data;
+  hth_twiddle_rom u_rom (
+      .i_index(rom_index),
+      .o_entry(rom_data)
+  );
+
+
+  int back_to_back[14] = '{12, 6, 7, 11, 8, 10, 9, 6, 12, 12, 6, 6, 7, 12};
+
+  initial begin
+    int frames;
+    if (!$value$plusargs("frames=%d", frames)) frames = 20;
+    disp_valid = 1'b0;
+    disp_desc = '0;
+    s1_req_ready = 1'b0;
+    s1 = '0;
+    ul_ready = 1'b0;
+    $display("engine: bit-exact test against the reference model");
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Every size with random products
+    ready_percent = 70;
+    for (int m = LOG2N_MIN; m <= LOG2N_MAX; m++) begin
+      run_frame(m, DATA_RANDOM, 4);
+      $display("random N=%0d dispatched", 1 << m);
+    end
+
+    // Tones and full-scale waves that grow in every stage
+    for (int m = LOG2N_MIN; m <= LOG2N_MAX; m++) begin
+      run_frame(m, DATA_TONE, 4);
+      run_frame(m, DATA_SQUARE, 4);
+      run_frame(m, DATA_DC, 4);
+      run_frame(m, DATA_NYQUIST, 4);
+      $display("tone and square N=%0d dispatched", 1 << m);
+    end
+
+    // Back-to-back sizes, large before small with a slow unload
+    ready_percent = 30;
+    foreach (back_to_back[i]) begin
+      run_frame(back_to_back[i], (i % 3 == 0) ? DATA_SQUARE : DATA_RANDOM, 0);
+    end
+    $display("back-to-back sizes dispatched");
+
+    // Random mix
+    ready_percent = 50;
+    for (int i = 0; i < frames; i++) begin
+      run_frame($urandom_range(LOG2N_MAX, LOG2N_MIN), data_e'($urandom_range(4)), 8);
+    end
+    $display("random mix of %0d frames dispatched", frames);
+
+    // Engine cycles per frame on an idle engine, stream after 16 cycles
+    wait_idle();
+    ready_percent = 100;
+    stream_delay_fixed = 16;
+    for (int m = LOG2N_MIN; m <= LOG2N_MAX; m++) begin
+      wait_idle();
+      run_frame(m, DATA_RANDOM, 0);
+    end
+    wait_idle();
+    check_twiddle_table();
+
+    if (issued != frames_sent || done != frames_sent || unloaded != frames_sent)
+      fail($sformatf(
+           "pulses: %0d issued, %0d done, %0d unloaded for %0d frames",
+           issued,
+           done,
+           unloaded,
+           frames_sent
+           ));
+    if (frames_checked != frames_sent || frames_checked == 0) fail("not every frame was unloaded");
+    for (int m = LOG2N_MIN; m <= LOG2N_MAX; m++) begin
+      automatic int n = 1 << m;
+      automatic int s = (m + 1) / 2;
+      automatic int cost = s * (n / 8 + STAGE_GAP_MAX) + FRAME_SETUP;
+      automatic int gap = (stream_cycles[m] - s * (n / 8) + s - 1) / s;
+      $display("RESULT eng_cycles_N%0d %0d cycles (target <= %0d)", n, done_cycles[m], cost);
+      $display("RESULT eng_stage_overhead_N%0d %0d cycles (target <= %0d)", n, gap, STAGE_GAP_MAX);
+      if (done_cycles[m] > cost)
+        fail($sformatf("N=%0d takes %0d cycles, cost %0d", n, done_cycles[m], cost));
+      if (gap > STAGE_GAP_MAX) fail($sformatf("N=%0d stage overhead %0d", n, gap));
+    end
+    if (errors == 0) $display("TEST PASSED engine: %0d frames bit-exact", frames_checked);
+    else $display("TEST FAILED engine: %0d errors over %0d frames", errors, frames_sent);
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED engine: watchdog at cycle %0d, %0d of %0d frames checked", cycle,
+               frames_checked, frames_sent);
+      $finish;
+    end
+  end
+
+endmodule

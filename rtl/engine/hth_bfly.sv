@@ -1,0 +1,328 @@
+// Butterfly datapath
+
+module hth_bfly
+  import hth_pkg::*;
+  import hth_engine_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_valid,
+    input  logic                  i_last,
+    input  logic                  i_radix2,
+    input  wprod_t [   LANES-1:0] i_lane,
+    input  twid_t  [NUM_TWID-1:0] i_twid,
+    input  logic   [ SHIFT_W-1:0] i_shift,
+    output logic                  o_valid,
+    output logic                  o_last,
+    output cplx_t  [   LANES-1:0] o_lane,
+    output logic                  o_shift_busy,
+    output logic                  o_bound_valid,
+    output logic   [ BOUND_W-1:0] o_bound
+);
+
+  typedef struct packed {
+    logic signed [SUM_W-1:0] re;
+    logic signed [SUM_W-1:0] im;
+  } sum_t;
+
+  typedef struct packed {
+    logic signed [PART_W-1:0] rr_hi;
+    logic signed [PART_W-1:0] rr_lo;
+    logic signed [PART_W-1:0] ii_hi;
+    logic signed [PART_W-1:0] ii_lo;
+    logic signed [PART_W-1:0] ri_hi;
+    logic signed [PART_W-1:0] ri_lo;
+    logic signed [PART_W-1:0] ir_hi;
+    logic signed [PART_W-1:0] ir_lo;
+  } part_t;
+
+  typedef struct packed {
+    logic signed [PAIR_W-1:0] re_hi;
+    logic signed [PAIR_W-1:0] re_lo;
+    logic signed [PAIR_W-1:0] im_hi;
+    logic signed [PAIR_W-1:0] im_lo;
+  } pair_t;
+
+  typedef struct packed {
+    logic signed [ACC_W-1:0] re;
+    logic signed [ACC_W-1:0] im;
+  } acc_t;
+
+  localparam int unsigned MAG_W = DATA_W;
+  localparam int unsigned FIRST_TW_LANE = 2;
+
+  // Pipeline valid and last: input, butterfly, three multiply stages, round
+  logic in_valid_r, bf_valid_r, mul1_valid_r, mul2_valid_r, mul3_valid_r, out_valid_r;
+  logic in_last_r, bf_last_r, mul1_last_r, mul2_last_r, mul3_last_r, out_last_r;
+  logic in_radix2_r;
+
+  wprod_t [LANES-1:0] in_lane_r;
+  sum_t [LANES-1:0] bf_nxt;
+  sum_t [LANES-1:0] bf_r;
+  part_t [LANES-1:0] mul1_r;
+  pair_t [LANES-1:0] mul2_r;
+  acc_t [LANES-1:0] mul3_r;
+  cplx_t [LANES-1:0] out_nxt;
+  cplx_t [LANES-1:0] out_r;
+  logic signed [ACC_W-1:0] round_const;
+  logic [SHIFT_W:0] drop;
+
+  // Control pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r   <= 1'b0;
+      bf_valid_r   <= 1'b0;
+      mul1_valid_r <= 1'b0;
+      mul2_valid_r <= 1'b0;
+      mul3_valid_r <= 1'b0;
+      out_valid_r  <= 1'b0;
+      in_last_r    <= 1'b0;
+      bf_last_r    <= 1'b0;
+      mul1_last_r  <= 1'b0;
+      mul2_last_r  <= 1'b0;
+      mul3_last_r  <= 1'b0;
+      out_last_r   <= 1'b0;
+      in_radix2_r  <= 1'b0;
+    end else begin
+      in_valid_r   <= i_valid;
+      bf_valid_r   <= in_valid_r;
+      mul1_valid_r <= bf_valid_r;
+      mul2_valid_r <= mul1_valid_r;
+      mul3_valid_r <= mul2_valid_r;
+      out_valid_r  <= mul3_valid_r;
+      in_last_r    <= i_valid && i_last;
+      bf_last_r    <= in_last_r;
+      mul1_last_r  <= bf_last_r;
+      mul2_last_r  <= mul1_last_r;
+      mul3_last_r  <= mul2_last_r;
+      out_last_r   <= mul3_last_r;
+      if (i_valid) begin
+        in_radix2_r <= i_radix2;
+      end
+    end
+  end
+
+  // Register the input lanes
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      in_lane_r <= i_lane;
+    end
+  end
+
+  // Form two radix-4 or four radix-2 butterflies
+  sum_t [LANES-1:0] wide;
+  sum_t [LANES-1:0] radix4;
+  sum_t [LANES-1:0] radix2;
+  sum_t [1:0] s02, d02, s13, d13;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      wide[lane] = '{re: SUM_W'(in_lane_r[lane].re), im: SUM_W'(in_lane_r[lane].im)};
+    end
+    for (int b = 0; b < 2; b++) begin
+      s02[b] = '{re: wide[b].re + wide[4+b].re, im: wide[b].im + wide[4+b].im};
+      d02[b] = '{re: wide[b].re - wide[4+b].re, im: wide[b].im - wide[4+b].im};
+      s13[b] = '{re: wide[2+b].re + wide[6+b].re, im: wide[2+b].im + wide[6+b].im};
+      d13[b] = '{re: wide[2+b].re - wide[6+b].re, im: wide[2+b].im - wide[6+b].im};
+      radix4[b] = '{re: s02[b].re + s13[b].re, im: s02[b].im + s13[b].im};
+      radix4[2+b] = '{re: d02[b].re + d13[b].im, im: d02[b].im - d13[b].re};
+      radix4[4+b] = '{re: s02[b].re - s13[b].re, im: s02[b].im - s13[b].im};
+      radix4[6+b] = '{re: d02[b].re - d13[b].im, im: d02[b].im + d13[b].re};
+    end
+    for (int c = 0; c < 4; c++) begin
+      radix2[2*c]   = '{re: wide[2*c].re + wide[2*c+1].re, im: wide[2*c].im + wide[2*c+1].im};
+      radix2[2*c+1] = '{re: wide[2*c].re - wide[2*c+1].re, im: wide[2*c].im - wide[2*c+1].im};
+    end
+  end
+
+  assign bf_nxt = in_radix2_r ? radix2 : radix4;
+
+  always_ff @(posedge i_clk) begin
+    bf_r <= bf_nxt;
+  end
+
+  // Multiply stage 1: 18 x 18 partial products on both halves of y
+  function automatic logic signed [PART_W-1:0] mul_part(input logic signed [HALF_W:0] half,
+                                                        input logic signed [TW_W-1:0] twid);
+    return PART_W'(half) * PART_W'(twid);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic signed [HALF_W:0] re_hi, re_lo, im_hi, im_lo;
+      logic signed [TW_W-1:0] tw_re, tw_im;
+      re_hi = (HALF_W + 1)'(bf_r[lane].re >>> HALF_W);
+      im_hi = (HALF_W + 1)'(bf_r[lane].im >>> HALF_W);
+      re_lo = {1'b0, bf_r[lane].re[HALF_W-1:0]};
+      im_lo = {1'b0, bf_r[lane].im[HALF_W-1:0]};
+      if (lane < FIRST_TW_LANE) begin
+        tw_re = TW_W'(TW_ONE);
+        tw_im = '0;
+      end else begin
+        tw_re = i_twid[lane-FIRST_TW_LANE].re;
+        tw_im = i_twid[lane-FIRST_TW_LANE].im;
+      end
+      mul1_r[lane].rr_hi <= mul_part(re_hi, tw_re);
+      mul1_r[lane].rr_lo <= mul_part(re_lo, tw_re);
+      mul1_r[lane].ii_hi <= mul_part(im_hi, tw_im);
+      mul1_r[lane].ii_lo <= mul_part(im_lo, tw_im);
+      mul1_r[lane].ri_hi <= mul_part(re_hi, tw_im);
+      mul1_r[lane].ri_lo <= mul_part(re_lo, tw_im);
+      mul1_r[lane].ir_hi <= mul_part(im_hi, tw_re);
+      mul1_r[lane].ir_lo <= mul_part(im_lo, tw_re);
+    end
+  end
+
+  // Multiply stage 2: combine the real and imaginary pairs
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      mul2_r[lane].re_hi <= PAIR_W'(mul1_r[lane].rr_hi) - PAIR_W'(mul1_r[lane].ii_hi);
+      mul2_r[lane].re_lo <= PAIR_W'(mul1_r[lane].rr_lo) - PAIR_W'(mul1_r[lane].ii_lo);
+      mul2_r[lane].im_hi <= PAIR_W'(mul1_r[lane].ri_hi) + PAIR_W'(mul1_r[lane].ir_hi);
+      mul2_r[lane].im_lo <= PAIR_W'(mul1_r[lane].ri_lo) + PAIR_W'(mul1_r[lane].ir_lo);
+    end
+  end
+
+  // Multiply stage 3: join the halves and add half an output step
+  assign round_const = ACC_W'(1) << (6'd15 + 6'(i_shift));
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      mul3_r[lane].re <= (ACC_W'(mul2_r[lane].re_hi) <<< HALF_W) + ACC_W'(mul2_r[lane].re_lo)
+          + round_const;
+      mul3_r[lane].im <= (ACC_W'(mul2_r[lane].im_hi) <<< HALF_W) + ACC_W'(mul2_r[lane].im_lo)
+          + round_const;
+    end
+  end
+
+  // Round: drop 16 + sh bits
+  assign drop = 6'd16 + 6'(i_shift);
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      out_nxt[lane] = '{
+          re: DATA_W'(mul3_r[lane].re >>> drop),
+          im: DATA_W'(mul3_r[lane].im >>> drop)
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_r <= out_nxt;
+  end
+
+  assign o_valid      = out_valid_r;
+  assign o_last       = out_last_r;
+  assign o_lane       = out_r;
+  assign o_shift_busy = mul2_valid_r || mul3_valid_r;
+
+  // Growth measurement: m(I,Q) = max + ((7 min + 15) >> 4), then the maximum
+  logic mag_valid_r, bnd_valid_r, tree_valid_r;
+  logic mag_last_r, bnd_last_r, tree_last_r;
+  logic [  LANES-1:0][  MAG_W-1:0] mag_max_r;
+  logic [  LANES-1:0][  MAG_W-1:0] mag_min_r;
+  logic [  LANES-1:0][BOUND_W-1:0] bnd_r;
+  logic [BOUND_W-1:0]              tree_nxt;
+  logic [BOUND_W-1:0]              tree_r;
+  logic [BOUND_W-1:0]              run_r;
+  logic [BOUND_W-1:0]              run_max;
+  logic                            bound_valid_r;
+  logic [BOUND_W-1:0]              bound_r;
+
+  function automatic logic [MAG_W-1:0] magnitude(input logic signed [DATA_W-1:0] value);
+    return value[DATA_W-1] ? MAG_W'(-value) : MAG_W'(value);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mag_valid_r   <= 1'b0;
+      bnd_valid_r   <= 1'b0;
+      tree_valid_r  <= 1'b0;
+      mag_last_r    <= 1'b0;
+      bnd_last_r    <= 1'b0;
+      tree_last_r   <= 1'b0;
+      run_r         <= '0;
+      bound_valid_r <= 1'b0;
+      bound_r       <= '0;
+    end else begin
+      mag_valid_r   <= out_valid_r;
+      bnd_valid_r   <= mag_valid_r;
+      tree_valid_r  <= bnd_valid_r;
+      mag_last_r    <= out_last_r;
+      bnd_last_r    <= mag_last_r;
+      tree_last_r   <= bnd_last_r;
+      bound_valid_r <= tree_last_r;
+      if (tree_valid_r) begin
+        run_r <= tree_last_r ? '0 : run_max;
+      end
+      if (tree_last_r) begin
+        bound_r <= run_max;
+      end
+    end
+  end
+
+  // Sort each output's components by size
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [MAG_W-1:0] re_mag, im_mag;
+      re_mag = magnitude(out_r[lane].re);
+      im_mag = magnitude(out_r[lane].im);
+      mag_max_r[lane] <= (re_mag > im_mag) ? re_mag : im_mag;
+      mag_min_r[lane] <= (re_mag > im_mag) ? im_mag : re_mag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [MAG_W+3:0] scaled;
+      scaled = ((MAG_W + 4)'(mag_min_r[lane]) << 3) - (MAG_W + 4)'(mag_min_r[lane]) + (MAG_W + 4)'(15);
+      bnd_r[lane] <= BOUND_W'(mag_max_r[lane]) + BOUND_W'(scaled >> 4);
+    end
+  end
+
+  // Reduce eight bounds to one
+  always_comb begin
+    tree_nxt = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (bnd_r[lane] > tree_nxt) begin
+        tree_nxt = bnd_r[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tree_r <= tree_nxt;
+  end
+
+  assign run_max       = (tree_r > run_r) ? tree_r : run_r;
+  assign o_bound_valid = bound_valid_r;
+  assign o_bound       = bound_r;
+
+`ifndef SYNTHESIS
+  // Every rounded output must lie within +/-131071 before it is cut to 18 bits
+  logic [LANES-1:0] fits;
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      longint re_full, im_full;
+      re_full = longint'(mul3_r[lane].re) >>> drop;
+      im_full = longint'(mul3_r[lane].im) >>> drop;
+      fits[lane] = (re_full >= -longint'(DATA_MAX)) && (re_full <= longint'(DATA_MAX))
+          && (im_full >= -longint'(DATA_MAX)) && (im_full <= longint'(DATA_MAX));
+    end
+  end
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul3_valid_r |-> &fits)
+  else $error("hth_bfly: rounded output outside +/-131071");
+
+  a_shift_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mul3_valid_r |-> (i_shift <= SHIFT_W'(STAGE1_SHIFT)))
+  else $error("hth_bfly: stage shift %0d out of range", i_shift);
+
+  a_last_with_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_last |-> i_valid)
+  else $error("hth_bfly: last without valid");
+`endif
+
+endmodule
