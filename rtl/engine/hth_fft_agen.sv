@@ -112,4 +112,14 @@ module hth_fft_agen #(
     end
   end
 
+`ifndef SYNTHESIS
+  a_count_in_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> (count_r & ~i_free) == '0)
+  else $error("hth_fft_agen: counter left its free bits");
+
+  a_clear_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> count_r == '0)
+  else $error("hth_fft_agen: counter not cleared");
+`endif
+
 endmodule

@@ -87,4 +87,20 @@ module hth_fft_stage_cfg
   assign o_tw_step    = o_last ? '0 : step_wide[TW_CNT_W-1:0];
   assign o_tw_half    = o_last ? '0 : step_wide[TW_CNT_W:1];
 
+`ifndef SYNTHESIS
+  // Each generator leaves exactly log2(N) - 3 bits to its group counter
+  always_comb begin
+    if (i_log2n >= LOG2N_W'(4) && 32'(i_log2n) <= ADDR_W && i_stage != '0
+        && LOG2N_W'(i_stage) <= stages) begin
+      a_group_bits :
+      assert final ($countones(
+          o_rd_free
+      ) == 32'(i_log2n) - 3 && $countones(
+          o_wr_free
+      ) == 32'(i_log2n) - 3)
+      else $error("hth_fft_stage_cfg: free bits do not match N/8 groups");
+    end
+  end
+`endif
+
 endmodule
