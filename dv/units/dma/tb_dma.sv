@@ -1,7 +1,5 @@
 // Result DMA testbench
 
-`timescale 1ns / 1ps
-
 module tb_dma;
   import hth_pkg::*;
 
@@ -177,7 +175,7 @@ module tb_dma;
 
   task automatic run_source(int s);
     int unsigned ch, beats, id, max_beats;
-    bit raw, ok;
+    bit raw;
     while (!stop_sources && sent[s] < n_records) begin
       do begin
         ch = $urandom % NUM_CH;
@@ -197,27 +195,33 @@ module tb_dma;
       if (!raw) begin
         while (int'(fifo_free[s]) < int'(beats)) @(posedge clk);
       end
+      // Drive on the falling edge, so the handshake is known before the rising edge
       for (int b = 0; b < int'(beats); b++) begin
-        rec_valid[s] <= 1'b1;
-        rec[s].ch    <= CH_W'(ch);
-        rec[s].beats <= REC_BEATS_W'(beats);
-        rec[s].first <= (b == 0);
-        rec[s].last  <= (b == int'(beats) - 1);
-        rec[s].data  <= beat_data(id, ch, b);
-        do begin
-          @(posedge clk);
-          ok = rec_ready[s];
-          if (!raw && !ok) fail($sformatf("source %0d stalled inside a checked record", s));
-        end while (!ok);
+        @(negedge clk);
+        rec_valid[s] = 1'b1;
+        rec[s].ch    = CH_W'(ch);
+        rec[s].beats = REC_BEATS_W'(beats);
+        rec[s].first = (b == 0);
+        rec[s].last  = (b == int'(beats) - 1);
+        rec[s].data  = beat_data(id, ch, b);
+        #1;
+        while (!rec_ready[s]) begin
+          if (!raw) fail($sformatf("source %0d stalled inside a checked record", s));
+          @(negedge clk);
+          #1;
+        end
+        @(posedge clk);
         if (raw && ($urandom % 4) == 0) begin
-          rec_valid[s] <= 1'b0;
-          repeat ($urandom % 4) @(posedge clk);
+          @(negedge clk);
+          rec_valid[s] = 1'b0;
+          repeat ($urandom % 4) @(negedge clk);
         end
       end
-      rec_valid[s] <= 1'b0;
-      busy_ch[s] = -1;
+      @(negedge clk);
+      rec_valid[s] = 1'b0;
+      busy_ch[s]   = -1;
       sent[s]++;
-      repeat ($urandom % 3) @(posedge clk);
+      repeat ($urandom % 3) @(negedge clk);
     end
   endtask
 

@@ -1,0 +1,806 @@
+// Detector pipeline of one engine
+
+module hth_det_pipe
+  import hth_pkg::*;
+#(
+    parameter int unsigned WORD_ADDR_W = TP_W - 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input static_cfg_t [NUM_CH-1:0] i_static_cfg,
+
+    // Unload
+    input  logic                 i_ul_valid,
+    output logic                 o_ul_ready,
+    input  cplx_t    [LANES-1:0] i_ul_row,
+    input  logic                 i_ul_first,
+    input  logic                 i_ul_last,
+    input  ul_info_t             i_ul_info,
+
+    // Frame order between pipelines and block averaging
+    output logic            o_pending,
+    output logic            o_start,
+    input  logic            i_start_allow,
+    input  logic            i_blk_first,
+    input  logic            i_blk_last,
+    output logic            o_busy,
+    output logic [CH_W-1:0] o_busy_ch,
+
+    // Trigger
+    output trig_pt_t  o_trig_pt,
+    input  trig_res_t i_trig_res,
+
+    // Records
+    output logic                      o_rec_valid,
+    input  logic                      i_rec_ready,
+    output rec_beat_t                 o_rec,
+    input  logic      [REC_BEATS_W:0] i_fifo_free,
+
+    // Trace store port
+    input  logic [               1:0] i_rd_group,
+    output logic                      o_rd_en,
+    output logic [   WORD_ADDR_W-1:0] o_rd_addr,
+    input  logic [LANES*TSTATE_W-1:0] i_rd_state,
+    input  logic [  LANES*MASK_W-1:0] i_rd_mask,
+    output logic                      o_wr_en,
+    output logic [   WORD_ADDR_W-1:0] o_wr_addr,
+    output logic [LANES*TSTATE_W-1:0] o_wr_state
+);
+
+  localparam int unsigned LOG_LAT = 5;
+  localparam int unsigned ROW_W = LOG2N_MAX - 3;
+  localparam int unsigned LVL_W = TVAL_W + 3;
+  localparam int unsigned ACC_W = TVAL_W + 9;
+  localparam int unsigned WB_DELAY = 3;
+  localparam int unsigned TRIG_WAIT_MAX = 15;
+  localparam int unsigned WQ_DEPTH = 5;
+
+  typedef enum logic [2:0] {
+    ST_IDLE   = 3'd0,
+    ST_RUN    = 3'd1,
+    ST_RAW    = 3'd2,
+    ST_DRAIN  = 3'd3,
+    ST_HEADER = 3'd4
+  } state_e;
+
+  typedef struct packed {
+    logic [WORD_ADDR_W-1:0]       addr;
+    logic                         first;
+    logic                         last;
+    logic [LANES-1:0][TVAL_W-1:0] value;
+  } word_t;
+
+  typedef struct packed {
+    logic                         last;
+    logic [LANES-1:0][TVAL_W-1:0] value;
+    logic [LANES-1:0][MASK_W-1:0] mask;
+  } tword_t;
+
+  // Frame control
+  state_e                                            state_r;
+  logic        [       CH_W-1:0]                     ch_r;
+  logic        [      SEQ_W-1:0]                     seq_r;
+  logic        [       TS_W-1:0]                     ts_r;
+  logic                                              disc_r;
+  logic                                              raw_r;
+  logic        [    LOG2N_W-1:0]                     log2n_r;
+  logic        [    LOG2P_W-1:0]                     log2p_r;
+  logic        [            1:0]                     win_table_r;
+  logic        [      HOP_W-1:0]                     hop_r;
+  det_mode_e                                         det_mode_r;
+  trace_mode_e                                       trace_mode_r;
+  logic        [      AVG_W-1:0]                     avg_shift_r;
+  logic signed [     BEXP_W-1:0]                     bexp_r;
+  logic        [    LOG2N_W-1:0]                     log2d_r;
+  logic        [    LOG2N_W-1:0]                     log2d_start;
+  logic                                              armed_r;
+  logic                                              record_r;
+  logic                                              blk_first_r;
+  logic                                              restart_r;
+  logic        [REC_BEATS_W-1:0]                     beats_r;
+  logic        [REC_BEATS_W-1:0]                     beats_start;
+  logic        [WORD_ADDR_W-1:0]                     word_base_r;
+  logic                                              start_raw;
+  logic                                              start_record;
+  logic                                              start_room;
+  logic        [            2:0]                     throttle_r;
+  logic        [      ROW_W-1:0]                     row_cnt_r;
+  logic                                              row_take;
+
+  // Log stage
+  cplx_t       [      LANES-1:0]                     row_r;
+  logic        [      LOG_LAT:0]                     ctl_valid_r;
+  logic        [      LOG_LAT:0]                     ctl_last_r;
+  logic        [      LOG_LAT:0][         ROW_W-1:0] ctl_row_r;
+  logic        [      LANES-1:0][        TVAL_W-1:0] log_val;
+
+  // Decimation
+  logic        [            3:0][         LVL_W-1:0] pair_val;
+  logic        [            1:0][         LVL_W-1:0] quad_val;
+  logic        [      LVL_W-1:0]                     oct_val;
+  logic        [      LANES-1:0][         LVL_W-1:0] lvl_val;
+  logic        [      LANES-1:0][         LVL_W-1:0] d1_val_r;
+  logic                                              d1_valid_r;
+  logic                                              d1_last_r;
+  logic        [      ROW_W-1:0]                     d1_row_r;
+  logic        [      ROW_W-1:0]                     grp_mask;
+  logic                                              grp_first;
+  logic                                              grp_last;
+  logic        [      ACC_W-1:0]                     acc_r;
+  logic        [      ACC_W-1:0]                     acc_nxt;
+  logic        [      LANES-1:0][        TVAL_W-1:0] pts;
+  logic                                              pts_valid;
+  logic        [      LANES-1:0][        TVAL_W-1:0] d2_pts_r;
+  logic                                              d2_valid_r;
+  logic                                              d2_last_r;
+  logic        [            1:0]                     d2_kcode_r;
+  logic        [            1:0]                     kcode;
+
+  // Word assembly
+  logic        [      LANES-1:1][        TVAL_W-1:0] word_r;
+  logic        [      LANES-1:0][        TVAL_W-1:0] word_nxt;
+  logic        [            3:0]                     fill_r;
+  logic        [            3:0]                     npts;
+  logic                                              word_done;
+  logic        [WORD_ADDR_W-1:0]                     word_idx_r;
+  word_t                                             wq_in;
+  word_t                                             wq_head;
+  logic                                              wq_ready;
+  logic                                              wq_valid;
+  logic                                              wq_pop;
+  logic        [            2:0]                     wq_count;
+
+  // Read-modify-write
+  logic                                              r1_valid_r;
+  word_t                                             r1_word_r;
+  logic        [      LANES-1:0][      TSTATE_W-1:0] old_state;
+  logic        [      LANES-1:0][      TSTATE_W-1:0] new_state;
+  logic        [      LANES-1:0][        TVAL_W-1:0] out_val;
+  logic        [      LANES-1:0][        MASK_W-1:0] mask_val;
+  logic                                              r2_valid_r;
+  logic                                              r2_first_r;
+  logic                                              r2_last_r;
+  logic        [      LANES-1:0][        TVAL_W-1:0] r2_out_r;
+  logic        [     WB_DELAY:0]                     wb_valid_r;
+  logic        [     WB_DELAY:0]                     wb_last_r;
+  logic        [     WB_DELAY:0][   WORD_ADDR_W-1:0] wb_addr_r;
+  logic        [     WB_DELAY:0][LANES*TSTATE_W-1:0] wb_state_r;
+  logic                                              wb_done_r;
+
+  // Trigger points
+  tword_t                                            tq_in;
+  tword_t                                            tq_head;
+  logic                                              tq_push;
+  logic                                              tq_ready;
+  logic                                              tq_valid;
+  logic                                              tq_pop;
+  logic        [            1:0]                     tq_count;
+  logic        [            2:0]                     tlane_r;
+  logic                                              trig_done_r;
+  logic                                              trig_hit_r;
+  logic                                              trig_fired_r;
+
+  // Raw bins and header
+  cplx_t       [      LANES-1:0]                     raw_row_r;
+  logic                                              raw_full_r;
+  logic        [            1:0]                     raw_sub_r;
+  logic                                              raw_last_row_r;
+  logic                                              raw_first_r;
+  logic                                              raw_beat;
+  logic                                              raw_take;
+  logic        [            1:0]                     hdr_beat_r;
+  logic        [  HDR_BEATS-1:0][    AXI_DATA_W-1:0] header;
+  logic        [           15:0]                     flags;
+  logic        [           31:0]                     payload_bytes;
+  logic        [            7:0]                     peak_valid;
+  logic        [            7:0][          TP_W-2:0] peak_idx;
+  logic        [            7:0][        TVAL_W-1:0] peak_val;
+  cplx_t                                             raw_bin_lo;
+  cplx_t                                             raw_bin_hi;
+
+  // Frame admission
+  assign log2d_start = i_ul_info.desc.cfg.log2n - i_ul_info.desc.cfg.log2p;
+  assign start_raw = i_ul_info.desc.cfg.out_raw;
+  assign start_record = start_raw || (i_ul_info.desc.cfg.trace_mode != TRACE_BLOCK) || i_blk_last;
+  always_comb begin
+    if (start_raw) begin
+      beats_start = REC_BEATS_W'((1 << i_ul_info.desc.cfg.log2n) >> 1) + REC_BEATS_W'(HDR_BEATS);
+    end else begin
+      beats_start = REC_BEATS_W'((1 << i_ul_info.desc.cfg.log2p) >> 3) + REC_BEATS_W'(HDR_BEATS);
+    end
+  end
+  assign start_room = start_raw || !start_record ||
+      (i_fifo_free >= (REC_BEATS_W + 1)'(beats_start));
+  assign o_pending = (state_r == ST_IDLE) && i_ul_valid && i_ul_first;
+  assign o_start = o_pending && i_start_allow && start_room;
+  assign o_busy = (state_r != ST_IDLE);
+  assign o_busy_ch = ch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (o_start) begin
+      ch_r         <= i_ul_info.desc.ch;
+      seq_r        <= i_ul_info.desc.seq;
+      ts_r         <= i_ul_info.desc.ts;
+      disc_r       <= i_ul_info.desc.disc;
+      raw_r        <= start_raw;
+      log2n_r      <= i_ul_info.desc.cfg.log2n;
+      log2p_r      <= i_ul_info.desc.cfg.log2p;
+      win_table_r  <= i_ul_info.desc.cfg.win_table;
+      hop_r        <= i_ul_info.desc.cfg.hop;
+      det_mode_r   <= i_ul_info.desc.cfg.det_mode;
+      trace_mode_r <= i_ul_info.desc.cfg.trace_mode;
+      avg_shift_r  <= i_ul_info.desc.cfg.avg_shift;
+      bexp_r       <= i_ul_info.bexp;
+      log2d_r      <= log2d_start;
+      armed_r      <= i_ul_info.desc.cfg.arm && !start_raw;
+      record_r     <= start_record;
+      blk_first_r  <= i_blk_first;
+      restart_r    <= i_ul_info.desc.restart;
+      beats_r      <= beats_start;
+      word_base_r  <= i_static_cfg[i_ul_info.desc.ch].tr_base[TP_W-1:3];
+    end
+  end
+
+  // Frame state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      case (state_r)
+        ST_IDLE: begin
+          if (o_start) begin
+            state_r <= start_raw ? ST_RAW : ST_RUN;
+          end
+        end
+        ST_RUN: begin
+          if (row_take && i_ul_last) begin
+            state_r <= ST_DRAIN;
+          end
+        end
+        ST_RAW: begin
+          if (raw_beat && i_rec_ready && raw_sub_r == 2'd3 && raw_last_row_r) begin
+            state_r <= ST_HEADER;
+          end
+        end
+        ST_DRAIN: begin
+          if (wb_done_r && (trig_done_r || !armed_r)) begin
+            state_r <= record_r ? ST_HEADER : ST_IDLE;
+          end
+        end
+        default: begin
+          if (i_rec_ready && hdr_beat_r == 2'(HDR_BEATS - 1)) begin
+            state_r <= ST_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Take rows; an armed frame with several points a row is slowed to one point a cycle
+  assign row_take = (state_r == ST_RUN) && i_ul_valid && (throttle_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      throttle_r <= '0;
+      row_cnt_r  <= '0;
+    end else begin
+      if (o_start) begin
+        row_cnt_r <= '0;
+      end else if (row_take) begin
+        row_cnt_r <= row_cnt_r + 1'b1;
+      end
+      if (row_take && armed_r && log2d_r < 4'd3) begin
+        throttle_r <= 3'((4'd8 >> log2d_r) - 1'b1);
+      end else if (throttle_r != '0) begin
+        throttle_r <= throttle_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (row_take) begin
+      row_r <= i_ul_row;
+    end
+  end
+
+  // Control beside the log lanes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctl_valid_r <= '0;
+    end else begin
+      ctl_valid_r <= {ctl_valid_r[LOG_LAT-1:0], row_take};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctl_last_r <= {ctl_last_r[LOG_LAT-1:0], i_ul_last};
+    ctl_row_r  <= {ctl_row_r[LOG_LAT-1:0], row_cnt_r};
+  end
+
+  // Power and log, eight lanes
+  for (genvar l = 0; l < LANES; l++) begin : g_log
+    hth_det_log u_log (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(ctl_valid_r[0]),
+        .i_bin  (row_r[l]),
+        .i_bexp (bexp_r),
+        .o_log  (log_val[l])
+    );
+  end
+
+  // Reduce groups of two, four and eight bins
+  function automatic logic [LVL_W-1:0] combine(input det_mode_e mode, input logic [LVL_W-1:0] a,
+                                               input logic [LVL_W-1:0] b);
+    case (mode)
+      DET_PEAK:    return (b > a) ? b : a;
+      DET_AVERAGE: return a + b;
+      default:     return a;
+    endcase
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      pair_val[i] = combine(det_mode_r, LVL_W'(log_val[2*i]), LVL_W'(log_val[2*i+1]));
+    end
+    for (int i = 0; i < 2; i++) begin
+      quad_val[i] = combine(det_mode_r, pair_val[2*i], pair_val[2*i+1]);
+    end
+    oct_val = combine(det_mode_r, quad_val[0], quad_val[1]);
+    lvl_val = '0;
+    case (log2d_r)
+      4'd0: begin
+        for (int i = 0; i < LANES; i++) begin
+          lvl_val[i] = LVL_W'(log_val[i]);
+        end
+      end
+      4'd1: begin
+        for (int i = 0; i < 4; i++) begin
+          lvl_val[i] = pair_val[i];
+        end
+      end
+      4'd2: begin
+        lvl_val[0] = quad_val[0];
+        lvl_val[1] = quad_val[1];
+      end
+      default: lvl_val[0] = oct_val;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d1_valid_r <= 1'b0;
+    end else begin
+      d1_valid_r <= ctl_valid_r[LOG_LAT];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    d1_val_r  <= lvl_val;
+    d1_last_r <= ctl_last_r[LOG_LAT];
+    d1_row_r  <= ctl_row_r[LOG_LAT];
+  end
+
+  // Accumulate over rows when a point spans more than one row
+  assign grp_mask  = ROW_W'((1 << (log2d_r - 4'd3)) - 1);
+  assign grp_first = (d1_row_r & grp_mask) == '0;
+  assign grp_last  = (d1_row_r & grp_mask) == grp_mask;
+
+  always_comb begin
+    if (grp_first) begin
+      acc_nxt = ACC_W'(d1_val_r[0]);
+    end else begin
+      case (det_mode_r)
+        DET_PEAK:    acc_nxt = (ACC_W'(d1_val_r[0]) > acc_r) ? ACC_W'(d1_val_r[0]) : acc_r;
+        DET_AVERAGE: acc_nxt = acc_r + ACC_W'(d1_val_r[0]);
+        default:     acc_nxt = acc_r;
+      endcase
+    end
+  end
+
+  always_comb begin
+    pts = '0;
+    if (log2d_r <= 4'd3) begin
+      for (int i = 0; i < LANES; i++) begin
+        pts[i] = (det_mode_r == DET_AVERAGE) ? TVAL_W'(d1_val_r[i] >> log2d_r) :
+            TVAL_W'(d1_val_r[i]);
+      end
+      pts_valid = d1_valid_r;
+      kcode = (log2d_r == 4'd3) ? 2'd0 : 2'(2'd3 - log2d_r[1:0]);
+    end else begin
+      pts[0] = (det_mode_r == DET_AVERAGE) ? TVAL_W'(acc_nxt >> log2d_r) : TVAL_W'(acc_nxt);
+      pts_valid = d1_valid_r && grp_last;
+      kcode = 2'd0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d2_valid_r <= 1'b0;
+    end else begin
+      d2_valid_r <= pts_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d1_valid_r) begin
+      acc_r <= acc_nxt;
+    end
+    d2_pts_r   <= pts;
+    d2_last_r  <= d1_last_r;
+    d2_kcode_r <= kcode;
+  end
+
+  // Shift points into eight-point words
+  assign npts = 4'd1 << d2_kcode_r;
+  always_comb begin
+    case (d2_kcode_r)
+      2'd3:    word_nxt = d2_pts_r;
+      2'd2:    word_nxt = {d2_pts_r[3:0], word_r[7:4]};
+      2'd1:    word_nxt = {d2_pts_r[1:0], word_r[7:2]};
+      default: word_nxt = {d2_pts_r[0], word_r[7:1]};
+    endcase
+  end
+  assign word_done   = d2_valid_r && (fill_r + npts == 4'd8);
+
+  assign wq_in.addr  = word_base_r + word_idx_r;
+  assign wq_in.first = (word_idx_r == '0);
+  assign wq_in.last  = d2_last_r;
+  assign wq_in.value = word_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r     <= '0;
+      word_idx_r <= '0;
+    end else begin
+      if (o_start) begin
+        fill_r     <= '0;
+        word_idx_r <= '0;
+      end else if (d2_valid_r) begin
+        fill_r <= word_done ? '0 : fill_r + npts;
+        if (word_done) begin
+          word_idx_r <= word_idx_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d2_valid_r) begin
+      word_r <= word_nxt[LANES-1:1];
+    end
+  end
+
+  // A word waits up to four cycles for its group's slot, one of them to enter the queue
+  hth_fifo #(
+      .WIDTH($bits(word_t)),
+      .DEPTH(WQ_DEPTH)
+  ) u_words (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(word_done),
+      .o_ready(wq_ready),
+      .i_data (wq_in),
+      .o_valid(wq_valid),
+      .i_ready(wq_pop),
+      .o_data (wq_head),
+      .o_count(wq_count)
+  );
+
+  assign wq_pop    = wq_valid && (wq_head.addr[1:0] == i_rd_group);
+  assign o_rd_en   = wq_pop;
+  assign o_rd_addr = wq_head.addr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r1_valid_r <= 1'b0;
+    end else begin
+      r1_valid_r <= wq_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wq_pop) begin
+      r1_word_r <= wq_head;
+    end
+  end
+
+  // Trace update
+  assign old_state = i_rd_state;
+  assign mask_val  = i_rd_mask;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic [TSTATE_W-1:0] shifted;
+      logic signed [TSTATE_W:0] diff;
+      shifted = {r1_word_r.value[l], 8'd0};
+      diff = $signed({1'b0, shifted}) - $signed({1'b0, old_state[l]});
+      case (trace_mode_r)
+        TRACE_EXP: begin
+          new_state[l] = restart_r ? shifted :
+              TSTATE_W'($signed({1'b0, old_state[l]}) + (diff >>> avg_shift_r));
+        end
+        TRACE_BLOCK: begin
+          new_state[l] = blk_first_r ? TSTATE_W'(r1_word_r.value[l]) :
+              old_state[l] + TSTATE_W'(r1_word_r.value[l]);
+        end
+        TRACE_MAX: begin
+          new_state[l] = (restart_r || shifted > old_state[l]) ? shifted : old_state[l];
+        end
+        TRACE_MIN: begin
+          new_state[l] = (restart_r || shifted < old_state[l]) ? shifted : old_state[l];
+        end
+        default: new_state[l] = shifted;
+      endcase
+      if (trace_mode_r == TRACE_BLOCK) begin
+        out_val[l] = TVAL_W'(new_state[l] >> avg_shift_r);
+      end else begin
+        out_val[l] = new_state[l][TSTATE_W-1-:TVAL_W];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r2_valid_r <= 1'b0;
+      wb_valid_r <= '0;
+    end else begin
+      r2_valid_r <= r1_valid_r;
+      wb_valid_r <= {wb_valid_r[WB_DELAY-1:0], r1_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    r2_first_r <= r1_word_r.first;
+    r2_last_r  <= r1_word_r.last;
+    r2_out_r   <= out_val;
+    wb_last_r  <= {wb_last_r[WB_DELAY-1:0], r1_word_r.last};
+    wb_addr_r  <= {wb_addr_r[WB_DELAY-1:0], r1_word_r.addr};
+    wb_state_r <= {wb_state_r[WB_DELAY-1:0], new_state};
+  end
+
+  // Write back five cycles after the read, in this pipeline's write slot
+  assign o_wr_en    = wb_valid_r[WB_DELAY];
+  assign o_wr_addr  = wb_addr_r[WB_DELAY];
+  assign o_wr_state = wb_state_r[WB_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_done_r <= 1'b0;
+    end else if (o_start) begin
+      wb_done_r <= 1'b0;
+    end else if (o_wr_en && wb_last_r[WB_DELAY]) begin
+      wb_done_r <= 1'b1;
+    end
+  end
+
+  // Live points and masks to the trigger, one point a cycle
+  assign tq_push = r1_valid_r && armed_r;
+  assign tq_in.last = r1_word_r.last;
+  assign tq_in.value = r1_word_r.value;
+  assign tq_in.mask = mask_val;
+
+  hth_fifo #(
+      .WIDTH($bits(tword_t)),
+      .DEPTH(2)
+  ) u_trig_words (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(tq_push),
+      .o_ready(tq_ready),
+      .i_data (tq_in),
+      .o_valid(tq_valid),
+      .i_ready(tq_pop),
+      .o_data (tq_head),
+      .o_count(tq_count)
+  );
+
+  assign tq_pop = tq_valid && (tlane_r == 3'd7);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tlane_r <= '0;
+    end else if (tq_valid) begin
+      tlane_r <= tlane_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    o_trig_pt.valid = tq_valid;
+    o_trig_pt.ch    = ch_r;
+    o_trig_pt.armed = 1'b1;
+    o_trig_pt.last  = tq_head.last && (tlane_r == 3'd7);
+    o_trig_pt.value = tq_head.value[tlane_r];
+    o_trig_pt.mask  = tq_head.mask[tlane_r];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trig_done_r  <= 1'b0;
+      trig_hit_r   <= 1'b0;
+      trig_fired_r <= 1'b0;
+    end else if (o_start) begin
+      trig_done_r  <= 1'b0;
+      trig_hit_r   <= 1'b0;
+      trig_fired_r <= 1'b0;
+    end else if (i_trig_res.valid) begin
+      trig_done_r  <= 1'b1;
+      trig_hit_r   <= i_trig_res.hit;
+      trig_fired_r <= i_trig_res.fired;
+    end
+  end
+
+  // Peaks of the output trace
+  hth_det_peaks u_peaks (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (o_start),
+      .i_valid     (r2_valid_r),
+      .i_first     (r2_first_r),
+      .i_last      (r2_last_r),
+      .i_word      (r2_out_r),
+      .o_peak_valid(peak_valid),
+      .o_peak_idx  (peak_idx),
+      .o_peak_val  (peak_val)
+  );
+
+  // Raw bins, two a beat
+  assign raw_beat = (state_r == ST_RAW) && raw_full_r;
+  assign raw_take = (state_r == ST_RAW) && i_ul_valid &&
+      (!raw_full_r || (i_rec_ready && raw_sub_r == 2'd3 && !raw_last_row_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      raw_full_r  <= 1'b0;
+      raw_sub_r   <= '0;
+      raw_first_r <= 1'b0;
+    end else begin
+      if (o_start) begin
+        raw_first_r <= 1'b1;
+      end else if (raw_beat && i_rec_ready) begin
+        raw_first_r <= 1'b0;
+      end
+      if (raw_take) begin
+        raw_full_r <= 1'b1;
+        raw_sub_r  <= '0;
+      end else if (raw_beat && i_rec_ready) begin
+        raw_sub_r <= raw_sub_r + 1'b1;
+        if (raw_sub_r == 2'd3) begin
+          raw_full_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (raw_take) begin
+      raw_row_r      <= i_ul_row;
+      raw_last_row_r <= i_ul_last;
+    end
+  end
+
+  assign raw_bin_lo = raw_row_r[{raw_sub_r, 1'b0}];
+  assign raw_bin_hi = raw_row_r[{raw_sub_r, 1'b1}];
+
+  assign o_ul_ready = row_take || raw_take;
+
+  // Header
+  always_comb begin
+    flags = '0;
+    flags[FLAG_DISC] = disc_r;
+    flags[FLAG_TRIG_HIT] = trig_hit_r && !raw_r;
+    flags[FLAG_RESTART] = restart_r && !raw_r;
+    flags[FLAG_TRIG_FIRED] = trig_fired_r && !raw_r;
+    if (raw_r) begin
+      payload_bytes = 32'(1 << log2n_r) << 3;
+    end else begin
+      payload_bytes = 32'(1 << log2p_r) << 1;
+    end
+    header[0] = {
+      ts_r, seq_r, raw_r ? 8'd0 : 8'(log2p_r), 8'(log2n_r), 8'(ch_r), raw_r ? REC_RAW : REC_TRACE
+    };
+    header[1] = {
+      16'd0,
+      16'(hop_r),
+      8'(win_table_r),
+      8'(avg_shift_r),
+      8'(trace_mode_r),
+      8'(det_mode_r),
+      payload_bytes,
+      flags,
+      16'(bexp_r)
+    };
+    for (int k = 0; k < 8; k++) begin
+      if (peak_valid[k] && !raw_r) begin
+        header[2+k/4][32*(k%4)+:32] = {peak_val[k], 16'(peak_idx[k])};
+      end else begin
+        header[2+k/4][32*(k%4)+:32] = {16'd0, 16'hFFFF};
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_beat_r <= '0;
+    end else if (state_r != ST_HEADER) begin
+      hdr_beat_r <= '0;
+    end else if (i_rec_ready) begin
+      hdr_beat_r <= hdr_beat_r + 1'b1;
+    end
+  end
+
+  // Record beats: payload, then the header
+  always_comb begin
+    o_rec_valid = 1'b0;
+    o_rec.ch    = ch_r;
+    o_rec.beats = beats_r;
+    o_rec.first = 1'b0;
+    o_rec.last  = 1'b0;
+    o_rec.data  = r2_out_r;
+    if (state_r == ST_HEADER) begin
+      o_rec_valid = 1'b1;
+      o_rec.last  = (hdr_beat_r == 2'(HDR_BEATS - 1));
+      o_rec.data  = header[hdr_beat_r];
+    end else if (raw_beat) begin
+      o_rec_valid = 1'b1;
+      o_rec.first = raw_first_r;
+      o_rec.data = {
+        32'($signed(raw_bin_hi.im)),
+        32'($signed(raw_bin_hi.re)),
+        32'($signed(raw_bin_lo.im)),
+        32'($signed(raw_bin_lo.re))
+      };
+    end else if (r2_valid_r && record_r) begin
+      o_rec_valid = 1'b1;
+      o_rec.first = r2_first_r;
+    end
+  end
+
+`ifndef SYNTHESIS
+  int unsigned trig_wait_r;
+  logic        trig_waiting_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_start) begin
+      trig_waiting_r <= 1'b0;
+    end else if (i_trig_res.valid) begin
+      trig_waiting_r <= 1'b0;
+    end else if (tq_pop && tq_head.last) begin
+      trig_waiting_r <= 1'b1;
+    end
+    trig_wait_r <= trig_waiting_r ? trig_wait_r + 1 : 0;
+  end
+
+  a_payload_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r2_valid_r && record_r && state_r != ST_RAW |-> i_rec_ready)
+  else $error("hth_det_pipe: payload beat refused inside a frame");
+  a_payload_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r2_valid_r |-> state_r == ST_RUN || state_r == ST_DRAIN)
+  else $error("hth_det_pipe: payload beat outside its frame");
+  a_word_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_done |-> wq_ready && 32'(wq_count) < WQ_DEPTH)
+  else $error("hth_det_pipe: word queue overflow");
+  a_trig_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tq_push |-> tq_ready && tq_count < 2'd2)
+  else $error("hth_det_pipe: trigger word queue overflow");
+  a_trig_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_wait_r <= TRIG_WAIT_MAX)
+  else $error("hth_det_pipe: no trigger result %0d cycles after the last point", trig_wait_r);
+  a_rec_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+      o_rec
+  ))
+  else $error("hth_det_pipe: record beat changed while refused");
+  a_first_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ul_ready && i_ul_valid && (state_r == ST_RUN || state_r == ST_RAW) &&
+    $past(
+      o_start
+  ) |-> i_ul_first)
+  else $error("hth_det_pipe: frame does not begin with its first row");
+`endif
+
+endmodule
