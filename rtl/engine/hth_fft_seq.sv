@@ -148,7 +148,7 @@ module hth_fft_seq
   logic                                ul_clear;
   logic [          3:0]                ul_space;
 
-  assign accept     = (state_r == ST_IDLE) && i_disp_valid;
+  assign accept     = o_disp_ready && i_disp_valid;
   assign s1_take    = s1_req_valid_r && i_s1_req_ready;
   assign groups     = GROUP_W'(1) << (log2n_r - LOG2N_W'(3));
   assign ul_groups  = GROUP_W'(1) << (ul_log2n_r - LOG2N_W'(3));
@@ -226,7 +226,7 @@ module hth_fft_seq
     end
   end
 
-  assign o_disp_ready   = (state_r == ST_IDLE);
+  assign o_disp_ready   = (state_r == ST_IDLE) && i_rst_n;
   assign o_s1_req_valid = s1_req_valid_r;
   assign o_s1_req       = s1_req_r;
 

@@ -274,6 +274,8 @@ module tb_engine;
         end
       end
       ul_ready <= ($urandom_range(99) < ready_percent);
+    end else begin
+      row_index <= 0;
     end
   end
 
@@ -333,6 +335,38 @@ module tb_engine;
   );
 
 
+  // Reset in mid-frame, then dispatch in the first cycle after reset
+  int checked_before_reset = 0;
+  task automatic reset_mid_traffic(int log2n, int hold);
+    fork
+      begin : traffic
+        run_frame(log2n, DATA_RANDOM, 0);
+        run_frame(LOG2N_MIN, DATA_RANDOM, 0);
+      end
+      begin
+        repeat (hold) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    rst_n <= 1'b0;
+    disp_valid <= 1'b0;
+    s1_req_ready <= 1'b0;
+    s1 <= '0;
+    repeat (3) @(posedge clk);
+    if (disp_ready || stat.computing || stat.result_held || ul_valid || s1_req_valid)
+      fail("engine not idle in reset");
+    pending.delete();
+    computing.delete();
+    checked_before_reset += frames_checked;
+    frames_checked = 0;
+    frames_sent = 0;
+    issued = 0;
+    done = 0;
+    unloaded = 0;
+    rst_n <= 1'b1;
+    $display("reset after %0d cycles of traffic", hold);
+  endtask
+
   int back_to_back[14] = '{12, 6, 7, 11, 8, 10, 9, 6, 12, 12, 6, 6, 7, 12};
 
   initial begin
@@ -378,6 +412,15 @@ module tb_engine;
     end
     $display("random mix of %0d frames dispatched", frames);
 
+    // Reset in stage 1, in later stages and during an unload
+    reset_mid_traffic(12, 200);
+    run_frame(9, DATA_RANDOM, 0);
+    reset_mid_traffic(10, 400);
+    run_frame(12, DATA_TONE, 0);
+    reset_mid_traffic(12, 3300);
+    run_frame(LOG2N_MIN, DATA_SQUARE, 0);
+    run_frame(7, DATA_RANDOM, 0);
+
     // Engine cycles per frame on an idle engine, stream after 16 cycles
     wait_idle();
     ready_percent = 100;
@@ -409,7 +452,11 @@ module tb_engine;
         fail($sformatf("N=%0d takes %0d cycles, cost %0d", n, done_cycles[m], cost));
       if (gap > STAGE_GAP_MAX) fail($sformatf("N=%0d stage overhead %0d", n, gap));
     end
-    if (errors == 0) $display("TEST PASSED engine: %0d frames bit-exact", frames_checked);
+    if (errors == 0)
+      $display(
+          "TEST PASSED engine: %0d frames bit-exact, 3 resets under traffic",
+          frames_checked + checked_before_reset
+      );
     else $display("TEST FAILED engine: %0d errors over %0d frames", errors, frames_sent);
     $finish;
   end
