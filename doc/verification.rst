@@ -1,0 +1,180 @@
+Top-level verification
+======================
+
+The top-level tests drive ``hth_rtsa`` through its three ports and compare
+every record that it publishes with the C reference model, byte for byte.
+They are written against the interface specification alone and use no
+internal signal. Expected values come from the reference model (called over
+DPI-C) or, for the SQNR figure, from NumPy.
+
+Testbench
+---------
+
+The testbench is class based and uses no UVM. It builds in the simulator and
+in Verilator (``dv/tb/run_verilator.sh TEST``). The top module ``tb_top``
+runs an 80 MHz clock and instantiates the block with its ports connected by
+name. A test is chosen with ``+test=NAME``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - File
+     - What it does
+   * - Port interfaces
+     - ``dv/tb/tb_if.sv``
+     - Clocking blocks, and concurrent assertions on the stream, APB and AXI
+       rules that a single cycle shows
+   * - APB host
+     - ``dv/tb/tb_apb.svh``
+     - Read, write, strobed write and expected ``PSLVERR``, with a 32-cycle
+       limit on every transfer
+   * - Digitizer
+     - ``dv/tb/tb_digitizer.svh``
+     - Up to eight channels on ``i_s_tdest`` with their own sample period,
+       random gaps, pattern (random, tone, ramp, full scale or a vector file)
+       and time stamp (the shared 64-bit cycle counter or a per-channel count)
+   * - Memory
+     - ``dv/tb/tb_axi_mem.svh``
+     - AXI4 write slave with random ``AWREADY`` and ``WREADY`` stalls, random
+       response delays, SLVERR or DECERR on chosen bursts, and a sparse
+       memory
+   * - Scoreboard
+     - ``dv/tb/tb_sb.svh``
+     - Follows each channel's frame grid, runs each frame through the model,
+       and reads the ring through ``PROD_IDX`` and ``CONS_IDX``
+   * - Environment
+     - ``dv/tb/tb_env.svh``
+     - Reset, window loading, channel set-up, running commits and draining
+
+The scoreboard cuts each channel's accepted samples into frames exactly as
+the Frames and Commits sections of the interface specification describe,
+including the end of the old grid when a commit changes N or HOP. Register
+writes and commits made while a channel runs are queued with the stream
+position at which they were written, and are handed to the model between the
+frames that they separate. Published records are read from the memory at
+their slot, matched to the expected record by sequence number, and the slot
+is then filled with a marker pattern so that a byte the block fails to write
+shows up in the next record of that slot.
+
+The memory checks every burst: length at most 16 beats, size 16 bytes,
+INCR, ID 0, the fixed cache, protection and QoS values, no 4 KB crossing,
+``WLAST`` on exactly the last beat, all strobes set, at most eight bursts
+without a response, and every byte inside the ring or capture window of an
+enabled or draining channel. Data may arrive ahead of its address. While
+``i_rst_n`` is low, from the first clock edge of the reset on, no valid or
+ready output may be high.
+
+Every test has a cycle watchdog, fixed seeds, and ends with a single
+``TEST PASSED`` or ``TEST FAILED`` line. A test that made no check fails.
+
+Tests
+-----
+
+Run a test with ``make test-NAME``. The log is in the build folder under
+``test/NAME.log``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Specification sections
+   * - ``top_one_channel``
+     - One channel at a time, every N from 64 to 4096, HOP of N/4, N/2, N and
+       an odd value, four window shapes in all four tables at several bases,
+       the three detectors and the five trace modes, and one raw-bin
+       configuration per N. Channels and time stamp modes rotate, and
+       per-channel stamps wrap past 2^64. Every record is compared, and
+       ``FRAMES``, ``FRAME_DROPS``, ``RECORD_DROPS`` and ``RECORDS`` are
+       checked
+     - Frames, Numeric processing, Records, Rings
+   * - ``top_sqnr_4096``
+     - The multitone of the verification model at 4096 points through a raw
+       record. The bins are compared with the model and written to a file,
+       and the SQNR script scores them, printing ``RESULT sqnr_4096``
+     - Numeric processing
+   * - ``top_rate_80msps``
+     - One channel with a sample every cycle, 4096 points and HOP 2048 for
+       200 frames, with the reservation of the budget. Prints
+       ``RESULT dropped_frames_80msps`` from the records that did not arrive
+       and checks it against ``FRAME_DROPS`` and ``RECORD_DROPS``
+     - Sample stream, Frames, Records
+   * - ``top_axi_stress``
+     - Four channels at once behind heavy ``AWREADY`` and ``WREADY`` stalls,
+       delayed responses, a long address stall, and SLVERR or DECERR on five
+       bursts. Checks ``AXI_ERRORS`` and ``AXI_ERR`` per channel against the
+       injected responses, and that every record still completes and matches
+     - AXI4 writes, Error cases
+   * - ``top_ring_full``
+     - A ring of four slots left unconsumed for twelve frames. Checks
+       ``PROD_IDX``, ``RECORD_DROPS``, ``REC_DROP``, ``o_irq`` and
+       ``IRQ_STATUS``, then consumes the ring and checks that later
+       exponential-average records include the dropped frames
+     - Rings, Events, Error cases
+   * - ``top_reset``
+     - Three resets during stream, APB and AXI traffic. Checks that the
+       outputs stay quiet in reset, that an APB read and a stream beat in the
+       first cycle after reset complete, that no abandoned burst reappears,
+       the reset values afterwards, and a normal run after each reset
+     - Reset
+   * - ``top_registers``
+     - Reset values of every register of all eight channels, read-only and
+       read-write fields, byte strobes, W1C events, an event set while it is
+       cleared, the interrupt, unmapped addresses, table and mask reads,
+       refused enables and commits, static writes while enabled, shadow
+       writes while a commit is pending, and table writes to entries in use
+     - Registers, Enabling a channel, Commits, Coefficient tables and masks
+   * - ``top_commit``
+     - Six commits on a running channel (detector and trace mode, window
+       table, HOP, N with HOP, raw records, block averaging) and a trace
+       restart. Checks ``COMMIT_PENDING`` until the frame start, that every
+       frame has the configuration of its own frame start, and that the
+       sequence numbers run on across every change of grid
+     - Commits, Trace modes
+
+Cover points
+------------
+
+The tests are directed, so each cover point below is reached by the test
+named with it rather than counted by a covergroup.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - Every LOG2N from 6 to 12, with HOP of N/4, N/2, N and odd
+     - ``top_one_channel``
+   * - Every detector, trace mode, window table and raw records
+     - ``top_one_channel``, ``top_commit``
+   * - Commit with and without a change of grid, refused commit, restart
+     - ``top_commit``, ``top_registers``
+   * - AW stalled while W runs ahead, eight bursts outstanding, SLVERR,
+       DECERR
+     - ``top_axi_stress``
+   * - Full ring, record dropped, consumer catching up
+     - ``top_ring_full``
+   * - Reset with a burst, an APB access and a stream beat in flight
+     - ``top_reset``
+   * - Every ``PSLVERR`` case of the register map
+     - ``top_registers``
+
+Reading of the specification
+----------------------------
+
+Where the interface specification leaves a choice, the tests take the
+reading below.
+
+- Outputs that must be low in reset are checked from the first clock edge
+  at which the block has seen ``i_rst_n`` low, because a synchronous reset
+  cannot act earlier.
+- A write to a read-only register is expected to leave it unchanged. Its
+  ``PSLVERR`` is not checked.
+- ``RING_BASE`` and ``CAP_BASE`` keep all 32 bits, so that the enable can
+  refuse a base that is not a multiple of 64.
+- A trace restart written while frames are open applies to the oldest open
+  frame, which is the next frame to reach the detector once every finished
+  frame has its record.
+- The trace cost in ``COST`` is expected to equal the budget formula of the
+  architecture with the largest stage gap.

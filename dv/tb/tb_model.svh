@@ -1,0 +1,64 @@
+// Reference model calls
+
+import "DPI-C" function void hth_m_reset();
+import "DPI-C" function void hth_m_table_write(
+  int table_id,
+  int entry,
+  int coef
+);
+import "DPI-C" function void hth_m_mask_write(
+  int point,
+  int value
+);
+import "DPI-C" function int hth_m_mask_read(int point);
+import "DPI-C" function int hth_m_window(
+  int table_id,
+  int log2n,
+  int win_base,
+  int n
+);
+
+import "DPI-C" function void hth_m_reg_write(
+  int ch,
+  int offset,
+  int value
+);
+import "DPI-C" function int hth_m_reg_read(
+  int ch,
+  int offset
+);
+import "DPI-C" function int hth_m_commit(int ch);
+import "DPI-C" function int hth_m_commit_pending(int ch);
+import "DPI-C" function int hth_m_enable(int ch);
+import "DPI-C" function void hth_m_disable(int ch);
+import "DPI-C" function void hth_m_drained(int ch);
+import "DPI-C" function void hth_m_restart(int ch);
+import "DPI-C" function int hth_m_status(int ch);
+
+import "DPI-C" function void hth_m_frame_sample(
+  int ch,
+  int n,
+  int tdata
+);
+import "DPI-C" function int hth_m_frame_run(
+  int ch,
+  int seq,
+  longint stamp,
+  int discont
+);
+import "DPI-C" function int hth_m_rec_len(int ch);
+import "DPI-C" function int hth_m_rec_byte(
+  int ch,
+  int i
+);
+import "DPI-C" function int hth_m_frame_bexp(int ch);
+import "DPI-C" function int hth_m_frame_bin_re(
+  int ch,
+  int k
+);
+import "DPI-C" function int hth_m_frame_bin_im(
+  int ch,
+  int k
+);
+import "DPI-C" function int hth_m_frame_hit(int ch);
+import "DPI-C" function int hth_m_frame_fired(int ch);

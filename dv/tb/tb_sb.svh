@@ -1,0 +1,297 @@
+// Frame grid tracking and record scoreboard
+
+typedef bit [7:0] tb_bytes_t[];
+
+// Register writes and a commit, applied at a stream position
+class tb_cfg_event;
+  int unsigned at;
+  bit [7:0] offsets[$];
+  bit [31:0] values[$];
+  bit commit = 0;
+  bit dut_refused = 0;
+  bit restart = 0;
+endclass
+
+class tb_track;
+  int ch;
+  tb_digitizer dig;
+  int unsigned base;
+  int log2n;
+  int hop;
+  int unsigned next_start = 0;
+  int unsigned seq = 0;
+  bit lazy = 0;
+  tb_cfg_event events[$];
+  tb_bytes_t expected[int unsigned];
+  int unsigned frames_run = 0;
+  int unsigned records_expected = 0;
+  int unsigned commits_applied = 0;
+
+  function new(int ch, tb_digitizer dig);
+    this.ch = ch;
+    this.dig = dig;
+    base = dig.accepted(ch);
+    log2n = hth_m_reg_read(ch, 32'h80) & 32'hF;
+    hop = hth_m_reg_read(ch, 32'h84) & 32'h1FFF;
+  endfunction
+
+  function int unsigned stream_len();
+    return dig.accepted(ch) - base;
+  endfunction
+
+  // Apply the events due before the frame at next_start opens
+  function void apply_events();
+    while (events.size() != 0 && events[0].at <= next_start) begin
+      tb_cfg_event e = events.pop_front();
+      foreach (e.offsets[i]) hth_m_reg_write(ch, int'(e.offsets[i]), int'(e.values[i]));
+      if (e.restart) hth_m_restart(ch);
+      if (e.commit) begin
+        int accepted = hth_m_commit(ch);
+        int new_log2n = hth_m_reg_read(ch, 32'h40) & 32'hF;
+        int new_hop = hth_m_reg_read(ch, 32'h44) & 32'h1FFF;
+        tb_log::check(accepted == !e.dut_refused, $sformatf(
+                      "ch%0d: commit at sample %0d %s by the block, model says %s",
+                      ch,
+                      e.at,
+                      e.dut_refused ? "refused" : "accepted",
+                      accepted ? "accept" : "refuse"
+                      ));
+        if (accepted) begin
+          commits_applied++;
+          if (new_log2n != log2n || new_hop != hop) begin
+            // The new grid starts after the last sample of the last old frame
+            if (seq != 0) next_start = next_start - hop + (1 << log2n);
+            log2n = new_log2n;
+            hop   = new_hop;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Run every frame whose samples have all arrived, up to frame last_seq
+  function void advance(longint last_seq = -1);
+    forever begin
+      int n_points;
+      int produced;
+      apply_events();
+      n_points = 1 << log2n;
+      if (stream_len() < next_start + n_points) break;
+      if (last_seq >= 0 && longint'(seq) > last_seq) break;
+      if (!lazy || longint'(seq) == last_seq) begin
+        for (int n = 0; n < n_points; n++)
+        hth_m_frame_sample(ch, n, int'(dig.data[ch][base+next_start+n]));
+        produced = hth_m_frame_run(ch, int'(seq), longint'(dig.stamp[ch][base+next_start]), 0);
+        frames_run++;
+        if (produced != 0) begin
+          tb_bytes_t rec = new[hth_m_rec_len(ch)];
+          foreach (rec[i]) rec[i] = 8'(hth_m_rec_byte(ch, i));
+          expected[seq] = rec;
+          records_expected++;
+        end
+      end
+      seq++;
+      next_start += hop;
+    end
+  endfunction
+endclass
+
+class tb_sb;
+  tb_apb apb;
+  tb_axi_mem mem;
+  tb_digitizer dig;
+  tb_track track[8];
+  bit active[8];
+  bit [31:0] ring_base[8];
+  int slot_log2[8];
+  int slot_count[8];
+  int unsigned cons[8];
+  longint last_seq[8];
+  int unsigned matched[8];
+  int unsigned missing[8];
+  int unsigned mismatched[8];
+  int unsigned seq_gaps[8];
+  int unsigned published[8];
+  tb_bytes_t last_record[8];
+  bit keep_last = 0;
+  bit auto_poll = 1;
+  int unsigned poll_cycles = 200;
+  semaphore ring_lock[8];
+
+  function new(tb_apb apb, tb_axi_mem mem, tb_digitizer dig);
+    this.apb = apb;
+    this.mem = mem;
+    this.dig = dig;
+    for (int ch = 0; ch < 8; ch++) begin
+      active[ch] = 0;
+      ring_lock[ch] = new(1);
+    end
+  endfunction
+
+  function void reset();
+    for (int ch = 0; ch < 8; ch++) active[ch] = 0;
+  endfunction
+
+  // Follow a channel from its enable on
+  function void start_channel(int ch, bit [31:0] base, int log2_slot, int count, bit lazy = 0);
+    track[ch] = new(ch, dig);
+    track[ch].lazy = lazy;
+    ring_base[ch] = base;
+    slot_log2[ch] = log2_slot;
+    slot_count[ch] = count;
+    cons[ch] = 0;
+    last_seq[ch] = -1;
+    matched[ch] = 0;
+    missing[ch] = 0;
+    mismatched[ch] = 0;
+    seq_gaps[ch] = 0;
+    published[ch] = 0;
+    active[ch] = 1;
+    mem.poison(base, longint'(count) << log2_slot);
+  endfunction
+
+  static function string field_of(int offset);
+    if (offset >= 64) return "payload";
+    case (offset)
+      0: return "kind";
+      1: return "channel";
+      2: return "log2N";
+      3: return "log2P";
+      4, 5, 6, 7: return "sequence";
+      8, 9, 10, 11, 12, 13, 14, 15: return "time stamp";
+      16, 17: return "block exponent";
+      18, 19: return "flags";
+      20, 21, 22, 23: return "payload length";
+      24: return "detector";
+      25: return "trace mode";
+      26: return "AVG_SHIFT";
+      27: return "window table";
+      28, 29: return "HOP";
+      default: return offset < 32 ? "reserved" : "peaks";
+    endcase
+  endfunction
+
+  function void compare(int ch, int unsigned seq, bit [31:0] addr);
+    tb_bytes_t exp_rec = track[ch].expected[seq];
+    int unsigned bad = 0;
+    int unsigned seen_len = 64 + {mem.read_byte(
+        addr + 23
+    ), mem.read_byte(
+        addr + 22
+    ), mem.read_byte(
+        addr + 21
+    ), mem.read_byte(
+        addr + 20
+    )};
+    tb_log::check(
+        seen_len == exp_rec.size(), $sformatf(
+        "ch%0d seq %0d: record of %0d bytes, expected %0d", ch, seq, seen_len, exp_rec.size()));
+    for (int i = 0; i < exp_rec.size(); i++) begin
+      bit [7:0] seen = mem.read_byte(addr + i);
+      if (seen != exp_rec[i]) begin
+        bad++;
+        if (bad <= 8)
+          tb_log::info($sformatf(
+                       "  ch%0d seq %0d byte %0d (%s): 0x%02h, expected 0x%02h",
+                       ch,
+                       seq,
+                       i,
+                       field_of(
+                           i
+                       ),
+                       seen,
+                       exp_rec[i]
+                       ));
+      end
+    end
+    tb_log::check(bad == 0, $sformatf(
+                  "ch%0d seq %0d: %0d of %0d bytes differ", ch, seq, bad, exp_rec.size()));
+    if (bad == 0) matched[ch]++;
+    else mismatched[ch]++;
+    if (keep_last) begin
+      last_record[ch] = new[exp_rec.size()];
+      for (int i = 0; i < exp_rec.size(); i++) last_record[ch][i] = mem.read_byte(addr + i);
+    end
+  endfunction
+
+  // Read every published record of a ring and hand the slots back
+  task automatic check_ring(int ch);
+    bit [31:0] prod;
+    bit err;
+    bit done;
+    if (!active[ch]) return;
+    ring_lock[ch].get();
+    apb.xfer(0, ch_addr(ch, C_PROD_IDX), '0, 4'h0, prod, err, done);
+    if (!done || !active[ch]) begin
+      ring_lock[ch].put();
+      return;
+    end
+    if (err || int'(prod[15:0]) >= slot_count[ch]) begin
+      tb_log::error($sformatf(
+                    "ch%0d: PROD_IDX %0d outside a ring of %0d slots (PSLVERR %0d)",
+                    ch,
+                    prod[15:0],
+                    slot_count[ch],
+                    err
+                    ));
+      ring_lock[ch].put();
+      return;
+    end
+    while (cons[ch] != prod[15:0] && active[ch]) begin
+      bit [31:0] addr = ring_base[ch] + (cons[ch] << slot_log2[ch]);
+      bit [31:0] seq = {
+        mem.read_byte(addr + 7),
+        mem.read_byte(addr + 6),
+        mem.read_byte(addr + 5),
+        mem.read_byte(addr + 4)
+      };
+      published[ch]++;
+      tb_log::check(
+          mem.read_byte(addr + 1) == 8'(ch), $sformatf(
+          "ch%0d slot %0d: record names channel %0d", ch, cons[ch], mem.read_byte(addr + 1)));
+      if (longint'(seq) <= last_seq[ch]) begin
+        tb_log::error($sformatf(
+                      "ch%0d slot %0d: sequence %0d after %0d", ch, cons[ch], seq, last_seq[ch]));
+      end else begin
+        if (longint'(seq) != last_seq[ch] + 1) seq_gaps[ch] += seq - 32'(last_seq[ch] + 1);
+        last_seq[ch] = seq;
+        track[ch].advance(seq);
+        begin
+          int unsigned gone[$];
+          foreach (track[ch].expected[s]) if (s < seq) gone.push_back(s);
+          foreach (gone[i]) track[ch].expected.delete(gone[i]);
+          missing[ch] += gone.size();
+        end
+        if (track[ch].expected.exists(seq)) begin
+          compare(ch, seq, addr);
+          track[ch].expected.delete(seq);
+        end else begin
+          tb_log::error(
+              $sformatf(
+              "ch%0d slot %0d: record with sequence %0d has no expected record", ch, cons[ch], seq
+              ));
+          mismatched[ch]++;
+        end
+      end
+      mem.poison(addr, 1 << slot_log2[ch]);
+      cons[ch] = (cons[ch] + 1) % slot_count[ch];
+      apb.wr(ch_addr(ch, C_CONS_IDX), cons[ch]);
+    end
+    ring_lock[ch].put();
+  endtask
+
+  task automatic poll();
+    forever begin
+      repeat (poll_cycles) @(apb.vif.cb);
+      if (auto_poll) for (int ch = 0; ch < 8; ch++) if (active[ch]) check_ring(ch);
+    end
+  endtask
+
+  // Count the frames that never reached the ring
+  function int unsigned unpublished(int ch);
+    int unsigned count = missing[ch];
+    track[ch].advance();
+    foreach (track[ch].expected[s]) if (longint'(s) > last_seq[ch]) count++;
+    return count;
+  endfunction
+endclass

@@ -1,0 +1,68 @@
+# Top-level tests
+
+TOP_TB_FILES := -f rtl/hth_rtsa.f -f dv/tb/tb.f
+TOP_TB_C     := dv/model/hth_model.c
+
+TESTS += top_one_channel
+top_one_channel_TOP   := tb_top
+top_one_channel_FILES := $(TOP_TB_FILES)
+top_one_channel_C     := $(TOP_TB_C)
+top_one_channel_SEED  := 11
+top_one_channel_DUT   := hth_rtsa
+top_one_channel_ARGS  := +test=one_channel
+
+TESTS += top_sqnr_4096
+top_sqnr_4096_TOP   := tb_top
+top_sqnr_4096_FILES := $(TOP_TB_FILES)
+top_sqnr_4096_C     := $(TOP_TB_C)
+top_sqnr_4096_SEED  := 12
+top_sqnr_4096_DUT   := hth_rtsa
+top_sqnr_4096_ARGS  := +test=sqnr_4096 +bins=$(BUILD)/test/top_sqnr_4096_bins.txt
+
+TESTS += top_rate_80msps
+top_rate_80msps_TOP   := tb_top
+top_rate_80msps_FILES := $(TOP_TB_FILES)
+top_rate_80msps_C     := $(TOP_TB_C)
+top_rate_80msps_SEED  := 13
+top_rate_80msps_DUT   := hth_rtsa
+top_rate_80msps_ARGS  := +test=rate_80msps
+
+TESTS += top_axi_stress
+top_axi_stress_TOP   := tb_top
+top_axi_stress_FILES := $(TOP_TB_FILES)
+top_axi_stress_C     := $(TOP_TB_C)
+top_axi_stress_SEED  := 14
+top_axi_stress_DUT   := hth_rtsa
+top_axi_stress_ARGS  := +test=axi_stress
+
+TESTS += top_ring_full
+top_ring_full_TOP   := tb_top
+top_ring_full_FILES := $(TOP_TB_FILES)
+top_ring_full_C     := $(TOP_TB_C)
+top_ring_full_SEED  := 15
+top_ring_full_DUT   := hth_rtsa
+top_ring_full_ARGS  := +test=ring_full
+
+TESTS += top_reset
+top_reset_TOP   := tb_top
+top_reset_FILES := $(TOP_TB_FILES)
+top_reset_C     := $(TOP_TB_C)
+top_reset_SEED  := 16
+top_reset_DUT   := hth_rtsa
+top_reset_ARGS  := +test=reset
+
+TESTS += top_registers
+top_registers_TOP   := tb_top
+top_registers_FILES := $(TOP_TB_FILES)
+top_registers_C     := $(TOP_TB_C)
+top_registers_SEED  := 17
+top_registers_DUT   := hth_rtsa
+top_registers_ARGS  := +test=registers
+
+TESTS += top_commit
+top_commit_TOP   := tb_top
+top_commit_FILES := $(TOP_TB_FILES)
+top_commit_C     := $(TOP_TB_C)
+top_commit_SEED  := 18
+top_commit_DUT   := hth_rtsa
+top_commit_ARGS  := +test=commit

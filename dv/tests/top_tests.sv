@@ -1,0 +1,1246 @@
+// Top-level tests
+
+`timescale 1ns / 1ps
+
+package tb_tests;
+  import tb_pkg::*;
+
+  class tb_test;
+    tb_env env;
+    string name;
+
+    function new(tb_env env, string name);
+      this.env  = env;
+      this.name = name;
+    endfunction
+
+    virtual task body();
+    endtask
+
+    task automatic run();
+      tb_log::test_name = name;
+      tb_log::info($sformatf("test %s: start", name));
+      env.start();
+      env.reset();
+      body();
+      tb_log::info($sformatf("test %s: done at cycle %0d", name, env.ctl.cycle));
+      env.finish();
+    endtask
+
+    static function int clog2(int value);
+      int r = 0;
+      while ((1 << r) < value) r++;
+      return r;
+    endfunction
+
+    static function int stages(int log2n);
+      return (log2n + 1) / 2;
+    endfunction
+
+    // Charged cost of a frame from the budget formula with the largest stage gap
+    static function int budget_cost(int log2n);
+      return stages(log2n) * ((1 << log2n) / 8 + 16) + 16;
+    endfunction
+
+    // Choose a sample period that one engine keeps up with
+    static function int period_for(int log2n, int hop, bit raw);
+      int cost = budget_cost(log2n);
+      int unload = raw ? (1 << log2n) / 2 + 8 : 0;
+      int need = cost > unload ? cost : unload;
+      int period = (need + hop - 1) / hop;
+      return period < 1 ? 1 : (period > 16 ? 16 : period);
+    endfunction
+
+    static function int record_bytes(tb_setup s);
+      return 64 + (s.raw ? 8 * (1 << s.log2n) : 2 * (1 << s.log2p));
+    endfunction
+
+    task automatic expect_counter(int ch, bit [7:0] offset, longint unsigned expected, string what);
+      bit [31:0] value;
+      env.read_counter(ch, offset, value);
+      tb_log::check_eq(value, expected, $sformatf("ch%0d %s", ch, what));
+    endtask
+
+    task automatic expect_event(int ch, int bit_index, bit expected, string what);
+      bit [31:0] events;
+      env.ch_read(ch, C_EVENTS, events);
+      tb_log::check(
+          events[bit_index] == expected, $sformatf(
+          "ch%0d EVENTS 0x%03h: %s bit %0d should be %0d", ch, events, what, bit_index, expected));
+    endtask
+
+    // Run one configuration for a number of frames and compare every record
+    task automatic run_frames(int ch, tb_setup s, int frames, int period, bit lazy = 0);
+      int unsigned samples = (1 << s.log2n) + (frames - 1) * s.hop;
+      int unsigned want;
+      env.configure(ch, s, lazy);
+      env.dig.cfg[ch].period = period;
+      env.stream(ch, samples);
+      env.sb.track[ch].advance();
+      want = env.sb.track[ch].records_expected;
+      env.wait_records(ch, want, 100 * samples * period + 200000);
+      expect_counter(ch, C_FRAMES, frames, "FRAMES");
+      expect_counter(ch, C_FRAME_DROPS, 0, "FRAME_DROPS");
+      expect_counter(ch, C_RECORD_DROPS, 0, "RECORD_DROPS");
+      expect_counter(ch, C_RECORDS, want, "RECORDS");
+      env.disable_channel(ch);
+      tb_log::check(env.sb.matched[ch] == want && env.sb.missing[ch] == 0, $sformatf(
+                    "ch%0d %s: %0d of %0d records matched, %0d missing",
+                    ch,
+                    s.describe(),
+                    env.sb.matched[ch],
+                    want,
+                    env.sb.missing[ch]
+                    ));
+      tb_log::info(
+          $sformatf(
+          "ch%0d %s: %0d frames, %0d records matched", ch, s.describe(), frames, env.sb.matched[ch]
+          ));
+    endtask
+  endclass
+
+  // One channel at every size, hop, window, detector and record kind
+  class test_one_channel extends tb_test;
+    function new(tb_env env);
+      super.new(env, "one_channel");
+      tb_log::watchdog = 3_000_000;
+    endfunction
+
+    task automatic body();
+      int index = 0;
+      for (int log2n = 6; log2n <= 12; log2n++) begin
+        int n_points = 1 << log2n;
+        int hops[5] = '{n_points / 4, n_points / 2, n_points, (3 * n_points / 4) | 1, n_points / 2};
+        for (int h = 0; h < 5; h++) begin
+          int ch = index % 8;
+          int max_base = (2048 - n_points / 2) / 32;
+          tb_setup s = new(ch);
+          s.fs_base = 0;
+          s.fs_count = 32;
+          s.tr_base = 8 * (index % 64);
+          s.tr_size = 4096;
+          s.log2n = log2n;
+          s.hop = hops[h];
+          s.raw = h == 4;
+          s.table_id = index % 4;
+          s.win_base = (index * 7) % (max_base + 1);
+          s.detector = index % 3;
+          s.log2p = 3 + (index % (log2n - 2));
+          s.trace_mode = h == 4 ? 0 : (index % 5);
+          s.avg_shift = s.trace_mode == 2 ? 1 : (s.trace_mode == 1 ? 2 : 0);
+          s.slot_log2 = clog2(record_bytes(s)) < 6 ? 6 : clog2(record_bytes(s));
+          s.slot_count = 4 + index % 5;
+          s.ring_base = 32'h1000_0000 + 32'(index) * 32'h0010_0000;
+          env.dig.cfg[ch].pattern = tb_pattern_e'(index % 5 == 2 ? PAT_FULL_SCALE : index % 4 ==
+                                                  3 ? PAT_RAMP : index % 2 ? PAT_TONE : PAT_RANDOM);
+          env.dig.cfg[ch].tone_milli = 13 + 31 * index % 400;
+          env.dig.cfg[ch].amplitude = 1000 + (index * 2311) % 31000;
+          env.dig.cfg[ch].noise = index % 3 * 8;
+          env.dig.cfg[ch].gap_pct = index % 3 == 0 ? 20 : 0;
+          env.dig.cfg[ch].stamp_mode = index % 2 ? TS_CHANNEL : TS_GLOBAL;
+          env.dig.cfg[ch].stamp_base = 64'hFFFF_FFFF_FFFF_FFFF - 64'(2 * n_points);
+          env.dig.cfg[ch].stamp_step = 1 + index % 3;
+          env.load_window(s.table_id, s.win_base, log2n, index % 4);
+          tb_log::info($sformatf("config %0d on ch%0d: %s", index, ch, s.describe()));
+          run_frames(ch, s, s.trace_mode == 2 ? 4 : 3, period_for(log2n, s.hop, s.raw));
+          index++;
+        end
+      end
+    endtask
+  endclass
+
+  // Multitone SQNR of the raw bins at 4096 points
+  class test_sqnr extends tb_test;
+    function new(tb_env env);
+      super.new(env, "sqnr_4096");
+      tb_log::watchdog = 400_000;
+    endfunction
+
+    task automatic body();
+      bit [31:0] samples[4096];
+      bit [15:0] half[2048];
+      string bins_path = "sqnr_bins.txt";
+      string command;
+      tb_setup s = new(0);
+      int fd;
+      int rc;
+      bit [7:0] rec[];
+
+      void'($value$plusargs("bins=%s", bins_path));
+      foreach (samples[i]) samples[i] = 'x;
+      foreach (half[i]) half[i] = 'x;
+      $readmemh("dv/tests/cases/multitone_4096_iq.hex", samples);
+      $readmemh("dv/tests/cases/multitone_4096_win.hex", half);
+      foreach (samples[i])
+        if ($isunknown(samples[i])) begin
+          tb_log::error($sformatf("multitone sample %0d missing from the stimulus file", i));
+          return;
+        end
+      foreach (half[i])
+        if ($isunknown(half[i])) begin
+          tb_log::error($sformatf("window entry %0d missing from the stimulus file", i));
+          return;
+        end
+
+      // Load the window and the stimulus
+      tb_log::info("sqnr: loading the window into table 0");
+      for (int i = 0; i < 2048; i += 2) begin
+        env.apb.wr(TABLE_BASE + 16'(2 * i), {half[i+1], half[i]});
+        hth_m_table_write(0, i, int'(half[i]));
+        hth_m_table_write(0, i + 1, int'(half[i+1]));
+      end
+      env.dig.cfg[0].pattern = PAT_VECTOR;
+      foreach (samples[i]) env.dig.cfg[0].vector.push_back(samples[i]);
+
+      // Run one raw frame
+      s.log2n = 12;
+      s.raw = 1;
+      s.hop = 4096;
+      s.log2p = 12;
+      s.fs_count = 16;
+      s.tr_size = 4096;
+      s.slot_log2 = 16;
+      s.slot_count = 2;
+      env.sb.keep_last = 1;
+      env.configure(0, s);
+      env.stream(0, 4096);
+      env.wait_records(0, 1);
+      rec = env.sb.last_record[0];
+      tb_log::check(env.sb.matched[0] == 1, "sqnr: raw record differs from the model");
+      if (rec.size() != 64 + 8 * 4096) begin
+        tb_log::error($sformatf("sqnr: raw record of %0d bytes", rec.size()));
+        return;
+      end
+
+      // Write the bins of the block and score them
+      fd = $fopen(bins_path, "w");
+      if (fd == 0) begin
+        tb_log::error($sformatf("sqnr: cannot write %s", bins_path));
+        return;
+      end
+      $fdisplay(fd, "# raw bins of the block, multitone stimulus");
+      $fdisplay(fd, "bexp %0d", $signed({rec[17], rec[16]}));
+      for (int k = 0; k < 4096; k++) begin
+        int re = {rec[64+8*k+3], rec[64+8*k+2], rec[64+8*k+1], rec[64+8*k]};
+        int im = {rec[68+8*k+3], rec[68+8*k+2], rec[68+8*k+1], rec[68+8*k]};
+        $fdisplay(fd, "%0d %0d", re, im);
+      end
+      $fclose(fd);
+      tb_log::info($sformatf("sqnr: bins written to %s, scoring them", bins_path));
+      command = $sformatf("python3 dv/scripts/sqnr.py %s", bins_path);
+      $fflush();
+      rc = $system(command);
+      tb_log::check(rc == 0, $sformatf("sqnr: '%s' exited with %0d", command, rc));
+      env.disable_channel(0);
+    endtask
+  endclass
+
+  // One channel at a sample every cycle, 4096 points, 50% overlap
+  class test_rate extends tb_test;
+    function new(tb_env env);
+      super.new(env, "rate_80msps");
+      tb_log::watchdog = 900_000;
+    endfunction
+
+    task automatic body();
+      localparam int FRAMES = 200;
+      int ch = 3;
+      tb_setup s = new(ch);
+      int unsigned samples;
+      int unsigned waited = 0;
+      bit [31:0] frame_drops, record_drops, sample_drops, frames;
+      int unsigned lost;
+
+      s.log2n = 12;
+      s.hop = 2048;
+      s.log2p = 10;
+      s.detector = 0;
+      s.trace_mode = 0;
+      s.fs_base = 0;
+      s.fs_count = 64;
+      s.tr_base = 0;
+      s.tr_size = 1024;
+      s.slot_log2 = 12;
+      s.slot_count = 32;
+      env.load_window(0, 0, 12, 1);
+
+      // Reserve the load the budget gives for this channel
+      env.ch_write(ch, C_PERIOD, 2048);
+      env.ch_write(ch, C_QUANTUM, budget_cost(12));
+      env.ch_write(ch, C_RESERVE, 33);
+      env.configure(ch, s);
+      env.dig.cfg[ch].period = 1;
+      env.dig.cfg[ch].gap_pct = 0;
+      env.dig.cfg[ch].pattern = PAT_TONE;
+      env.dig.cfg[ch].amplitude = 30000;
+      env.dig.cfg[ch].noise = 16;
+      samples = 4096 + (FRAMES - 1) * 2048;
+      tb_log::info($sformatf("rate: streaming %0d samples, one a cycle", samples));
+      env.dig.start(ch, samples);
+      while ((env.dig.on[ch] || env.dig.busy(
+          ch
+      ) || env.sb.published[ch] < FRAMES) && waited < samples + 100000) begin
+        env.sb.check_ring(ch);
+        env.wait_cycles(256);
+        waited += 256;
+        if (waited % 32768 < 256)
+          tb_log::info(
+              $sformatf(
+              "rate: %0d samples taken, %0d records", env.dig.accepted(ch), env.sb.published[ch]));
+      end
+      env.sb.check_ring(ch);
+      env.read_counter(ch, C_FRAME_DROPS, frame_drops);
+      env.read_counter(ch, C_RECORD_DROPS, record_drops);
+      env.read_counter(ch, C_SAMPLE_DROPS, sample_drops);
+      env.read_counter(ch, C_FRAMES, frames);
+      lost = FRAMES - env.sb.published[ch];
+      tb_log::info($sformatf(
+                   "rate: %0d records, FRAMES %0d FRAME_DROPS %0d RECORD_DROPS %0d SAMPLE_DROPS %0d, %0d sequence gaps",
+                   env.sb.published[ch],
+                   frames,
+                   frame_drops,
+                   record_drops,
+                   sample_drops,
+                   env.sb.seq_gaps[ch]
+                   ));
+      tb_log::result("dropped_frames_80msps", $sformatf("%0d", lost), "frames", "0");
+      tb_log::check(lost == 0, $sformatf("rate: %0d of %0d frames without a record", lost, FRAMES));
+      tb_log::check_eq(frame_drops + record_drops, lost, "rate: FRAME_DROPS + RECORD_DROPS");
+      tb_log::check_eq(env.sb.mismatched[ch], 0, "rate: records that differ from the model");
+      env.disable_channel(ch);
+    endtask
+  endclass
+
+  // AXI back-pressure, response delays and error responses on several channels
+  class test_axi extends tb_test;
+    function new(tb_env env);
+      super.new(env, "axi_stress");
+      tb_log::watchdog = 1_500_000;
+    endfunction
+
+    task automatic body();
+      int chans[4] = '{0, 2, 5, 7};
+      int sizes[4] = '{8, 9, 10, 8};
+      int frames = 6;
+      tb_setup s[4];
+      int unsigned want[4];
+      int unsigned total_want = 0;
+      int unsigned waited = 0;
+
+      env.mem.aw_stall_pct = 60;
+      env.mem.w_stall_pct  = 50;
+      env.mem.b_delay_max  = 40;
+      env.mem.b_stall_pct  = 30;
+      env.mem.error_at[2]  = 2'b10;
+      env.mem.error_at[7]  = 2'b11;
+      env.mem.error_at[19] = 2'b10;
+      env.mem.error_at[44] = 2'b11;
+      env.mem.error_at[45] = 2'b10;
+      env.load_window(0, 0, 10, 2);
+      env.load_window(1, 0, 9, 1);
+
+      // Start four channels with their own partitions
+      foreach (chans[i]) begin
+        int ch = chans[i];
+        s[i] = new(ch);
+        s[i].log2n = sizes[i];
+        s[i].hop = i == 1 ? 3 * (1 << sizes[i]) / 8 : (1 << sizes[i]) / 2;
+        s[i].raw = i == 3;
+        s[i].table_id = i % 2;
+        s[i].log2p = sizes[i] - 2;
+        s[i].detector = i % 3;
+        s[i].trace_mode = i == 2 ? 3 : 0;
+        s[i].fs_base = 8 * i;
+        s[i].fs_count = 8;
+        s[i].tr_base = 1024 * i;
+        s[i].tr_size = 1024;
+        s[i].slot_log2 = 12;
+        s[i].slot_count = 8;
+        env.configure(ch, s[i]);
+        env.dig.cfg[ch].period  = 4;
+        env.dig.cfg[ch].gap_pct = 10;
+        env.dig.cfg[ch].pattern = i % 2 ? PAT_TONE : PAT_RANDOM;
+      end
+      foreach (chans[i]) env.dig.start(chans[i], (1 << sizes[i]) + (frames - 1) * s[i].hop);
+
+      // Stall every address for a while so data has to wait or run ahead
+      env.wait_cycles(3000);
+      tb_log::info("axi: holding AWREADY low for 3000 cycles");
+      env.mem.hold_aw = 1;
+      env.wait_cycles(3000);
+      env.mem.hold_aw = 0;
+
+      foreach (chans[i]) env.dig.wait_quiet(chans[i]);
+      foreach (chans[i]) begin
+        env.sb.track[chans[i]].advance();
+        want[i] = env.sb.track[chans[i]].records_expected;
+        total_want += want[i];
+      end
+      forever begin
+        int unsigned got = 0;
+        foreach (chans[i]) env.sb.check_ring(chans[i]);
+        foreach (chans[i]) got += env.sb.published[chans[i]];
+        if (got >= total_want || waited > 400000) break;
+        env.wait_cycles(200);
+        waited += 200;
+      end
+
+      // Compare the error counts with the injected responses
+      foreach (chans[i]) begin
+        int ch = chans[i];
+        tb_log::check(env.sb.matched[ch] == want[i], $sformatf(
+                      "ch%0d: %0d of %0d records matched", ch, env.sb.matched[ch], want[i]));
+        expect_counter(ch, C_AXI_ERRORS, env.mem.errors_sent[ch], "AXI_ERRORS");
+        expect_counter(ch, C_RECORDS, want[i], "RECORDS");
+        expect_event(ch, EV_AXI_ERR, env.mem.errors_sent[ch] != 0, "AXI_ERR");
+        env.apb.write_check(ch_addr(ch, C_EVENTS), 32'h1 << EV_AXI_ERR, 0, "EVENTS clear");
+        expect_event(ch, EV_AXI_ERR, 0, "AXI_ERR after clear");
+      end
+      tb_log::check(env.mem.errors_sent_total == env.mem.error_at.num(), $sformatf(
+                    "axi: %0d of %0d error responses sent, too few bursts",
+                    env.mem.errors_sent_total,
+                    env.mem.error_at.num()
+                    ));
+      tb_log::info($sformatf(
+                   "axi: %0d bursts, %0d beats, at most %0d outstanding",
+                   env.mem.bursts,
+                   env.mem.beats,
+                   env.mem.max_outstanding_seen
+                   ));
+      foreach (chans[i]) env.disable_channel(chans[i]);
+    endtask
+  endclass
+
+  // Full ring: records dropped and counted, trace state kept up to date
+  class test_ring_full extends tb_test;
+    function new(tb_env env);
+      super.new(env, "ring_full");
+      tb_log::watchdog = 600_000;
+    endfunction
+
+    task automatic body();
+      int ch = 5;
+      tb_setup s = new(ch);
+      bit [31:0] value;
+      int unsigned drops;
+      s.log2n = 8;
+      s.hop = 256;
+      s.log2p = 6;
+      s.detector = 2;
+      s.trace_mode = 1;
+      s.avg_shift = 2;
+      s.slot_log2 = 8;
+      s.slot_count = 4;
+      env.load_window(3, 10, 8, 1);
+      s.table_id = 3;
+      s.win_base = 10;
+      env.sb.auto_poll = 0;
+      env.configure(ch, s);
+      env.apb.wr(ch_addr(ch, C_IRQ_EN), 32'h1 << EV_REC_DROP);
+      env.dig.cfg[ch].period  = 2;
+      env.dig.cfg[ch].pattern = PAT_TONE;
+
+      // Fill the ring without consuming
+      tb_log::info("ring_full: 12 frames into a ring of 4 slots, nothing consumed");
+      env.stream(ch, 12 * 256);
+      env.wait_cycles(20000);
+      env.ch_read(ch, C_PROD_IDX, value);
+      tb_log::check_eq(value, 3, "ring_full: PROD_IDX of a full ring");
+      expect_counter(ch, C_RECORD_DROPS, 9, "RECORD_DROPS");
+      expect_counter(ch, C_RECORDS, 3, "RECORDS");
+      expect_counter(ch, C_FRAME_DROPS, 0, "FRAME_DROPS");
+      expect_event(ch, EV_REC_DROP, 1, "REC_DROP");
+      tb_log::check(env.ctl.cb.irq == 1, "ring_full: o_irq low with REC_DROP enabled");
+      env.apb.read_check(R_IRQ_STATUS, 32'h1 << ch, '1, "IRQ_STATUS");
+
+      // Clear the event and drain the ring
+      env.apb.wr(ch_addr(ch, C_EVENTS), 32'h1 << EV_REC_DROP);
+      env.wait_cycles(4);
+      tb_log::check(env.ctl.cb.irq == 0, "ring_full: o_irq high after clearing REC_DROP");
+      env.sb.check_ring(ch);
+      tb_log::check_eq(env.sb.matched[ch], 3, "ring_full: records matched from the full ring");
+
+      // Keep streaming with a consumer; the averages must include the dropped frames
+      tb_log::info("ring_full: 6 more frames with the ring consumed");
+      env.sb.auto_poll = 1;
+      env.stream(ch, 6 * 256);
+      env.wait_records(ch, 9);
+      env.read_counter(ch, C_RECORD_DROPS, value);
+      drops = value;
+      tb_log::check_eq(drops, 9, "ring_full: RECORD_DROPS after the restart of consumption");
+      tb_log::check_eq(env.sb.missing[ch], drops, "ring_full: frames missing from the ring");
+      tb_log::check_eq(env.sb.matched[ch], 9, "ring_full: records matched");
+      expect_event(ch, EV_REC_DROP, 0, "REC_DROP after the clear");
+      env.disable_channel(ch);
+    endtask
+  endclass
+
+  // Reset in mid-traffic on every port and an access in the first cycle after it
+  class test_reset extends tb_test;
+    function new(tb_env env);
+      super.new(env, "reset");
+      tb_log::watchdog = 1_000_000;
+    endfunction
+
+    // Release the reset with an APB read and a stream beat in the first cycle
+    task automatic release_with_access(int discard_ch);
+      bit [31:0] data;
+      bit err;
+      bit done;
+      int unsigned bursts_before;
+      env.ctl.cb.rst_n <= 0;
+      repeat (6) @(env.ctl.cb);
+      env.dig.abandon();
+      env.dig.stop_all();
+      hth_m_reset();
+      env.sb.reset();
+      env.mem.clear_regions();
+      env.mem.aw_stall_pct = 0;
+      env.mem.w_stall_pct = 0;
+      bursts_before = env.mem.bursts;
+      env.dig.start(discard_ch, 1);
+      fork
+        begin
+          @(env.ctl.cb);
+          env.ctl.cb.rst_n <= 1;
+        end
+        env.apb.xfer(0, R_ID, '0, 4'h0, data, err, done);
+      join
+      tb_log::check(
+          done && !err && data == ID_VALUE, $sformatf(
+          "reset: first-cycle read of ID gave 0x%08h, PSLVERR %0d, done %0d", data, err, done));
+      env.dig.wait_quiet(discard_ch);
+      env.wait_cycles(200);
+      tb_log::check_eq(env.mem.bursts, bursts_before, "reset: bursts issued after the reset");
+      expect_counter(discard_ch, C_DISCARDS, 1, "DISCARDS of the first-cycle beat");
+      expect_event(discard_ch, EV_DISCARD, 1, "DISCARD");
+    endtask
+
+    task automatic check_reset_state();
+      bit [31:0] value;
+      env.apb.read_check(R_CH_STATE, 0, '1, "CH_STATE after reset");
+      env.apb.read_check(R_IRQ_STATUS, 0, '1, "IRQ_STATUS after reset");
+      for (int ch = 0; ch < 8; ch++) begin
+        env.apb.read_check(ch_addr(ch, C_STATUS), 0, '1, "STATUS after reset");
+        env.apb.read_check(ch_addr(ch, C_FFT_CFG), 32'h6, '1, "FFT_CFG after reset");
+        env.apb.read_check(ch_addr(ch, C_COMMITTED), 32'h6, '1, "committed FFT_CFG after reset");
+        env.apb.read_check(ch_addr(ch, C_RING_BASE), 0, '1, "RING_BASE after reset");
+        env.apb.read_check(ch_addr(ch, C_PROD_IDX), 0, '1, "PROD_IDX after reset");
+        env.apb.read_check(ch_addr(ch, C_RECORDS), 0, '1, "RECORDS after reset");
+        env.apb.read_check(ch_addr(ch, C_FRAMES), 0, '1, "FRAMES after reset");
+      end
+      tb_log::check(env.ctl.cb.irq == 0, "reset: o_irq high after reset");
+    endtask
+
+    task automatic start_traffic();
+      tb_setup a = new(0);
+      tb_setup b = new(1);
+      env.load_window(0, 0, 10, 1);
+      a.log2n = 10;
+      a.raw = 1;
+      a.hop = 512;
+      a.fs_base = 0;
+      a.fs_count = 16;
+      a.slot_log2 = 14;
+      a.slot_count = 4;
+      b.log2n = 8;
+      b.hop = 128;
+      b.log2p = 8;
+      b.fs_base = 16;
+      b.fs_count = 8;
+      b.tr_base = 2048;
+      b.tr_size = 256;
+      b.slot_log2 = 10;
+      b.slot_count = 4;
+      env.configure(0, a);
+      env.configure(1, b);
+      env.apb.wr(ch_addr(1, C_IRQ_EN), 32'h7FF);
+      env.dig.cfg[0].period = 2;
+      env.dig.cfg[1].period = 2;
+      env.dig.start(0);
+      env.dig.start(1);
+    endtask
+
+    task automatic body();
+      for (int round = 0; round < 3; round++) begin
+        int unsigned deadline;
+        bit hit_apb = 0;
+        bit hit_axi = 0;
+        tb_log::info($sformatf("reset: round %0d, traffic on every port", round));
+        env.mem.aw_stall_pct = 40;
+        env.mem.w_stall_pct  = 40;
+        env.mem.b_delay_max  = 30;
+        start_traffic();
+
+        // Wait for bursts in flight, then reset while APB reads run
+        deadline = 60000;
+        while (!(env.mem.outstanding >= 2 - round % 2 || (round == 2 && env.mem.w_open.size() != 0))
+               && deadline != 0) begin
+          env.wait_cycles(1);
+          deadline--;
+        end
+        tb_log::check(deadline != 0, $sformatf("reset: round %0d saw no burst in flight", round));
+        env.wait_cycles(round * 3);
+        hit_axi = env.mem.outstanding != 0 || env.mem.w_open.size() != 0 || axi_active();
+        fork
+          begin
+            bit [31:0] data;
+            bit err;
+            bit done = 1;
+            while (done) begin
+              env.apb.xfer(round == 1, ch_addr(1, C_IRQ_EN), 32'h0, 4'hF, data, err, done);
+              if (!done) hit_apb = 1;
+            end
+          end
+          begin
+            env.wait_cycles(5 + round);
+            release_with_access(2 + round);
+          end
+        join
+        tb_log::check(hit_apb, "reset: no APB access was cut by the reset");
+        tb_log::check(hit_axi, "reset: no AXI transfer was in flight at the reset");
+        check_reset_state();
+
+        // Check that the block works normally after the reset
+        begin
+          tb_setup c = new(4);
+          c.log2n = 9;
+          c.hop = 256;
+          c.log2p = 7;
+          c.slot_log2 = 9;
+          c.detector = round;
+          env.mem.aw_stall_pct = 20;
+          env.mem.w_stall_pct = 20;
+          env.load_window(2, 0, 9, 2);
+          c.table_id = 2;
+          run_frames(4, c, 4, 2);
+        end
+        env.reset();
+      end
+    endtask
+
+    function bit axi_active();
+      return env.axi_vif.awvalid || env.axi_vif.wvalid;
+    endfunction
+  endclass
+
+  // Register map: reset values, access types, strobes, W1C, errors and interrupts
+  class test_regs extends tb_test;
+    function new(tb_env env);
+      super.new(env, "registers");
+      tb_log::watchdog = 600_000;
+    endfunction
+
+    task automatic check_channel_reset(int ch);
+      bit [7:0] offsets[$] = '{
+          C_CTRL,
+          C_STATUS,
+          C_EVENTS,
+          C_IRQ_EN,
+          C_FS_PART,
+          C_TR_PART,
+          C_RING_BASE,
+          C_RING_CFG,
+          C_CAP_BASE,
+          C_CAP_SIZE,
+          C_RESERVE,
+          C_PERIOD,
+          C_QUANTUM,
+          C_FFT_CFG,
+          C_HOP,
+          C_DET_CFG,
+          C_TRIG_CFG,
+          C_PRE,
+          C_POST,
+          8'h80,
+          8'h84,
+          8'h88,
+          8'h8C,
+          8'h90,
+          8'h94,
+          C_DISCARDS,
+          C_SAMPLE_DROPS,
+          C_FRAME_DROPS,
+          C_RECORD_DROPS,
+          C_AXI_ERRORS,
+          C_RECORDS,
+          C_TRIGGERS,
+          C_FRAMES,
+          C_PROD_IDX,
+          C_CONS_IDX
+      };
+      foreach (offsets[i]) begin
+        bit [31:0] expected = 0;
+        case (offsets[i])
+          C_FFT_CFG, 8'h80: expected = 32'h6;
+          C_HOP, 8'h84: expected = 64;
+          C_DET_CFG, 8'h88: expected = 32'h3;
+          default: expected = 0;
+        endcase
+        env.apb.read_check(ch_addr(ch, offsets[i]), expected, '1, $sformatf(
+                           "ch%0d reset value of offset 0x%02h", ch, offsets[i]));
+      end
+    endtask
+
+    // Write ones and zeros and read back the implemented bits
+    task automatic check_rw(int ch, bit [7:0] offset, bit [31:0] mask, string name);
+      bit [15:0] addr = ch_addr(ch, offset);
+      bit [31:0] pattern = 32'hA5C3_5A3C;
+      env.apb.write_check(addr, 32'hFFFF_FFFF, 0, name);
+      env.apb.read_check(addr, mask, '1, {name, " after writing ones"});
+      env.apb.write_check(addr, pattern, 0, name);
+      env.apb.read_check(addr, pattern & mask, '1, {name, " after writing a pattern"});
+
+      // Check that byte strobes are honoured
+      env.apb.write_check(addr, 32'hFFFF_FFFF, 0, name, 4'b0100);
+      env.apb.read_check(addr, (pattern | 32'h00FF_0000) & mask, '1, {name, " after a strobed write"
+                         });
+      env.apb.write_check(addr, 32'h0, 0, name);
+      env.apb.read_check(addr, 0, '1, {name, " after writing zeros"});
+    endtask
+
+    task automatic check_ro(bit [15:0] addr, string name);
+      bit [31:0] old_value;
+      bit [31:0] err_unused;
+      bit err;
+      env.apb.rd(addr, old_value);
+      env.apb.write(addr, ~old_value, err);
+      env.apb.read_check(addr, old_value, '1, {name, " after a write to a read-only register"});
+    endtask
+
+    task automatic body();
+      bit [31:0] value;
+      bit err;
+      tb_setup good;
+
+      // Check the global registers
+      tb_log::info("registers: global reset values and read-only fields");
+      env.apb.read_check(R_ID, ID_VALUE, '1, "ID");
+      env.apb.read_check(R_VERSION, VERSION_VALUE, '1, "VERSION");
+      env.apb.read_check(R_CH_STATE, 0, '1, "CH_STATE");
+      env.apb.read_check(R_IRQ_STATUS, 0, '1, "IRQ_STATUS");
+      env.apb.read_check(R_ADM_USED, 0, '1, "ADM_USED");
+      env.apb.read_check(R_ADM_LIMIT, ADM_LIMIT_VALUE, '1, "ADM_LIMIT");
+      for (int log2n = 6; log2n <= 12; log2n++) begin
+        bit [15:0] addr = R_COST + 16'(4 * (log2n - 6));
+        env.apb.rd(addr, value);
+        tb_log::check(value[12:0] == 13'(budget_cost(log2n)), $sformatf(
+                      "COST for N=%0d: trace cost %0d, budget gives %0d",
+                      1 << log2n,
+                      value[12:0],
+                      budget_cost(
+                          log2n
+                      )
+                      ));
+        tb_log::check(value[28:16] != 0 && value[15:13] == 0 && value[31:29] == 0, $sformatf(
+                      "COST for N=%0d: 0x%08h", 1 << log2n, value));
+        check_ro(addr, "COST");
+      end
+      check_ro(R_ID, "ID");
+      check_ro(R_VERSION, "VERSION");
+      check_ro(R_ADM_LIMIT, "ADM_LIMIT");
+      check_ro(R_CH_STATE, "CH_STATE");
+
+      // Check every channel's reset values
+      tb_log::info("registers: channel reset values");
+      for (int ch = 0; ch < 8; ch++) check_channel_reset(ch);
+
+      // Check the read-write fields
+      tb_log::info("registers: read-write fields and strobes");
+      for (int ch = 0; ch < 8; ch += 3) begin
+        check_rw(ch, C_IRQ_EN, 32'h0000_07FF, "IRQ_EN");
+        check_rw(ch, C_FS_PART, 32'h0000_7F3F, "FS_PART");
+        check_rw(ch, C_TR_PART, 32'h3FFF_1FFF, "TR_PART");
+        check_rw(ch, C_RING_BASE, 32'hFFFF_FFFF, "RING_BASE");
+        check_rw(ch, C_RING_CFG, 32'hFFFF_001F, "RING_CFG");
+        check_rw(ch, C_CAP_BASE, 32'hFFFF_FFFF, "CAP_BASE");
+        check_rw(ch, C_CAP_SIZE, 32'hFFFF_FFFF, "CAP_SIZE");
+        check_rw(ch, C_FFT_CFG, 32'h003F_031F, "FFT_CFG shadow");
+        check_rw(ch, C_HOP, 32'h0000_1FFF, "HOP shadow");
+        check_rw(ch, C_DET_CFG, 32'h0000_F73F, "DET_CFG shadow");
+        check_rw(ch, C_TRIG_CFG, 32'h0000_0001, "TRIG_CFG shadow");
+        check_rw(ch, C_PRE, 32'h0000_7FFF, "PRE shadow");
+        check_rw(ch, C_POST, 32'h0000_FFFF, "POST shadow");
+        check_rw(ch, C_CONS_IDX, 32'h0000_FFFF, "CONS_IDX");
+        env.apb.read_check(ch_addr(ch, 8'h80), 32'h6, '1, "committed FFT_CFG old_value a commit");
+        env.apb.read_check(ch_addr(ch, 8'h84), 64, '1, "committed HOP old_value a commit");
+        check_ro(ch_addr(ch, C_STATUS), "STATUS");
+        check_ro(ch_addr(ch, C_RECORDS), "RECORDS");
+        check_ro(ch_addr(ch, C_PROD_IDX), "PROD_IDX");
+        check_ro(ch_addr(ch, 8'h80), "committed FFT_CFG");
+
+        // Reservation fields within the admission limit
+        env.apb.write_check(ch_addr(ch, C_PERIOD), 32'hFFFF_FFFF, 0, "PERIOD");
+        env.apb.read_check(ch_addr(ch, C_PERIOD), 32'h000F_FFFF, '1, "PERIOD after writing ones");
+        env.apb.write_check(ch_addr(ch, C_QUANTUM), 32'hFFFF_FFFF, 0, "QUANTUM");
+        env.apb.read_check(ch_addr(ch, C_QUANTUM), 32'h0000_FFFF, '1, "QUANTUM after writing ones");
+        env.apb.write_check(ch_addr(ch, C_RESERVE), 32'hFFFF_F805, 0, "RESERVE");
+        env.apb.read_check(ch_addr(ch, C_RESERVE), 32'h0000_0005, '1, "RESERVE after writing");
+        env.apb.wr(ch_addr(ch, C_RESERVE), 0);
+        env.apb.wr(ch_addr(ch, C_PERIOD), 0);
+        env.apb.wr(ch_addr(ch, C_QUANTUM), 0);
+        restore_shadow(ch);
+      end
+
+      check_unmapped();
+      check_tables_read_zero();
+      check_events_and_irq();
+      check_bad_enables();
+      check_bad_commits();
+      check_running_errors();
+    endtask
+
+    task automatic restore_shadow(int ch);
+      env.apb.wr(ch_addr(ch, C_FFT_CFG), 32'h6);
+      env.apb.wr(ch_addr(ch, C_HOP), 64);
+      env.apb.wr(ch_addr(ch, C_DET_CFG), 32'h3);
+    endtask
+
+    task automatic check_unmapped();
+      bit [15:0] addrs[$] = '{
+          16'h0018,
+          16'h001C,
+          16'h003C,
+          16'h0040,
+          16'h00FC,
+          16'h0100,
+          16'h0FFC,
+          16'h1034,
+          16'h1038,
+          16'h103C,
+          16'h1158,
+          16'h127C,
+          16'h1398,
+          16'h14BC,
+          16'h15E8,
+          16'h17FC,
+          16'h1800,
+          16'h2000,
+          16'h3FFC,
+          16'hC000,
+          16'hFFFC
+      };
+      tb_log::info("registers: unmapped addresses");
+      foreach (addrs[i]) begin
+        env.apb.read_check(addrs[i], 0, '1, "unmapped address", 1);
+        env.apb.write_check(addrs[i], 32'hFFFF_FFFF, 1, "to an unmapped address");
+        env.apb.read_check(addrs[i], 0, '1, "unmapped address after a write", 1);
+      end
+    endtask
+
+    task automatic check_tables_read_zero();
+      tb_log::info("registers: table and mask words read as zero");
+      env.apb.write_check(TABLE_BASE + 16'h3004, 32'h1234_5678, 0, "table 3 word");
+      env.apb.read_check(TABLE_BASE + 16'h3004, 0, '1, "table word");
+      env.apb.write_check(MASK_BASE + 16'h0010, 32'h8765_4321, 0, "mask word");
+      env.apb.read_check(MASK_BASE + 16'h0010, 0, '1, "mask word");
+      env.apb.read_check(16'h7FFC, 0, '1, "last table word");
+      env.apb.read_check(16'hBFFC, 0, '1, "last mask word");
+    endtask
+
+    task automatic check_events_and_irq();
+      int ch = 6;
+      tb_log::info("registers: W1C events and the interrupt");
+      env.stream(ch, 3);
+      env.wait_cycles(10);
+      expect_counter(ch, C_DISCARDS, 3, "DISCARDS");
+      expect_event(ch, EV_DISCARD, 1, "DISCARD");
+      tb_log::check(env.ctl.cb.irq == 0, "o_irq high with IRQ_EN clear");
+      env.apb.read_check(R_IRQ_STATUS, 0, '1, "IRQ_STATUS with IRQ_EN clear");
+      env.apb.wr(ch_addr(ch, C_IRQ_EN), 32'h1 << EV_DISCARD);
+      env.wait_cycles(3);
+      tb_log::check(env.ctl.cb.irq == 1, "o_irq low with DISCARD set and enabled");
+      env.apb.read_check(R_IRQ_STATUS, 32'h1 << ch, '1, "IRQ_STATUS with DISCARD enabled");
+      env.apb.wr(ch_addr(ch, C_EVENTS), ~(32'h1 << EV_DISCARD));
+      expect_event(ch, EV_DISCARD, 1, "DISCARD after writing zero to it");
+      env.apb.wr(ch_addr(ch, C_EVENTS), 32'h1 << EV_DISCARD);
+      expect_event(ch, EV_DISCARD, 0, "DISCARD after writing one");
+      env.wait_cycles(3);
+      tb_log::check(env.ctl.cb.irq == 0, "o_irq high after clearing the event");
+      env.apb.read_check(R_IRQ_STATUS, 0, '1, "IRQ_STATUS after clearing the event");
+
+      // Set an event while the host clears it
+      env.dig.cfg[ch].period = 1;
+      env.dig.start(ch, 200);
+      env.wait_cycles(40);
+      env.apb.wr(ch_addr(ch, C_EVENTS), 32'h1 << EV_DISCARD);
+      env.dig.wait_quiet(ch);
+      env.wait_cycles(5);
+      expect_event(ch, EV_DISCARD, 1, "DISCARD set by the block around a clear");
+      expect_counter(ch, C_DISCARDS, 203, "DISCARDS after 200 more");
+      env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
+      env.apb.wr(ch_addr(ch, C_IRQ_EN), 0);
+    endtask
+
+    function tb_setup good_setup(int ch);
+      tb_setup s = new(ch);
+      s.log2n = 9;
+      s.hop = 256;
+      s.log2p = 6;
+      s.fs_base = 8 * ch;
+      s.fs_count = 4;
+      s.tr_base = 512 * ch;
+      s.tr_size = 128;
+      s.slot_log2 = 8;
+      s.slot_count = 4;
+      return s;
+    endfunction
+
+    // Try an enable of a setup with one bad field
+    task automatic try_enable(int ch, tb_setup s, string what);
+      bit [31:0] status;
+      bit [31:0] events;
+      tb_log::info($sformatf("registers: enable with %s", what));
+      env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
+      env.configure(ch, s, 0, 0);
+      env.ch_status(ch, status);
+      tb_log::check(!status[ST_ENABLED], $sformatf("ch%0d enabled with %s", ch, what));
+      env.ch_read(ch, C_EVENTS, events);
+      tb_log::check(events[EV_CFG_ERR], $sformatf(
+                    "ch%0d: no CFG_ERR for an enable with %s", ch, what));
+      env.apb.read_check(R_CH_STATE, 32'h1 << 1, 32'hFF, $sformatf("CH_STATE after %s", what));
+    endtask
+
+    task automatic check_bad_enables();
+      int ch = 4;
+      tb_setup s;
+      tb_setup other = good_setup(1);
+      env.load_window(0, 0, 9, 1);
+      env.configure(1, other);
+      env.apb.read_check(R_CH_STATE, 32'h2, '1, "CH_STATE with channel 1 enabled");
+
+      s = good_setup(ch);
+      s.fs_count = 0;
+      try_enable(ch, s, "FS_PART COUNT 0");
+      s = good_setup(ch);
+      s.fs_base = 62;
+      s.fs_count = 4;
+      try_enable(ch, s, "FS_PART past the frame store");
+      s = good_setup(ch);
+      s.fs_count = 0;
+      s.log2n = 10;
+      s.hop = 512;
+      s.fs_count = 1;
+      try_enable(ch, s, "a partition smaller than N");
+      s = good_setup(ch);
+      s.fs_base = 10;
+      try_enable(ch, s, "a frame store partition overlapping channel 1");
+      s = good_setup(ch);
+      s.tr_base = 516;
+      try_enable(ch, s, "TR_PART BASE not a multiple of 8");
+      s = good_setup(ch);
+      s.tr_base = 8160;
+      s.tr_size = 64;
+      try_enable(ch, s, "TR_PART past 8192 points");
+      s = good_setup(ch);
+      s.tr_size = 32;
+      try_enable(ch, s, "TR_PART SIZE below P");
+      s = good_setup(ch);
+      s.tr_base = 512 + 64;
+      try_enable(ch, s, "a trace partition overlapping channel 1");
+      s = good_setup(ch);
+      s.ring_base = 32'h1000_0020;
+      try_enable(ch, s, "RING_BASE not a multiple of 64");
+      s = good_setup(ch);
+      s.cap_base = 32'h8000_0010;
+      try_enable(ch, s, "CAP_BASE not a multiple of 64");
+      s = good_setup(ch);
+      s.slot_log2 = 5;
+      try_enable(ch, s, "SLOT_LOG2 5");
+      s = good_setup(ch);
+      s.slot_log2 = 21;
+      try_enable(ch, s, "SLOT_LOG2 21");
+      s = good_setup(ch);
+      s.slot_count = 1;
+      try_enable(ch, s, "SLOT_COUNT 1");
+      s = good_setup(ch);
+      s.ring_base = 32'hFFFF_FC00;
+      s.slot_count = 5;
+      try_enable(ch, s, "a ring past 2^32");
+      s = good_setup(ch);
+      s.slot_log2 = 7;
+      try_enable(ch, s, "a record larger than its slot");
+
+      // Check that a good setup is still accepted
+      s = good_setup(ch);
+      env.configure(ch, s);
+      env.apb.read_check(R_CH_STATE, 32'h12, 32'hFF, "CH_STATE with channels 1 and 4");
+      env.disable_channel(ch);
+      env.disable_channel(1);
+    endtask
+
+    // Try a commit of a shadow set with one bad field on a disabled channel
+    task automatic try_commit(int ch, bit [31:0] fft, bit [31:0] hop, bit [31:0] det,
+                              bit expect_refused, string what);
+      bit err;
+      bit [31:0] events;
+      int model_ok;
+      bit [31:0] old_value;
+      env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
+      env.ch_read(ch, 8'h80, old_value);
+      env.ch_write(ch, C_FFT_CFG, fft);
+      env.ch_write(ch, C_HOP, hop);
+      env.ch_write(ch, C_DET_CFG, det);
+      model_ok = hth_m_commit(ch);
+      tb_log::check(model_ok == !expect_refused, $sformatf(
+                    "model %s a commit with %s", model_ok ? "accepts" : "refuses", what));
+      env.apb.write(ch_addr(ch, C_CTRL), 32'h2, err);
+      tb_log::check(err == expect_refused, $sformatf("commit with %s: PSLVERR %0d", what, err));
+      env.ch_read(ch, C_EVENTS, events);
+      tb_log::check(events[EV_CFG_ERR] == expect_refused, $sformatf(
+                    "commit with %s: CFG_ERR %0d", what, events[EV_CFG_ERR]));
+      env.apb.read_check(ch_addr(ch, 8'h80), expect_refused ? old_value : fft, '1, $sformatf(
+                         "committed FFT_CFG after a commit with %s", what));
+      env.apb.read_check(ch_addr(ch, C_CTRL), 0, 32'h2, "CTRL.COMMIT on a disabled channel");
+    endtask
+
+    task automatic check_bad_commits();
+      int ch = 2;
+      tb_log::info("registers: commits refused for their configuration");
+      try_commit(ch, fft_cfg_word(5, 0, 0, 0), 16, det_cfg_word(3, 0, 0, 0), 1, "LOG2N 5");
+      try_commit(ch, fft_cfg_word(13, 0, 0, 0), 8192, det_cfg_word(3, 0, 0, 0), 1, "LOG2N 13");
+      try_commit(ch, fft_cfg_word(8, 0, 0, 0), 63, det_cfg_word(3, 0, 0, 0), 1, "HOP below N/4");
+      try_commit(ch, fft_cfg_word(8, 0, 0, 0), 257, det_cfg_word(3, 0, 0, 0), 1, "HOP above N");
+      try_commit(ch, fft_cfg_word(8, 0, 0, 0), 64, det_cfg_word(2, 0, 0, 0), 1, "LOG2P 2");
+      try_commit(ch, fft_cfg_word(8, 0, 0, 0), 64, det_cfg_word(9, 0, 0, 0), 1,
+                 "LOG2P above LOG2N");
+      try_commit(ch, fft_cfg_word(8, 0, 0, 0), 64, det_cfg_word(3, 3, 0, 0), 1, "DETECTOR 3");
+      try_commit(ch, fft_cfg_word(8, 0, 0, 0), 64, det_cfg_word(3, 0, 5, 0), 1, "TRACE_MODE 5");
+      try_commit(ch, fft_cfg_word(8, 0, 0, 0), 64, det_cfg_word(3, 0, 2, 9), 1,
+                 "AVG_SHIFT 9 in block averaging");
+      try_commit(ch, fft_cfg_word(8, 0, 0, 61), 64, det_cfg_word(3, 0, 0, 0), 1,
+                 "WIN_BASE past the table");
+      try_commit(ch, fft_cfg_word(12, 0, 0, 1), 4096, det_cfg_word(3, 0, 0, 0), 1,
+                 "WIN_BASE 1 with 4096 points");
+      try_commit(ch, fft_cfg_word(8, 0, 3, 60), 64, det_cfg_word(8, 2, 1, 9), 0,
+                 "the largest base, AVG_SHIFT 9 in exponential averaging");
+      try_commit(ch, fft_cfg_word(12, 1, 1, 0), 1024, det_cfg_word(12, 1, 4, 0), 0,
+                 "4096 raw points");
+      restore_shadow(ch);
+    endtask
+
+    // Errors that need an enabled channel
+    task automatic check_running_errors();
+      int ch = 3;
+      tb_setup s = good_setup(ch);
+      bit [31:0] value;
+      bit [31:0] events;
+      bit err;
+      tb_log::info("registers: static writes, pending commits and table writes while enabled");
+      s.table_id = 1;
+      s.win_base = 4;
+      env.load_window(1, 4, 9, 2);
+      env.configure(ch, s);
+
+      // Static fields refuse writes while enabled
+      env.apb.write_check(ch_addr(ch, C_FS_PART), fs_part_word(40, 4), 1, "FS_PART while enabled");
+      env.apb.read_check(ch_addr(ch, C_FS_PART), fs_part_word(s.fs_base, s.fs_count), '1,
+                         "FS_PART after a refused write");
+      env.apb.write_check(ch_addr(ch, C_RING_CFG), ring_cfg_word(9, 4), 1,
+                          "RING_CFG while enabled");
+      env.apb.write_check(ch_addr(ch, C_CAP_SIZE), 32'h100, 1, "CAP_SIZE while enabled");
+      env.apb.read_check(ch_addr(ch, C_CAP_SIZE), 0, '1, "CAP_SIZE after a refused write");
+
+      // A second enable of a running channel is harmless
+      env.apb.read_check(R_CH_STATE, 32'h1 << ch, 32'hFF, "CH_STATE with channel 3");
+
+      // Table entries in use refuse writes, others take them
+      env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
+      env.apb.write_check(TABLE_BASE + 16'h1000 + 16'(2 * (128 + 6)), 32'h1111_2222, 1,
+                          "to table 1 entries in use");
+      expect_event(ch, EV_CFG_ERR, 1, "CFG_ERR after a table write in use");
+      env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
+      env.apb.write_check(TABLE_BASE + 16'h1000 + 16'(2 * 384), 32'h1111_2222, 0,
+                          "to table 1 entries next to those in use");
+      hth_m_table_write(1, 384, 32'h2222);
+      hth_m_table_write(1, 385, 32'h1111);
+      env.apb.write_check(TABLE_BASE + 16'h1000 + 16'(2 * 126), 32'h1111_2222, 0,
+                          "to table 1 entries below those in use");
+      hth_m_table_write(1, 126, 32'h2222);
+      hth_m_table_write(1, 127, 32'h1111);
+      env.apb.write_check(TABLE_BASE + 16'h0000 + 16'(2 * 130), 32'h3333_4444, 0, "to table 0");
+      hth_m_table_write(0, 130, 32'h4444);
+      hth_m_table_write(0, 131, 32'h3333);
+      expect_event(ch, EV_CFG_ERR, 0, "CFG_ERR after table writes not in use");
+      env.apb.write_check(MASK_BASE + 16'(2 * (512 * ch)), 32'hFFFF_FFFF, 0, "mask in use");
+      hth_m_mask_write(512 * ch, 32'hFFFF);
+      hth_m_mask_write(512 * ch + 1, 32'hFFFF);
+
+      // A pending commit refuses shadow writes until the next frame start
+      env.dig.cfg[ch].period = 2;
+      env.stream(ch, 700);
+      begin
+        bit [ 7:0] offsets[$] = '{C_DET_CFG};
+        bit [31:0] values [$] = '{det_cfg_word(6, 1, 0, 0)};
+        env.commit_running(ch, offsets, values);
+      end
+      env.ch_read(ch, C_CTRL, value);
+      tb_log::check(value[CTRL_COMMIT] && value[CTRL_ENABLE], $sformatf(
+                    "CTRL 0x%0h while a commit is pending", value));
+      env.ch_status(ch, value);
+      tb_log::check(value[ST_COMMIT_PENDING], $sformatf(
+                    "STATUS 0x%0h while a commit is pending", value));
+      env.apb.write_check(ch_addr(ch, C_HOP), 300, 1, "HOP while a commit is pending");
+      env.apb.write_check(ch_addr(ch, C_DET_CFG), det_cfg_word(5, 0, 0, 0), 1,
+                          "DET_CFG while a commit is pending");
+      env.apb.read_check(ch_addr(ch, C_DET_CFG), det_cfg_word(6, 1, 0, 0), '1,
+                         "DET_CFG after a refused write");
+      env.apb.read_check(ch_addr(ch, 8'h88), s.det_cfg(), '1, "committed DET_CFG while pending");
+      env.stream(ch, 1024);
+      env.wait_cycles(50);
+      env.ch_status(ch, value);
+      tb_log::check(!value[ST_COMMIT_PENDING], $sformatf(
+                    "STATUS 0x%0h after the next frame start", value));
+      env.apb.read_check(ch_addr(ch, 8'h88), det_cfg_word(6, 1, 0, 0), '1,
+                         "committed DET_CFG after the frame start");
+      env.sb.track[ch].advance();
+      env.wait_records(ch, env.sb.track[ch].records_expected);
+
+      // A running commit that fails its checks changes nothing
+      env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
+      begin
+        bit [ 7:0] offsets[$] = '{C_HOP};
+        bit [31:0] values [$] = '{32'd100};
+        env.commit_running(ch, offsets, values, 1);
+      end
+      expect_event(ch, EV_CFG_ERR, 1, "CFG_ERR after a refused running commit");
+      env.ch_status(ch, value);
+      tb_log::check(!value[ST_COMMIT_PENDING], "commit pending after a refused commit");
+      env.ch_write(ch, C_HOP, 256);
+      env.disable_channel(ch);
+
+      // Static fields take writes again once the drain is over
+      env.apb.write_check(ch_addr(ch, C_FS_PART), fs_part_word(40, 4), 0,
+                          "FS_PART after the drain");
+    endtask
+  endclass
+
+  // Commits at frame starts with and without a change of grid
+  class test_commit extends tb_test;
+    function new(tb_env env);
+      super.new(env, "commit");
+      tb_log::watchdog = 1_500_000;
+    endfunction
+
+    task automatic commit(int ch, bit [7:0] offsets[$], bit [31:0] values[$], string what);
+      bit [31:0] status;
+      tb_log::info($sformatf("commit: %s at sample %0d", what, env.sb.track[ch].stream_len()));
+      env.commit_running(ch, offsets, values);
+      env.ch_status(ch, status);
+      tb_log::check(status[ST_COMMIT_PENDING], $sformatf(
+                    "commit: %s not pending old_value the next frame start", what));
+    endtask
+
+    task automatic body();
+      int ch = 1;
+      tb_setup s = new(ch);
+      bit [31:0] value;
+      int unsigned want;
+      s.log2n = 9;
+      s.hop = 256;
+      s.log2p = 6;
+      s.detector = 0;
+      s.trace_mode = 0;
+      s.table_id = 0;
+      s.slot_log2 = 14;
+      s.slot_count = 6;
+      s.fs_count = 16;
+      env.load_window(0, 0, 10, 1);
+      env.load_window(2, 16, 10, 2);
+      env.load_window(3, 0, 9, 3);
+      env.configure(ch, s);
+      env.dig.cfg[ch].period = 3;
+      env.dig.cfg[ch].pattern = PAT_TONE;
+      env.dig.cfg[ch].noise = 20;
+      env.dig.cfg[ch].stamp_mode = TS_CHANNEL;
+      env.dig.cfg[ch].stamp_base = 64'h0123_4567_89AB_CDEF;
+      env.stream(ch, 1000);
+      commit(ch, '{C_DET_CFG}, '{det_cfg_word(7, 2, 1, 2)}, "detector and trace mode");
+      env.stream(ch, 1300);
+      commit(ch, '{C_FFT_CFG}, '{fft_cfg_word(9, 0, 3, 0)}, "window table");
+      env.stream(ch, 901);
+      commit(ch, '{C_HOP}, '{32'd384}, "HOP");
+      env.stream(ch, 1777);
+      commit(ch, '{C_FFT_CFG, C_HOP, C_DET_CFG},
+             '{fft_cfg_word(10, 0, 2, 16), 32'd300, det_cfg_word(8, 0, 3, 0)}, "N and HOP");
+      env.stream(ch, 2500);
+      commit(ch, '{C_FFT_CFG, C_HOP}, '{fft_cfg_word(10, 1, 0, 0), 32'd1024}, "raw records");
+      env.stream(ch, 3000);
+      commit(ch, '{C_FFT_CFG, C_HOP, C_DET_CFG},
+             '{fft_cfg_word(9, 0, 0, 0), 32'd128, det_cfg_word(5, 2, 2, 1)}, "block average");
+      env.stream(ch, 1500);
+
+      // Restart the trace once every finished frame has its record
+      env.sb.track[ch].advance();
+      env.wait_records(ch, env.sb.track[ch].records_expected);
+      env.wait_cycles(2000);
+      begin
+        tb_cfg_event e = new();
+        e.at = env.sb.track[ch].next_start;
+        e.restart = 1;
+        tb_log::info($sformatf("commit: trace restart, first open frame at sample %0d", e.at));
+        env.apb.wr(ch_addr(ch, C_CTRL), 32'h5);
+        env.apb.read_check(ch_addr(ch, C_CTRL), 32'h1, 32'h7, "CTRL after RESTART");
+        env.sb.track[ch].events.push_back(e);
+      end
+      env.stream(ch, 1200);
+
+      // Check that every frame of the new grids gave a record with no gap
+      env.sb.track[ch].advance();
+      want = env.sb.track[ch].records_expected;
+      env.wait_records(ch, want);
+      tb_log::check_eq(env.sb.track[ch].commits_applied, 6, "commit: commits taken");
+      tb_log::check_eq(env.sb.missing[ch], 0, "commit: records missing");
+      tb_log::check_eq(env.sb.matched[ch], want, "commit: records matched");
+      expect_counter(ch, C_FRAMES, env.sb.track[ch].seq, "FRAMES");
+      expect_counter(ch, C_FRAME_DROPS, 0, "FRAME_DROPS");
+      env.apb.read_check(ch_addr(ch, 8'h84), 128, '1, "committed HOP at the end");
+      env.disable_channel(ch);
+    endtask
+  endclass
+
+  task automatic run(string name, tb_env env);
+    tb_test test;
+    case (name)
+      "one_channel": begin
+        test_one_channel t = new(env);
+        test = t;
+      end
+      "sqnr_4096": begin
+        test_sqnr t = new(env);
+        test = t;
+      end
+      "rate_80msps": begin
+        test_rate t = new(env);
+        test = t;
+      end
+      "axi_stress": begin
+        test_axi t = new(env);
+        test = t;
+      end
+      "ring_full": begin
+        test_ring_full t = new(env);
+        test = t;
+      end
+      "reset": begin
+        test_reset t = new(env);
+        test = t;
+      end
+      "registers": begin
+        test_regs t = new(env);
+        test = t;
+      end
+      "commit": begin
+        test_commit t = new(env);
+        test = t;
+      end
+      default: begin
+        tb_log::test_name = name;
+        tb_log::error($sformatf("no test named '%s' (+test=NAME)", name));
+        tb_log::close(0);
+        $finish;
+      end
+    endcase
+    test.run();
+  endtask
+endpackage
