@@ -64,8 +64,8 @@ module hth_bfly
   acc_t [LANES-1:0] mul3_r;
   cplx_t [LANES-1:0] out_nxt;
   cplx_t [LANES-1:0] out_r;
-  logic signed [ACC_W-1:0] round_const;
-  logic [SHIFT_W:0] drop;
+  logic signed [ACC_W-1:0] round_const_r;
+  logic [SHIFT_W:0] drop_r;
 
   // Control pipeline
   always_ff @(posedge i_clk) begin
@@ -183,26 +183,28 @@ module hth_bfly
     end
   end
 
-  // Multiply stage 3: join the halves and add half an output step
-  assign round_const = ACC_W'(1) << (6'd15 + 6'(i_shift));
+  // Decode the stage shift a cycle ahead, off the multiply path
+  always_ff @(posedge i_clk) begin
+    round_const_r <= ACC_W'(1) << (6'd15 + 6'(i_shift));
+    drop_r        <= 6'd16 + 6'(i_shift);
+  end
 
+  // Multiply stage 3: join the halves and add half an output step
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       mul3_r[lane].re <= (ACC_W'(mul2_r[lane].re_hi) <<< HALF_W) + ACC_W'(mul2_r[lane].re_lo)
-          + round_const;
+          + round_const_r;
       mul3_r[lane].im <= (ACC_W'(mul2_r[lane].im_hi) <<< HALF_W) + ACC_W'(mul2_r[lane].im_lo)
-          + round_const;
+          + round_const_r;
     end
   end
 
   // Round: drop 16 + sh bits
-  assign drop = 6'd16 + 6'(i_shift);
-
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       out_nxt[lane] = '{
-          re: DATA_W'(mul3_r[lane].re >>> drop),
-          im: DATA_W'(mul3_r[lane].im >>> drop)
+          re: DATA_W'(mul3_r[lane].re >>> drop_r),
+          im: DATA_W'(mul3_r[lane].im >>> drop_r)
       };
     end
   end
@@ -214,7 +216,7 @@ module hth_bfly
   assign o_valid      = out_valid_r;
   assign o_last       = out_last_r;
   assign o_lane       = out_r;
-  assign o_shift_busy = mul2_valid_r || mul3_valid_r;
+  assign o_shift_busy = mul1_valid_r || mul2_valid_r || mul3_valid_r;
 
   // Growth measurement: m(I,Q) = max + ((7 min + 15) >> 4), then the maximum
   logic mag_valid_r, bnd_valid_r, tree_valid_r;
@@ -304,8 +306,8 @@ module hth_bfly
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       longint re_full, im_full;
-      re_full = longint'(mul3_r[lane].re) >>> drop;
-      im_full = longint'(mul3_r[lane].im) >>> drop;
+      re_full = longint'(mul3_r[lane].re) >>> drop_r;
+      im_full = longint'(mul3_r[lane].im) >>> drop_r;
       fits[lane] = (re_full >= -longint'(DATA_MAX)) && (re_full <= longint'(DATA_MAX))
           && (im_full >= -longint'(DATA_MAX)) && (im_full <= longint'(DATA_MAX));
     end

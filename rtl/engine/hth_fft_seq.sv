@@ -678,9 +678,9 @@ module hth_fft_seq
       (rd_en_r || (wr_en_r && wr_late_r)) |-> !res_held_r)
   else $error("hth_fft_seq %0d: stage 2 or later runs while a result is held", ENG_ID);
 
-  // The shift changes only between stages
+  // The butterfly samples the shift while a group is in its multiply stages
   a_shift_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bf_shift_busy |-> $stable(shift_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bf_shift_busy |=> $stable(shift_r))
   else $error("hth_fft_seq %0d: shift changed under a stage", ENG_ID);
 
   a_bound_in_time :
