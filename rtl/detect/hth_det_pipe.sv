@@ -50,8 +50,6 @@ module hth_det_pipe
 
   localparam int unsigned LOG_LAT = 5;
   localparam int unsigned ROW_W = LOG2N_MAX - 3;
-  localparam int unsigned LVL_W = TVAL_W + 3;
-  localparam int unsigned ACC_W = TVAL_W + 9;
   localparam int unsigned WB_DELAY = 3;
   localparam int unsigned TRIG_WAIT_MAX = 15;
   localparam int unsigned WQ_DEPTH = 5;
@@ -115,35 +113,8 @@ module hth_det_pipe
   logic        [      LOG_LAT:0][         ROW_W-1:0] ctl_row_r;
   logic        [      LANES-1:0][        TVAL_W-1:0] log_val;
 
-  // Decimation
-  logic        [            3:0][         LVL_W-1:0] pair_val;
-  logic        [            1:0][         LVL_W-1:0] quad_val;
-  logic        [      LVL_W-1:0]                     oct_val;
-  logic        [      LANES-1:0][         LVL_W-1:0] lvl_val;
-  logic        [      LANES-1:0][         LVL_W-1:0] d1_val_r;
-  logic                                              d1_valid_r;
-  logic                                              d1_last_r;
-  logic        [      ROW_W-1:0]                     d1_row_r;
-  logic        [      ROW_W-1:0]                     grp_mask;
-  logic                                              grp_first;
-  logic                                              grp_last;
-  logic        [      ACC_W-1:0]                     acc_r;
-  logic        [      ACC_W-1:0]                     acc_nxt;
-  logic        [      LANES-1:0][        TVAL_W-1:0] pts;
-  logic                                              pts_valid;
-  logic        [      LANES-1:0][        TVAL_W-1:0] d2_pts_r;
-  logic                                              d2_valid_r;
-  logic                                              d2_last_r;
-  logic        [            1:0]                     d2_kcode_r;
-  logic        [            1:0]                     kcode;
-
-  // Word assembly
-  logic        [      LANES-1:1][        TVAL_W-1:0] word_r;
-  logic        [      LANES-1:0][        TVAL_W-1:0] word_nxt;
-  logic        [            3:0]                     fill_r;
-  logic        [            3:0]                     npts;
+  // Word queue
   logic                                              word_done;
-  logic        [WORD_ADDR_W-1:0]                     word_idx_r;
   word_t                                             wq_in;
   word_t                                             wq_head;
   logic                                              wq_ready;
@@ -330,147 +301,24 @@ module hth_det_pipe
     );
   end
 
-  // Reduce groups of two, four and eight bins
-  function automatic logic [LVL_W-1:0] combine(input det_mode_e mode, input logic [LVL_W-1:0] a,
-                                               input logic [LVL_W-1:0] b);
-    case (mode)
-      DET_PEAK:    return (b > a) ? b : a;
-      DET_AVERAGE: return a + b;
-      default:     return a;
-    endcase
-  endfunction
-
-  always_comb begin
-    for (int i = 0; i < 4; i++) begin
-      pair_val[i] = combine(det_mode_r, LVL_W'(log_val[2*i]), LVL_W'(log_val[2*i+1]));
-    end
-    for (int i = 0; i < 2; i++) begin
-      quad_val[i] = combine(det_mode_r, pair_val[2*i], pair_val[2*i+1]);
-    end
-    oct_val = combine(det_mode_r, quad_val[0], quad_val[1]);
-    lvl_val = '0;
-    case (log2d_r)
-      4'd0: begin
-        for (int i = 0; i < LANES; i++) begin
-          lvl_val[i] = LVL_W'(log_val[i]);
-        end
-      end
-      4'd1: begin
-        for (int i = 0; i < 4; i++) begin
-          lvl_val[i] = pair_val[i];
-        end
-      end
-      4'd2: begin
-        lvl_val[0] = quad_val[0];
-        lvl_val[1] = quad_val[1];
-      end
-      default: lvl_val[0] = oct_val;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d1_valid_r <= 1'b0;
-    end else begin
-      d1_valid_r <= ctl_valid_r[LOG_LAT];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    d1_val_r  <= lvl_val;
-    d1_last_r <= ctl_last_r[LOG_LAT];
-    d1_row_r  <= ctl_row_r[LOG_LAT];
-  end
-
-  // Accumulate over rows when a point spans more than one row
-  assign grp_mask  = ROW_W'((1 << (log2d_r - 4'd3)) - 1);
-  assign grp_first = (d1_row_r & grp_mask) == '0;
-  assign grp_last  = (d1_row_r & grp_mask) == grp_mask;
-
-  always_comb begin
-    if (grp_first) begin
-      acc_nxt = ACC_W'(d1_val_r[0]);
-    end else begin
-      case (det_mode_r)
-        DET_PEAK:    acc_nxt = (ACC_W'(d1_val_r[0]) > acc_r) ? ACC_W'(d1_val_r[0]) : acc_r;
-        DET_AVERAGE: acc_nxt = acc_r + ACC_W'(d1_val_r[0]);
-        default:     acc_nxt = acc_r;
-      endcase
-    end
-  end
-
-  always_comb begin
-    pts = '0;
-    if (log2d_r <= 4'd3) begin
-      for (int i = 0; i < LANES; i++) begin
-        pts[i] = (det_mode_r == DET_AVERAGE) ? TVAL_W'(d1_val_r[i] >> log2d_r) :
-            TVAL_W'(d1_val_r[i]);
-      end
-      pts_valid = d1_valid_r;
-      kcode = (log2d_r == 4'd3) ? 2'd0 : 2'(2'd3 - log2d_r[1:0]);
-    end else begin
-      pts[0] = (det_mode_r == DET_AVERAGE) ? TVAL_W'(acc_nxt >> log2d_r) : TVAL_W'(acc_nxt);
-      pts_valid = d1_valid_r && grp_last;
-      kcode = 2'd0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d2_valid_r <= 1'b0;
-    end else begin
-      d2_valid_r <= pts_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (d1_valid_r) begin
-      acc_r <= acc_nxt;
-    end
-    d2_pts_r   <= pts;
-    d2_last_r  <= d1_last_r;
-    d2_kcode_r <= kcode;
-  end
-
-  // Shift points into eight-point words
-  assign npts = 4'd1 << d2_kcode_r;
-  always_comb begin
-    case (d2_kcode_r)
-      2'd3:    word_nxt = d2_pts_r;
-      2'd2:    word_nxt = {d2_pts_r[3:0], word_r[7:4]};
-      2'd1:    word_nxt = {d2_pts_r[1:0], word_r[7:2]};
-      default: word_nxt = {d2_pts_r[0], word_r[7:1]};
-    endcase
-  end
-  assign word_done   = d2_valid_r && (fill_r + npts == 4'd8);
-
-  assign wq_in.addr  = word_base_r + word_idx_r;
-  assign wq_in.first = (word_idx_r == '0);
-  assign wq_in.last  = d2_last_r;
-  assign wq_in.value = word_nxt;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_r     <= '0;
-      word_idx_r <= '0;
-    end else begin
-      if (o_start) begin
-        fill_r     <= '0;
-        word_idx_r <= '0;
-      end else if (d2_valid_r) begin
-        fill_r <= word_done ? '0 : fill_r + npts;
-        if (word_done) begin
-          word_idx_r <= word_idx_r + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (d2_valid_r) begin
-      word_r <= word_nxt[LANES-1:1];
-    end
-  end
+  // Decimate to eight-point words
+  hth_det_decim u_decim (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (o_start),
+      .i_valid     (ctl_valid_r[LOG_LAT]),
+      .i_last      (ctl_last_r[LOG_LAT]),
+      .i_row       (ctl_row_r[LOG_LAT]),
+      .i_log       (log_val),
+      .i_log2d     (log2d_r),
+      .i_det_mode  (det_mode_r),
+      .i_word_base (word_base_r),
+      .o_word_valid(word_done),
+      .o_word_addr (wq_in.addr),
+      .o_word_first(wq_in.first),
+      .o_word_last (wq_in.last),
+      .o_word      (wq_in.value)
+  );
 
   // A word waits up to four cycles for its group's slot, one of them to enter the queue
   hth_fifo #(

@@ -65,6 +65,7 @@ module hth_dma_src
   logic                          accept;
   logic                          keep;
   logic                          ram_we;
+  logic        [ AXI_DATA_W-1:0] wr_data_r;
 
   // Queue pointers and counts
   logic        [      PTR_W-1:0] wr_ptr_r;
@@ -136,9 +137,29 @@ module hth_dma_src
   assign o_stg_beats = stg_beat_r.beats;
 
   // Keep or drop the beat, the record decision coming from its first beat
-  assign keep        = stg_beat_r.first ? i_stg_keep : !drop_r;
-  assign ram_we      = stg_valid_r && keep;
-  assign desc_push   = o_stg_first && i_stg_keep;
+  assign keep = stg_beat_r.first ? i_stg_keep : !drop_r;
+
+  // Register the decision before the queue write, which keeps the slot chain off the RAM pins
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_we    <= 1'b0;
+      desc_push <= 1'b0;
+    end else begin
+      ram_we    <= stg_valid_r && keep;
+      desc_push <= o_stg_first && i_stg_keep;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stg_valid_r && keep) begin
+      wr_data_r <= stg_beat_r.data;
+    end
+    if (o_stg_first && i_stg_keep) begin
+      desc_wdata.ch    <= stg_beat_r.ch;
+      desc_wdata.idx   <= i_stg_idx;
+      desc_wdata.beats <= stg_beat_r.beats;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,7 +180,7 @@ module hth_dma_src
       .o_rdata(o_rd_data),
       .i_we   (ram_we),
       .i_waddr(wr_ptr_r),
-      .i_wdata(stg_beat_r.data)
+      .i_wdata(wr_data_r)
   );
 
   // Count accepted beats until they are read, dropped ones until decided
@@ -206,11 +227,8 @@ module hth_dma_src
   end
 
   // Descriptor queue
-  assign desc_wdata.ch    = stg_beat_r.ch;
-  assign desc_wdata.idx   = i_stg_idx;
-  assign desc_wdata.beats = stg_beat_r.beats;
-  assign desc_pop         = (load_state_r == LD_IDLE) && !rec_active_r && (desc_count_r != '0);
-  assign desc_out         = desc_t'(desc_rdata);
+  assign desc_pop = (load_state_r == LD_IDLE) && !rec_active_r && (desc_count_r != '0);
+  assign desc_out = desc_t'(desc_rdata);
 
   hth_ram_tp #(
       .DEPTH(DESC_DEPTH),

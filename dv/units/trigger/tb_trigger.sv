@@ -1,0 +1,207 @@
+// Mask trigger testbench
+
+module tb_trigger;
+  import hth_pkg::*;
+
+  localparam int unsigned WATCHDOG = 200_000;
+  localparam int unsigned FRAMES = 400;
+
+  logic                    clk;
+  logic                    rst_n;
+  trig_pt_t  [NUM_ENG-1:0] trig_pt;
+  trig_res_t [NUM_ENG-1:0] trig_res;
+  logic      [ NUM_CH-1:0] rearm;
+  logic      [ NUM_CH-1:0] fired;
+  ch_evt_t   [ NUM_CH-1:0] evt;
+
+  hth_trigger dut (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_trig_pt (trig_pt),
+      .o_trig_res(trig_res),
+      .i_rearm   (rearm),
+      .o_fired   (fired),
+      .o_evt     (evt)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  int unsigned cycle;
+  int unsigned errors;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  // Reference state, with the points of each frame and its last point's cycle
+  typedef struct {
+    int unsigned ch;
+    bit hit;
+    bit armed;
+  } pend_t;
+
+  pend_t                    pend         [NUM_ENG] [$];
+  int unsigned              last_at      [NUM_ENG] [$];
+  bit                       fired_ref    [ NUM_CH];
+  int unsigned              fires_ref    [ NUM_CH];
+  int unsigned              fires_seen   [ NUM_CH];
+  int unsigned              n_hits;
+  int unsigned              n_fires;
+  int unsigned              n_same_cycle;
+  int unsigned              max_latency;
+  int                       busy_ch      [NUM_ENG];
+  logic        [NUM_CH-1:0] rearm_prev;
+
+  // A result seen now was decided at the previous edge from the status seen then
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rearm_prev <= '0;
+    end else begin
+      bit fire_now[NUM_CH];
+      for (int c = 0; c < NUM_CH; c++) fire_now[c] = 1'b0;
+      for (int e = 0; e < NUM_ENG; e++) begin
+        if (trig_pt[e].valid && trig_pt[e].last) last_at[e].push_back(cycle);
+        if (trig_res[e].valid) begin
+          pend_t p;
+          bit fire;
+          int unsigned lat;
+          if (pend[e].size() == 0 || last_at[e].size() == 0) begin
+            fail($sformatf("pipeline %0d: unexpected result", e));
+            continue;
+          end
+          p   = pend[e].pop_front();
+          lat = cycle - last_at[e].pop_front();
+          if (lat > max_latency) max_latency = lat;
+          if (lat > 8)
+            fail($sformatf("pipeline %0d: result %0d cycles after the last point", e, lat));
+          fire = p.armed && p.hit && !fired_ref[p.ch];
+          if (trig_res[e].hit != (p.armed && p.hit) || trig_res[e].fired != fire)
+            fail($sformatf(
+                 "pipeline %0d ch %0d: result h%0d f%0d, expected h%0d f%0d",
+                 e,
+                 p.ch,
+                 trig_res[e].hit,
+                 trig_res[e].fired,
+                 p.armed && p.hit,
+                 fire
+                 ));
+          if (fire) begin
+            fire_now[p.ch] = 1'b1;
+            fires_ref[p.ch]++;
+            n_fires++;
+          end
+          if (p.armed && p.hit) n_hits++;
+        end
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (rearm_prev[c] && fire_now[c]) n_same_cycle++;
+        fired_ref[c] = (fired_ref[c] && !rearm_prev[c]) || fire_now[c];
+        if (evt[c].trigger) fires_seen[c]++;
+        if (fired[c] != fired_ref[c])
+          fail($sformatf("ch %0d fired %0d, expected %0d", c, fired[c], fired_ref[c]));
+      end
+      rearm_prev <= rearm;
+    end
+  end
+
+  // Frames: random points, masks near the values, random gaps
+  task automatic run_pipe(int unsigned e);
+    for (int f = 0; f < FRAMES / NUM_ENG; f++) begin
+      int unsigned ch, points, level;
+      bit armed, hit;
+      do ch = $urandom % NUM_CH; while (busy_ch[1-e] == int'(ch));
+      busy_ch[e] = ch;
+      points = 1 << (3 + $urandom % 6);
+      armed = ($urandom % 4) != 0;
+      level = $urandom % 65536;
+      hit = 1'b0;
+      for (int j = 0; j < int'(points); j++) begin
+        int unsigned v, m;
+        @(negedge clk);
+        v = level + ($urandom % 64);
+        m = level + 40 + ($urandom % 40) + (($urandom % 16) == 0 ? 0 : 30);
+        if (m > 65535) m = 65535;
+        if (v > 65535) v = 65535;
+        if (v > m) hit = 1'b1;
+        trig_pt[e].valid = 1'b1;
+        trig_pt[e].ch = CH_W'(ch);
+        trig_pt[e].armed = armed;
+        trig_pt[e].last = (j == int'(points) - 1);
+        trig_pt[e].value = TVAL_W'(v);
+        trig_pt[e].mask = MASK_W'(m);
+        if (($urandom % 5) == 0) begin
+          @(negedge clk);
+          trig_pt[e].valid = 1'b0;
+        end
+      end
+      pend[e].push_back('{ch: ch, hit: hit, armed: armed});
+      @(negedge clk);
+      trig_pt[e].valid = 1'b0;
+      busy_ch[e] = -1;
+      repeat ($urandom % 4) @(negedge clk);
+    end
+  endtask
+
+  // Rearm channels now and then
+  bit stop_rearm;
+  task automatic run_rearm();
+    while (!stop_rearm) begin
+      @(negedge clk);
+      rearm = '0;
+      if (($urandom % 30) == 0) rearm[$urandom%NUM_CH] = 1'b1;
+    end
+    rearm = '0;
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    trig_pt = '0;
+    rearm = '0;
+    busy_ch[0] = -1;
+    busy_ch[1] = -1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      fired_ref[c]  = 0;
+      fires_ref[c]  = 0;
+      fires_seen[c] = 0;
+    end
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    $display("running %0d frames on two pipelines", FRAMES);
+    fork
+      run_rearm();
+    join_none
+    fork
+      run_pipe(0);
+      run_pipe(1);
+    join
+    repeat (20) @(posedge clk);
+    stop_rearm = 1'b1;
+    repeat (4) @(posedge clk);
+    for (int c = 0; c < NUM_CH; c++)
+    if (fires_seen[c] != fires_ref[c])
+      fail($sformatf("ch %0d trigger events %0d, expected %0d", c, fires_seen[c], fires_ref[c]));
+    if (pend[0].size() + pend[1].size() != 0) fail("results missing");
+    if (n_same_cycle == 0) $display("note: no rearm met a fire in the same cycle");
+    if (n_fires == 0 || n_hits <= n_fires) fail("firings and repeat hits not both exercised");
+    $display("hits %0d, firings %0d, rearm and fire in one cycle %0d", n_hits, n_fires,
+             n_same_cycle);
+    $display("RESULT trig_result_latency %0d cycles (target at most 8 after the last point)",
+             max_latency);
+    if (errors == 0) $display("TEST PASSED trigger: %0d frames", FRAMES);
+    else $display("TEST FAILED trigger: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
