@@ -14,6 +14,7 @@ module tb_engine;
   import "DPI-C" function int hth_m_fft_re(input int k);
   import "DPI-C" function int hth_m_fft_im(input int k);
   import "DPI-C" function int hth_m_fft_bexp();
+  import "DPI-C" function int hth_m_fft_shift(input int s);
   import "DPI-C" function int hth_m_twiddle_re(input int i);
   import "DPI-C" function int hth_m_twiddle_im(input int i);
 
@@ -167,6 +168,14 @@ module tb_engine;
       f.im[k] = hth_m_fft_im(k);
     end
     f.bexp = hth_m_fft_bexp();
+
+    // Check that the full-scale square waves grow in every stage
+    if (kind == DATA_NYQUIST || kind == DATA_DC) begin
+      for (int s = 2; s <= (log2n + 1) / 2; s++) begin
+        if (hth_m_fft_shift(s) == 0)
+          fail($sformatf("N=%0d square wave: no growth in stage %0d", n, s));
+      end
+    end
     f.desc = '0;
     f.desc.ch = CH_W'($urandom);
     f.desc.seq = SEQ_W'(frames_sent);
