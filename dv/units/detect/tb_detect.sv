@@ -492,6 +492,27 @@ module tb_detect;
     end
   endtask
 
+  // Last row of each trace frame, for the turnaround to its last record beat
+  int unsigned tail_row_at[NUM_ENG];
+  int unsigned tail_seq   [NUM_ENG];
+  bit          tail_armed [NUM_ENG];
+  bit          tail_open  [NUM_ENG];
+  int unsigned tail_min   [      2];
+  int unsigned tail_max   [      2];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < NUM_ENG; e++) begin
+        if (ul_valid[e] && ul_ready[e] && ul_last[e] && !ul_info[e].desc.cfg.out_raw) begin
+          tail_row_at[e] = cycle;
+          tail_seq[e] = ul_info[e].desc.seq;
+          tail_armed[e] = ul_info[e].desc.cfg.arm;
+          tail_open[e] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Record sink with the queue's flow control
   int unsigned sink_count[NUM_ENG];
   int unsigned drain_pct;
@@ -545,6 +566,13 @@ module tb_detect;
                      ));
             end
             if (pos == x.beats.size() - 1) begin
+              if (tail_open[e] && x.seq == tail_seq[e] && drain_pct == 100) begin
+                int unsigned t;
+                t = cycle - tail_row_at[e];
+                if (t < tail_min[tail_armed[e]]) tail_min[tail_armed[e]] = t;
+                if (t > tail_max[tail_armed[e]]) tail_max[tail_armed[e]] = t;
+              end
+              tail_open[e] = 1'b0;
               void'(expect_q[e].pop_front());
               rec_pos[e] <= 0;
             end else begin
@@ -653,7 +681,9 @@ module tb_detect;
       ch_used[c] = 0;
     end
     for (int e = 0; e < NUM_ENG; e++) rec_pos[e] = 0;
-    rate_slowest_rows   = 1;
+    tail_min = '{32'hFFFF_FFFF, 32'hFFFF_FFFF};
+    tail_max = '{0, 0};
+    rate_slowest_rows = 1;
     rate_slowest_cycles = 1;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -692,6 +722,9 @@ module tb_detect;
     if (n_raw == 0) fail("no raw record");
     $display("frames %0d, records %0d, raw %0d, mask hits %0d, firings %0d", n_frames, n_records,
              n_raw, n_hits, n_fires);
+    $display(
+        "note: last row to last record beat of a trace frame, %0d to %0d cycles, armed %0d to %0d",
+        tail_min[0], tail_max[0], tail_min[1], tail_max[1]);
     $display("RESULT det_row_rate %0d/%0d rows/cycle (target 1 row of eight bins a cycle)",
              rate_slowest_rows, rate_slowest_cycles);
     if (rate_slowest_rows != rate_slowest_cycles)
