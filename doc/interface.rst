@@ -262,8 +262,13 @@ magnitude is at most 2^32. ``T(0)`` is (65536, 0). Every component fits in 18
 bits.
 
 The product ``y * T`` is exact: ``(yr*Tr - yi*Ti) + j (yr*Ti + yi*Tr)``. The one
-rounding of a stage is ``R(v, sh) = (v + 2^(15+sh)) >> (16 + sh)`` on each
-component, which rounds to nearest with halves towards plus infinity.
+rounding of a stage, ``R(v, sh)``, divides each component by ``2^(16+sh)`` and
+rounds to nearest with ties to even. With ``q = (v + 2^(15+sh)) >> (16 + sh)``,
+R is q, except that when the low ``16 + sh`` bits of ``v + 2^(15+sh)`` are all
+zero (a tie) the least significant bit of q is cleared. Ties to even keep the
+rounding free of bias. Rounding halves upwards would add a constant error that
+the later stages gather into a few bins, which costs about 3 dB of SQNR on the
+multitone of the verification plan.
 
 Block floating point
 ~~~~~~~~~~~~~~~~~~~~
