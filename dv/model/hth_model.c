@@ -167,7 +167,13 @@ void hth_m_fft_put(int idx, int re, int im) {
   fft_in[idx][1] = im;
 }
 
-static int64_t stage_round(int64_t v, int sh) { return asr(v + ((int64_t)1 << (15 + sh)), 16 + sh); }
+static int64_t stage_round(int64_t v, int sh) {
+  int64_t biased = v + ((int64_t)1 << (15 + sh));
+  int64_t q = asr(biased, 16 + sh);
+  int64_t low = biased & (((int64_t)1 << (16 + sh)) - 1);
+  /* A tie rounds to the even neighbour */
+  return low == 0 ? q & ~(int64_t)1 : q;
+}
 
 static int bound_m(int64_t re, int64_t im) {
   int64_t a = iabs64(re);

@@ -27,6 +27,14 @@ def twiddles(exact):
     return re, im
 
 
+def round_even(value, drop):
+    """Round to nearest with ties to even, dropping drop bits."""
+    biased = value + (1 << (drop - 1))
+    quotient = biased >> drop
+    tie = (biased & ((1 << drop) - 1)) == 0
+    return np.where(tie, quotient & ~1, quotient)
+
+
 def butterflies(parts, radix):
     a = parts
     if radix == 2:
@@ -68,11 +76,11 @@ def transform(p_re, p_im, log2n, exact_twiddles=False, rounding=True):
             v_re = y_re * t_re[index] - y_im * t_im[index]
             v_im = y_re * t_im[index] + y_im * t_re[index]
             if integer:
-                out_re[:, k, :] = (v_re + (1 << (15 + shift))) >> (16 + shift)
-                out_im[:, k, :] = (v_im + (1 << (15 + shift))) >> (16 + shift)
+                out_re[:, k, :] = round_even(v_re, 16 + shift)
+                out_im[:, k, :] = round_even(v_im, 16 + shift)
             elif rounding:
-                out_re[:, k, :] = np.floor(v_re / 2.0 ** (16 + shift) + 0.5)
-                out_im[:, k, :] = np.floor(v_im / 2.0 ** (16 + shift) + 0.5)
+                out_re[:, k, :] = np.round(v_re / 2.0 ** (16 + shift))
+                out_im[:, k, :] = np.round(v_im / 2.0 ** (16 + shift))
             else:
                 out_re[:, k, :] = v_re / 2.0 ** (16 + shift)
                 out_im[:, k, :] = v_im / 2.0 ** (16 + shift)
