@@ -66,6 +66,7 @@ module hth_bfly
   cplx_t [LANES-1:0] out_r;
   logic signed [ACC_W-1:0] round_const_r;
   logic [SHIFT_W:0] drop_r;
+  logic [ACC_W-1:0] low_mask_r;
 
   // Control pipeline
   always_ff @(posedge i_clk) begin
@@ -187,6 +188,7 @@ module hth_bfly
   always_ff @(posedge i_clk) begin
     round_const_r <= ACC_W'(1) << (6'd15 + 6'(i_shift));
     drop_r        <= 6'd16 + 6'(i_shift);
+    low_mask_r    <= (ACC_W'(1) << (6'd16 + 6'(i_shift))) - ACC_W'(1);
   end
 
   // Multiply stage 3: join the halves and add half an output step
@@ -199,12 +201,20 @@ module hth_bfly
     end
   end
 
-  // Round: drop 16 + sh bits
+  // Round: drop 16 + sh bits, and clear the result's lowest bit on a tie
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
+      logic [DATA_W-1:0] re_q;
+      logic [DATA_W-1:0] im_q;
+      logic              re_tie;
+      logic              im_tie;
+      re_q = DATA_W'(mul3_r[lane].re >>> drop_r);
+      im_q = DATA_W'(mul3_r[lane].im >>> drop_r);
+      re_tie = (mul3_r[lane].re & low_mask_r) == '0;
+      im_tie = (mul3_r[lane].im & low_mask_r) == '0;
       out_nxt[lane] = '{
-          re: DATA_W'(mul3_r[lane].re >>> drop_r),
-          im: DATA_W'(mul3_r[lane].im >>> drop_r)
+          re: {re_q[DATA_W-1:1], re_q[0] & !re_tie},
+          im: {im_q[DATA_W-1:1], im_q[0] & !im_tie}
       };
     end
   end
