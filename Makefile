@@ -23,7 +23,7 @@ all: lint test elab
 lint:
 	@mkdir -p $(BUILD)/lint
 	@echo "lint: $(RTL_F) with Verilator"
-	@$(call LINT_VERILATOR,$(TOP),-f rtl/lint.vlt -f $(RTL_F)) 2>&1 | tee $(BUILD)/lint/verilator.log; \
+	@$(call LINT_VERILATOR,$(TOP),rtl/lint.vlt -f $(RTL_F)) 2>&1 | tee $(BUILD)/lint/verilator.log; \
 	  test $${PIPESTATUS[0]} -eq 0
 	@echo "lint: $(RTL_F) with slang"
 	@$(call LINT_SLANG,$(TOP),-f $(RTL_F)) 2>&1 | tee $(BUILD)/lint/slang.log; \
