@@ -248,7 +248,8 @@ module hth_det_pipe
     end
   end
 
-  // Take rows; an armed frame with several points a row is slowed to one point a cycle
+  // Take rows. An armed frame with several points a row is slowed to one point a cycle,
+  // because the trigger takes one point a clock.
   assign row_take = (state_r == ST_RUN) && i_ul_valid && (throttle_r == '0);
 
   always_ff @(posedge i_clk) begin
@@ -578,7 +579,7 @@ module hth_det_pipe
     end
   end
 
-  // Record beats: payload, then the header
+  // Send the payload beats, then the header
   always_comb begin
     o_rec_valid = 1'b0;
     o_rec.ch    = ch_r;

@@ -9,7 +9,7 @@ module hth_det_tstore
     input logic i_clk,
     input logic i_rst_n,
 
-    // Per pipeline: the group it may read now, read, write back
+    // Read slot, read and write-back of each pipeline
     output logic [NUM_ENG-1:0][               1:0] o_rd_group,
     input  logic [NUM_ENG-1:0]                     i_rd_en,
     input  logic [NUM_ENG-1:0][   WORD_ADDR_W-1:0] i_rd_addr,
@@ -49,7 +49,7 @@ module hth_det_tstore
   logic [MWORD_W-1:0]              mask_wmask;
   logic                            mask_write;
 
-  // Turn the wheel: pipeline p reads group wheel + 2p and writes back the one before
+  // Turn the wheel. Pipeline p reads group wheel + 2p and writes back the group before it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wheel_r <= '0;

@@ -176,7 +176,7 @@ module hth_dma
     );
   end
 
-  // Reserve slots; source 1 sees the slot that source 0 takes in the same cycle
+  // Reserve slots. Source 1 sees the slot that source 0 takes in the same cycle.
   always_comb begin
     resv_idx_nxt = resv_idx_r;
     for (int s = 0; s < NUM_SRC; s++) begin
@@ -210,7 +210,8 @@ module hth_dma
     end
   end
 
-  // Record order per channel: a record's last burst waits for the older records
+  // Hold a record's last burst until the channel's older records have issued theirs,
+  // so that in-order responses complete records in slot order
   always_comb begin
     issue_idx_nxt = issue_idx_r;
     if (issue && cand_rec_last[issue_src]) begin
@@ -257,7 +258,8 @@ module hth_dma
   assign o_m_awprot  = '0;
   assign o_m_awqos   = '0;
 
-  // Responses expected, one entry a burst; a burst outside its ring gets none
+  // Expect one response a burst. A burst outside its ring is not issued, and its entry
+  // retires without a response.
   assign resp_push   = issue;
   assign resp_in.ch  = cand_ch[issue_src];
   assign resp_in.rec_last = cand_rec_last[issue_src];

@@ -265,7 +265,7 @@ module hth_dma_src
     end
   end
 
-  // Next burst of the current record: payload from offset 64, then the header
+  // Form the next burst, the payload from offset 64 and then the header
   assign to_page = 9'd256 - {1'b0, cur_addr_r[11:4]};
   always_comb begin
     burst_len = seg_left_r;
@@ -283,7 +283,7 @@ module hth_dma_src
       (burst_end <= i_ring_end[cur_ch_r]);
   assign cand_load = rec_active_r && (!cand_valid_r || i_cand_grant);
 
-  // Load a record: read its descriptor, shift the slot index, add the base
+  // Load a record over three cycles (descriptor, slot offset, slot address)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       load_state_r <= LD_IDLE;
