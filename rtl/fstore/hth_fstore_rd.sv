@@ -336,8 +336,8 @@ module hth_fstore_rd
         end
         released_r  <= next_rel;
         first_rel_r <= 1'b0;
-        pos_r       <= req_r.start_cnt + SCNT_W'(next_rel);
       end
+      pos_r <= req_r.start_cnt + SCNT_W'(released_r);
     end
   end
 

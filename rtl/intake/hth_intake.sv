@@ -112,8 +112,10 @@ module hth_intake
   ch_state_t [NUM_CH-1:0] st_r;
   ch_state_t [NUM_CH-1:0] st_nxt;
   logic      [NUM_CH-1:0] stored_r;
+  logic      [NUM_CH-1:0] stored_prev_r;
   logic      [NUM_CH-1:0] full0;
   logic      [NUM_CH-1:0] full1;
+  logic      [NUM_CH-1:0] full2;
 
   function automatic ch_state_t fresh_state();
     ch_state_t s;
@@ -152,7 +154,8 @@ module hth_intake
       .i_hold_cnt  (i_hold_cnt),
       .i_rd_prog   (i_rd_prog),
       .o_full0     (full0),
-      .o_full1     (full1)
+      .o_full1     (full1),
+      .o_full2     (full2)
   );
 
   // One sample against its channel's state
@@ -163,6 +166,7 @@ module hth_intake
   shadow_cfg_t                  snap;
   logic                         smp_on;
   logic                         smp_discard;
+  logic                         smp_full;
   logic                         smp_drop;
   logic                         smp_store;
   logic                         at_start;
@@ -190,7 +194,15 @@ module hth_intake
 
     smp_on = in_valid_r && en_r[in_ch_r];
     smp_discard = in_valid_r && !en_r[in_ch_r];
-    smp_drop = smp_on && !en_rise[in_ch_r] && (stored_r[in_ch_r] ? full1[in_ch_r] : full0[in_ch_r]);
+    // The flags are two cycles old, so count the samples stored since
+    case ({
+      stored_r[in_ch_r], stored_prev_r[in_ch_r]
+    })
+      2'b00:   smp_full = full0[in_ch_r];
+      2'b11:   smp_full = full2[in_ch_r];
+      default: smp_full = full1[in_ch_r];
+    endcase
+    smp_drop = smp_on && !en_rise[in_ch_r] && smp_full;
     smp_store = smp_on && !smp_drop;
 
     // Frame close, grid start and commit
@@ -312,9 +324,11 @@ module hth_intake
         st_r[c] <= fresh_state();
       end
       stored_r <= '0;
+      stored_prev_r <= '0;
     end else begin
-      st_r     <= st_nxt;
-      stored_r <= '0;
+      st_r          <= st_nxt;
+      stored_prev_r <= stored_r;
+      stored_r      <= '0;
       if (smp_store) begin
         stored_r[in_ch_r] <= 1'b1;
       end

@@ -166,38 +166,53 @@ module hth_window
     end
   end
 
-  // Multiply, registered in and out
-  logic       [NUM_ENG-1:0]                        in_valid_r;
-  logic       [NUM_ENG-1:0]                        in_last_r;
-  sample_t    [NUM_ENG-1:0][LANES-1:0]             in_smp_r;
-  logic       [NUM_ENG-1:0][LANES-1:0][COEF_W-1:0] in_coef_r;
-  s1_stream_t [NUM_ENG-1:0]                        out_r;
+  // Multiply in two steps, by the low and high coefficient bytes, then add
+  localparam int unsigned PART_W = SAMPLE_W + COEF_W / 2 + 1;
+
+  typedef logic signed [PART_W-1:0] part_t;
+
+  logic       [NUM_ENG-1:0]                             in_valid_r;
+  logic       [NUM_ENG-1:0]                             in_last_r;
+  sample_t    [NUM_ENG-1:0][LANES-1:0]                  in_smp_r;
+  logic       [NUM_ENG-1:0][LANES-1:0][COEF_W-1:0]      in_coef_r;
+  logic       [NUM_ENG-1:0]                             part_valid_r;
+  logic       [NUM_ENG-1:0]                             part_last_r;
+  part_t      [NUM_ENG-1:0][LANES-1:0][       1:0][1:0] part_r;
+  s1_stream_t [NUM_ENG-1:0]                             out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_valid_r <= '0;
-      in_last_r  <= '0;
-      out_r      <= '0;
+      in_valid_r   <= '0;
+      in_last_r    <= '0;
+      part_valid_r <= '0;
+      part_last_r  <= '0;
+      out_r        <= '0;
     end else begin
       for (int e = 0; e < NUM_ENG; e++) begin
-        in_valid_r[e]  <= i_stream[e].valid;
-        in_last_r[e]   <= i_stream[e].valid && i_stream[e].last;
-        out_r[e].valid <= in_valid_r[e];
-        out_r[e].last  <= in_last_r[e];
+        in_valid_r[e]   <= i_stream[e].valid;
+        in_last_r[e]    <= i_stream[e].valid && i_stream[e].last;
+        part_valid_r[e] <= in_valid_r[e];
+        part_last_r[e]  <= in_last_r[e];
+        out_r[e].valid  <= part_valid_r[e];
+        out_r[e].last   <= part_last_r[e];
       end
     end
     for (int e = 0; e < NUM_ENG; e++) begin
       in_smp_r[e]  <= i_stream[e].samples;
       in_coef_r[e] <= coef[e];
       for (int l = 0; l < LANES; l++) begin
-        logic signed [COEF_W:0] c;
-        logic signed [WPROD_W-1:0] prod_i;
-        logic signed [WPROD_W-1:0] prod_q;
-        c      = $signed({1'b0, in_coef_r[e][l]});
-        prod_i = in_smp_r[e][l].i * c;
-        prod_q = in_smp_r[e][l].q * c;
-        out_r[e].prod[l].re <= prod_i;
-        out_r[e].prod[l].im <= prod_q;
+        logic signed [COEF_W/2:0] c_lo;
+        logic signed [COEF_W/2:0] c_hi;
+        c_lo = $signed({1'b0, in_coef_r[e][l][COEF_W/2-1:0]});
+        c_hi = $signed({1'b0, in_coef_r[e][l][COEF_W-1:COEF_W/2]});
+        part_r[e][l][0][0] <= in_smp_r[e][l].i * c_lo;
+        part_r[e][l][0][1] <= in_smp_r[e][l].i * c_hi;
+        part_r[e][l][1][0] <= in_smp_r[e][l].q * c_lo;
+        part_r[e][l][1][1] <= in_smp_r[e][l].q * c_hi;
+        out_r[e].prod[l].re <= (WPROD_W'(part_r[e][l][0][1]) <<< (COEF_W / 2))
+            + WPROD_W'(part_r[e][l][0][0]);
+        out_r[e].prod[l].im <= (WPROD_W'(part_r[e][l][1][1]) <<< (COEF_W / 2))
+            + WPROD_W'(part_r[e][l][1][0]);
       end
     end
   end

@@ -241,6 +241,11 @@ module tb_intake;
 
   // Stream and register emulation, driven at the falling edge
   record_t rec_prev;
+
+  // The intake sees the holders one cycle before the sample
+  logic [NUM_CH-1:0] hold_valid_prev = '0;
+  logic [NUM_CH-1:0][SCNT_W-1:0] hold_cnt_prev = '0;
+  rd_prog_t [NUM_ENG-1:0] rd_prog_prev = '0;
   logic [NUM_CH-1:0] en_prev;
   logic [NUM_CH-1:0] fall_seen;
   int unsigned traffic_on = 0;
@@ -433,9 +438,12 @@ module tb_intake;
     rec_prev.data = s_tdata;
     rec_prev.ts = s_tuser;
     rec_prev.en = enable;
-    rec_prev.hold_valid = hold_valid;
-    rec_prev.hold_cnt = hold_cnt;
-    rec_prev.rd_prog = rd_prog;
+    rec_prev.hold_valid = hold_valid_prev;
+    rec_prev.hold_cnt = hold_cnt_prev;
+    rec_prev.rd_prog = rd_prog_prev;
+    hold_valid_prev = hold_valid;
+    hold_cnt_prev = hold_cnt;
+    rd_prog_prev = rd_prog;
   end
 
   // Stimulus helpers
