@@ -219,6 +219,19 @@ module hth_fstore
   a_wb_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !(&wb_valid_r))
   else $error("hth_fstore: write buffer overflow");
+  logic wr_in_some_part;
+  always_comb begin
+    wr_in_some_part = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if ((32'(i_wr.waddr) >= 32'(i_static_cfg[c].fs_base) * 128)
+          && (32'(i_wr.waddr) < (32'(i_static_cfg[c].fs_base) + 32'(i_static_cfg[c].fs_count)) * 128)) begin
+        wr_in_some_part = 1'b1;
+      end
+    end
+  end
+  a_wr_in_partition :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> wr_in_some_part)
+  else $error("hth_fstore: write to word %0d outside every partition", i_wr.waddr);
   for (genvar i = 0; i < WB_DEPTH; i++) begin : g_wb_chk
     a_wb_wait :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

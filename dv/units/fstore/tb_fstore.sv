@@ -323,9 +323,7 @@ module tb_fstore;
   int unsigned exhaustive_n[3] = '{64, 128, 256};
 
   initial begin
-    int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    $display("tb_fstore: seed %0d", seed);
+    $display("tb_fstore: start");
     req_valid = '0;
     req = '0;
     wr_valid = 1'b0;

@@ -566,10 +566,8 @@ module tb_intake;
   int unsigned log2n_start[NUM_CH] = '{12, 11, 10, 9, 8, 7, 6, 6};
 
   initial begin
-    int unsigned seed;
     int unsigned next_gran;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    $display("tb_intake: seed %0d", seed);
+    $display("tb_intake: start");
     s_tvalid = 1'b0;
     enable = '0;
     commit_req = '0;

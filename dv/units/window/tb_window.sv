@@ -211,9 +211,7 @@ module tb_window;
   endtask
 
   initial begin
-    int unsigned seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    $display("tb_window: seed %0d", seed);
+    $display("tb_window: start");
     stream = '0;
     coef_valid = 1'b0;
     coef_wr = '0;
