@@ -1,0 +1,204 @@
+Input path
+==========
+
+The input path takes the sample stream, stores every enabled channel's
+samples in its frame store partition and delivers windowed stage-1 data to the
+two engines. It has three units: the channel intake (``hth_intake``), the frame
+store (``hth_fstore``) and the window unit (``hth_window``). All three are
+fully pipelined, and none of them stalls the stream or an engine.
+
+Channel intake
+--------------
+
+A sample is registered at the port and handled one cycle later against its
+channel's state, which is held in flip-flops for all eight channels. The
+intake takes a sample in every cycle out of reset, because ``o_s_tready``
+follows ``i_rst_n``. A sample counts for a channel whose enable was high in the
+cycle the sample arrived.
+
+Each channel packs its samples into a four-sample staging word. The word is
+written when its last lane fills, or earlier when it holds the last sample of
+a frame. A partial write carries only the lanes that have not been written
+yet, so two writes to one word never overlap, and the rest of the word
+follows when it fills.
+
+Frames start on the channel's grid, every HOP stored samples, and the first
+stored sample after an enable starts the first frame. A frame's descriptor is
+written into a descriptor store (eight slots per channel) at its first sample
+and read out when the frame is visible to stage 1. The intake checks a
+pending commit only at a grid start. A commit that keeps N and HOP gives that
+frame the shadow set. A commit that changes either one opens no frame there.
+The old frames then close, and the new grid starts with the next sample
+after the last of them. The acknowledgement ``o_commit_ack`` is driven
+combinationally in the cycle the intake handles the sample, so the registers
+copy the shadow set on the same edge.
+
+Holds and overflow
+~~~~~~~~~~~~~~~~~~
+
+A sample is dropped when it would overwrite a held sample, that is when the
+distance from the channel's write count to any holder reaches the partition
+size. The holders are the channel's oldest open frame, the frame that closed
+last (held for 15 cycles after its last sample was handled, which covers the
+descriptor delay and six cycles more), the scheduler's hold and each engine's
+``rd_prog_t``. The distances are computed in two pipeline stages from
+registered holder values. The intake then allows for the zero, one or two
+samples the channel stored in the meantime, so the drop decision is exact
+with respect to the holds as they stood two cycles before the sample is
+handled. A holder that moves only forward therefore never causes a late
+overwrite.
+
+A dropped sample drops every open frame of its channel. The next sample then
+starts a new grid with the discontinuity flag. Disabling a channel drops its
+open frames and any descriptor that is still in the delay line, counts them
+in one ``frame_drop`` event, and discards later samples.
+
+Events
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ch_evt_t`` field
+     - Set when
+   * - ``discard``
+     - A sample arrives for a disabled channel
+   * - ``sample_drop``
+     - A sample finds its partition full
+   * - ``frame_drop``
+     - Open frames are dropped by a full partition, or open and undelivered
+       frames by a disable (the number of frames)
+
+The other fields of the intake's events are always 0.
+
+Frame store
+-----------
+
+The store has 16 single-port banks of 512 words of 128 bits. Word address w
+is in bank ``w[3:0]``, row ``w[12:4]``. A partition of COUNT granules from
+granule BASE covers words ``128*BASE`` to ``128*(BASE+COUNT)-1`` and is used
+circularly. Because a partition holds whole granules, a word stream keeps
+moving one bank per word across the wrap.
+
+Slot wheel
+~~~~~~~~~~
+
+A free-running five-bit counter c drives the wheel, with hand ``h = c[4:1]``.
+In every cycle engine e owns banks ``h + 4e`` and ``h + 4e + 8`` (modulo 16),
+its slots 0 and 1. A bank that no engine owns in the cycle is free for writes,
+so each bank is free in six cycles out of eight. The ownership does not depend
+on whether an engine is busy, which keeps the write bound independent of the
+engines.
+
+A stage-1 quarter stream reads one word every other cycle and moves one bank
+per word, so it stays in one slot for its whole length. A frame starts in an
+even cycle whose hand satisfies ``h = W0 - 4e (mod 8)``, where W0 is the bank
+of the frame's first word. The search begins two cycles after the request is
+accepted (seven for N = 64, so that ``go`` can lead the data), and the slot is
+found within 15 cycles of that point. The four
+quarters then start at fixed skews so that they occupy the engine's four
+(parity, slot) pairs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - Skew of quarters 0 to 3 (cycles)
+     - Realignment delay of quarters 0 to 3
+     - Start to first pair
+   * - 64
+     - 0, 9, 0, 9
+     - 9, 0, 9, 0
+     - 15
+   * - 128 to 4096
+     - 16, 17, 0, 1
+     - 1, 0, 17, 16
+     - 23
+
+Each quarter reads N/16 + 1 words into a two-word window, from which two
+adjacent samples are picked per cycle at any start alignment. The realigned
+quarters reach the window unit as eight lanes, lane ``2q+b`` holding sample
+``n + b + q*N/4``, for exactly N/8 cycles.
+
+Write buffer
+~~~~~~~~~~~~
+
+Writes wait in an eight-entry buffer. In every cycle each free bank takes the
+oldest entry that targets it, so several entries can retire at once. Every
+write reaches its bank within six cycles, which an assertion checks. The
+intake relies on this bound: it sends a descriptor eight cycles after it
+offered the word that holds the frame's last sample.
+
+Stage-1 progress
+~~~~~~~~~~~~~~~~
+
+From the cycle after it accepts a request until the first quarter has been
+read, the frame store reports ``rd_prog_t`` for the engine. ``pos_cnt`` is the
+count of the first first-quarter sample whose word has not been read yet, and
+it trails the reads by two cycles.
+
+Window unit
+-----------
+
+The coefficient store has eight single-port banks of 256 words of 64 bits,
+four coefficients a word. Table t, entry i is in word ``512*t + i/4``, bank
+``(i/4) mod 8``, lane ``i mod 4``. A frame uses words from ``8*WIN_BASE``
+onwards: quarters 0 and 1 read ascending from N/16 words apart, quarters 2 and
+3 read descending from ``N/8 - 1`` and ``N/16 - 1``.
+
+The coefficient wheel has its own four-bit counter. Ascending streams read in
+even cycles and descending streams in odd ones. Engine e owns slots ``2e``
+and ``2e + 4``, so an ascending stream reads bank ``h + s`` and a descending
+one bank ``s - h``. In every cycle the banks whose parity differs from
+``h[0]`` are free for table writes, so a write waits at most two cycles.
+The fetched words wait in small FIFOs (ten words for quarters 0 and 2, six for
+1 and 3) until their samples arrive.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``fs_stream_t`` field
+     - Meaning
+   * - ``go``
+     - One-cycle pulse exactly 20 cycles before the first valid pair
+   * - ``req``
+     - The stage-1 request, stable from ``go`` to the last pair
+   * - ``valid``, ``last``
+     - Pair valid, and its last pair
+   * - ``samples``
+     - Lane ``2q+b`` holds sample ``n + b + q*N/4``
+
+Each engine multiplies 16 sample components by their coefficients in every
+cycle. The product is formed from the two coefficient bytes in one stage and
+summed in the next, so ``o_s1`` follows the frame store stream by three
+cycles.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Checks
+   * - ``make test-fs_wheel``
+     - Every start bank, alignment and wheel phase for N = 64, 128 and 256 on
+       both engines at once, random sizes up to 4096, writes from eight
+       channels at one sample per clock for all 64 common pointer
+       alignments and 200 random ones, with every pair compared with a
+       reference memory
+   * - ``make test-win_products``
+     - Every product of 80 frames of every size against the window formula,
+       with table writes to unused entries running alongside
+   * - ``make test-in_frames``
+     - Grid, odd hops, time stamps, sequence numbers, store contents and
+       descriptor timing of every frame, commits with and without a grid
+       change, restarts, drops with exact counts, disable and enable, all
+       against a reference model of the frame rules
+
+The wheel check is an exhaustive simulation of the phases, not a formal
+proof. The write pointer alignments are not all covered, because there are
+64 to the power of eight of them. The test runs the alignments in which all
+eight channels share one bank and lane, which give the longest same-bank
+bursts, and random ones. ``make test-fs_wheel`` reports the worst write wait
+and buffer fill as ``fs_wr_wait_max`` and ``fs_wb_fill_max``.
