@@ -94,8 +94,8 @@ A stage-1 quarter stream reads one word every other cycle and moves one bank
 per word, so it stays in one slot for its whole length. A frame starts in an
 even cycle whose hand satisfies ``h = W0 - 4e (mod 8)``, where W0 is the bank
 of the frame's first word. The search begins two cycles after the request is
-accepted (seven for N = 64, so that ``go`` can lead the data), and the slot is
-found within 15 cycles of that point. The four
+accepted, and the slot is found within 15 cycles of that point, so the first
+read comes at most 17 cycles after acceptance. The four
 quarters then start at fixed skews so that they occupy the engine's four
 (parity, slot) pairs:
 
@@ -108,8 +108,8 @@ quarters then start at fixed skews so that they occupy the engine's four
      - Start to first pair
    * - 64
      - 0, 9, 0, 9
-     - 9, 0, 9, 0
-     - 15
+     - 14, 5, 14, 5
+     - 20
    * - 128 to 4096
      - 16, 17, 0, 1
      - 1, 0, 17, 16
@@ -118,7 +118,9 @@ quarters then start at fixed skews so that they occupy the engine's four
 Each quarter reads N/16 + 1 words into a two-word window, from which two
 adjacent samples are picked per cycle at any start alignment. The realigned
 quarters reach the window unit as eight lanes, lane ``2q+b`` holding sample
-``n + b + q*N/4``, for exactly N/8 cycles.
+``n + b + q*N/4``, for exactly N/8 cycles. Frames of 64 points are delayed
+five cycles more than their skews need, so that ``go`` leads their data by the
+same 20 cycles without a later start.
 
 Write buffer
 ~~~~~~~~~~~~
@@ -201,4 +203,5 @@ proof. The write pointer alignments are not all covered, because there are
 64 to the power of eight of them. The test runs the alignments in which all
 eight channels share one bank and lane, which give the longest same-bank
 bursts, and random ones. ``make test-fs_wheel`` reports the worst write wait
-and buffer fill as ``fs_wr_wait_max`` and ``fs_wb_fill_max``.
+and buffer fill as ``fs_wr_wait_max`` and ``fs_wb_fill_max``, and the time
+from acceptance to the first read as ``fs_s1_start_max``.

@@ -35,15 +35,17 @@ module hth_fstore_rd
   localparam int unsigned PAIR_W = 10;
   localparam int unsigned BANK_BASE = 4 * ENG_ID;
 
-  // Quarter skews and realignment delays, small frames and the rest
+  // Quarter skews and realignment delays, small frames and the rest. Small
+  // frames are delayed five cycles more than their skews need, so that go can
+  // lead them by GO_LEAD without a later slot search.
   localparam int unsigned SKEW_SMALL[NQ] = '{0, 9, 0, 9};
   localparam int unsigned SKEW_LARGE[NQ] = '{16, 17, 0, 1};
-  localparam int unsigned DLY_SMALL[NQ] = '{9, 0, 9, 0};
+  localparam int unsigned DLY_SMALL[NQ] = '{14, 5, 14, 5};
   localparam int unsigned DLY_LARGE[NQ] = '{1, 0, 17, 16};
-  localparam int unsigned DLY_LEN[NQ] = '{9, 1, 17, 16};
-  localparam int unsigned LAT_SMALL = 15;
+  localparam int unsigned DLY_LEN[NQ] = '{14, 5, 17, 16};
+  localparam int unsigned LAT_SMALL = 20;
   localparam int unsigned LAT_LARGE = 23;
-  localparam int unsigned PRE_SMALL = GO_LEAD + 2 - LAT_SMALL;
+  localparam int unsigned PRE_SMALL = (GO_LEAD + 2 > LAT_SMALL + 2) ? GO_LEAD + 2 - LAT_SMALL : 2;
   localparam int unsigned PRE_LARGE = 2;
 
   typedef logic [1:0][SAMPLE_W*2-1:0] pair_t;

@@ -54,6 +54,11 @@ module tb_fstore;
   int unsigned round_robin = 1;
   int unsigned writing = 1;
 
+  // Clock edge index from simulation time, free of process ordering
+  function automatic longint unsigned edge_now();
+    return longint'($floor($realtime / 12.5));
+  endfunction
+
   task automatic fail(input string msg);
     errors++;
     if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, msg);
@@ -169,6 +174,8 @@ module tb_fstore;
   longint unsigned go_cycle[NUM_ENG];
   longint unsigned first_valid[NUM_ENG];
   int unsigned lat_max = 0;
+  int unsigned start_max = 0;
+  int unsigned start_seen[NUM_ENG] = '{1, 1};
   int unsigned lat_min = 1000;
 
   // Snapshot the frame's expected samples at acceptance
@@ -223,9 +230,10 @@ module tb_fstore;
     req_valid[e] <= 1'b1;
     @(posedge clk);
     while (!req_ready[e]) @(posedge clk);
-    cur[e].accept_cycle = cycle;
+    cur[e].accept_cycle = edge_now();
     capture_frame(e);
     busy[e] = 1;
+    start_seen[e] = 0;
     since_accept[e] = 0;
     pair_idx[e] = 0;
     go_cycle[e] = 0;
@@ -238,6 +246,12 @@ module tb_fstore;
     logic [SCNT_W-1:0] last_pos;
     always @(posedge clk) begin
       if (rst_n && busy[e] != 0) begin
+        // First frame store read of the frame
+        if (start_seen[e] == 0 && (e == 0 ? |dut.g_rd[0].u_rd.iss_r : |dut.g_rd[1].u_rd.iss_r)) begin
+          start_seen[e] = 1;
+          if (edge_now() - cur[e].accept_cycle > start_max)
+            start_max = int'(edge_now() - cur[e].accept_cycle);
+        end
         if (stream[e].go) begin
           if (go_cycle[e] != 0) fail($sformatf("engine %0d: second go", e));
           go_cycle[e] = cycle;
@@ -248,7 +262,7 @@ module tb_fstore;
           if (i == 0) begin
             int unsigned lat;
             first_valid[e] = cycle;
-            lat = int'(cycle - cur[e].accept_cycle);
+            lat = int'(edge_now() - cur[e].accept_cycle);
             if (lat > lat_max) lat_max = lat;
             if (lat < lat_min) lat_min = lat;
             if (go_cycle[e] == 0 || cycle - go_cycle[e] != GO_LEAD)
@@ -405,6 +419,8 @@ module tb_fstore;
     repeat (40) @(posedge clk);
     $display("RESULT fs_wr_wait_max %0d cycles (target at most 6)", wr_wait_max);
     $display("RESULT fs_wb_fill_max %0d entries (target at most 8)", wb_fill_max);
+    $display("RESULT fs_s1_start_max %0d cycles (target at most 15, accept to first read)",
+             start_max);
     $display("RESULT fs_s1_latency_max %0d cycles (target none, accept to first pair)", lat_max);
     $display("RESULT fs_writes %0d words (target none)", writes);
     if (errors == 0 && frames_checked[0] > 0 && frames_checked[1] > 0)
