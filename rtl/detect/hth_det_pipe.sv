@@ -183,8 +183,8 @@ module hth_det_pipe
   end
   assign start_room = start_raw || !start_record ||
       (i_fifo_free >= (REC_BEATS_W + 1)'(beats_start));
-  assign o_pending = (state_r == ST_IDLE) && i_ul_valid && i_ul_first;
-  assign o_start = o_pending && i_start_allow && start_room;
+  assign o_pending = i_ul_valid && i_ul_first;
+  assign o_start = (state_r == ST_IDLE) && o_pending && i_start_allow && start_room;
   assign o_busy = (state_r != ST_IDLE);
   assign o_busy_ch = ch_r;
 

@@ -132,6 +132,8 @@ module tb_detect;
   int unsigned mask_ref     [TRACE_POINTS];
   int unsigned seq_next     [      NUM_CH];
   int unsigned seq_started  [      NUM_CH];
+  int unsigned seq_offered  [      NUM_CH];
+  bit          early_offers;
   int unsigned blk_count    [      NUM_CH];
   bit          fired_ref    [      NUM_CH];
   int unsigned trig_expected[      NUM_CH];
@@ -385,61 +387,113 @@ module tb_detect;
   int unsigned gap_pct;
   bit          engines_done      [NUM_ENG];
 
+  // Offer a frame's rows to an engine's unload
+  task automatic present(int unsigned eng, frame_t f, bins_t fbins);
+    @(negedge clk);
+    ul_info[eng].desc = '0;
+    ul_info[eng].desc.ch = CH_W'(f.ch);
+    ul_info[eng].desc.seq = f.seq;
+    ul_info[eng].desc.ts = f.ts;
+    ul_info[eng].desc.disc = f.disc;
+    ul_info[eng].desc.restart = f.restart;
+    ul_info[eng].desc.cfg.log2n = LOG2N_W'(f.log2n);
+    ul_info[eng].desc.cfg.out_raw = f.raw;
+    ul_info[eng].desc.cfg.win_table = 2'(f.win_table);
+    ul_info[eng].desc.cfg.hop = HOP_W'(f.hop);
+    ul_info[eng].desc.cfg.log2p = LOG2P_W'(f.log2p);
+    ul_info[eng].desc.cfg.det_mode = f.det;
+    ul_info[eng].desc.cfg.trace_mode = f.mode;
+    ul_info[eng].desc.cfg.avg_shift = AVG_W'(f.avg_shift);
+    ul_info[eng].desc.cfg.arm = f.arm;
+    ul_info[eng].bexp = BEXP_W'(f.bexp);
+    for (int r = 0; r < (1 << f.log2n) / 8; r++) begin
+      if (r > 0 && ($urandom % 100) < gap_pct) begin
+        @(negedge clk);
+        ul_valid[eng] = 1'b0;
+        repeat (1 + $urandom % 3) @(negedge clk);
+      end
+      if (r > 0) @(negedge clk);
+      ul_valid[eng] = 1'b1;
+      ul_first[eng] = (r == 0);
+      ul_last[eng]  = (r == (1 << f.log2n) / 8 - 1);
+      for (int l = 0; l < 8; l++) ul_row[eng][l] = fbins[8*r+l];
+      if (r == 0) seq_offered[f.ch]++;
+      #1;
+      while (!ul_ready[eng]) begin
+        @(negedge clk);
+        #1;
+      end
+      @(posedge clk);
+      if (r == 0) seq_started[f.ch]++;
+    end
+    @(negedge clk);
+    ul_valid[eng] = 1'b0;
+  endtask
+
+  function automatic bins_t make_bins(int unsigned log2n);
+    bins_t fbins;
+    int unsigned scale;
+    fbins = new[1 << log2n];
+    scale = 4 + ($urandom % 14);
+    for (int i = 0; i < (1 << log2n); i++) fbins[i] = rand_bin(scale);
+    return fbins;
+  endfunction
+
   task automatic run_engine(int unsigned eng);
     for (int unsigned k = 0; k < frames_per_engine; k++) begin
       frame_t f;
-      bins_t  fbins;
-      int unsigned ch, scale;
-      ch = $urandom % NUM_CH;
+      bins_t fbins;
+      int unsigned ch;
+      ch = early_offers ? ($urandom % 2) : ($urandom % NUM_CH);
       f = pick_frame(ch);
-      fbins = new[1 << f.log2n];
-      scale = 4 + ($urandom % 14);
-      for (int i = 0; i < (1 << f.log2n); i++) fbins[i] = rand_bin(scale);
+      fbins = make_bins(f.log2n);
       model_frame(f, fbins, eng);
       n_frames++;
-      // Present the frame once its predecessor on the channel has started
-      while (seq_started[ch] != f.seq) @(posedge clk);
-      @(negedge clk);
-      ul_info[eng].desc = '0;
-      ul_info[eng].desc.ch = CH_W'(f.ch);
-      ul_info[eng].desc.seq = f.seq;
-      ul_info[eng].desc.ts = f.ts;
-      ul_info[eng].desc.disc = f.disc;
-      ul_info[eng].desc.restart = f.restart;
-      ul_info[eng].desc.cfg.log2n = LOG2N_W'(f.log2n);
-      ul_info[eng].desc.cfg.out_raw = f.raw;
-      ul_info[eng].desc.cfg.win_table = 2'(f.win_table);
-      ul_info[eng].desc.cfg.hop = HOP_W'(f.hop);
-      ul_info[eng].desc.cfg.log2p = LOG2P_W'(f.log2p);
-      ul_info[eng].desc.cfg.det_mode = f.det;
-      ul_info[eng].desc.cfg.trace_mode = f.mode;
-      ul_info[eng].desc.cfg.avg_shift = AVG_W'(f.avg_shift);
-      ul_info[eng].desc.cfg.arm = f.arm;
-      ul_info[eng].bexp = BEXP_W'(f.bexp);
-      for (int r = 0; r < (1 << f.log2n) / 8; r++) begin
-        if (r > 0 && ($urandom % 100) < gap_pct) begin
-          @(negedge clk);
-          ul_valid[eng] = 1'b0;
-          repeat (1 + $urandom % 3) @(negedge clk);
-        end
-        if (r > 0) @(negedge clk);
-        ul_valid[eng] = 1'b1;
-        ul_first[eng] = (r == 0);
-        ul_last[eng]  = (r == (1 << f.log2n) / 8 - 1);
-        for (int l = 0; l < 8; l++) ul_row[eng][l] = fbins[8*r+l];
-        #1;
-        while (!ul_ready[eng]) begin
-          @(negedge clk);
-          #1;
-        end
-        @(posedge clk);
-        if (r == 0) seq_started[ch]++;
-      end
-      @(negedge clk);
-      ul_valid[eng] = 1'b0;
+      // Present the frame once its predecessor has started, or in the early phase once it
+      // is offered, which leaves the order to the pipelines
+      if (early_offers) while (seq_offered[ch] != f.seq) @(posedge clk);
+      else while (seq_started[ch] != f.seq) @(posedge clk);
+      present(eng, f, fbins);
       repeat ($urandom % 4) @(negedge clk);
     end
     engines_done[eng] = 1'b1;
+  endtask
+
+  // Pipeline 1 is still busy with another channel's frame when its unload offers
+  // frame k of channel 5, and pipeline 0 is offered frame k + 1 of channel 5 at once
+  task automatic directed_order();
+    frame_t f[4];
+    bins_t fb[4];
+    int unsigned chs[4] = '{5, 3, 5, 5};
+    int unsigned engs[4] = '{1, 1, 1, 0};
+    for (int i = 0; i < 4; i++) begin
+      f[i] = pick_frame(chs[i]);
+      f[i].raw = 1'b0;
+      f[i].arm = 1'b0;
+      f[i].log2n = (i == 1) ? 10 : 7;
+      f[i].log2p = (i == 1) ? 8 : 6;
+      f[i].det = DET_PEAK;
+      f[i].mode = TRACE_EXP;
+      f[i].avg_shift = 1;
+      f[i].restart = (i == 0) || (i == 1);
+      ch_cfg[chs[i]] = f[i];
+      fb[i] = make_bins(f[i].log2n);
+      model_frame(f[i], fb[i], engs[i]);
+      n_frames++;
+    end
+    $display("directed order: channel 5 frames %0d and %0d offered together", f[2].seq, f[3].seq);
+    while (seq_started[5] != f[0].seq || seq_started[3] != f[1].seq) @(posedge clk);
+    present(1, f[0], fb[0]);
+    fork
+      begin
+        present(1, f[1], fb[1]);
+        present(1, f[2], fb[2]);
+      end
+      begin
+        while (seq_offered[5] != f[3].seq) @(posedge clk);
+        present(0, f[3], fb[3]);
+      end
+    join
   endtask
 
   // Row rate of frames that are not slowed for the trigger
@@ -587,6 +641,14 @@ module tb_detect;
     end
   end
 
+  // Both pipelines offered frames of one channel
+  int unsigned n_contend;
+  always @(posedge clk) begin
+    if (rst_n && ul_valid[0] && ul_first[0] && ul_valid[1] && ul_first[1] &&
+        ul_info[0].desc.ch == ul_info[1].desc.ch)
+      n_contend++;
+  end
+
   // Trigger events
   always @(posedge clk) begin
     if (rst_n) for (int c = 0; c < NUM_CH; c++) if (trig_evt[c].trigger) trig_seen[c]++;
@@ -674,6 +736,7 @@ module tb_detect;
     for (int c = 0; c < NUM_CH; c++) begin
       seq_next[c] = $urandom;
       seq_started[c] = seq_next[c];
+      seq_offered[c] = seq_next[c];
       blk_count[c] = 0;
       fired_ref[c] = 0;
       trig_expected[c] = 0;
@@ -702,6 +765,11 @@ module tb_detect;
     rearm <= '0;
     for (int c = 0; c < NUM_CH; c += 2) fired_ref[c] = 0;
     run_phase("slow queue", 40, 5, 10);
+    early_offers = 1'b1;
+    run_phase("early offers", 40, 5, 30);
+    early_offers = 1'b0;
+    directed_order();
+    run_phase("after directed", 4, 0, 100);
     // New masks between frames
     load_masks();
     rearm <= '1;
@@ -720,8 +788,10 @@ module tb_detect;
     if (n_log2d[i] == 0) fail($sformatf("decimation by %0d not exercised", 1 << i));
     if (n_fires == 0 || n_hits == n_fires) fail("trigger hits and repeat hits not both exercised");
     if (n_raw == 0) fail("no raw record");
-    $display("frames %0d, records %0d, raw %0d, mask hits %0d, firings %0d", n_frames, n_records,
-             n_raw, n_hits, n_fires);
+    if (n_contend == 0) fail("no cycle with frames of one channel offered to both pipelines");
+    $display(
+        "frames %0d, records %0d, raw %0d, mask hits %0d, firings %0d, same-channel offers %0d",
+        n_frames, n_records, n_raw, n_hits, n_fires, n_contend);
     $display(
         "note: last row to last record beat of a trace frame, %0d to %0d cycles, armed %0d to %0d",
         tail_min[0], tail_max[0], tail_min[1], tail_max[1]);
