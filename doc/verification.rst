@@ -101,7 +101,8 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        and checks it against ``FRAME_DROPS`` and ``RECORD_DROPS``
      - Sample stream, Frames, Records
    * - ``top_axi_stress``
-     - Four channels at once behind heavy ``AWREADY`` and ``WREADY`` stalls,
+     - Four channels at once, with digitizer settings drawn by
+       ``randomize()``, behind heavy ``AWREADY`` and ``WREADY`` stalls,
        delayed responses, a long address stall, and SLVERR or DECERR on five
        bursts. Checks ``AXI_ERRORS`` and ``AXI_ERR`` per channel against the
        injected responses, and that every record still completes and matches
@@ -123,7 +124,9 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        read-write fields, byte strobes, W1C events, an event set while it is
        cleared, the interrupt, unmapped addresses, table and mask reads,
        refused enables and commits, static writes while enabled, shadow
-       writes while a commit is pending, and table writes to entries in use
+       writes while a commit is pending, table writes to entries in use, and
+       static writes and enables while a channel drains with its records
+       held back by the memory
      - Registers, Enabling a channel, Commits, Coefficient tables and masks
    * - ``top_commit``
      - Six commits on a running channel (detector and trace mode, window
@@ -173,8 +176,7 @@ reading below.
   ``PSLVERR`` is not checked.
 - ``RING_BASE`` and ``CAP_BASE`` keep all 32 bits, so that the enable can
   refuse a base that is not a multiple of 64.
-- A trace restart written while frames are open applies to the oldest open
-  frame, which is the next frame to reach the detector once every finished
-  frame has its record.
+- A write of ``CTRL.RESTART`` is taken, like a commit, by the first frame
+  that starts after the write. Frames already open keep their trace.
 - The trace cost in ``COST`` is expected to equal the budget formula of the
   architecture with the largest stage gap.

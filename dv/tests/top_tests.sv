@@ -357,9 +357,20 @@ package tb_tests;
         s[i].slot_log2 = 12;
         s[i].slot_count = 8;
         env.configure(ch, s[i]);
-        env.dig.cfg[ch].period  = 4;
-        env.dig.cfg[ch].gap_pct = 10;
-        env.dig.cfg[ch].pattern = i % 2 ? PAT_TONE : PAT_RANDOM;
+        if (!env.dig.cfg[ch].randomize() with {
+              period inside {[3 : 6]};
+              gap_pct <= 15;
+            })
+          tb_log::error($sformatf("axi: digitizer settings of ch%0d did not randomize", ch));
+        tb_log::info($sformatf(
+                     "axi: ch%0d %s, period %0d, gaps %0d%%, pattern %s, stamps %s",
+                     ch,
+                     s[i].describe(),
+                     env.dig.cfg[ch].period,
+                     env.dig.cfg[ch].gap_pct,
+                     env.dig.cfg[ch].pattern.name(),
+                     env.dig.cfg[ch].stamp_mode.name()
+                     ));
       end
       foreach (chans[i]) env.dig.start(chans[i], (1 << sizes[i]) + (frames - 1) * s[i].hop);
 
@@ -1107,11 +1118,59 @@ package tb_tests;
       env.ch_status(ch, value);
       tb_log::check(!value[ST_COMMIT_PENDING], "commit pending after a refused commit");
       env.ch_write(ch, C_HOP, 256);
-      env.disable_channel(ch);
+      check_draining(ch, s);
 
       // Static fields take writes again once the drain is over
       env.apb.write_check(ch_addr(ch, C_FS_PART), fs_part_word(40, 4), 0,
                           "FS_PART after the drain");
+    endtask
+
+    // Check errors while a channel drains with its records held back
+    task automatic check_draining(int ch, tb_setup s);
+      int other = 5;
+      tb_setup overlap = good_setup(other);
+      bit [31:0] status;
+      bit [31:0] drops;
+      int unsigned waited = 0;
+      int unsigned started;
+      tb_log::info("registers: static writes and enables while a channel drains");
+      env.mem.hold_aw = 1;
+      started = env.sb.track[ch].seq;
+      env.stream(ch, 1100);
+      env.sb.track[ch].advance();
+      started = env.sb.track[ch].seq - started + 1;
+      env.wait_cycles(3000);
+      env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
+      hth_m_disable(ch);
+      env.ch_status(ch, status);
+      tb_log::check(status[ST_DRAINING] && !status[ST_ENABLED], $sformatf(
+                    "STATUS 0x%0h after a disable with records held", status));
+      env.apb.read_check(R_CH_STATE, 32'h1 << (8 + ch), 32'hFFFF, "CH_STATE while draining");
+      env.apb.write_check(ch_addr(ch, C_FS_PART), fs_part_word(40, 4), 1, "FS_PART while draining");
+      env.apb.write_check(ch_addr(ch, C_CTRL), 32'h1, 1, "an enable while draining");
+      overlap.fs_base = s.fs_base;
+      overlap.tr_base = 4096;
+      try_enable(other, overlap, "the frame store partition of a draining channel");
+
+      // Release the memory and wait for the drain to end
+      env.mem.hold_aw = 0;
+      do begin
+        env.sb.check_ring(ch);
+        env.ch_status(ch, status);
+        env.wait_cycles(50);
+        waited += 50;
+      end while (status[ST_DRAINING] && waited < 200000);
+      tb_log::check(!status[ST_DRAINING], "drain not over after the memory was released");
+      hth_m_drained(ch);
+      env.sb.check_ring(ch);
+      env.sb.active[ch] = 0;
+      env.read_counter(ch, C_FRAME_DROPS, drops);
+      tb_log::check(drops >= 1 && env.sb.published[ch] >= 1, $sformatf(
+                    "drain: FRAME_DROPS %0d, %0d records", drops, env.sb.published[ch]));
+      tb_log::info(
+          $sformatf(
+          "registers: drain dropped %0d frames, published %0d records", drops, env.sb.published[ch]
+          ));
     endtask
   endclass
 
@@ -1170,15 +1229,15 @@ package tb_tests;
              '{fft_cfg_word(9, 0, 0, 0), 32'd128, det_cfg_word(5, 2, 2, 1)}, "block average");
       env.stream(ch, 1500);
 
-      // Restart the trace once every finished frame has its record
+      // Restart the trace, taken like a commit by the next frame start
       env.sb.track[ch].advance();
       env.wait_records(ch, env.sb.track[ch].records_expected);
       env.wait_cycles(2000);
       begin
         tb_cfg_event e = new();
-        e.at = env.sb.track[ch].next_start;
+        e.at = env.sb.track[ch].stream_len();
         e.restart = 1;
-        tb_log::info($sformatf("commit: trace restart, first open frame at sample %0d", e.at));
+        tb_log::info($sformatf("commit: trace restart at sample %0d", e.at));
         env.apb.wr(ch_addr(ch, C_CTRL), 32'h5);
         env.apb.read_check(ch_addr(ch, C_CTRL), 32'h1, 32'h7, "CTRL after RESTART");
         env.sb.track[ch].events.push_back(e);
