@@ -32,6 +32,12 @@ module hth_det_decim
   // Group reduction
   logic [            3:0][ LVL_W-1:0] pair_val;
   logic [            1:0][ LVL_W-1:0] quad_val;
+  logic [            3:0][ LVL_W-1:0] red_pair_r;
+  logic [            1:0][ LVL_W-1:0] red_quad_r;
+  logic [      LANES-1:0][TVAL_W-1:0] red_log_r;
+  logic                               red_valid_r;
+  logic                               red_last_r;
+  logic [      ROW_W-1:0]             red_row_r;
   logic [      LVL_W-1:0]             oct_val;
   logic [      LANES-1:0][ LVL_W-1:0] lvl_val;
   logic [      LANES-1:0][ LVL_W-1:0] d1_val_r;
@@ -78,22 +84,42 @@ module hth_det_decim
     for (int i = 0; i < 2; i++) begin
       quad_val[i] = combine(i_det_mode, pair_val[2*i], pair_val[2*i+1]);
     end
-    oct_val = combine(i_det_mode, quad_val[0], quad_val[1]);
+  end
+
+  // Register pairs and quads, then finish the octet and pick the level
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      red_valid_r <= 1'b0;
+    end else begin
+      red_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    red_log_r  <= i_log;
+    red_pair_r <= pair_val;
+    red_quad_r <= quad_val;
+    red_last_r <= i_last;
+    red_row_r  <= i_row;
+  end
+
+  always_comb begin
+    oct_val = combine(i_det_mode, red_quad_r[0], red_quad_r[1]);
     lvl_val = '0;
     case (i_log2d)
       4'd0: begin
         for (int i = 0; i < LANES; i++) begin
-          lvl_val[i] = LVL_W'(i_log[i]);
+          lvl_val[i] = LVL_W'(red_log_r[i]);
         end
       end
       4'd1: begin
         for (int i = 0; i < 4; i++) begin
-          lvl_val[i] = pair_val[i];
+          lvl_val[i] = red_pair_r[i];
         end
       end
       4'd2: begin
-        lvl_val[0] = quad_val[0];
-        lvl_val[1] = quad_val[1];
+        lvl_val[0] = red_quad_r[0];
+        lvl_val[1] = red_quad_r[1];
       end
       default: lvl_val[0] = oct_val;
     endcase
@@ -103,14 +129,14 @@ module hth_det_decim
     if (!i_rst_n) begin
       d1_valid_r <= 1'b0;
     end else begin
-      d1_valid_r <= i_valid;
+      d1_valid_r <= red_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     d1_val_r  <= lvl_val;
-    d1_last_r <= i_last;
-    d1_row_r  <= i_row;
+    d1_last_r <= red_last_r;
+    d1_row_r  <= red_row_r;
   end
 
   // Accumulate over rows when a point spans more than one row

@@ -50,7 +50,7 @@ module hth_det_pipe
 
   localparam int unsigned LOG_LAT = 5;
   localparam int unsigned ROW_W = LOG2N_MAX - 3;
-  localparam int unsigned WB_DELAY = 3;
+  localparam int unsigned WB_DELAY = 2;
   localparam int unsigned TRIG_WAIT_MAX = 15;
   localparam int unsigned WQ_DEPTH = 5;
 
@@ -76,99 +76,104 @@ module hth_det_pipe
   } tword_t;
 
   // Frame control
-  state_e                                            state_r;
-  logic        [       CH_W-1:0]                     ch_r;
-  logic        [      SEQ_W-1:0]                     seq_r;
-  logic        [       TS_W-1:0]                     ts_r;
-  logic                                              disc_r;
-  logic                                              raw_r;
-  logic        [    LOG2N_W-1:0]                     log2n_r;
-  logic        [    LOG2P_W-1:0]                     log2p_r;
-  logic        [            1:0]                     win_table_r;
-  logic        [      HOP_W-1:0]                     hop_r;
-  det_mode_e                                         det_mode_r;
-  trace_mode_e                                       trace_mode_r;
-  logic        [      AVG_W-1:0]                     avg_shift_r;
-  logic signed [     BEXP_W-1:0]                     bexp_r;
-  logic        [    LOG2N_W-1:0]                     log2d_r;
-  logic        [    LOG2N_W-1:0]                     log2d_start;
-  logic                                              armed_r;
-  logic                                              record_r;
-  logic                                              blk_first_r;
-  logic                                              restart_r;
-  logic        [REC_BEATS_W-1:0]                     beats_r;
-  logic        [REC_BEATS_W-1:0]                     beats_start;
-  logic        [WORD_ADDR_W-1:0]                     word_base_r;
-  logic                                              start_raw;
-  logic                                              start_record;
-  logic                                              start_room;
-  logic        [            2:0]                     throttle_r;
-  logic        [      ROW_W-1:0]                     row_cnt_r;
-  logic                                              row_take;
+  state_e                                               state_r;
+  logic        [          CH_W-1:0]                     ch_r;
+  logic        [         SEQ_W-1:0]                     seq_r;
+  logic        [          TS_W-1:0]                     ts_r;
+  logic                                                 disc_r;
+  logic                                                 raw_r;
+  logic        [       LOG2N_W-1:0]                     log2n_r;
+  logic        [       LOG2P_W-1:0]                     log2p_r;
+  logic        [               1:0]                     win_table_r;
+  logic        [         HOP_W-1:0]                     hop_r;
+  det_mode_e                                            det_mode_r;
+  trace_mode_e                                          trace_mode_r;
+  logic        [         AVG_W-1:0]                     avg_shift_r;
+  logic signed [        BEXP_W-1:0]                     bexp_r;
+  logic        [       LOG2N_W-1:0]                     log2d_r;
+  logic        [       LOG2N_W-1:0]                     log2d_start;
+  logic                                                 armed_r;
+  logic                                                 record_r;
+  logic                                                 blk_first_r;
+  logic                                                 restart_r;
+  logic        [   REC_BEATS_W-1:0]                     beats_r;
+  logic        [   REC_BEATS_W-1:0]                     beats_start;
+  logic        [   WORD_ADDR_W-1:0]                     word_base_r;
+  logic                                                 start_raw;
+  logic                                                 start_record;
+  logic                                                 start_room;
+  logic        [               2:0]                     throttle_r;
+  logic        [         ROW_W-1:0]                     row_cnt_r;
+  logic                                                 row_take;
 
   // Log stage
-  cplx_t       [      LANES-1:0]                     row_r;
-  logic        [      LOG_LAT:0]                     ctl_valid_r;
-  logic        [      LOG_LAT:0]                     ctl_last_r;
-  logic        [      LOG_LAT:0][         ROW_W-1:0] ctl_row_r;
-  logic        [      LANES-1:0][        TVAL_W-1:0] log_val;
+  cplx_t       [         LANES-1:0]                     row_r;
+  logic        [         LOG_LAT:0]                     ctl_valid_r;
+  logic        [         LOG_LAT:0]                     ctl_last_r;
+  logic        [         LOG_LAT:0][         ROW_W-1:0] ctl_row_r;
+  logic        [         LANES-1:0][        TVAL_W-1:0] log_val;
 
   // Word queue
-  logic                                              word_done;
-  word_t                                             wq_in;
-  word_t                                             wq_head;
-  logic                                              wq_ready;
-  logic                                              wq_valid;
-  logic                                              wq_pop;
-  logic        [            2:0]                     wq_count;
+  logic                                                 word_done;
+  word_t                                                wq_in;
+  word_t                                                wq_head;
+  logic                                                 wq_ready;
+  logic                                                 wq_valid;
+  logic                                                 wq_pop;
+  logic        [               2:0]                     wq_count;
 
   // Read-modify-write
-  logic                                              r1_valid_r;
-  word_t                                             r1_word_r;
-  logic        [      LANES-1:0][      TSTATE_W-1:0] old_state;
-  logic        [      LANES-1:0][      TSTATE_W-1:0] new_state;
-  logic        [      LANES-1:0][        TVAL_W-1:0] out_val;
-  logic        [      LANES-1:0][        MASK_W-1:0] mask_val;
-  logic                                              r2_valid_r;
-  logic                                              r2_first_r;
-  logic                                              r2_last_r;
-  logic        [      LANES-1:0][        TVAL_W-1:0] r2_out_r;
-  logic        [     WB_DELAY:0]                     wb_valid_r;
-  logic        [     WB_DELAY:0]                     wb_last_r;
-  logic        [     WB_DELAY:0][   WORD_ADDR_W-1:0] wb_addr_r;
-  logic        [     WB_DELAY:0][LANES*TSTATE_W-1:0] wb_state_r;
-  logic                                              wb_done_r;
+  logic                                                 r1_valid_r;
+  word_t                                                r1_word_r;
+  logic                                                 upd_valid_r;
+  word_t                                                upd_word_r;
+  logic        [LANES*TSTATE_W-1:0]                     old_state_r;
+  logic        [  LANES*MASK_W-1:0]                     mask_r;
+  logic        [         LANES-1:0][      TSTATE_W-1:0] old_state;
+  logic        [         LANES-1:0][      TSTATE_W-1:0] new_state;
+  logic        [         LANES-1:0][        TVAL_W-1:0] out_val;
+  logic        [         LANES-1:0][        MASK_W-1:0] mask_val;
+  logic                                                 r2_valid_r;
+  logic                                                 wb_first_r;
+  logic                                                 r2_first_r;
+  logic                                                 r2_last_r;
+  logic        [         LANES-1:0][        TVAL_W-1:0] r2_out_r;
+  logic        [        WB_DELAY:0]                     wb_valid_r;
+  logic        [        WB_DELAY:0]                     wb_last_r;
+  logic        [        WB_DELAY:0][   WORD_ADDR_W-1:0] wb_addr_r;
+  logic        [        WB_DELAY:0][LANES*TSTATE_W-1:0] wb_state_r;
+  logic                                                 wb_done_r;
 
   // Trigger points
-  tword_t                                            tq_in;
-  tword_t                                            tq_head;
-  logic                                              tq_push;
-  logic                                              tq_ready;
-  logic                                              tq_valid;
-  logic                                              tq_pop;
-  logic        [            1:0]                     tq_count;
-  logic        [            2:0]                     tlane_r;
-  logic                                              trig_done_r;
-  logic                                              trig_hit_r;
-  logic                                              trig_fired_r;
+  tword_t                                               tq_in;
+  tword_t                                               tq_head;
+  logic                                                 tq_push;
+  logic                                                 tq_ready;
+  logic                                                 tq_valid;
+  logic                                                 tq_pop;
+  logic        [               1:0]                     tq_count;
+  logic        [               2:0]                     tlane_r;
+  logic                                                 trig_done_r;
+  logic                                                 trig_hit_r;
+  logic                                                 trig_fired_r;
 
   // Raw bins and header
-  cplx_t       [      LANES-1:0]                     raw_row_r;
-  logic                                              raw_full_r;
-  logic        [            1:0]                     raw_sub_r;
-  logic                                              raw_last_row_r;
-  logic                                              raw_first_r;
-  logic                                              raw_beat;
-  logic                                              raw_take;
-  logic        [            1:0]                     hdr_beat_r;
-  logic        [  HDR_BEATS-1:0][    AXI_DATA_W-1:0] header;
-  logic        [           15:0]                     flags;
-  logic        [           31:0]                     payload_bytes;
-  logic        [            7:0]                     peak_valid;
-  logic        [            7:0][          TP_W-2:0] peak_idx;
-  logic        [            7:0][        TVAL_W-1:0] peak_val;
-  cplx_t                                             raw_bin_lo;
-  cplx_t                                             raw_bin_hi;
+  cplx_t       [         LANES-1:0]                     raw_row_r;
+  logic                                                 raw_full_r;
+  logic        [               1:0]                     raw_sub_r;
+  logic                                                 raw_last_row_r;
+  logic                                                 raw_first_r;
+  logic                                                 raw_beat;
+  logic                                                 raw_take;
+  logic        [               1:0]                     hdr_beat_r;
+  logic        [     HDR_BEATS-1:0][    AXI_DATA_W-1:0] header;
+  logic        [              15:0]                     flags;
+  logic        [              31:0]                     payload_bytes;
+  logic        [               7:0]                     peak_valid;
+  logic        [               7:0][          TP_W-2:0] peak_idx;
+  logic        [               7:0][        TVAL_W-1:0] peak_val;
+  cplx_t                                                raw_bin_lo;
+  cplx_t                                                raw_bin_hi;
 
   // Frame admission
   assign log2d_start = i_ul_info.desc.cfg.log2n - i_ul_info.desc.cfg.log2p;
@@ -355,15 +360,32 @@ module hth_det_pipe
     end
   end
 
+  // Register the RAM outputs before the update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r <= 1'b0;
+    end else begin
+      upd_valid_r <= r1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r1_valid_r) begin
+      upd_word_r  <= r1_word_r;
+      old_state_r <= i_rd_state;
+      mask_r      <= i_rd_mask;
+    end
+  end
+
   // Trace update
-  assign old_state = i_rd_state;
-  assign mask_val  = i_rd_mask;
+  assign old_state = old_state_r;
+  assign mask_val  = mask_r;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       logic [TSTATE_W-1:0] shifted;
       logic signed [TSTATE_W:0] diff;
-      shifted = {r1_word_r.value[l], 8'd0};
+      shifted = {upd_word_r.value[l], 8'd0};
       diff = $signed({1'b0, shifted}) - $signed({1'b0, old_state[l]});
       case (trace_mode_r)
         TRACE_EXP: begin
@@ -371,8 +393,8 @@ module hth_det_pipe
               TSTATE_W'($signed({1'b0, old_state[l]}) + (diff >>> avg_shift_r));
         end
         TRACE_BLOCK: begin
-          new_state[l] = blk_first_r ? TSTATE_W'(r1_word_r.value[l]) :
-              old_state[l] + TSTATE_W'(r1_word_r.value[l]);
+          new_state[l] = blk_first_r ? TSTATE_W'(upd_word_r.value[l]) :
+              old_state[l] + TSTATE_W'(upd_word_r.value[l]);
         end
         TRACE_MAX: begin
           new_state[l] = (restart_r || shifted > old_state[l]) ? shifted : old_state[l];
@@ -382,10 +404,16 @@ module hth_det_pipe
         end
         default: new_state[l] = shifted;
       endcase
+    end
+  end
+
+  // Output values from the registered new state
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
       if (trace_mode_r == TRACE_BLOCK) begin
-        out_val[l] = TVAL_W'(new_state[l] >> avg_shift_r);
+        out_val[l] = TVAL_W'(wb_state_r[0][l*TSTATE_W+:TSTATE_W] >> avg_shift_r);
       end else begin
-        out_val[l] = new_state[l][TSTATE_W-1-:TVAL_W];
+        out_val[l] = wb_state_r[0][l*TSTATE_W+TSTATE_W-1-:TVAL_W];
       end
     end
   end
@@ -395,17 +423,18 @@ module hth_det_pipe
       r2_valid_r <= 1'b0;
       wb_valid_r <= '0;
     end else begin
-      r2_valid_r <= r1_valid_r;
-      wb_valid_r <= {wb_valid_r[WB_DELAY-1:0], r1_valid_r};
+      r2_valid_r <= wb_valid_r[0];
+      wb_valid_r <= {wb_valid_r[WB_DELAY-1:0], upd_valid_r};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    r2_first_r <= r1_word_r.first;
-    r2_last_r  <= r1_word_r.last;
+    wb_first_r <= upd_word_r.first;
+    r2_first_r <= wb_first_r;
+    r2_last_r  <= wb_last_r[0];
     r2_out_r   <= out_val;
-    wb_last_r  <= {wb_last_r[WB_DELAY-1:0], r1_word_r.last};
-    wb_addr_r  <= {wb_addr_r[WB_DELAY-1:0], r1_word_r.addr};
+    wb_last_r  <= {wb_last_r[WB_DELAY-1:0], upd_word_r.last};
+    wb_addr_r  <= {wb_addr_r[WB_DELAY-1:0], upd_word_r.addr};
     wb_state_r <= {wb_state_r[WB_DELAY-1:0], new_state};
   end
 
@@ -425,9 +454,9 @@ module hth_det_pipe
   end
 
   // Live points and masks to the trigger, one point a cycle
-  assign tq_push = r1_valid_r && armed_r;
-  assign tq_in.last = r1_word_r.last;
-  assign tq_in.value = r1_word_r.value;
+  assign tq_push = upd_valid_r && armed_r;
+  assign tq_in.last = upd_word_r.last;
+  assign tq_in.value = upd_word_r.value;
   assign tq_in.mask = mask_val;
 
   hth_fifo #(
