@@ -136,6 +136,17 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        sequence numbers run on across every change of grid
      - Commits, Trace modes
 
+   * - ``top_trigger``
+     - An armed channel with a 100 dB mask, quiet frames and then a tone.
+       Checks the mask-hit and fired flags in the records, ``TRIGGER``,
+       ``TRIGGERS``, ``STATUS.ARMED`` and ``STATUS.FIRED``, and re-arming by
+       a commit
+     - Trigger and capture, Commits
+   * - ``top_capture``
+     - The same run as ``top_trigger``, and also waits for ``CAP_DONE`` and
+       compares each capture record in the capture window with the model
+     - Trigger and capture, Records
+
 Cover points
 ------------
 
@@ -162,6 +173,8 @@ named with it rather than counted by a covergroup.
      - ``top_reset``
    * - Every ``PSLVERR`` case of the register map
      - ``top_registers``
+   * - Trigger fired, not fired again while ``FIRED``, re-armed by a commit
+     - ``top_trigger``
 
 Reading of the specification
 ----------------------------

@@ -19,6 +19,9 @@ class tb_setup;
   rand int unsigned detector;
   rand int unsigned trace_mode;
   rand int unsigned avg_shift;
+  bit arm;
+  int unsigned pre;
+  int unsigned post;
 
   function new(int ch = 0);
     fs_base = 8 * ch;
@@ -39,6 +42,9 @@ class tb_setup;
     detector = 0;
     trace_mode = 0;
     avg_shift = 0;
+    arm = 0;
+    pre = 0;
+    post = 0;
   endfunction
 
   function bit [31:0] fft_cfg();
@@ -176,7 +182,9 @@ class tb_env;
     ch_write(ch, C_FFT_CFG, s.fft_cfg());
     ch_write(ch, C_HOP, s.hop);
     ch_write(ch, C_DET_CFG, s.det_cfg());
-    ch_write(ch, C_TRIG_CFG, 0);
+    ch_write(ch, C_TRIG_CFG, 32'(s.arm));
+    ch_write(ch, C_PRE, s.pre);
+    ch_write(ch, C_POST, s.post);
     model_ok = hth_m_commit(ch);
     apb.write(ch_addr(ch, C_CTRL), 32'h2, err);
     tb_log::check(err == !model_ok, $sformatf(

@@ -62,3 +62,20 @@ import "DPI-C" function int hth_m_frame_bin_im(
 );
 import "DPI-C" function int hth_m_frame_hit(int ch);
 import "DPI-C" function int hth_m_frame_fired(int ch);
+import "DPI-C" function void hth_m_capture_sample(
+  int ch,
+  int i,
+  int tdata
+);
+import "DPI-C" function int hth_m_capture_run(
+  int ch,
+  int count,
+  int truncated
+);
+import "DPI-C" function int hth_m_cap_len(int ch);
+import "DPI-C" function int hth_m_cap_byte(
+  int ch,
+  int i
+);
+import "DPI-C" function int hth_m_capture_pre(int ch);
+import "DPI-C" function int hth_m_capture_post(int ch);

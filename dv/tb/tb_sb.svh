@@ -26,6 +26,9 @@ class tb_track;
   int unsigned frames_run = 0;
   int unsigned records_expected = 0;
   int unsigned commits_applied = 0;
+  longint fired_seq = -1;
+  int unsigned fired_start = 0;
+  int unsigned firings = 0;
 
   function new(int ch, tb_digitizer dig);
     this.ch = ch;
@@ -83,6 +86,11 @@ class tb_track;
         hth_m_frame_sample(ch, n, int'(dig.data[ch][base+next_start+n]));
         produced = hth_m_frame_run(ch, int'(seq), longint'(dig.stamp[ch][base+next_start]), 0);
         frames_run++;
+        if (hth_m_frame_fired(ch) != 0) begin
+          fired_seq   = seq;
+          fired_start = next_start;
+          firings++;
+        end
         if (produced != 0) begin
           tb_bytes_t rec = new[hth_m_rec_len(ch)];
           foreach (rec[i]) rec[i] = 8'(hth_m_rec_byte(ch, i));

@@ -66,3 +66,19 @@ top_commit_C     := $(TOP_TB_C)
 top_commit_SEED  := 18
 top_commit_DUT   := hth_rtsa
 top_commit_ARGS  := +test=commit
+
+TESTS += top_trigger
+top_trigger_TOP   := tb_top
+top_trigger_FILES := $(TOP_TB_FILES)
+top_trigger_C     := $(TOP_TB_C)
+top_trigger_SEED  := 19
+top_trigger_DUT   := hth_rtsa
+top_trigger_ARGS  := +test=trigger
+
+TESTS += top_capture
+top_capture_TOP   := tb_top
+top_capture_FILES := $(TOP_TB_FILES)
+top_capture_C     := $(TOP_TB_C)
+top_capture_SEED  := 20
+top_capture_DUT   := hth_rtsa
+top_capture_ARGS  := +test=capture

@@ -1258,6 +1258,140 @@ package tb_tests;
     endtask
   endclass
 
+  // Mask trigger: hit and fired flags, events, capture record and re-arming
+  class test_trigger extends tb_test;
+    bit with_capture;
+
+    function new(tb_env env, bit with_capture);
+      super.new(env, with_capture ? "capture" : "trigger");
+      this.with_capture = with_capture;
+      tb_log::watchdog  = 600_000;
+    endfunction
+
+    // Stream whole frames of one pattern and wait for their records
+    task automatic frames(int ch, int count, tb_pattern_e pattern, int amplitude);
+      env.dig.cfg[ch].pattern   = pattern;
+      env.dig.cfg[ch].amplitude = amplitude;
+      env.stream(ch, count * 256);
+      env.sb.track[ch].advance();
+      env.wait_records(ch, env.sb.track[ch].records_expected);
+    endtask
+
+    // Compare the capture record at the start of the window with the model
+    task automatic check_capture(int ch, tb_setup s, int pre, int post);
+      int unsigned start = env.sb.track[ch].base + env.sb.track[ch].fired_start - pre;
+      int length;
+      int unsigned bad = 0;
+      int unsigned waited = 0;
+      bit [31:0] events;
+      do begin
+        env.wait_cycles(100);
+        waited += 100;
+        env.ch_read(ch, C_EVENTS, events);
+      end while (!events[EV_CAP_DONE] && waited < 50000);
+      tb_log::check(events[EV_CAP_DONE], $sformatf("ch%0d: no CAP_DONE, EVENTS 0x%03h", ch, events
+                    ));
+      tb_log::check(!events[EV_CAP_SKIPPED], "trigger: capture skipped");
+      for (int i = 0; i < pre + post; i++)
+        hth_m_capture_sample(ch, i, int'(env.dig.data[ch][start+i]));
+      length = hth_m_capture_run(ch, pre + post, 0);
+      for (int i = 0; i < length; i++) begin
+        bit [7:0] seen = env.mem.read_byte(s.cap_base + i);
+        bit [7:0] expected = 8'(hth_m_cap_byte(ch, i));
+        if (seen != expected) begin
+          bad++;
+          if (bad <= 8)
+            tb_log::info($sformatf(
+                         "  ch%0d capture byte %0d (%s): 0x%02h, expected 0x%02h",
+                         ch,
+                         i,
+                         tb_sb::field_of(
+                             i
+                         ),
+                         seen,
+                         expected
+                         ));
+        end
+      end
+      tb_log::check(bad == 0, $sformatf(
+                    "ch%0d: %0d of %0d capture record bytes differ", ch, bad, length));
+      tb_log::info($sformatf(
+                   "trigger: capture record of %0d bytes for frame %0d compared",
+                   length,
+                   env.sb.track[ch].fired_seq
+                   ));
+      env.mem.poison(s.cap_base, s.cap_size);
+      env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
+    endtask
+
+    task automatic body();
+      int ch = 2;
+      int pre = 300;
+      int post = 500;
+      tb_setup s = new(ch);
+      bit [31:0] status;
+      s.log2n = 8;
+      s.hop = 256;
+      s.log2p = 5;
+      s.detector = 0;
+      s.tr_base = 256;
+      s.tr_size = 64;
+      s.cap_size = 4096;
+      s.slot_log2 = 7;
+      s.slot_count = 8;
+      env.load_window(1, 2, 8, 1);
+      s.table_id = 1;
+      s.win_base = 2;
+
+      // Set a mask of 100 dB on the channel's points
+      for (int j = 0; j < 32; j += 2) begin
+        env.apb.wr(MASK_BASE + 16'(2 * (s.tr_base + j)), {16'd6400, 16'd6400});
+        hth_m_mask_write(s.tr_base + j, 6400);
+        hth_m_mask_write(s.tr_base + j + 1, 6400);
+      end
+      s.arm  = 1;
+      s.pre  = pre;
+      s.post = post;
+      env.configure(ch, s);
+      env.mem.poison(s.cap_base, s.cap_size);
+      env.ch_status(ch, status);
+      tb_log::check(status[ST_ARMED] && !status[ST_FIRED], $sformatf(
+                    "trigger: STATUS 0x%0h after enabling an armed channel", status));
+      env.dig.cfg[ch].period = 2;
+      env.dig.cfg[ch].tone_milli = 203;
+
+      // Stay below the mask, then cross it
+      tb_log::info("trigger: four quiet frames, then a tone above the mask");
+      frames(ch, 4, PAT_RANDOM, 50);
+      tb_log::check_eq(env.sb.track[ch].firings, 0, "trigger: model firings on quiet frames");
+      expect_counter(ch, C_TRIGGERS, 0, "TRIGGERS before the tone");
+      frames(ch, 5, PAT_TONE, 20000);
+      tb_log::check_eq(env.sb.track[ch].firings, 1, "trigger: model firings on the tone");
+      expect_counter(ch, C_TRIGGERS, 1, "TRIGGERS after the tone");
+      expect_event(ch, EV_TRIGGER, 1, "TRIGGER");
+      env.ch_status(ch, status);
+      tb_log::check(status[ST_FIRED] && !status[ST_ARMED], $sformatf(
+                    "trigger: STATUS 0x%0h after firing", status));
+      if (with_capture) check_capture(ch, s, pre, post);
+
+      // Re-arm with a commit and fire again
+      tb_log::info("trigger: re-arm with a commit and fire again");
+      frames(ch, 2, PAT_RANDOM, 50);
+      env.commit_running(ch, '{C_POST}, '{32'd200});
+      frames(ch, 2, PAT_RANDOM, 50);
+      env.ch_status(ch, status);
+      tb_log::check(status[ST_ARMED] && !status[ST_FIRED], $sformatf(
+                    "trigger: STATUS 0x%0h after the commit", status));
+      frames(ch, 3, PAT_TONE, 15000);
+      tb_log::check_eq(env.sb.track[ch].firings, 2, "trigger: model firings after re-arming");
+      expect_counter(ch, C_TRIGGERS, 2, "TRIGGERS after re-arming");
+      if (with_capture) check_capture(ch, s, pre, 200);
+      env.disable_channel(ch);
+      tb_log::check_eq(env.sb.missing[ch] + env.sb.mismatched[ch], 0,
+                       "trigger: records missing or different");
+    endtask
+  endclass
+
   task automatic run(string name, tb_env env);
     tb_test test;
     case (name)
@@ -1291,6 +1425,14 @@ package tb_tests;
       end
       "commit": begin
         test_commit t = new(env);
+        test = t;
+      end
+      "trigger": begin
+        test_trigger t = new(env, 0);
+        test = t;
+      end
+      "capture": begin
+        test_trigger t = new(env, 1);
         test = t;
       end
       default: begin
