@@ -115,23 +115,24 @@ module tb_dma;
     logic [31:0] slot;
   } exp_rec_t;
 
-  exp_rec_t                     pending         [NUM_CH]          [$];
-  logic        [AXI_DATA_W-1:0] exp_mem         [logic    [31:0]];
-  bit                           exp_written     [logic    [31:0]];
-  bit                           exp_acked       [logic    [31:0]];
-  int unsigned                  resv_model      [NUM_CH];
+  exp_rec_t                     pending             [NUM_CH]          [$];
+  logic        [AXI_DATA_W-1:0] exp_mem             [logic    [31:0]];
+  bit                           exp_written         [logic    [31:0]];
+  bit                           exp_acked           [logic    [31:0]];
+  int unsigned                  resv_model          [NUM_CH];
   int unsigned                  n_accepted;
-  int unsigned                  n_dropped_model [NUM_CH];
-  int unsigned                  n_big_model     [NUM_CH];
-  int unsigned                  n_axierr_model  [NUM_CH];
-  int unsigned                  n_drop_evt      [NUM_CH];
-  int unsigned                  n_cfgerr_evt    [NUM_CH];
-  int unsigned                  n_axierr_evt    [NUM_CH];
-  int unsigned                  n_done_evt      [NUM_CH];
+  int unsigned                  n_dropped_model     [NUM_CH];
+  int unsigned                  n_big_model         [NUM_CH];
+  int unsigned                  n_axierr_model      [NUM_CH];
+  int unsigned                  n_drop_evt          [NUM_CH];
+  int unsigned                  n_cfgerr_evt        [NUM_CH];
+  int unsigned                  n_axierr_evt        [NUM_CH];
+  int unsigned                  n_done_evt          [NUM_CH];
   int unsigned                  n_published;
   int unsigned                  max_outstanding;
   int unsigned                  n_bursts;
   int unsigned                  n_page_splits;
+  int unsigned                  n_longer_than_queue;
 
   function automatic logic [AXI_DATA_W-1:0] beat_data(int unsigned id, int unsigned ch,
                                                       int unsigned b);
@@ -157,7 +158,8 @@ module tb_dma;
   task automatic configure();
     for (int c = 0; c < NUM_CH; c++) begin
       int unsigned log2;
-      log2 = 7 + ($urandom % 8);
+      // Two channels take records longer than the queue
+      log2 = (c < 2) ? 16 : 7 + ($urandom % 8);
       scfg[c] = '0;
       scfg[c].ring_base = 32'h1000_0000 + c * 32'h0100_0000 + (($urandom % 64) * 64);
       scfg[c].slot_log2 = SLOT_LOG2_W'(log2);
@@ -187,6 +189,7 @@ module tb_dma;
       case ($urandom % 10)
         0: beats = max_beats + 1 + ($urandom % 8);
         1, 2: beats = 5 + ($urandom % (max_beats - 4));
+        3: beats = raw ? max_beats : 516;
         default: beats = 5 + ($urandom % 36);
       endcase
       if (beats > 2052) beats = 2052;
@@ -430,6 +433,7 @@ module tb_dma;
               exp_acked.delete(a);
             end
             n_published++;
+            if (e.beats > 2048) n_longer_than_queue++;
           end
         end
       end
@@ -571,9 +575,10 @@ module tb_dma;
     if (bigs == 0) fail("no oversized record was exercised");
     if (axierrs == 0) fail("no error response was exercised");
     if (n_page_splits == 0) fail("no burst was cut at a 4 KB boundary");
+    if (n_longer_than_queue == 0) fail("no record longer than the queue was published");
     $display(
-        "records: %0d published, %0d dropped on a full ring, %0d oversized, %0d error responses, %0d bursts cut at 4 KB",
-        n_published, drops, bigs, axierrs, n_page_splits);
+        "records: %0d published, %0d dropped on a full ring, %0d oversized, %0d error responses, %0d bursts cut at 4 KB, %0d longer than the queue",
+        n_published, drops, bigs, axierrs, n_page_splits, n_longer_than_queue);
     $display("RESULT dma_max_outstanding %0d bursts (target at most %0d)", max_outstanding,
              AXI_MAX_OUTSTANDING);
     if (errors == 0) $display("TEST PASSED dma: %0d records checked beat by beat", n_published);
