@@ -33,8 +33,7 @@ STD_LIB    := $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 TECH_LEF   := $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef
 SRAM_DIR   := $(IHP_REF)/sg13g2_sram
 SRAM_LIBS   = $(wildcard $(SRAM_DIR)/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)
-SRAM_MODELS = $(filter-out %_core_behavioral.v %_core_behavioral_bm_bist.v,$(wildcard $(SRAM_DIR)/verilog/RM_IHPSG13_*.v)) \
-  $(wildcard $(SRAM_DIR)/verilog/RM_IHPSG13_*_core_behavioral*.v)
+SRAM_MODELS = $(wildcard $(SRAM_DIR)/verilog/RM_IHPSG13_*.v)
 
 # Elaborate with the macros as trusted models
 ELAB_MACROS = -DHTH_SRAM_MACROS $(addprefix --ours ,$(SRAM_MODELS))
