@@ -30,7 +30,12 @@ module hth_fifo #(
 
   assign o_ready = (count_r != CNT_W'(DEPTH));
   assign o_valid = (count_r != '0);
-  assign o_data  = mem_r[rd_ptr_r];
+  // Guard the read so that a depth that is no power of two reads no unused entry
+  if (DEPTH == (1 << PTR_W)) begin : g_pow2
+    assign o_data = mem_r[rd_ptr_r];
+  end else begin : g_guard
+    assign o_data = (32'(rd_ptr_r) < DEPTH) ? mem_r[rd_ptr_r] : '0;
+  end
   assign o_count = count_r;
   assign push    = i_valid && o_ready;
   assign pop     = o_valid && i_ready;

@@ -84,6 +84,11 @@ module hth_ram_sp_macro #(
     end
   end
 
-  assign o_rdata = rdata_tile[tile_sel_r][WIDTH-1:0];
+  // Select the read tile
+  if (DEPTH_TILES > 1) begin : g_rmux
+    assign o_rdata = rdata_tile[tile_sel_r][WIDTH-1:0];
+  end else begin : g_rone
+    assign o_rdata = rdata_tile[0][WIDTH-1:0];
+  end
 
 endmodule
