@@ -3,3 +3,9 @@ in_frames_TOP   := tb_intake
 in_frames_FILES := -f rtl/common.f -f rtl/intake/intake.f dv/units/intake/tb_intake.sv
 in_frames_SEED  := 1
 in_frames_DUT   := hth_intake
+
+TESTS += in_frames_s2
+in_frames_s2_TOP   := tb_intake
+in_frames_s2_FILES := -f rtl/common.f -f rtl/intake/intake.f dv/units/intake/tb_intake.sv
+in_frames_s2_SEED  := 2
+in_frames_s2_DUT   := hth_intake
