@@ -5,7 +5,7 @@ create_clock -name clk -period $clock_period [get_ports i_clk]
 set_clock_uncertainty 0.3 [get_clocks clk]
 
 # Port budgets for the neighbouring logic
-set data_inputs [remove_from_collection [all_inputs] [get_ports {i_clk i_rst_n}]]
+set data_inputs [get_ports {i_s_* i_p* i_m_*}]
 set_input_delay -clock clk -max 4.0 $data_inputs
 set_input_delay -clock clk -min 0.5 $data_inputs
 set_output_delay -clock clk -max 4.0 [all_outputs]
