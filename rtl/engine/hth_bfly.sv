@@ -292,14 +292,17 @@ module hth_bfly
     end
   end
 
-  // Reduce eight bounds to one
+  // Reduce eight bounds to one in a balanced tree of three levels
   always_comb begin
-    tree_nxt = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (bnd_r[lane] > tree_nxt) begin
-        tree_nxt = bnd_r[lane];
-      end
+    logic [LANES/2-1:0][BOUND_W-1:0] level1;
+    logic [LANES/4-1:0][BOUND_W-1:0] level2;
+    for (int pair = 0; pair < LANES / 2; pair++) begin
+      level1[pair] = (bnd_r[2*pair] > bnd_r[2*pair+1]) ? bnd_r[2*pair] : bnd_r[2*pair+1];
     end
+    for (int pair = 0; pair < LANES / 4; pair++) begin
+      level2[pair] = (level1[2*pair] > level1[2*pair+1]) ? level1[2*pair] : level1[2*pair+1];
+    end
+    tree_nxt = (level2[0] > level2[1]) ? level2[0] : level2[1];
   end
 
   always_ff @(posedge i_clk) begin
