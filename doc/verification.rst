@@ -57,6 +57,10 @@ their slot, matched to the expected record by sequence number, and the slot
 is then filled with a marker pattern so that a byte the block fails to write
 shows up in the next record of that slot.
 
+When a raw record differs, the scoreboard also searches every window table
+and base for one that reproduces the bins, and prints it, which tells a
+wrong table apart from a wrong transform.
+
 The memory checks every burst: length at most 16 beats, size 16 bytes,
 INCR, ID 0, the fixed cache, protection and QoS values, no 4 KB crossing,
 ``WLAST`` on exactly the last beat, all strobes set, at most eight bursts
@@ -136,6 +140,17 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        sequence numbers run on across every change of grid
      - Commits, Trace modes
 
+   * - ``top_eight_channels``
+     - All eight channels at once, each with its own N, HOP, window table,
+       detector, trace mode, partition, rate and pattern, and one with raw
+       records. Every record is compared and the frame and record counters
+       are checked
+     - Sample stream, Frame store partitions, Where requests meet
+   * - ``top_tables``
+     - All four coefficient tables loaded in full with random values, then
+       each used by a raw 4096-point frame and by 64-point frames at the top
+       base, so that a table write landing in another table shows up
+     - Window, Coefficient tables and masks
    * - ``top_trigger``
      - An armed channel with a 100 dB mask, quiet frames and then a tone.
        Checks the mask-hit and fired flags in the records, ``TRIGGER``,

@@ -79,3 +79,13 @@ import "DPI-C" function int hth_m_cap_byte(
 );
 import "DPI-C" function int hth_m_capture_pre(int ch);
 import "DPI-C" function int hth_m_capture_post(int ch);
+import "DPI-C" function void hth_m_fft_clear();
+import "DPI-C" function void hth_m_fft_put(
+  int idx,
+  int re,
+  int im
+);
+import "DPI-C" function void hth_m_fft_run(int log2n);
+import "DPI-C" function int hth_m_fft_re(int k);
+import "DPI-C" function int hth_m_fft_im(int k);
+import "DPI-C" function int hth_m_fft_bexp();

@@ -23,6 +23,7 @@ class tb_track;
   bit lazy = 0;
   tb_cfg_event events[$];
   tb_bytes_t expected[int unsigned];
+  int unsigned frame_start[int unsigned];
   int unsigned frames_run = 0;
   int unsigned records_expected = 0;
   int unsigned commits_applied = 0;
@@ -86,6 +87,7 @@ class tb_track;
         hth_m_frame_sample(ch, n, int'(dig.data[ch][base+next_start+n]));
         produced = hth_m_frame_run(ch, int'(seq), longint'(dig.stamp[ch][base+next_start]), 0);
         frames_run++;
+        frame_start[seq] = base + next_start;
         if (hth_m_frame_fired(ch) != 0) begin
           fired_seq   = seq;
           fired_start = next_start;
@@ -214,12 +216,55 @@ class tb_sb;
     end
     tb_log::check(bad == 0, $sformatf(
                   "ch%0d seq %0d: %0d of %0d bytes differ", ch, seq, bad, exp_rec.size()));
+    if (bad != 0 && exp_rec[0] == 8'd2) diagnose_raw(ch, seq, addr, exp_rec[2]);
     if (bad == 0) matched[ch]++;
     else mismatched[ch]++;
     if (keep_last) begin
       last_record[ch] = new[exp_rec.size()];
       for (int i = 0; i < exp_rec.size(); i++) last_record[ch][i] = mem.read_byte(addr + i);
     end
+  endfunction
+
+  // Find a window table and base that give the raw bins the block wrote
+  function void diagnose_raw(int ch, int unsigned seq, bit [31:0] addr, int log2n);
+    int unsigned start;
+    int n_points = 1 << log2n;
+    if (!track[ch].frame_start.exists(seq)) return;
+    start = track[ch].frame_start[seq];
+    for (int t = 0; t < 4; t++) begin
+      for (int b = 0; 32 * b + n_points / 2 <= 2048; b++) begin
+        bit same = 1;
+        hth_m_fft_clear();
+        for (int n = 0; n < n_points; n++) begin
+          bit [31:0] d = dig.data[ch][start+n];
+          int w = hth_m_window(t, log2n, b, n);
+          hth_m_fft_put(n, int'($signed(d[31:16])) * w, int'($signed(d[15:0])) * w);
+        end
+        hth_m_fft_run(log2n);
+        for (int k = 0; k < n_points && same; k++) begin
+          bit [31:0] re = {
+            mem.read_byte(addr + 67 + 8 * k),
+            mem.read_byte(addr + 66 + 8 * k),
+            mem.read_byte(addr + 65 + 8 * k),
+            mem.read_byte(addr + 64 + 8 * k)
+          };
+          bit [31:0] im = {
+            mem.read_byte(addr + 71 + 8 * k),
+            mem.read_byte(addr + 70 + 8 * k),
+            mem.read_byte(addr + 69 + 8 * k),
+            mem.read_byte(addr + 68 + 8 * k)
+          };
+          if (int'(re) != hth_m_fft_re(k) || int'(im) != hth_m_fft_im(k)) same = 0;
+        end
+        if (same) begin
+          tb_log::info(
+              $sformatf(
+              "  ch%0d seq %0d: the bins are those of window table %0d base %0d", ch, seq, t, b));
+          return;
+        end
+      end
+    end
+    tb_log::info($sformatf("  ch%0d seq %0d: no window table and base gives these bins", ch, seq));
   endfunction
 
   // Read every published record of a ring and hand the slots back

@@ -82,3 +82,19 @@ top_capture_C     := $(TOP_TB_C)
 top_capture_SEED  := 20
 top_capture_DUT   := hth_rtsa
 top_capture_ARGS  := +test=capture
+
+TESTS += top_eight_channels
+top_eight_channels_TOP   := tb_top
+top_eight_channels_FILES := $(TOP_TB_FILES)
+top_eight_channels_C     := $(TOP_TB_C)
+top_eight_channels_SEED  := 21
+top_eight_channels_DUT   := hth_rtsa
+top_eight_channels_ARGS  := +test=eight_channels
+
+TESTS += top_tables
+top_tables_TOP   := tb_top
+top_tables_FILES := $(TOP_TB_FILES)
+top_tables_C     := $(TOP_TB_C)
+top_tables_SEED  := 22
+top_tables_DUT   := hth_rtsa
+top_tables_ARGS  := +test=tables

@@ -1148,6 +1148,19 @@ package tb_tests;
       env.apb.read_check(R_CH_STATE, 32'h1 << (8 + ch), 32'hFFFF, "CH_STATE while draining");
       env.apb.write_check(ch_addr(ch, C_FS_PART), fs_part_word(40, 4), 1, "FS_PART while draining");
       env.apb.write_check(ch_addr(ch, C_CTRL), 32'h1, 1, "an enable while draining");
+      env.ch_status(ch, status);
+      if (status[ST_ENABLED]) begin
+        tb_log::error(
+            "the enable was taken while draining, so the ring indices and counters restarted; later drain checks skipped");
+        env.sb.active[ch] = 0;
+        env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
+        env.mem.hold_aw = 0;
+        env.wait_cycles(20000);
+        env.ch_status(ch, status);
+        tb_log::check(!status[ST_DRAINING] && !status[ST_ENABLED], $sformatf(
+                      "STATUS 0x%0h 20000 cycles after the second disable", status));
+        return;
+      end
       overlap.fs_base = s.fs_base;
       overlap.tr_base = 4096;
       try_enable(other, overlap, "the frame store partition of a draining channel");
@@ -1392,6 +1405,127 @@ package tb_tests;
     endtask
   endclass
 
+  // All eight channels at once with different sizes and rates
+  class test_eight_channels extends tb_test;
+    function new(tb_env env);
+      super.new(env, "eight_channels");
+      tb_log::watchdog = 1_500_000;
+    endfunction
+
+    task automatic body();
+      int sizes[8] = '{12, 6, 11, 7, 10, 8, 9, 8};
+      int granules[8] = '{16, 4, 8, 8, 8, 8, 8, 4};
+      int frames[8] = '{3, 12, 4, 10, 5, 8, 6, 8};
+      int base = 0;
+      tb_setup s[8];
+      int unsigned want[8];
+      int unsigned total_want = 0;
+      int unsigned waited = 0;
+      env.load_window(0, 0, 12, 1);
+      env.load_window(1, 0, 11, 2);
+      env.load_window(2, 0, 11, 0);
+      env.load_window(3, 0, 9, 3);
+      for (int ch = 0; ch < 8; ch++) begin
+        s[ch] = new(ch);
+        s[ch].log2n = sizes[ch];
+        s[ch].hop = ch % 2 ? (1 << sizes[ch]) / 2 : (1 << sizes[ch]) * 3 / 4;
+        s[ch].raw = ch == 7;
+        s[ch].table_id = ch % 4;
+        s[ch].log2p = sizes[ch] > 8 ? 8 : sizes[ch] - 1;
+        s[ch].detector = ch % 3;
+        s[ch].trace_mode = ch % 5;
+        s[ch].avg_shift = s[ch].trace_mode == 2 ? 1 : (s[ch].trace_mode == 1 ? 3 : 0);
+        s[ch].fs_base = base;
+        s[ch].fs_count = granules[ch];
+        base += granules[ch];
+        s[ch].tr_base = 1024 * ch;
+        s[ch].tr_size = 256;
+        s[ch].slot_log2 = s[ch].raw ? 12 : 10;
+        s[ch].slot_count = 6;
+        env.configure(ch, s[ch]);
+        env.dig.cfg[ch].period = 8;
+        env.dig.cfg[ch].gap_pct = 5;
+        env.dig.cfg[ch].pattern = tb_pattern_e'(ch % 4);
+        env.dig.cfg[ch].pattern = env.dig.cfg[ch].pattern == PAT_VECTOR ? PAT_TONE :
+            env.dig.cfg[ch].pattern;
+        env.dig.cfg[ch].tone_milli = 17 + 41 * ch;
+        env.dig.cfg[ch].stamp_mode = ch % 3 == 0 ? TS_CHANNEL : TS_GLOBAL;
+        env.dig.cfg[ch].stamp_base = 64'h1000 * ch;
+        tb_log::info($sformatf("eight: ch%0d %s", ch, s[ch].describe()));
+      end
+      for (int ch = 0; ch < 8; ch++)
+        env.dig.start(ch, (1 << sizes[ch]) + (frames[ch] - 1) * s[ch].hop);
+      for (int ch = 0; ch < 8; ch++) env.dig.wait_quiet(ch);
+      for (int ch = 0; ch < 8; ch++) begin
+        env.sb.track[ch].advance();
+        want[ch] = env.sb.track[ch].records_expected;
+        total_want += want[ch];
+      end
+      forever begin
+        int unsigned got = 0;
+        for (int ch = 0; ch < 8; ch++) got += env.sb.published[ch];
+        if (got >= total_want || waited > 400000) break;
+        env.wait_cycles(500);
+        waited += 500;
+      end
+      for (int ch = 0; ch < 8; ch++) begin
+        tb_log::check(env.sb.matched[ch] == want[ch], $sformatf(
+                      "ch%0d: %0d of %0d records matched", ch, env.sb.matched[ch], want[ch]));
+        expect_counter(ch, C_FRAMES, frames[ch], "FRAMES");
+        expect_counter(ch, C_FRAME_DROPS, 0, "FRAME_DROPS");
+        expect_counter(ch, C_RECORDS, want[ch], "RECORDS");
+      end
+      env.apb.read_check(R_CH_STATE, 32'hFF, '1, "CH_STATE with every channel enabled");
+      for (int ch = 0; ch < 8; ch++) env.disable_channel(ch);
+      env.apb.read_check(R_CH_STATE, 32'h0, '1, "CH_STATE after every drain");
+    endtask
+  endclass
+
+  // Coefficient tables kept apart: load all four, then use each in full
+  class test_tables extends tb_test;
+    function new(tb_env env);
+      super.new(env, "tables");
+      tb_log::watchdog = 600_000;
+    endfunction
+
+    task automatic body();
+      tb_log::info("tables: loading all 2048 entries of every table with random values");
+      for (int t = 0; t < 4; t++) env.load_window(t, 0, 12, 3);
+      for (int t = 0; t < 4; t++) begin
+        tb_setup s = new(t);
+        s.log2n = 12;
+        s.hop = 4096;
+        s.raw = 1;
+        s.table_id = t;
+        s.fs_base = 0;
+        s.fs_count = 16;
+        s.slot_log2 = 16;
+        s.slot_count = 2;
+        env.dig.cfg[t].pattern = PAT_RANDOM;
+        env.dig.cfg[t].amplitude = 30000;
+        tb_log::info($sformatf("tables: raw 4096-point frame through table %0d", t));
+        run_frames(t, s, 1, 1);
+      end
+
+      // Use the last 32 entries of each table with a small frame
+      for (int t = 0; t < 4; t++) begin
+        tb_setup s = new(t);
+        s.log2n = 6;
+        s.hop = 64;
+        s.raw = 1;
+        s.table_id = t;
+        s.win_base = 63;
+        s.log2p = 6;
+        s.fs_base = 0;
+        s.fs_count = 2;
+        s.slot_log2 = 10;
+        s.slot_count = 4;
+        tb_log::info($sformatf("tables: 64-point frames through the top of table %0d", t));
+        run_frames(t, s, 2, 1);
+      end
+    endtask
+  endclass
+
   task automatic run(string name, tb_env env);
     tb_test test;
     case (name)
@@ -1425,6 +1559,14 @@ package tb_tests;
       end
       "commit": begin
         test_commit t = new(env);
+        test = t;
+      end
+      "tables": begin
+        test_tables t = new(env);
+        test = t;
+      end
+      "eight_channels": begin
+        test_eight_channels t = new(env);
         test = t;
       end
       "trigger": begin
