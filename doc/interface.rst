@@ -484,9 +484,10 @@ Registers
 
 The APB4 slave has a 16-bit byte address space. Every register is 32 bits
 wide. Reserved bits read as 0 and ignore writes. Byte strobes are honoured on
-register writes. An access to an address that is not in the map gets
-``PSLVERR`` and reads 0. A transfer completes within 32 cycles. Accesses are
-served in the order they arrive.
+register writes. A write to a read-only register changes nothing and
+completes without ``PSLVERR``. An access to an address that is not in the
+map gets ``PSLVERR`` and reads 0. A transfer completes within 32 cycles.
+Accesses are served in the order they arrive.
 
 .. list-table:: Address map
    :header-rows: 1

@@ -58,6 +58,18 @@ A commit is checked on the shadow set and an enable on the committed set. The
 partition overlap check compares the frame store and trace store partitions
 with those of every other enabled channel.
 
+Table and mask writes
+---------------------
+
+A write to the table or mask region is forwarded as ``coef_wr_t`` or
+``mask_wr_t`` with the pair index, the whole data word and a two-bit
+``entry_en``. Bit 0 enables entry 2i and is set when strobes 1:0 are both
+set, and bit 1 enables entry 2i+1 in the same way from strobes 3:2. The
+window unit and the trace store write only the enabled entries through the
+RAM bit masks. A write that enables no entry is not forwarded and completes
+without an error. The in-use check of a coefficient write looks only at the
+enabled entries.
+
 Events and counters
 -------------------
 
@@ -98,10 +110,6 @@ The following need signals that the units do not provide yet:
 - ``CAP_DONE``, ``CAP_SKIPPED`` and ``STATUS.CAPTURE_ACTIVE`` have no source,
   because ``ch_evt_t`` carries no capture events and no unit reports an
   active capture.
-- A coefficient or mask write is forwarded only when all four byte strobes
-  are set. ``coef_wr_t`` and ``mask_wr_t`` carry no per-entry enable, so a
-  write that sets the strobes of only one entry completes without an error
-  and writes nothing.
 
 Testbench
 ---------
@@ -111,7 +119,9 @@ table (computed from the cost formula), unmapped addresses, reserved bits and
 strobes, refused enables and commits for every check that the specification
 lists, pending commits and their acknowledge, shadow and static writes that
 are refused, partition overlap, coefficient writes to entries in use by the
-committed and the pending set, mask writes, counters with events from several
+committed and the pending set, mask writes, single-entry coefficient and
+mask writes for every strobe pattern that enables one entry or none, writes
+to read-only registers, counters with events from several
 units in one cycle, the interrupt, set-over-clear of event bits and the
 clearing of counters on enable. Run it with ``make test-regs_rules``, which
 reports ``regs_access_max``, the longest access in cycles (target 32 or less).

@@ -275,15 +275,17 @@ package hth_pkg;
     logic       trigger;
   } ch_evt_t;
 
-  // Table and mask writes from the registers
+  // Table and mask writes from the registers; entry_en[b] writes entry 2 * pair + b
   typedef struct packed {
     logic [1:0]           table_sel;
     logic [WIN_IDX_W-2:0] pair;
+    logic [1:0]           entry_en;
     logic [2*COEF_W-1:0]  data;
   } coef_wr_t;
 
   typedef struct packed {
     logic [TP_W-2:0]     pair;
+    logic [1:0]          entry_en;
     logic [2*MASK_W-1:0] data;
   } mask_wr_t;
 

@@ -221,6 +221,7 @@ module hth_regs
   logic        [APB_DATA_W-1:0]                                 wdata_r;
   logic        [           3:0]                                 strb_r;
   logic        [APB_DATA_W-1:0]                                 bytemask;
+  logic        [           1:0]                                 entry_en;
   region_e                                                      region;
   logic        [      CH_W-1:0]                                 acc_ch;
   logic        [           7:0]                                 acc_off;
@@ -257,6 +258,7 @@ module hth_regs
     for (int unsigned b = 0; b < 4; b++) begin
       bytemask[8*b+:8] = {8{strb_r[b]}};
     end
+    entry_en = {strb_r[3] && strb_r[2], strb_r[1] && strb_r[0]};
   end
 
   // Step an access through decode, checks and execution
@@ -285,10 +287,10 @@ module hth_regs
         ACC_MUX:   state_r <= ACC_CHECK;
         ACC_CHECK: state_r <= ACC_EXEC;
         ACC_EXEC: begin
-          if (write_r && strb_r == 4'hF && region == REGION_TABLE && chk_coef_busy_r == '0) begin
+          if (write_r && entry_en != '0 && region == REGION_TABLE && chk_coef_busy_r == '0) begin
             coef_valid_r <= 1'b1;
             state_r      <= ACC_TABLE;
-          end else if (write_r && strb_r == 4'hF && region == REGION_MASK) begin
+          end else if (write_r && entry_en != '0 && region == REGION_MASK) begin
             mask_valid_r <= 1'b1;
             state_r      <= ACC_TABLE;
           end else begin
@@ -345,23 +347,27 @@ module hth_regs
       end
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
         chk_coef_busy_r[ch] <= enable_r[ch] &&
-            (window_uses(committed_r[ch], addr_r[13:12], addr_r[11:2]) ||
-             (pending_r[ch] && window_uses(shadow_r[ch], addr_r[13:12], addr_r[11:2])));
+            (window_uses(committed_r[ch], addr_r[13:12], addr_r[11:2], entry_en) ||
+             (pending_r[ch] && window_uses(shadow_r[ch], addr_r[13:12], addr_r[11:2], entry_en)));
       end
     end
   end
 
-  // Whether a set's half-window covers either entry of a coefficient pair
+  // Whether a set's half-window covers an enabled entry of a coefficient pair
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic window_uses(input shadow_cfg_t cfg, input logic [1:0] table_sel,
-                                       input logic [WIN_IDX_W-2:0] pair);
+                                       input logic [WIN_IDX_W-2:0] pair, input logic [1:0] enable);
     logic [12:0] lo;
     logic [12:0] hi;
     logic [12:0] first;
-    lo    = 13'(WIN_BASE_UNIT) * 13'(cfg.win_base);
-    hi    = lo + ((cfg.log2n <= 4'(LOG2N_MAX)) ? (13'd1 << (cfg.log2n - 4'd1)) : 13'd0);
-    first = {2'b00, pair, 1'b0};
-    return (cfg.win_table == table_sel) && (first + 13'd1 >= lo) && (first < hi);
+    logic        uses_low;
+    logic        uses_high;
+    lo        = 13'(WIN_BASE_UNIT) * 13'(cfg.win_base);
+    hi        = lo + ((cfg.log2n <= 4'(LOG2N_MAX)) ? (13'd1 << (cfg.log2n - 4'd1)) : 13'd0);
+    first     = {2'b00, pair, 1'b0};
+    uses_low  = enable[0] && (first >= lo) && (first < hi);
+    uses_high = enable[1] && (first + 13'd1 >= lo) && (first + 13'd1 < hi);
+    return (cfg.win_table == table_sel) && (uses_low || uses_high);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -700,9 +706,11 @@ module hth_regs
     o_coef_wr           = '0;
     o_coef_wr.table_sel = addr_r[13:12];
     o_coef_wr.pair      = addr_r[11:2];
+    o_coef_wr.entry_en  = entry_en;
     o_coef_wr.data      = wdata_r;
     o_mask_wr           = '0;
     o_mask_wr.pair      = addr_r[13:2];
+    o_mask_wr.entry_en  = entry_en;
     o_mask_wr.data      = wdata_r;
   end
 

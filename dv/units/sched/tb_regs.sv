@@ -189,6 +189,44 @@ module tb_regs;
     apb(1'b0, addr, '0, 4'h0, value, err);
   endtask
 
+  // Strobe patterns that enable no entry of a pair
+  logic [ 3:0] none_strb [4] = '{4'b0000, 4'b0001, 4'b0110, 4'b1010};
+  logic [31:0] ro_before;
+  logic [31:0] id_value;
+
+  // Write one entry of a coefficient pair and check what is forwarded
+  task automatic single_coef(input logic [15:0] addr, input logic [3:0] strb,
+                             input logic [1:0] want_en, input int unsigned want_pair);
+    int unsigned mark;
+    logic [31:0] data;
+    data = $urandom();
+    mark = coef_seen;
+    wr(addr, data, 0, strb);
+    @(posedge clk);
+    expect_eq($sformatf("coefficient write with strobes %04b", strb), coef_seen - mark, 1);
+    expect_eq("single-entry coefficient pair", 32'(coef_last.pair), want_pair);
+    expect_eq("single-entry coefficient enables", 32'(coef_last.entry_en), 32'(want_en));
+    expect_eq("single-entry coefficient data",
+              coef_last.data & {{16{want_en[1]}}, {16{want_en[0]}}},
+              data & {{16{want_en[1]}}, {16{want_en[0]}}});
+  endtask
+
+  // Write one point of a mask pair and check what is forwarded
+  task automatic single_mask(input logic [15:0] addr, input logic [3:0] strb,
+                             input logic [1:0] want_en, input int unsigned want_pair);
+    int unsigned mark;
+    logic [31:0] data;
+    data = $urandom();
+    mark = mask_seen;
+    wr(addr, data, 0, strb);
+    @(posedge clk);
+    expect_eq($sformatf("mask write with strobes %04b", strb), mask_seen - mark, 1);
+    expect_eq("single-point mask pair", 32'(mask_last.pair), want_pair);
+    expect_eq("single-point mask enables", 32'(mask_last.entry_en), 32'(want_en));
+    expect_eq("single-point mask data", mask_last.data & {{16{want_en[1]}}, {16{want_en[0]}}},
+              data & {{16{want_en[1]}}, {16{want_en[0]}}});
+  endtask
+
   // Charged cost of a trace frame from the specification's formula
   function automatic int unsigned cost(int unsigned log2n);
     return ((log2n + 1) / 2) * ((1 << log2n) / 8 + 16) + 16;
@@ -414,6 +452,49 @@ module tb_regs;
     expect_eq("mask pair", 32'(mask_last.pair), 4095);
     @(posedge clk);
     expect_eq("mask data", mask_last.data, 32'h7777_8888);
+    expect_eq("mask entries of a full write", 32'(mask_last.entry_en), 32'b11);
+    expect_eq("coefficient entries of a full write", 32'(coef_last.entry_en), 32'b11);
+
+    $display("regs: single-entry coefficient and mask writes");
+    // Table 0 entries 32 and up are free, entries 0 to 31 are in use by channel 1
+    single_coef(16'h4000 + 16'(4 * 20), 4'b0011, 2'b01, 20);
+    single_coef(16'h4000 + 16'(4 * 21), 4'b1100, 2'b10, 21);
+    single_coef(16'h4000 + 16'(4 * 22), 4'b0111, 2'b01, 22);
+    single_coef(16'h4000 + 16'(4 * 23), 4'b1110, 2'b10, 23);
+    single_coef(16'h4000 + 16'(4 * 24), 4'b1111, 2'b11, 24);
+    foreach (none_strb[i]) begin
+      mark = coef_seen;
+      wr(16'h4000 + 16'(4 * 25), 32'hDEAD_BEEF, 0, none_strb[i]);
+      @(posedge clk);
+      expect_eq($sformatf("coefficient write with strobes %04b", none_strb[i]), coef_seen - mark,
+                0);
+    end
+    // A write to an entry in use is refused, one that enables no entry is not
+    mark = coef_seen;
+    wr(16'h4000 + 16'(4 * 10), 32'h1111_2222, 1, 4'b0011);
+    wr(16'h4000 + 16'(4 * 10), 32'h1111_2222, 1, 4'b1100);
+    wr(16'h4000 + 16'(4 * 10), 32'h1111_2222, 0, 4'b0101);
+    wr(16'h4000 + 16'(4 * 10), 32'h1111_2222, 0, 4'b0000);
+    @(posedge clk);
+    expect_eq("coefficient writes to entries in use", coef_seen - mark, 0);
+    single_mask(16'h8000 + 16'(4 * 100), 4'b0011, 2'b01, 100);
+    single_mask(16'h8000 + 16'(4 * 101), 4'b1100, 2'b10, 101);
+    single_mask(16'h8000 + 16'(4 * 102), 4'b1011, 2'b01, 102);
+    single_mask(16'h8000 + 16'(4 * 103), 4'b1101, 2'b10, 103);
+    foreach (none_strb[i]) begin
+      mark = mask_seen;
+      wr(16'h8000 + 16'(4 * 104), 32'hDEAD_BEEF, 0, none_strb[i]);
+      @(posedge clk);
+      expect_eq($sformatf("mask write with strobes %04b", none_strb[i]), mask_seen - mark, 0);
+    end
+
+    $display("regs: writes to read-only registers");
+    rd_get(CH1 + 16'h04, ro_before);
+    wr(CH1 + 16'h04, 32'hFFFF_FFFF);
+    rd_expect(CH1 + 16'h04, ro_before);
+    rd_get(16'h0000, id_value);
+    wr(16'h0000, 32'h0);
+    rd_expect(16'h0000, id_value);
 
     $display("regs: events, counters and interrupt");
     wr(CH0 + 16'h08, 32'h7FF);
