@@ -152,7 +152,9 @@ The coefficient wheel has its own four-bit counter. Ascending streams read in
 even cycles and descending streams in odd ones. Engine e owns slots ``2e``
 and ``2e + 4``, so an ascending stream reads bank ``h + s`` and a descending
 one bank ``s - h``. In every cycle the banks whose parity differs from
-``h[0]`` are free for table writes, so a write waits at most two cycles.
+``h[0]`` are free for table writes, so a write waits at most two cycles. A
+write changes only the entries that its ``entry_en`` enables, through the
+bank's bit mask.
 The fetched words wait in small FIFOs (ten words for quarters 0 and 2, six for
 1 and 3) until their samples arrive.
 
@@ -191,7 +193,9 @@ Verification
        reference memory
    * - ``make test-win_products``
      - Every product of 80 frames of every size against the window formula,
-       with table writes to unused entries running alongside
+       after one entry of every pair has been rewritten by a single-entry
+       write, with full and single-entry table writes to unused entries
+       running alongside
    * - ``make test-in_frames``
      - Grid, odd hops, time stamps, sequence numbers, store contents and
        descriptor timing of every frame, commits with and without a grid

@@ -71,6 +71,7 @@ module hth_window
   logic                wr_valid_r;
   logic [ CADDR_W-1:0] wr_addr_r;
   logic                wr_half_r;
+  logic [         1:0] wr_entry_en_r;
   logic [2*COEF_W-1:0] wr_data_r;
   logic [  CBANKS-1:0] bank_free;
   logic                wr_go;
@@ -98,16 +99,22 @@ module hth_window
     if (i_coef_wr_valid && o_coef_wr_ready) begin
       wr_addr_r <= {i_coef_wr.table_sel, i_coef_wr.pair[WIN_IDX_W-2:1]};
       wr_half_r <= i_coef_wr.pair[0];
+      wr_entry_en_r <= i_coef_wr.entry_en;
       wr_data_r <= i_coef_wr.data;
     end
   end
 
   // Bank ports
-  logic [CBANKS-1:0]              ram_en;
-  logic [CBANKS-1:0]              ram_we;
-  logic [CBANKS-1:0][ CROW_W-1:0] ram_addr;
-  logic [CBANKS-1:0][CWORD_W-1:0] ram_wmask;
-  logic [CBANKS-1:0][CWORD_W-1:0] ram_rdata;
+  logic [ CBANKS-1:0]              ram_en;
+  logic [ CBANKS-1:0]              ram_we;
+  logic [ CBANKS-1:0][ CROW_W-1:0] ram_addr;
+  logic [ CBANKS-1:0][CWORD_W-1:0] ram_wmask;
+  logic [ CBANKS-1:0][CWORD_W-1:0] ram_rdata;
+  logic [CWORD_W-1:0]              wr_wmask;
+
+  // Write only the enabled entries of the pair
+  assign wr_wmask = CWORD_W'({{COEF_W{wr_entry_en_r[1]}}, {COEF_W{wr_entry_en_r[0]}}})
+      << (2 * COEF_W * int'(wr_half_r));
 
   always_comb begin
     for (int b = 0; b < CBANKS; b++) begin
@@ -125,7 +132,7 @@ module hth_window
         ram_en[b]    = 1'b1;
         ram_we[b]    = 1'b1;
         ram_addr[b]  = wr_addr_r[CADDR_W-1:3];
-        ram_wmask[b] = wr_half_r ? {{32{1'b1}}, 32'd0} : {32'd0, {32{1'b1}}};
+        ram_wmask[b] = wr_wmask;
       end
     end
   end

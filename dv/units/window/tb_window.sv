@@ -35,6 +35,7 @@ module tb_window;
   int unsigned products = 0;
   int unsigned frames_done[NUM_ENG] = '{0, 0};
   int unsigned table_writes = 0;
+  int unsigned single_writes = 0;
   int unsigned write_wait_max = 0;
 
   // Entries reserved by a frame of each engine, from before its go to its end
@@ -57,13 +58,15 @@ module tb_window;
     end
   end
 
-  // One table write through valid and ready
-  task automatic write_pair(input int unsigned t, input int unsigned pair, input logic [31:0] data);
+  // One table write through valid and ready, of the enabled entries of a pair
+  task automatic write_pair(input int unsigned t, input int unsigned pair, input logic [31:0] data,
+                            input logic [1:0] entry_en = 2'b11);
     int unsigned waited;
     @(negedge clk);
     coef_valid <= 1'b1;
     coef_wr.table_sel <= 2'(t);
     coef_wr.pair <= (WIN_IDX_W - 1)'(pair);
+    coef_wr.entry_en <= entry_en;
     coef_wr.data <= data;
     waited = 0;
     @(posedge clk);
@@ -72,8 +75,9 @@ module tb_window;
       @(posedge clk);
     end
     if (waited > write_wait_max) write_wait_max = waited;
-    table_model[t][2*pair]   = data[15:0];
-    table_model[t][2*pair+1] = data[31:16];
+    if (entry_en[0]) table_model[t][2*pair] = data[15:0];
+    if (entry_en[1]) table_model[t][2*pair+1] = data[31:16];
+    if (entry_en != 2'b11) single_writes++;
     table_writes++;
     @(negedge clk);
     coef_valid <= 1'b0;
@@ -205,7 +209,8 @@ module tb_window;
       int unsigned pair;
       t = $urandom_range(0, 3);
       pair = $urandom_range(0, WIN_ENTRIES / 2 - 1);
-      if (!in_use(t, 2 * pair) && !in_use(t, 2 * pair + 1)) write_pair(t, pair, $urandom());
+      if (!in_use(t, 2 * pair) && !in_use(t, 2 * pair + 1))
+        write_pair(t, pair, $urandom(), 2'($urandom_range(1, 3)));
       else @(negedge clk);
     end
   endtask
@@ -230,6 +235,14 @@ module tb_window;
     end
     $display("tb_window: tables loaded at cycle %0d", cycle);
 
+    // Rewrite one entry of every pair, with new data in both halves of the word
+    for (int t = 0; t < int'(WIN_TABLES); t++) begin
+      for (int p = 0; p < int'(WIN_ENTRIES / 2); p++) begin
+        write_pair(t, p, ~{table_model[t][2*p+1], table_model[t][2*p]}, 2'($urandom_range(1, 2)));
+      end
+    end
+    $display("tb_window: one entry of every pair rewritten at cycle %0d", cycle);
+
     // Both engines stream every frame size while writes go on elsewhere
     streaming = 1;
     fork
@@ -243,8 +256,8 @@ module tb_window;
       background_writes();
     join
     repeat (20) @(negedge clk);
-    $display("tb_window: frames %0d/%0d, products %0d, table writes %0d", frames_done[0],
-             frames_done[1], products, table_writes);
+    $display("tb_window: frames %0d/%0d, products %0d, table writes %0d, single-entry %0d",
+             frames_done[0], frames_done[1], products, table_writes, single_writes);
     if (expect_q[0].size() != 0 || expect_q[1].size() != 0) fail("products missing at the end");
     $display("RESULT win_products %0d products (target none)", products);
     $display("RESULT win_table_write_wait_max %0d cycles (target none)", write_wait_max);
