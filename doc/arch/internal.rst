@@ -78,10 +78,13 @@ first to the last row. ``o_ul_first`` and ``o_ul_last`` mark rows 0 and N/8-1.
 Trigger
 -------
 
-A detector pipeline sends every live point of a frame to the trigger
-(``trig_pt_t``, ``last`` on the frame's last point) and gets one
-``trig_res_t`` for the frame within eight cycles of the last point: whether a
-point was above its mask and whether the trigger fired on this frame.
+A detector pipeline sends the live points of an armed frame to the trigger
+as beats of up to eight points (``trig_pt_t``), one beat a cycle with no
+back-pressure. ``live[i]`` marks lane i as a point, with its value in
+``value[i]`` and its mask in ``mask[i]``, and ``last`` marks the beat that
+holds the frame's last point. The pipeline gets one ``trig_res_t`` for the
+frame within eight cycles of that beat: whether a live point was above its
+mask and whether the trigger fired on this frame.
 
 Records
 -------

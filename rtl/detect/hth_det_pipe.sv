@@ -51,7 +51,7 @@ module hth_det_pipe
   localparam int unsigned LOG_LAT = 5;
   localparam int unsigned ROW_W = LOG2N_MAX - 3;
   localparam int unsigned WB_DELAY = 2;
-  localparam int unsigned TRIG_WAIT_MAX = 15;
+  localparam int unsigned TRIG_WAIT_MAX = 8;
   localparam int unsigned WQ_DEPTH = 5;
 
   typedef enum logic [2:0] {
@@ -68,12 +68,6 @@ module hth_det_pipe
     logic                         last;
     logic [LANES-1:0][TVAL_W-1:0] value;
   } word_t;
-
-  typedef struct packed {
-    logic                         last;
-    logic [LANES-1:0][TVAL_W-1:0] value;
-    logic [LANES-1:0][MASK_W-1:0] mask;
-  } tword_t;
 
   // Frame control
   state_e                                               state_r;
@@ -102,7 +96,6 @@ module hth_det_pipe
   logic                                                 start_raw;
   logic                                                 start_record;
   logic                                                 start_room;
-  logic        [               2:0]                     throttle_r;
   logic        [         ROW_W-1:0]                     row_cnt_r;
   logic                                                 row_take;
 
@@ -145,14 +138,6 @@ module hth_det_pipe
   logic                                                 wb_done_r;
 
   // Trigger points
-  tword_t                                               tq_in;
-  tword_t                                               tq_head;
-  logic                                                 tq_push;
-  logic                                                 tq_ready;
-  logic                                                 tq_valid;
-  logic                                                 tq_pop;
-  logic        [               1:0]                     tq_count;
-  logic        [               2:0]                     tlane_r;
   logic                                                 trig_done_r;
   logic                                                 trig_hit_r;
   logic                                                 trig_fired_r;
@@ -253,25 +238,16 @@ module hth_det_pipe
     end
   end
 
-  // Take rows. An armed frame with several points a row is slowed to one point a cycle,
-  // because the trigger takes one point a clock.
-  assign row_take = (state_r == ST_RUN) && i_ul_valid && (throttle_r == '0);
+  // Take rows
+  assign row_take = (state_r == ST_RUN) && i_ul_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      throttle_r <= '0;
-      row_cnt_r  <= '0;
-    end else begin
-      if (o_start) begin
-        row_cnt_r <= '0;
-      end else if (row_take) begin
-        row_cnt_r <= row_cnt_r + 1'b1;
-      end
-      if (row_take && armed_r && log2d_r < 4'd3) begin
-        throttle_r <= 3'((4'd8 >> log2d_r) - 1'b1);
-      end else if (throttle_r != '0) begin
-        throttle_r <= throttle_r - 1'b1;
-      end
+      row_cnt_r <= '0;
+    end else if (o_start) begin
+      row_cnt_r <= '0;
+    end else if (row_take) begin
+      row_cnt_r <= row_cnt_r + 1'b1;
     end
   end
 
@@ -453,44 +429,15 @@ module hth_det_pipe
     end
   end
 
-  // Live points and masks to the trigger, one point a cycle
-  assign tq_push = upd_valid_r && armed_r;
-  assign tq_in.last = upd_word_r.last;
-  assign tq_in.value = upd_word_r.value;
-  assign tq_in.mask = mask_val;
-
-  hth_fifo #(
-      .WIDTH($bits(tword_t)),
-      .DEPTH(2)
-  ) u_trig_words (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(tq_push),
-      .o_ready(tq_ready),
-      .i_data (tq_in),
-      .o_valid(tq_valid),
-      .i_ready(tq_pop),
-      .o_data (tq_head),
-      .o_count(tq_count)
-  );
-
-  assign tq_pop = tq_valid && (tlane_r == 3'd7);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tlane_r <= '0;
-    end else if (tq_valid) begin
-      tlane_r <= tlane_r + 1'b1;
-    end
-  end
-
+  // Send each word's eight points and masks to the trigger as it is updated
   always_comb begin
-    o_trig_pt.valid = tq_valid;
+    o_trig_pt.valid = upd_valid_r && armed_r;
     o_trig_pt.ch    = ch_r;
     o_trig_pt.armed = 1'b1;
-    o_trig_pt.last  = tq_head.last && (tlane_r == 3'd7);
-    o_trig_pt.value = tq_head.value[tlane_r];
-    o_trig_pt.mask  = tq_head.mask[tlane_r];
+    o_trig_pt.last  = upd_word_r.last;
+    o_trig_pt.live  = '1;
+    o_trig_pt.value = upd_word_r.value;
+    o_trig_pt.mask  = mask_val;
   end
 
   always_ff @(posedge i_clk) begin
@@ -643,7 +590,7 @@ module hth_det_pipe
       trig_waiting_r <= 1'b0;
     end else if (i_trig_res.valid) begin
       trig_waiting_r <= 1'b0;
-    end else if (tq_pop && tq_head.last) begin
+    end else if (o_trig_pt.valid && o_trig_pt.last) begin
       trig_waiting_r <= 1'b1;
     end
     trig_wait_r <= trig_waiting_r ? trig_wait_r + 1 : 0;
@@ -660,9 +607,6 @@ module hth_det_pipe
   a_word_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word_done |-> wq_ready && 32'(wq_count) < WQ_DEPTH)
   else $error("hth_det_pipe: word queue overflow");
-  a_trig_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tq_push |-> tq_ready && tq_count < 2'd2)
-  else $error("hth_det_pipe: trigger word queue overflow");
   a_trig_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_wait_r <= TRIG_WAIT_MAX)
   else $error("hth_det_pipe: no trigger result %0d cycles after the last point", trig_wait_r);

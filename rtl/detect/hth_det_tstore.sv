@@ -71,7 +71,8 @@ module hth_det_tstore
   assign o_mask_wr_ready = mask_group[0] != wheel_r[0];
   assign mask_write = i_mask_wr_valid && o_mask_wr_ready;
   assign mask_wdata = {(LANES / 2) {i_mask_wr.data}};
-  assign mask_wmask = MWORD_W'({2 * MASK_W{1'b1}}) << (2 * MASK_W * i_mask_wr.pair[1:0]);
+  assign mask_wmask = MWORD_W'({{MASK_W{i_mask_wr.entry_en[1]}}, {MASK_W{i_mask_wr.entry_en[0]}}})
+      << (2 * MASK_W * i_mask_wr.pair[1:0]);
 
   // Route reads, write-backs and mask writes to the groups
   always_comb begin

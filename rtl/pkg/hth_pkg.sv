@@ -229,14 +229,15 @@ package hth_pkg;
     logic signed [BEXP_W-1:0] bexp;
   } ul_info_t;
 
-  // Detector pipeline to trigger, one live point
+  // Detector pipeline to trigger, up to eight live points a beat
   typedef struct packed {
-    logic              valid;
-    logic [CH_W-1:0]   ch;
-    logic              armed;
-    logic              last;
-    logic [TVAL_W-1:0] value;
-    logic [MASK_W-1:0] mask;
+    logic                         valid;
+    logic [CH_W-1:0]              ch;
+    logic                         armed;
+    logic                         last;
+    logic [LANES-1:0]             live;
+    logic [LANES-1:0][TVAL_W-1:0] value;
+    logic [LANES-1:0][MASK_W-1:0] mask;
   } trig_pt_t;
 
   // Trigger decision per detector pipeline frame

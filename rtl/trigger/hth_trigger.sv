@@ -15,30 +15,40 @@ module hth_trigger
 );
 
   // Compare stage
-  logic      [NUM_ENG-1:0]           cmp_valid_r;
-  logic      [NUM_ENG-1:0]           cmp_last_r;
-  logic      [NUM_ENG-1:0]           cmp_above_r;
-  logic      [NUM_ENG-1:0][CH_W-1:0] cmp_ch_r;
-  logic      [NUM_ENG-1:0]           cmp_armed_r;
+  logic      [NUM_ENG-1:0][LANES-1:0] lane_above;
+  logic      [NUM_ENG-1:0]            cmp_valid_r;
+  logic      [NUM_ENG-1:0]            cmp_last_r;
+  logic      [NUM_ENG-1:0]            cmp_above_r;
+  logic      [NUM_ENG-1:0][ CH_W-1:0] cmp_ch_r;
+  logic      [NUM_ENG-1:0]            cmp_armed_r;
 
   // Frame accumulation
-  logic      [NUM_ENG-1:0]           hit_acc_r;
-  logic      [NUM_ENG-1:0]           hit_acc_nxt;
-  logic      [NUM_ENG-1:0]           frame_end;
-  logic      [NUM_ENG-1:0]           frame_hit;
-  logic      [NUM_ENG-1:0]           frame_fire;
+  logic      [NUM_ENG-1:0]            hit_acc_r;
+  logic      [NUM_ENG-1:0]            hit_acc_nxt;
+  logic      [NUM_ENG-1:0]            frame_end;
+  logic      [NUM_ENG-1:0]            frame_hit;
+  logic      [NUM_ENG-1:0]            frame_fire;
 
   // Per-channel state
-  logic      [ NUM_CH-1:0]           fired_r;
-  logic      [ NUM_CH-1:0]           fired_nxt;
-  logic      [ NUM_CH-1:0]           fire_set;
+  logic      [ NUM_CH-1:0]            fired_r;
+  logic      [ NUM_CH-1:0]            fired_nxt;
+  logic      [ NUM_CH-1:0]            fire_set;
 
-  trig_res_t [NUM_ENG-1:0]           res_r;
-  trig_res_t [NUM_ENG-1:0]           res_nxt;
-  ch_evt_t   [ NUM_CH-1:0]           evt_r;
-  ch_evt_t   [ NUM_CH-1:0]           evt_nxt;
+  trig_res_t [NUM_ENG-1:0]            res_r;
+  trig_res_t [NUM_ENG-1:0]            res_nxt;
+  ch_evt_t   [ NUM_CH-1:0]            evt_r;
+  ch_evt_t   [ NUM_CH-1:0]            evt_nxt;
 
-  // Register the comparison of each point
+  // Compare every live point of a beat with its mask
+  always_comb begin
+    for (int p = 0; p < NUM_ENG; p++) begin
+      for (int l = 0; l < LANES; l++) begin
+        lane_above[p][l] = i_trig_pt[p].live[l] && (i_trig_pt[p].value[l] > i_trig_pt[p].mask[l]);
+      end
+    end
+  end
+
+  // Register the comparison of each beat
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cmp_valid_r <= '0;
@@ -48,10 +58,9 @@ module hth_trigger
     end else begin
       for (int p = 0; p < NUM_ENG; p++) begin
         cmp_valid_r[p] <= i_trig_pt[p].valid;
-        cmp_last_r[p] <= i_trig_pt[p].valid && i_trig_pt[p].last;
+        cmp_last_r[p]  <= i_trig_pt[p].valid && i_trig_pt[p].last;
         cmp_armed_r[p] <= i_trig_pt[p].armed;
-        cmp_above_r[p] <= i_trig_pt[p].valid && i_trig_pt[p].armed &&
-            (i_trig_pt[p].value > i_trig_pt[p].mask);
+        cmp_above_r[p] <= i_trig_pt[p].valid && i_trig_pt[p].armed && (lane_above[p] != '0);
       end
     end
   end

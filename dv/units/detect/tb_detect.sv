@@ -496,8 +496,9 @@ module tb_detect;
     join
   endtask
 
-  // Row rate of frames that are not slowed for the trigger
+  // Row rate of every trace frame offered without gaps
   int unsigned rate_first[NUM_ENG];
+  int unsigned rate_armed[3];
   int unsigned rate_rows[NUM_ENG];
   int unsigned rate_slowest_rows;
   int unsigned rate_slowest_cycles;
@@ -509,11 +510,13 @@ module tb_detect;
         if (ul_valid[e] && ul_ready[e]) begin
           if (ul_first[e]) begin
             rate_first[e] = cycle;
-            rate_rows[e] = 0;
-            rate_frame[e] = gap_pct == 0 && !ul_info[e].desc.cfg.out_raw &&
-                !(ul_info[e].desc.cfg.arm && ul_info[e].desc.cfg.log2n - ul_info[e].desc.cfg.log2p < 3);
+            rate_rows[e]  = 0;
+            rate_frame[e] = gap_pct == 0 && !ul_info[e].desc.cfg.out_raw;
           end
           rate_rows[e]++;
+          if (ul_last[e] && rate_frame[e] && ul_info[e].desc.cfg.arm &&
+              ul_info[e].desc.cfg.log2n - ul_info[e].desc.cfg.log2p < 3)
+            rate_armed[ul_info[e].desc.cfg.log2n-ul_info[e].desc.cfg.log2p]++;
           if (ul_last[e] && rate_frame[e] &&
               rate_rows[e] * rate_slowest_cycles < rate_slowest_rows * (cycle - rate_first[e] + 1)) begin
             rate_slowest_rows   = rate_rows[e];
@@ -531,9 +534,10 @@ module tb_detect;
       int unsigned i;
       i = $urandom % (TRACE_POINTS / 2);
       @(negedge clk);
-      mask_wr_valid = 1'b1;
-      mask_wr.pair  = (TP_W - 1)'(i);
-      mask_wr.data  = {16'(mask_ref[2*i+1]), 16'(mask_ref[2*i])};
+      mask_wr_valid    = 1'b1;
+      mask_wr.pair     = (TP_W - 1)'(i);
+      mask_wr.entry_en = 2'b11;
+      mask_wr.data     = {16'(mask_ref[2*i+1]), 16'(mask_ref[2*i])};
       #1;
       while (!mask_wr_ready) begin
         @(negedge clk);
@@ -654,6 +658,74 @@ module tb_detect;
     if (rst_n) for (int c = 0; c < NUM_CH; c++) if (trig_evt[c].trigger) trig_seen[c]++;
   end
 
+  // One mask write of the enabled points of a pair
+  task automatic write_mask(int unsigned pair, logic [31:0] data, logic [1:0] entry_en);
+    @(negedge clk);
+    mask_wr_valid    = 1'b1;
+    mask_wr.pair     = (TP_W - 1)'(pair);
+    mask_wr.entry_en = entry_en;
+    mask_wr.data     = data;
+    #1;
+    while (!mask_wr_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    @(negedge clk);
+    mask_wr_valid = 1'b0;
+    if (entry_en[0]) mask_ref[2*pair] = data[15:0];
+    if (entry_en[1]) mask_ref[2*pair+1] = data[31:16];
+  endtask
+
+  // Armed frames with D = 1, 2 and 4 at full rate whose only mask hit is one point in lane l.
+  // Single-point writes lower that mask and raise it again, each with 0 in the other point of
+  // the pair, so a write to the wrong point shows as a hit in the frame without one that ends
+  // each D.
+  int unsigned lane_hits[LANES];
+  task automatic directed_lanes();
+    int unsigned ch = 2;
+    int unsigned base;
+    base = scfg[ch].tr_base;
+    gap_pct = 0;
+    drain_pct = 100;
+    $display("directed lanes: armed frames with one mask hit, channel %0d", ch);
+    for (int j = 0; j < int'(tr_size[ch]); j += 2) write_mask((base + j) / 2, '1, 2'b11);
+    for (int log2d = 0; log2d < 3; log2d++) begin
+      for (int l = 0; l <= LANES; l++) begin
+        frame_t f;
+        bins_t  fb;
+        int unsigned point, eng, hits_before;
+        f = pick_frame(ch);
+        f.raw = 1'b0;
+        f.arm = 1'b1;
+        f.log2p = 6;
+        f.log2n = 6 + log2d;
+        f.mode = TRACE_MAX;
+        f.restart = 1'b1;
+        ch_cfg[ch] = f;
+        fb = make_bins(f.log2n);
+        // Keep every bin above zero power so the lowered mask point is hit
+        foreach (fb[k]) if (fb[k].re == 0 && fb[k].im == 0) fb[k].re = 1;
+        point = 8 * ($urandom % ((1 << f.log2p) / 8)) + l;
+        eng   = l % NUM_ENG;
+        if (l < LANES) write_mask((base + point) / 2, 32'd0, 2'b01 << ((base + point) % 2));
+        hits_before = n_hits;
+        model_frame(f, fb, eng);
+        n_frames++;
+        if (l < LANES && n_hits != hits_before + 1)
+          fail($sformatf("directed lane %0d frame has no mask hit", l));
+        if (l == LANES && n_hits != hits_before) fail("directed frame without a hit has one");
+        if (l < LANES) lane_hits[l]++;
+        present(eng, f, fb);
+        while (expect_q[eng].size() != 0) @(posedge clk);
+        if (l < LANES)
+          write_mask((base + point) / 2, 32'hFFFF << (16 * ((base + point) % 2)),
+                     2'b01 << ((base + point) % 2));
+      end
+    end
+    $display("directed lanes: done at cycle %0d", cycle);
+  endtask
+
   // Load every mask point
   task automatic load_masks();
     for (int c = 0; c < NUM_CH; c++) begin
@@ -664,9 +736,10 @@ module tb_detect;
     end
     for (int i = 0; i < TRACE_POINTS / 2; i++) begin
       @(negedge clk);
-      mask_wr_valid = 1'b1;
-      mask_wr.pair  = (TP_W - 1)'(i);
-      mask_wr.data  = {16'(mask_ref[2*i+1]), 16'(mask_ref[2*i])};
+      mask_wr_valid    = 1'b1;
+      mask_wr.pair     = (TP_W - 1)'(i);
+      mask_wr.entry_en = 2'b11;
+      mask_wr.data     = {16'(mask_ref[2*i+1]), 16'(mask_ref[2*i])};
       #1;
       while (!mask_wr_ready) begin
         @(negedge clk);
@@ -770,6 +843,7 @@ module tb_detect;
     early_offers = 1'b0;
     directed_order();
     run_phase("after directed", 4, 0, 100);
+    directed_lanes();
     // New masks between frames
     load_masks();
     rearm <= '1;
@@ -789,6 +863,11 @@ module tb_detect;
     if (n_fires == 0 || n_hits == n_fires) fail("trigger hits and repeat hits not both exercised");
     if (n_raw == 0) fail("no raw record");
     if (n_contend == 0) fail("no cycle with frames of one channel offered to both pipelines");
+    for (int i = 0; i < 3; i++)
+    if (rate_armed[i] == 0)
+      fail($sformatf("no armed frame with D = %0d measured at full rate", 1 << i));
+    $display("armed frames at full rate with D = 1, 2, 4: %0d %0d %0d, lane hits %p",
+             rate_armed[0], rate_armed[1], rate_armed[2], lane_hits);
     $display(
         "frames %0d, records %0d, raw %0d, mask hits %0d, firings %0d, same-channel offers %0d",
         n_frames, n_records, n_raw, n_hits, n_fires, n_contend);

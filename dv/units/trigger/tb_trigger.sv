@@ -4,7 +4,7 @@ module tb_trigger;
   import hth_pkg::*;
 
   localparam int unsigned WATCHDOG = 200_000;
-  localparam int unsigned FRAMES = 400;
+  localparam int unsigned FRAMES = 800;
 
   logic                    clk;
   logic                    rst_n;
@@ -115,36 +115,76 @@ module tb_trigger;
     end
   end
 
-  // Frames: random points, masks near the values, random gaps
+  // Frames of eight-point beats. The spacing gives a beat every 1, 2 or 4 cycles, as the
+  // detector sends for D = 1, 2 and 4, or random gaps.
+  int unsigned n_spacing[4];
+  int unsigned n_lane_only[LANES];
+  int unsigned n_dead_above;
+
   task automatic run_pipe(int unsigned e);
     for (int f = 0; f < FRAMES / NUM_ENG; f++) begin
-      int unsigned ch, points, level;
-      bit armed, hit;
+      int unsigned ch, beats, level, spacing, kind, hit_beat, hit_lane, above;
+      bit armed, hit, dead_above;
       do ch = $urandom % NUM_CH; while (busy_ch[1-e] == int'(ch));
       busy_ch[e] = ch;
-      points = 1 << (3 + $urandom % 6);
+      beats = 1 << ($urandom % 6);
       armed = ($urandom % 4) != 0;
-      level = $urandom % 65536;
+      level = $urandom % 65000;
+      spacing = $urandom % 4;
+      // 0 masks near the values, 1 one point above its mask, 2 all below
+      kind = $urandom % 3;
+      hit_beat = $urandom % beats;
+      hit_lane = $urandom % LANES;
       hit = 1'b0;
-      for (int j = 0; j < int'(points); j++) begin
-        int unsigned v, m;
+      dead_above = 1'b0;
+      above = 0;
+      for (int j = 0; j < int'(beats); j++) begin
+        logic [LANES-1:0] live;
         @(negedge clk);
-        v = level + ($urandom % 64);
-        m = level + 40 + ($urandom % 40) + (($urandom % 16) == 0 ? 0 : 30);
-        if (m > 65535) m = 65535;
-        if (v > 65535) v = 65535;
-        if (v > m) hit = 1'b1;
+        live = (($urandom % 2) == 0) ? '1 : LANES'($urandom);
+        if (kind == 1 && j == int'(hit_beat)) live[hit_lane] = 1'b1;
+        for (int l = 0; l < LANES; l++) begin
+          int unsigned v, m;
+          v = level + ($urandom % 64);
+          case (kind)
+            0: m = level + 40 + ($urandom % 40) + (($urandom % 16) == 0 ? 0 : 30);
+            1: m = (j == int'(hit_beat) && l == int'(hit_lane)) ? v - 1 - ($urandom % 3) : v;
+            default: m = v + ($urandom % 4);
+          endcase
+          // A lane that is not live never counts, even above its mask
+          if (!live[l] && ($urandom % 4) == 0) m = 0;
+          if (m > 65535) m = 65535;
+          if (v > m) begin
+            if (live[l]) begin
+              hit = 1'b1;
+              above++;
+            end else begin
+              dead_above = 1'b1;
+            end
+          end
+          trig_pt[e].value[l] = TVAL_W'(v);
+          trig_pt[e].mask[l]  = MASK_W'(m);
+        end
         trig_pt[e].valid = 1'b1;
-        trig_pt[e].ch = CH_W'(ch);
+        trig_pt[e].ch    = CH_W'(ch);
         trig_pt[e].armed = armed;
-        trig_pt[e].last = (j == int'(points) - 1);
-        trig_pt[e].value = TVAL_W'(v);
-        trig_pt[e].mask = MASK_W'(m);
-        if (($urandom % 5) == 0) begin
-          @(negedge clk);
-          trig_pt[e].valid = 1'b0;
+        trig_pt[e].last  = (j == int'(beats) - 1);
+        trig_pt[e].live  = live;
+        if (j != int'(beats) - 1) begin
+          int unsigned idle;
+          idle = (spacing == 3) ? ((($urandom % 5) == 0) ? 1 : 0) : (1 << spacing) - 1;
+          repeat (idle) begin
+            @(negedge clk);
+            trig_pt[e].valid = 1'b0;
+            trig_pt[e].value = '1;
+            trig_pt[e].mask  = '0;
+            trig_pt[e].live  = $urandom;
+          end
         end
       end
+      if (armed) n_spacing[spacing]++;
+      if (armed && kind == 1 && above == 1) n_lane_only[hit_lane]++;
+      if (armed && dead_above && !hit) n_dead_above++;
       pend[e].push_back('{ch: ch, hit: hit, armed: armed});
       @(negedge clk);
       trig_pt[e].valid = 1'b0;
@@ -195,6 +235,14 @@ module tb_trigger;
     if (pend[0].size() + pend[1].size() != 0) fail("results missing");
     if (n_same_cycle == 0) $display("note: no rearm met a fire in the same cycle");
     if (n_fires == 0 || n_hits <= n_fires) fail("firings and repeat hits not both exercised");
+    for (int i = 0; i < 3; i++)
+    if (n_spacing[i] == 0) fail($sformatf("no armed frame with a beat every %0d cycles", 1 << i));
+    for (int l = 0; l < LANES; l++)
+    if (n_lane_only[l] == 0) fail($sformatf("no armed frame hit in lane %0d alone", l));
+    if (n_dead_above == 0) fail("no armed frame with only a lane that is not live above its mask");
+    $display("armed frames with a beat every 1, 2, 4 cycles and with gaps: %0d %0d %0d %0d",
+             n_spacing[0], n_spacing[1], n_spacing[2], n_spacing[3]);
+    $display("armed frames hit in one lane alone: %p", n_lane_only);
     $display("hits %0d, firings %0d, rearm and fire in one cycle %0d", n_hits, n_fires,
              n_same_cycle);
     $display("RESULT trig_result_latency %0d cycles (target at most 8 after the last point)",
