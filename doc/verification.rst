@@ -69,6 +69,10 @@ enabled or draining channel. Data may arrive ahead of its address. While
 ``i_rst_n`` is low, from the first clock edge of the reset on, no valid or
 ready output may be high.
 
+The testbench files carry a time scale of 1 ns / 1 ps and the RTL carries
+none, so a lint of the whole testbench needs that default time scale (for
+slang, ``--timescale 1ns/1ps``).
+
 Every test has a cycle watchdog, fixed seeds, and ends with a single
 ``TEST PASSED`` or ``TEST FAILED`` line. A test that made no check fails.
 

@@ -1140,6 +1140,13 @@ package tb_tests;
       env.sb.track[ch].advance();
       started = env.sb.track[ch].seq - started + 1;
       env.wait_cycles(3000);
+      tb_log::info($sformatf(
+                   "registers: disabling ch%0d with %0d of %0d records published and AWVALID %0d held",
+                   ch,
+                   env.sb.published[ch],
+                   env.sb.track[ch].records_expected,
+                   env.axi_vif.awvalid
+                   ));
       env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
       hth_m_disable(ch);
       env.ch_status(ch, status);
