@@ -372,7 +372,10 @@ Records
 -------
 
 Every frame produces one record, except the frames of a block average that
-are not the last of their block. A record is a 64-byte header followed by the
+are not the last of their block. A block-average record carries the sequence
+number, time stamp and block exponent of the last frame of its block, and its
+flags are the OR of the flags of every frame of the block, so a restart,
+discontinuity or mask hit in an earlier frame of the block is not lost. A record is a 64-byte header followed by the
 payload, written into one slot of the channel's ring. Multi-byte fields are
 little-endian.
 
