@@ -104,33 +104,42 @@ kept in flip-flops.
 Budgets
 -------
 
-The engine cost of a frame is ``S * (N/8 + L) + 16`` cycles with the stage
-gap L at most 16. Two engines give 131,072 cycles per 65,536-cycle window,
-and admission is to keep the reserved load within 90% of that (117,964
-cycles). One channel at 80 MS/s, 4096 points and 50% overlap needs a frame
-every 2,048 cycles, or 33 frames a window with one frame of margin, which is
-105,072 cycles or 80.2% of the engines.
+Admission charges each trace frame ``S * (N/8 + 16) + 32`` engine cycles and
+each raw frame ``3N/8`` more for its longer unload. The 16 is the largest
+stage gap the design allows (the engine's is 8), and the 32 covers the wheel
+wait, the request and the stream latency to the first window product, which
+is 43 cycles at most. Two engines give 131,072 cycles per 65,536-cycle
+window, and admission is to keep the reserved load within 90% of that
+(117,964 cycles). One channel at 80 MS/s, 4096 points and 50% overlap needs a
+frame every 2,048 cycles, or 33 frames a window with one frame of margin,
+which is 105,600 cycles or 80.6% of the engines.
 
 .. list-table::
    :header-rows: 1
 
    * - N
      - Stages
-     - Cost with L = 16 (cycles)
+     - Measured engine cycles (``make test-eng_fft``, plus 27 cycles of the
+       real stream latency)
+     - Charged cost (cycles)
      - Frames a window within 90%
    * - 64
      - 3
-     - 88
-     - 1340
+     - 93
+     - 104
+     - 1134
    * - 256
      - 4
-     - 208
-     - 567
+     - 205
+     - 224
+     - 526
    * - 1024
      - 5
-     - 736
-     - 160
+     - 725
+     - 752
+     - 156
    * - 4096
      - 6
-     - 3184
-     - 37
+     - 3165
+     - 3200
+     - 36

@@ -556,9 +556,9 @@ Global registers
    * - 0x020 + 4 * (log2N - 6)
      - COST
      - RO
-     - see Architecture
-     - Bits 12:0 charged cost of a trace frame, bits 28:16 of a raw frame, in
-       engine cycles
+     - see field
+     - Bits 12:0 charged cost of a trace frame, ``S * (N/8 + 16) + 32``, and
+       bits 28:16 of a raw frame, that plus ``3N/8``, in engine cycles
 
 Channel registers
 ~~~~~~~~~~~~~~~~~

@@ -37,9 +37,9 @@ package tb_tests;
       return (log2n + 1) / 2;
     endfunction
 
-    // Charged cost of a frame from the budget formula with the largest stage gap
+    // Charged cost of a trace frame from the COST register definition
     static function int budget_cost(int log2n);
-      return stages(log2n) * ((1 << log2n) / 8 + 16) + 16;
+      return stages(log2n) * ((1 << log2n) / 8 + 16) + 32;
     endfunction
 
     // Choose a sample period that one engine keeps up with
@@ -743,7 +743,8 @@ package tb_tests;
                           log2n
                       )
                       ));
-        tb_log::check(value[28:16] != 0 && value[15:13] == 0 && value[31:29] == 0, $sformatf(
+        tb_log::check(value[28:16] == 13'(budget_cost(log2n) + 3 * (1 << log2n) / 8)
+                          && value[15:13] == 0 && value[31:29] == 0, $sformatf(
                       "COST for N=%0d: 0x%08h", 1 << log2n, value));
         check_ro(addr, "COST");
       end

@@ -49,7 +49,8 @@ package hth_pkg;
   localparam int unsigned STAGE1_SHIFT = 17;
   localparam int unsigned BEXP_W = 8;
   localparam int unsigned STAGE_GAP_MAX = 16;
-  localparam int unsigned FRAME_SETUP = 16;
+  // Wheel wait, request and stream latency to the first window product (43 cycles measured)
+  localparam int unsigned FRAME_SETUP = 32;
 
   // Detectors and trace store
   localparam int unsigned TRACE_POINTS = 8192;
@@ -301,7 +302,7 @@ package hth_pkg;
     return 3'((log2n + 4'd1) >> 1);
   endfunction
 
-  // Engine cost of a trace frame, S x (N/8 + L) + setup
+  // Charged engine cost of a trace frame, S x (N/8 + L) + setup
   function automatic logic [COST_W-1:0] cost_of(input logic [LOG2N_W-1:0] log2n);
     logic [COST_W-1:0] per_stage;
     per_stage = COST_W'((1 << log2n) >> 3) + COST_W'(STAGE_GAP_MAX);

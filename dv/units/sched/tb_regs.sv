@@ -229,7 +229,7 @@ module tb_regs;
 
   // Charged cost of a trace frame from the specification's formula
   function automatic int unsigned cost(int unsigned log2n);
-    return ((log2n + 1) / 2) * ((1 << log2n) / 8 + 16) + 16;
+    return ((log2n + 1) / 2) * ((1 << log2n) / 8 + 16) + 32;
   endfunction
 
   // Configure channel 0 or 1 with a valid static set
