@@ -51,6 +51,14 @@ top_reset_SEED  := 16
 top_reset_DUT   := hth_rtsa
 top_reset_ARGS  := +test=reset
 
+TESTS += top_drain
+top_drain_TOP   := tb_top
+top_drain_FILES := $(TOP_TB_FILES)
+top_drain_C     := $(TOP_TB_C)
+top_drain_SEED  := 17
+top_drain_DUT   := hth_rtsa
+top_drain_ARGS  := +test=drain
+
 TESTS += top_registers
 top_registers_TOP   := tb_top
 top_registers_FILES := $(TOP_TB_FILES)

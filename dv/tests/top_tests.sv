@@ -637,8 +637,11 @@ package tb_tests;
 
   // Register map: reset values, access types, strobes, W1C, errors and interrupts
   class test_regs extends tb_test;
-    function new(tb_env env);
-      super.new(env, "registers");
+    bit with_drain;
+
+    function new(tb_env env, bit with_drain);
+      super.new(env, with_drain ? "drain" : "registers");
+      this.with_drain  = with_drain;
       tb_log::watchdog = 600_000;
     endfunction
 
@@ -743,9 +746,9 @@ package tb_tests;
                           log2n
                       )
                       ));
-        tb_log::check(value[28:16] == 13'(budget_cost(log2n) + 3 * (1 << log2n) / 8)
-                          && value[15:13] == 0 && value[31:29] == 0, $sformatf(
-                      "COST for N=%0d: 0x%08h", 1 << log2n, value));
+        tb_log::check(value[28:16] == 13'(budget_cost(log2n
+                      ) + 3 * (1 << log2n) / 8) && value[15:13] == 0 && value[31:29] == 0,
+                      $sformatf("COST for N=%0d: 0x%08h", 1 << log2n, value));
         check_ro(addr, "COST");
       end
       check_ro(R_ID, "ID");
@@ -1119,11 +1122,13 @@ package tb_tests;
       env.ch_status(ch, value);
       tb_log::check(!value[ST_COMMIT_PENDING], "commit pending after a refused commit");
       env.ch_write(ch, C_HOP, 256);
-      check_draining(ch, s);
+      if (with_drain) begin
+        check_draining(ch, s);
 
-      // Static fields take writes again once the drain is over
-      env.apb.write_check(ch_addr(ch, C_FS_PART), fs_part_word(40, 4), 0,
-                          "FS_PART after the drain");
+        // Static fields take writes again once the drain is over
+        env.apb.write_check(ch_addr(ch, C_FS_PART), fs_part_word(40, 4), 0,
+                            "FS_PART after the drain");
+      end
     endtask
 
     // Check errors while a channel drains with its records held back
@@ -1562,7 +1567,11 @@ package tb_tests;
         test = t;
       end
       "registers": begin
-        test_regs t = new(env);
+        test_regs t = new(env, 0);
+        test = t;
+      end
+      "drain": begin
+        test_regs t = new(env, 1);
         test = t;
       end
       "commit": begin
