@@ -94,6 +94,8 @@ module hth_dma_src
   logic        [ AXI_ADDR_W-1:0] slot_off_r;
   logic        [ AXI_ADDR_W-1:0] slot_addr_r;
   logic        [ AXI_ADDR_W-1:0] cur_addr_r;
+  logic        [ AXI_ADDR_W-1:0] ring_base_r;
+  logic        [   AXI_ADDR_W:0] ring_end_r;
   logic        [REC_BEATS_W-1:0] seg_left_r;
   logic                          seg_header_r;
 
@@ -279,8 +281,7 @@ module hth_dma_src
   assign seg_end = (burst_len == seg_left_r);
   assign burst_end_addr = cur_addr_r + {23'd0, burst_len[4:0], 4'b0000};
   assign burst_end = {1'b0, cur_addr_r} + {{(AXI_ADDR_W - 8) {1'b0}}, burst_len[4:0], 4'b0000};
-  assign burst_in_ring  = (cur_addr_r >= i_static_cfg[cur_ch_r].ring_base) &&
-      (burst_end <= i_ring_end[cur_ch_r]);
+  assign burst_in_ring = (cur_addr_r >= ring_base_r) && (burst_end <= ring_end_r);
   assign cand_load = rec_active_r && (!cand_valid_r || i_cand_grant);
 
   // Load a record over three cycles (descriptor, slot offset, slot address)
@@ -320,12 +321,15 @@ module hth_dma_src
       cur_idx_r   <= desc_out.idx;
       cur_beats_r <= desc_out.beats;
     end
+    // Latch the channel's ring bounds once, so that no burst path reads the shared configuration
     if (load_state_r == LD_OFFSET) begin
-      slot_off_r <= AXI_ADDR_W'(cur_idx_r) << i_static_cfg[cur_ch_r].slot_log2;
+      slot_off_r  <= AXI_ADDR_W'(cur_idx_r) << i_static_cfg[cur_ch_r].slot_log2;
+      ring_base_r <= i_static_cfg[cur_ch_r].ring_base;
+      ring_end_r  <= i_ring_end[cur_ch_r];
     end
     if (load_state_r == LD_BASE) begin
-      slot_addr_r  <= i_static_cfg[cur_ch_r].ring_base + slot_off_r;
-      cur_addr_r   <= i_static_cfg[cur_ch_r].ring_base + slot_off_r + AXI_ADDR_W'(HDR_BYTES);
+      slot_addr_r  <= ring_base_r + slot_off_r;
+      cur_addr_r   <= ring_base_r + slot_off_r + AXI_ADDR_W'(HDR_BYTES);
       seg_left_r   <= cur_beats_r - REC_BEATS_W'(HDR_BEATS);
       seg_header_r <= 1'b0;
     end else if (cand_load) begin
