@@ -25,7 +25,9 @@ follows when it fills.
 Frames start on the channel's grid, every HOP stored samples, and the first
 stored sample after an enable starts the first frame. A frame's descriptor is
 written into a descriptor store (eight slots per channel) at its first sample
-and read out when the frame is visible to stage 1. The intake checks a
+and read out when the frame is visible to stage 1. The store is declared 256
+words deep, the depth of the smallest SRAM macro, and only its lowest 64 words
+are used. The intake checks a
 pending commit only at a grid start. A commit that keeps N and HOP gives that
 frame the shadow set. A commit that changes either one opens no frame there.
 The old frames then close, and the new grid starts with the next sample

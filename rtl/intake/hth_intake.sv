@@ -34,8 +34,9 @@ module hth_intake
 );
 
   localparam int unsigned SLOT_W = 3;
-  localparam int unsigned DESC_DEPTH = NUM_CH << SLOT_W;
   localparam int unsigned DESC_ADDR_W = CH_W + SLOT_W;
+  localparam int unsigned DESC_RAM_ADDR_W = 8;
+  localparam int unsigned DESC_RAM_DEPTH = 1 << DESC_RAM_ADDR_W;
   localparam int unsigned DESC_DELAY = 8;
   localparam int unsigned POST_HOLD = DESC_DELAY + 6;
   localparam int unsigned POST_W = 5;
@@ -365,7 +366,10 @@ module hth_intake
   assign o_fs_wr_valid = wr_valid_r;
   assign o_fs_wr       = wr_r;
 
-  // Descriptor store, written at the first sample and read once visible
+  // Descriptor store, written at the first sample and read once visible.
+  // It is declared as deep as the smallest SRAM macro (256 words) and only
+  // its lowest 64 words are used, because the macro wrapper selects eight
+  // address bits even for a shallower array.
   close_t [ DESC_DELAY-1:0]      close_r;
   logic                          desc_re;
   logic   [DESC_ADDR_W-1:0]      desc_raddr;
@@ -409,15 +413,16 @@ module hth_intake
   assign desc_raddr = {close_r[DESC_DELAY-1].ch, close_r[DESC_DELAY-1].slot};
 
   hth_ram_tp #(
-      .DEPTH(DESC_DEPTH),
-      .WIDTH($bits(frame_desc_t))
+      .DEPTH (DESC_RAM_DEPTH),
+      .WIDTH ($bits(frame_desc_t)),
+      .ADDR_W(DESC_RAM_ADDR_W)
   ) u_desc (
       .i_clk  (i_clk),
       .i_re   (desc_re),
-      .i_raddr(desc_raddr),
+      .i_raddr(DESC_RAM_ADDR_W'(desc_raddr)),
       .o_rdata(o_frm_desc),
       .i_we   (smp_store && opens),
-      .i_waddr({in_ch_r, view.slot_next}),
+      .i_waddr(DESC_RAM_ADDR_W'({in_ch_r, view.slot_next})),
       .i_wdata(new_desc)
   );
 
@@ -452,7 +457,7 @@ module hth_intake
   // Bounds, open frames and descriptor slots
   a_wr_in_partition :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    smp_store |-> (view.woff < FS_SADDR_W'(part_size))
+    smp_store |-> (SIZE_W'(view.woff) < part_size)
       && (wr_addr >= FS_WADDR_W'({i_static_cfg[in_ch_r].fs_base, 7'd0}))
       && (32'(wr_addr) < 32'({i_static_cfg[in_ch_r].fs_base, 7'd0})
           + 32'({i_static_cfg[in_ch_r].fs_count, 7'd0})))

@@ -699,6 +699,44 @@ module tb_intake;
       run($urandom_range(100, 3000));
     end
 
+    // Partitions that end at the top of the store: channel 3 over all of it,
+    // then channel 5 on the top granule beside channel 0 on the rest
+    $display("tb_intake: partitions ending at the top of the store");
+    traffic_on = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      disable_channel(c);
+      weight[c] = 0;
+    end
+    settle_disabled();
+    check_totals("before top partitions");
+    static_cfg[3].fs_base = GRAN_W'(0);
+    static_cfg[3].fs_count = GCNT_W'(FS_GRANULES);
+    weight[3] = 1;
+    enable_channel(3, make_cfg(12, 2048));
+    traffic_on = 1;
+    run(80000);
+    squeeze(3, 20, 300);
+    engine_hold(1, 3, 30, 300);
+    run(9000);
+    traffic_on = 0;
+    disable_channel(3);
+    settle_disabled();
+    check_totals("partition of the whole store");
+    static_cfg[0].fs_base = GRAN_W'(0);
+    static_cfg[0].fs_count = GCNT_W'(FS_GRANULES - 1);
+    static_cfg[5].fs_base = GRAN_W'(FS_GRANULES - 1);
+    static_cfg[5].fs_count = GCNT_W'(1);
+    weight[3] = 0;
+    weight[0] = 4;
+    weight[5] = 1;
+    enable_channel(0, make_cfg(12, 1024));
+    enable_channel(5, make_cfg(max_log2n(5), random_hop(max_log2n(5))));
+    traffic_on = 1;
+    run(20000);
+    squeeze(5, 10, 200);
+    run(6000);
+    check_totals("top granule");
+
     // Close down and account for every frame
     traffic_on = 0;
     run(40);
