@@ -34,6 +34,7 @@ module hth_fstore_rd
   localparam int unsigned WORDS_W = 9;
   localparam int unsigned PAIR_W = 10;
   localparam int unsigned BANK_BASE = 4 * ENG_ID;
+  localparam int unsigned SIZE_W = FS_WADDR_W + 1;
 
   // Quarter skews and realignment delays, small frames and the rest. Small
   // frames are delayed five cycles more than their skews need, so that go can
@@ -51,53 +52,53 @@ module hth_fstore_rd
   typedef logic [1:0][SAMPLE_W*2-1:0] pair_t;
 
   // Request and timing state
-  logic                                        busy_r;
-  s1_req_t                                     req_r;
-  logic                                        small_r;
-  logic       [     CNT_W-1:0]                 cnt_r;
-  logic       [     CNT_W-1:0]                 t0_r;
-  logic       [     CNT_W-1:0]                 vstart_r;
-  logic       [     CNT_W-1:0]                 vend_r;
-  logic       [           1:0]                 align_r;
-  logic       [    GRAN_W-1:0]                 base_r;
-  logic       [FS_WADDR_W-1:0]                 size_w_r;
-  logic       [    PAIR_W-1:0]                 pairs_r;
+  logic                                     busy_r;
+  s1_req_t                                  req_r;
+  logic                                     small_r;
+  logic       [  CNT_W-1:0]                 cnt_r;
+  logic       [  CNT_W-1:0]                 t0_r;
+  logic       [  CNT_W-1:0]                 vstart_r;
+  logic       [  CNT_W-1:0]                 vend_r;
+  logic       [        1:0]                 align_r;
+  logic       [ GRAN_W-1:0]                 base_r;
+  logic       [ SIZE_W-1:0]                 size_w_r;
+  logic       [ PAIR_W-1:0]                 pairs_r;
 
   // Per-quarter stream state
-  logic       [        NQ-1:0]                 iss_r;
-  logic       [        NQ-1:0][FS_WADDR_W-1:0] off_r;
-  logic       [        NQ-1:0][   WORDS_W-1:0] left_r;
-  logic       [        NQ-1:0][     CNT_W-1:0] qstart_r;
-  logic       [        NQ-1:0][ FS_WORD_W-1:0] win_hi_r;
-  logic       [        NQ-1:0][ FS_WORD_W-1:0] win_lo_r;
-  logic       [        NQ-1:0]                 pair_on_r;
-  logic       [        NQ-1:0][    PAIR_W-1:0] pair_idx_r;
-  pair_t      [        NQ-1:0]                 pair_r;
-  pair_t      [        NQ-1:0]                 aligned;
+  logic       [     NQ-1:0]                 iss_r;
+  logic       [     NQ-1:0][FS_WADDR_W-1:0] off_r;
+  logic       [     NQ-1:0][   WORDS_W-1:0] left_r;
+  logic       [     NQ-1:0][     CNT_W-1:0] qstart_r;
+  logic       [     NQ-1:0][ FS_WORD_W-1:0] win_hi_r;
+  logic       [     NQ-1:0][ FS_WORD_W-1:0] win_lo_r;
+  logic       [     NQ-1:0]                 pair_on_r;
+  logic       [     NQ-1:0][    PAIR_W-1:0] pair_idx_r;
+  pair_t      [     NQ-1:0]                 pair_r;
+  pair_t      [     NQ-1:0]                 aligned;
 
   // Slot pipeline
-  logic       [           1:0]                 slot_valid_r;
-  logic       [           1:0][  FS_ROW_W-1:0] slot_row_r;
-  logic       [           1:0][           1:0] slot_q_r;
-  logic       [           1:0]                 data_valid_r;
-  logic       [           1:0][           1:0] data_q_r;
+  logic       [        1:0]                 slot_valid_r;
+  logic       [        1:0][  FS_ROW_W-1:0] slot_row_r;
+  logic       [        1:0][           1:0] slot_q_r;
+  logic       [        1:0]                 data_valid_r;
+  logic       [        1:0][           1:0] data_q_r;
 
   // Progress through the first quarter
-  logic       [    PAIR_W+1:0]                 released_r;
-  logic       [    SCNT_W-1:0]                 pos_r;
-  logic                                        prog_on_r;
-  logic                                        first_rel_r;
+  logic       [ PAIR_W+1:0]                 released_r;
+  logic       [ SCNT_W-1:0]                 pos_r;
+  logic                                     prog_on_r;
+  logic                                     first_rel_r;
 
   // Output
-  fs_stream_t                                  stream_r;
+  fs_stream_t                               stream_r;
 
-  logic       [     CNT_W-1:0]                 cnt_nxt;
-  logic       [   WHEEL_W-1:0]                 wheel_nxt;
-  logic                                        accept;
+  logic       [  CNT_W-1:0]                 cnt_nxt;
+  logic       [WHEEL_W-1:0]                 wheel_nxt;
+  logic                                     accept;
 
-  logic       [        NQ-1:0]                 iss_nxt;
-  logic       [        NQ-1:0]                 start_hit;
-  logic       [        NQ-1:0][           3:0] iss_rel;
+  logic       [     NQ-1:0]                 iss_nxt;
+  logic       [     NQ-1:0]                 start_hit;
+  logic       [     NQ-1:0][           3:0] iss_rel;
 
   assign accept      = i_req_valid && !busy_r;
   assign o_req_ready = !busy_r;
@@ -112,7 +113,7 @@ module hth_fstore_rd
   logic [           2:0] phase_gap;
   logic [     CNT_W-1:0] wait_cycles;
   logic [           2:0] req_bank;
-  logic [FS_WADDR_W-1:0] req_size_w;
+  logic [    SIZE_W-1:0] req_size_w;
   logic [FS_WADDR_W-1:0] req_word;
   logic [    PAIR_W-1:0] req_pairs;
 
@@ -125,7 +126,7 @@ module hth_fstore_rd
     req_bank    = req_word[2:0];
     phase_gap   = 3'(req_bank - 3'(BANK_BASE) - h_even);
     wait_cycles = pre_cycles + CNT_W'(c_min[0]) + CNT_W'({phase_gap, 1'b0});
-    req_size_w  = FS_WADDR_W'({i_static_cfg[i_req.ch].fs_count, 7'd0});
+    req_size_w  = SIZE_W'({i_static_cfg[i_req.ch].fs_count, 7'd0});
     req_pairs   = PAIR_W'((13'd1 << i_req.log2n) >> 3);
   end
 
@@ -172,10 +173,10 @@ module hth_fstore_rd
       size_w_r <= req_size_w;
       pairs_r <= req_pairs;
       for (int q = 0; q < NQ; q++) begin
-        logic [FS_WADDR_W:0] first_word;
-        first_word = (FS_WADDR_W + 1)'(req_word) + (FS_WADDR_W + 1)'(q) * (FS_WADDR_W + 1)'(req_pairs[PAIR_W-1:1]);
-        if (first_word >= (FS_WADDR_W + 1)'(req_size_w)) begin
-          first_word = first_word - (FS_WADDR_W + 1)'(req_size_w);
+        logic [SIZE_W-1:0] first_word;
+        first_word = SIZE_W'(req_word) + SIZE_W'(q) * SIZE_W'(req_pairs[PAIR_W-1:1]);
+        if (first_word >= req_size_w) begin
+          first_word = first_word - req_size_w;
         end
         off_r[q] <= FS_WADDR_W'(first_word);
         qstart_r[q] <= wait_cycles - 1'b1
@@ -184,7 +185,7 @@ module hth_fstore_rd
     end else begin
       for (int q = 0; q < NQ; q++) begin
         if (iss_nxt[q]) begin
-          off_r[q] <= (off_r[q] == size_w_r - 1'b1) ? '0 : off_r[q] + 1'b1;
+          off_r[q] <= (SIZE_W'(off_r[q]) + 1'b1 == size_w_r) ? '0 : off_r[q] + 1'b1;
         end
       end
     end
@@ -354,7 +355,7 @@ module hth_fstore_rd
     assert property (@(posedge i_clk) disable iff (!i_rst_n) iss_nxt[q] |-> iss_rel[q][2:0] == 3'd0)
     else $error("hth_fstore_rd %0d: quarter %0d off its slot", ENG_ID, q);
     a_in_partition :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) iss_nxt[q] |-> off_r[q] < size_w_r)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) iss_nxt[q] |-> SIZE_W'(off_r[q]) < size_w_r)
     else $error("hth_fstore_rd %0d: read outside partition", ENG_ID);
   end
   a_slot_single :
@@ -377,7 +378,7 @@ module hth_fstore_rd
   else $error("hth_fstore_rd %0d: stage 1 starts on an odd cycle", ENG_ID);
   a_start_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> FS_WADDR_W'(i_req.start_off >> 2) < req_size_w)
+    accept |-> SIZE_W'(i_req.start_off >> 2) < req_size_w)
   else $error("hth_fstore_rd %0d: start offset outside partition", ENG_ID);
   a_go_after_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

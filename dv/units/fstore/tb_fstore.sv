@@ -53,6 +53,7 @@ module tb_fstore;
   int unsigned frames_checked[NUM_ENG] = '{0, 0};
   int unsigned round_robin = 1;
   int unsigned writing = 1;
+  int unsigned solo_ch = NUM_CH;
 
   // Clock edge index from simulation time, free of process ordering
   function automatic longint unsigned edge_now();
@@ -91,13 +92,19 @@ module tb_fstore;
     woff[c] = (woff[c] + 1 == part_size[c]) ? 0 : woff[c] + 1;
   endtask
 
-  // Partitions: eight granules each, or channel 0 large and the rest small
-  task automatic set_partitions(input int unsigned large_first);
+  // Partitions: eight granules each, channel 0 large and the rest small,
+  // channel 0 over the whole store, or channel 7 on the top granule alone
+  task automatic set_partitions(input int unsigned layout);
     int unsigned next_gran;
     next_gran = 0;
     for (int c = 0; c < NUM_CH; c++) begin
       int unsigned count;
-      count = !large_first ? PART_SAMPLES / FS_GRAN_SAMPLES : (c == 0) ? 36 : 4;
+      case (layout)
+        0: count = PART_SAMPLES / FS_GRAN_SAMPLES;
+        1: count = (c == 0) ? 36 : 4;
+        2: count = (c == 0) ? FS_GRANULES : 0;
+        default: count = (c == NUM_CH - 1) ? 1 : 9;
+      endcase
       if (next_gran + count > FS_GRANULES) count = FS_GRANULES - next_gran;
       static_cfg[c] = '0;
       static_cfg[c].fs_base = GRAN_W'(next_gran);
@@ -129,6 +136,7 @@ module tb_fstore;
     if (rst_n && writing != 0) begin
       int unsigned c;
       c = round_robin ? rr_ch : $urandom_range(0, NUM_CH - 1);
+      if (solo_ch < NUM_CH) c = solo_ch;
       rr_ch = (rr_ch + 1) % NUM_CH;
       put_sample(c, do_wr, w);
       if (do_wr) begin
@@ -411,6 +419,41 @@ module tb_fstore;
     fork
       for (int f = 0; f < 6; f++) issue(0, 4096, 0, -1, -1);
       for (int f = 0; f < 6; f++) issue(1, 4096, 0, -1, -1);
+    join
+    $display("tb_fstore:   cycle %0d, frames checked %0d/%0d, errors %0d", cycle,
+             frames_checked[0], frames_checked[1], errors);
+
+    // One partition over the whole store, BASE 0 COUNT 64, written by channel 0 alone
+    writing = 0;
+    @(negedge clk);
+    set_partitions(2);
+    align_writers(1, 0);
+    solo_ch = 0;
+    writing = 1;
+    repeat (FS_GRANULES * FS_GRAN_SAMPLES + 64) @(posedge clk);
+    $display("tb_fstore: frames from a partition of the whole store (base 0, count %0d)",
+             static_cfg[0].fs_count);
+    fork
+      for (int f = 0; f < 10; f++) issue(0, 4096, 0, -1, -1);
+      for (int f = 0; f < 30; f++) issue(1, 64 << $urandom_range(0, 6), 0, -1, -1);
+    join
+    $display("tb_fstore:   cycle %0d, frames checked %0d/%0d, errors %0d", cycle,
+             frames_checked[0], frames_checked[1], errors);
+
+    // Channel 7 on the top granule, BASE 63 COUNT 1, among seven others
+    writing = 0;
+    @(negedge clk);
+    set_partitions(3);
+    align_writers(1, 0);
+    solo_ch = NUM_CH;
+    round_robin = 1;
+    writing = 1;
+    repeat (9 * FS_GRAN_SAMPLES * NUM_CH + 64) @(posedge clk);
+    $display("tb_fstore: 64-point frames from the top granule (base %0d, count %0d)",
+             static_cfg[NUM_CH-1].fs_base, static_cfg[NUM_CH-1].fs_count);
+    fork
+      for (int off = 0; off < 64; off++) issue(0, 64, NUM_CH - 1, off, -1);
+      for (int f = 0; f < 64; f++) issue(1, 64, NUM_CH - 1, -1, $urandom_range(0, 31));
     join
     $display("tb_fstore:   cycle %0d, frames checked %0d/%0d, errors %0d", cycle,
              frames_checked[0], frames_checked[1], errors);
