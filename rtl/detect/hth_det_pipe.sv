@@ -19,13 +19,16 @@ module hth_det_pipe
     input  ul_info_t             i_ul_info,
 
     // Frame order between pipelines and block averaging
-    output logic            o_pending,
-    output logic            o_start,
-    input  logic            i_start_allow,
-    input  logic            i_blk_first,
-    input  logic            i_blk_last,
-    output logic            o_busy,
-    output logic [CH_W-1:0] o_busy_ch,
+    output logic                     o_pending,
+    output logic                     o_start,
+    input  logic                     i_start_allow,
+    input  logic                     i_blk_first,
+    input  logic                     i_blk_last,
+    input  logic [FLAG_TRIG_FIRED:0] i_blk_flags,
+    output logic                     o_blk_save,
+    output logic [FLAG_TRIG_FIRED:0] o_blk_flags,
+    output logic                     o_busy,
+    output logic [         CH_W-1:0] o_busy_ch,
 
     // Trigger
     output trig_pt_t  o_trig_pt,
@@ -90,6 +93,7 @@ module hth_det_pipe
   logic                                                 record_r;
   logic                                                 blk_first_r;
   logic                                                 restart_r;
+  logic        [ FLAG_TRIG_FIRED:0]                     blk_flags_r;
   logic        [   REC_BEATS_W-1:0]                     beats_r;
   logic        [   REC_BEATS_W-1:0]                     beats_start;
   logic        [   WORD_ADDR_W-1:0]                     word_base_r;
@@ -198,6 +202,7 @@ module hth_det_pipe
       record_r     <= start_record;
       blk_first_r  <= i_blk_first;
       restart_r    <= i_ul_info.desc.restart;
+      blk_flags_r  <= i_blk_flags;
       beats_r      <= beats_start;
       word_base_r  <= i_static_cfg[i_ul_info.desc.ch].tr_base[TP_W-1:3];
     end
@@ -505,10 +510,14 @@ module hth_det_pipe
     end
   end
 
-  assign raw_bin_lo = raw_row_r[{raw_sub_r, 1'b0}];
-  assign raw_bin_hi = raw_row_r[{raw_sub_r, 1'b1}];
+  assign raw_bin_lo  = raw_row_r[{raw_sub_r, 1'b0}];
+  assign raw_bin_hi  = raw_row_r[{raw_sub_r, 1'b1}];
 
-  assign o_ul_ready = row_take || raw_take;
+  assign o_ul_ready  = row_take || raw_take;
+
+  // Hand the flags of a frame that closes no block on to the next frame of its block
+  assign o_blk_save  = (state_r == ST_DRAIN) && wb_done_r && (trig_done_r || !armed_r) && !record_r;
+  assign o_blk_flags = flags[FLAG_TRIG_FIRED:0];
 
   // Header
   always_comb begin
@@ -517,6 +526,7 @@ module hth_det_pipe
     flags[FLAG_TRIG_HIT] = trig_hit_r && !raw_r;
     flags[FLAG_RESTART] = restart_r && !raw_r;
     flags[FLAG_TRIG_FIRED] = trig_fired_r && !raw_r;
+    flags[FLAG_TRIG_FIRED:0] = flags[FLAG_TRIG_FIRED:0] | blk_flags_r;
     if (raw_r) begin
       payload_bytes = 32'(1 << log2n_r) << 3;
     end else begin

@@ -41,6 +41,10 @@ module hth_detect
   logic [NUM_ENG-1:0][         BLK_W-1:0] blk_count;
   logic [ NUM_CH-1:0][         BLK_W-1:0] blk_cnt_r;
   logic [ NUM_CH-1:0][         BLK_W-1:0] blk_cnt_nxt;
+  logic [ NUM_CH-1:0][ FLAG_TRIG_FIRED:0] blk_flags_r;
+  logic [NUM_ENG-1:0][ FLAG_TRIG_FIRED:0] blk_prior;
+  logic [NUM_ENG-1:0]                     blk_save;
+  logic [NUM_ENG-1:0][ FLAG_TRIG_FIRED:0] blk_save_flags;
 
   logic [NUM_ENG-1:0][               1:0] rd_group;
   logic [NUM_ENG-1:0]                     rd_en;
@@ -101,6 +105,31 @@ module hth_detect
     end
   end
 
+  // Flags of the earlier frames of each channel's block. A channel's frames
+  // never overlap in the pipelines, so a save always lands before the next
+  // frame of its channel reads the entry.
+  always_comb begin
+    for (int p = 0; p < NUM_ENG; p++) begin
+      blk_prior[p] = '0;
+      if (!blk_first[p] && !i_ul_info[p].desc.cfg.out_raw &&
+          i_ul_info[p].desc.cfg.trace_mode == TRACE_BLOCK) begin
+        blk_prior[p] = blk_flags_r[i_ul_info[p].desc.ch];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blk_flags_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_ENG; p++) begin
+        if (blk_save[p]) begin
+          blk_flags_r[busy_ch[p]] <= blk_save_flags[p];
+        end
+      end
+    end
+  end
+
   for (genvar p = 0; p < NUM_ENG; p++) begin : g_pipe
     hth_det_pipe u_pipe (
         .i_clk        (i_clk),
@@ -117,6 +146,9 @@ module hth_detect
         .i_start_allow(start_allow[p]),
         .i_blk_first  (blk_first[p]),
         .i_blk_last   (blk_last[p]),
+        .i_blk_flags  (blk_prior[p]),
+        .o_blk_save   (blk_save[p]),
+        .o_blk_flags  (blk_save_flags[p]),
         .o_busy       (busy[p]),
         .o_busy_ch    (busy_ch[p]),
         .o_trig_pt    (o_trig_pt[p]),
@@ -161,6 +193,10 @@ module hth_detect
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     busy[0] && busy[1] |-> busy_ch[0] != busy_ch[1])
   else $error("hth_detect: both pipelines hold channel %0d", busy_ch[0]);
+  a_blk_save_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    blk_save[0] && blk_save[1] |-> busy_ch[0] != busy_ch[1])
+  else $error("hth_detect: both pipelines save block flags of channel %0d", busy_ch[0]);
 `endif
 
 endmodule

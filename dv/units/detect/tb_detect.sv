@@ -135,6 +135,8 @@ module tb_detect;
   int unsigned seq_offered  [      NUM_CH];
   bit          early_offers;
   int unsigned blk_count    [      NUM_CH];
+  int unsigned blk_flags    [      NUM_CH];
+  int unsigned n_carried;
   bit          fired_ref    [      NUM_CH];
   int unsigned trig_expected[      NUM_CH];
   int unsigned trig_seen    [      NUM_CH];
@@ -193,15 +195,21 @@ module tb_detect;
     return f;
   endfunction
 
+  function automatic int unsigned frame_flags(frame_t f, bit hit, bit fire);
+    return (f.disc ? 1 : 0) | (hit ? 2 : 0) | ((f.restart && !f.raw) ? 4 : 0) | (fire ? 8 : 0);
+  endfunction
+
+  // A block-average record carries the OR of the flags of its block's frames in prior
   function automatic beat_t header_beat(frame_t f, int unsigned b, bit hit, bit fire,
-                                        int unsigned pk_idx[8], int unsigned pk_val[8]);
+                                        int unsigned prior, int unsigned pk_idx[8],
+                                        int unsigned pk_val[8]);
     logic [7:0] bytes[16];
     int unsigned payload;
     int unsigned flags;
     beat_t beat;
     for (int i = 0; i < 16; i++) bytes[i] = 8'd0;
     payload = f.raw ? 8 * (1 << f.log2n) : 2 * (1 << f.log2p);
-    flags   = (f.disc ? 1 : 0) | (hit ? 2 : 0) | ((f.restart && !f.raw) ? 4 : 0) | (fire ? 8 : 0);
+    flags   = frame_flags(f, hit, fire) | prior;
     case (b)
       0: begin
         bytes[0] = f.raw ? 8'd2 : 8'd1;
@@ -244,7 +252,8 @@ module tb_detect;
     int unsigned n, p, d, log2d;
     int unsigned lv[], v[], outv[];
     exp_rec_t r;
-    bit hit, fire, emit;
+    bit hit, fire, emit, blk_first;
+    int unsigned prior;
     int unsigned pk_idx[8], pk_val[8];
     n = 1 << f.log2n;
     p = 1 << f.log2p;
@@ -263,7 +272,7 @@ module tb_detect;
         b = {32'(fbins[k+1].im), 32'(fbins[k+1].re), 32'(fbins[k].im), 32'(fbins[k].re)};
         r.beats.push_back(b);
       end
-      for (int b = 0; b < 4; b++) r.beats.push_back(header_beat(f, b, 0, 0, pk_idx, pk_val));
+      for (int b = 0; b < 4; b++) r.beats.push_back(header_beat(f, b, 0, 0, 0, pk_idx, pk_val));
       expect_q[eng].push_back(r);
       n_records++;
       return;
@@ -290,6 +299,7 @@ module tb_detect;
     end
     // Trace modes
     if (f.mode == TRACE_BLOCK && f.restart) blk_count[f.ch] = 0;
+    blk_first = (blk_count[f.ch] == 0);
     emit = 1'b1;
     for (int j = 0; j < int'(p); j++) begin
       int unsigned s, vs;
@@ -325,6 +335,13 @@ module tb_detect;
       end
       if (hit) n_hits++;
     end
+    // Flags of the block so far
+    prior = 0;
+    if (f.mode == TRACE_BLOCK) begin
+      prior = blk_first ? 0 : blk_flags[f.ch];
+      blk_flags[f.ch] = prior | frame_flags(f, hit, fire);
+      if (emit && (prior & ~frame_flags(f, hit, fire)) != 0) n_carried++;
+    end
     // Peaks: the eight largest local maxima, lower index first on equal values
     if (check_peaks) begin
       int unsigned cnt;
@@ -354,7 +371,8 @@ module tb_detect;
         for (int l = 0; l < 8; l++) b[16*l+:16] = 16'(outv[8*w+l]);
         r.beats.push_back(b);
       end
-      for (int b = 0; b < 4; b++) r.beats.push_back(header_beat(f, b, hit, fire, pk_idx, pk_val));
+      for (int b = 0; b < 4; b++)
+      r.beats.push_back(header_beat(f, b, hit, fire, prior, pk_idx, pk_val));
       expect_q[eng].push_back(r);
       n_records++;
     end
@@ -811,6 +829,7 @@ module tb_detect;
       seq_started[c] = seq_next[c];
       seq_offered[c] = seq_next[c];
       blk_count[c] = 0;
+      blk_flags[c] = 0;
       fired_ref[c] = 0;
       trig_expected[c] = 0;
       trig_seen[c] = 0;
@@ -862,6 +881,7 @@ module tb_detect;
     if (n_log2d[i] == 0) fail($sformatf("decimation by %0d not exercised", 1 << i));
     if (n_fires == 0 || n_hits == n_fires) fail("trigger hits and repeat hits not both exercised");
     if (n_raw == 0) fail("no raw record");
+    if (n_carried == 0) fail("no block record with flags of an earlier frame of its block");
     if (n_contend == 0) fail("no cycle with frames of one channel offered to both pipelines");
     for (int i = 0; i < 3; i++)
     if (rate_armed[i] == 0)
@@ -869,8 +889,8 @@ module tb_detect;
     $display("armed frames at full rate with D = 1, 2, 4: %0d %0d %0d, lane hits %p",
              rate_armed[0], rate_armed[1], rate_armed[2], lane_hits);
     $display(
-        "frames %0d, records %0d, raw %0d, mask hits %0d, firings %0d, same-channel offers %0d",
-        n_frames, n_records, n_raw, n_hits, n_fires, n_contend);
+        "frames %0d, records %0d, raw %0d, mask hits %0d, firings %0d, same-channel offers %0d, carried block flags %0d",
+        n_frames, n_records, n_raw, n_hits, n_fires, n_contend, n_carried);
     $display(
         "note: last row to last record beat of a trace frame, %0d to %0d cycles, armed %0d to %0d",
         tail_min[0], tail_max[0], tail_min[1], tail_max[1]);
