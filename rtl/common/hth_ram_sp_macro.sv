@@ -26,6 +26,7 @@ module hth_ram_sp_macro #(
       (REST_W <= 48 && MACRO_DEPTH == 256) ? 48 : 64;
   localparam int unsigned PADDED_W = FULL_TILES * 64 + REST_MACRO_W;
   localparam int unsigned TILE_SEL_W = (DEPTH_TILES > 1) ? $clog2(DEPTH_TILES) : 1;
+  localparam int unsigned EXT_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
 
   logic [  PADDED_W-1:0] wdata_pad;
   logic [  PADDED_W-1:0] wmask_pad;
@@ -36,9 +37,13 @@ module hth_ram_sp_macro #(
   assign wdata_pad = PADDED_W'(i_wdata);
   assign wmask_pad = PADDED_W'(i_wmask);
 
+  // Widen addresses narrower than the macro's
+  logic [EXT_W-1:0] addr_ext;
+  assign addr_ext = EXT_W'(i_addr);
+
   // Pick the depth tile from the upper address bits
   if (DEPTH_TILES > 1) begin : g_sel
-    assign tile_sel = TILE_SEL_W'(i_addr >> MACRO_ADDR_W);
+    assign tile_sel = TILE_SEL_W'(addr_ext >> MACRO_ADDR_W);
   end else begin : g_nosel
     assign tile_sel = '0;
   end
@@ -61,7 +66,7 @@ module hth_ram_sp_macro #(
           .i_clk  (i_clk),
           .i_en   (tile_en),
           .i_we   (i_we),
-          .i_addr (i_addr[MACRO_ADDR_W-1:0]),
+          .i_addr (addr_ext[MACRO_ADDR_W-1:0]),
           .i_wdata(wdata_pad[c*64+:64]),
           .i_wmask(wmask_pad[c*64+:64]),
           .o_rdata(rdata_tile[t][c*64+:64])
@@ -76,7 +81,7 @@ module hth_ram_sp_macro #(
           .i_clk  (i_clk),
           .i_en   (tile_en),
           .i_we   (i_we),
-          .i_addr (i_addr[MACRO_ADDR_W-1:0]),
+          .i_addr (addr_ext[MACRO_ADDR_W-1:0]),
           .i_wdata(wdata_pad[FULL_TILES*64+:REST_MACRO_W]),
           .i_wmask(wmask_pad[FULL_TILES*64+:REST_MACRO_W]),
           .o_rdata(rdata_tile[t][FULL_TILES*64+:REST_MACRO_W])

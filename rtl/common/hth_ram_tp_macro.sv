@@ -23,6 +23,7 @@ module hth_ram_tp_macro #(
       (REST_W <= 8 && MACRO_DEPTH != 1024) ? 8 : (REST_W <= 16) ? 16 : 32;
   localparam int unsigned PADDED_W = FULL_TILES * 32 + REST_MACRO_W;
   localparam int unsigned TILE_SEL_W = (DEPTH_TILES > 1) ? $clog2(DEPTH_TILES) : 1;
+  localparam int unsigned EXT_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
 
   logic [  PADDED_W-1:0] wdata_pad;
   logic [  PADDED_W-1:0] rdata_tile[DEPTH_TILES];
@@ -32,10 +33,16 @@ module hth_ram_tp_macro #(
 
   assign wdata_pad = PADDED_W'(i_wdata);
 
+  // Widen addresses narrower than the macro's
+  logic [EXT_W-1:0] raddr_ext;
+  logic [EXT_W-1:0] waddr_ext;
+  assign raddr_ext = EXT_W'(i_raddr);
+  assign waddr_ext = EXT_W'(i_waddr);
+
   // Pick the depth tiles from the upper address bits
   if (DEPTH_TILES > 1) begin : g_sel
-    assign rsel = TILE_SEL_W'(i_raddr >> MACRO_ADDR_W);
-    assign wsel = TILE_SEL_W'(i_waddr >> MACRO_ADDR_W);
+    assign rsel = TILE_SEL_W'(raddr_ext >> MACRO_ADDR_W);
+    assign wsel = TILE_SEL_W'(waddr_ext >> MACRO_ADDR_W);
   end else begin : g_nosel
     assign rsel = '0;
     assign wsel = '0;
@@ -60,10 +67,10 @@ module hth_ram_tp_macro #(
       ) u_cell (
           .i_clk  (i_clk),
           .i_re   (tile_re),
-          .i_raddr(i_raddr[MACRO_ADDR_W-1:0]),
+          .i_raddr(raddr_ext[MACRO_ADDR_W-1:0]),
           .o_rdata(rdata_tile[t][c*32+:32]),
           .i_we   (tile_we),
-          .i_waddr(i_waddr[MACRO_ADDR_W-1:0]),
+          .i_waddr(waddr_ext[MACRO_ADDR_W-1:0]),
           .i_wdata(wdata_pad[c*32+:32])
       );
     end
@@ -75,10 +82,10 @@ module hth_ram_tp_macro #(
       ) u_cell (
           .i_clk  (i_clk),
           .i_re   (tile_re),
-          .i_raddr(i_raddr[MACRO_ADDR_W-1:0]),
+          .i_raddr(raddr_ext[MACRO_ADDR_W-1:0]),
           .o_rdata(rdata_tile[t][FULL_TILES*32+:REST_MACRO_W]),
           .i_we   (tile_we),
-          .i_waddr(i_waddr[MACRO_ADDR_W-1:0]),
+          .i_waddr(waddr_ext[MACRO_ADDR_W-1:0]),
           .i_wdata(wdata_pad[FULL_TILES*32+:REST_MACRO_W])
       );
     end
