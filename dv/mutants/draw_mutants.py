@@ -32,20 +32,24 @@ CONTROL = re.compile(r"\b(if|else|case|state|valid|ready|en|enable|full|empty|la
                      r"done|busy|grant|req|ack|pend|drop|commit|stall|start)\b|_valid|_ready|"
                      r"_en\b|_state|_done|_full|_last|_first|_req|_ack|_busy")
 SKIP = re.compile(r"^\s*(//|assert|assume|cover|\$|`|import|module|endmodule|localparam|"
-                  r"parameter|input|output|logic|typedef|function|endfunction|end\b|begin\b)|"
-                  r"else \$error|\$display|\$error|a_\w+\s*:")
+                  r"parameter|input|output|logic|wire|typedef|function|endfunction|end\b|"
+                  r"begin\b|for\b|\w+_[te]\s)|else \$error|\$display|\$error|a_\w+\s*:|"
+                  r"i_rst_n")
+
+# Left-hand side of an assignment, which no operator may touch
+ASSIGNMENT = re.compile(r"^\s*(assign\s+)?[\w.\[\]:+\-*'` ]+?\s*(<=|=)(?!=)\s*")
 
 # Units and the test that must catch a fault in them
 UNITS = {
-    "intake": "intake_unit",
-    "fstore": "fstore_unit",
-    "window": "window_unit",
-    "sched": "sched_unit",
+    "intake": "in_frames",
+    "fstore": "fs_wheel",
+    "window": "win_products",
+    "sched": "sched_rand",
     "engine": "eng_fft",
-    "detect": "detect_unit",
-    "trigger": "detect_unit",
-    "dma": "dma_unit",
-    "regs": "top_regs",
+    "detect": "det_records",
+    "trigger": "trig_mask",
+    "dma": "dma_rings",
+    "regs": "regs_rules",
 }
 
 
@@ -64,19 +68,28 @@ def candidates(unit):
         for index, text in enumerate(lines):
             if SKIP.search(text) or in_assertion_section(lines, index):
                 continue
-            for name, pattern, replacement in OPERATORS:
-                if re.search(pattern, text):
-                    kind = "control" if CONTROL.search(text) else "data"
-                    rows.append((path.relative_to(ROOT).as_posix(), index + 1, kind))
-                    break
+            if mutate(text)[0] is not None:
+                kind = "control" if CONTROL.search(text) else "data"
+                rows.append((path.relative_to(ROOT).as_posix(), index + 1, kind))
     return rows
 
 
+def expression_start(text):
+    """Index where the expression begins, past any assignment target."""
+    stripped = text.lstrip()
+    if stripped.startswith(("if", "else", "case", "return")):
+        return 0
+    match = ASSIGNMENT.match(text)
+    return match.end() if match else 0
+
+
 def mutate(text):
+    start = expression_start(text)
+    head, body = text[:start], text[start:]
     for name, pattern, replacement in OPERATORS:
-        new, count = re.subn(pattern, replacement, text, count=1)
-        if count and new != text:
-            return name, new
+        new, count = re.subn(pattern, replacement, body, count=1)
+        if count and new != body:
+            return name, head + new
     return None, None
 
 
