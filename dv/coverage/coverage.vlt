@@ -1,0 +1,3 @@
+`verilator_config
+// Measure the RTL only
+coverage_off -file "*dv/*"
