@@ -53,7 +53,7 @@ module hth_det_pipe
 
   localparam int unsigned LOG_LAT = 5;
   localparam int unsigned ROW_W = LOG2N_MAX - 3;
-  localparam int unsigned WB_DELAY = 2;
+  localparam int unsigned WB_DELAY = 1;
   localparam int unsigned TRIG_WAIT_MAX = 8;
   localparam int unsigned WQ_DEPTH = 5;
 
@@ -86,9 +86,11 @@ module hth_det_pipe
   det_mode_e                                            det_mode_r;
   trace_mode_e                                          trace_mode_r;
   logic        [         AVG_W-1:0]                     avg_shift_r;
+  logic        [         AVG_W-1:0]                     step_shift_r;
   logic signed [        BEXP_W-1:0]                     bexp_r;
   logic        [       LOG2N_W-1:0]                     log2d_r;
   logic        [       LOG2N_W-1:0]                     log2d_start;
+  logic        [         AVG_W-1:0]                     step_shift_start;
   logic                                                 armed_r;
   logic                                                 record_r;
   logic                                                 blk_first_r;
@@ -127,6 +129,14 @@ module hth_det_pipe
   logic        [LANES*TSTATE_W-1:0]                     old_state_r;
   logic        [  LANES*MASK_W-1:0]                     mask_r;
   logic        [         LANES-1:0][      TSTATE_W-1:0] old_state;
+  logic        [         LANES-1:0][      TSTATE_W-1:0] base;
+  logic        [         LANES-1:0][        TSTATE_W:0] step;
+  logic                                                 sum_valid_r;
+  logic                                                 sum_first_r;
+  logic                                                 sum_last_r;
+  logic        [   WORD_ADDR_W-1:0]                     sum_addr_r;
+  logic        [         LANES-1:0][      TSTATE_W-1:0] base_r;
+  logic        [         LANES-1:0][        TSTATE_W:0] step_r;
   logic        [         LANES-1:0][      TSTATE_W-1:0] new_state;
   logic        [         LANES-1:0][        TVAL_W-1:0] out_val;
   logic        [         LANES-1:0][        MASK_W-1:0] mask_val;
@@ -166,6 +176,8 @@ module hth_det_pipe
 
   // Frame admission
   assign log2d_start = i_ul_info.desc.cfg.log2n - i_ul_info.desc.cfg.log2p;
+  assign step_shift_start = (i_ul_info.desc.cfg.trace_mode == TRACE_EXP) ?
+      i_ul_info.desc.cfg.avg_shift : '0;
   assign start_raw = i_ul_info.desc.cfg.out_raw;
   assign start_record = start_raw || (i_ul_info.desc.cfg.trace_mode != TRACE_BLOCK) || i_blk_last;
   always_comb begin
@@ -196,6 +208,7 @@ module hth_det_pipe
       det_mode_r   <= i_ul_info.desc.cfg.det_mode;
       trace_mode_r <= i_ul_info.desc.cfg.trace_mode;
       avg_shift_r  <= i_ul_info.desc.cfg.avg_shift;
+      step_shift_r <= step_shift_start;
       bexp_r       <= i_ul_info.bexp;
       log2d_r      <= log2d_start;
       armed_r      <= i_ul_info.desc.cfg.arm && !start_raw;
@@ -358,33 +371,66 @@ module hth_det_pipe
     end
   end
 
-  // Trace update
+  // Reduce every trace mode to a base and a step
   assign old_state = old_state_r;
   assign mask_val  = mask_r;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       logic [TSTATE_W-1:0] shifted;
-      logic signed [TSTATE_W:0] diff;
       shifted = {upd_word_r.value[l], 8'd0};
-      diff = $signed({1'b0, shifted}) - $signed({1'b0, old_state[l]});
+      base[l] = old_state[l];
+      step[l] = '0;
       case (trace_mode_r)
         TRACE_EXP: begin
-          new_state[l] = restart_r ? shifted :
-              TSTATE_W'($signed({1'b0, old_state[l]}) + (diff >>> avg_shift_r));
+          if (restart_r) begin
+            base[l] = shifted;
+          end else begin
+            step[l] = $signed({1'b0, shifted}) - $signed({1'b0, old_state[l]});
+          end
         end
         TRACE_BLOCK: begin
-          new_state[l] = blk_first_r ? TSTATE_W'(upd_word_r.value[l]) :
-              old_state[l] + TSTATE_W'(upd_word_r.value[l]);
+          if (blk_first_r) begin
+            base[l] = TSTATE_W'(upd_word_r.value[l]);
+          end else begin
+            step[l] = (TSTATE_W + 1)'(upd_word_r.value[l]);
+          end
         end
         TRACE_MAX: begin
-          new_state[l] = (restart_r || shifted > old_state[l]) ? shifted : old_state[l];
+          if (restart_r || shifted > old_state[l]) begin
+            base[l] = shifted;
+          end
         end
         TRACE_MIN: begin
-          new_state[l] = (restart_r || shifted < old_state[l]) ? shifted : old_state[l];
+          if (restart_r || shifted < old_state[l]) begin
+            base[l] = shifted;
+          end
         end
-        default: new_state[l] = shifted;
+        default: base[l] = shifted;
       endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_valid_r <= 1'b0;
+    end else begin
+      sum_valid_r <= upd_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sum_first_r <= upd_word_r.first;
+    sum_last_r  <= upd_word_r.last;
+    sum_addr_r  <= upd_word_r.addr;
+    base_r      <= base;
+    step_r      <= step;
+  end
+
+  // Add the shifted step a cycle later. Only exponential averaging shifts.
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      new_state[l] = base_r[l] + TSTATE_W'($signed(step_r[l]) >>> step_shift_r);
     end
   end
 
@@ -405,17 +451,17 @@ module hth_det_pipe
       wb_valid_r <= '0;
     end else begin
       r2_valid_r <= wb_valid_r[0];
-      wb_valid_r <= {wb_valid_r[WB_DELAY-1:0], upd_valid_r};
+      wb_valid_r <= {wb_valid_r[WB_DELAY-1:0], sum_valid_r};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    wb_first_r <= upd_word_r.first;
+    wb_first_r <= sum_first_r;
     r2_first_r <= wb_first_r;
     r2_last_r  <= wb_last_r[0];
     r2_out_r   <= out_val;
-    wb_last_r  <= {wb_last_r[WB_DELAY-1:0], upd_word_r.last};
-    wb_addr_r  <= {wb_addr_r[WB_DELAY-1:0], upd_word_r.addr};
+    wb_last_r  <= {wb_last_r[WB_DELAY-1:0], sum_last_r};
+    wb_addr_r  <= {wb_addr_r[WB_DELAY-1:0], sum_addr_r};
     wb_state_r <= {wb_state_r[WB_DELAY-1:0], new_state};
   end
 
