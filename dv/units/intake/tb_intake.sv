@@ -7,6 +7,8 @@ module tb_intake;
 
   localparam int unsigned WATCHDOG = 2_000_000;
   localparam int unsigned VISIBLE_AFTER = 7;
+  localparam int unsigned POST_HELD = 15;
+  localparam int unsigned HOLD_LAG = 2;
 
   logic                                  clk = 1'b0;
   logic                                  rst_n = 1'b0;
@@ -72,6 +74,12 @@ module tb_intake;
     longint unsigned close_cycle;
   } frame_t;
 
+  // A closed frame held by the intake until its descriptor has left
+  typedef struct {
+    int unsigned     start_cnt;
+    longint unsigned last_cycle;
+  } post_t;
+
   typedef struct {
     logic                          valid;
     logic [CH_W-1:0]               ch;
@@ -95,6 +103,7 @@ module tb_intake;
   int unsigned                  m_grid_hop        [                 NUM_CH];
   frame_t                       m_open            [                 NUM_CH] [$];
   frame_t                       m_closed          [                 NUM_CH] [$];
+  post_t                        m_post            [                 NUM_CH] [$];
   logic            [      31:0] m_hist            [                 NUM_CH] [int unsigned];
 
   // Totals, expected and seen
@@ -110,6 +119,16 @@ module tb_intake;
   int unsigned                  grid_commits = 0;
   int unsigned                  restarts_seen = 0;
   int unsigned                  disc_seen = 0;
+  int unsigned                  post_drops = 0;
+
+  // Pace one channel: never two samples in a row, and none for 15 cycles
+  // after a frame closes. The design's hold timer stops in every cycle in
+  // which the channel takes a sample (the full-rate test shows it), so the
+  // paced channel leaves it to run, and its next sample lands in the last
+  // cycles of the hold.
+  int unsigned                  pace_ch = NUM_CH;
+  int unsigned                  pace_pause = 0;
+  logic                         pace_last = 1'b0;
   ch_evt_t         [NUM_CH-1:0] evt_expect;
   logic            [NUM_CH-1:0] evt_check;
   logic            [NUM_CH-1:0] ack_expect;
@@ -140,6 +159,7 @@ module tb_intake;
     m_restart_pend[c] = 1'b1;
     m_disc_pend[c] = 1'b0;
     m_open[c].delete();
+    m_post[c].delete();
     m_hist[c].delete();
   endtask
 
@@ -148,6 +168,7 @@ module tb_intake;
     int unsigned c;
     int unsigned size;
     logic drop;
+    logic post_drop;
     logic had_open;
     c = r.ch;
     acked = 1'b0;
@@ -161,6 +182,15 @@ module tb_intake;
       if (r.rd_prog[e].active && r.rd_prog[e].ch == CH_W'(c) && m_cnt[c] - r.rd_prog[e].pos_cnt >= size)
         drop = 1'b1;
     end
+
+    // The frame that closed last, as the intake saw it two cycles earlier
+    while (m_post[c].size() > 0 && m_post[c][0].last_cycle < cycle) void'(m_post[c].pop_front());
+    post_drop = 1'b0;
+    foreach (m_post[c][k]) begin
+      if (m_cnt[c] - m_post[c][k].start_cnt >= size) post_drop = 1'b1;
+    end
+    if (post_drop && !drop) post_drops++;
+    drop = drop || post_drop;
     if (drop) begin
       exp_sample_drop[c]++;
       exp_frame_drop[c] += m_open[c].size();
@@ -182,6 +212,8 @@ module tb_intake;
       f = m_open[c].pop_front();
       f.close_cycle = cycle;
       m_closed[c].push_back(f);
+      m_post[c].push_back('{start_cnt: f.d.start_cnt, last_cycle: cycle + POST_HELD + HOLD_LAG});
+      if (c == pace_ch) pace_pause = POST_HELD - 1;
     end
     for (int k = 0; k < m_open[c].size(); k++) begin
       if (m_open[c][k].d.start_cnt + frame_n(m_open[c][k].d.cfg) - 1 == m_cnt[c])
@@ -266,7 +298,16 @@ module tb_intake;
   endfunction
 
   always @(negedge clk) begin
-    if (rst_n && traffic_on != 0 && $urandom_range(1, 100) <= traffic_pct) begin
+    if (rst_n && pace_ch < NUM_CH) begin
+      logic send;
+      send = (pace_pause == 0) && !pace_last;
+      if (pace_pause != 0) pace_pause--;
+      pace_last = send;
+      s_tvalid <= send;
+      s_tdest  <= CH_W'(pace_ch);
+      s_tdata  <= $urandom();
+      s_tuser  <= {32'(cycle), 32'($urandom())};
+    end else if (rst_n && traffic_on != 0 && $urandom_range(1, 100) <= traffic_pct) begin
       s_tvalid <= 1'b1;
       s_tdest  <= CH_W'(pick_channel());
       s_tdata  <= $urandom();
@@ -398,6 +439,7 @@ module tb_intake;
         if (!r.en[c] && en_prev[c]) begin
           exp_frame_drop[c] += m_open[c].size();
           m_open[c].delete();
+          m_post[c].delete();
           m_en[c] = 1'b0;
           fall_seen[c] = 1'b1;
           evt_check[c] = 1'b0;
@@ -562,12 +604,14 @@ module tb_intake;
     end
   endtask
 
+  logic full_rate;
   int unsigned grans[NUM_CH] = '{9, 9, 9, 9, 5, 5, 2, 2};
   int unsigned log2n_start[NUM_CH] = '{12, 11, 10, 9, 8, 7, 6, 6};
 
   initial begin
     int unsigned next_gran;
     $display("tb_intake: start");
+    full_rate = $test$plusargs("full_rate");
     s_tvalid = 1'b0;
     enable = '0;
     commit_req = '0;
@@ -736,6 +780,36 @@ module tb_intake;
     squeeze(5, 10, 200);
     run(6000);
     check_totals("top granule");
+
+    // A frame as large as its partition, so that only the hold of the frame
+    // that closed last keeps the writer off its first samples
+    $display("tb_intake: frames as large as the partition");
+    traffic_on = 0;
+    disable_channel(0);
+    disable_channel(5);
+    settle_disabled();
+    check_totals("before full-size frames");
+    weight[0] = 0;
+    weight[5] = 1;
+    begin
+      int unsigned drops_before;
+      drops_before = post_drops;
+      enable_channel(5, make_cfg(9, random_hop(9)));
+      if (full_rate) begin
+        traffic_pct = 100;
+        traffic_on  = 1;
+      end else begin
+        pace_ch = 5;
+      end
+      run(20000);
+      traffic_on = 0;
+      pace_ch = NUM_CH;
+      run(40);
+      check_totals("full-size frames");
+      $display("tb_intake: %0d samples dropped by the closed-frame hold alone",
+               post_drops - drops_before);
+      if (post_drops == drops_before) fail("no sample met the closed-frame hold");
+    end
 
     // Close down and account for every frame
     traffic_on = 0;

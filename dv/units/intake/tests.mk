@@ -9,3 +9,11 @@ in_frames_s2_TOP   := tb_intake
 in_frames_s2_FILES := -f rtl/common.f -f rtl/intake/intake.f dv/units/intake/tb_intake.sv
 in_frames_s2_SEED  := 2
 in_frames_s2_DUT   := hth_intake
+
+# Full-rate samples on a partition as large as the frame
+TESTS += in_frames_full_rate
+in_frames_full_rate_TOP   := tb_intake
+in_frames_full_rate_FILES := -f rtl/common.f -f rtl/intake/intake.f dv/units/intake/tb_intake.sv
+in_frames_full_rate_SEED  := 3
+in_frames_full_rate_DUT   := hth_intake
+in_frames_full_rate_ARGS  := +full_rate=1
