@@ -12,13 +12,16 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled_units.txt"
 WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
+PROVE = ROOT / "dv" / "mutants" / "prove_equivalent.sh"
 COPY = ["rtl", "dv", "tools", "Makefile", "sw"]
 
 
 def read_list(path):
     if not path.exists():
         return set()
-    return {line.split("#")[0].strip() for line in path.read_text().splitlines()} - {""}
+    lines = (line.split("#")[0].split() for line in path.read_text().splitlines())
+    return {words[0] for words in lines if words}
 
 
 def run(cmd, cwd, log):
@@ -37,10 +40,14 @@ def main():
         rows = list(csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t"))
     enabled = read_list(ENABLED)
     waived = read_list(WAIVED)
+    equivalent = read_list(EQUIVALENT)
+    if len(waived) > 2:
+        print(f"mutants: FAIL, {len(waived)} rows waived, at most two allowed")
+        return 1
     selected = [row for row in rows if row["unit"] in enabled]
     print(f"mutants: {len(selected)} of {len(rows)} rows belong to units whose tests pass")
 
-    killed = survived = broken = 0
+    killed = survived = proved = excused = broken = 0
     survivors = []
     for row in selected:
         work = build / row["id"]
@@ -73,17 +80,30 @@ def main():
         if status == "fail" and started:
             killed += 1
             verdict = "killed"
-        elif status == "fail":
+        elif status != "pass":
             broken += 1
             verdict = "no build (not a kill)"
+        elif row["id"] in equivalent:
+            eqy_log = build / f"{row['id']}.eqy.log"
+            rc = run([str(PROVE), row["id"], str(build / "eqy")], ROOT, eqy_log)
+            if rc == 0:
+                proved += 1
+                verdict = "survived, proved equivalent"
+            else:
+                survived += 1
+                survivors.append(row["id"])
+                verdict = f"SURVIVED, equivalence not proved (log {eqy_log})"
+        elif row["id"] in waived:
+            excused += 1
+            verdict = "survived, waived"
         else:
             survived += 1
-            verdict = "SURVIVED" + (" (waived)" if row["id"] in waived else "")
-            if row["id"] not in waived:
-                survivors.append(row["id"])
+            survivors.append(row["id"])
+            verdict = "SURVIVED"
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} by {row['test']}: {verdict}")
 
-    print(f"mutants: {killed} killed, {survived} survived, {broken} did not build")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {excused} waived, "
+          f"{survived} survived, {broken} did not build")
     if broken:
         print("mutants: a mutant that does not build must leave the table")
     return 1 if survivors or broken else 0
