@@ -45,6 +45,7 @@ module hth_regs
 );
 
   localparam int unsigned EVT_W = 11;
+  localparam int unsigned RING_END_W = AXI_ADDR_W + 6;
   localparam int unsigned NUM_CNT = 8;
   localparam int unsigned EV_CFG_ERR = 6;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4852_5441;
@@ -235,6 +236,7 @@ module hth_regs
   static_cfg_t                                                  chk_static_r;
   shadow_cfg_t                                                  chk_cfg_r;
   logic                                                         chk_free_r;
+  logic        [RING_END_W-1:0]                                 chk_ring_span_r;
   logic        [    NUM_CH-1:0]                                 chk_coef_busy_r;
   logic                                                         cfg_ok;
   logic                                                         fit_ok;
@@ -315,6 +317,8 @@ module hth_regs
   always_ff @(posedge i_clk) begin
     if (state_r == ACC_MUX) begin
       chk_static_r <= static_r[acc_ch];
+      // Shift the ring size here so that the check stage only adds and compares
+      chk_ring_span_r <= RING_END_W'(static_r[acc_ch].slot_count) << static_r[acc_ch].slot_log2;
       // Check the committed set for a plain enable, the shadow set otherwise
       if ((acc_off == OFF_CTRL) && strb_r[0] && wdata_r[0] && !wdata_r[1] && !enable_r[acc_ch]) begin
         chk_cfg_r <= committed_r[acc_ch];
@@ -371,9 +375,12 @@ module hth_regs
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  hth_regs_check u_check (
+  hth_regs_check #(
+      .RING_END_W(RING_END_W)
+  ) u_check (
       .i_static   (chk_static_r),
       .i_cfg      (chk_cfg_r),
+      .i_ring_span(chk_ring_span_r),
       .o_cfg_ok   (cfg_ok),
       .o_fit_ok   (fit_ok),
       .o_static_ok(static_ok)

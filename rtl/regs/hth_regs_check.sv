@@ -2,18 +2,19 @@
 
 module hth_regs_check
   import hth_pkg::*;
-(
+#(
+    parameter int unsigned RING_END_W = AXI_ADDR_W + 6
+) (
     // The capture size and the trigger fields take no part in these checks
     /* verilator lint_off UNUSEDSIGNAL */
-    input  static_cfg_t i_static,
-    input  shadow_cfg_t i_cfg,
+    input  static_cfg_t                  i_static,
+    input  shadow_cfg_t                  i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        o_cfg_ok,
-    output logic        o_fit_ok,
-    output logic        o_static_ok
+    input  logic        [RING_END_W-1:0] i_ring_span,
+    output logic                         o_cfg_ok,
+    output logic                         o_fit_ok,
+    output logic                         o_static_ok
 );
-
-  localparam int unsigned RING_END_W = AXI_ADDR_W + 6;
 
   logic [          12:0] n_samples;
   logic [          12:0] p_points;
@@ -23,7 +24,6 @@ module hth_regs_check
   logic [      GCNT_W:0] fs_end;
   logic [      TPSZ_W:0] tr_end;
   logic [RING_END_W-1:0] ring_end;
-  logic [RING_END_W-1:0] ring_span;
 
   // Sizes of the configured frame and trace
   always_comb begin
@@ -55,8 +55,7 @@ module hth_regs_check
   always_comb begin
     fs_end = (GCNT_W + 1)'(i_static.fs_base) + (GCNT_W + 1)'(i_static.fs_count);
     tr_end = (TPSZ_W + 1)'(i_static.tr_base) + (TPSZ_W + 1)'(i_static.tr_size);
-    ring_span = RING_END_W'(i_static.slot_count) << i_static.slot_log2;
-    ring_end = RING_END_W'(i_static.ring_base) + ring_span;
+    ring_end = RING_END_W'(i_static.ring_base) + i_ring_span;
     o_static_ok = (i_static.fs_count != '0) && (32'(fs_end) <= FS_GRANULES) &&
         ((20'(i_static.fs_count) << 9) >= 20'(n_samples)) &&
         (i_static.tr_base[2:0] == 3'd0) && (32'(tr_end) <= TRACE_POINTS) &&
