@@ -47,7 +47,7 @@ def main():
     selected = [row for row in rows if row["unit"] in enabled]
     print(f"mutants: {len(selected)} of {len(rows)} rows belong to units whose tests pass")
 
-    killed = survived = proved = excused = broken = 0
+    killed = survived = proved = excused = broken = stale = 0
     survivors = []
     for row in selected:
         work = build / row["id"]
@@ -65,7 +65,8 @@ def main():
         index = int(row["line"]) - 1
         if index >= len(lines) or lines[index].strip() != row["old"]:
             print(f"mutant {row['id']}: FAIL, line {row['line']} of {row['file']} no longer holds the old text")
-            return 1
+            stale += 1
+            continue
         indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
@@ -103,10 +104,10 @@ def main():
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} by {row['test']}: {verdict}")
 
     print(f"mutants: {killed} killed, {proved} proved equivalent, {excused} waived, "
-          f"{survived} survived, {broken} did not build")
+          f"{survived} survived, {broken} did not build, {stale} stale rows")
     if broken:
         print("mutants: a mutant that does not build must leave the table")
-    return 1 if survivors or broken else 0
+    return 1 if survivors or broken or stale else 0
 
 
 if __name__ == "__main__":
