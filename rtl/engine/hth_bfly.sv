@@ -25,15 +25,26 @@ module hth_bfly
     logic signed [SUM_W-1:0] im;
   } sum_t;
 
+  localparam int unsigned TW_LO_W = 9;
+  localparam int unsigned TW_HI_W = TW_W - TW_LO_W;
+  localparam int unsigned PROD_HI_W = HALF_W + 1 + TW_HI_W;
+  localparam int unsigned PROD_LO_W = HALF_W + 1 + TW_LO_W + 1;
+
+  // Product of one half of y with both halves of the twiddle
   typedef struct packed {
-    logic signed [PART_W-1:0] rr_hi;
-    logic signed [PART_W-1:0] rr_lo;
-    logic signed [PART_W-1:0] ii_hi;
-    logic signed [PART_W-1:0] ii_lo;
-    logic signed [PART_W-1:0] ri_hi;
-    logic signed [PART_W-1:0] ri_lo;
-    logic signed [PART_W-1:0] ir_hi;
-    logic signed [PART_W-1:0] ir_lo;
+    logic signed [PROD_HI_W-1:0] hi;
+    logic signed [PROD_LO_W-1:0] lo;
+  } split_t;
+
+  typedef struct packed {
+    split_t rr_hi;
+    split_t rr_lo;
+    split_t ii_hi;
+    split_t ii_lo;
+    split_t ri_hi;
+    split_t ri_lo;
+    split_t ir_hi;
+    split_t ir_lo;
   } part_t;
 
   typedef struct packed {
@@ -114,21 +125,22 @@ module hth_bfly
   sum_t [LANES-1:0] wide;
   sum_t [LANES-1:0] radix4;
   sum_t [LANES-1:0] radix2;
-  sum_t [1:0] s02, d02, s13, d13;
 
+  // Write each radix-4 output as one sum of four inputs, which maps to a carry-save tree
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       wide[lane] = '{re: SUM_W'(in_lane_r[lane].re), im: SUM_W'(in_lane_r[lane].im)};
     end
     for (int b = 0; b < 2; b++) begin
-      s02[b] = '{re: wide[b].re + wide[4+b].re, im: wide[b].im + wide[4+b].im};
-      d02[b] = '{re: wide[b].re - wide[4+b].re, im: wide[b].im - wide[4+b].im};
-      s13[b] = '{re: wide[2+b].re + wide[6+b].re, im: wide[2+b].im + wide[6+b].im};
-      d13[b] = '{re: wide[2+b].re - wide[6+b].re, im: wide[2+b].im - wide[6+b].im};
-      radix4[b] = '{re: s02[b].re + s13[b].re, im: s02[b].im + s13[b].im};
-      radix4[2+b] = '{re: d02[b].re + d13[b].im, im: d02[b].im - d13[b].re};
-      radix4[4+b] = '{re: s02[b].re - s13[b].re, im: s02[b].im - s13[b].im};
-      radix4[6+b] = '{re: d02[b].re - d13[b].im, im: d02[b].im + d13[b].re};
+      sum_t x0, x1, x2, x3;
+      x0 = wide[b];
+      x1 = wide[2+b];
+      x2 = wide[4+b];
+      x3 = wide[6+b];
+      radix4[b] = '{re: x0.re + x2.re + x1.re + x3.re, im: x0.im + x2.im + x1.im + x3.im};
+      radix4[2+b] = '{re: x0.re - x2.re + x1.im - x3.im, im: x0.im - x2.im - x1.re + x3.re};
+      radix4[4+b] = '{re: x0.re + x2.re - x1.re - x3.re, im: x0.im + x2.im - x1.im - x3.im};
+      radix4[6+b] = '{re: x0.re - x2.re - x1.im + x3.im, im: x0.im - x2.im + x1.re - x3.re};
     end
     for (int c = 0; c < 4; c++) begin
       radix2[2*c]   = '{re: wide[2*c].re + wide[2*c+1].re, im: wide[2*c].im + wide[2*c+1].im};
@@ -142,10 +154,18 @@ module hth_bfly
     bf_r <= bf_nxt;
   end
 
-  // Multiply stage 1: 18 x 18 partial products on both halves of y
-  function automatic logic signed [PART_W-1:0] mul_part(input logic signed [HALF_W:0] half,
-                                                        input logic signed [TW_W-1:0] twid);
-    return PART_W'(half) * PART_W'(twid);
+  // Multiply stage 1: each half of y times the upper and lower twiddle bits
+  function automatic split_t mul_part(input logic signed [HALF_W:0] half,
+                                      input logic signed [TW_W-1:0] twid);
+    logic signed [TW_HI_W-1:0] tw_hi;
+    logic signed [  TW_LO_W:0] tw_lo;
+    tw_hi = TW_HI_W'(twid >>> TW_LO_W);
+    tw_lo = {1'b0, twid[TW_LO_W-1:0]};
+    return '{hi: PROD_HI_W'(half) * PROD_HI_W'(tw_hi), lo: PROD_LO_W'(half) * PROD_LO_W'(tw_lo)};
+  endfunction
+
+  function automatic logic signed [PAIR_W-1:0] join_part(input split_t part);
+    return (PAIR_W'(part.hi) <<< TW_LO_W) + PAIR_W'(part.lo);
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -174,13 +194,13 @@ module hth_bfly
     end
   end
 
-  // Multiply stage 2: combine the real and imaginary pairs
+  // Multiply stage 2: join the twiddle halves and combine the real and imaginary pairs
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      mul2_r[lane].re_hi <= PAIR_W'(mul1_r[lane].rr_hi) - PAIR_W'(mul1_r[lane].ii_hi);
-      mul2_r[lane].re_lo <= PAIR_W'(mul1_r[lane].rr_lo) - PAIR_W'(mul1_r[lane].ii_lo);
-      mul2_r[lane].im_hi <= PAIR_W'(mul1_r[lane].ri_hi) + PAIR_W'(mul1_r[lane].ir_hi);
-      mul2_r[lane].im_lo <= PAIR_W'(mul1_r[lane].ri_lo) + PAIR_W'(mul1_r[lane].ir_lo);
+      mul2_r[lane].re_hi <= join_part(mul1_r[lane].rr_hi) - join_part(mul1_r[lane].ii_hi);
+      mul2_r[lane].re_lo <= join_part(mul1_r[lane].rr_lo) - join_part(mul1_r[lane].ii_lo);
+      mul2_r[lane].im_hi <= join_part(mul1_r[lane].ri_hi) + join_part(mul1_r[lane].ir_hi);
+      mul2_r[lane].im_lo <= join_part(mul1_r[lane].ri_lo) + join_part(mul1_r[lane].ir_lo);
     end
   end
 
