@@ -9,6 +9,7 @@ import sys
 from pathlib import Path
 
 TARGET = 90.0
+BRANCH_LABELS = ("if", "else", "elsif", "case", "cond_then", "cond_else")
 
 
 def fail(message):
@@ -28,7 +29,7 @@ def read_points(path):
         for item in match.group(1).split("\x01")[1:]:
             key, _, value = item.partition("\x02")
             fields[key] = value
-        for key in ("f", "l", "t", "S"):
+        for key in ("f", "l", "t"):
             if key not in fields and fields.get("t") in ("line", "branch"):
                 fail(f"{path}:{number}: point without '{key}'")
         fields["count"] = int(match.group(2))
@@ -117,10 +118,10 @@ def main():
                 continue
             key = (path, int(point["l"]), point.get("n", ""), kind, point.get("o", ""))
             if key not in merged:
-                merged[key] = {"S": parse_lines(point["S"]), "count": 0}
+                merged[key] = {"S": parse_lines(point.get("S", "")), "count": 0}
             merged[key]["count"] += point["count"]
         else:
-            key = (point.get("page", ""), point.get("o", ""), point.get("f", ""), point.get("l", ""))
+            key = point.get("h") or point.get("page", "")
             user[key] = user.get(key, 0) + point["count"]
 
     if not merged:
@@ -143,7 +144,10 @@ def main():
     branches = []
     excluded = {"line": 0, "branch": 0}
     for key, point in merged.items():
-        path, line, _, kind, _ = key
+        path, line, _, kind, label = key
+        # Take case items and if arms reported as line points as branches too
+        if label in BRANCH_LABELS:
+            kind = "branch"
         waiver = waived[path].get(line)
         if waiver:
             waiver["used"] += 1
@@ -208,9 +212,10 @@ def main():
 
     # Print the covergroup bins
     if user:
-        print("covergroup bins (bin: hits):")
-        for (page, label, _, _), count in user.items():
-            print(f"  {page} {label}: {count}")
+        hit_bins = sum(1 for count in user.values() if count)
+        print(f"covergroup bins: {hit_bins} of {len(user)} hit")
+        for name, count in user.items():
+            print(f"  {name}: {count}{'' if count else '  MISSED'}")
 
     print(f"RESULT coverage_line {line_pct:.2f} % (target >= {TARGET:.0f})")
     print(f"RESULT coverage_branch {branch_pct:.2f} % (target >= {TARGET:.0f})")

@@ -158,6 +158,18 @@ module hth_cov_points
 
   assign burst_in_flight = outstanding != '0 || o_m_awvalid || o_m_wvalid;
 
+  // Flags sampled by the covergroups
+  logic grid_changed;
+  logic rearm_after_fired;
+  logic commit_refused;
+  logic restart_taken;
+
+  assign grid_changed = shadow_log2n[channel] != committed_log2n[channel]
+      || shadow_hop[channel] != committed_hop[channel];
+  assign rearm_after_fired = fired_seen[channel];
+  assign commit_refused = i_pwdata[1] && o_pslverr;
+  assign restart_taken = i_pwdata[2] && !o_pslverr;
+
   // Grid and detector settings taken by a commit
   covergroup cg_commit @(posedge i_clk iff (apb_write_ok && channel_access && offset == OFS_CTRL
                                           && i_pwdata[1]));
@@ -169,12 +181,8 @@ module hth_cov_points
       bins odd = {HOP_ODD};
     }
     cx_grid: cross cp_log2n, cp_hop;
-    cp_grid_change: coverpoint {
-      shadow_log2n[channel] != committed_log2n[channel] || shadow_hop[channel] != committed_hop[channel]
-    } {
-      bins kept = {1'b0}; bins changed = {1'b1};
-    }
-    cp_rearm: coverpoint fired_seen[channel] {bins after_fired = {1'b1};}
+    cp_grid_change: coverpoint grid_changed {bins kept = {1'b0}; bins changed = {1'b1};}
+    cp_rearm: coverpoint rearm_after_fired {bins after_fired = {1'b1};}
   endgroup
 
   // Detector, trace mode, window table and raw records written
@@ -190,8 +198,8 @@ module hth_cov_points
 
   // Refused and restarting control writes
   covergroup cg_ctrl @(posedge i_clk iff (apb_done && i_pwrite && channel_access && offset == OFS_CTRL));
-    cp_commit: coverpoint {i_pwdata[1], o_pslverr} {bins taken = {2'b10}; bins refused = {2'b11};}
-    cp_restart: coverpoint {i_pwdata[2], o_pslverr} {bins restart = {2'b10};}
+    cp_commit: coverpoint commit_refused {bins refused = {1'b1};}
+    cp_restart: coverpoint restart_taken {bins restart = {1'b1};}
   endgroup
 
   // Every kind of PSLVERR

@@ -99,7 +99,10 @@ export -f build_one run_one
 export out run_limit
 export COV_KNOWN="$known"
 
-# Build every bench, a few at a time
+# Build every bench, a few at a time, the whole block first
+sort -t'|' -k2,2 -s "$out/builds.txt" | awk -F'|' '$2 == "tb_top"' > "$out/builds.sorted"
+awk -F'|' '$2 != "tb_top"' "$out/builds.txt" >> "$out/builds.sorted"
+mv "$out/builds.sorted" "$out/builds.txt"
 parallel_builds=$(((jobs + 3) / 4))
 export COV_BUILD_JOBS=$(((jobs + parallel_builds - 1) / parallel_builds))
 say "building $(wc -l < "$out/builds.txt") benches, $parallel_builds at a time with $COV_BUILD_JOBS jobs each"
