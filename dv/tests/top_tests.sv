@@ -640,8 +640,9 @@ package tb_tests;
     bit with_drain;
 
     function new(tb_env env, bit with_drain);
-      super.new(env, with_drain ? "drain" : "registers");
-      this.with_drain  = with_drain;
+      super.new(env, "registers");
+      this.with_drain = with_drain;
+      if (with_drain) name = "drain";
       tb_log::watchdog = 600_000;
     endfunction
 
@@ -1289,9 +1290,10 @@ package tb_tests;
     bit with_capture;
 
     function new(tb_env env, bit with_capture);
-      super.new(env, with_capture ? "capture" : "trigger");
+      super.new(env, "trigger");
       this.with_capture = with_capture;
-      tb_log::watchdog  = 600_000;
+      if (with_capture) name = "capture";
+      tb_log::watchdog = 600_000;
     endfunction
 
     // Stream whole frames of one pattern and wait for their records
