@@ -13,9 +13,9 @@ include $(wildcard dv/tests/tests.mk)
 
 KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage
 
-.PHONY: all ci lint elab synth test mutants clean $(addprefix test-,$(TESTS))
+.PHONY: all ci lint elab synth test coverage mutants clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -77,6 +77,10 @@ synth:
 	@$(call SYNTH_RUN,$(TOP),-f $(RTL_F),$(BUILD)/synth/$(TOP).v,$(BUILD)/synth,syn/hth_rtsa.sdc) \
 	  2>&1 | tee $(BUILD)/synth/synth.log; test $${PIPESTATUS[0]} -eq 0
 	@echo "synth: passed"
+
+# Line and branch coverage of the RTL in Verilator
+coverage:
+	@COV_BUILD=$(BUILD)/cov JOBS=$${JOBS:-$$(nproc)} dv/coverage/run_coverage.sh
 
 mutants:
 	@python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants

@@ -25,16 +25,6 @@ make -s --no-print-directory -f Makefile -f dv/coverage/tests_list.mk BUILD="$ou
 known=$(sed -e 's/#.*//' dv/known_failures.txt 2> /dev/null | xargs)
 say "$(wc -l < "$out/tests.txt") tests listed, known failures: ${known:-none}"
 
-# Patch a copy of the top-level tests around a Verilator fault
-# Verilator 5.052 emits C++ that uses a temporary before declaring it when
-# super.new() takes a conditional string, so the copy passes the first name
-# and sets the other after the call. The test code is otherwise unchanged.
-sed -E 's/super\.new\(env, ([a-z_]+) \? ("[a-z]+") : ("[a-z]+")\);/super.new(env, \3); if (\1) name = \2;/' \
-  dv/tests/top_tests.sv > "$out/src/top_tests.sv"
-patched=$(diff dv/tests/top_tests.sv "$out/src/top_tests.sv" | grep -c '^>')
-sed "s|dv/tests/top_tests.sv|$out/src/top_tests.sv|" dv/tb/tb.f > "$out/src/tb.f"
-say "top-level tests copied to $out/src with $patched super.new() calls rewritten"
-
 # Assign one build per distinct top, file list and C sources
 : > "$out/builds.txt"
 : > "$out/runs.txt"
@@ -44,7 +34,6 @@ while IFS='|' read -r name top files csrc seed plusargs; do
     say "skip $name: its file list holds no RTL"
     continue
   fi
-  files=${files//-f dv\/tb\/tb.f/-f $out/src/tb.f}
   # Bind the cover points to every build of the whole block
   if grep -q 'rtl/hth_rtsa.f' <<< "$files"; then
     files="$files dv/coverage/hth_cov_points.sv"
