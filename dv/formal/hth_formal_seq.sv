@@ -190,8 +190,8 @@ module hth_formal_seq
     end
   end
 
-  // Stage-1 writes follow the stream, so a stream run matches a write run
-  logic rd_run_r, wr_run_r;
+  // Track an unbroken run of stage reads
+  logic rd_run_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin

@@ -1,0 +1,32 @@
+[tasks]
+burst : full bmc
+cover : full cov
+outstanding : cut deep
+
+[options]
+bmc: mode bmc
+bmc: depth 14
+cov: mode cover
+cov: depth 24
+deep: mode bmc
+deep: depth 18
+
+[engines]
+bmc: smtbmc bitwuzla
+cov: smtbmc yices
+deep: abc bmc3
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS --top hth_formal_dma hth_pkg.sv hth_ram_tp.sv hth_fifo.sv hth_dma_src.sv hth_dma.sv hth_formal_dma.sv
+full: cutpoint w:*u_beats.o_rdata
+cut: cutpoint w:u_dma.g_src*.u_src.o_*
+cut: chformal -remove c:*a_dma_len* c:*a_dma_page* c:*a_dma_ring*
+prep -top hth_formal_dma
+
+[files]
+../../rtl/pkg/hth_pkg.sv
+../../rtl/common/hth_ram_tp.sv
+../../rtl/common/hth_fifo.sv
+../../rtl/dma/hth_dma_src.sv
+../../rtl/dma/hth_dma.sv
+hth_formal_dma.sv
