@@ -64,9 +64,14 @@ def main():
         lines = target.read_text().splitlines(keepends=True)
         index = int(row["line"]) - 1
         if index >= len(lines) or lines[index].strip() != row["old"]:
-            print(f"mutant {row['id']}: FAIL, line {row['line']} of {row['file']} no longer holds the old text")
-            stale += 1
-            continue
+            # Follow a line that edits above it have moved, if its text is still unique
+            matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+            if len(matches) != 1:
+                print(f"mutant {row['id']}: FAIL, the old text of {row['file']}:{row['line']} is gone")
+                stale += 1
+                continue
+            index = matches[0]
+            print(f"mutant {row['id']}: line moved from {row['line']} to {index + 1}")
         indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
