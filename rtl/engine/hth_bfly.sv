@@ -114,37 +114,46 @@ module hth_bfly
     end
   end
 
-  // Register the input lanes
+  // Register the input lanes. Radix 4 pairs lane b with 4 + b and lane 2 + b with 6 + b, so
+  // those pairs are moved onto neighbouring lanes, and both radices share the first adder level.
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      in_lane_r <= i_lane;
+      if (i_radix2) begin
+        in_lane_r <= i_lane;
+      end else begin
+        for (int b = 0; b < 2; b++) begin
+          in_lane_r[4*b]   <= i_lane[b];
+          in_lane_r[4*b+1] <= i_lane[4+b];
+          in_lane_r[4*b+2] <= i_lane[2+b];
+          in_lane_r[4*b+3] <= i_lane[6+b];
+        end
+      end
     end
   end
 
-  // Form two radix-4 or four radix-2 butterflies
+  // Form four radix-2 butterflies, then combine them into two radix-4 butterflies
   sum_t [LANES-1:0] wide;
-  sum_t [LANES-1:0] radix4;
   sum_t [LANES-1:0] radix2;
+  sum_t [LANES-1:0] radix4;
 
-  // Write each radix-4 output as one sum of four inputs, which maps to a carry-save tree
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       wide[lane] = '{re: SUM_W'(in_lane_r[lane].re), im: SUM_W'(in_lane_r[lane].im)};
     end
-    for (int b = 0; b < 2; b++) begin
-      sum_t x0, x1, x2, x3;
-      x0 = wide[b];
-      x1 = wide[2+b];
-      x2 = wide[4+b];
-      x3 = wide[6+b];
-      radix4[b] = '{re: x0.re + x2.re + x1.re + x3.re, im: x0.im + x2.im + x1.im + x3.im};
-      radix4[2+b] = '{re: x0.re - x2.re + x1.im - x3.im, im: x0.im - x2.im - x1.re + x3.re};
-      radix4[4+b] = '{re: x0.re + x2.re - x1.re - x3.re, im: x0.im + x2.im - x1.im - x3.im};
-      radix4[6+b] = '{re: x0.re - x2.re - x1.im + x3.im, im: x0.im - x2.im + x1.re - x3.re};
-    end
     for (int c = 0; c < 4; c++) begin
       radix2[2*c]   = '{re: wide[2*c].re + wide[2*c+1].re, im: wide[2*c].im + wide[2*c+1].im};
       radix2[2*c+1] = '{re: wide[2*c].re - wide[2*c+1].re, im: wide[2*c].im - wide[2*c+1].im};
+    end
+    for (int b = 0; b < 2; b++) begin
+      sum_t s02, d02, s13, d13;
+      s02 = radix2[4*b];
+      d02 = radix2[4*b+1];
+      s13 = radix2[4*b+2];
+      d13 = radix2[4*b+3];
+      radix4[b] = '{re: s02.re + s13.re, im: s02.im + s13.im};
+      radix4[2+b] = '{re: d02.re + d13.im, im: d02.im - d13.re};
+      radix4[4+b] = '{re: s02.re - s13.re, im: s02.im - s13.im};
+      radix4[6+b] = '{re: d02.re - d13.im, im: d02.im + d13.re};
     end
   end
 
