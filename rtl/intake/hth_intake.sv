@@ -290,6 +290,10 @@ module hth_intake
 
   // Per-channel updates, sample last
   always_comb begin
+    logic              hold_valid_keep;
+    logic [POST_W-1:0] hold_timer_keep;
+    hold_valid_keep = 1'b0;
+    hold_timer_keep = '0;
     for (int c = 0; c < NUM_CH; c++) begin
       st_nxt[c] = st_r[c];
       if (en_rise[c]) begin
@@ -305,8 +309,15 @@ module hth_intake
       if (i_restart_req[c] && en_r[c]) begin
         st_nxt[c].restart_pend = 1'b1;
       end
+      // Keep the hold countdown running through samples that close no frame
       if (smp_on && (in_ch_r == CH_W'(c))) begin
+        hold_valid_keep = st_nxt[c].post_valid;
+        hold_timer_keep = st_nxt[c].post_timer;
         st_nxt[c] = upd;
+        if (!(smp_store && closing)) begin
+          st_nxt[c].post_valid = hold_valid_keep;
+          st_nxt[c].post_timer = hold_timer_keep;
+        end
         if (i_restart_req[c]) begin
           st_nxt[c].restart_pend = 1'b1;
         end
