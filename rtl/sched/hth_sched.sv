@@ -82,7 +82,6 @@ module hth_sched
   logic        [NUM_ENG-1:0]             eng_release_r;
   logic        [NUM_ENG-1:0][  CH_W-1:0] eng_hold_ch_r;
   logic        [NUM_ENG-1:0][SCNT_W-1:0] eng_hold_cnt_r;
-  logic        [NUM_ENG-1:0]             eng_hold_newer_r;
 
   // Predecessor of each channel's next frame
   pred_state_e [ NUM_CH-1:0]             pred_state_r;
@@ -260,7 +259,6 @@ module hth_sched
       eng_release_r    <= '0;
       eng_hold_ch_r    <= '0;
       eng_hold_cnt_r   <= '0;
-      eng_hold_newer_r <= '0;
     end else begin
       for (int unsigned e = 0; e < NUM_ENG; e++) begin
         if (unload_rem_r[e] != '0) begin
@@ -275,12 +273,6 @@ module hth_sched
           eng_release_r[e]    <= 1'b0;
           eng_hold_ch_r[e]    <= offer_ch_r[e];
           eng_hold_cnt_r[e]   <= accept_desc[e].start_cnt;
-          eng_hold_newer_r[e] <= 1'b0;
-          for (int unsigned o = 0; o < NUM_ENG; o++) begin
-            if (o != e && eng_hold_r[o] && eng_hold_ch_r[o] == offer_ch_r[e]) begin
-              eng_hold_newer_r[e] <= 1'b1;
-            end
-          end
         end else if (eng_release_r[e]) begin
           eng_hold_r[e]    <= 1'b0;
           eng_release_r[e] <= 1'b0;
@@ -345,16 +337,15 @@ module hth_sched
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       logic              found;
-      logic              older_found;
       logic [SCNT_W-1:0] eng_cnt;
-      found       = 1'b0;
-      older_found = 1'b0;
-      eng_cnt     = '0;
+      found   = 1'b0;
+      eng_cnt = '0;
+
+      // Take the earlier of two engine holds by the sign of their distance
       for (int unsigned e = 0; e < NUM_ENG; e++) begin
         if (eng_hold_r[e] && 32'(eng_hold_ch_r[e]) == ch) begin
-          if (!found || (!older_found && !eng_hold_newer_r[e])) begin
-            eng_cnt     = eng_hold_cnt_r[e];
-            older_found = !eng_hold_newer_r[e];
+          if (!found || $signed(eng_hold_cnt_r[e] - eng_cnt) < 0) begin
+            eng_cnt = eng_hold_cnt_r[e];
           end
           found = 1'b1;
         end
