@@ -364,6 +364,12 @@ module hth_bfly
       mul3_valid_r |-> (i_shift <= SHIFT_W'(STAGE1_SHIFT)))
   else $error("hth_bfly: stage shift %0d out of range", i_shift);
 
+  a_stage_last_with_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!mul1_last_r || mul1_valid_r) && (!mul2_last_r || mul2_valid_r)
+      && (!mul3_last_r || mul3_valid_r) && (!o_last || o_valid))
+  else $error("hth_bfly: last marker without valid in the pipeline");
+
   a_last_with_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_last |-> i_valid)
   else $error("hth_bfly: last without valid");
