@@ -2,6 +2,7 @@
 burst : full bmc
 cover : full cov
 outstanding : cut deep
+outstanding_cover : cut cov
 
 [options]
 bmc: mode bmc

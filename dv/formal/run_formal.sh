@@ -32,6 +32,7 @@ proofs=(
   "dma_burst dma.sby burst"
   "dma_outstanding dma.sby outstanding"
   "dma_cover dma.sby cover"
+  "dma_outstanding_cover dma.sby outstanding_cover"
 )
 
 for tool in sby yosys timeout; do
@@ -70,8 +71,11 @@ run_one() {
   echo "$verdict" > "$out/$name.result"
   echo "formal $name: $verdict ($(($(date +%s) - start)) s)"
   if [ "$verdict" != PASS ]; then
-    grep -E 'failed assertion|counterexample|unreached|ERROR' "$out/$name.summary" "$out/$name.log" \
-      | head -n 5 | sed 's/^/  /'
+    if grep -qE 'failed assertion|unreached' "$out/$name.summary"; then
+      grep -E 'failed assertion|unreached|counterexample' "$out/$name.summary" | head -n 5 | sed 's/^/  /'
+    else
+      tail -n 5 "$out/$name.log" | sed 's/^/  /'
+    fi
   fi
 }
 

@@ -1,0 +1,342 @@
+Formal proofs
+=============
+
+The formal proofs run in SymbiYosys on small harnesses in ``dv/formal``. A
+harness instantiates the RTL unchanged, drives its inputs from free values
+under the assumptions the unit's neighbours guarantee, and states each
+property as a clocked assertion of one expression. Yosys reads the RTL with
+``SYNTHESIS`` defined, so the RTL's own assertion sections stay out of the
+proofs.
+
+Every property is also written as a concurrent assertion in a checker module
+that is bound into the unit and runs with the unit's simulation testbench.
+
+Running the proofs
+------------------
+
+Run ``dv/formal/run_formal.sh`` from anywhere in the repository. It runs every
+proof of the table below, prints a line as each one starts and ends, and
+closes with ``N passed, N failed``. It exits non-zero when any proof fails,
+errors, times out or ends undecided, and also when ``sby`` or ``yosys`` is
+missing. You can set these variables:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``JOBS``
+     - 4
+     - Proofs run at the same time
+   * - ``FORMAL_LIMIT``
+     - 300
+     - Wall-clock limit of one proof in seconds
+   * - ``FORMAL_OUT``
+     - ``build/formal``
+     - Work folders, logs, ``NAME.result`` and ``NAME.summary``
+
+``NAME.summary`` holds the solver's summary, including the failed assertion,
+its step and the path of the counterexample trace (VCD).
+
+Techniques
+----------
+
+A probe (an address, a bank row or a channel) is taken from a free input in
+the first cycle and then held, which gives an arbitrary but fixed value. A
+harness counts the probe's accesses and asserts the count, so a proof for the
+probe holds for every value of it.
+
+Where a RAM's read data cannot affect a property, the read data is replaced by
+a free value (a cut point), so the RAM drops out of the model. This widens the
+behaviour the proof covers, so a pass still holds for the real RAM.
+
+Address generators
+------------------
+
+``hth_formal_agen`` instantiates ``hth_fft_stage_cfg`` and three
+``hth_fft_agen`` instances (reads, writes and the unload) for one N. It clears
+the generators, advances them once per clock for the N/8 groups of one stage
+and then stops. The stage (1 to S) and the probes are free. The depth covers
+the whole stage, so the bounded run is exhaustive for the harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_rd_banks``, ``a_wr_banks``, ``a_ul_banks``
+     - The eight lanes of every group lie in eight different banks, and the
+       rank flag is set
+   * - ``a_rd_maps``, ``a_wr_maps``, ``a_ul_maps``, ``a_ul_one_row``
+     - The bank of every lane equals the bank function of its address, the
+       lane-of-bank map inverts the bank-of-lane map, the row of each bank is
+       the lane's address without its three low bits, every address is below
+       N, and an unload group reads one row
+   * - ``a_rd_order``
+     - Every read lane is at the position given by the group definitions in
+       the engine description
+   * - ``a_wr_order``
+     - Writes of stages below S go to the read position, and the last stage
+       writes the mixed-radix digit reversal of that position
+   * - ``a_rd_once``, ``a_wr_once``, ``a_ul_once``, ``a_rd_all``,
+       ``a_wr_all``, ``a_ul_all``
+     - The probe address, and separately the probe bank row, is accessed at
+       most once during the stage and exactly once by its end
+
+Sequencer
+---------
+
+``hth_formal_seq`` runs ``hth_fft_seq`` for N = 64 with the butterfly modelled
+as a six-cycle delay of valid and last, a stage-1 stream of N/8 consecutive
+beats from a free start, and a four-row unload FIFO drained by a free ready.
+Descriptors, the engine's bound inputs and the probe bank row are free. A
+stream's accesses are grouped into runs of N/8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_seq_rd_banks``, ``a_seq_wr_banks``, ``a_seq_ul_banks``
+     - The lane-to-bank routing of every read, write and unload group uses
+       eight different banks
+   * - ``a_seq_rd_once``, ``a_seq_wr_once``, ``a_seq_ul_once``
+     - The probe bank row is accessed at most once per run and exactly once by
+       the run's last access
+   * - ``a_seq_rd_run``
+     - Stage reads come in one unbroken run of N/8 groups
+   * - ``a_seq_set_exclusive``
+     - No two of the read, write and unload streams use one set in a cycle
+   * - ``a_seq_fifo_room``
+     - The unload never pushes into a full FIFO
+
+Ready queue
+-----------
+
+``hth_formal_queue`` drives ``hth_sched_queue`` with free pushes, enables,
+pops and keeps. It pops and keeps only a valid head, and pops only a kept
+head, as ``hth_sched`` does. Pushes of the probe channel carry an 8-bit number
+in the top bits of ``seq``. The three RAM slices that do not hold ``seq`` are
+cut, and the conservation proof cuts all four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_queue_order``
+     - Heads of the probe channel leave in push order
+   * - ``a_queue_no_skip``
+     - With the channel kept enabled, each head that leaves is the next push
+   * - ``a_queue_conserve``
+     - Pushes equal pops plus reported drops plus the frames still held (RAM
+       count, refill, head, drops owed and drops being reported)
+
+Result DMA
+----------
+
+``hth_formal_dma`` drives ``hth_dma`` with records that keep the record
+contract (first and last flags, channel and length held, a beat held while
+stalled), responses only for outstanding bursts, and channel set-ups that the
+registers accept, held from reset. To keep the depth reachable the set-ups
+have at most 4 slots of at most 4 KB and records have at most 40 beats. The
+payload RAM's read data is cut. The outstanding proof cuts every output of
+both sources, so it holds for any burst requests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_dma_len``
+     - A burst has at most 16 beats
+   * - ``a_dma_page``
+     - A burst does not cross a 4 KB boundary
+   * - ``a_dma_ring``
+     - A burst lies inside the ring window of its channel
+   * - ``a_dma_outstanding``
+     - Address handshakes less responses never exceed 8
+
+Results
+-------
+
+All proofs are bounded (BMC). The table gives the results of one run of
+``dv/formal/run_formal.sh`` with ``JOBS=6`` on 8 cores, which took 2.4
+minutes in all. Times are wall clock with the other proofs running alongside.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Module
+     - Size
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``agen_n16``
+     - Generators
+     - N = 16, 4-bit addresses
+     - smtbmc yices
+     - 6, whole stage
+     - pass
+     - 5 s
+   * - ``agen_n32``
+     - Generators
+     - N = 32, 6-bit addresses
+     - smtbmc yices
+     - 10, whole stage
+     - pass
+     - 9 s
+   * - ``agen_n16w12``, ``agen_n32w12``
+     - Generators
+     - N = 16 and 32, 12-bit addresses
+     - smtbmc yices
+     - 6 and 10, whole stage
+     - pass
+     - 6 s, 8 s
+   * - ``agen_n64``
+     - Generators
+     - N = 64
+     - smtbmc yices
+     - 14, whole stage
+     - pass
+     - 17 s
+   * - ``agen_n128``
+     - Generators
+     - N = 128
+     - smtbmc yices
+     - 22, whole stage
+     - pass
+     - 45 s
+   * - ``agen_n256``
+     - Generators
+     - N = 256
+     - smtbmc yices
+     - 38, whole stage
+     - pass
+     - 138 s
+   * - ``seq_n64``
+     - ``hth_fft_seq``
+     - N = 64
+     - abc bmc3
+     - 70
+     - pass
+     - 127 s
+   * - ``queue_order``
+     - ``hth_sched_queue``
+     - 8 channels of 64
+     - smtbmc yices
+     - 12
+     - pass
+     - 65 s
+   * - ``queue_kept``
+     - ``hth_sched_queue``
+     - 8 channels of 64
+     - smtbmc yices
+     - 14
+     - pass
+     - 58 s
+   * - ``queue_conserve``
+     - ``hth_sched_queue``
+     - 8 channels of 64
+     - abc bmc3
+     - 16
+     - pass
+     - 30 s
+   * - ``dma_burst``
+     - ``hth_dma``
+     - 2 sources, reduced set-ups
+     - smtbmc bitwuzla
+     - 14
+     - pass
+     - 44 s
+   * - ``dma_outstanding``
+     - ``hth_dma``, sources cut
+     - 2 sources
+     - abc bmc3
+     - 18
+     - pass
+     - 9 s
+
+Each harness also has a cover run, which must reach its cover statement for
+the suite to pass. It shows how far into the behaviour a depth reaches:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Reached at step
+   * - End of a stage (``agen_*_cover``)
+     - N/8 + 2
+   * - End of the first unload, N = 64 (``seq_n64_cover``)
+     - 61
+   * - A second pop of the probe channel (``queue_cover``)
+     - 8
+   * - First burst, eight bursts outstanding (``dma_cover``)
+     - 11, 20
+   * - Eight bursts outstanding with the sources cut
+       (``dma_outstanding_cover``)
+     - 11
+
+Limits of the proofs
+--------------------
+
+Read the bounded results with these limits in mind:
+
+- The sequencer proof covers 70 cycles from reset, which hold the first
+  frame of 64 points and its unload. Larger N need depths of 120 to 200
+  cycles, which were out of reach, so N = 128 and 256 are proved on the
+  generators only.
+- The queue proofs reach at most 11 to 15 pushes, so a full queue (64
+  frames) and its drops are never reached.
+- The burst proof reaches the first few bursts of a record. It does not reach
+  a ring that wraps, and it covers set-ups of at most 4 slots of at most
+  4 KB only.
+- With the sources cut, eight bursts can be outstanding from step 11, so
+  the depth of 18 leaves several cycles in which a master without the limit
+  would issue a ninth.
+- The unbounded engine (abc pdr) was tried on the sequencer and the
+  outstanding count for 5 minutes each and on the queue conservation for
+  about 4 minutes, and none of them closed.
+
+The scheduler's service bound for a backlogged reserved channel is not
+proved, because reservations are not built and the scheduler has no size
+parameters. A proof of order at the dispatch ports of ``hth_sched`` did not
+reach a second offer of one channel within 5 minutes, so the order and
+conservation proofs are made on the queue. That the scheduler offers only
+heads and pops only an offered head was read from the RTL, not proved. The
+intake has no formal proof.
+
+Simulation checkers
+-------------------
+
+Each checker file ends with its ``bind`` statement, so adding the file to a
+testbench's file list binds the checker into every instance of the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - Make target
+   * - ``hth_fft_seq_sva``
+     - ``hth_fft_seq``
+     - ``test-frm_eng_sva``
+   * - ``hth_sched_sva``, ``hth_sched_queue_sva``
+     - ``hth_sched``, ``hth_sched_queue``
+     - ``test-frm_sched_sva``
+   * - ``hth_dma_sva``
+     - ``hth_dma``
+     - ``test-frm_dma_sva``
+
+The checkers hold the same properties for every address and every channel at
+once, rather than for a probe. ``hth_fft_seq_sva`` checks the generators in
+place, against the group definitions and through the bank pins.
+``hth_sched_sva`` checks order, one offer at a time, held offers, accounting
+and no skipped frame at the dispatch ports, using ``seq`` as the number, which
+the testbench increments per channel. ``hth_sched_queue_sva`` checks the
+conservation sum on every channel. The room in the engine's unload FIFO
+(``a_seq_fifo_room``) is checked in simulation by ``a_ul_fifo_room`` in
+``hth_engine``.
