@@ -64,6 +64,8 @@ module hth_dma
 
   // Ring state
   logic       [     NUM_CH-1:0][   AXI_ADDR_W:0] ring_end_r;
+  logic       [     NUM_CH-1:0][   AXI_ADDR_W:0] ring_span_r;
+  logic       [     NUM_CH-1:0][ AXI_ADDR_W-1:0] ring_start_r;
   logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] resv_idx_r;
   logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] resv_idx_nxt;
   logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] issue_idx_r;
@@ -79,6 +81,11 @@ module hth_dma
   logic       [    NUM_SRC-1:0][ RING_IDX_W-1:0] stg_idx;
   logic       [    NUM_SRC-1:0]                  stg_full;
   logic       [    NUM_SRC-1:0]                  stg_big;
+  logic       [    NUM_SRC-1:0][ RING_IDX_W-1:0] stg_count;
+  logic       [    NUM_SRC-1:0][ RING_IDX_W-1:0] stg_base;
+  logic       [    NUM_SRC-1:0][ RING_IDX_W-1:0] stg_next;
+  logic       [ RING_IDX_W-1:0]                  stg_next2;
+  logic                                          stg_shared;
 
   // Burst candidates and arbitration
   logic       [    NUM_SRC-1:0]                  cand_valid;
@@ -139,11 +146,22 @@ module hth_dma
     return (idx == count - 1'b1) ? '0 : idx + 1'b1;
   endfunction
 
-  // Ring windows
+  // Two steps of ring_next, with both compares made on the first index
+  function automatic logic [RING_IDX_W-1:0] ring_next2(input logic [RING_IDX_W-1:0] idx,
+                                                       input logic [RING_IDX_W-1:0] count);
+    if (idx == count - 1'b1) begin
+      return (count == RING_IDX_W'(1)) ? '0 : RING_IDX_W'(1);
+    end
+    return (idx == count - RING_IDX_W'(2)) ? '0 : idx + RING_IDX_W'(2);
+  endfunction
+
+  // Ring windows, shifted and added in separate cycles. The end settles two cycles after a
+  // static write, and a channel cannot be enabled that soon.
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CH; c++) begin
-      ring_end_r[c] <= {1'b0, i_static_cfg[c].ring_base} +
-          ((AXI_ADDR_W + 1)'(i_static_cfg[c].slot_count) << i_static_cfg[c].slot_log2);
+      ring_start_r[c] <= i_static_cfg[c].ring_base;
+      ring_span_r[c]  <= (AXI_ADDR_W + 1)'(i_static_cfg[c].slot_count) << i_static_cfg[c].slot_log2;
+      ring_end_r[c]   <= {1'b0, ring_start_r[c]} + ring_span_r[c];
     end
   end
 
@@ -176,18 +194,32 @@ module hth_dma
     );
   end
 
-  // Reserve slots. Source 1 sees the slot that source 0 takes in the same cycle.
+  // Reserve slots. Source 1 sees the slot that source 0 takes in the same cycle, so its
+  // decision is formed for both cases and picked by the outcome of source 0.
   always_comb begin
-    resv_idx_nxt = resv_idx_r;
     for (int s = 0; s < NUM_SRC; s++) begin
-      stg_idx[s] = resv_idx_nxt[stg_ch[s]];
+      stg_count[s] = i_static_cfg[stg_ch[s]].slot_count;
+      stg_base[s] = resv_idx_r[stg_ch[s]];
+      stg_next[s] = ring_next(stg_base[s], stg_count[s]);
       stg_big[s] = ({17'd0, stg_beats[s], 4'b0000} > (33'd1 << i_static_cfg[stg_ch[s]].slot_log2));
-      stg_full[s] = (ring_next(stg_idx[s], i_static_cfg[stg_ch[s]].slot_count) ==
-                     i_cons_idx[stg_ch[s]]);
-      stg_keep[s] = !stg_big[s] && !stg_full[s];
-      if (stg_first[s] && stg_keep[s]) begin
-        resv_idx_nxt[stg_ch[s]] = ring_next(stg_idx[s], i_static_cfg[stg_ch[s]].slot_count);
-      end
+    end
+    stg_next2 = ring_next2(stg_base[1], stg_count[1]);
+
+    stg_idx[0] = stg_base[0];
+    stg_full[0] = (stg_next[0] == i_cons_idx[stg_ch[0]]);
+    stg_keep[0] = !stg_big[0] && !stg_full[0];
+    stg_shared = stg_first[0] && stg_keep[0] && (stg_ch[0] == stg_ch[1]);
+
+    stg_idx[1] = stg_shared ? stg_next[1] : stg_base[1];
+    stg_full[1] = ((stg_shared ? stg_next2 : stg_next[1]) == i_cons_idx[stg_ch[1]]);
+    stg_keep[1] = !stg_big[1] && !stg_full[1];
+
+    resv_idx_nxt = resv_idx_r;
+    if (stg_first[0] && stg_keep[0]) begin
+      resv_idx_nxt[stg_ch[0]] = stg_next[0];
+    end
+    if (stg_first[1] && stg_keep[1]) begin
+      resv_idx_nxt[stg_ch[1]] = stg_shared ? stg_next2 : stg_next[1];
     end
   end
 
