@@ -35,7 +35,7 @@ so.
      - Another channel disturbed
      - A channel's next frame is dispatched only when it cannot finish before
        its predecessor's unload ends. The free engine serves other channels
-     - ``sched_unit`` (dispatch rule check). The isolation test at the top
+     - ``sched_rand`` and ``sched_stall`` (dispatch rule check). The isolation test at the top
        level is not yet written
    * - DR-3
      - A commit from 4096 points and hop 1024 to 256 points and hop 64 opens
@@ -43,7 +43,7 @@ so.
      - Lost or reordered frames
      - A commit that changes N or HOP opens no frame until the old open frames
        close, and the new grid starts after the last old frame
-     - ``intake_unit`` (grid change), ``top_commit``
+     - ``in_frames`` (grid change), ``top_commit``
    * - DR-4
      - At 80 MS/s, 4096 points and 50% overlap with a 4,608-sample partition,
        the writer reaches a frame's first sample before stage 1 has released
@@ -52,7 +52,7 @@ so.
      - Stage 1 releases first-quarter samples as it reads them. Admission is
        to require the partition to cover N plus the samples arriving within
        the service bound, N/8 and a margin (admission not yet built)
-     - ``top_realtime`` (200 frames at 80 MS/s)
+     - ``top_rate_80msps`` (200 frames at 80 MS/s), ``in_frames_full_rate``
    * - DR-5
      - An armed channel at 80 MS/s gets its mask decision about 7,800 samples
        after the frame's first sample, long after the pre-trigger samples are
@@ -76,15 +76,19 @@ so.
        74 dB at 4096 points
      - Accuracy target missed
      - The shift is applied inside the one rounding after the twiddle
-       multiply and is decided from a magnitude bound with growth 4 and 2
-     - ``model_self`` (the C model's SQNR on the multitone), ``top_sqnr``
+       multiply and is decided from a magnitude bound with growth 4 and 2.
+       The reference model then gave 77.34 dB on the specified multitone,
+       still short, because rounding halves upwards adds a bias that later
+       stages gather into a few bins. The rounding was changed to ties to
+       even, which gives 80.29 dB
+     - ``model_sqnr`` (the C model's SQNR on the multitone), ``top_sqnr_4096``
    * - DR-8
      - A reserved 64-point channel waits behind four 4096-point channels
        served round robin, and 25 frames arrive against a 4-deep queue
      - Lost frames in an admitted mix
      - Reserved frames are served earliest deadline first, and ready queues
        hold 64 descriptors per channel
-     - Queue depth in ``sched_unit``. Earliest-deadline-first service is not
+     - Queue depth in ``sched_rand``. Earliest-deadline-first service is not
        built yet
    * - DR-9
      - At 64 points and 75% overlap, 40 MS/s needs 137% of the engines
@@ -100,7 +104,7 @@ so.
      - Disabling ends an active capture at the last stored sample with the
        truncated flag and drops open as well as queued frames (specification,
        Disabling a channel)
-     - Open frames dropped on disable in ``intake_unit``. Capture part not
+     - Open frames dropped on disable in ``in_frames``. Capture part not
        yet written (IQ capture not built)
    * - R2-2
      - A channel's long post-trigger capture holds the one capture reader, so
@@ -119,7 +123,7 @@ so.
      - Every raw frame is charged its longer unload (the raw column of the
        COST registers, 3N/8 more), and admission is to keep a second sum of
        output beats per window
-     - COST read-back in ``top_regs``. Admission not built yet
+     - COST read-back in ``top_registers``. Admission not built yet
    * - R2-4
      - A 64-point channel with a 200-cycle period waits for an engine behind
        two raw 4096-point frames and then for a 2,048-cycle unload, 5,280
@@ -143,5 +147,5 @@ so.
      - Each channel has a shadowed WIN_BASE in units of 32 entries, so a
        table holds several half-windows, and the in-use check covers only the
        entries in use
-     - ``window_unit``, ``top_one_channel`` (several bases),
-       ``top_regs`` (table write in use)
+     - ``win_products``, ``top_one_channel`` and ``top_tables`` (several
+       bases), ``top_registers`` (table write in use)
