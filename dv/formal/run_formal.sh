@@ -44,6 +44,7 @@ for tool in sby yosys timeout; do
 done
 
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
 rm -f "$out"/*.result "$out"/*.summary
 
 # Run one proof and classify it; anything but a clean PASS is a failure
