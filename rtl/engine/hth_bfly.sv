@@ -321,17 +321,25 @@ module hth_bfly
     end
   end
 
-  // Reduce eight bounds to one in a balanced tree of three levels
+  // Take the largest of eight bounds with all pairs compared at once. On a tie the lower lane
+  // wins, so exactly one lane is picked.
   always_comb begin
-    logic [LANES/2-1:0][BOUND_W-1:0] level1;
-    logic [LANES/4-1:0][BOUND_W-1:0] level2;
-    for (int pair = 0; pair < LANES / 2; pair++) begin
-      level1[pair] = (bnd_r[2*pair] > bnd_r[2*pair+1]) ? bnd_r[2*pair] : bnd_r[2*pair+1];
+    logic [LANES-1:0] wins;
+    for (int lane = 0; lane < LANES; lane++) begin
+      wins[lane] = 1'b1;
+      for (int other = 0; other < LANES; other++) begin
+        if (other < lane && !(bnd_r[lane] > bnd_r[other])) begin
+          wins[lane] = 1'b0;
+        end
+        if (other > lane && !(bnd_r[lane] >= bnd_r[other])) begin
+          wins[lane] = 1'b0;
+        end
+      end
     end
-    for (int pair = 0; pair < LANES / 4; pair++) begin
-      level2[pair] = (level1[2*pair] > level1[2*pair+1]) ? level1[2*pair] : level1[2*pair+1];
+    tree_nxt = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      tree_nxt = tree_nxt | (bnd_r[lane] & {BOUND_W{wins[lane]}});
     end
-    tree_nxt = (level2[0] > level2[1]) ? level2[0] : level2[1];
   end
 
   always_ff @(posedge i_clk) begin
