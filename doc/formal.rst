@@ -162,7 +162,7 @@ Results
 -------
 
 All proofs are bounded (BMC). The table gives the results of one run of
-``dv/formal/run_formal.sh`` with ``JOBS=6`` on 8 cores, which took 2.4
+``dv/formal/run_formal.sh`` with ``JOBS=6`` on 8 cores, which took 2.2
 minutes in all. Times are wall clock with the other proofs running alongside.
 
 .. list-table::
@@ -181,84 +181,84 @@ minutes in all. Times are wall clock with the other proofs running alongside.
      - smtbmc yices
      - 6, whole stage
      - pass
-     - 5 s
+     - 3 s
    * - ``agen_n32``
      - Generators
      - N = 32, 6-bit addresses
      - smtbmc yices
      - 10, whole stage
      - pass
-     - 9 s
+     - 4 s
    * - ``agen_n16w12``, ``agen_n32w12``
      - Generators
      - N = 16 and 32, 12-bit addresses
      - smtbmc yices
      - 6 and 10, whole stage
      - pass
-     - 6 s, 8 s
+     - 3 s, 4 s
    * - ``agen_n64``
      - Generators
      - N = 64
      - smtbmc yices
      - 14, whole stage
      - pass
-     - 17 s
+     - 8 s
    * - ``agen_n128``
      - Generators
      - N = 128
      - smtbmc yices
      - 22, whole stage
      - pass
-     - 45 s
+     - 31 s
    * - ``agen_n256``
      - Generators
      - N = 256
      - smtbmc yices
      - 38, whole stage
      - pass
-     - 138 s
+     - 126 s
    * - ``seq_n64``
      - ``hth_fft_seq``
      - N = 64
      - abc bmc3
      - 70
      - pass
-     - 127 s
+     - 125 s
    * - ``queue_order``
      - ``hth_sched_queue``
      - 8 channels of 64
      - smtbmc yices
      - 12
      - pass
-     - 65 s
+     - 58 s
    * - ``queue_kept``
      - ``hth_sched_queue``
      - 8 channels of 64
      - smtbmc yices
      - 14
      - pass
-     - 58 s
+     - 51 s
    * - ``queue_conserve``
      - ``hth_sched_queue``
      - 8 channels of 64
      - abc bmc3
      - 16
      - pass
-     - 30 s
+     - 28 s
    * - ``dma_burst``
      - ``hth_dma``
      - 2 sources, reduced set-ups
      - smtbmc bitwuzla
      - 14
      - pass
-     - 44 s
+     - 51 s
    * - ``dma_outstanding``
      - ``hth_dma``, sources cut
      - 2 sources
      - abc bmc3
      - 18
      - pass
-     - 9 s
+     - 10 s
 
 Each harness also has a cover run, which must reach its cover statement for
 the suite to pass. It shows how far into the behaviour a depth reaches:
