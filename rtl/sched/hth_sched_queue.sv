@@ -220,6 +220,9 @@ module hth_sched_queue
     a_pop_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[ch] |-> head_valid_r[ch])
     else $error("hth_sched_queue: pop of an empty head on channel %0d", ch);
+    a_pop_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[ch] |-> i_head_keep[ch])
+    else $error("hth_sched_queue: pop of a head that is not kept on channel %0d", ch);
     a_fill_empty_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_busy[ch] |-> !head_valid_r[ch])
     else $error("hth_sched_queue: refill onto a full head on channel %0d", ch);
