@@ -13,9 +13,9 @@ include $(wildcard dv/tests/tests.mk)
 
 KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
-ci: lint test elab mutants coverage
+ci: lint test elab mutants coverage formal
 
-.PHONY: all ci lint elab synth test coverage mutants clean $(addprefix test-,$(TESTS))
+.PHONY: all ci lint elab synth test coverage formal mutants clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -81,6 +81,11 @@ synth:
 # Line and branch coverage of the RTL in Verilator
 coverage:
 	@COV_BUILD=$(BUILD)/cov JOBS=$${JOBS:-$$(nproc)} dv/coverage/run_coverage.sh
+
+# Formal proofs at reduced sizes
+formal:
+	@mkdir -p $(BUILD)/formal
+	@FORMAL_OUT=$(BUILD)/formal dv/formal/run_formal.sh
 
 mutants:
 	@python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
