@@ -170,7 +170,8 @@ Cover points
 ------------
 
 The tests are directed, so each cover point below is reached by the test
-named with it rather than counted by a covergroup.
+named with it. The coverage run also counts them with covergroups bound to
+the ports (see :doc:`coverage`).
 
 .. list-table::
    :header-rows: 1
@@ -210,5 +211,67 @@ reading below.
   refuse a base that is not a multiple of 64.
 - A write of ``CTRL.RESTART`` is taken, like a commit, by the first frame
   that starts after the write. Frames already open keep their trace.
-- The trace cost in ``COST`` is expected to equal the budget formula of the
-  architecture with the largest stage gap.
+- The trace and raw costs in ``COST`` are checked against the formulas of
+  the register map.
+
+Unit tests and other checks
+---------------------------
+
+The hardest units have testbenches of their own, which the designers wrote
+with expected values from the specification or the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Unit
+     - What it checks
+   * - ``eng_agen``
+     - Engine
+     - Every address generator against its defining equation for every N,
+       stage and group, exhaustively
+   * - ``eng_fft``
+     - Engine
+     - Every N bit-exact against the model, square waves that grow in every
+       stage, back-to-back frames of odd and even stage counts, measured
+       cycles
+   * - ``fs_wheel``
+     - Frame store
+     - Bank conflicts and write-buffer bound over start alignments and wheel
+       phases with eight channels writing
+   * - ``in_frames``, ``in_frames_s2``, ``in_frames_full_rate``
+     - Intake
+     - Grid, hops, time stamps, sequence numbers, commits, drops and their
+       counts, disable, full-rate channels on partitions as large as a frame
+   * - ``win_products``
+     - Window
+     - Every product against the window formula, with table writes running
+   * - ``sched_rand``, ``sched_rand_s2``, ``sched_stall``
+     - Scheduler
+     - In-order dispatch, no loss or duplication, dispatch rules, holds, queue
+       drops and a wait bound
+   * - ``regs_rules``
+     - Registers
+     - Commit, enable and error rules, table and mask write paths
+   * - ``det_records``, ``trig_mask``
+     - Detectors, trigger
+     - Log values, decimation, trace modes, peaks, record layout and row rate
+       against the specification, mask comparison at eight points a clock
+   * - ``dma_rings``
+     - DMA
+     - Every written byte, ring bounds, bursts, outstanding count and drops
+       against an AXI4 memory with stalls and errors
+   * - ``model_selftest``, ``model_sqnr``
+     - Reference model
+     - Properties of the model itself, and its SQNR on the multitone
+   * - ``frm_eng_sva``, ``frm_sched_sva``, ``frm_dma_sva``
+     - Engine, scheduler, DMA
+     - The formal properties as concurrent assertions in simulation
+
+The formal proofs are described in :doc:`formal` (``make formal``), the
+coverage measurement in :doc:`coverage` (``make coverage``), and the
+mutants in ``dv/mutants/mutants.tsv`` (``make mutants``). The mutant table
+holds deliberate test bugs, one-line faults drawn once by
+``dv/mutants/draw_mutants.py`` and applied to a copy of the design. Each
+survivor is either proved equivalent with eqy (``dv/mutants/equivalent.txt``)
+or waived with its reason (``dv/mutants/waived.txt``, at most two).
