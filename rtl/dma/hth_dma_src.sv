@@ -109,8 +109,15 @@ module hth_dma_src
   logic                          cand_in_ring_r;
   logic                          cand_load;
   logic        [            8:0] to_page;
-  logic        [REC_BEATS_W-1:0] burst_len;
+  logic        [            4:0] burst_len;
   logic                          seg_end;
+  logic                          len_page;
+  logic                          len_max;
+  logic        [   AXI_ADDR_W:0] end_seg;
+  logic        [   AXI_ADDR_W:0] end_max;
+  logic        [   AXI_ADDR_W:0] end_page;
+  logic        [REC_BEATS_W-1:0] left_page;
+  logic        [REC_BEATS_W-1:0] left_max;
   logic        [ AXI_ADDR_W-1:0] burst_end_addr;
   logic        [   AXI_ADDR_W:0] burst_end;
   logic                          burst_in_ring;
@@ -267,20 +274,32 @@ module hth_dma_src
     end
   end
 
-  // Form the next burst, the payload from offset 64 and then the header
+  // Form the next burst, the payload from offset 64 and then the header. The burst is the
+  // segment's rest, the longest burst or the rest of the 4 KB page, whichever is least.
   assign to_page = 9'd256 - {1'b0, cur_addr_r[11:4]};
+  assign len_page = (seg_left_r > REC_BEATS_W'(to_page)) &&
+      (REC_BEATS_W'(AXI_MAX_BURST) > REC_BEATS_W'(to_page));
+  assign len_max = !len_page && (seg_left_r > REC_BEATS_W'(AXI_MAX_BURST));
+  assign seg_end = !len_page && !len_max;
+
   always_comb begin
-    burst_len = seg_left_r;
-    if (burst_len > REC_BEATS_W'(AXI_MAX_BURST)) begin
-      burst_len = REC_BEATS_W'(AXI_MAX_BURST);
-    end
-    if (burst_len > REC_BEATS_W'(to_page)) begin
-      burst_len = REC_BEATS_W'(to_page);
+    if (len_page) begin
+      burst_len = 5'(to_page);
+    end else if (len_max) begin
+      burst_len = 5'(AXI_MAX_BURST);
+    end else begin
+      burst_len = seg_left_r[4:0];
     end
   end
-  assign seg_end = (burst_len == seg_left_r);
-  assign burst_end_addr = cur_addr_r + {23'd0, burst_len[4:0], 4'b0000};
-  assign burst_end = {1'b0, cur_addr_r} + {{(AXI_ADDR_W - 8) {1'b0}}, burst_len[4:0], 4'b0000};
+
+  // Add each of the three lengths beside the compares, then pick
+  assign end_seg = {1'b0, cur_addr_r} + {{(AXI_ADDR_W - 8) {1'b0}}, seg_left_r[4:0], 4'b0000};
+  assign end_max = {1'b0, cur_addr_r} + ((AXI_ADDR_W + 1)'(AXI_MAX_BURST) << 4);
+  assign end_page = {{1'b0, cur_addr_r[AXI_ADDR_W-1:12]} + 1'b1, 8'd0, cur_addr_r[3:0]};
+  assign burst_end = len_page ? end_page : (len_max ? end_max : end_seg);
+  assign burst_end_addr = burst_end[AXI_ADDR_W-1:0];
+  assign left_page = seg_left_r - REC_BEATS_W'(to_page);
+  assign left_max = seg_left_r - REC_BEATS_W'(AXI_MAX_BURST);
   assign burst_in_ring = (cur_addr_r >= ring_base_r) && (burst_end <= ring_end_r);
   assign cand_load = rec_active_r && (!cand_valid_r || i_cand_grant);
 
@@ -339,12 +358,12 @@ module hth_dma_src
         seg_header_r <= 1'b1;
       end else begin
         cur_addr_r <= burst_end_addr;
-        seg_left_r <= seg_left_r - burst_len;
+        seg_left_r <= len_page ? left_page : left_max;
       end
     end
     if (cand_load) begin
       cand_addr_r     <= cur_addr_r;
-      cand_len_r      <= burst_len[4:0];
+      cand_len_r      <= burst_len;
       cand_ch_r       <= cur_ch_r;
       cand_idx_r      <= cur_idx_r;
       cand_rec_last_r <= seg_end && seg_header_r;
