@@ -62,12 +62,13 @@ module hth_bfly
   localparam int unsigned MAG_W = DATA_W;
   localparam int unsigned FIRST_TW_LANE = 2;
 
-  // Pipeline valid and last: input, butterfly, three multiply stages, round
-  logic in_valid_r, bf_valid_r, mul1_valid_r, mul2_valid_r, mul3_valid_r, out_valid_r;
-  logic in_last_r, bf_last_r, mul1_last_r, mul2_last_r, mul3_last_r, out_last_r;
-  logic in_radix2_r;
+  // Pipeline valid and last: input, two butterfly levels, three multiply stages, round
+  logic in_valid_r, fly_valid_r, bf_valid_r, mul1_valid_r, mul2_valid_r, mul3_valid_r, out_valid_r;
+  logic in_last_r, fly_last_r, bf_last_r, mul1_last_r, mul2_last_r, mul3_last_r, out_last_r;
+  logic in_radix2_r, fly_radix2_r;
 
   wprod_t [LANES-1:0] in_lane_r;
+  sum_t [LANES-1:0] fly_r;
   sum_t [LANES-1:0] bf_nxt;
   sum_t [LANES-1:0] bf_r;
   part_t [LANES-1:0] mul1_r;
@@ -78,32 +79,38 @@ module hth_bfly
   logic signed [ACC_W-1:0] round_const_r;
   logic [SHIFT_W:0] drop_r;
   logic [ACC_W-1:0] low_mask_r;
+  twid_t [NUM_TWID-1:0] twid_r;
 
   // Control pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r   <= 1'b0;
+      fly_valid_r  <= 1'b0;
       bf_valid_r   <= 1'b0;
       mul1_valid_r <= 1'b0;
       mul2_valid_r <= 1'b0;
       mul3_valid_r <= 1'b0;
       out_valid_r  <= 1'b0;
       in_last_r    <= 1'b0;
+      fly_last_r   <= 1'b0;
       bf_last_r    <= 1'b0;
       mul1_last_r  <= 1'b0;
       mul2_last_r  <= 1'b0;
       mul3_last_r  <= 1'b0;
       out_last_r   <= 1'b0;
       in_radix2_r  <= 1'b0;
+      fly_radix2_r <= 1'b0;
     end else begin
       in_valid_r   <= i_valid;
-      bf_valid_r   <= in_valid_r;
+      fly_valid_r  <= in_valid_r;
+      bf_valid_r   <= fly_valid_r;
       mul1_valid_r <= bf_valid_r;
       mul2_valid_r <= mul1_valid_r;
       mul3_valid_r <= mul2_valid_r;
       out_valid_r  <= mul3_valid_r;
       in_last_r    <= i_valid && i_last;
-      bf_last_r    <= in_last_r;
+      fly_last_r   <= in_last_r;
+      bf_last_r    <= fly_last_r;
       mul1_last_r  <= bf_last_r;
       mul2_last_r  <= mul1_last_r;
       mul3_last_r  <= mul2_last_r;
@@ -111,6 +118,7 @@ module hth_bfly
       if (i_valid) begin
         in_radix2_r <= i_radix2;
       end
+      fly_radix2_r <= in_radix2_r;
     end
   end
 
@@ -131,7 +139,7 @@ module hth_bfly
     end
   end
 
-  // Form four radix-2 butterflies, then combine them into two radix-4 butterflies
+  // Form four radix-2 butterflies and register them
   sum_t [LANES-1:0] wide;
   sum_t [LANES-1:0] radix2;
   sum_t [LANES-1:0] radix4;
@@ -144,12 +152,20 @@ module hth_bfly
       radix2[2*c]   = '{re: wide[2*c].re + wide[2*c+1].re, im: wide[2*c].im + wide[2*c+1].im};
       radix2[2*c+1] = '{re: wide[2*c].re - wide[2*c+1].re, im: wide[2*c].im - wide[2*c+1].im};
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fly_r <= radix2;
+  end
+
+  // Combine them into two radix-4 butterflies in a radix-4 stage
+  always_comb begin
     for (int b = 0; b < 2; b++) begin
       sum_t s02, d02, s13, d13;
-      s02 = radix2[4*b];
-      d02 = radix2[4*b+1];
-      s13 = radix2[4*b+2];
-      d13 = radix2[4*b+3];
+      s02 = fly_r[4*b];
+      d02 = fly_r[4*b+1];
+      s13 = fly_r[4*b+2];
+      d13 = fly_r[4*b+3];
       radix4[b] = '{re: s02.re + s13.re, im: s02.im + s13.im};
       radix4[2+b] = '{re: d02.re + d13.im, im: d02.im - d13.re};
       radix4[4+b] = '{re: s02.re - s13.re, im: s02.im - s13.im};
@@ -157,10 +173,15 @@ module hth_bfly
     end
   end
 
-  assign bf_nxt = in_radix2_r ? radix2 : radix4;
+  assign bf_nxt = fly_radix2_r ? fly_r : radix4;
 
   always_ff @(posedge i_clk) begin
     bf_r <= bf_nxt;
+  end
+
+  // Hold the twiddles a cycle to meet their butterfly outputs
+  always_ff @(posedge i_clk) begin
+    twid_r <= i_twid;
   end
 
   // Multiply stage 1: each half of y times the upper and lower twiddle bits
@@ -189,8 +210,8 @@ module hth_bfly
         tw_re = TW_W'(TW_ONE);
         tw_im = '0;
       end else begin
-        tw_re = i_twid[lane-FIRST_TW_LANE].re;
-        tw_im = i_twid[lane-FIRST_TW_LANE].im;
+        tw_re = twid_r[lane-FIRST_TW_LANE].re;
+        tw_im = twid_r[lane-FIRST_TW_LANE].im;
       end
       mul1_r[lane].rr_hi <= mul_part(re_hi, tw_re);
       mul1_r[lane].rr_lo <= mul_part(re_lo, tw_re);
