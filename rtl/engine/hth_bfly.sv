@@ -76,7 +76,7 @@ module hth_bfly
   acc_t [LANES-1:0] mul3_r;
   cplx_t [LANES-1:0] out_nxt;
   cplx_t [LANES-1:0] out_r;
-  logic signed [ACC_W-1:0] round_const_r;
+  logic signed [PAIR_W-1:0] round_const_r;
   logic [SHIFT_W:0] drop_r;
   logic [ACC_W-1:0] low_mask_r;
   twid_t [NUM_TWID-1:0] twid_r;
@@ -224,30 +224,37 @@ module hth_bfly
     end
   end
 
-  // Multiply stage 2: join the twiddle halves and combine the real and imaginary pairs
+  // Multiply stage 2: join the twiddle halves, combine the real and imaginary pairs and add
+  // half an output step to the lower halves
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       mul2_r[lane].re_hi <= join_part(mul1_r[lane].rr_hi) - join_part(mul1_r[lane].ii_hi);
-      mul2_r[lane].re_lo <= join_part(mul1_r[lane].rr_lo) - join_part(mul1_r[lane].ii_lo);
+      mul2_r[lane].re_lo <= join_part(
+          mul1_r[lane].rr_lo
+      ) - join_part(
+          mul1_r[lane].ii_lo
+      ) + round_const_r;
       mul2_r[lane].im_hi <= join_part(mul1_r[lane].ri_hi) + join_part(mul1_r[lane].ir_hi);
-      mul2_r[lane].im_lo <= join_part(mul1_r[lane].ri_lo) + join_part(mul1_r[lane].ir_lo);
+      mul2_r[lane].im_lo <= join_part(
+          mul1_r[lane].ri_lo
+      ) + join_part(
+          mul1_r[lane].ir_lo
+      ) + round_const_r;
     end
   end
 
-  // Decode the stage shift a cycle ahead, off the multiply path
+  // Decode the stage shift a cycle ahead of its use, off the multiply path
   always_ff @(posedge i_clk) begin
-    round_const_r <= ACC_W'(1) << (6'd15 + 6'(i_shift));
+    round_const_r <= PAIR_W'(1) << (6'd15 + 6'(i_shift));
     drop_r        <= 6'd16 + 6'(i_shift);
     low_mask_r    <= (ACC_W'(1) << (6'd16 + 6'(i_shift))) - ACC_W'(1);
   end
 
-  // Multiply stage 3: join the halves and add half an output step
+  // Multiply stage 3: join the halves
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      mul3_r[lane].re <= (ACC_W'(mul2_r[lane].re_hi) <<< HALF_W) + ACC_W'(mul2_r[lane].re_lo)
-          + round_const_r;
-      mul3_r[lane].im <= (ACC_W'(mul2_r[lane].im_hi) <<< HALF_W) + ACC_W'(mul2_r[lane].im_lo)
-          + round_const_r;
+      mul3_r[lane].re <= (ACC_W'(mul2_r[lane].re_hi) <<< HALF_W) + ACC_W'(mul2_r[lane].re_lo);
+      mul3_r[lane].im <= (ACC_W'(mul2_r[lane].im_hi) <<< HALF_W) + ACC_W'(mul2_r[lane].im_lo);
     end
   end
 
@@ -276,7 +283,7 @@ module hth_bfly
   assign o_valid      = out_valid_r;
   assign o_last       = out_last_r;
   assign o_lane       = out_r;
-  assign o_shift_busy = mul1_valid_r || mul2_valid_r || mul3_valid_r;
+  assign o_shift_busy = bf_valid_r || mul1_valid_r || mul2_valid_r || mul3_valid_r;
 
   // Growth measurement: m(I,Q) = max + ((7 min + 15) >> 4), then the maximum
   logic mag_valid_r, bnd_valid_r, tree_valid_r;
