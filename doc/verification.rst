@@ -165,6 +165,52 @@ Run a test with ``make test-NAME``. The log is in the build folder under
      - The same run as ``top_trigger``, and also waits for ``CAP_DONE`` and
        compares each capture record in the capture window with the model
      - Trigger and capture, Records
+   * - ``top_corners``
+     - Back-to-back frames of odd and even stage counts on one channel, with a
+       commit after every frame between 4096 and 64 points (raw) and between
+       512 and 256 points, while a second channel keeps the other engine busy.
+       A commit written inside the frame that fires the trigger, checking that
+       the firing record has the old configuration and that the next frame
+       start takes the commit and clears ``STATUS.FIRED``. Full-scale square
+       waves through a rectangular window at five sizes, with the model
+       confirming growth in every stage and the block exponent and every bin
+       compared. All eight channels at 64 points and HOP 16 with a sample
+       every 26 cycles each, which is the whole budget of two engines at 104
+       cycles a frame, with no frame dropped. Prints
+       ``RESULT corners_rate_64pt_hop16``
+     - FFT, Block floating point, Commits, Where requests meet, Frames
+   * - ``top_isolation``
+     - One channel whose ring of two slots is never consumed, one that commits
+       a new size after every frame, and three steady channels (1024, 256 and
+       64 points) with a frame period of 2,048 cycles. The steady channels
+       must lose no frame and match the model, and each record is timed from
+       the acceptance of the frame's last sample to the ``PROD_IDX`` read that
+       shows it. Reservations and admission are not built, so every channel
+       runs unreserved. Prints ``RESULT isolation_latency_max`` against two
+       frame periods plus 4,000 cycles, and ``RESULT isolation_dropped_frames``
+     - Rings, Commits, Where requests meet
+   * - ``top_drops``
+     - A 1024-point channel at a sample a cycle in 1,536 samples of frame
+       store while two raw 4096-point channels hold both engines, then a
+       64-point channel at HOP 16 and a sample a cycle whose ready queue
+       fills. Each record is placed by its time stamp. A record off the
+       previous record's grid must carry the discontinuity flag and start
+       after the end of that record's frame, and every record is compared
+       with the model. ``FRAME_DROPS`` must equal the sequence gaps plus the
+       complete frames lost after the last record, ``FRAMES`` and ``RECORDS``
+       the records, and the queue case must drop no sample. The test fails at
+       present because ``FRAMES`` also counts the frames dropped on the full
+       queue (247 against 113 records)
+     - Frame store partitions, Frames, Error cases
+   * - ``top_commit_refused``
+     - Running commits refused because the record no longer fits the slot
+       (P of 256, and raw bins, in a 256-byte slot), with ``PSLVERR``,
+       ``CFG_ERR``, no pending commit and the committed set kept, then a
+       commit that fits. An armed channel whose mask points are rewritten
+       between two levels while 12 frames are compared. Its mask-hit flag
+       must be set when the largest point is above both levels, clear when
+       it is above neither, and the rest of the record must match the model
+     - Commits, Coefficient tables and masks, Where requests meet
 
 Cover points
 ------------
@@ -213,6 +259,14 @@ reading below.
   that starts after the write. Frames already open keep their trace.
 - The trace and raw costs in ``COST`` are checked against the formulas of
   the register map.
+- ``FRAMES`` counts the frames that entered the ready queue, so a frame
+  dropped on a full queue is not counted in it.
+- After a dropped sample, the discontinuity flag is carried by the first
+  frame of the restarted grid only, and a frame whose samples are all
+  stored is never dropped by a later sample drop.
+- In the isolation test the frame period of a steady channel is its HOP
+  times its nominal sample period, and a record counts as visible at the
+  first ``PROD_IDX`` read that covers it.
 
 Unit tests and other checks
 ---------------------------

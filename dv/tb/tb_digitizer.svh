@@ -57,6 +57,7 @@ class tb_digitizer;
   int unsigned limit[8];
   bit [31:0] data[8][$];
   bit [63:0] stamp[8][$];
+  longint unsigned taken_at[8][$];
   longint unsigned offered[8];
   longint unsigned cycle = 0;
   bit [63:0] stamp_counter = 0;
@@ -105,6 +106,7 @@ class tb_digitizer;
   function void forget(int ch);
     data[ch].delete();
     stamp[ch].delete();
+    taken_at[ch].delete();
   endfunction
 
   function int unsigned accepted(int ch);
@@ -178,6 +180,7 @@ class tb_digitizer;
       if (beat_valid && vif.cb.tready) begin
         data[beat_ch].push_back(beat_data);
         stamp[beat_ch].push_back(beat_stamp);
+        taken_at[beat_ch].push_back(cycle);
         beat_valid = 0;
       end
 

@@ -60,6 +60,10 @@ import "DPI-C" function int hth_m_frame_bin_im(
   int ch,
   int k
 );
+import "DPI-C" function int hth_m_frame_point(
+  int ch,
+  int j
+);
 import "DPI-C" function int hth_m_frame_hit(int ch);
 import "DPI-C" function int hth_m_frame_fired(int ch);
 import "DPI-C" function void hth_m_capture_sample(
@@ -89,3 +93,5 @@ import "DPI-C" function void hth_m_fft_run(int log2n);
 import "DPI-C" function int hth_m_fft_re(int k);
 import "DPI-C" function int hth_m_fft_im(int k);
 import "DPI-C" function int hth_m_fft_bexp();
+import "DPI-C" function int hth_m_fft_shift(int s);
+import "DPI-C" function int hth_m_fft_stages();

@@ -123,6 +123,7 @@ class tb_sb;
   int unsigned seq_gaps[8];
   int unsigned published[8];
   tb_bytes_t last_record[8];
+  longint unsigned seen_at[8][int unsigned];
   bit keep_last = 0;
   bit auto_poll = 1;
   int unsigned poll_cycles = 200;
@@ -156,6 +157,7 @@ class tb_sb;
     mismatched[ch] = 0;
     seq_gaps[ch] = 0;
     published[ch] = 0;
+    seen_at[ch].delete();
     active[ch] = 1;
     mem.poison(base, longint'(count) << log2_slot);
   endfunction
@@ -272,9 +274,11 @@ class tb_sb;
     bit [31:0] prod;
     bit err;
     bit done;
+    longint unsigned read_at;
     if (!active[ch]) return;
     ring_lock[ch].get();
     apb.xfer(0, ch_addr(ch, C_PROD_IDX), '0, 4'h0, prod, err, done);
+    read_at = dig.cycle;
     if (!done || !active[ch]) begin
       ring_lock[ch].put();
       return;
@@ -299,6 +303,7 @@ class tb_sb;
         mem.read_byte(addr + 4)
       };
       published[ch]++;
+      seen_at[ch][seq] = read_at;
       tb_log::check(
           mem.read_byte(addr + 1) == 8'(ch), $sformatf(
           "ch%0d slot %0d: record names channel %0d", ch, cons[ch], mem.read_byte(addr + 1)));

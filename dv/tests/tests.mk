@@ -106,3 +106,35 @@ top_tables_C     := $(TOP_TB_C)
 top_tables_SEED  := 22
 top_tables_DUT   := hth_rtsa
 top_tables_ARGS  := +test=tables
+
+TESTS += top_corners
+top_corners_TOP   := tb_top
+top_corners_FILES := $(TOP_TB_FILES)
+top_corners_C     := $(TOP_TB_C)
+top_corners_SEED  := 31
+top_corners_DUT   := hth_rtsa
+top_corners_ARGS  := +test=corners
+
+TESTS += top_isolation
+top_isolation_TOP   := tb_top
+top_isolation_FILES := $(TOP_TB_FILES)
+top_isolation_C     := $(TOP_TB_C)
+top_isolation_SEED  := 32
+top_isolation_DUT   := hth_rtsa
+top_isolation_ARGS  := +test=isolation
+
+TESTS += top_drops
+top_drops_TOP   := tb_top
+top_drops_FILES := $(TOP_TB_FILES)
+top_drops_C     := $(TOP_TB_C)
+top_drops_SEED  := 33
+top_drops_DUT   := hth_rtsa
+top_drops_ARGS  := +test=drops
+
+TESTS += top_commit_refused
+top_commit_refused_TOP   := tb_top
+top_commit_refused_FILES := $(TOP_TB_FILES)
+top_commit_refused_C     := $(TOP_TB_C)
+top_commit_refused_SEED  := 34
+top_commit_refused_DUT   := hth_rtsa
+top_commit_refused_ARGS  := +test=commit_refused

@@ -1541,6 +1541,1112 @@ package tb_tests;
     endtask
   endclass
 
+  // Shared steps of the corner, isolation, drop and refused-commit tests
+  class tb_corner_base extends tb_test;
+    int unsigned ring_cons[8];
+    int ring_log2[8];
+    int ring_count[8];
+    bit [31:0] ring_addr[8];
+
+    function new(tb_env env, string name);
+      super.new(env, name);
+    endfunction
+
+    // Read a little-endian field of a record in memory
+    function longint unsigned field(bit [31:0] addr, int offset, int bytes);
+      longint unsigned value = 0;
+      for (int i = bytes - 1; i >= 0; i--)
+      value = (value << 8) | env.mem.read_byte(addr + offset + i);
+      return value;
+    endfunction
+
+    // Compare a record in memory with the model's last record
+    function int unsigned compare_model(int ch, bit [31:0] addr, bit [15:0] flag_ignore,
+                                        string what);
+      int length = hth_m_rec_len(ch);
+      int unsigned bad = 0;
+      int unsigned seen_len = 64 + int'(field(addr, 20, 4));
+      tb_log::check(seen_len == length, $sformatf(
+                    "%s: record of %0d bytes, expected %0d", what, seen_len, length));
+      for (int i = 0; i < length; i++) begin
+        bit [7:0] seen = env.mem.read_byte(addr + i);
+        bit [7:0] expected = 8'(hth_m_rec_byte(ch, i));
+        if (i == 18) begin
+          seen &= ~flag_ignore[7:0];
+          expected &= ~flag_ignore[7:0];
+        end
+        if (i == 19) begin
+          seen &= ~flag_ignore[15:8];
+          expected &= ~flag_ignore[15:8];
+        end
+        if (seen != expected) begin
+          bad++;
+          if (bad <= 6)
+            tb_log::info($sformatf(
+                         "  %s byte %0d (%s): 0x%02h, expected 0x%02h",
+                         what,
+                         i,
+                         tb_sb::field_of(
+                             i
+                         ),
+                         seen,
+                         expected
+                         ));
+        end
+      end
+      tb_log::check(bad == 0, $sformatf("%s: %0d of %0d bytes differ", what, bad, length));
+      return bad;
+    endfunction
+
+    // Follow a ring by hand instead of through the scoreboard
+    function void own_ring(int ch, tb_setup s);
+      env.sb.active[ch] = 0;
+      ring_cons[ch] = 0;
+      ring_log2[ch] = s.slot_log2;
+      ring_count[ch] = s.slot_count;
+      ring_addr[ch] = s.ring_base;
+    endfunction
+
+    task automatic take_records(int ch, output bit [31:0] addrs[$]);
+      bit [31:0] prod;
+      addrs.delete();
+      env.ch_read(ch, C_PROD_IDX, prod);
+      if (int'(prod[15:0]) >= ring_count[ch]) begin
+        tb_log::error(
+            $sformatf(
+            "ch%0d: PROD_IDX %0d outside a ring of %0d slots", ch, prod[15:0], ring_count[ch]));
+        return;
+      end
+      while (ring_cons[ch] != prod[15:0]) begin
+        addrs.push_back(ring_addr[ch] + (ring_cons[ch] << ring_log2[ch]));
+        ring_cons[ch] = (ring_cons[ch] + 1) % ring_count[ch];
+      end
+    endtask
+
+    task automatic release_records(int ch, bit [31:0] addrs[$]);
+      if (addrs.size() == 0) return;
+      foreach (addrs[i]) env.mem.poison(addrs[i], 1 << ring_log2[ch]);
+      env.apb.wr(ch_addr(ch, C_CONS_IDX), ring_cons[ch]);
+    endtask
+
+    // Wait until a channel's frame and record counters stop moving
+    task automatic wait_settled(int ch, int unsigned limit = 200000);
+      bit [31:0] now[3];
+      bit [31:0] previous[3];
+      int unsigned waited = 0;
+      foreach (previous[i]) previous[i] = '1;
+      forever begin
+        env.read_counter(ch, C_FRAMES, now[0]);
+        env.read_counter(ch, C_RECORDS, now[1]);
+        env.read_counter(ch, C_FRAME_DROPS, now[2]);
+        if (now == previous) break;
+        previous = now;
+        if (waited >= limit) begin
+          tb_log::error($sformatf("ch%0d: counters still moving after %0d cycles", ch, waited));
+          break;
+        end
+        env.wait_cycles(2000);
+        waited += 2000;
+      end
+    endtask
+
+    // Check the counters and records of a channel that ran without loss
+    task automatic expect_lossless(int ch, string what);
+      env.sb.track[ch].advance();
+      expect_counter(ch, C_FRAMES, env.sb.track[ch].frames_run, "FRAMES");
+      expect_counter(ch, C_FRAME_DROPS, 0, "FRAME_DROPS");
+      expect_counter(ch, C_RECORD_DROPS, 0, "RECORD_DROPS");
+      tb_log::check_eq(env.sb.missing[ch], 0, $sformatf("%s: ch%0d records missing", what, ch));
+      tb_log::check_eq(env.sb.seq_gaps[ch],
+                       env.sb.track[ch].frames_run - env.sb.track[ch].records_expected, $sformatf(
+                       "%s: ch%0d frames without a record of their own", what, ch));
+      tb_log::check_eq(env.sb.matched[ch], env.sb.track[ch].records_expected, $sformatf(
+                       "%s: ch%0d records matched", what, ch));
+      tb_log::info($sformatf(
+                   "%s: ch%0d %0d frames, %0d of %0d records matched",
+                   what,
+                   ch,
+                   env.sb.track[ch].frames_run,
+                   env.sb.matched[ch],
+                   env.sb.track[ch].records_expected
+                   ));
+    endtask
+  endclass
+
+  // Corner cases: alternating stage counts, commit on the firing frame, growth, 64-point load
+  class test_corners extends tb_corner_base;
+    function new(tb_env env);
+      super.new(env, "corners");
+      tb_log::watchdog = 1_500_000;
+    endfunction
+
+    task automatic body();
+      tb_log::info("corners: loading windows");
+      env.load_window(0, 0, 12, 1);
+      env.load_window(1, 0, 10, 2);
+      env.load_window(2, 0, 12, 0);
+      env.load_window(3, 0, 6, 1);
+      env.load_window(3, 8, 8, 1);
+      alternate_sizes();
+      commit_on_firing_frame();
+      square_growth();
+      eight_at_budget();
+    endtask
+
+    // Commit a new size after every frame of channel 0 while channel 1 runs
+    task automatic alternate_sizes();
+      tb_setup s0 = new(0);
+      tb_setup s1 = new(1);
+      bit [31:0] fft[$];
+      bit [31:0] det[$];
+      int sizes[$];
+      s0.log2n = 12;
+      s0.hop = 4096;
+      s0.log2p = 10;
+      s0.fs_base = 0;
+      s0.fs_count = 16;
+      s0.tr_base = 0;
+      s0.tr_size = 1024;
+      s0.slot_log2 = 12;
+      s0.slot_count = 4;
+      s1.log2n = 10;
+      s1.hop = 512;
+      s1.table_id = 1;
+      s1.log2p = 8;
+      s1.detector = 2;
+      s1.trace_mode = 1;
+      s1.avg_shift = 3;
+      s1.fs_base = 16;
+      s1.fs_count = 4;
+      s1.tr_base = 1024;
+      s1.tr_size = 256;
+      s1.slot_log2 = 10;
+      s1.slot_count = 8;
+      env.configure(0, s0);
+      env.configure(1, s1);
+      env.dig.cfg[0].period = 2;
+      env.dig.cfg[0].pattern = PAT_TONE;
+      env.dig.cfg[0].tone_milli = 111;
+      env.dig.cfg[0].noise = 30;
+      env.dig.cfg[1].period = 5;
+      env.dig.cfg[1].pattern = PAT_RANDOM;
+      env.dig.start(1);
+
+      // Alternate 4096 and 64 points, then 512 and 256 points
+      for (int i = 0; i < 3; i++) begin
+        sizes.push_back(12);
+        fft.push_back(fft_cfg_word(12, 0, 0, 0));
+        det.push_back(det_cfg_word(10, 0, 0, 0));
+        sizes.push_back(6);
+        fft.push_back(fft_cfg_word(6, 1, 3, 0));
+        det.push_back(det_cfg_word(6, 0, 0, 0));
+      end
+      for (int i = 0; i < 3; i++) begin
+        sizes.push_back(9);
+        fft.push_back(fft_cfg_word(9, 0, 1, 0));
+        det.push_back(det_cfg_word(7, 2, 3, 0));
+        sizes.push_back(8);
+        fft.push_back(fft_cfg_word(8, 0, 1, 0));
+        det.push_back(det_cfg_word(7, 1, 3, 0));
+      end
+      tb_log::info(
+          "corners: ch0 alternates N = 4096 and 64, then 512 and 256, a commit every frame");
+      foreach (sizes[i]) begin
+        env.stream(0, 1 << sizes[i]);
+        if (i + 1 < sizes.size())
+          env.commit_running(0, '{C_FFT_CFG, C_HOP, C_DET_CFG},
+                             '{fft[i+1], 32'(1 << sizes[i+1]), det[i+1]});
+      end
+      env.dig.stop(1);
+      env.dig.wait_quiet(1);
+      for (int ch = 0; ch < 2; ch++) begin
+        env.sb.track[ch].advance();
+        env.wait_records(ch, env.sb.track[ch].records_expected);
+      end
+      tb_log::check_eq(env.sb.track[0].commits_applied, sizes.size() - 1, "corners: commits taken");
+      expect_lossless(0, "alternate");
+      expect_lossless(1, "alternate");
+      env.disable_channel(0);
+      env.disable_channel(1);
+    endtask
+
+    // A commit pending while the frame that fires the trigger is compared
+    task automatic commit_on_firing_frame();
+      int ch = 2;
+      tb_setup s = new(ch);
+      bit [31:0] status;
+      bit [31:0] value;
+      int unsigned fire_seq;
+      tb_bytes_t rec;
+      s.log2n = 8;
+      s.hop = 256;
+      s.log2p = 5;
+      s.table_id = 3;
+      s.win_base = 8;
+      s.tr_base = 2048;
+      s.tr_size = 64;
+      s.slot_log2 = 8;
+      s.slot_count = 8;
+      s.fs_base = 32;
+      s.fs_count = 2;
+      s.arm = 1;
+      for (int j = 0; j < 64; j += 2) begin
+        env.apb.wr(MASK_BASE + 16'(2 * (s.tr_base + j)), {16'd6400, 16'd6400});
+        hth_m_mask_write(s.tr_base + j, 6400);
+        hth_m_mask_write(s.tr_base + j + 1, 6400);
+      end
+      env.configure(ch, s);
+      env.sb.keep_last = 1;
+      env.dig.cfg[ch].period = 2;
+      env.dig.cfg[ch].tone_milli = 203;
+      env.dig.cfg[ch].pattern = PAT_RANDOM;
+      env.dig.cfg[ch].amplitude = 50;
+      tb_log::info(
+          "corners: three quiet frames, then a loud frame with a commit written inside it");
+      env.stream(ch, 3 * 256);
+      env.dig.cfg[ch].pattern   = PAT_TONE;
+      env.dig.cfg[ch].amplitude = 20000;
+      env.stream(ch, 128);
+      fire_seq = 3;
+      env.commit_running(ch, '{C_DET_CFG}, '{det_cfg_word(6, 1, 0, 0)});
+      env.ch_status(ch, status);
+      tb_log::check(status[ST_COMMIT_PENDING] && status[ST_ARMED], $sformatf(
+                    "corners: STATUS 0x%0h after the commit inside the loud frame", status));
+      env.stream(ch, 128);
+      env.sb.track[ch].advance();
+      env.wait_records(ch, 4);
+      tb_log::check(env.sb.track[ch].fired_seq == fire_seq, $sformatf(
+                    "corners: model fired on frame %0d, expected frame %0d",
+                    env.sb.track[ch].fired_seq,
+                    fire_seq
+                    ));
+      rec = env.sb.last_record[ch];
+      if (rec.size() >= 64) begin
+        tb_log::check(rec[18][3] == 1, "corners: firing record without the fired flag");
+        tb_log::check_eq(rec[3], 5, "corners: log2P of the firing record (old configuration)");
+        tb_log::check_eq(rec[24], 0, "corners: detector of the firing record (old configuration)");
+      end else tb_log::error("corners: no firing record kept");
+      env.ch_status(ch, status);
+      tb_log::check(
+          status[ST_FIRED] && status[ST_COMMIT_PENDING], $sformatf(
+          "corners: STATUS 0x%0h after the firing frame, FIRED and COMMIT_PENDING expected", status
+          ));
+      expect_counter(ch, C_TRIGGERS, 1, "TRIGGERS after the firing frame");
+      env.ch_read(ch, 8'h88, value);
+      tb_log::check_eq(value, det_cfg_word(5, 0, 0, 0),
+                       "corners: committed DET_CFG before the next frame");
+
+      // The next frame start takes the commit and clears FIRED
+      env.dig.cfg[ch].pattern   = PAT_RANDOM;
+      env.dig.cfg[ch].amplitude = 50;
+      env.stream(ch, 16);
+      env.ch_status(ch, status);
+      tb_log::check(
+          !status[ST_FIRED] && !status[ST_COMMIT_PENDING] && status[ST_ARMED], $sformatf(
+          "corners: STATUS 0x%0h after the next frame start, armed and not fired expected", status
+          ));
+      env.ch_read(ch, 8'h88, value);
+      tb_log::check_eq(value, det_cfg_word(6, 1, 0, 0),
+                       "corners: committed DET_CFG after the frame start");
+      env.stream(ch, 240);
+      env.dig.cfg[ch].pattern   = PAT_TONE;
+      env.dig.cfg[ch].amplitude = 20000;
+      env.stream(ch, 256);
+      env.sb.track[ch].advance();
+      env.wait_records(ch, env.sb.track[ch].records_expected);
+      tb_log::check_eq(env.sb.track[ch].firings, 2, "corners: model firings");
+      expect_counter(ch, C_TRIGGERS, 2, "TRIGGERS after re-arming");
+      expect_lossless(ch, "fire");
+      env.sb.keep_last = 0;
+      env.disable_channel(ch);
+    endtask
+
+    // Full-scale square waves through a rectangular window grow in every stage
+    task automatic square_growth();
+      int ch = 3;
+      int sizes  [5] = '{12, 10, 9, 8, 6};
+      int periods[5] = '{8, 1024, 2, 16, 64};
+      env.sb.keep_last = 1;
+      foreach (sizes[k]) begin
+        tb_setup s = new(ch);
+        int n_points = 1 << sizes[k];
+        int last;
+        int unsigned start;
+        bit grows = 1;
+        string shifts = "";
+        tb_bytes_t rec;
+        s.log2n = sizes[k];
+        s.hop = n_points;
+        s.raw = 1;
+        s.log2p = 3;
+        s.table_id = 2;
+        s.fs_base = 0;
+        s.fs_count = 16;
+        s.slot_log2 = clog2(64 + 8 * n_points);
+        s.slot_count = 4;
+        env.dig.cfg[ch].pattern = PAT_VECTOR;
+        env.dig.cfg[ch].vector.delete();
+        for (int n = 0; n < periods[k]; n++) begin
+          bit [15:0] i_part = n < periods[k] / 2 ? 16'h7FFF : 16'h8000;
+          bit [15:0] q_part = (n + periods[k] / 4) % periods[k] < periods[k] / 2 ? 16'h7FFF : 16'h8000;
+          env.dig.cfg[ch].vector.push_back({i_part, q_part});
+        end
+        tb_log::info(
+            $sformatf(
+            "corners: full-scale square wave of period %0d at N = %0d", periods[k], n_points));
+        run_frames(ch, s, 2, 1);
+
+        // Check with the model that every stage after the first grew
+        last  = int'(env.sb.track[ch].seq) - 1;
+        start = env.sb.track[ch].frame_start[last];
+        hth_m_fft_clear();
+        for (int n = 0; n < n_points; n++) begin
+          bit [31:0] d = env.dig.data[ch][start+n];
+          int w = hth_m_window(2, sizes[k], 0, n);
+          hth_m_fft_put(n, int'($signed(d[31:16])) * w, int'($signed(d[15:0])) * w);
+        end
+        hth_m_fft_run(sizes[k]);
+        for (int st = 1; st <= hth_m_fft_stages(); st++) begin
+          shifts = {shifts, $sformatf(" %0d", hth_m_fft_shift(st))};
+          if (st > 1 && hth_m_fft_shift(st) == 0) grows = 0;
+        end
+        tb_log::check(
+            grows, $sformatf(
+            "corners: N = %0d square wave does not grow in every stage (shifts%s)", n_points, shifts
+            ));
+        rec = env.sb.last_record[ch];
+        if (rec.size() >= 64)
+          tb_log::check_eq($signed({rec[17], rec[16]}), hth_m_fft_bexp(), $sformatf(
+                           "corners: N = %0d block exponent", n_points));
+        tb_log::info($sformatf(
+                     "corners: N = %0d stage shifts%s, E = %0d", n_points, shifts, hth_m_fft_bexp()
+                     ));
+      end
+      env.sb.keep_last = 0;
+    endtask
+
+    // Eight 64-point channels at HOP 16 at the rate of the whole engine budget
+    task automatic eight_at_budget();
+      localparam int FRAMES = 60;
+      localparam int HOP = 16;
+      int period;
+      real rate;
+      real budget;
+      tb_setup s[8];
+      int unsigned total_want = 0;
+      int unsigned waited = 0;
+
+      // Two engines carry one 64-point frame every 104 / 2 cycles, eight channels share them
+      period = 8 * budget_cost(6) / (2 * HOP);
+      rate   = 8.0 * 80.0 / real'(period);
+      budget = 2.0 * real'(HOP) * 80.0 / real'(budget_cost(6));
+      tb_log::info(
+          $sformatf(
+          "corners: eight channels at N = 64, HOP 16, a sample every %0d cycles each", period));
+      for (int ch = 0; ch < 8; ch++) begin
+        s[ch] = new(ch);
+        s[ch].log2n = 6;
+        s[ch].hop = HOP;
+        s[ch].table_id = ch % 4;
+        s[ch].log2p = 3 + ch % 4;
+        s[ch].detector = ch % 3;
+        s[ch].trace_mode = ch % 5;
+        s[ch].avg_shift = s[ch].trace_mode == 2 ? 1 : (s[ch].trace_mode == 1 ? 2 : 0);
+        s[ch].fs_base = 4 * ch;
+        s[ch].fs_count = 4;
+        s[ch].tr_base = 1024 * ch;
+        s[ch].tr_size = 64;
+        s[ch].slot_log2 = 8;
+        s[ch].slot_count = 32;
+        env.configure(ch, s[ch]);
+        env.dig.cfg[ch].period = period;
+        env.dig.cfg[ch].gap_pct = 0;
+        env.dig.cfg[ch].pattern = ch % 2 ? PAT_TONE : PAT_RANDOM;
+        env.dig.cfg[ch].amplitude = 4000 + 3000 * ch;
+        env.dig.cfg[ch].tone_milli = 23 + 57 * ch;
+        env.dig.cfg[ch].stamp_mode = TS_GLOBAL;
+      end
+      for (int ch = 0; ch < 8; ch++) env.dig.start(ch, 64 + (FRAMES - 1) * HOP);
+      for (int ch = 0; ch < 8; ch++) env.dig.wait_quiet(ch);
+      for (int ch = 0; ch < 8; ch++) begin
+        env.sb.track[ch].advance();
+        total_want += env.sb.track[ch].records_expected;
+      end
+      forever begin
+        int unsigned got = 0;
+        for (int ch = 0; ch < 8; ch++) got += env.sb.published[ch];
+        if (got >= total_want || waited > 200000) break;
+        env.wait_cycles(500);
+        waited += 500;
+      end
+      for (int ch = 0; ch < 8; ch++) begin
+        expect_lossless(ch, "budget");
+        expect_counter(ch, C_FRAMES, FRAMES, "FRAMES at the budget rate");
+        expect_counter(ch, C_SAMPLE_DROPS, 0, "SAMPLE_DROPS at the budget rate");
+      end
+      tb_log::result("corners_rate_64pt_hop16", $sformatf("%.2f", rate), "MS/s", $sformatf(
+                     "<= %.2f, two engines at %0d cycles a frame", budget, budget_cost(6)));
+      for (int ch = 0; ch < 8; ch++) env.disable_channel(ch);
+    endtask
+  endclass
+
+  // Isolation: a full ring and a commit every frame beside three steady channels
+  class test_isolation extends tb_corner_base;
+    bit b_running;
+    int unsigned b_frames;
+
+    function new(tb_env env);
+      super.new(env, "isolation");
+      tb_log::watchdog = 600_000;
+    endfunction
+
+    // Channel B: stream one frame, then commit the other size
+    task automatic commit_every_frame(int ch);
+      int log2n = 9;
+      b_frames = 0;
+      while (b_running) begin
+        int next = log2n == 9 ? 8 : 9;
+        env.stream(ch, 1 << log2n);
+        b_frames++;
+        env.commit_running(ch, '{C_FFT_CFG, C_HOP, C_DET_CFG},
+                           '{
+                               fft_cfg_word(next, 0, 1, 0),
+                               32'(1 << next),
+                               det_cfg_word(next - 2, next % 3, next % 2, 2)
+                           });
+        log2n = next;
+      end
+    endtask
+
+    task automatic body();
+      localparam int RUN_CYCLES = 90000;
+      localparam int FRAME_PERIOD = 2048;
+      int a = 0;
+      int b = 1;
+      int steady[3] = '{2, 3, 4};
+      int log2n[5] = '{12, 9, 10, 8, 6};
+      int hops[5] = '{2048, 512, 512, 256, 64};
+      int periods[5] = '{6, 4, 4, 8, 32};
+      int tables[5] = '{0, 1, 1, 3, 3};
+      int bases[5] = '{0, 0, 0, 8, 0};
+      int log2p[5] = '{8, 7, 7, 6, 4};
+      int granules[5] = '{16, 4, 4, 2, 1};
+      int slots[5] = '{10, 10, 10, 8, 7};
+      int counts[5] = '{2, 16, 16, 16, 16};
+      int limit = 2 * FRAME_PERIOD + 4000;
+      int fs = 0;
+      tb_setup s[5];
+      longint unsigned latency_max[8];
+      int unsigned measured[8];
+      longint unsigned worst = 0;
+      int unsigned dropped = 0;
+      longint unsigned t0;
+      int iteration = 0;
+      bit [31:0] value;
+
+      env.load_window(0, 0, 12, 1);
+      env.load_window(1, 0, 10, 2);
+      env.load_window(3, 0, 6, 1);
+      env.load_window(3, 8, 8, 3);
+      for (int ch = 0; ch < 5; ch++) begin
+        s[ch] = new(ch);
+        s[ch].log2n = log2n[ch];
+        s[ch].hop = hops[ch];
+        s[ch].table_id = tables[ch];
+        s[ch].win_base = bases[ch];
+        s[ch].log2p = log2p[ch];
+        s[ch].detector = ch % 3;
+        s[ch].trace_mode = ch == 2 ? 3 : (ch == 4 ? 4 : 0);
+        s[ch].fs_base = fs;
+        s[ch].fs_count = granules[ch];
+        fs += granules[ch];
+        s[ch].tr_base = 1024 * ch;
+        s[ch].tr_size = 512;
+        s[ch].slot_log2 = slots[ch];
+        s[ch].slot_count = counts[ch];
+        env.configure(ch, s[ch]);
+        env.dig.cfg[ch].period = periods[ch];
+        env.dig.cfg[ch].pattern = ch % 2 ? PAT_TONE : PAT_RANDOM;
+        env.dig.cfg[ch].tone_milli = 31 + 73 * ch;
+        env.dig.cfg[ch].amplitude = 9000 + 4000 * ch;
+        tb_log::info(
+            $sformatf(
+            "isolation: ch%0d %s, a sample every %0d cycles", ch, s[ch].describe(), periods[ch]));
+        latency_max[ch] = 0;
+        measured[ch] = 0;
+      end
+      env.sb.auto_poll = 0;
+      env.sb.active[a] = 0;
+      tb_log::info(
+          "isolation: ch0 ring never consumed, ch1 commits every frame, ch2 to ch4 steady");
+      env.dig.start(a);
+      foreach (steady[i]) env.dig.start(steady[i]);
+      b_running = 1;
+      fork
+        commit_every_frame(b);
+      join_none
+
+      // Poll PROD_IDX of the steady channels often, so each record is timed when it appears
+      t0 = env.dig.cycle;
+      forever begin
+        bit stopping = env.dig.cycle - t0 >= RUN_CYCLES;
+        bit pending = 0;
+        if (stopping && b_running) begin
+          b_running = 0;
+          foreach (steady[i]) env.dig.stop(steady[i]);
+          env.dig.stop(a);
+          foreach (steady[i]) env.dig.wait_quiet(steady[i]);
+          while (env.dig.on[b] || env.dig.busy(b)) env.wait_cycles(1);
+          foreach (steady[i]) env.sb.track[steady[i]].advance();
+          tb_log::info(
+              $sformatf(
+              "isolation: streams stopped at cycle %0d, ch1 ran %0d frames", env.dig.cycle, b_frames
+              ));
+        end
+        foreach (steady[i]) env.sb.check_ring(steady[i]);
+        iteration++;
+        if (iteration % 8 == 0) env.sb.check_ring(b);
+        if (stopping && !b_running) begin
+          foreach (steady[i])
+          if (env.sb.published[steady[i]] < env.sb.track[steady[i]].records_expected) pending = 1;
+          if (!pending || env.dig.cycle - t0 > RUN_CYCLES + 60000) break;
+        end
+      end
+      for (int ch = 1; ch < 5; ch++) env.sb.check_ring(ch);
+      env.sb.track[b].advance();
+      env.wait_records(b, env.sb.track[b].records_expected);
+
+      // Steady channels: no loss, exact records, latency within the target
+      foreach (steady[i]) begin
+        int ch = steady[i];
+        foreach (env.sb.seen_at[ch][seq]) begin
+          longint unsigned last = env.sb.track[ch].base + seq * s[ch].hop + (1 << s[ch].log2n) - 1;
+          if (last < env.dig.taken_at[ch].size() && env.sb.seen_at[ch][seq] > env.dig.taken_at[ch][last]) begin
+            longint unsigned latency = env.sb.seen_at[ch][seq] - env.dig.taken_at[ch][last];
+            if (latency > latency_max[ch]) latency_max[ch] = latency;
+            measured[ch]++;
+          end else begin
+            tb_log::error($sformatf(
+                          "isolation: ch%0d record %0d seen before its last sample", ch, seq));
+          end
+        end
+        expect_lossless(ch, "isolation");
+        dropped += env.sb.unpublished(ch);
+        tb_log::check(measured[ch] == env.sb.matched[ch], $sformatf(
+                      "isolation: ch%0d latency measured on %0d of %0d records",
+                      ch,
+                      measured[ch],
+                      env.sb.matched[ch]
+                      ));
+        tb_log::info($sformatf(
+                     "isolation: ch%0d frame-to-record latency at most %0d cycles over %0d records",
+                     ch,
+                     latency_max[ch],
+                     measured[ch]
+                     ));
+        if (latency_max[ch] > worst) worst = latency_max[ch];
+      end
+      tb_log::check(worst < limit, $sformatf(
+                    "isolation: latency %0d cycles, target under %0d", worst, limit));
+      tb_log::check(dropped == 0, $sformatf(
+                    "isolation: %0d frames of the steady channels lost", dropped));
+
+      // The disturbing channels
+      tb_log::check_eq(env.sb.mismatched[b], 0,
+                       "isolation: ch1 records that differ from the model");
+      tb_log::check_eq(env.sb.track[b].commits_applied, b_frames, "isolation: ch1 commits taken");
+      env.read_counter(b, C_FRAME_DROPS, value);
+      tb_log::info($sformatf(
+                   "isolation: ch1 %0d records matched, FRAME_DROPS %0d", env.sb.matched[b], value
+                   ));
+      env.ch_read(a, C_PROD_IDX, value);
+      tb_log::check_eq(value, s[a].slot_count - 1, "isolation: ch0 PROD_IDX of its full ring");
+      env.read_counter(a, C_RECORD_DROPS, value);
+      tb_log::check(value > 0, "isolation: ch0 dropped no record, so its ring was never full");
+      tb_log::info($sformatf("isolation: ch0 RECORD_DROPS %0d", value));
+      tb_log::result("isolation_latency_max", $sformatf("%0d", worst), "cycles", $sformatf(
+                     "< %0d", limit));
+      tb_log::result("isolation_dropped_frames", $sformatf("%0d", dropped), "frames", "0");
+      env.sb.auto_poll = 1;
+      for (int ch = 1; ch < 5; ch++) env.disable_channel(ch);
+      env.apb.wr(ch_addr(a, C_CTRL), 32'h0);
+      hth_m_disable(a);
+      hth_m_drained(a);
+    endtask
+  endclass
+
+  // Samples dropped on a full partition, frames dropped on a full ready queue
+  class test_drops extends tb_corner_base;
+    longint prev_seq;
+    longint unsigned prev_start;
+    int unsigned gaps;
+    int unsigned restarts;
+    int unsigned survivors;
+
+    function new(tb_env env);
+      super.new(env, "drops");
+      tb_log::watchdog = 800_000;
+    endfunction
+
+    // Check each record's place in the grid and its bytes against the model
+    task automatic check_records(int ch, tb_setup s);
+      bit [31:0] addrs[$];
+      int n_points = 1 << s.log2n;
+      take_records(ch, addrs);
+      foreach (addrs[i]) begin
+        bit [31:0] addr = addrs[i];
+        longint seq = longint'(field(addr, 4, 4));
+        longint unsigned start = field(addr, 8, 8);
+        bit [15:0] flags = 16'(field(addr, 18, 2));
+        bit restart;
+        string what = $sformatf("ch%0d seq %0d", ch, seq);
+        if (start + n_points > env.dig.data[ch].size() || start < env.sb.track[ch].base) begin
+          tb_log::error($sformatf("%s: time stamp %0d names no frame of the stream", what, start));
+          continue;
+        end
+        if (seq <= prev_seq) begin
+          tb_log::error($sformatf("%s: after sequence %0d", what, prev_seq));
+          continue;
+        end
+        if (prev_seq < 0) begin
+          tb_log::check(seq == 0 && start == env.sb.track[ch].base, $sformatf(
+                        "%s: first record starts at sample %0d, expected sequence 0 at %0d",
+                        what,
+                        start - env.sb.track[ch].base,
+                        0
+                        ));
+          restart = 0;
+        end else begin
+          restart = start != prev_start + longint'(seq - prev_seq) * s.hop;
+        end
+
+        // A restarted grid begins after a dropped sample that no surviving frame holds
+        if (restart) begin
+          restarts++;
+          tb_log::check(start > prev_start + n_points, $sformatf(
+                        "%s: grid restarts at sample %0d inside the previous frame at %0d",
+                        what,
+                        start - env.sb.track[ch].base,
+                        prev_start - env.sb.track[ch].base
+                        ));
+          tb_log::info($sformatf(
+                       "drops: %s restarts the grid at sample %0d after %0d lost frames",
+                       what,
+                       start - env.sb.track[ch].base,
+                       seq - prev_seq - 1
+                       ));
+        end
+        tb_log::check(flags[0] == restart, $sformatf(
+                      "%s: discontinuity flag %0d, frame %s the grid",
+                      what,
+                      flags[0],
+                      restart ? "restarts" : "continues"
+                      ));
+        gaps += int'(seq - prev_seq - 1);
+        for (int n = 0; n < n_points; n++)
+        hth_m_frame_sample(ch, n, int'(env.dig.data[ch][start+n]));
+        void'(hth_m_frame_run(ch, int'(seq), longint'(start), int'(restart)));
+        void'(compare_model(ch, addr, 16'h0, what));
+        survivors++;
+        prev_seq   = seq;
+        prev_start = start;
+      end
+      release_records(ch, addrs);
+    endtask
+
+    function void start_count();
+      prev_seq = -1;
+      prev_start = 0;
+      gaps = 0;
+      restarts = 0;
+      survivors = 0;
+    endfunction
+
+    // Compare the drop counters with the sequence gaps of the records
+    task automatic check_counts(int ch, tb_setup s, string what, bit expect_sample_drops);
+      bit [31:0] sample_drops, frame_drops, frames, records, record_drops;
+      longint unsigned stream_end = env.dig.data[ch].size();
+      int unsigned trailing = 0;
+
+      // Complete frames on the last grid after the last record were lost too
+      if (stream_end >= prev_start + (1 << s.log2n))
+        trailing = int'((stream_end - prev_start - (1 << s.log2n)) / s.hop);
+      env.read_counter(ch, C_SAMPLE_DROPS, sample_drops);
+      env.read_counter(ch, C_FRAME_DROPS, frame_drops);
+      env.read_counter(ch, C_FRAMES, frames);
+      env.read_counter(ch, C_RECORDS, records);
+      env.read_counter(ch, C_RECORD_DROPS, record_drops);
+      tb_log::info($sformatf(
+                   "drops: %s: %0d records, %0d lost by sequence, %0d restarts, SAMPLE_DROPS %0d FRAME_DROPS %0d FRAMES %0d",
+                   what,
+                   survivors,
+                   gaps,
+                   restarts,
+                   sample_drops,
+                   frame_drops,
+                   frames
+                   ));
+      tb_log::check_eq(
+          frame_drops, gaps + trailing, $sformatf(
+          "%s: FRAME_DROPS against the sequence gaps and %0d lost at the end", what, trailing));
+      tb_log::check_eq(frames, survivors, $sformatf("%s: FRAMES against the records", what));
+      tb_log::check_eq(records, survivors, $sformatf("%s: RECORDS", what));
+      tb_log::check_eq(record_drops, 0, $sformatf("%s: RECORD_DROPS", what));
+      tb_log::check(restarts <= sample_drops, $sformatf(
+                    "%s: %0d grid restarts but SAMPLE_DROPS %0d", what, restarts, sample_drops));
+      tb_log::check(frame_drops > 0, $sformatf("%s: no frame dropped", what));
+      if (expect_sample_drops) begin
+        tb_log::check(sample_drops > 0 && restarts > 0, $sformatf(
+                      "%s: SAMPLE_DROPS %0d and %0d restarts, both expected above 0",
+                      what,
+                      sample_drops,
+                      restarts
+                      ));
+        expect_event(ch, EV_SAMPLE_DROP, 1, "SAMPLE_DROP");
+      end else begin
+        tb_log::check_eq(sample_drops, 0, $sformatf("%s: SAMPLE_DROPS", what));
+        tb_log::check_eq(restarts, 0, $sformatf("%s: grid restarts", what));
+      end
+      expect_event(ch, EV_FRAME_DROP, 1, "FRAME_DROP");
+    endtask
+
+    task automatic body();
+      partition_full();
+      queue_full();
+    endtask
+
+    // A full-rate channel with room for N + 512 samples while two 4096-point channels fill the engines
+    task automatic partition_full();
+      int a = 0;
+      tb_setup s = new(a);
+      tb_setup big[2];
+      env.load_window(0, 0, 12, 1);
+      env.load_window(1, 0, 10, 2);
+      s.log2n = 10;
+      s.hop = 512;
+      s.table_id = 1;
+      s.log2p = 7;
+      s.detector = 0;
+      s.fs_base = 0;
+      s.fs_count = 3;
+      s.slot_log2 = 9;
+      s.slot_count = 64;
+      env.configure(a, s);
+      own_ring(a, s);
+      env.dig.cfg[a].period = 1;
+      env.dig.cfg[a].pattern = PAT_TONE;
+      env.dig.cfg[a].amplitude = 12000;
+      env.dig.cfg[a].noise = 40;
+      env.dig.cfg[a].stamp_mode = TS_CHANNEL;
+      env.dig.cfg[a].stamp_base = 0;
+      env.dig.cfg[a].stamp_step = 1;
+      for (int i = 0; i < 2; i++) begin
+        big[i] = new(1 + i);
+        big[i].log2n = 12;
+        big[i].hop = 4096;
+        big[i].raw = 1;
+        big[i].log2p = 8;
+        big[i].fs_base = 3 + 16 * i;
+        big[i].fs_count = 16;
+        big[i].slot_log2 = 16;
+        big[i].slot_count = 4;
+        env.configure(1 + i, big[i]);
+        env.dig.cfg[1+i].period  = 2;
+        env.dig.cfg[1+i].pattern = PAT_RANDOM;
+      end
+      start_count();
+
+      // Two frames with idle engines, then rounds with both engines on 4096 points
+      tb_log::info("drops: ch0 N = 1024 at a sample a cycle in 1536 samples of frame store");
+      env.stream(a, 2048);
+      for (int round = 0; round < 3; round++) begin
+        env.dig.start(1, 4096);
+        env.dig.start(2, 4096);
+        env.dig.wait_quiet(1);
+        env.dig.wait_quiet(2);
+        env.wait_cycles(200);
+        tb_log::info($sformatf(
+                     "drops: round %0d, ch0 streams 3072 samples while both engines are busy", round
+                     ));
+        env.stream(a, 3072);
+        check_records(a, s);
+      end
+      env.wait_cycles(12000);
+      env.stream(a, 2048);
+      wait_settled(a);
+      check_records(a, s);
+      check_counts(a, s, "full partition", 1);
+      for (int ch = 1; ch < 3; ch++) begin
+        env.sb.track[ch].advance();
+        env.wait_records(ch, env.sb.track[ch].records_expected, 100000);
+        tb_log::check_eq(env.sb.mismatched[ch], 0, $sformatf(
+                         "drops: ch%0d records that differ from the model", ch));
+        env.disable_channel(ch);
+      end
+      env.apb.wr(ch_addr(a, C_CTRL), 32'h0);
+      hth_m_disable(a);
+      hth_m_drained(a);
+    endtask
+
+    // A 64-point channel at HOP 16 and a sample a cycle fills its 64-entry ready queue
+    task automatic queue_full();
+      int ch = 5;
+      tb_setup s = new(ch);
+      s.log2n = 6;
+      s.hop = 16;
+      s.log2p = 3;
+      s.detector = 2;
+      s.fs_base = 40;
+      s.fs_count = 8;
+      s.slot_log2 = 7;
+      s.slot_count = 512;
+      env.configure(ch, s);
+      own_ring(ch, s);
+      env.dig.cfg[ch].period = 1;
+      env.dig.cfg[ch].pattern = PAT_RANDOM;
+      env.dig.cfg[ch].amplitude = 20000;
+      env.dig.cfg[ch].stamp_mode = TS_CHANNEL;
+      env.dig.cfg[ch].stamp_base = 0;
+      env.dig.cfg[ch].stamp_step = 1;
+      start_count();
+      tb_log::info(
+          "drops: ch5 N = 64, HOP 16, 4000 samples at a sample a cycle into 4096 samples of frame store");
+      env.stream(ch, 4000);
+      wait_settled(ch);
+      check_records(ch, s);
+      check_counts(ch, s, "full ready queue", 0);
+      env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
+      hth_m_disable(ch);
+      hth_m_drained(ch);
+    endtask
+  endclass
+
+  // A running commit whose record no longer fits, and mask writes during comparison
+  class test_commit_refused extends tb_corner_base;
+    bit writer_on;
+    int unsigned mask_writes;
+
+    function new(tb_env env);
+      super.new(env, "commit_refused");
+      tb_log::watchdog = 600_000;
+    endfunction
+
+    task automatic body();
+      env.load_window(3, 8, 8, 1);
+      record_too_large();
+      mask_during_compare();
+    endtask
+
+    task automatic expect_refused(int ch, bit [7:0] offsets[$], bit [31:0] values[$],
+                                  bit [31:0] committed_det, string what);
+      bit [31:0] status;
+      bit [31:0] value;
+      tb_log::info($sformatf("commit_refused: %s", what));
+      env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
+      env.commit_running(ch, offsets, values, 1);
+      env.ch_status(ch, status);
+      tb_log::check(!status[ST_COMMIT_PENDING], $sformatf(
+                    "commit_refused: %s: STATUS 0x%0h shows a pending commit", what, status));
+      expect_event(ch, EV_CFG_ERR, 1, $sformatf("CFG_ERR after %s", what));
+      env.ch_read(ch, 8'h88, value);
+      tb_log::check_eq(value, committed_det, $sformatf("commit_refused: %s: committed DET_CFG", what
+                       ));
+      env.ch_read(ch, 8'h80, value);
+      tb_log::check_eq(value, fft_cfg_word(8, 0, 3, 8), $sformatf(
+                       "commit_refused: %s: committed FFT_CFG", what));
+    endtask
+
+    // Record of 64 + 2P bytes in a slot of 256 bytes
+    task automatic record_too_large();
+      int ch = 2;
+      tb_setup s = new(ch);
+      s.log2n = 8;
+      s.hop = 256;
+      s.table_id = 3;
+      s.win_base = 8;
+      s.log2p = 5;
+      s.detector = 1;
+      s.tr_size = 512;
+      s.slot_log2 = 8;
+      s.slot_count = 8;
+      env.configure(ch, s);
+      env.dig.cfg[ch].period  = 3;
+      env.dig.cfg[ch].pattern = PAT_TONE;
+      env.dig.cfg[ch].noise   = 10;
+      env.stream(ch, 2 * 256 + 100);
+      expect_refused(ch, '{C_DET_CFG}, '{det_cfg_word(8, 1, 0, 0)}, s.det_cfg(),
+                     "P = 256 gives a record of 576 bytes for a 256-byte slot");
+      env.stream(ch, 256);
+      expect_refused(ch, '{C_DET_CFG, C_FFT_CFG}, '{s.det_cfg(), fft_cfg_word(8, 1, 3, 8)},
+                     s.det_cfg(), "raw bins give a record of 2112 bytes for a 256-byte slot");
+      env.stream(ch, 256);
+      tb_log::info("commit_refused: P = 64 gives 192 bytes and is taken");
+      env.commit_running(ch, '{C_FFT_CFG, C_DET_CFG}, '{s.fft_cfg(), det_cfg_word(6, 2, 0, 0)});
+      env.stream(ch, 3 * 256);
+      env.sb.track[ch].advance();
+      env.wait_records(ch, env.sb.track[ch].records_expected);
+      env.apb.read_check(ch_addr(ch, 8'h88), det_cfg_word(6, 2, 0, 0), '1, "committed DET_CFG");
+      tb_log::check_eq(env.sb.track[ch].commits_applied, 1, "commit_refused: commits taken");
+      expect_lossless(ch, "commit_refused");
+      env.disable_channel(ch);
+    endtask
+
+    task automatic mask_writer(int tr_base, int points, int level_a, int level_b);
+      bit phase = 1;
+      while (writer_on) begin
+        int level = phase ? level_b : level_a;
+        for (int j = 0; j < points && writer_on; j += 2) begin
+          env.apb.wr(MASK_BASE + 16'(2 * (tr_base + j)), {16'(level), 16'(level)});
+          mask_writes++;
+        end
+        phase = !phase;
+      end
+    endtask
+
+    // Stream whole frames of one pattern
+    task automatic frames(int ch, tb_pattern_e pattern, int amplitude, int count);
+      env.dig.cfg[ch].pattern   = pattern;
+      env.dig.cfg[ch].amplitude = amplitude;
+      env.stream(ch, count * 256);
+    endtask
+
+    // Compare the records with the model; either = 1 allows the mask-hit flag of either mask level
+    task automatic check_mask_records(int ch, tb_setup s, int level_a, int level_b, bit either,
+                                      ref int unsigned must_hit, ref int unsigned must_miss,
+                                      ref longint next_seq);
+      bit [31:0] addrs[$];
+      take_records(ch, addrs);
+      foreach (addrs[i]) begin
+        bit [31:0] addr = addrs[i];
+        longint seq = longint'(field(addr, 4, 4));
+        bit [15:0] flags = 16'(field(addr, 18, 2));
+        int unsigned start;
+        int top = 0;
+        bit must, may;
+        string what = $sformatf("ch%0d seq %0d", ch, seq);
+        tb_log::check(seq == next_seq, $sformatf("%s: expected sequence %0d", what, next_seq));
+        next_seq = seq + 1;
+        start = env.sb.track[ch].base + int'(seq) * 256;
+        for (int n = 0; n < 256; n++) hth_m_frame_sample(ch, n, int'(env.dig.data[ch][start+n]));
+        void'(hth_m_frame_run(ch, int'(seq), longint'(env.dig.stamp[ch][start]), 0));
+        for (int j = 0; j < (1 << s.log2p); j++)
+        if (hth_m_frame_point(ch, j) > top) top = hth_m_frame_point(ch, j);
+        must = top > (level_a > level_b ? level_a : level_b);
+        may  = top > (level_a < level_b ? level_a : level_b);
+        if (either) begin
+          void'(compare_model(ch, addr, 16'h2, what));
+          tb_log::check(flags[1] ? may : !must, $sformatf(
+                        "%s: mask-hit flag %0d with largest point %0d against mask levels %0d and %0d",
+                        what,
+                        flags[1],
+                        top,
+                        level_a,
+                        level_b
+                        ));
+          if (must) must_hit++;
+          if (!may) must_miss++;
+        end else void'(compare_model(ch, addr, 16'h0, what));
+        tb_log::info($sformatf(
+                     "commit_refused: %s largest point %0d, hit flag %0d%s",
+                     what,
+                     top,
+                     flags[1],
+                     either ? (must == may ? " (decided)" : " (either)") : ""
+                     ));
+      end
+      release_records(ch, addrs);
+    endtask
+
+    // Rewrite the masks of an armed channel between two levels while its frames are compared
+    task automatic mask_during_compare();
+      localparam int LEVEL_A = 6400;
+      localparam int LEVEL_B = 7040;
+      int ch = 4;
+      tb_setup s = new(ch);
+      int unsigned must_hit = 0;
+      int unsigned must_miss = 0;
+      int unsigned dummy_hit = 0;
+      int unsigned dummy_miss = 0;
+      longint next_seq = 0;
+      bit [31:0] status;
+      s.log2n = 8;
+      s.hop = 256;
+      s.table_id = 3;
+      s.win_base = 8;
+      s.log2p = 5;
+      s.detector = 0;
+      s.tr_base = 4096;
+      s.tr_size = 32;
+      s.slot_log2 = 8;
+      s.slot_count = 64;
+      s.arm = 1;
+      for (int j = 0; j < 32; j += 2) begin
+        env.apb.wr(MASK_BASE + 16'(2 * (s.tr_base + j)), {16'(LEVEL_A), 16'(LEVEL_A)});
+        hth_m_mask_write(s.tr_base + j, LEVEL_A);
+        hth_m_mask_write(s.tr_base + j + 1, LEVEL_A);
+      end
+      env.configure(ch, s);
+      own_ring(ch, s);
+      env.dig.cfg[ch].period = 2;
+      env.dig.cfg[ch].tone_milli = 203;
+
+      // Fire the trigger with the masks at rest
+      tb_log::info("commit_refused: armed ch4, a loud frame fires with the masks at rest");
+      frames(ch, PAT_TONE, 20000, 1);
+      frames(ch, PAT_RANDOM, 50, 1);
+      wait_settled(ch);
+      check_mask_records(ch, s, LEVEL_A, LEVEL_A, 0, dummy_hit, dummy_miss, next_seq);
+
+      // Frames compared while every mask point switches between the two levels
+      tb_log::info(
+          $sformatf(
+          "commit_refused: masks rewritten between %0d and %0d during 12 frames", LEVEL_A, LEVEL_B
+          ));
+      mask_writes = 0;
+      writer_on   = 1;
+      fork
+        mask_writer(s.tr_base, 32, LEVEL_A, LEVEL_B);
+      join_none
+      for (int k = 0; k < 4; k++) begin
+        frames(ch, PAT_RANDOM, 50, 1);
+        frames(ch, PAT_TONE, 20000, 1);
+        frames(ch, PAT_TONE, 1400 + 300 * k, 1);
+      end
+      wait_settled(ch);
+      writer_on = 0;
+      env.wait_cycles(50);
+      for (int j = 0; j < 32; j += 2)
+        env.apb.wr(MASK_BASE + 16'(2 * (s.tr_base + j)), {16'(LEVEL_A), 16'(LEVEL_A)});
+      check_mask_records(ch, s, LEVEL_A, LEVEL_B, 1, must_hit, must_miss, next_seq);
+      tb_log::info($sformatf(
+                   "commit_refused: %0d mask writes, %0d frames had to hit, %0d had to miss",
+                   mask_writes,
+                   must_hit,
+                   must_miss
+                   ));
+      tb_log::check(must_hit >= 2 && must_miss >= 2, $sformatf(
+                    "commit_refused: stimulus gave %0d decided hits and %0d decided misses, 2 each needed",
+                    must_hit,
+                    must_miss
+                    ));
+
+      // Exact again once the masks are at rest
+      frames(ch, PAT_TONE, 20000, 1);
+      frames(ch, PAT_RANDOM, 50, 1);
+      wait_settled(ch);
+      check_mask_records(ch, s, LEVEL_A, LEVEL_A, 0, dummy_hit, dummy_miss, next_seq);
+      expect_counter(ch, C_TRIGGERS, 1, "TRIGGERS");
+      env.ch_status(ch, status);
+      tb_log::check(status[ST_FIRED], $sformatf(
+                    "commit_refused: STATUS 0x%0h, FIRED expected", status));
+      expect_counter(ch, C_FRAME_DROPS, 0, "FRAME_DROPS");
+      expect_counter(ch, C_RECORD_DROPS, 0, "RECORD_DROPS");
+      env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
+      hth_m_disable(ch);
+      hth_m_drained(ch);
+    endtask
+  endclass
+
   task automatic run(string name, tb_env env);
     tb_test test;
     case (name)
@@ -1594,6 +2700,22 @@ package tb_tests;
       end
       "capture": begin
         test_trigger t = new(env, 1);
+        test = t;
+      end
+      "corners": begin
+        test_corners t = new(env);
+        test = t;
+      end
+      "isolation": begin
+        test_isolation t = new(env);
+        test = t;
+      end
+      "drops": begin
+        test_drops t = new(env);
+        test = t;
+      end
+      "commit_refused": begin
+        test_commit_refused t = new(env);
         test = t;
       end
       default: begin
