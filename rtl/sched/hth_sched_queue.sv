@@ -165,7 +165,7 @@ module hth_sched_queue
         fill_ptr_r <= fill_ch + 1'b1;
       end
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        evt_queued_r[ch] <= i_push_valid && (32'(push_ch) == ch);
+        evt_queued_r[ch] <= push_here[ch];
       end
       evt_drop_r <= evt_drop_nxt;
     end

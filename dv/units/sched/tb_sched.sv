@@ -69,6 +69,7 @@ module tb_sched;
   int unsigned expect_drops        [NUM_CH];
   int unsigned seen_drops          [NUM_CH];
   int unsigned seen_queued         [NUM_CH];
+  int unsigned accepted            [NUM_CH];
   int unsigned dispatched          [NUM_CH];
   int unsigned full_drops = 0;
   int unsigned flush_drops = 0;
@@ -86,6 +87,7 @@ module tb_sched;
   int unsigned recent_oldest       [NUM_CH] [4];
   bit          recent_valid        [NUM_CH] [4];
   bit          pushed_last;
+  bit          queued_last;
   int unsigned pushed_last_ch;
 
   // Engine models
@@ -238,8 +240,8 @@ module tb_sched;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         seen_drops[ch] += int'(evt[ch].frame_drop);
         seen_queued[ch] += int'(evt[ch].frame_queued);
-        if (evt[ch].frame_queued != (pushed_last && pushed_last_ch == ch)) begin
-          fail($sformatf("channel %0d: frame_queued pulse does not match the push", ch));
+        if (evt[ch].frame_queued != (queued_last && pushed_last_ch == ch)) begin
+          fail($sformatf("channel %0d: frame_queued pulse does not match the accepted push", ch));
         end
         if (evt[ch].discard || evt[ch].sample_drop || evt[ch].record_done || evt[ch].record_drop
             || evt[ch].cfg_err || evt[ch].axi_err || evt[ch].trigger) begin
@@ -248,6 +250,7 @@ module tb_sched;
       end
       pushed_last = frm_valid;
       pushed_last_ch = int'(frm_desc.ch);
+      queued_last = 1'b0;
 
       // Push, judged on the queue before this edge's dispatches
       if (frm_valid) begin
@@ -269,6 +272,8 @@ module tb_sched;
         end else begin
           if (queue_m[ch].size() == 0) front_since[ch] = cycle;
           queue_m[ch].push_back(f);
+          queued_last = 1'b1;
+          accepted[ch]++;
         end
       end
 
@@ -524,6 +529,7 @@ module tb_sched;
       disp_count[ch] = 0;
     end
     pushed_last = 1'b0;
+    queued_last = 1'b0;
     pushed_last_ch = 0;
     $display("sched: %0d cycles per phase, stall mode %0d", cycles_run, stall_mode);
     repeat (5) @(posedge clk);
@@ -575,9 +581,12 @@ module tb_sched;
              expect_drops[ch]
              ));
       end
-      if (seen_queued[ch] != pushes[ch]) begin
+      if (seen_queued[ch] != accepted[ch]) begin
         fail($sformatf(
-             "channel %0d: %0d frame_queued events for %0d pushes", ch, seen_queued[ch], pushes[ch]
+             "channel %0d: %0d frame_queued events for %0d accepted pushes",
+             ch,
+             seen_queued[ch],
+             accepted[ch]
              ));
       end
       $display("sched: channel %0d pushed %0d dispatched %0d dropped %0d", ch, pushes[ch],
