@@ -368,6 +368,44 @@ the firing frame's first sample into the channel's capture window. While
 ``STATUS.FIRED`` is set the trigger does not fire again. It is cleared, and
 the trigger armed again, by any commit and by enabling the channel.
 
+Capture reading
+~~~~~~~~~~~~~~~
+
+Several channels can capture at once. The capture reader serves every active
+capture in turn, one frame store word each, so a capture that waits for
+post-trigger samples never holds another channel's capture. An armed channel
+pins each frame's samples from PRE before the frame's first sample until the
+frame's mask decision, and a capture's samples until the reader has taken
+them. If a capture's samples are no longer stored, it is skipped and
+``CAP_SKIPPED`` is set. Disabling a channel ends its capture at the last
+stored sample, with the truncated flag in the capture record.
+
+Reservations and admission
+--------------------------
+
+A channel reserves ``RESERVE`` frames in every 65,536-cycle window. Reserved
+frames with credit are served first, earliest deadline first, with a frame's
+deadline at its ready time plus the channel's ``PERIOD``. Capacity left over
+is shared between the channels with ready frames by deficit round robin with
+each channel's ``QUANTUM``.
+
+Admission keeps two sums over the enabled channels within their limits:
+
+- the reserved engine cycles, ``RESERVE`` times the charged cost of the
+  channel's frames (``COST``, trace or raw column), at most ``ADM_LIMIT``
+  (117,964 cycles, 90% of two engines),
+- the reserved output beats, ``RESERVE`` times the beats of the channel's
+  record, at most 58,982 beats (90% of the AXI port).
+
+Admission also refuses a mix in which a reserved channel's frame-to-record
+latency bound exceeds two of its frame periods plus 4,000 cycles, or in
+which a channel's partition cannot hold N plus the samples that arrive within
+its service bound and N/8 + 32 cycles, plus PRE and the trigger decision
+latency when the channel is armed. The checks run when you write
+``RESERVE``, enable a channel, and commit a change of N, HOP, RAW, P or
+arming. A refused request gets ``PSLVERR`` and ``ADM_REFUSED``, and the old
+state stays in force. ``ADM_USED`` shows the reserved engine cycles.
+
 Records
 -------
 
