@@ -38,7 +38,9 @@ SRAM_MODELS = $(wildcard $(SRAM_DIR)/verilog/RM_IHPSG13_*.v)
 # Elaborate with the macros as trusted models
 ELAB_MACROS = -DHTH_SRAM_MACROS $(addprefix --ours ,$(SRAM_MODELS))
 
-# Synthesize: $(1) top, $(2) sources, $(3) netlist, $(4) report folder, $(5) constraints
-SYNTH_RUN = $(SYN) --top $(1) --lib $(STD_LIB) $(addprefix --lib ,$(SRAM_LIBS)) --lef $(TECH_LEF) \
-  --sdc $(5) --same-polarity --threads $$(nproc) -DHTH_SRAM_MACROS \
-  --stat $(4)/cells.txt -o $(3) $(2)
+# Synthesize: $(1) top, $(2) file list, $(3) constraints, $(4) output folder
+SYNTH_RUN = PDK_ROOT=$(PDK_ROOT) SYNTH_THREADS=$$(nproc) $(SYN) tools/synth.tcl $(1) $(2) $(3) $(4)
+
+# Pass only with a worst slack that is present and not negative: $(1) log
+SYNTH_CHECK = awk '/^worst slack/ { found = 1; print "synth: worst slack " $$3 " ns at 12.5 ns"; if ($$3 < 0) bad = 1 } \
+  END { if (!found) print "synth: no worst slack in the log"; exit (!found || bad) }' $(1)
