@@ -74,8 +74,9 @@ test:
 synth:
 	@mkdir -p $(BUILD)/synth
 	@echo "synth: $(TOP) at 80 MHz"
-	@$(call SYNTH_RUN,$(TOP),-f $(RTL_F),$(BUILD)/synth/$(TOP).v,$(BUILD)/synth,syn/hth_rtsa.sdc) \
+	@$(call SYNTH_RUN,$(TOP),$(RTL_F),syn/hth_rtsa.sdc,$(BUILD)/synth) \
 	  2>&1 | tee $(BUILD)/synth/synth.log; test $${PIPESTATUS[0]} -eq 0
+	@$(call SYNTH_CHECK,$(BUILD)/synth/synth.log)
 	@echo "synth: passed"
 
 # Line and branch coverage of the RTL in Verilator
