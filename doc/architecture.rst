@@ -106,7 +106,7 @@ Budgets
 
 Admission charges each trace frame ``S * (N/8 + 16) + 32`` engine cycles and
 each raw frame ``3N/8`` more for its longer unload. The 16 is the largest
-stage gap the design allows (the engine's is 8), and the 32 covers the wheel
+stage gap the design allows (the engine's is 9), and the 32 covers the wheel
 wait, the request and the stream latency to the first window product, which
 is 43 cycles at most. Two engines give 131,072 cycles per 65,536-cycle
 window, and admission is to keep the reserved load within 90% of that
@@ -125,21 +125,21 @@ which is 105,600 cycles or 80.6% of the engines.
      - Frames a window within 90%
    * - 64
      - 3
-     - 93
+     - 96
      - 104
      - 1134
    * - 256
      - 4
-     - 205
+     - 209
      - 224
      - 526
    * - 1024
      - 5
-     - 725
+     - 730
      - 752
      - 156
    * - 4096
      - 6
-     - 3165
+     - 3171
      - 3200
      - 36
