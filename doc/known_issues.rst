@@ -117,6 +117,6 @@ Weaknesses
 - The port covergroups may sample state a cycle late in Verilator, so a few
   of their bins may be missed by the collector rather than by the tests
   (``doc/coverage.rst``).
-- The top-level scoreboard's frame grid and commit timing are the
-  verifier's reading of the specification, written independently of the
-  reference model's author only in part.
+- The top-level scoreboard's frame grid and commit timing follow the test
+  writer's reading of the specification. A misreading shared with the
+  reference model's author would go unseen.
