@@ -231,13 +231,19 @@ multiplied by
 
 so a table holds the first half of an even-symmetric window, and you load
 N/2 entries for it. Several half-windows can share a table at different
-bases. The product keeps full precision, ``p[n] = (I[n] * w[n]) + j (Q[n] * w[n])``,
-with 32-bit signed components.
+bases. The product ``p[n] = (I[n] * w[n]) + j (Q[n] * w[n])`` is formed with
+32-bit signed components and then rounded to the 18-bit stage-1 input
+
+``x[n] = R(p[n], -2)``
+
+that is, each component is divided by 2^14 and rounded to nearest with ties to
+even (R is defined under FFT). Every component of x lies within plus or minus
+131070.
 
 FFT
 ~~~
 
-The transform is a decimation-in-frequency FFT with ``S = ceil(log2(N) / 2)``
+The transform of x is a decimation-in-frequency FFT with ``S = ceil(log2(N) / 2)``
 stages. All stages are radix-4, except that the last stage is radix-2 when
 log2(N) is odd. Stage s (s = 1 .. S) works on blocks of ``Ns = N / 4^(s-1)``
 consecutive positions. A radix-4 stage takes, for every block starting at
@@ -275,7 +281,7 @@ Block floating point
 
 The stage shift sh_s is decided as follows.
 
-- Stage 1 uses ``sh_1 = 17``.
+- Stage 1 uses ``sh_1 = 3``.
 - After each stage s < S, the block takes ``B_s``, the maximum over all the
   stage's outputs of ``m(I, Q) = max(|I|, |Q|) + ((7 * min(|I|, |Q|) + 15) >> 4)``.
 - Stage s+1 uses the smallest ``sh >= 0`` with ``G * B_s <= 131071 * 2^sh``,
@@ -285,10 +291,10 @@ m(I, Q) is never below the magnitude of (I, Q), every twiddle has magnitude
 at most 1, and a stage multiplies the largest input magnitude by at most G.
 So every exact stage output component lies within plus or minus 131071, and
 the rounded one too. Every stage output therefore fits in 18 bits and the
-arithmetic never saturates. For stage 1 the rule gives 17 for the largest
-possible window product, which is why sh_1 is fixed.
+arithmetic never saturates. For stage 1 the rule gives 3 for the largest
+possible input x, which is why sh_1 is fixed.
 
-The block exponent of a frame is ``E = sh_1 + ... + sh_S - 16``. It is always
+The block exponent of a frame is ``E = sh_1 + ... + sh_S - 2``. It is always
 at least 1. The output is in natural bin order: bin k is ``X[k]`` with
 ``X[k] * 2^E`` approximating the sum over n of ``p[n] / 65536 * exp(-2*pi*j*n*k/N)``.
 The block takes the mixed-radix digit reversal into account when it stores
@@ -362,49 +368,148 @@ every point of every frame with its mask ``MASK[TR_BASE + j]``. A point is
 above the mask when ``v > MASK``. A frame with at least one point above its
 mask has the mask-hit flag in its record. The first such frame after the
 trigger was armed fires the trigger. The channel's ``TRIGGER`` event is set,
-``STATUS.FIRED`` is set, the record gets the fired flag and the trigger
-captures the channel's samples from PRE samples before to POST samples after
-the firing frame's first sample into the channel's capture window. While
-``STATUS.FIRED`` is set the trigger does not fire again. It is cleared, and
-the trigger armed again, by any commit and by enabling the channel.
+``STATUS.FIRED`` is set, ``TRIGGERS`` counts, the record gets the fired flag,
+and a capture starts. While ``STATUS.FIRED`` is set the trigger does not fire
+again. It is cleared, and the trigger armed again, by any commit and by
+enabling the channel. Arming needs trace output, so a commit or an enable
+with both ``ARM`` and ``RAW`` set is refused with ``CFG_ERR``.
+
+A capture takes the channel's stored samples by their count since the
+enable. With s the count of the firing frame's first sample, it takes the
+``PRE + POST`` samples from count ``s - PRE`` on, so it ends POST samples
+after the firing frame's first sample. The firing frame's own configuration
+gives N, HOP, PRE and POST, also when a commit lands on that frame. The
+capture is written as one capture record at ``CAP_BASE`` (see Records), and
+its ``CAP_DONE`` event and the ``CAPTURES`` counter follow the record's last
+write response. ``STATUS.CAPTURE_ACTIVE`` is set from the firing until then.
+The capture window holds one capture, and software reads it after
+``CAP_DONE``. The window must hold ``64 + 16 * ceil((PRE + POST) / 4)`` bytes,
+which the enable and every commit of an armed channel check (``CFG_ERR``).
+
+A capture is skipped, with ``CAP_SKIPPED`` and the ``CAP_SKIPS`` counter and
+no record, when its first sample was never stored (``s < PRE``) or is no
+longer stored when the capture starts, and when the trigger fires while the
+channel's previous capture is still active. A capture that has started ends
+early, at the last sample stored before the event, with the truncated flag in
+its record, when its channel drops a sample for lack of space and when the
+channel is disabled. The payload then holds only the samples taken.
 
 Capture reading
 ~~~~~~~~~~~~~~~
 
-Several channels can capture at once. The capture reader serves every active
-capture in turn, one frame store word each, so a capture that waits for
-post-trigger samples never holds another channel's capture. An armed channel
-pins each frame's samples from PRE before the frame's first sample until the
-frame's mask decision, and a capture's samples until the reader has taken
-them. If a capture's samples are no longer stored, it is skipped and
-``CAP_SKIPPED`` is set. Disabling a channel ends its capture at the last
-stored sample, with the truncated flag in the capture record.
+Several channels can capture at once. The capture reader serves the active
+captures in turn, one frame store word (four samples) each, and it passes
+over a capture whose next word is not yet complete. So a capture that waits
+for post-trigger samples never holds another channel's capture. A capture
+whose next word is complete is served within ``CAP_INTERVAL`` = 32 cycles.
+
+Every sample that a capture may still need is pinned in the partition, so
+the intake overwrites it only by dropping a sample. An armed channel pins
+each frame's samples from PRE before the frame's first sample until the
+frame's mask decision. At a firing the pin passes to the capture, whose
+samples stay pinned until the reader has taken them. The mask decision of a
+frame follows its last unloaded row by at most ``TRIG_LAT`` = 64 cycles.
 
 Reservations and admission
 --------------------------
 
-A channel reserves ``RESERVE`` frames in every 65,536-cycle window. Reserved
-frames with credit are served first, earliest deadline first, with a frame's
-deadline at its ready time plus the channel's ``PERIOD``. Capacity left over
-is shared between the channels with ready frames by deficit round robin with
-each channel's ``QUANTUM``.
+A channel reserves ``RESERVE`` frames in every 65,536-cycle window and
+declares its frame period ``PERIOD`` in cycles. Every channel with a
+reservation of at least one frame is a reserved channel.
 
-Admission keeps two sums over the enabled channels within their limits:
+Scheduling
+~~~~~~~~~~
 
-- the reserved engine cycles, ``RESERVE`` times the charged cost of the
-  channel's frames (``COST``, trace or raw column), at most ``ADM_LIMIT``
-  (117,964 cycles, 90% of two engines),
-- the reserved output beats, ``RESERVE`` times the beats of the channel's
-  record, at most 58,982 beats (90% of the AXI port).
+A ready frame is a frame in its channel's ready queue. Only the oldest ready
+frame of a channel, its head, can be dispatched, so frames of one channel go
+to the engines in order. One free-running counter divides time into windows
+of 65,536 cycles, and at the start of every window each channel's credit is
+set to its ``RESERVE``. Unused credit is not carried over.
 
-Admission also refuses a mix in which a reserved channel's frame-to-record
-latency bound exceeds two of its frame periods plus 4,000 cycles, or in
-which a channel's partition cannot hold N plus the samples that arrive within
-its service bound and N/8 + 32 cycles, plus PRE and the trigger decision
-latency when the channel is armed. The checks run when you write
-``RESERVE``, enable a channel, and commit a change of N, HOP, RAW, P or
-arming. A refused request gets ``PSLVERR`` and ``ADM_REFUSED``, and the old
-state stays in force. ``ADM_USED`` shows the reserved engine cycles.
+The head of a channel with credit is in the reserved class. Its deadline is
+``d = max(r, d') + PERIOD``, where r is the cycle in which the frame entered
+the ready queue and d' is the deadline of the channel's previous reserved
+frame (r when there is none since the enable). For frames that arrive no
+faster than ``PERIOD`` this is the ready time plus ``PERIOD``. Deadlines are
+compared in wrapped 24-bit time. When an engine takes a frame, the reserved
+class is served first, earliest deadline first, with ties going to the lower
+channel number, and the frame takes one credit.
+
+Every other head (unreserved channels and reserved channels out of credit)
+is served by deficit round robin. Each channel has a signed deficit in
+engine cycles, which is 0 while the channel has no head outside the reserved
+class. Among these heads the round robin takes the next one after the last
+channel served whose deficit is at least 0. When there is none, every
+channel with such a head gets ``QUANTUM`` added to its deficit, and the round
+robin takes the next such head anyway. The channel served is charged the
+frame's charged cost (see Admission). Deficits saturate at plus and minus
+2^17.
+
+Two engine rules limit dispatch:
+
+- A channel's frame is dispatched only at a time at which it cannot finish
+  its last stage before the unload of the channel's previous frame ends, so
+  results of one channel never wait for each other in the detectors. When
+  the detector stalls that unload, the frame can finish early by at most the
+  number of cycles for which the unload was stalled.
+- A frame outside the reserved class goes to an engine only if its stage 1
+  lasts longer than what is left of that engine's unload, so it never makes
+  the engine wait.
+
+Apart from these rules, no engine is left idle while a head is waiting.
+
+Admission
+~~~~~~~~~
+
+Admission counts the enabled and the draining channels. For such a channel
+j, with ``N_j``, ``S_j`` stages, ``U_j`` unload cycles (``N_j/8`` for trace output,
+``N_j/2`` for raw bins), ``R_j = RESERVE``, ``P_j = PERIOD`` and ``N_min`` the
+smallest N of all counted channels, the charged cost of a frame is
+
+``c_j = S_j * (N_j/8 + 16) + 32 + max(0, U_j - N_min/8)``
+
+in engine cycles. The last term is the stage-2 wait that the frame's unload
+can cause the next frame on its engine. The ``COST`` registers show c for
+``N_min = N``. A record has ``b_j`` beats of 16 bytes, ``4 + P/8`` for a trace
+and ``4 + N/2`` for raw bins. With the sums over the reserved channels
+
+- ``A = sum R_j * c_j``, the reserved engine cycles, shown in ``ADM_USED``,
+- ``Q = sum R_j * b_j``, the reserved output beats, shown in ``ADM_BEATS``,
+- ``C = sum c_j``,
+
+and the largest charged cost ``c_max`` and largest record ``b_max`` over all
+counted channels, the service bound of a reserved channel i, the longest
+time from its frame becoming the head of its queue to its dispatch, is
+
+``B_i = W_i + c_max + (C - c_i) + ceil(P_i * (A - R_i * c_i) / 65536)``
+
+where ``W_i = c_i + U_i - S_i * N_i / 8`` is the wait for the channel's own
+previous frame. Its frame-to-record latency bound is
+
+``L_i = B_i + c_i + U_i + 64 + 3 * (b_max + b_i)``
+
+for a memory that takes every beat and response at once. The stall cycles of
+the memory add to it. Admission refuses a state unless:
+
+- ``A <= 117964`` (``ADM_LIMIT``, 90% of two engines) and ``Q <= 58982`` (90% of
+  the AXI port),
+- every reserved channel has ``PERIOD >= 1`` and ``R_i * P_i >= 65536``, that is,
+  it reserves at least the frames of its period,
+- every reserved channel has ``L_i <= 2 * P_i + 4000`` and ``B_i <= 63 * P_i``
+  (its frames within ``B_i`` fit its ready queue),
+- every reserved channel's partition holds ``512 * COUNT * P_i >=
+  (N_i + a_i * PRE_i) * P_i + HOP_i * T_i``, where a_i is 1 when the channel is
+  armed and 0 otherwise and ``T_i = B_i + N_i/8 + 32 + a_i * (c_i + U_i + TRIG_LAT +
+  CAP_INTERVAL)``. ``HOP_i / P_i`` is the channel's sample rate.
+
+The check compares cross-multiplied terms, so it needs no division. It runs
+when you write ``RESERVE``, ``PERIOD`` or ``QUANTUM`` of an enabled channel,
+when you enable a channel, and when you commit a change of N, HOP, RAW, P or
+arming on an enabled channel, in each case on the state that the request
+would make. A refused request gets ``PSLVERR`` and ``ADM_REFUSED`` on that
+channel, and the old state stays in force. Reservation writes to a disabled
+channel are stored unchecked, because the enable checks them. The access
+that runs the check completes within 160 cycles.
 
 Records
 -------
@@ -484,9 +589,15 @@ byte ``64 + 8*k`` with I as a signed 32-bit value and Q at ``68 + 8*k``. The
 values are the 18-bit bins, sign-extended, and the block exponent E applies.
 Raw records carry no trace and update no trace state.
 
-The capture payload is ``PRE + POST`` samples of four bytes in the format of
-``i_s_tdata``, starting with the sample PRE before the firing frame's first
-sample.
+A capture record has kind 3 and takes the channel number, log2(N), sequence
+number and time stamp of the firing frame. Its block exponent is 0, its flags
+have the trigger-fired bit and, for a capture that ended early, the
+truncated bit, and its payload length is four times the number of samples
+taken. Bytes 24 to 25 hold PRE, bytes 26 to 27 POST, bytes 28 to 29 HOP (all
+of the firing frame's configuration), and bytes 30 to 63 are 0. The payload
+holds the samples taken, four bytes each in the format of ``i_s_tdata``,
+sample k at byte ``64 + 4*k``, from the sample PRE before the firing frame's
+first sample. The rest of the last 16-byte beat is written as 0.
 
 Rings
 ~~~~~
@@ -507,8 +618,11 @@ the last write response of each record. The record-done event and the
 counted in ``AXI_ERRORS`` and raises ``AXI_ERR``, and the record still
 completes.
 
-Captures go to the capture window, ``CAP_SIZE`` bytes from ``CAP_BASE``, as one
-record at its start.
+A capture goes to the capture window, ``CAP_SIZE`` bytes from ``CAP_BASE``, as
+one record at its start, with the same burst rules as records. Its header is
+written after its payload. Every capture burst is checked against the
+window, so no byte is written outside it. A capture's bursts share the port
+with the record bursts, burst by burst, and never wait for a record queue.
 
 AXI4 writes
 ~~~~~~~~~~~
@@ -527,7 +641,8 @@ The APB4 slave has a 16-bit byte address space. Every register is 32 bits
 wide. Reserved bits read as 0 and ignore writes. Byte strobes are honoured on
 register writes. A write to a read-only register changes nothing and
 completes without ``PSLVERR``. An access to an address that is not in the
-map gets ``PSLVERR`` and reads 0. A transfer completes within 32 cycles.
+map gets ``PSLVERR`` and reads 0. A transfer completes within 32 cycles,
+except a write that runs the admission check (see Admission).
 Accesses are served in the order they arrive.
 
 .. list-table:: Address map
@@ -585,18 +700,25 @@ Global registers
      - ADM_USED
      - RO
      - 0
-     - Bits 16:0, engine cycles reserved per window by the enabled channels
+     - Bits 16:0, engine cycles reserved per window by the counted channels
+       (see Admission)
    * - 0x014
      - ADM_LIMIT
      - RO
      - 117964
      - Admission limit in engine cycles per window
+   * - 0x018
+     - ADM_BEATS
+     - RO
+     - 0
+     - Bits 16:0, output beats reserved per window by the counted channels
    * - 0x020 + 4 * (log2N - 6)
      - COST
      - RO
      - see field
      - Bits 12:0 charged cost of a trace frame, ``S * (N/8 + 16) + 32``, and
-       bits 28:16 of a raw frame, that plus ``3N/8``, in engine cycles
+       bits 28:16 of a raw frame, that plus ``3N/8``, in engine cycles, both
+       for a mix whose smallest N is this N
 
 Channel registers
 ~~~~~~~~~~~~~~~~~
@@ -801,6 +923,18 @@ and counters.
      - RW
      - 0
      - Bits 15:0 consumer index
+   * - 0xE8
+     - CAPTURES
+     - counter
+     - RO
+     - 0
+     - Capture records published
+   * - 0xEC
+     - CAP_SKIPS
+     - counter
+     - RO
+     - 0
+     - Captures skipped
 
 Counters are 32 bits wide and wrap. They are cleared by reset and by enabling
 the channel. Enabling a channel also sets ``PROD_IDX`` and ``CONS_IDX`` to 0.
@@ -865,9 +999,14 @@ enable is checked and refused with ``PSLVERR`` and ``CFG_ERR`` unless:
 - ``RING_BASE`` and ``CAP_BASE`` are multiples of 64, SLOT_LOG2 is 6 to 20,
   SLOT_COUNT is at least 2 and the ring ends at or below 2^32,
 - the committed set is valid (see Commits) and its record fits one slot,
+- an armed committed set has RAW 0 and its capture fits ``CAP_SIZE`` (see
+  Trigger and capture),
 - neither partition overlaps that of another enabled or draining channel.
 
-A refused enable leaves the channel disabled.
+A refused enable leaves the channel disabled. An enable that passes these
+checks is then checked by admission (see Admission) and refused with
+``PSLVERR`` and ``ADM_REFUSED`` if the mix would not be admitted. An enable of
+a draining channel is refused with ``PSLVERR`` and ``CFG_ERR``.
 
 Commits
 ~~~~~~~
@@ -876,9 +1015,12 @@ A commit copies the shadow set into the committed set. It is checked when you
 write ``CTRL.COMMIT``, and refused with ``PSLVERR`` and ``CFG_ERR`` unless LOG2N is
 6 to 12, HOP is N/4 to N, LOG2P is 3 to LOG2N, DETECTOR is at most 2,
 TRACE_MODE is at most 4, AVG_SHIFT is at most 8 in block averaging,
-``32 * WIN_BASE + N/2 <= 2048`` and, on an enabled channel, the record fits one
-slot and ``P`` fits ``TR_PART.SIZE``. A refused commit leaves the committed set
-and the pending state as they were.
+``32 * WIN_BASE + N/2 <= 2048``, ARM and RAW are not both 1 and, on an enabled
+channel, the record fits one slot, ``P`` fits ``TR_PART.SIZE`` and an armed
+set's capture fits ``CAP_SIZE``. A commit on an enabled channel that changes
+N, HOP, RAW, P or ARM is then checked by admission. A refused commit leaves
+the committed set and the pending state as they were, with ``CFG_ERR`` or
+``ADM_REFUSED`` as the cause.
 
 On a disabled channel the commit takes effect at once. On an enabled channel
 it is pending (``CTRL.COMMIT`` and ``STATUS.COMMIT_PENDING`` read 1) until the
@@ -900,9 +1042,14 @@ frames are dropped and counted, an active capture ends at the last stored
 sample with the truncated flag, and the frames already on an engine finish
 and publish their records. The channel keeps its partitions, ring and capture
 window until its last frame, capture and write response have retired, and
-then ``STATUS.DRAINING`` clears. Draining always ends within the time its
-frames on the engines and their records take. Static writes and an enable get
-``PSLVERR`` while the channel drains.
+then ``STATUS.DRAINING`` and bit 8 + ch of ``CH_STATE`` clear. A frame already
+offered to an engine when the enable falls is processed like a frame on an
+engine. The drop reports of the disable are counted before draining ends, so
+a later enable never counts them. Draining ends within 32,768 cycles after
+the enable falls, plus every cycle in which the AXI port stalls a transfer
+that the block offers (``AWREADY`` or ``WREADY`` low with the valid high). Static
+writes and an enable get ``PSLVERR`` and ``CFG_ERR`` while the channel drains.
+The channel's reservation counts in admission until draining ends.
 
 Coefficient tables and masks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -937,6 +1084,15 @@ Where requests meet
        in the same cycle is seen by the next record start
    * - Enable of a channel whose partitions a draining channel still holds
      - Refused with ``PSLVERR`` and ``CFG_ERR``
+   * - Trigger firing while the channel's previous capture is active
+     - The firing counts and flags its record, the new capture is skipped
+       with ``CAP_SKIPPED``
+   * - Disable during a capture
+     - The capture ends at the last stored sample with the truncated flag
+       and is published, see Disabling a channel
+   * - Reservation write, enable or commit while another is checked
+     - Accesses are served in order, each checked on the state the earlier
+       one left
    * - Event set by the block while you clear it
      - The event stays set
    * - Counter read while it counts

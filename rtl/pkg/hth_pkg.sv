@@ -239,7 +239,30 @@ package hth_pkg;
     logic [LANES-1:0]             live;
     logic [LANES-1:0][TVAL_W-1:0] value;
     logic [LANES-1:0][MASK_W-1:0] mask;
+    frame_desc_t                  desc;
   } trig_pt_t;
+
+  // Capture job from the trigger to the capture reader; first_cnt is s - PRE
+  typedef struct packed {
+    logic [CH_W-1:0]    ch;
+    logic               never_stored;
+    logic [SCNT_W-1:0]  first_cnt;
+    logic [16:0]        samples;
+    logic [SEQ_W-1:0]   seq;
+    logic [TS_W-1:0]    ts;
+    logic [LOG2N_W-1:0] log2n;
+    logic [HOP_W-1:0]   hop;
+    logic [14:0]        pre;
+    logic [15:0]        post;
+  } cap_job_t;
+
+  // Capture beat to the DMA; payload beats in order, then four header beats
+  typedef struct packed {
+    logic [CH_W-1:0]       ch;
+    logic                  hdr;
+    logic                  last;
+    logic [AXI_DATA_W-1:0] data;
+  } cap_beat_t;
 
   // Trigger decision per detector pipeline frame
   typedef struct packed {
@@ -275,6 +298,8 @@ package hth_pkg;
     logic       cfg_err;
     logic       axi_err;
     logic       trigger;
+    logic       cap_done;
+    logic       cap_skipped;
   } ch_evt_t;
 
   // Table and mask writes from the registers; entry_en[b] writes entry 2 * pair + b
@@ -296,6 +321,11 @@ package hth_pkg;
   localparam int unsigned FLAG_TRIG_HIT = 1;
   localparam int unsigned FLAG_RESTART = 2;
   localparam int unsigned FLAG_TRIG_FIRED = 3;
+  localparam int unsigned FLAG_CAP_TRUNC = 4;
+
+  // Capture reading and trigger decision bounds
+  localparam int unsigned CAP_INTERVAL = 32;
+  localparam int unsigned TRIG_LAT = 64;
 
   // Stage count for a frame size
   function automatic logic [2:0] stages_of(input logic [LOG2N_W-1:0] log2n);

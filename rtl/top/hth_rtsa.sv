@@ -115,45 +115,97 @@ module hth_rtsa
   logic        [NUM_ENG-1:0]                 rec_ready;
   rec_beat_t   [NUM_ENG-1:0]                 rec;
   logic        [NUM_ENG-1:0][ REC_BEATS_W:0] fifo_free;
+  // Capture path
+  logic        [ NUM_CH-1:0][    SCNT_W-1:0] wr_cnt;
+  logic                                      cap_job_valid;
+  logic                                      cap_job_ready;
+  cap_job_t                                  cap_job;
+  logic        [ NUM_CH-1:0]                 decided;
+  logic        [ NUM_CH-1:0]                 cap_active;
+  logic        [ NUM_CH-1:0]                 cap_end;
+  logic        [ NUM_CH-1:0]                 cap_hold_valid;
+  logic        [ NUM_CH-1:0][    SCNT_W-1:0] cap_hold_cnt;
+  logic                                      cap_valid;
+  logic        [ NUM_CH-1:0]                 cap_ready;
+  cap_beat_t                                 cap;
+  ch_evt_t     [ NUM_CH-1:0]                 fstore_evt;
+  // Channel activity for draining
+  logic        [ NUM_CH-1:0]                 intake_busy;
+  logic        [ NUM_CH-1:0]                 sched_busy;
+  logic        [NUM_ENG-1:0][    NUM_CH-1:0] eng_busy;
+  logic        [ NUM_CH-1:0]                 det_busy;
+  logic        [ NUM_CH-1:0]                 dma_busy;
+  logic        [ NUM_CH-1:0]                 ch_busy;
+
+  // Combine the activity of every unit
+  always_comb begin
+    ch_busy = intake_busy | sched_busy | det_busy | dma_busy | cap_active;
+    for (int e = 0; e < NUM_ENG; e++) begin
+      ch_busy = ch_busy | eng_busy[e];
+    end
+  end
+
+  // End a capture at its record or its skip
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      cap_end[c] = dma_evt[c].cap_done || fstore_evt[c].cap_skipped;
+    end
+  end
 
   // Channel intake
   hth_intake u_intake (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_s_tvalid     (i_s_tvalid),
-      .o_s_tready     (o_s_tready),
-      .i_s_tdata      (i_s_tdata),
-      .i_s_tdest      (i_s_tdest),
-      .i_s_tuser      (i_s_tuser),
-      .i_enable       (enable),
-      .i_static_cfg   (static_cfg),
-      .i_shadow_cfg   (shadow_cfg),
-      .i_committed_cfg(committed_cfg),
-      .i_commit_req   (commit_req),
-      .o_commit_ack   (commit_ack),
-      .i_restart_req  (restart_req),
-      .o_fs_wr_valid  (fs_wr_valid),
-      .o_fs_wr        (fs_wr),
-      .o_frm_valid    (frm_valid),
-      .o_frm_desc     (frm_desc),
-      .i_hold_valid   (hold_valid),
-      .i_hold_cnt     (hold_cnt),
-      .i_rd_prog      (rd_prog),
-      .o_evt          (intake_evt)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_s_tvalid      (i_s_tvalid),
+      .o_s_tready      (o_s_tready),
+      .i_s_tdata       (i_s_tdata),
+      .i_s_tdest       (i_s_tdest),
+      .i_s_tuser       (i_s_tuser),
+      .i_enable        (enable),
+      .i_static_cfg    (static_cfg),
+      .i_shadow_cfg    (shadow_cfg),
+      .i_committed_cfg (committed_cfg),
+      .i_commit_req    (commit_req),
+      .o_commit_ack    (commit_ack),
+      .i_restart_req   (restart_req),
+      .o_fs_wr_valid   (fs_wr_valid),
+      .o_fs_wr         (fs_wr),
+      .o_frm_valid     (frm_valid),
+      .o_frm_desc      (frm_desc),
+      .i_hold_valid    (hold_valid),
+      .i_hold_cnt      (hold_cnt),
+      .i_rd_prog       (rd_prog),
+      .i_cap_hold_valid(cap_hold_valid),
+      .i_cap_hold_cnt  (cap_hold_cnt),
+      .o_wr_cnt        (wr_cnt),
+      .o_busy          (intake_busy),
+      .o_evt           (intake_evt)
   );
 
   // Frame store
   hth_fstore u_fstore (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_static_cfg  (static_cfg),
-      .i_wr_valid    (fs_wr_valid),
-      .i_wr          (fs_wr),
-      .i_s1_req_valid(s1_req_valid),
-      .o_s1_req_ready(s1_req_ready),
-      .i_s1_req      (s1_req),
-      .o_stream      (fs_stream),
-      .o_rd_prog     (rd_prog)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_static_cfg    (static_cfg),
+      .i_wr_valid      (fs_wr_valid),
+      .i_wr            (fs_wr),
+      .i_s1_req_valid  (s1_req_valid),
+      .o_s1_req_ready  (s1_req_ready),
+      .i_s1_req        (s1_req),
+      .o_stream        (fs_stream),
+      .o_rd_prog       (rd_prog),
+      .i_enable        (enable),
+      .i_wr_cnt        (wr_cnt),
+      .i_intake_evt    (intake_evt),
+      .i_cap_job_valid (cap_job_valid),
+      .o_cap_job_ready (cap_job_ready),
+      .i_cap_job       (cap_job),
+      .o_cap_hold_valid(cap_hold_valid),
+      .o_cap_hold_cnt  (cap_hold_cnt),
+      .o_cap_valid     (cap_valid),
+      .i_cap_ready     (cap_ready),
+      .o_cap           (cap),
+      .o_evt           (fstore_evt)
   );
 
   // Window unit
@@ -181,6 +233,8 @@ module hth_rtsa
       .i_eng_stat  (eng_stat),
       .o_hold_valid(hold_valid),
       .o_hold_cnt  (hold_cnt),
+      .i_decided   (decided),
+      .o_busy      (sched_busy),
       .o_evt       (sched_evt)
   );
 
@@ -204,7 +258,8 @@ module hth_rtsa
         .o_ul_first    (ul_first[e]),
         .o_ul_last     (ul_last[e]),
         .o_ul_info     (ul_info[e]),
-        .o_stat        (eng_stat[e])
+        .o_stat        (eng_stat[e]),
+        .o_busy        (eng_busy[e])
     );
   end
 
@@ -227,18 +282,25 @@ module hth_rtsa
       .i_fifo_free    (fifo_free),
       .i_mask_wr_valid(mask_wr_valid),
       .o_mask_wr_ready(mask_wr_ready),
-      .i_mask_wr      (mask_wr)
+      .i_mask_wr      (mask_wr),
+      .o_busy         (det_busy)
   );
 
   // Frequency-mask trigger
   hth_trigger u_trigger (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_trig_pt (trig_pt),
-      .o_trig_res(trig_res),
-      .i_rearm   (rearm),
-      .o_fired   (fired),
-      .o_evt     (trig_evt)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_trig_pt      (trig_pt),
+      .o_trig_res     (trig_res),
+      .i_rearm        (rearm),
+      .o_fired        (fired),
+      .o_cap_job_valid(cap_job_valid),
+      .i_cap_job_ready(cap_job_ready),
+      .o_cap_job      (cap_job),
+      .o_decided      (decided),
+      .o_cap_active   (cap_active),
+      .i_cap_end      (cap_end),
+      .o_evt          (trig_evt)
   );
 
   // Result DMA
@@ -253,6 +315,10 @@ module hth_rtsa
       .o_fifo_free (fifo_free),
       .i_cons_idx  (cons_idx),
       .o_prod_idx  (prod_idx),
+      .i_cap_valid (cap_valid),
+      .o_cap_ready (cap_ready),
+      .i_cap       (cap),
+      .o_busy      (dma_busy),
       .o_m_awvalid (o_m_awvalid),
       .i_m_awready (i_m_awready),
       .o_m_awid    (o_m_awid),
@@ -313,6 +379,9 @@ module hth_rtsa
       .i_sched_evt    (sched_evt),
       .i_trig_evt     (trig_evt),
       .i_dma_evt      (dma_evt),
+      .i_fstore_evt   (fstore_evt),
+      .i_ch_busy      (ch_busy),
+      .i_cap_active   (cap_active),
       .o_irq          (o_irq)
   );
 
