@@ -477,11 +477,12 @@ and ``4 + N/2`` for raw bins. With the sums over the reserved channels
 - ``Q = sum R_j * b_j``, the reserved output beats, shown in ``ADM_BEATS``,
 - ``C = sum c_j``,
 
-and the largest charged cost ``c_max`` and largest record ``b_max`` over all
-counted channels, the service bound of a reserved channel i, the longest
-time from its frame becoming the head of its queue to its dispatch, is
+the largest charged cost ``k_i`` of the counted channels other than i (0 when
+there is none) and the largest record ``b_max`` of all counted channels, the
+service bound of a reserved channel i, the longest time from its frame
+becoming the head of its queue to its dispatch, is
 
-``B_i = W_i + c_max + (C - c_i) + ceil(P_i * (A - R_i * c_i) / 65536)``
+``B_i = W_i + k_i + (C - c_i) + ceil(P_i * (A - R_i * c_i) / 65536)``
 
 where ``W_i = c_i + U_i - S_i * N_i / 8`` is the wait for the channel's own
 previous frame. Its frame-to-record latency bound is
