@@ -18,6 +18,11 @@ module hth_sched
     input  eng_stat_t   [NUM_ENG-1:0]             i_eng_stat,
     output logic        [ NUM_CH-1:0]             o_hold_valid,
     output logic        [ NUM_CH-1:0][SCNT_W-1:0] o_hold_cnt,
+    // Mask decisions are not followed yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [ NUM_CH-1:0]             i_decided,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        [ NUM_CH-1:0]             o_busy,
     output ch_evt_t     [ NUM_CH-1:0]             o_evt
 );
 
@@ -60,6 +65,7 @@ module hth_sched
   logic        [ NUM_CH-1:0]             claimed;
   logic        [ NUM_CH-1:0]             evt_queued;
   logic        [ NUM_CH-1:0][       2:0] evt_drop;
+  logic        [ NUM_CH-1:0]             drop_owed;
 
   // Offers and engines
   logic        [NUM_ENG-1:0]             offer_valid_r;
@@ -123,7 +129,8 @@ module hth_sched
       .o_pending   (pending),
       .o_push_taken(push_taken),
       .o_evt_queued(evt_queued),
-      .o_evt_drop  (evt_drop)
+      .o_evt_drop  (evt_drop),
+      .o_drop_owed (drop_owed)
   );
 
   // Decode handshakes and heads under offer
@@ -382,6 +389,18 @@ module hth_sched
   assign o_disp_desc  = accept_desc;
   assign o_hold_valid = hold_valid_r;
   assign o_hold_cnt   = hold_cnt_r;
+
+  // Flag every channel with a frame or report still here
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      o_busy[ch] = push_taken[ch] || head_valid[ch] || pending[ch] || drop_owed[ch];
+      for (int unsigned e = 0; e < NUM_ENG; e++) begin
+        if (eng_hold_r[e] && 32'(eng_hold_ch_r[e]) == ch) begin
+          o_busy[ch] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin

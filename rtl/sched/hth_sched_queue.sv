@@ -17,7 +17,8 @@ module hth_sched_queue
     output logic        [NUM_CH-1:0]      o_pending,
     output logic        [NUM_CH-1:0]      o_push_taken,
     output logic        [NUM_CH-1:0]      o_evt_queued,
-    output logic        [NUM_CH-1:0][2:0] o_evt_drop
+    output logic        [NUM_CH-1:0][2:0] o_evt_drop,
+    output logic        [NUM_CH-1:0]      o_drop_owed
 );
 
   localparam int unsigned DESC_W = $bits(frame_desc_t);
@@ -207,7 +208,8 @@ module hth_sched_queue
 
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      o_pending[ch] = (ram_cnt_r[ch] != '0) || fill_busy[ch];
+      o_pending[ch]   = (ram_cnt_r[ch] != '0) || fill_busy[ch];
+      o_drop_owed[ch] = (owed_r[ch] != '0) || (evt_drop_r[ch] != '0) || push_drop[ch];
     end
   end
 

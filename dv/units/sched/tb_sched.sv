@@ -31,6 +31,8 @@ module tb_sched;
   logic        [ NUM_CH-1:0]             hold_valid;
   logic        [ NUM_CH-1:0][SCNT_W-1:0] hold_cnt;
   ch_evt_t     [ NUM_CH-1:0]             evt;
+  logic        [ NUM_CH-1:0]             decided;
+  logic        [ NUM_CH-1:0]             busy;
 
   hth_sched dut (
       .i_clk       (clk),
@@ -45,6 +47,8 @@ module tb_sched;
       .i_eng_stat  (eng_stat),
       .o_hold_valid(hold_valid),
       .o_hold_cnt  (hold_cnt),
+      .i_decided   (decided),
+      .o_busy      (busy),
       .o_evt       (evt)
   );
 
@@ -520,6 +524,7 @@ module tb_sched;
     void'($value$plusargs("stall=%d", stall_mode));
     enable   = '0;
     resv_cfg = '0;
+    decided  = '0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       next_seq[ch] = 0;
       // Start near the wrap of the running count
