@@ -61,11 +61,25 @@ def in_assertion_section(lines, index):
     return False
 
 
-def candidates(unit):
+def lines_since(path, since):
+    """Line numbers of a file that were added or changed after revision since."""
+    out = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT,
+                         capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidates(unit, since=None):
     rows = []
     for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
         lines = path.read_text().splitlines()
+        fresh = lines_since(path, since) if since else None
         for index, text in enumerate(lines):
+            if fresh is not None and index + 1 not in fresh:
+                continue
             if SKIP.search(text) or in_assertion_section(lines, index):
                 continue
             if mutate(text)[0] is not None:
@@ -107,6 +121,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed-file", default=str(ROOT / "dv" / "mutants" / "draw_seed.txt"))
+    parser.add_argument("--since", help="draw only lines added after this revision")
     args = parser.parse_args()
 
     existing = []
@@ -118,7 +133,7 @@ def main():
 
     pool = {"control": [], "data": []}
     for unit in UNITS:
-        for file, line, kind in candidates(unit):
+        for file, line, kind in candidates(unit, args.since):
             if (file, line) not in taken:
                 pool[kind].append((unit, file, line, kind))
     print(f"draw: {len(pool['control'])} control and {len(pool['data'])} data lines")
