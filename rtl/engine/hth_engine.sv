@@ -6,22 +6,23 @@ module hth_engine
 #(
     parameter int unsigned ENG_ID = 0
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_disp_valid,
-    output logic                    o_disp_ready,
-    input  frame_desc_t             i_disp_desc,
-    output logic                    o_s1_req_valid,
-    input  logic                    i_s1_req_ready,
-    output s1_req_t                 o_s1_req,
-    input  s1_stream_t              i_s1,
-    output logic                    o_ul_valid,
-    input  logic                    i_ul_ready,
-    output cplx_t       [LANES-1:0] o_ul_row,
-    output logic                    o_ul_first,
-    output logic                    o_ul_last,
-    output ul_info_t                o_ul_info,
-    output eng_stat_t               o_stat
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_disp_valid,
+    output logic                     o_disp_ready,
+    input  frame_desc_t              i_disp_desc,
+    output logic                     o_s1_req_valid,
+    input  logic                     i_s1_req_ready,
+    output s1_req_t                  o_s1_req,
+    input  s1_stream_t               i_s1,
+    output logic                     o_ul_valid,
+    input  logic                     i_ul_ready,
+    output cplx_t       [ LANES-1:0] o_ul_row,
+    output logic                     o_ul_first,
+    output logic                     o_ul_last,
+    output ul_info_t                 o_ul_info,
+    output eng_stat_t                o_stat,
+    output logic        [NUM_CH-1:0] o_busy
 );
 
   localparam int unsigned NUM_SETS = 2;
@@ -235,6 +236,20 @@ module hth_engine
       .o_count(ul_count)
   );
 
+  // Mark the channels of the accepted, computing and held frames
+  always_comb begin
+    o_busy = '0;
+    if (i_disp_valid && o_disp_ready) begin
+      o_busy[i_disp_desc.ch] = 1'b1;
+    end
+    if (o_stat.computing) begin
+      o_busy[o_stat.ch_compute] = 1'b1;
+    end
+    if (o_stat.result_held) begin
+      o_busy[o_stat.ch_result] = 1'b1;
+    end
+  end
+
   assign ul_pop     = o_ul_valid && i_ul_ready;
   assign o_ul_first = ul_pop_data[UL_W-1];
   assign o_ul_last  = ul_pop_data[UL_W-2];
@@ -272,6 +287,21 @@ module hth_engine
       o_ul_last
   ))
   else $error("hth_engine %0d: unload row changed while stalled", ENG_ID);
+
+  // Busy covers every frame from its accept to its last unloaded row
+  a_busy_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_disp_valid && o_disp_ready |-> o_busy[i_disp_desc.ch])
+  else $error("hth_engine %0d: accepted frame not marked busy", ENG_ID);
+
+  a_busy_unload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ul_valid |-> o_busy[o_ul_info.desc.ch])
+  else $error("hth_engine %0d: unload row of a channel not marked busy", ENG_ID);
+
+  a_busy_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_stat.computing || o_stat.result_held |-> o_busy != '0)
+  else $error("hth_engine %0d: frame held with no channel busy", ENG_ID);
 
   a_disp_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat.accept == o_disp_ready)

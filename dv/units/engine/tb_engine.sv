@@ -38,24 +38,25 @@ module tb_engine;
     longint      first_beat_cycle;
   } frame_t;
 
-  logic                    clk = 1'b0;
-  logic                    rst_n = 1'b0;
-  longint                  cycle = 0;
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  longint                   cycle = 0;
 
-  logic                    disp_valid;
-  logic                    disp_ready;
-  frame_desc_t             disp_desc;
-  logic                    s1_req_valid;
-  logic                    s1_req_ready;
-  s1_req_t                 s1_req;
-  s1_stream_t              s1;
-  logic                    ul_valid;
-  logic                    ul_ready;
-  cplx_t       [LANES-1:0] ul_row;
-  logic                    ul_first;
-  logic                    ul_last;
-  ul_info_t                ul_info;
-  eng_stat_t               stat;
+  logic                     disp_valid;
+  logic                     disp_ready;
+  frame_desc_t              disp_desc;
+  logic                     s1_req_valid;
+  logic                     s1_req_ready;
+  s1_req_t                  s1_req;
+  s1_stream_t               s1;
+  logic                     ul_valid;
+  logic                     ul_ready;
+  cplx_t       [ LANES-1:0] ul_row;
+  logic                     ul_first;
+  logic                     ul_last;
+  ul_info_t                 ul_info;
+  eng_stat_t                stat;
+  logic        [NUM_CH-1:0] busy;
 
   always #5 clk = ~clk;
 
@@ -79,7 +80,8 @@ module tb_engine;
       .o_ul_first    (ul_first),
       .o_ul_last     (ul_last),
       .o_ul_info     (ul_info),
-      .o_stat        (stat)
+      .o_stat        (stat),
+      .o_busy        (busy)
   );
 
   int errors = 0;
@@ -235,10 +237,21 @@ module tb_engine;
     s1.prod  <= '0;
   endtask
 
+  // Check busy against the frames between accept and their last unloaded row
+  int busy_cycles = 0;
+  task automatic check_busy();
+    logic [NUM_CH-1:0] expected = '0;
+    foreach (pending[i]) expected[pending[i].desc.ch] = 1'b1;
+    if (disp_valid && disp_ready) expected[disp_desc.ch] = 1'b1;
+    if (busy != expected) fail($sformatf("busy %b, expected %b", busy, expected));
+    if (busy != '0) busy_cycles++;
+  endtask
+
   // Sink the unload with random back-pressure and compare every bin
   int row_index = 0;
   always @(posedge clk) begin
     if (rst_n) begin
+      check_busy();
       if (ul_valid && ul_ready) begin
         if (pending.size() == 0) begin
           fail("unload row with no frame expected");
@@ -362,7 +375,7 @@ module tb_engine;
     s1_req_ready <= 1'b0;
     s1 <= '0;
     repeat (3) @(posedge clk);
-    if (disp_ready || stat.computing || stat.result_held || ul_valid || s1_req_valid)
+    if (disp_ready || stat.computing || stat.result_held || ul_valid || s1_req_valid || busy != '0)
       fail("engine not idle in reset");
     pending.delete();
     computing.delete();
@@ -450,6 +463,8 @@ module tb_engine;
            frames_sent
            ));
     if (frames_checked != frames_sent || frames_checked == 0) fail("not every frame was unloaded");
+    if (busy_cycles == 0) fail("busy never seen");
+    $display("busy checked every cycle, high in %0d cycles", busy_cycles);
     for (int m = LOG2N_MIN; m <= LOG2N_MAX; m++) begin
       automatic int n = 1 << m;
       automatic int s = (m + 1) / 2;
