@@ -41,13 +41,18 @@ module hth_regs
     input  ch_evt_t     [    NUM_CH-1:0]                 i_sched_evt,
     input  ch_evt_t     [    NUM_CH-1:0]                 i_trig_evt,
     input  ch_evt_t     [    NUM_CH-1:0]                 i_dma_evt,
+    input  ch_evt_t     [    NUM_CH-1:0]                 i_fstore_evt,
+    input  logic        [    NUM_CH-1:0]                 i_ch_busy,
+    input  logic        [    NUM_CH-1:0]                 i_cap_active,
     output logic                                         o_irq
 );
 
   localparam int unsigned EVT_W = 11;
   localparam int unsigned RING_END_W = AXI_ADDR_W + 6;
-  localparam int unsigned NUM_CNT = 8;
+  localparam int unsigned NUM_CNT = 10;
   localparam int unsigned EV_CFG_ERR = 6;
+  localparam int unsigned QUIET_CYCLES = 8;
+  localparam int unsigned QUIET_W = 4;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4852_5441;
   localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
 
@@ -70,6 +75,8 @@ module hth_regs
   localparam logic [7:0] OFF_COUNTERS = 8'hC0;
   localparam logic [7:0] OFF_PROD_IDX = 8'hE0;
   localparam logic [7:0] OFF_CONS_IDX = 8'hE4;
+  localparam logic [7:0] OFF_CAPTURES = 8'hE8;
+  localparam logic [7:0] OFF_CAP_SKIPS = 8'hEC;
 
   // Global register offsets
   localparam logic [7:0] OFF_ID = 8'h00;
@@ -78,6 +85,7 @@ module hth_regs
   localparam logic [7:0] OFF_IRQ_STATUS = 8'h0C;
   localparam logic [7:0] OFF_ADM_USED = 8'h10;
   localparam logic [7:0] OFF_ADM_LIMIT = 8'h14;
+  localparam logic [7:0] OFF_ADM_BEATS = 8'h18;
   localparam logic [7:0] OFF_COST = 8'h20;
 
   typedef enum logic [2:0] {
@@ -196,6 +204,9 @@ module hth_regs
   // Configuration registers
   logic        [    NUM_CH-1:0]                                 enable_r;
   logic        [    NUM_CH-1:0]                                 pending_r;
+  logic        [    NUM_CH-1:0]                                 draining_r;
+  logic        [    NUM_CH-1:0][   QUIET_W-1:0]                 quiet_r;
+  logic        [    NUM_CH-1:0]                                 drain_end;
   logic        [    NUM_CH-1:0][     EVT_W-1:0]                 irq_en_r;
   static_cfg_t [    NUM_CH-1:0]                                 static_r;
   resv_cfg_t   [    NUM_CH-1:0]                                 resv_r;
@@ -343,14 +354,14 @@ module hth_regs
         tr_hi_a = tr_lo_a + (TPSZ_W + 1)'(static_r[acc_ch].tr_size);
         tr_lo_b = (TPSZ_W + 1)'(static_r[ch].tr_base);
         tr_hi_b = tr_lo_b + (TPSZ_W + 1)'(static_r[ch].tr_size);
-        if (32'(acc_ch) != ch && enable_r[ch] &&
+        if (32'(acc_ch) != ch && (enable_r[ch] || draining_r[ch]) &&
             (((fs_lo_a < fs_hi_b) && (fs_lo_b < fs_hi_a)) ||
              ((tr_lo_a < tr_hi_b) && (tr_lo_b < tr_hi_a)))) begin
           chk_free_r <= 1'b0;
         end
       end
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        chk_coef_busy_r[ch] <= enable_r[ch] &&
+        chk_coef_busy_r[ch] <= (enable_r[ch] || draining_r[ch]) &&
             (window_uses(committed_r[ch], addr_r[13:12], addr_r[11:2], entry_en) ||
              (pending_r[ch] && window_uses(shadow_r[ch], addr_r[13:12], addr_r[11:2], entry_en)));
       end
@@ -399,6 +410,7 @@ module hth_regs
     if (!i_rst_n) begin
       enable_r   <= '0;
       pending_r  <= '0;
+      draining_r <= '0;
       irq_en_r   <= '0;
       static_r   <= '0;
       resv_r     <= '0;
@@ -422,6 +434,13 @@ module hth_regs
       local_set  <= '0;
       clear_evt  <= '0;
       clear_cnt  <= '0;
+
+      // End draining once the channel has been quiet long enough
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        if (drain_end[ch]) begin
+          draining_r[ch] <= 1'b0;
+        end
+      end
 
       // Take a commit at the intake's frame start
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -479,14 +498,19 @@ module hth_regs
   endfunction
 
   function automatic logic global_mapped(input logic [7:0] offset);
-    return (offset <= OFF_ADM_LIMIT) ||
+    return (offset <= OFF_ADM_BEATS) ||
         ((offset >= OFF_COST) && (offset <= OFF_COST + 8'(4 * (LOG2N_MAX - LOG2N_MIN))));
   endfunction
 
   function automatic logic channel_mapped(input logic [7:0] offset);
     return (offset <= OFF_QUANTUM) || ((offset >= OFF_SHADOW) && (offset <= OFF_SHADOW + 8'h14)) ||
         ((offset >= OFF_COMMITTED) && (offset <= OFF_COMMITTED + 8'h14)) ||
-        ((offset >= OFF_COUNTERS) && (offset <= OFF_CONS_IDX));
+        ((offset >= OFF_COUNTERS) && (offset <= OFF_CAP_SKIPS));
+  endfunction
+
+  // Counters sit at 0xC0 to 0xDC and, after the ring indices, at 0xE8 and 0xEC
+  function automatic logic [3:0] counter_index(input logic [7:0] offset);
+    return (offset >= OFF_CAPTURES) ? (4'd8 + 4'(offset[2])) : 4'(offset[4:2]);
   endfunction
 
   // Read any mapped register of the latched address
@@ -497,10 +521,11 @@ module hth_regs
       case (acc_off)
         OFF_ID:         word = ID_VALUE;
         OFF_VERSION:    word = VERSION_VALUE;
-        OFF_CH_STATE:   word[NUM_CH-1:0] = enable_r;
+        OFF_CH_STATE:   word[2*NUM_CH-1:0] = {draining_r, enable_r};
         OFF_IRQ_STATUS: word[NUM_CH-1:0] = irq_status;
         OFF_ADM_USED:   word = '0;
         OFF_ADM_LIMIT:  word = APB_DATA_W'(ADMIT_LIMIT);
+        OFF_ADM_BEATS:  word = '0;
         default: begin
           if (acc_off >= OFF_COST) begin
             word = cost_word(LOG2N_W'(acc_off[7:2] - OFF_COST[7:2]) + LOG2N_W'(LOG2N_MIN));
@@ -515,9 +540,11 @@ module hth_regs
         end
         OFF_STATUS: begin
           word[0] = enable_r[acc_ch];
+          word[1] = draining_r[acc_ch];
           word[2] = pending_r[acc_ch];
           word[3] = enable_r[acc_ch] && committed_r[acc_ch].arm && !i_fired[acc_ch];
           word[4] = i_fired[acc_ch];
+          word[5] = i_cap_active[acc_ch];
         end
         OFF_EVENTS:   word[EVT_W-1:0] = events[acc_ch];
         OFF_IRQ_EN:   word[EVT_W-1:0] = irq_en_r[acc_ch];
@@ -525,7 +552,7 @@ module hth_regs
         OFF_CONS_IDX: word[RING_IDX_W-1:0] = cons_r[acc_ch];
         default: begin
           if (acc_off >= OFF_COUNTERS) begin
-            word = counters[acc_ch][acc_off[4:2]];
+            word = counters[acc_ch][counter_index(acc_off)];
           end else if (acc_off >= OFF_COMMITTED) begin
             word = shadow_word(committed_r[acc_ch], acc_off[4:2]);
           end else if (acc_off >= OFF_SHADOW) begin
@@ -556,11 +583,15 @@ module hth_regs
           if (commit_bit && !cfg_ok_r) refuse = 1'b1;
           if (commit_bit && enabled && en_bit && !fit_ok_r) refuse = 1'b1;
           if (en_bit && !enabled && !(cfg_ok_r && fit_ok_r && static_ok_r)) refuse = 1'b1;
+          if (en_bit && draining_r[acc_ch]) refuse = 1'b1;
           if (refuse) begin
             pslverr_r <= 1'b1;
             local_set[acc_ch][EV_CFG_ERR] <= 1'b1;
           end else begin
             enable_r[acc_ch] <= en_bit;
+            if (enabled && !en_bit) begin
+              draining_r[acc_ch] <= 1'b1;
+            end
             if (en_bit && !enabled) begin
               ch_reset_r[acc_ch] <= 1'b1;
               rearm_r[acc_ch]    <= 1'b1;
@@ -591,8 +622,9 @@ module hth_regs
         cons_r[acc_ch] <= merged[RING_IDX_W-1:0];
       end
       OFF_FS_PART, OFF_TR_PART, OFF_RING_BASE, OFF_RING_CFG, OFF_CAP_BASE, OFF_CAP_SIZE: begin
-        if (enabled) begin
+        if (enabled || draining_r[acc_ch]) begin
           pslverr_r <= 1'b1;
+          local_set[acc_ch][EV_CFG_ERR] <= draining_r[acc_ch];
         end else begin
           merged = (static_word(static_r[acc_ch], resv_r[acc_ch], acc_off) & ~bytemask) |
               (wdata_r & bytemask);
@@ -669,12 +701,34 @@ module hth_regs
       .i_sched_evt (i_sched_evt),
       .i_trig_evt  (i_trig_evt),
       .i_dma_evt   (i_dma_evt),
+      .i_fstore_evt(i_fstore_evt),
       .i_local_set (local_set),
       .i_clear_evt (clear_evt),
       .i_clear_cnt (clear_cnt),
       .o_events    (events),
       .o_counters  (counters)
   );
+
+  // Count quiet cycles of each draining channel
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_r <= '0;
+    end else begin
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        if (!draining_r[ch] || i_ch_busy[ch]) begin
+          quiet_r[ch] <= '0;
+        end else if (!drain_end[ch]) begin
+          quiet_r[ch] <= quiet_r[ch] + QUIET_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      drain_end[ch] = draining_r[ch] && !i_ch_busy[ch] && (quiet_r[ch] == QUIET_W'(QUIET_CYCLES - 1));
+    end
+  end
 
   // Interrupt
   always_comb begin

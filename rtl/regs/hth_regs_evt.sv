@@ -4,7 +4,7 @@ module hth_regs_evt
   import hth_pkg::*;
 #(
     parameter int unsigned EVT_W   = 11,
-    parameter int unsigned NUM_CNT = 8
+    parameter int unsigned NUM_CNT = 10
 ) (
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
@@ -12,6 +12,7 @@ module hth_regs_evt
     input  ch_evt_t [NUM_CH-1:0]                              i_sched_evt,
     input  ch_evt_t [NUM_CH-1:0]                              i_trig_evt,
     input  ch_evt_t [NUM_CH-1:0]                              i_dma_evt,
+    input  ch_evt_t [NUM_CH-1:0]                              i_fstore_evt,
     input  logic    [NUM_CH-1:0][  EVT_W-1:0]                 i_local_set,
     input  logic    [NUM_CH-1:0][  EVT_W-1:0]                 i_clear_evt,
     input  logic    [NUM_CH-1:0]                              i_clear_cnt,
@@ -24,11 +25,13 @@ module hth_regs_evt
   // Event bit positions
   localparam int unsigned EV_REC_DONE = 0;
   localparam int unsigned EV_TRIGGER = 1;
+  localparam int unsigned EV_CAP_DONE = 2;
   localparam int unsigned EV_FRAME_DROP = 3;
   localparam int unsigned EV_SAMPLE_DROP = 4;
   localparam int unsigned EV_REC_DROP = 5;
   localparam int unsigned EV_CFG_ERR = 6;
   localparam int unsigned EV_AXI_ERR = 7;
+  localparam int unsigned EV_CAP_SKIPPED = 9;
   localparam int unsigned EV_DISCARD = 10;
 
   // Counter positions
@@ -40,14 +43,17 @@ module hth_regs_evt
   localparam int unsigned CNT_RECORDS = 5;
   localparam int unsigned CNT_TRIGGERS = 6;
   localparam int unsigned CNT_FRAMES = 7;
+  localparam int unsigned CNT_CAPTURES = 8;
+  localparam int unsigned CNT_CAP_SKIPS = 9;
+  localparam int unsigned NUM_UNITS = 5;
 
-  ch_evt_t [NUM_CH-1:0][        3:0]                 unit_evt;
-  logic    [NUM_CH-1:0][NUM_CNT-1:0][     INC_W-1:0] inc_nxt;
-  logic    [NUM_CH-1:0][NUM_CNT-1:0][     INC_W-1:0] inc_r;
-  logic    [NUM_CH-1:0][  EVT_W-1:0]                 set_nxt;
-  logic    [NUM_CH-1:0][  EVT_W-1:0]                 set_r;
-  logic    [NUM_CH-1:0][  EVT_W-1:0]                 events_r;
-  logic    [NUM_CH-1:0][NUM_CNT-1:0][APB_DATA_W-1:0] counters_r;
+  ch_evt_t [NUM_CH-1:0][NUM_UNITS-1:0]                 unit_evt;
+  logic    [NUM_CH-1:0][  NUM_CNT-1:0][     INC_W-1:0] inc_nxt;
+  logic    [NUM_CH-1:0][  NUM_CNT-1:0][     INC_W-1:0] inc_r;
+  logic    [NUM_CH-1:0][    EVT_W-1:0]                 set_nxt;
+  logic    [NUM_CH-1:0][    EVT_W-1:0]                 set_r;
+  logic    [NUM_CH-1:0][    EVT_W-1:0]                 events_r;
+  logic    [NUM_CH-1:0][  NUM_CNT-1:0][APB_DATA_W-1:0] counters_r;
 
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -55,6 +61,7 @@ module hth_regs_evt
       unit_evt[ch][1] = i_sched_evt[ch];
       unit_evt[ch][2] = i_trig_evt[ch];
       unit_evt[ch][3] = i_dma_evt[ch];
+      unit_evt[ch][4] = i_fstore_evt[ch];
     end
   end
 
@@ -63,7 +70,7 @@ module hth_regs_evt
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       inc_nxt[ch] = '0;
       set_nxt[ch] = '0;
-      for (int unsigned u = 0; u < 4; u++) begin
+      for (int unsigned u = 0; u < NUM_UNITS; u++) begin
         inc_nxt[ch][CNT_DISCARDS] += INC_W'(unit_evt[ch][u].discard);
         inc_nxt[ch][CNT_SAMPLE_DROPS] += INC_W'(unit_evt[ch][u].sample_drop);
         inc_nxt[ch][CNT_FRAME_DROPS] += INC_W'(unit_evt[ch][u].frame_drop);
@@ -72,6 +79,8 @@ module hth_regs_evt
         inc_nxt[ch][CNT_RECORDS] += INC_W'(unit_evt[ch][u].record_done);
         inc_nxt[ch][CNT_TRIGGERS] += INC_W'(unit_evt[ch][u].trigger);
         inc_nxt[ch][CNT_FRAMES] += INC_W'(unit_evt[ch][u].frame_queued);
+        inc_nxt[ch][CNT_CAPTURES] += INC_W'(unit_evt[ch][u].cap_done);
+        inc_nxt[ch][CNT_CAP_SKIPS] += INC_W'(unit_evt[ch][u].cap_skipped);
         set_nxt[ch][EV_REC_DONE] |= unit_evt[ch][u].record_done;
         set_nxt[ch][EV_TRIGGER] |= unit_evt[ch][u].trigger;
         set_nxt[ch][EV_FRAME_DROP] |= (unit_evt[ch][u].frame_drop != '0);
@@ -80,6 +89,8 @@ module hth_regs_evt
         set_nxt[ch][EV_CFG_ERR] |= unit_evt[ch][u].cfg_err;
         set_nxt[ch][EV_AXI_ERR] |= unit_evt[ch][u].axi_err;
         set_nxt[ch][EV_DISCARD] |= unit_evt[ch][u].discard;
+        set_nxt[ch][EV_CAP_DONE] |= unit_evt[ch][u].cap_done;
+        set_nxt[ch][EV_CAP_SKIPPED] |= unit_evt[ch][u].cap_skipped;
       end
     end
   end

@@ -43,6 +43,9 @@ module tb_regs;
   ch_evt_t     [    NUM_CH-1:0]                 sched_evt;
   ch_evt_t     [    NUM_CH-1:0]                 trig_evt;
   ch_evt_t     [    NUM_CH-1:0]                 dma_evt;
+  ch_evt_t     [    NUM_CH-1:0]                 fstore_evt;
+  logic        [    NUM_CH-1:0]                 ch_busy;
+  logic        [    NUM_CH-1:0]                 cap_active;
   logic                                         irq;
 
   hth_regs dut (
@@ -81,6 +84,9 @@ module tb_regs;
       .i_sched_evt    (sched_evt),
       .i_trig_evt     (trig_evt),
       .i_dma_evt      (dma_evt),
+      .i_fstore_evt   (fstore_evt),
+      .i_ch_busy      (ch_busy),
+      .i_cap_active   (cap_active),
       .o_irq          (irq)
   );
 
@@ -257,6 +263,9 @@ module tb_regs;
     sched_evt = '0;
     trig_evt = '0;
     dma_evt = '0;
+    fstore_evt = '0;
+    ch_busy = '0;
+    cap_active = '0;
     for (int ch = 0; ch < NUM_CH; ch++) prod_idx[ch] = 16'(ch * 3 + 1);
 
     $display("regs: reset");
@@ -276,7 +285,8 @@ module tb_regs;
     for (int n = 6; n <= 12; n++) begin
       rd_expect(16'h0020 + 16'(4 * (n - 6)), ((cost(n) + 3 * (1 << n) / 8) << 16) | cost(n));
     end
-    rd_expect(16'h0018, 32'h0, 1);
+    rd_expect(16'h0018, 32'h0);
+    rd_expect(16'h001C, 32'h0, 1);
     rd_expect(16'h003C, 32'h0, 1);
     rd_expect(16'h0100, 32'h0, 1);
     rd_expect(16'h1034, 32'h0, 1);
@@ -566,6 +576,7 @@ module tb_regs;
 
     $display("regs: disable, counters cleared by enable");
     wr(CH0 + 16'h00, 32'h0);
+    repeat (8) @(posedge clk);
     rd_expect(CH0 + 16'h04, 32'h0);
     rd_expect(CH0 + 16'hC8, 32'd17);  // 5 + 12 single drops
     wr(CH0 + 16'h00, 32'h1);
