@@ -201,12 +201,15 @@ void hth_m_fft_run(int log2n) {
   n_points = 1 << log2n;
   fft_s = (log2n + 1) / 2;
 
+  /* Round the window products to the 18-bit stage-1 input */
   for (pos = 0; pos < n_points; pos++) {
-    x[pos][0] = fft_in[pos][0];
-    x[pos][1] = fft_in[pos][1];
+    x[pos][0] = stage_round(fft_in[pos][0], -2);
+    x[pos][1] = stage_round(fft_in[pos][1], -2);
+    fft_stage[0][pos][0] = (int32_t)x[pos][0];
+    fft_stage[0][pos][1] = (int32_t)x[pos][1];
   }
 
-  fft_sh[1] = 17;
+  fft_sh[1] = 3;
   for (s = 1; s <= fft_s; s++) {
     int block = n_points >> (2 * (s - 1));
     int radix = block >= 4 ? 4 : 2;
@@ -281,7 +284,7 @@ void hth_m_fft_run(int log2n) {
     }
   }
 
-  fft_e = -16;
+  fft_e = -2;
   for (s = 1; s <= fft_s; s++) fft_e += fft_sh[s];
 
   /* Undo the mixed-radix digit reversal */
@@ -309,11 +312,11 @@ int hth_m_fft_stage_bound(int s) { return (s >= 1 && s <= fft_s) ? fft_bound[s] 
 int hth_m_fft_stage_peak(int s) { return (s >= 1 && s <= fft_s) ? fft_peak[s] : 0; }
 
 int hth_m_fft_stage_re(int s, int pos) {
-  return (s >= 1 && s <= fft_s && pos >= 0 && pos < NMAX) ? fft_stage[s][pos][0] : 0;
+  return (s >= 0 && s <= fft_s && pos >= 0 && pos < NMAX) ? fft_stage[s][pos][0] : 0;
 }
 
 int hth_m_fft_stage_im(int s, int pos) {
-  return (s >= 1 && s <= fft_s && pos >= 0 && pos < NMAX) ? fft_stage[s][pos][1] : 0;
+  return (s >= 0 && s <= fft_s && pos >= 0 && pos < NMAX) ? fft_stage[s][pos][1] : 0;
 }
 
 /* Numeric primitives */

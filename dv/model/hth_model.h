@@ -26,7 +26,7 @@ int hth_m_fft_shift(int s);                  /* sh_s of the last run, s = 1..S *
 int hth_m_fft_stages(void);       /* S of the last run */
 int hth_m_fft_stage_bound(int s); /* B_s, largest m(I,Q) over the outputs of stage s */
 int hth_m_fft_stage_peak(int s);  /* largest |I| or |Q| over the outputs of stage s */
-int hth_m_fft_stage_re(int s, int pos); /* stage s output at position pos, storage order */
+int hth_m_fft_stage_re(int s, int pos); /* stage s output at position pos, storage order, s = 0 the input x */
 int hth_m_fft_stage_im(int s, int pos);
 
 /* Numeric primitives */

@@ -56,6 +56,15 @@ static int32_t lcg_range(int32_t low, int32_t high) {
 }
 
 /* Double-precision references */
+/* Divide by 2^k and round to nearest, ties to even, from the remainder */
+static int64_t round_even_div(int64_t v, int k) {
+  int64_t unit = (int64_t)1 << k;
+  int64_t q = v >= 0 ? v / unit : -((-v + unit - 1) / unit);
+  int64_t r = v - q * unit;
+  if (2 * r > unit || (2 * r == unit && (q & 1))) q++;
+  return q;
+}
+
 static double ref_re[NMAX];
 static double ref_im[NMAX];
 static int32_t in_re[NMAX];
@@ -67,7 +76,11 @@ static void load_input(int log2n) {
   for (n = 0; n < (1 << log2n); n++) hth_m_fft_put(n, in_re[n], in_im[n]);
 }
 
-/* Plain O(N^2) DFT of p[n]/65536 */
+/*
+ * Plain O(N^2) DFT of x[n]/4, the rounded stage-1 input on the scale of
+ * p[n]/65536. The input rounding is checked bit for bit on its own, so the
+ * error bound covers the stages only.
+ */
 static void plain_dft(int log2n) {
   static double cosine[NMAX];
   static double sine[NMAX];
@@ -82,8 +95,8 @@ static void plain_dft(int log2n) {
     double sum_im = 0.0;
     for (n = 0; n < n_points; n++) {
       int index = (int)(((int64_t)n * k) % n_points);
-      double re = in_re[n] / 65536.0;
-      double im = in_im[n] / 65536.0;
+      double re = (double)round_even_div(in_re[n], 14) / 4.0;
+      double im = (double)round_even_div(in_im[n], 14) / 4.0;
       sum_re += re * cosine[index] + im * sine[index];
       sum_im += im * cosine[index] - re * sine[index];
     }
@@ -106,11 +119,11 @@ static double twiddle_error(void) {
 }
 
 /*
- * Bound on the norm of the output error of the last run, in output units.
- * Stage s with exact twiddles and no rounding scales the norm by
- * sqrt(radix)/2^sh. Its own error is at most delta times its exact output
- * norm from the twiddles plus sqrt(N/2) from rounding, and every later stage
- * passes that error on with its gain.
+ * Bound on the norm of the output error of the last run against the DFT of
+ * the stage-1 input, in output units. Stage s with exact twiddles and no
+ * rounding scales the norm by sqrt(radix)/2^sh. Its own error is at most
+ * delta times its exact output norm from the twiddles plus sqrt(N/2) from
+ * rounding, and every later stage passes that error on with its gain.
  */
 static double error_bound(int log2n) {
   int n_points = 1 << log2n;
@@ -120,8 +133,11 @@ static double error_bound(int log2n) {
   double bound = 0.0;
   int s, pos;
 
-  for (pos = 0; pos < n_points; pos++)
-    in_norm += (double)in_re[pos] * in_re[pos] + (double)in_im[pos] * in_im[pos];
+  for (pos = 0; pos < n_points; pos++) {
+    double re = (double)round_even_div(in_re[pos], 14);
+    double im = (double)round_even_div(in_im[pos], 14);
+    in_norm += re * re + im * im;
+  }
   in_norm = sqrt(in_norm);
 
   for (s = 1; s <= stages; s++) {
@@ -186,7 +202,18 @@ static void check_stages(int log2n, const char *what) {
   int s, pos;
 
   CHECK(stages == (log2n + 1) / 2, "%s N=%d: %d stages", what, n_points, stages);
-  CHECK(hth_m_fft_shift(1) == 17, "%s N=%d: sh_1 is %d", what, n_points, hth_m_fft_shift(1));
+  CHECK(hth_m_fft_shift(1) == 3, "%s N=%d: sh_1 is %d", what, n_points, hth_m_fft_shift(1));
+
+  /* Check the stage-1 input against the rounded products */
+  for (pos = 0; pos < n_points; pos++) {
+    int64_t want_re = round_even_div(in_re[pos], 14);
+    int64_t want_im = round_even_div(in_im[pos], 14);
+    CHECK(hth_m_fft_stage_re(0, pos) == want_re && hth_m_fft_stage_im(0, pos) == want_im,
+          "%s N=%d: input %d is (%d, %d), want (%lld, %lld)", what, n_points, pos, hth_m_fft_stage_re(0, pos),
+          hth_m_fft_stage_im(0, pos), (long long)want_re, (long long)want_im);
+    CHECK(abs(hth_m_fft_stage_re(0, pos)) <= 131070 && abs(hth_m_fft_stage_im(0, pos)) <= 131070,
+          "%s N=%d: input %d outside plus or minus 131070", what, n_points, pos);
+  }
   for (s = 1; s <= stages; s++) {
     int bound = 0;
     int peak = 0;
@@ -212,7 +239,7 @@ static void check_stages(int log2n, const char *what) {
             n_points, s + 1, sh);
     }
   }
-  CHECK(hth_m_fft_bexp() == total - 16, "%s N=%d: E %d, shifts sum to %d", what, n_points, hth_m_fft_bexp(),
+  CHECK(hth_m_fft_bexp() == total - 2, "%s N=%d: E %d, shifts sum to %d", what, n_points, hth_m_fft_bexp(),
         total);
   CHECK(hth_m_fft_bexp() >= 1, "%s N=%d: E %d below 1", what, n_points, hth_m_fft_bexp());
 }
@@ -366,13 +393,16 @@ static void test_random(void) {
 static void test_overflow(void) {
   static const int periods[] = {0, 2, 4, 8, 16};
   int log2n, case_index, n;
-  int64_t top = (int64_t)32768 * 65535;
-  int64_t hi = top + ((7 * top + 15) >> 4);
+  int64_t top = round_even_div((int64_t)-32768 * 65535, 14);
+  int64_t hi;
   int sh = 0;
 
-  /* Stage 1 shift from the rule for the largest product */
+  /* Stage 1 shift from the rule for the largest input */
+  top = top < 0 ? -top : top;
+  hi = top + ((7 * top + 15) >> 4);
+  CHECK(top == 131070, "largest stage-1 input is %lld", (long long)top);
   while (4 * hi > ((int64_t)BIN_MAX << sh)) sh++;
-  CHECK(sh == 17, "rule gives sh_1 = %d for the largest product", sh);
+  CHECK(sh == 3, "rule gives sh_1 = %d for the largest input", sh);
 
   for (log2n = 6; log2n <= 12; log2n++) {
     int n_points = 1 << log2n;

@@ -53,9 +53,18 @@ def transform(p_re, p_im, log2n, exact_twiddles=False, rounding=True):
     n_points = 1 << log2n
     stages = (log2n + 1) // 2
     t_re, t_im = twiddles(exact_twiddles)
-    x_re = p_re.astype(np.int64 if integer else np.float64)
-    x_im = p_im.astype(x_re.dtype)
-    shift = 17
+
+    # Round the products to the 18-bit stage-1 input
+    if integer:
+        x_re = round_even(p_re.astype(np.int64), 14)
+        x_im = round_even(p_im.astype(np.int64), 14)
+    elif rounding:
+        x_re = np.round(p_re / 2.0**14)
+        x_im = np.round(p_im / 2.0**14)
+    else:
+        x_re = p_re / 2.0**14
+        x_im = p_im / 2.0**14
+    shift = 3
     shifts = []
 
     for s in range(1, stages + 1):
@@ -109,7 +118,7 @@ def transform(p_re, p_im, log2n, exact_twiddles=False, rounding=True):
         weight *= radix
     bins = np.empty(n_points, dtype=np.complex128)
     bins[freq] = x_re + 1j * x_im
-    return bins, sum(shifts) - 16, shifts
+    return bins, sum(shifts) - 2, shifts
 
 
 def main():
