@@ -45,6 +45,8 @@ module hth_formal_dma
   logic [AXI_DATA_W-1:0] wdata;
   logic [AXI_STRB_W-1:0] wstrb;
   ch_evt_t [NUM_CH-1:0] evt;
+  logic [NUM_CH-1:0] cap_ready;
+  logic [NUM_CH-1:0] busy;
 
   hth_dma u_dma (
       .i_clk       (i_clk),
@@ -57,6 +59,10 @@ module hth_formal_dma
       .o_fifo_free (fifo_free),
       .i_cons_idx  (i_cons_idx),
       .o_prod_idx  (prod_idx),
+      .i_cap_valid (1'b0),
+      .o_cap_ready (cap_ready),
+      .i_cap       ('0),
+      .o_busy      (busy),
       .o_m_awvalid (awvalid),
       .i_m_awready (i_m_awready),
       .o_m_awid    (awid),

@@ -74,6 +74,7 @@ module hth_det_pipe
 
   // Frame control
   state_e                                               state_r;
+  frame_desc_t                                          desc_r;
   logic        [          CH_W-1:0]                     ch_r;
   logic        [         SEQ_W-1:0]                     seq_r;
   logic        [          TS_W-1:0]                     ts_r;
@@ -196,6 +197,7 @@ module hth_det_pipe
 
   always_ff @(posedge i_clk) begin
     if (o_start) begin
+      desc_r       <= i_ul_info.desc;
       ch_r         <= i_ul_info.desc.ch;
       seq_r        <= i_ul_info.desc.seq;
       ts_r         <= i_ul_info.desc.ts;
@@ -489,6 +491,7 @@ module hth_det_pipe
     o_trig_pt.live  = '1;
     o_trig_pt.value = upd_word_r.value;
     o_trig_pt.mask  = mask_val;
+    o_trig_pt.desc  = desc_r;
   end
 
   always_ff @(posedge i_clk) begin

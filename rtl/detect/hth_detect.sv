@@ -25,7 +25,9 @@ module hth_detect
 
     input  logic     i_mask_wr_valid,
     output logic     o_mask_wr_ready,
-    input  mask_wr_t i_mask_wr
+    input  mask_wr_t i_mask_wr,
+
+    output logic [NUM_CH-1:0] o_busy
 );
 
   localparam int unsigned WORD_ADDR_W = TP_W - 3;
@@ -166,6 +168,19 @@ module hth_detect
         .o_wr_addr    (wr_addr[p]),
         .o_wr_state   (wr_state[p])
     );
+  end
+
+  // Channels held by a pipeline or waiting at its unload
+  always_comb begin
+    o_busy = '0;
+    for (int p = 0; p < NUM_ENG; p++) begin
+      if (busy[p]) begin
+        o_busy[busy_ch[p]] = 1'b1;
+      end
+      if (pending[p]) begin
+        o_busy[i_ul_info[p].desc.ch] = 1'b1;
+      end
+    end
   end
 
   hth_det_tstore u_tstore (

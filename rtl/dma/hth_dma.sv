@@ -16,6 +16,12 @@ module hth_dma
     input  logic      [ NUM_CH-1:0][RING_IDX_W-1:0] i_cons_idx,
     output logic      [ NUM_CH-1:0][RING_IDX_W-1:0] o_prod_idx,
 
+    input  logic                   i_cap_valid,
+    output logic      [NUM_CH-1:0] o_cap_ready,
+    input  cap_beat_t              i_cap,
+
+    output logic [NUM_CH-1:0] o_busy,
+
     output logic                  o_m_awvalid,
     input  logic                  i_m_awready,
     output logic [  AXI_ID_W-1:0] o_m_awid,
@@ -137,6 +143,10 @@ module hth_dma
   wdata_t                                        wdata_out;
   logic                                          wdata_ready;
   logic       [WDATA_CNT_W-1:0]                  wdata_count;
+
+  logic                                          cap_open_r;
+  logic                                          cap_take;
+  logic                                          any_busy;
 
   ch_evt_t    [     NUM_CH-1:0]                  evt_r;
   ch_evt_t    [     NUM_CH-1:0]                  evt_nxt;
@@ -427,9 +437,30 @@ module hth_dma
   assign o_m_wlast = wdata_out.last;
   assign o_m_wstrb = '1;
 
+  // Capture beats are taken and not yet written
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_open_r <= 1'b0;
+    end else begin
+      cap_open_r <= 1'b1;
+    end
+  end
+
+  assign o_cap_ready = {NUM_CH{cap_open_r}};
+  assign cap_take = i_cap_valid && cap_open_r;
+
+  // Mark every channel busy while anything is queued or outstanding
+  assign any_busy = (o_fifo_free[0] != (REC_BEATS_W + 1)'(2048)) ||
+      (o_fifo_free[1] != (REC_BEATS_W + 1)'(2048)) || (cand_valid != '0) || resp_valid ||
+      wbeat_valid || o_m_wvalid || pend_valid_r || aw_valid_r || (i_rec_valid != '0);
+  assign o_busy = {NUM_CH{any_busy}};
+
   // Events
   always_comb begin
     evt_nxt = '0;
+    if (cap_take && i_cap.hdr && i_cap.last) begin
+      evt_nxt[i_cap.ch].cap_done = 1'b1;
+    end
     for (int s = 0; s < NUM_SRC; s++) begin
       if (stg_first[s] && stg_big[s]) begin
         evt_nxt[stg_ch[s]].cfg_err = 1'b1;

@@ -18,6 +18,10 @@ module tb_dma;
   logic        [    NUM_CH-1:0][RING_IDX_W-1:0] cons_idx;
   logic        [    NUM_CH-1:0][RING_IDX_W-1:0] prod_idx;
   ch_evt_t     [    NUM_CH-1:0]                 evt;
+  logic                                         cap_valid;
+  logic        [    NUM_CH-1:0]                 cap_ready;
+  cap_beat_t                                    cap;
+  logic        [    NUM_CH-1:0]                 busy;
 
   logic                                         awvalid;
   logic                                         awready;
@@ -51,6 +55,10 @@ module tb_dma;
       .o_fifo_free (fifo_free),
       .i_cons_idx  (cons_idx),
       .o_prod_idx  (prod_idx),
+      .i_cap_valid (cap_valid),
+      .o_cap_ready (cap_ready),
+      .i_cap       (cap),
+      .o_busy      (busy),
       .o_m_awvalid (awvalid),
       .i_m_awready (awready),
       .o_m_awid    (awid),
@@ -499,6 +507,8 @@ module tb_dma;
     rst_n = 1'b0;
     ch_reset = '0;
     rec_valid = '0;
+    cap_valid = 1'b0;
+    cap = '0;
     rec = '0;
     bresp = '0;
     busy_ch[0] = -1;
