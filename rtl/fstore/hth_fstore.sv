@@ -15,7 +15,23 @@ module hth_fstore
     output logic       [NUM_ENG-1:0] o_s1_req_ready,
     input  s1_req_t    [NUM_ENG-1:0] i_s1_req,
     output fs_stream_t [NUM_ENG-1:0] o_stream,
-    output rd_prog_t   [NUM_ENG-1:0] o_rd_prog
+    output rd_prog_t   [NUM_ENG-1:0] o_rd_prog,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic    [NUM_CH-1:0]             i_enable,
+    input logic    [NUM_CH-1:0][SCNT_W-1:0] i_wr_cnt,
+    input ch_evt_t [NUM_CH-1:0]             i_intake_evt,
+
+    input  logic                               i_cap_job_valid,
+    output logic                               o_cap_job_ready,
+    input  cap_job_t                           i_cap_job,
+    output logic      [NUM_CH-1:0]             o_cap_hold_valid,
+    output logic      [NUM_CH-1:0][SCNT_W-1:0] o_cap_hold_cnt,
+    output logic                               o_cap_valid,
+    input  logic      [NUM_CH-1:0]             i_cap_ready,
+    output cap_beat_t                          o_cap,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output ch_evt_t   [NUM_CH-1:0]             o_evt
 );
 
   localparam int unsigned WHEEL_W = 5;
@@ -213,6 +229,27 @@ module hth_fstore
       end
     end
   end
+
+  // Skip every capture; the reader is not built yet
+  ch_evt_t [NUM_CH-1:0] evt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_r <= '0;
+    end else begin
+      evt_r <= '0;
+      if (i_cap_job_valid) begin
+        evt_r[i_cap_job.ch].cap_skipped <= 1'b1;
+      end
+    end
+  end
+
+  assign o_cap_job_ready  = 1'b1;
+  assign o_cap_hold_valid = '0;
+  assign o_cap_hold_cnt   = '0;
+  assign o_cap_valid      = 1'b0;
+  assign o_cap            = '0;
+  assign o_evt            = evt_r;
 
 `ifndef SYNTHESIS
   // Buffer bound and bank ownership

@@ -29,8 +29,12 @@ module hth_intake
     input logic     [ NUM_CH-1:0]             i_hold_valid,
     input logic     [ NUM_CH-1:0][SCNT_W-1:0] i_hold_cnt,
     input rd_prog_t [NUM_ENG-1:0]             i_rd_prog,
+    input logic     [ NUM_CH-1:0]             i_cap_hold_valid,
+    input logic     [ NUM_CH-1:0][SCNT_W-1:0] i_cap_hold_cnt,
 
-    output ch_evt_t [NUM_CH-1:0] o_evt
+    output logic    [NUM_CH-1:0][SCNT_W-1:0] o_wr_cnt,
+    output logic    [NUM_CH-1:0]             o_busy,
+    output ch_evt_t [NUM_CH-1:0]             o_evt
 );
 
   localparam int unsigned SLOT_W = 3;
@@ -153,6 +157,8 @@ module hth_intake
       .i_post_cnt  (post_cnt),
       .i_hold_valid(i_hold_valid),
       .i_hold_cnt  (i_hold_cnt),
+      .i_cap_valid (i_cap_hold_valid),
+      .i_cap_cnt   (i_cap_hold_cnt),
       .i_rd_prog   (i_rd_prog),
       .o_full0     (full0),
       .o_full1     (full1),
@@ -463,6 +469,19 @@ module hth_intake
   end
 
   assign o_evt = evt_r;
+  assign o_wr_cnt = wr_cnt;
+
+  // Busy while a descriptor or a drop report of the channel is still here
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      o_busy[c] = en_r[c] || en_prev_r[c] || (evt_r[c].frame_drop != '0) || evt_r[c].sample_drop;
+      for (int k = 0; k < DESC_DELAY; k++) begin
+        if (close_r[k].valid && (close_r[k].ch == CH_W'(c))) begin
+          o_busy[c] = 1'b1;
+        end
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   // Bounds, open frames and descriptor slots

@@ -14,6 +14,8 @@ module hth_intake_space
     input logic        [ NUM_CH-1:0][SCNT_W-1:0] i_post_cnt,
     input logic        [ NUM_CH-1:0]             i_hold_valid,
     input logic        [ NUM_CH-1:0][SCNT_W-1:0] i_hold_cnt,
+    input logic        [ NUM_CH-1:0]             i_cap_valid,
+    input logic        [ NUM_CH-1:0][SCNT_W-1:0] i_cap_cnt,
     input rd_prog_t    [NUM_ENG-1:0]             i_rd_prog,
 
     // Full for the next sample, and for the two after it
@@ -22,7 +24,7 @@ module hth_intake_space
     output logic [NUM_CH-1:0] o_full2
 );
 
-  localparam int unsigned HOLDERS = 3 + NUM_ENG;
+  localparam int unsigned HOLDERS = 4 + NUM_ENG;
   localparam int unsigned SIZE_W = FS_SADDR_W + 1;
 
   // Distance from the writer to every holder, saturated above the largest partition
@@ -41,8 +43,9 @@ module hth_intake_space
         held_r[c][0] <= i_open_valid[c];
         held_r[c][1] <= i_post_valid[c];
         held_r[c][2] <= i_hold_valid[c];
+        held_r[c][3] <= i_cap_valid[c];
         for (int e = 0; e < NUM_ENG; e++) begin
-          held_r[c][3+e] <= i_rd_prog[e].active && (i_rd_prog[e].ch == CH_W'(c));
+          held_r[c][4+e] <= i_rd_prog[e].active && (i_rd_prog[e].ch == CH_W'(c));
         end
       end
     end
@@ -54,8 +57,9 @@ module hth_intake_space
       cnt[0] = i_open_cnt[c];
       cnt[1] = i_post_cnt[c];
       cnt[2] = i_hold_cnt[c];
+      cnt[3] = i_cap_cnt[c];
       for (int e = 0; e < NUM_ENG; e++) begin
-        cnt[3+e] = i_rd_prog[e].pos_cnt;
+        cnt[4+e] = i_rd_prog[e].pos_cnt;
       end
       for (int k = 0; k < HOLDERS; k++) begin
         logic [SCNT_W-1:0] distance;

@@ -9,8 +9,20 @@ module hth_trigger
     input  trig_pt_t  [NUM_ENG-1:0] i_trig_pt,
     output trig_res_t [NUM_ENG-1:0] o_trig_res,
 
-    input  logic    [NUM_CH-1:0] i_rearm,
-    output logic    [NUM_CH-1:0] o_fired,
+    input  logic [NUM_CH-1:0] i_rearm,
+    output logic [NUM_CH-1:0] o_fired,
+
+    output logic                  o_cap_job_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                  i_cap_job_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output cap_job_t              o_cap_job,
+    output logic     [NUM_CH-1:0] o_decided,
+    output logic     [NUM_CH-1:0] o_cap_active,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic     [NUM_CH-1:0] i_cap_end,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     output ch_evt_t [NUM_CH-1:0] o_evt
 );
 
@@ -123,9 +135,30 @@ module hth_trigger
     end
   end
 
-  assign o_trig_res = res_r;
-  assign o_fired    = fired_r;
-  assign o_evt      = evt_r;
+  // Decide every armed frame; captures are not offered yet
+  logic [NUM_CH-1:0] decided_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decided_r <= '0;
+    end else begin
+      decided_r <= '0;
+      for (int p = 0; p < NUM_ENG; p++) begin
+        if (frame_end[p] && cmp_armed_r[p]) begin
+          decided_r[cmp_ch_r[p]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_decided       = decided_r;
+  assign o_cap_job_valid = 1'b0;
+  assign o_cap_job       = '0;
+  assign o_cap_active    = '0;
+
+  assign o_trig_res      = res_r;
+  assign o_fired         = fired_r;
+  assign o_evt           = evt_r;
 
 `ifndef SYNTHESIS
   // Two pipelines never finish frames of one channel in the same cycle

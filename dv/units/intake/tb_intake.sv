@@ -35,29 +35,38 @@ module tb_intake;
 
   always #6.25 clk = !clk;
 
+  logic [NUM_CH-1:0]             cap_hold_valid = '0;
+  logic [NUM_CH-1:0][SCNT_W-1:0] cap_hold_cnt = '0;
+  logic [NUM_CH-1:0][SCNT_W-1:0] wr_cnt;
+  logic [NUM_CH-1:0]             busy;
+
   hth_intake dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_s_tvalid     (s_tvalid),
-      .o_s_tready     (s_tready),
-      .i_s_tdata      (s_tdata),
-      .i_s_tdest      (s_tdest),
-      .i_s_tuser      (s_tuser),
-      .i_enable       (enable),
-      .i_static_cfg   (static_cfg),
-      .i_shadow_cfg   (shadow),
-      .i_committed_cfg(committed),
-      .i_commit_req   (commit_req),
-      .o_commit_ack   (commit_ack),
-      .i_restart_req  (restart_req),
-      .o_fs_wr_valid  (fs_wr_valid),
-      .o_fs_wr        (fs_wr),
-      .o_frm_valid    (frm_valid),
-      .o_frm_desc     (frm_desc),
-      .i_hold_valid   (hold_valid),
-      .i_hold_cnt     (hold_cnt),
-      .i_rd_prog      (rd_prog),
-      .o_evt          (evt)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_s_tvalid      (s_tvalid),
+      .o_s_tready      (s_tready),
+      .i_s_tdata       (s_tdata),
+      .i_s_tdest       (s_tdest),
+      .i_s_tuser       (s_tuser),
+      .i_enable        (enable),
+      .i_static_cfg    (static_cfg),
+      .i_shadow_cfg    (shadow),
+      .i_committed_cfg (committed),
+      .i_commit_req    (commit_req),
+      .o_commit_ack    (commit_ack),
+      .i_restart_req   (restart_req),
+      .o_fs_wr_valid   (fs_wr_valid),
+      .o_fs_wr         (fs_wr),
+      .o_frm_valid     (frm_valid),
+      .o_frm_desc      (frm_desc),
+      .i_hold_valid    (hold_valid),
+      .i_hold_cnt      (hold_cnt),
+      .i_rd_prog       (rd_prog),
+      .i_cap_hold_valid(cap_hold_valid),
+      .i_cap_hold_cnt  (cap_hold_cnt),
+      .o_wr_cnt        (wr_cnt),
+      .o_busy          (busy),
+      .o_evt           (evt)
   );
 
   int unsigned errors = 0;
