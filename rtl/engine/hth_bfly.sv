@@ -4,20 +4,20 @@ module hth_bfly
   import hth_pkg::*;
   import hth_engine_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_valid,
-    input  logic                  i_last,
-    input  logic                  i_radix2,
-    input  wprod_t [   LANES-1:0] i_lane,
-    input  twid_t  [NUM_TWID-1:0] i_twid,
-    input  logic   [ SHIFT_W-1:0] i_shift,
-    output logic                  o_valid,
-    output logic                  o_last,
-    output cplx_t  [   LANES-1:0] o_lane,
-    output logic                  o_shift_busy,
-    output logic                  o_bound_valid,
-    output logic   [ BOUND_W-1:0] o_bound
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_valid,
+    input  logic                 i_last,
+    input  logic                 i_radix2,
+    input  cplx_t [   LANES-1:0] i_lane,
+    input  twid_t [NUM_TWID-1:0] i_twid,
+    input  logic  [ SHIFT_W-1:0] i_shift,
+    output logic                 o_valid,
+    output logic                 o_last,
+    output cplx_t [   LANES-1:0] o_lane,
+    output logic                 o_shift_busy,
+    output logic                 o_bound_valid,
+    output logic  [ BOUND_W-1:0] o_bound
 );
 
   typedef struct packed {
@@ -25,34 +25,13 @@ module hth_bfly
     logic signed [SUM_W-1:0] im;
   } sum_t;
 
-  localparam int unsigned TW_LO_W = 9;
-  localparam int unsigned TW_HI_W = TW_W - TW_LO_W;
-  localparam int unsigned PROD_HI_W = HALF_W + 1 + TW_HI_W;
-  localparam int unsigned PROD_LO_W = HALF_W + 1 + TW_LO_W + 1;
-
-  // Product of one half of y with both halves of the twiddle
+  // The four real products of one complex multiply
   typedef struct packed {
-    logic signed [PROD_HI_W-1:0] hi;
-    logic signed [PROD_LO_W-1:0] lo;
-  } split_t;
-
-  typedef struct packed {
-    split_t rr_hi;
-    split_t rr_lo;
-    split_t ii_hi;
-    split_t ii_lo;
-    split_t ri_hi;
-    split_t ri_lo;
-    split_t ir_hi;
-    split_t ir_lo;
-  } part_t;
-
-  typedef struct packed {
-    logic signed [PAIR_W-1:0] re_hi;
-    logic signed [PAIR_W-1:0] re_lo;
-    logic signed [PAIR_W-1:0] im_hi;
-    logic signed [PAIR_W-1:0] im_lo;
-  } pair_t;
+    logic signed [PROD_W-1:0] rr;
+    logic signed [PROD_W-1:0] ii;
+    logic signed [PROD_W-1:0] ri;
+    logic signed [PROD_W-1:0] ir;
+  } prod_t;
 
   typedef struct packed {
     logic signed [ACC_W-1:0] re;
@@ -61,23 +40,23 @@ module hth_bfly
 
   localparam int unsigned MAG_W = DATA_W;
   localparam int unsigned FIRST_TW_LANE = 2;
+  localparam int unsigned DROP_W = $clog2(TW_FRAC + (1 << SHIFT_W));
 
-  // Pipeline valid and last: input, two butterfly levels, three multiply stages, round
-  logic in_valid_r, fly_valid_r, bf_valid_r, mul1_valid_r, mul2_valid_r, mul3_valid_r, out_valid_r;
-  logic in_last_r, fly_last_r, bf_last_r, mul1_last_r, mul2_last_r, mul3_last_r, out_last_r;
+  // Pipeline valid and last: input, two butterfly levels, two multiply stages, round
+  logic in_valid_r, fly_valid_r, bf_valid_r, mul1_valid_r, mul2_valid_r, out_valid_r;
+  logic in_last_r, fly_last_r, bf_last_r, mul1_last_r, mul2_last_r, out_last_r;
   logic in_radix2_r, fly_radix2_r;
 
-  wprod_t [LANES-1:0] in_lane_r;
+  cplx_t [LANES-1:0] in_lane_r;
   sum_t [LANES-1:0] fly_r;
   sum_t [LANES-1:0] bf_nxt;
   sum_t [LANES-1:0] bf_r;
-  part_t [LANES-1:0] mul1_r;
-  pair_t [LANES-1:0] mul2_r;
-  acc_t [LANES-1:0] mul3_r;
+  prod_t [LANES-1:0] mul1_r;
+  acc_t [LANES-1:0] mul2_r;
   cplx_t [LANES-1:0] out_nxt;
   cplx_t [LANES-1:0] out_r;
-  logic signed [PAIR_W-1:0] round_const_r;
-  logic [SHIFT_W:0] drop_r;
+  logic signed [ACC_W-1:0] round_const_r;
+  logic [DROP_W-1:0] drop_r;
   logic [ACC_W-1:0] low_mask_r;
   twid_t [NUM_TWID-1:0] twid_r;
 
@@ -89,14 +68,12 @@ module hth_bfly
       bf_valid_r   <= 1'b0;
       mul1_valid_r <= 1'b0;
       mul2_valid_r <= 1'b0;
-      mul3_valid_r <= 1'b0;
       out_valid_r  <= 1'b0;
       in_last_r    <= 1'b0;
       fly_last_r   <= 1'b0;
       bf_last_r    <= 1'b0;
       mul1_last_r  <= 1'b0;
       mul2_last_r  <= 1'b0;
-      mul3_last_r  <= 1'b0;
       out_last_r   <= 1'b0;
       in_radix2_r  <= 1'b0;
       fly_radix2_r <= 1'b0;
@@ -106,15 +83,13 @@ module hth_bfly
       bf_valid_r   <= fly_valid_r;
       mul1_valid_r <= bf_valid_r;
       mul2_valid_r <= mul1_valid_r;
-      mul3_valid_r <= mul2_valid_r;
-      out_valid_r  <= mul3_valid_r;
+      out_valid_r  <= mul2_valid_r;
       in_last_r    <= i_valid && i_last;
       fly_last_r   <= in_last_r;
       bf_last_r    <= fly_last_r;
       mul1_last_r  <= bf_last_r;
       mul2_last_r  <= mul1_last_r;
-      mul3_last_r  <= mul2_last_r;
-      out_last_r   <= mul3_last_r;
+      out_last_r   <= mul2_last_r;
       if (i_valid) begin
         in_radix2_r <= i_radix2;
       end
@@ -184,78 +159,40 @@ module hth_bfly
     twid_r <= i_twid;
   end
 
-  // Multiply stage 1: each half of y times the upper and lower twiddle bits
-  function automatic split_t mul_part(input logic signed [HALF_W:0] half,
-                                      input logic signed [TW_W-1:0] twid);
-    logic signed [TW_HI_W-1:0] tw_hi;
-    logic signed [  TW_LO_W:0] tw_lo;
-    tw_hi = TW_HI_W'(twid >>> TW_LO_W);
-    tw_lo = {1'b0, twid[TW_LO_W-1:0]};
-    return '{hi: PROD_HI_W'(half) * PROD_HI_W'(tw_hi), lo: PROD_LO_W'(half) * PROD_LO_W'(tw_lo)};
-  endfunction
-
-  function automatic logic signed [PAIR_W-1:0] join_part(input split_t part);
-    return (PAIR_W'(part.hi) <<< TW_LO_W) + PAIR_W'(part.lo);
-  endfunction
-
+  // Multiply stage 1: the four real products of every lane. Outputs k = 0 multiply by T(0),
+  // which is a shift, so lanes 0 and 1 have no multipliers.
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic signed [HALF_W:0] re_hi, re_lo, im_hi, im_lo;
-      logic signed [TW_W-1:0] tw_re, tw_im;
-      re_hi = (HALF_W + 1)'(bf_r[lane].re >>> HALF_W);
-      im_hi = (HALF_W + 1)'(bf_r[lane].im >>> HALF_W);
-      re_lo = {1'b0, bf_r[lane].re[HALF_W-1:0]};
-      im_lo = {1'b0, bf_r[lane].im[HALF_W-1:0]};
+      logic signed [PROD_W-1:0] y_re, y_im;
+      y_re = PROD_W'(bf_r[lane].re);
+      y_im = PROD_W'(bf_r[lane].im);
       if (lane < FIRST_TW_LANE) begin
-        tw_re = TW_W'(TW_ONE);
-        tw_im = '0;
+        mul1_r[lane].rr <= y_re <<< TW_FRAC;
+        mul1_r[lane].ii <= '0;
+        mul1_r[lane].ri <= '0;
+        mul1_r[lane].ir <= y_im <<< TW_FRAC;
       end else begin
-        tw_re = twid_r[lane-FIRST_TW_LANE].re;
-        tw_im = twid_r[lane-FIRST_TW_LANE].im;
+        mul1_r[lane].rr <= y_re * PROD_W'(twid_r[lane-FIRST_TW_LANE].re);
+        mul1_r[lane].ii <= y_im * PROD_W'(twid_r[lane-FIRST_TW_LANE].im);
+        mul1_r[lane].ri <= y_re * PROD_W'(twid_r[lane-FIRST_TW_LANE].im);
+        mul1_r[lane].ir <= y_im * PROD_W'(twid_r[lane-FIRST_TW_LANE].re);
       end
-      mul1_r[lane].rr_hi <= mul_part(re_hi, tw_re);
-      mul1_r[lane].rr_lo <= mul_part(re_lo, tw_re);
-      mul1_r[lane].ii_hi <= mul_part(im_hi, tw_im);
-      mul1_r[lane].ii_lo <= mul_part(im_lo, tw_im);
-      mul1_r[lane].ri_hi <= mul_part(re_hi, tw_im);
-      mul1_r[lane].ri_lo <= mul_part(re_lo, tw_im);
-      mul1_r[lane].ir_hi <= mul_part(im_hi, tw_re);
-      mul1_r[lane].ir_lo <= mul_part(im_lo, tw_re);
     end
   end
 
-  // Multiply stage 2: join the twiddle halves, combine the real and imaginary pairs and add
-  // half an output step to the lower halves
+  // Multiply stage 2: pair sums with half an output step added
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      mul2_r[lane].re_hi <= join_part(mul1_r[lane].rr_hi) - join_part(mul1_r[lane].ii_hi);
-      mul2_r[lane].re_lo <= join_part(
-          mul1_r[lane].rr_lo
-      ) - join_part(
-          mul1_r[lane].ii_lo
-      ) + round_const_r;
-      mul2_r[lane].im_hi <= join_part(mul1_r[lane].ri_hi) + join_part(mul1_r[lane].ir_hi);
-      mul2_r[lane].im_lo <= join_part(
-          mul1_r[lane].ri_lo
-      ) + join_part(
-          mul1_r[lane].ir_lo
-      ) + round_const_r;
+      mul2_r[lane].re <= ACC_W'(mul1_r[lane].rr) - ACC_W'(mul1_r[lane].ii) + round_const_r;
+      mul2_r[lane].im <= ACC_W'(mul1_r[lane].ri) + ACC_W'(mul1_r[lane].ir) + round_const_r;
     end
   end
 
   // Decode the stage shift a cycle ahead of its use, off the multiply path
   always_ff @(posedge i_clk) begin
-    round_const_r <= PAIR_W'(1) << (6'd15 + 6'(i_shift));
-    drop_r        <= 6'd16 + 6'(i_shift);
-    low_mask_r    <= (ACC_W'(1) << (6'd16 + 6'(i_shift))) - ACC_W'(1);
-  end
-
-  // Multiply stage 3: join the halves
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      mul3_r[lane].re <= (ACC_W'(mul2_r[lane].re_hi) <<< HALF_W) + ACC_W'(mul2_r[lane].re_lo);
-      mul3_r[lane].im <= (ACC_W'(mul2_r[lane].im_hi) <<< HALF_W) + ACC_W'(mul2_r[lane].im_lo);
-    end
+    round_const_r <= ACC_W'(1) << (DROP_W'(TW_FRAC - 1) + DROP_W'(i_shift));
+    drop_r        <= DROP_W'(TW_FRAC) + DROP_W'(i_shift);
+    low_mask_r    <= (ACC_W'(1) << (DROP_W'(TW_FRAC) + DROP_W'(i_shift))) - ACC_W'(1);
   end
 
   // Round: drop 16 + sh bits, and clear the result's lowest bit on a tie
@@ -265,10 +202,10 @@ module hth_bfly
       logic [DATA_W-1:0] im_q;
       logic              re_tie;
       logic              im_tie;
-      re_q = DATA_W'(mul3_r[lane].re >>> drop_r);
-      im_q = DATA_W'(mul3_r[lane].im >>> drop_r);
-      re_tie = (mul3_r[lane].re & low_mask_r) == '0;
-      im_tie = (mul3_r[lane].im & low_mask_r) == '0;
+      re_q = DATA_W'(mul2_r[lane].re >>> drop_r);
+      im_q = DATA_W'(mul2_r[lane].im >>> drop_r);
+      re_tie = (mul2_r[lane].re & low_mask_r) == '0;
+      im_tie = (mul2_r[lane].im & low_mask_r) == '0;
       out_nxt[lane] = '{
           re: {re_q[DATA_W-1:1], re_q[0] & !re_tie},
           im: {im_q[DATA_W-1:1], im_q[0] & !im_tie}
@@ -283,7 +220,7 @@ module hth_bfly
   assign o_valid      = out_valid_r;
   assign o_last       = out_last_r;
   assign o_lane       = out_r;
-  assign o_shift_busy = bf_valid_r || mul1_valid_r || mul2_valid_r || mul3_valid_r;
+  assign o_shift_busy = bf_valid_r || mul1_valid_r || mul2_valid_r;
 
   // Growth measurement: m(I,Q) = max + ((7 min + 15) >> 4), then the maximum
   logic mag_valid_r, bnd_valid_r, tree_valid_r;
@@ -384,26 +321,34 @@ module hth_bfly
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       longint re_full, im_full;
-      re_full = longint'(mul3_r[lane].re) >>> drop_r;
-      im_full = longint'(mul3_r[lane].im) >>> drop_r;
+      re_full = longint'(mul2_r[lane].re) >>> drop_r;
+      im_full = longint'(mul2_r[lane].im) >>> drop_r;
       fits[lane] = (re_full >= -longint'(DATA_MAX)) && (re_full <= longint'(DATA_MAX))
           && (im_full >= -longint'(DATA_MAX)) && (im_full <= longint'(DATA_MAX));
     end
   end
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul3_valid_r |-> &fits)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul2_valid_r |-> &fits)
   else $error("hth_bfly: rounded output outside +/-131071");
 
-  a_shift_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mul3_valid_r |-> (i_shift <= SHIFT_W'(STAGE1_SHIFT)))
-  else $error("hth_bfly: stage shift %0d out of range", i_shift);
+  function automatic bit in_range(cplx_t [LANES-1:0] lanes);
+    bit ok;
+    ok = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (int'(lanes[lane].re) < -DATA_MAX || int'(lanes[lane].im) < -DATA_MAX) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  // Inputs stay inside +/-131071, as every stage output and every window output does
+  a_input_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> in_range(in_lane_r))
+  else $error("hth_bfly: input component -131072");
 
   a_stage_last_with_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!mul1_last_r || mul1_valid_r) && (!mul2_last_r || mul2_valid_r)
-      && (!mul3_last_r || mul3_valid_r) && (!o_last || o_valid))
+      (!mul1_last_r || mul1_valid_r) && (!mul2_last_r || mul2_valid_r) && (!o_last || o_valid))
   else $error("hth_bfly: last marker without valid in the pipeline");
 
   a_last_with_valid :

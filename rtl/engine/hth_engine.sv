@@ -30,53 +30,53 @@ module hth_engine
   localparam int unsigned UL_W = LANES * WORD_W + 2;
 
   // Sequencer to datapath
-  logic                                                 bf_valid;
-  logic                                                 bf_last;
-  logic                                                 bf_radix2;
-  logic                                                 bf_stream;
-  logic   [  SHIFT_W-1:0]                               bf_shift;
-  logic                                                 bf_out_valid;
-  logic                                                 bf_out_last;
-  cplx_t  [    LANES-1:0]                               bf_out;
-  logic                                                 bf_shift_busy;
-  logic                                                 bf_bound_valid;
-  logic   [  BOUND_W-1:0]                               bf_bound;
-  wprod_t [    LANES-1:0]                               bf_in;
-  logic                                                 tw_clear;
-  logic   [ TW_CNT_W-1:0]                               tw_step;
-  logic   [ TW_CNT_W-1:0]                               tw_half;
-  twid_t  [ NUM_TWID-1:0]                               twid;
+  logic                                                bf_valid;
+  logic                                                bf_last;
+  logic                                                bf_radix2;
+  logic                                                bf_stream;
+  logic  [  SHIFT_W-1:0]                               bf_shift;
+  logic                                                bf_out_valid;
+  logic                                                bf_out_last;
+  cplx_t [    LANES-1:0]                               bf_out;
+  logic                                                bf_shift_busy;
+  logic                                                bf_bound_valid;
+  logic  [  BOUND_W-1:0]                               bf_bound;
+  cplx_t [    LANES-1:0]                               bf_in;
+  logic                                                tw_clear;
+  logic  [ TW_CNT_W-1:0]                               tw_step;
+  logic  [ TW_CNT_W-1:0]                               tw_half;
+  twid_t [ NUM_TWID-1:0]                               twid;
 
   // Set ports
-  logic                                                 rd_en;
-  logic                                                 rd_set;
-  logic   [ENG_BANKS-1:0][ENG_ROW_W-1:0]                rd_row;
-  logic                                                 rd_data_set;
-  logic   [ENG_BANKS-1:0][   BANK_W-1:0]                rd_data_bank;
-  logic                                                 wr_en;
-  logic                                                 wr_set;
-  logic   [ENG_BANKS-1:0][ENG_ROW_W-1:0]                wr_row;
-  logic   [ENG_BANKS-1:0][   BANK_W-1:0]                wr_sel;
-  logic   [ENG_BANKS-1:0][   WORD_W-1:0]                wr_data_r;
-  logic                                                 ul_en;
-  logic                                                 ul_set;
-  logic   [ENG_ROW_W-1:0]                               ul_row;
-  logic                                                 ul_push;
-  logic                                                 ul_push_first;
-  logic                                                 ul_push_last;
-  logic                                                 ul_data_set;
-  logic   [ENG_BANKS-1:0][   BANK_W-1:0]                ul_data_bank;
-  logic   [          2:0]                               ul_count;
-  logic                                                 ul_pop;
-  logic   [ NUM_SETS-1:0][ENG_BANKS-1:0][   WORD_W-1:0] rdata;
-  logic   [ NUM_SETS-1:0][ENG_BANKS-1:0]                ram_en;
-  logic   [ NUM_SETS-1:0][ENG_BANKS-1:0]                ram_we;
-  logic   [ NUM_SETS-1:0][ENG_BANKS-1:0][ENG_ROW_W-1:0] ram_addr;
-  logic   [    LANES-1:0][   WORD_W-1:0]                rd_lane;
-  logic   [    LANES-1:0][   WORD_W-1:0]                ul_lane;
-  logic   [     UL_W-1:0]                               ul_push_data;
-  logic   [     UL_W-1:0]                               ul_pop_data;
-  logic                                                 ul_fifo_ready;
+  logic                                                rd_en;
+  logic                                                rd_set;
+  logic  [ENG_BANKS-1:0][ENG_ROW_W-1:0]                rd_row;
+  logic                                                rd_data_set;
+  logic  [ENG_BANKS-1:0][   BANK_W-1:0]                rd_data_bank;
+  logic                                                wr_en;
+  logic                                                wr_set;
+  logic  [ENG_BANKS-1:0][ENG_ROW_W-1:0]                wr_row;
+  logic  [ENG_BANKS-1:0][   BANK_W-1:0]                wr_sel;
+  logic  [ENG_BANKS-1:0][   WORD_W-1:0]                wr_data_r;
+  logic                                                ul_en;
+  logic                                                ul_set;
+  logic  [ENG_ROW_W-1:0]                               ul_row;
+  logic                                                ul_push;
+  logic                                                ul_push_first;
+  logic                                                ul_push_last;
+  logic                                                ul_data_set;
+  logic  [ENG_BANKS-1:0][   BANK_W-1:0]                ul_data_bank;
+  logic  [          2:0]                               ul_count;
+  logic                                                ul_pop;
+  logic  [ NUM_SETS-1:0][ENG_BANKS-1:0][   WORD_W-1:0] rdata;
+  logic  [ NUM_SETS-1:0][ENG_BANKS-1:0]                ram_en;
+  logic  [ NUM_SETS-1:0][ENG_BANKS-1:0]                ram_we;
+  logic  [ NUM_SETS-1:0][ENG_BANKS-1:0][ENG_ROW_W-1:0] ram_addr;
+  logic  [    LANES-1:0][   WORD_W-1:0]                rd_lane;
+  logic  [    LANES-1:0][   WORD_W-1:0]                ul_lane;
+  logic  [     UL_W-1:0]                               ul_push_data;
+  logic  [     UL_W-1:0]                               ul_pop_data;
+  logic                                                ul_fifo_ready;
 
   hth_fft_seq #(
       .ENG_ID(ENG_ID)
@@ -145,14 +145,14 @@ module hth_engine
     end
   end
 
-  // Take the window products in stage 1 and the set's words afterwards
+  // Take the stage-1 inputs from the stream and the set's words afterwards
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (bf_stream) begin
         bf_in[lane] = i_s1.prod[lane];
       end else begin
-        bf_in[lane].re = WPROD_W'(signed'(rd_lane[lane][WORD_W-1:DATA_W]));
-        bf_in[lane].im = WPROD_W'(signed'(rd_lane[lane][DATA_W-1:0]));
+        bf_in[lane].re = rd_lane[lane][WORD_W-1:DATA_W];
+        bf_in[lane].im = rd_lane[lane][DATA_W-1:0];
       end
     end
   end

@@ -15,16 +15,14 @@ package hth_engine_pkg;
 
   // Stage control
   localparam int unsigned STAGE_W = 3;
-  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned SHIFT_W = 2;
   localparam int unsigned BOUND_W = 18;
   localparam int signed DATA_MAX = 131071;
 
   // Butterfly arithmetic
-  localparam int unsigned SUM_W = WPROD_W + 2;
-  localparam int unsigned HALF_W = 17;
-  localparam int unsigned PART_W = 36;
-  localparam int unsigned PAIR_W = PART_W + 1;
-  localparam int unsigned ACC_W = 54;
+  localparam int unsigned SUM_W = DATA_W + 2;
+  localparam int unsigned PROD_W = SUM_W + TW_W;
+  localparam int unsigned ACC_W = PROD_W + 1;
 
   // Twiddles
   localparam int unsigned NUM_TWID = 6;

@@ -408,7 +408,7 @@ module hth_fft_seq
     end else begin
       if (accept) begin
         shift_r <= SHIFT_W'(STAGE1_SHIFT);
-        bexp_r  <= BEXP_W'(STAGE1_SHIFT - TW_FRAC);
+        bexp_r  <= BEXP_W'(STAGE1_SHIFT + WPROD_DROP - TW_FRAC);
       end else if (i_bf_bound_valid && bound_pend_r) begin
         shift_r <= shift_nxt;
         bexp_r  <= bexp_r + BEXP_W'(shift_nxt);

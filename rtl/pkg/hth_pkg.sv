@@ -38,6 +38,7 @@ package hth_pkg;
   localparam int unsigned WIN_BASE_UNIT = 32;
   localparam int unsigned COEF_W = 16;
   localparam int unsigned WPROD_W = 32;
+  localparam int unsigned WPROD_DROP = 14;
 
   // Engines
   localparam int unsigned NUM_ENG = 2;
@@ -46,7 +47,7 @@ package hth_pkg;
   localparam int unsigned TW_W = 18;
   localparam int signed TW_ONE = 65536;
   localparam int unsigned TW_FRAC = 16;
-  localparam int unsigned STAGE1_SHIFT = 17;
+  localparam int unsigned STAGE1_SHIFT = 3;
   localparam int unsigned BEXP_W = 8;
   localparam int unsigned STAGE_GAP_MAX = 16;
   // Wheel wait, request and stream latency to the first window product (43 cycles measured)
@@ -95,11 +96,6 @@ package hth_pkg;
     logic signed [SAMPLE_W-1:0] i;
     logic signed [SAMPLE_W-1:0] q;
   } sample_t;
-
-  typedef struct packed {
-    logic signed [WPROD_W-1:0] re;
-    logic signed [WPROD_W-1:0] im;
-  } wprod_t;
 
   typedef struct packed {
     logic signed [DATA_W-1:0] re;
@@ -204,11 +200,11 @@ package hth_pkg;
     sample_t [LANES-1:0] samples;
   } fs_stream_t;
 
-  // Window unit to engine, per engine; lane 2q+b holds sample n+b+qN/4
+  // Window unit to engine, per engine; lane 2q+b holds input x[n+b+qN/4]
   typedef struct packed {
-    logic               valid;
-    logic               last;
-    wprod_t [LANES-1:0] prod;
+    logic              valid;
+    logic              last;
+    cplx_t [LANES-1:0] prod;
   } s1_stream_t;
 
   // Engine status to the scheduler

@@ -178,6 +178,17 @@ module hth_window
 
   typedef logic signed [PART_W-1:0] part_t;
 
+  // Round a product to the stage-1 input: drop 14 bits, ties to even
+  function automatic logic signed [DATA_W-1:0] round_product(input part_t hi, input part_t lo);
+    logic signed [WPROD_W-1:0] biased;
+    logic        [ DATA_W-1:0] q;
+    logic                      tie;
+    biased = (WPROD_W'(hi) <<< (COEF_W / 2)) + WPROD_W'(lo) + (WPROD_W'(1) <<< (WPROD_DROP - 1));
+    q = DATA_W'(biased >>> WPROD_DROP);
+    tie = biased[WPROD_DROP-1:0] == '0;
+    return {q[DATA_W-1:1], q[0] & !tie};
+  endfunction
+
   logic       [NUM_ENG-1:0]                             in_valid_r;
   logic       [NUM_ENG-1:0]                             in_last_r;
   sample_t    [NUM_ENG-1:0][LANES-1:0]                  in_smp_r;
@@ -212,14 +223,12 @@ module hth_window
         logic signed [COEF_W/2:0] c_hi;
         c_lo = $signed({1'b0, in_coef_r[e][l][COEF_W/2-1:0]});
         c_hi = $signed({1'b0, in_coef_r[e][l][COEF_W-1:COEF_W/2]});
-        part_r[e][l][0][0] <= in_smp_r[e][l].i * c_lo;
-        part_r[e][l][0][1] <= in_smp_r[e][l].i * c_hi;
-        part_r[e][l][1][0] <= in_smp_r[e][l].q * c_lo;
-        part_r[e][l][1][1] <= in_smp_r[e][l].q * c_hi;
-        out_r[e].prod[l].re <= (WPROD_W'(part_r[e][l][0][1]) <<< (COEF_W / 2))
-            + WPROD_W'(part_r[e][l][0][0]);
-        out_r[e].prod[l].im <= (WPROD_W'(part_r[e][l][1][1]) <<< (COEF_W / 2))
-            + WPROD_W'(part_r[e][l][1][0]);
+        part_r[e][l][0][0]  <= in_smp_r[e][l].i * c_lo;
+        part_r[e][l][0][1]  <= in_smp_r[e][l].i * c_hi;
+        part_r[e][l][1][0]  <= in_smp_r[e][l].q * c_lo;
+        part_r[e][l][1][1]  <= in_smp_r[e][l].q * c_hi;
+        out_r[e].prod[l].re <= round_product(part_r[e][l][0][1], part_r[e][l][0][0]);
+        out_r[e].prod[l].im <= round_product(part_r[e][l][1][1], part_r[e][l][1][0]);
       end
     end
   end
@@ -257,6 +266,22 @@ module hth_window
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_stream[e].go |-> ##GO_LEAD i_stream[e].valid)
     else $error("hth_window: engine %0d data not %0d cycles after go", e, GO_LEAD);
+  end
+  // Every stage-1 input lies within +/-131070
+  for (genvar e = 0; e < NUM_ENG; e++) begin : g_range_chk
+    logic in_range;
+    always_comb begin
+      in_range = 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        if (out_r[e].prod[l].re > 18'sd131070 || out_r[e].prod[l].re < -18'sd131070
+            || out_r[e].prod[l].im > 18'sd131070 || out_r[e].prod[l].im < -18'sd131070) begin
+          in_range = 1'b0;
+        end
+      end
+    end
+    a_input_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) out_r[e].valid |-> in_range)
+    else $error("hth_window: engine %0d stage-1 input outside +/-131070", e);
   end
   a_wr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -15,6 +15,14 @@ module tb_engine;
   import "DPI-C" function int hth_m_fft_im(input int k);
   import "DPI-C" function int hth_m_fft_bexp();
   import "DPI-C" function int hth_m_fft_shift(input int s);
+  import "DPI-C" function int hth_m_fft_stage_re(
+    input int s,
+    input int pos
+  );
+  import "DPI-C" function int hth_m_fft_stage_im(
+    input int s,
+    input int pos
+  );
   import "DPI-C" function int hth_m_twiddle_re(input int i);
   import "DPI-C" function int hth_m_twiddle_im(input int i);
 
@@ -171,8 +179,16 @@ module tb_engine;
     end
     f.bexp = hth_m_fft_bexp();
 
+    // Stream the model's rounded stage-1 inputs, as the window unit forms them
+    for (int i = 0; i < n; i++) begin
+      pr[i] = hth_m_fft_stage_re(0, i);
+      pi[i] = hth_m_fft_stage_im(0, i);
+      if (pr[i] > 131070 || pr[i] < -131070 || pi[i] > 131070 || pi[i] < -131070)
+        fail($sformatf("N=%0d input %0d outside +/-131070", n, i));
+    end
+
     // Check that the full-scale square waves grow in every stage
-    if (kind == DATA_NYQUIST || kind == DATA_DC) begin
+    if (kind == DATA_NYQUIST || kind == DATA_DC || kind == DATA_SQUARE) begin
       for (int s = 2; s <= (log2n + 1) / 2; s++) begin
         if (hth_m_fft_shift(s) == 0)
           fail($sformatf("N=%0d square wave: no growth in stage %0d", n, s));

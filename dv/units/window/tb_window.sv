@@ -33,6 +33,8 @@ module tb_window;
   int unsigned errors = 0;
   longint unsigned cycle = 0;
   int unsigned products = 0;
+  int unsigned ties_down = 0;
+  int unsigned ties_up = 0;
   int unsigned frames_done[NUM_ENG] = '{0, 0};
   int unsigned table_writes = 0;
   int unsigned single_writes = 0;
@@ -91,12 +93,26 @@ module tb_window;
     return 1'b0;
   endfunction
 
-  // Expected products, queued per engine at the window input
+  // Expected stage-1 inputs, queued per engine at the window input
   typedef struct {
     logic last;
-    logic signed [31:0] re[LANES];
-    logic signed [31:0] im[LANES];
+    int   re[LANES];
+    int   im[LANES];
   } expect_t;
+
+  // Divide by 2^14 and round to nearest, ties to even, written from the definition
+  function automatic int round_input(input longint product);
+    longint floor_q;
+    longint rest;
+    floor_q = product >>> 14;
+    rest = product - (floor_q <<< 14);
+    if (rest > 8192 || (rest == 8192 && floor_q[0])) floor_q++;
+    if (rest == 8192) begin
+      if (floor_q[0] == 1'b0 && (product >>> 14) == floor_q) ties_down++;
+      else ties_up++;
+    end
+    return int'(floor_q);
+  endfunction
 
   expect_t expect_q[NUM_ENG][$];
 
@@ -139,10 +155,11 @@ module tb_window;
           smp[2*q+b].q = SAMPLE_W'($urandom());
           if (i % 7 == 3) smp[2*q+b].i = -16'sd32768;
           if (i % 11 == 5) smp[2*q+b].q = 16'sd32767;
+          if (i % 5 == 2) smp[2*q+b].i = SAMPLE_W'(2 * $urandom_range(0, 32767) - 32767);
           pi = longint'(smp[2*q+b].i) * longint'(w[k]);
           pq = longint'(smp[2*q+b].q) * longint'(w[k]);
-          x.re[2*q+b] = pi[31:0];
-          x.im[2*q+b] = pq[31:0];
+          x.re[2*q+b] = round_input(pi);
+          x.im[2*q+b] = round_input(pq);
         end
       end
       x.last = (i == n / 8 - 1);
@@ -168,7 +185,10 @@ module tb_window;
           expect_t x;
           x = expect_q[e].pop_front();
           for (int l = 0; l < LANES; l++) begin
-            if (s1[e].prod[l].re !== x.re[l] || s1[e].prod[l].im !== x.im[l]) begin
+            if (int'(s1[e].prod[l].re) != x.re[l] || int'(s1[e].prod[l].im) != x.im[l]
+                || $isunknown(
+                    s1[e].prod[l]
+                )) begin
               fail($sformatf(
                    "engine %0d lane %0d: got (%0d, %0d) want (%0d, %0d)",
                    e,
@@ -230,6 +250,7 @@ module tb_window;
         logic [31:0] d;
         d = $urandom();
         if (p % 97 == 0) d = 32'hFFFF_FFFF;
+        if (p % 13 == 1) d = {16'h2000 | 16'(($urandom() % 8) << 14), 16'h6000};
         write_pair(t, p, d);
       end
     end
@@ -260,6 +281,9 @@ module tb_window;
              frames_done[0], frames_done[1], products, table_writes, single_writes);
     if (expect_q[0].size() != 0 || expect_q[1].size() != 0) fail("products missing at the end");
     $display("RESULT win_products %0d products (target none)", products);
+    $display("tb_window: %0d ties rounded down and %0d up to the even neighbour", ties_down,
+             ties_up);
+    if (ties_down == 0 || ties_up == 0) fail("ties to even not exercised in both directions");
     $display("RESULT win_table_write_wait_max %0d cycles (target none)", write_wait_max);
     if (errors == 0 && frames_done[0] == 40 && frames_done[1] == 40)
       $display(
