@@ -43,6 +43,16 @@
 #define STATIC_REGS 9
 
 enum { KIND_TRACE = 1, KIND_RAW = 2, KIND_CAPTURE = 3 };
+
+/* Admission limits */
+#define ADM_WINDOW 65536
+#define ADM_LIMIT 117964
+#define ADM_BEAT_LIMIT 58982
+#define ADM_LATENCY_SLACK 4000
+#define ADM_QUEUE_PERIODS 63
+#define TRIG_LAT 64
+#define CAP_INTERVAL 32
+#define ADM_VERDICTS 16
 #define CAP_MAX (0x7FFF + 0xFFFF)
 
 enum {
@@ -78,6 +88,12 @@ typedef struct {
   uint32_t staged[SHADOW_REGS];
   int pending;
   int enabled, draining;
+
+  /* admission: the set in force once accepted commits land, and queued decisions */
+  uint32_t adm_set[SHADOW_REGS];
+  int verdicts[ADM_VERDICTS];
+  int verdict_count;
+  int refusal;
   int fired;
   int restart_pending;
   uint32_t block_count;
@@ -367,6 +383,7 @@ static void channel_reset(chan_t *c) {
   memset(c, 0, sizeof(*c));
   memcpy(c->shadow, shadow_reset, sizeof(shadow_reset));
   memcpy(c->committed, shadow_reset, sizeof(shadow_reset));
+  memcpy(c->adm_set, shadow_reset, sizeof(shadow_reset));
 }
 
 void hth_m_reset(void) {
@@ -449,6 +466,7 @@ static int set_valid(const uint32_t *set) {
   if (cfg.detector > 2 || cfg.mode > MODE_MIN) return 0;
   if (cfg.mode == MODE_BLOCK && cfg.avg_shift > 8) return 0;
   if (32 * cfg.win_base + n_points / 2 > TABLE_SIZE) return 0;
+  if (cfg.arm && cfg.raw) return 0;
   return 1;
 }
 
@@ -461,6 +479,13 @@ static int set_fits(const chan_t *c, const uint32_t *set) {
   if (slot_log2 > 20) return 0;
   if (HDR_BYTES + payload_bytes(&cfg) > (1 << slot_log2)) return 0;
   if ((1 << cfg.log2p) > tr_size) return 0;
+
+  /* An armed set's capture must fit the capture window */
+  if (cfg.arm) {
+    uint32_t cap_size = c->stat[(R_CAP_SIZE - R_FS_PART) / 4];
+    uint32_t words = ((uint32_t)cfg.pre + (uint32_t)cfg.post + 3) / 4;
+    if ((uint64_t)HDR_BYTES + 16u * words > cap_size) return 0;
+  }
   return 1;
 }
 
@@ -477,9 +502,288 @@ static void take_set(chan_t *c, const uint32_t *set) {
   c->fired = 0;
 }
 
+/* Admission */
+
+enum { REFUSED_CFG = 1, REFUSED_ADM = 2 };
+
+enum {
+  ADM_OVER_ENGINES = 1 << 0,
+  ADM_OVER_BEATS = 1 << 1,
+  ADM_SHORT_RESERVE = 1 << 2,
+  ADM_OVER_LATENCY = 1 << 3,
+  ADM_OVER_QUEUE = 1 << 4,
+  ADM_SHORT_PARTITION = 1 << 5
+};
+
+typedef struct {
+  int counted;
+  int log2n, raw, log2p, hop, arm, pre;
+  int granules;
+  int64_t reserve, period;
+} adm_chan_t;
+
+typedef struct {
+  int64_t used, beats;
+  int64_t cost[CHANNELS], bound[CHANNELS], latency[CHANNELS];
+  int reasons;
+  int first_channel;
+} adm_result_t;
+
+static adm_result_t adm_last;
+static adm_chan_t mix_chan[CHANNELS];
+static adm_result_t mix_last;
+
+static void load_set(adm_chan_t *a, const uint32_t *set) {
+  cfg_t cfg;
+  decode(set, &cfg);
+  a->log2n = cfg.log2n;
+  a->raw = cfg.raw;
+  a->log2p = cfg.log2p;
+  a->hop = cfg.hop;
+  a->arm = cfg.arm;
+  a->pre = cfg.pre;
+}
+
+/* Take the admission view of every channel from the model state */
+static void gather(adm_chan_t *mix) {
+  int ch;
+  for (ch = 0; ch < CHANNELS; ch++) {
+    const chan_t *c = &chan[ch];
+    adm_chan_t *a = &mix[ch];
+    load_set(a, c->adm_set);
+    a->counted = c->enabled || c->draining;
+    a->granules = (int)((c->stat[(R_FS_PART - R_FS_PART) / 4] >> 8) & 0x7F);
+    a->reserve = c->stat[(R_RESERVE - R_FS_PART) / 4];
+    a->period = c->stat[(R_PERIOD - R_FS_PART) / 4];
+  }
+}
+
+static int64_t ceil_div(int64_t num, int64_t den) { return num <= 0 ? 0 : (num + den - 1) / den; }
+
+/*
+ * The rules of Admission in the interface specification, evaluated on a
+ * whole mix. Returns 1 when the mix is admitted.
+ */
+static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
+  int64_t stages[CHANNELS], unload[CHANNELS], beats[CHANNELS];
+  int64_t n_min = 0, sum_cost = 0, b_max = 0;
+  int i, j;
+
+  memset(r, 0, sizeof(*r));
+  r->first_channel = -1;
+
+  /* Smallest N of the counted channels */
+  for (j = 0; j < CHANNELS; j++)
+    if (mix[j].counted && (n_min == 0 || (1 << mix[j].log2n) < n_min)) n_min = 1 << mix[j].log2n;
+
+  /* Charged costs and record beats */
+  for (j = 0; j < CHANNELS; j++) {
+    int64_t n_points = (int64_t)1 << mix[j].log2n;
+    int64_t wait;
+    if (!mix[j].counted) continue;
+    stages[j] = (mix[j].log2n + 1) / 2;
+    unload[j] = mix[j].raw ? n_points / 2 : n_points / 8;
+    wait = unload[j] - n_min / 8;
+    r->cost[j] = stages[j] * (n_points / 8 + 16) + 32 + (wait > 0 ? wait : 0);
+    beats[j] = mix[j].raw ? 4 + n_points / 2 : 4 + ((int64_t)1 << mix[j].log2p) / 8;
+    if (beats[j] > b_max) b_max = beats[j];
+    if (mix[j].reserve >= 1) {
+      r->used += mix[j].reserve * r->cost[j];
+      r->beats += mix[j].reserve * beats[j];
+      sum_cost += r->cost[j];
+    }
+  }
+
+  if (r->used > ADM_LIMIT) r->reasons |= ADM_OVER_ENGINES;
+  if (r->beats > ADM_BEAT_LIMIT) r->reasons |= ADM_OVER_BEATS;
+
+  /* Each reserved channel */
+  for (i = 0; i < CHANNELS; i++) {
+    const adm_chan_t *a = &mix[i];
+    int64_t n_points = (int64_t)1 << a->log2n;
+    int64_t other_max = 0, own_wait, bound, latency, spread, t_hold;
+    int reasons = 0;
+    if (!a->counted || a->reserve < 1) continue;
+
+    for (j = 0; j < CHANNELS; j++)
+      if (j != i && mix[j].counted && r->cost[j] > other_max) other_max = r->cost[j];
+    own_wait = r->cost[i] + unload[i] - stages[i] * n_points / 8;
+    spread = ceil_div(a->period * (r->used - a->reserve * r->cost[i]), ADM_WINDOW);
+    bound = own_wait + other_max + (sum_cost - r->cost[i]) + spread;
+    latency = bound + r->cost[i] + unload[i] + 64 + 3 * (b_max + beats[i]);
+    r->bound[i] = bound;
+    r->latency[i] = latency;
+
+    if (a->period < 1 || a->reserve * a->period < ADM_WINDOW) reasons |= ADM_SHORT_RESERVE;
+    if (latency > 2 * a->period + ADM_LATENCY_SLACK) reasons |= ADM_OVER_LATENCY;
+    if (bound > ADM_QUEUE_PERIODS * a->period) reasons |= ADM_OVER_QUEUE;
+
+    /* Partition against the samples that arrive while frames wait */
+    t_hold = bound + n_points / 8 + 32 + (a->arm ? r->cost[i] + unload[i] + TRIG_LAT + CAP_INTERVAL : 0);
+    if ((int64_t)512 * a->granules * a->period <
+        (n_points + (a->arm ? a->pre : 0)) * a->period + (int64_t)a->hop * t_hold)
+      reasons |= ADM_SHORT_PARTITION;
+
+    if (reasons != 0 && r->first_channel < 0) r->first_channel = i;
+    r->reasons |= reasons;
+  }
+  return r->reasons == 0;
+}
+
+static int adm_state_eval(void) {
+  adm_chan_t mix[CHANNELS];
+  gather(mix);
+  return adm_eval(mix, &adm_last);
+}
+
+/* Reservation write: checked on an enabled channel, stored as it is otherwise */
+int hth_m_resv_write(int ch, int offset, int value) {
+  chan_t *c = chan_at(ch);
+  adm_chan_t mix[CHANNELS];
+  adm_result_t result;
+  int i;
+  if (!c || offset < R_RESERVE || offset > R_QUANTUM || (offset & 3) != 0) return 0;
+  i = (offset - R_FS_PART) / 4;
+  c->refusal = 0;
+  if (c->enabled) {
+    gather(mix);
+    if (offset == R_RESERVE) mix[ch].reserve = (uint32_t)value & static_mask[i];
+    if (offset == R_PERIOD) mix[ch].period = (uint32_t)value & static_mask[i];
+    if (!adm_eval(mix, &result)) {
+      c->refusal = REFUSED_ADM;
+      return 0;
+    }
+  }
+  c->stat[i] = (uint32_t)value & static_mask[i];
+  return 1;
+}
+
+/*
+ * Decide a CTRL.COMMIT write with the shadow words it commits. Returns 0
+ * when accepted, REFUSED_CFG or REFUSED_ADM. On an enabled channel the
+ * decision is queued for the frame side's hth_m_commit.
+ */
+int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg, int pre, int post) {
+  chan_t *c = chan_at(ch);
+  uint32_t set[SHADOW_REGS];
+  int verdict = 0;
+  int i;
+  if (!c) return REFUSED_CFG;
+  set[0] = (uint32_t)fft_cfg;
+  set[1] = (uint32_t)hop;
+  set[2] = (uint32_t)det_cfg;
+  set[3] = (uint32_t)trig_cfg;
+  set[4] = (uint32_t)pre;
+  set[5] = (uint32_t)post;
+  for (i = 0; i < SHADOW_REGS; i++) set[i] &= shadow_mask[i];
+
+  if (!set_valid(set) || (c->enabled && !set_fits(c, set))) {
+    verdict = REFUSED_CFG;
+  } else if (c->enabled) {
+    adm_chan_t mix[CHANNELS];
+    adm_chan_t now;
+    adm_result_t result;
+    gather(mix);
+    now = mix[ch];
+    load_set(&mix[ch], set);
+    if (now.log2n != mix[ch].log2n || now.hop != mix[ch].hop || now.raw != mix[ch].raw ||
+        now.log2p != mix[ch].log2p || now.arm != mix[ch].arm) {
+      if (!adm_eval(mix, &result)) verdict = REFUSED_ADM;
+    }
+    if (verdict == 0) memcpy(c->adm_set, set, sizeof(c->adm_set));
+  }
+
+  if (c->enabled && c->verdict_count < ADM_VERDICTS) c->verdicts[c->verdict_count++] = verdict;
+  c->refusal = verdict;
+  return verdict;
+}
+
+int hth_m_refusal(int ch) {
+  chan_t *c = chan_at(ch);
+  return c ? c->refusal : 0;
+}
+
+int hth_m_adm_admitted(void) { return adm_state_eval(); }
+
+int hth_m_adm_used(void) {
+  adm_state_eval();
+  return (int)adm_last.used;
+}
+
+int hth_m_adm_beats(void) {
+  adm_state_eval();
+  return (int)adm_last.beats;
+}
+
+int hth_m_adm_reasons(void) {
+  adm_state_eval();
+  return adm_last.reasons;
+}
+
+int hth_m_adm_cost(int ch) {
+  adm_state_eval();
+  return (ch >= 0 && ch < CHANNELS) ? (int)adm_last.cost[ch] : 0;
+}
+
+int hth_m_adm_bound(int ch) {
+  adm_state_eval();
+  return (ch >= 0 && ch < CHANNELS) ? (int)adm_last.bound[ch] : 0;
+}
+
+int hth_m_adm_latency(int ch) {
+  adm_state_eval();
+  return (ch >= 0 && ch < CHANNELS) ? (int)adm_last.latency[ch] : 0;
+}
+
+/* A mix outside the model state, for drawing configurations */
+void hth_m_mix_clear(void) { memset(mix_chan, 0, sizeof(mix_chan)); }
+
+void hth_m_mix_set(int ch, int log2n, int raw, int log2p, int hop, int arm, int pre, int granules,
+                   int reserve, int period) {
+  adm_chan_t *a;
+  if (ch < 0 || ch >= CHANNELS) return;
+  a = &mix_chan[ch];
+  a->counted = 1;
+  a->log2n = log2n;
+  a->raw = raw;
+  a->log2p = log2p;
+  a->hop = hop;
+  a->arm = arm;
+  a->pre = pre;
+  a->granules = granules;
+  a->reserve = reserve;
+  a->period = period;
+}
+
+void hth_m_mix_drop(int ch) {
+  if (ch >= 0 && ch < CHANNELS) mix_chan[ch].counted = 0;
+}
+
+int hth_m_mix_eval(void) { return adm_eval(mix_chan, &mix_last); }
+int hth_m_mix_reasons(void) { return mix_last.reasons; }
+int hth_m_mix_first(void) { return mix_last.first_channel; }
+int hth_m_mix_used(void) { return (int)mix_last.used; }
+int hth_m_mix_beats(void) { return (int)mix_last.beats; }
+int hth_m_mix_cost(int ch) { return (ch >= 0 && ch < CHANNELS) ? (int)mix_last.cost[ch] : 0; }
+int hth_m_mix_bound(int ch) { return (ch >= 0 && ch < CHANNELS) ? (int)mix_last.bound[ch] : 0; }
+int hth_m_mix_latency(int ch) { return (ch >= 0 && ch < CHANNELS) ? (int)mix_last.latency[ch] : 0; }
+
+/*
+ * A running commit is decided when CTRL.COMMIT is written, but the frame
+ * side applies it later, at the stream position of the write. A decision
+ * made by hth_m_commit_request is queued here and taken by that commit.
+ */
+static int pop_verdict(chan_t *c) {
+  int v = c->verdicts[0];
+  memmove(c->verdicts, c->verdicts + 1, sizeof(c->verdicts[0]) * (ADM_VERDICTS - 1));
+  c->verdict_count--;
+  return v;
+}
+
 int hth_m_commit(int ch) {
   chan_t *c = chan_at(ch);
   if (!c) return 0;
+  if (c->enabled && c->verdict_count > 0 && pop_verdict(c) != 0) return 0;
   if (!set_valid(c->shadow)) return 0;
   if (c->enabled && !set_fits(c, c->shadow)) return 0;
   if (c->enabled) {
@@ -487,6 +791,7 @@ int hth_m_commit(int ch) {
     c->pending = 1;
   } else {
     take_set(c, c->shadow);
+    memcpy(c->adm_set, c->committed, sizeof(c->adm_set));
   }
   return 1;
 }
@@ -509,7 +814,11 @@ int hth_m_enable(int ch) {
   int other;
 
   if (!c) return 0;
-  if (c->enabled) return 1;
+  c->refusal = REFUSED_CFG;
+  if (c->enabled) {
+    c->refusal = 0;
+    return 1;
+  }
   if (c->draining) return 0;
 
   /* Check the static fields */
@@ -544,12 +853,28 @@ int hth_m_enable(int ch) {
     if (ranges_overlap(tr_base, tr_size, otr & 0x1FFF, (otr >> 16) & 0x3FFF)) return 0;
   }
 
+  /* Admit the mix with this channel counted */
+  {
+    adm_chan_t mix[CHANNELS];
+    adm_result_t result;
+    gather(mix);
+    load_set(&mix[ch], c->committed);
+    mix[ch].counted = 1;
+    if (!adm_eval(mix, &result)) {
+      c->refusal = REFUSED_ADM;
+      return 0;
+    }
+  }
+
+  memcpy(c->adm_set, c->committed, sizeof(c->adm_set));
   c->enabled = 1;
   c->fired = 0;
   c->restart_pending = 1;
   c->block_count = 0;
   c->carried_flags = 0;
   c->cons_idx = 0;
+  c->verdict_count = 0;
+  c->refusal = 0;
   return 1;
 }
 

@@ -66,11 +66,51 @@ int hth_m_reg_read(int ch, int offset);
 int hth_m_commit(int ch);
 int hth_m_commit_pending(int ch);         /* 1 while an accepted commit waits for a frame */
 
-int hth_m_enable(int ch);                 /* 1 accepted, 0 refused by the enable checks */
+int hth_m_enable(int ch);                 /* 1 accepted, 0 refused by the enable checks or admission */
 void hth_m_disable(int ch);               /* channel goes to draining */
 void hth_m_drained(int ch);               /* draining has ended, partitions released */
 void hth_m_restart(int ch);               /* CTRL.RESTART, taken by the next trace frame */
 int hth_m_status(int ch);                 /* STATUS bits 0 ENABLED .. 4 FIRED as the model sees them */
+
+/* Admission */
+
+/*
+ * A reservation write (RESERVE, PERIOD or QUANTUM). On an enabled channel it
+ * is checked by admission and stored only when admitted; on any other
+ * channel it is stored unchecked. Returns 1 when stored.
+ */
+int hth_m_resv_write(int ch, int offset, int value);
+
+/*
+ * A write of CTRL.COMMIT with the shadow words it commits. Returns 0 when
+ * accepted, 1 when the commit checks refuse it (CFG_ERR) and 2 when
+ * admission refuses it (ADM_REFUSED). On an enabled channel the decision is
+ * queued and taken by the hth_m_commit that the frame side makes for it.
+ */
+int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg, int pre, int post);
+
+int hth_m_refusal(int ch);   /* cause of the channel's last refused request: 0, 1 CFG_ERR, 2 ADM_REFUSED */
+int hth_m_adm_admitted(void); /* 1 when the current state passes admission */
+int hth_m_adm_used(void);     /* ADM_USED, engine cycles reserved per window */
+int hth_m_adm_beats(void);    /* ADM_BEATS, output beats reserved per window */
+int hth_m_adm_reasons(void);  /* rules the current state breaks, bit mask, see hth_model.c */
+int hth_m_adm_cost(int ch);   /* charged cost c of a counted channel */
+int hth_m_adm_bound(int ch);  /* service bound B of a reserved channel */
+int hth_m_adm_latency(int ch); /* latency bound L of a reserved channel */
+
+/* A trial mix outside the model state, to draw admissible configurations */
+void hth_m_mix_clear(void);
+void hth_m_mix_set(int ch, int log2n, int raw, int log2p, int hop, int arm, int pre, int granules,
+                   int reserve, int period);
+void hth_m_mix_drop(int ch);
+int hth_m_mix_eval(void);     /* 1 when admitted */
+int hth_m_mix_reasons(void);
+int hth_m_mix_first(void);    /* first channel that breaks a rule, -1 for none */
+int hth_m_mix_used(void);
+int hth_m_mix_beats(void);
+int hth_m_mix_cost(int ch);
+int hth_m_mix_bound(int ch);
+int hth_m_mix_latency(int ch);
 
 /* Frames and records */
 

@@ -77,11 +77,11 @@ static void load_input(int log2n) {
 }
 
 /*
- * Plain O(N^2) DFT of x[n]/4, the rounded stage-1 input on the scale of
- * p[n]/65536. The input rounding is checked bit for bit on its own, so the
- * error bound covers the stages only.
+ * Plain O(N^2) DFT of p[n]/65536, or with rounded set of x[n]/4, the
+ * rounded stage-1 input on the same scale. The input rounding is checked
+ * bit for bit on its own, so the error bound covers the stages only.
  */
-static void plain_dft(int log2n) {
+static void plain_dft(int log2n, int rounded) {
   static double cosine[NMAX];
   static double sine[NMAX];
   int n_points = 1 << log2n;
@@ -95,8 +95,8 @@ static void plain_dft(int log2n) {
     double sum_im = 0.0;
     for (n = 0; n < n_points; n++) {
       int index = (int)(((int64_t)n * k) % n_points);
-      double re = (double)round_even_div(in_re[n], 14) / 4.0;
-      double im = (double)round_even_div(in_im[n], 14) / 4.0;
+      double re = rounded ? (double)round_even_div(in_re[n], 14) / 4.0 : in_re[n] / 65536.0;
+      double im = rounded ? (double)round_even_div(in_im[n], 14) / 4.0 : in_im[n] / 65536.0;
       sum_re += re * cosine[index] + im * sine[index];
       sum_im += im * cosine[index] - re * sine[index];
     }
@@ -168,7 +168,7 @@ static void compare_dft(int log2n, const char *what) {
   int worst_bin = 0;
   int k;
 
-  plain_dft(log2n);
+  plain_dft(log2n, 1);
   for (k = 0; k < n_points; k++) {
     double dr = hth_m_fft_re(k) * scale - ref_re[k];
     double di = hth_m_fft_im(k) * scale - ref_im[k];
@@ -609,7 +609,11 @@ static void test_trigger(void) {
   hth_m_reg_write(ch, 0x14, 0x00100000 | tr_base);
   hth_m_reg_write(ch, 0x1C, 0x00040008);
   set_channel(ch, 6, 64, 3, 1);
-  CHECK(hth_m_commit(ch) && hth_m_enable(ch), "setup refused");
+
+  /* An armed enable needs room for the capture header */
+  CHECK(hth_m_commit(ch) && !hth_m_enable(ch), "armed enable without a capture window accepted");
+  hth_m_reg_write(ch, 0x24, 64);
+  CHECK(hth_m_enable(ch), "setup refused");
 
   /* No point above a full mask */
   feed_tone(ch, 64, 8, 20000);
@@ -676,6 +680,8 @@ static void test_raw(void) {
   hth_m_reset();
   for (k = 0; k < 512; k++) hth_m_table_write(2, k, 40000 + k);
   set_channel(ch, 10 | 1 << 4 | 2 << 8, 1024, 0x3 | 2 << 8 | 4 << 12, 1);
+  CHECK(!hth_m_commit(ch), "armed raw commit accepted");
+  set_channel(ch, 10 | 1 << 4 | 2 << 8, 1024, 0x3 | 2 << 8 | 4 << 12, 0);
   CHECK(hth_m_commit(ch), "commit refused");
   feed_tone(ch, 1024, 100, -30000);
   CHECK(hth_m_frame_run(ch, 77, -2, 1) == 1, "no raw record");
@@ -735,6 +741,81 @@ static void test_checks(void) {
   CHECK(!hth_m_enable(ch), "enable while draining accepted");
 }
 
+/*
+ * Admission on mixes whose figures were worked out by hand from the rules
+ * of Admission in the interface specification.
+ */
+static void test_admission(void) {
+  /* 4096-point trace, P = 1024, HOP 2048 at a sample a cycle */
+  hth_m_mix_clear();
+  hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 11, 32, 2048);
+  CHECK(hth_m_mix_eval(), "80 MS/s trace in 11 granules refused, rules 0x%x", hth_m_mix_reasons());
+  CHECK(hth_m_mix_cost(0) == 3200, "cost %d, expected 3200", hth_m_mix_cost(0));
+  CHECK(hth_m_mix_used() == 102400 && hth_m_mix_beats() == 4224, "A %d Q %d, expected 102400 and 4224",
+        hth_m_mix_used(), hth_m_mix_beats());
+  CHECK(hth_m_mix_bound(0) == 640 && hth_m_mix_latency(0) == 5208, "B %d L %d, expected 640 and 5208",
+        hth_m_mix_bound(0), hth_m_mix_latency(0));
+  hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 10, 32, 2048);
+  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x20, "10 granules: rules 0x%x, expected 0x20",
+        hth_m_mix_reasons());
+  hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 11, 31, 2048);
+  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x4, "31 frames of 2048 cycles: rules 0x%x",
+        hth_m_mix_reasons());
+  hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 11, 32, 0);
+  CHECK(!hth_m_mix_eval() && (hth_m_mix_reasons() & 0x4), "PERIOD 0 admitted");
+
+  /* The same as raw bins: over both engine and beat limits */
+  hth_m_mix_set(0, 12, 1, 12, 2048, 0, 0, 64, 32, 2048);
+  CHECK(!hth_m_mix_eval() && (hth_m_mix_reasons() & 3) == 3, "80 MS/s raw: rules 0x%x, expected 0x3 set",
+        hth_m_mix_reasons());
+  CHECK(hth_m_mix_cost(0) == 4736 && hth_m_mix_used() == 151552 && hth_m_mix_beats() == 65664,
+        "raw: c %d A %d Q %d", hth_m_mix_cost(0), hth_m_mix_used(), hth_m_mix_beats());
+
+  /* A 64-point channel lowers N_min and raises the cost of a raw neighbour */
+  hth_m_mix_clear();
+  hth_m_mix_set(0, 12, 1, 12, 4096, 0, 0, 16, 8, 32768);
+  hth_m_mix_set(1, 6, 0, 3, 64, 0, 0, 1, 0, 0);
+  hth_m_mix_eval();
+  CHECK(hth_m_mix_cost(0) == 3200 + 2048 - 8 && hth_m_mix_cost(1) == 104, "costs %d and %d",
+        hth_m_mix_cost(0), hth_m_mix_cost(1));
+
+  /* Unreserved channels only: always admitted, nothing used */
+  hth_m_mix_clear();
+  hth_m_mix_set(3, 12, 1, 12, 1024, 0, 0, 8, 0, 0);
+  hth_m_mix_set(4, 6, 0, 3, 16, 0, 0, 1, 0, 7);
+  CHECK(hth_m_mix_eval() && hth_m_mix_used() == 0 && hth_m_mix_beats() == 0, "unreserved mix: rules 0x%x",
+        hth_m_mix_reasons());
+
+  /* Model state: a refused reservation keeps the old value */
+  hth_m_reset();
+  hth_m_reg_write(1, 0x10, 0x0B00);
+  hth_m_reg_write(1, 0x14, 0x04000000);
+  hth_m_reg_write(1, 0x1C, 0x00020010);
+  set_channel(1, 12, 2048, 10, 0);
+  CHECK(hth_m_commit(1), "4096-point commit refused");
+  CHECK(hth_m_resv_write(1, 0x28, 32) && hth_m_resv_write(1, 0x2C, 2048), "write to a disabled channel refused");
+  CHECK(hth_m_enable(1) && hth_m_refusal(1) == 0, "80 MS/s enable refused");
+  CHECK(hth_m_adm_used() == 102400 && hth_m_adm_beats() == 4224, "ADM_USED %d ADM_BEATS %d",
+        hth_m_adm_used(), hth_m_adm_beats());
+  CHECK(!hth_m_resv_write(1, 0x28, 31) && hth_m_refusal(1) == 2, "RESERVE 31 admitted");
+  CHECK(hth_m_reg_read(1, 0x28) == 32, "refused RESERVE stored");
+  CHECK(hth_m_resv_write(1, 0x30, 9999) && hth_m_reg_read(1, 0x30) == 9999, "QUANTUM refused");
+  CHECK(hth_m_commit_request(1, 12 | 1 << 4, 2048, 10, 0, 0, 0) == 2, "raw commit not refused by admission");
+  CHECK(hth_m_commit_request(1, 12, 1024, 10, 0, 0, 0) == 0, "HOP 1024 commit refused");
+  CHECK(hth_m_commit_request(1, 12, 4096, 10, 0, 0, 0) == 2, "HOP 4096 commit not refused by admission");
+  CHECK(hth_m_commit_request(1, 12, 2048, 9, 0, 0, 0) == 0, "P 512 commit refused");
+  CHECK(hth_m_commit_request(1, 12, 8192, 9, 0, 0, 0) == 1, "HOP past N not refused by the commit checks");
+  CHECK(hth_m_adm_beats() == 32 * 68, "ADM_BEATS %d after P 512", hth_m_adm_beats());
+
+  /* The frame side takes the five decisions in order */
+  CHECK(!hth_m_commit(1) && hth_m_commit(1) && !hth_m_commit(1) && hth_m_commit(1) && !hth_m_commit(1),
+        "queued decisions not taken in order by the frame side");
+  hth_m_disable(1);
+  CHECK(hth_m_adm_used() == 102400, "draining channel not counted");
+  hth_m_drained(1);
+  CHECK(hth_m_adm_used() == 0 && hth_m_adm_beats() == 0, "drained channel still counted");
+}
+
 /* Multitone SQNR of the model, in dB */
 static int read_hex(const char *path, uint32_t *words, int count) {
   FILE *file = fopen(path, "r");
@@ -787,7 +868,7 @@ double hth_mt_sqnr(const char *cases) {
     in_im[n] = (int16_t)(samples[n] & 0xFFFF) * w;
   }
   hth_m_frame_run(0, 0, 0, 0);
-  plain_dft(12);
+  plain_dft(12, 0);
 
   scale = ldexp(1.0, hth_m_frame_bexp(0));
   for (k = 0; k < SQNR_POINTS; k++) {
@@ -817,6 +898,7 @@ static const group_t groups[] = {
     {"mask and trigger", test_trigger},
     {"raw records", test_raw},
     {"commit and enable checks", test_checks},
+    {"admission", test_admission},
 };
 
 int hth_mt_count(void) { return (int)(sizeof(groups) / sizeof(groups[0])); }
