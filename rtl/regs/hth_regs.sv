@@ -2,6 +2,7 @@
 
 module hth_regs
   import hth_pkg::*;
+  import hth_regs_pkg::*;
 (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
@@ -47,54 +48,20 @@ module hth_regs
     output logic                                         o_irq
 );
 
-  localparam int unsigned EVT_W = 11;
   localparam int unsigned RING_END_W = AXI_ADDR_W + 6;
-  localparam int unsigned NUM_CNT = 10;
-  localparam int unsigned EV_CFG_ERR = 6;
+  localparam int unsigned ACCESS_CYCLES_MAX = 160;
+  localparam int unsigned PLAIN_CYCLES_MAX = 32;
   localparam int unsigned QUIET_CYCLES = 8;
-  localparam int unsigned QUIET_W = 4;
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4852_5441;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
-
-  // Channel register offsets
-  localparam logic [7:0] OFF_CTRL = 8'h00;
-  localparam logic [7:0] OFF_STATUS = 8'h04;
-  localparam logic [7:0] OFF_EVENTS = 8'h08;
-  localparam logic [7:0] OFF_IRQ_EN = 8'h0C;
-  localparam logic [7:0] OFF_FS_PART = 8'h10;
-  localparam logic [7:0] OFF_TR_PART = 8'h14;
-  localparam logic [7:0] OFF_RING_BASE = 8'h18;
-  localparam logic [7:0] OFF_RING_CFG = 8'h1C;
-  localparam logic [7:0] OFF_CAP_BASE = 8'h20;
-  localparam logic [7:0] OFF_CAP_SIZE = 8'h24;
-  localparam logic [7:0] OFF_RESERVE = 8'h28;
-  localparam logic [7:0] OFF_PERIOD = 8'h2C;
-  localparam logic [7:0] OFF_QUANTUM = 8'h30;
-  localparam logic [7:0] OFF_SHADOW = 8'h40;
-  localparam logic [7:0] OFF_COMMITTED = 8'h80;
-  localparam logic [7:0] OFF_COUNTERS = 8'hC0;
-  localparam logic [7:0] OFF_PROD_IDX = 8'hE0;
-  localparam logic [7:0] OFF_CONS_IDX = 8'hE4;
-  localparam logic [7:0] OFF_CAPTURES = 8'hE8;
-  localparam logic [7:0] OFF_CAP_SKIPS = 8'hEC;
-
-  // Global register offsets
-  localparam logic [7:0] OFF_ID = 8'h00;
-  localparam logic [7:0] OFF_VERSION = 8'h04;
-  localparam logic [7:0] OFF_CH_STATE = 8'h08;
-  localparam logic [7:0] OFF_IRQ_STATUS = 8'h0C;
-  localparam logic [7:0] OFF_ADM_USED = 8'h10;
-  localparam logic [7:0] OFF_ADM_LIMIT = 8'h14;
-  localparam logic [7:0] OFF_ADM_BEATS = 8'h18;
-  localparam logic [7:0] OFF_COST = 8'h20;
 
   typedef enum logic [2:0] {
     ACC_IDLE  = 3'd0,
     ACC_MUX   = 3'd1,
     ACC_CHECK = 3'd2,
-    ACC_EXEC  = 3'd3,
-    ACC_TABLE = 3'd4,
-    ACC_DONE  = 3'd5
+    ACC_ADMIT = 3'd3,
+    ACC_WAIT  = 3'd4,
+    ACC_EXEC  = 3'd5,
+    ACC_TABLE = 3'd6,
+    ACC_DONE  = 3'd7
   } acc_state_e;
 
   typedef enum logic [2:0] {
@@ -105,108 +72,9 @@ module hth_regs
     REGION_MASK    = 3'd4
   } region_e;
 
-  // Pack the shadowed fields into their register words
-  function automatic logic [APB_DATA_W-1:0] shadow_word(input shadow_cfg_t cfg,
-                                                        input logic [2:0] idx);
-    logic [APB_DATA_W-1:0] word;
-    word = '0;
-    case (idx)
-      3'd0: begin
-        word[3:0]   = cfg.log2n;
-        word[4]     = cfg.out_raw;
-        word[9:8]   = cfg.win_table;
-        word[21:16] = cfg.win_base;
-      end
-      3'd1: word[12:0] = cfg.hop;
-      3'd2: begin
-        word[3:0]   = cfg.log2p;
-        word[5:4]   = cfg.det_mode;
-        word[10:8]  = cfg.trace_mode;
-        word[15:12] = cfg.avg_shift;
-      end
-      3'd3: word[0] = cfg.arm;
-      3'd4: word[14:0] = cfg.pre;
-      3'd5: word[15:0] = cfg.post;
-      default: word = '0;
-    endcase
-    return word;
-  endfunction
-
-  // Unpack one shadowed register word into the set
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic shadow_cfg_t shadow_merge(input shadow_cfg_t cfg, input logic [2:0] idx,
-                                               input logic [APB_DATA_W-1:0] word);
-    shadow_cfg_t result;
-    result = cfg;
-    case (idx)
-      3'd0: begin
-        result.log2n     = word[3:0];
-        result.out_raw   = word[4];
-        result.win_table = word[9:8];
-        result.win_base  = word[21:16];
-      end
-      3'd1:    result.hop = word[12:0];
-      3'd2: begin
-        result.log2p      = word[3:0];
-        result.det_mode   = det_mode_e'(word[5:4]);
-        result.trace_mode = trace_mode_e'(word[10:8]);
-        result.avg_shift  = word[15:12];
-      end
-      3'd3:    result.arm = word[0];
-      3'd4:    result.pre = word[14:0];
-      3'd5:    result.post = word[15:0];
-      default: result = cfg;
-    endcase
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Pack the static and reservation fields into their register words
-  function automatic logic [APB_DATA_W-1:0] static_word(
-      input static_cfg_t cfg, input resv_cfg_t resv, input logic [7:0] offset);
-    logic [APB_DATA_W-1:0] word;
-    word = '0;
-    case (offset)
-      OFF_FS_PART: begin
-        word[5:0]  = cfg.fs_base;
-        word[14:8] = cfg.fs_count;
-      end
-      OFF_TR_PART: begin
-        word[12:0]  = cfg.tr_base;
-        word[29:16] = cfg.tr_size;
-      end
-      OFF_RING_BASE: word = cfg.ring_base;
-      OFF_RING_CFG: begin
-        word[4:0]   = cfg.slot_log2;
-        word[31:16] = cfg.slot_count;
-      end
-      OFF_CAP_BASE: word = cfg.cap_base;
-      OFF_CAP_SIZE: word = cfg.cap_size;
-      OFF_RESERVE: word[10:0] = resv.frames;
-      OFF_PERIOD: word[19:0] = resv.period;
-      OFF_QUANTUM: word[15:0] = resv.quantum;
-      default: word = '0;
-    endcase
-    return word;
-  endfunction
-
-  // Charged engine cost of a trace frame and of a raw frame
-  function automatic logic [APB_DATA_W-1:0] cost_word(input logic [LOG2N_W-1:0] log2n);
-    logic [APB_DATA_W-1:0] word;
-    logic [    COST_W-1:0] trace_cost;
-    trace_cost  = cost_of(log2n);
-    word        = '0;
-    word[12:0]  = trace_cost;
-    word[28:16] = trace_cost + COST_W'((3 << log2n) >> 3);
-    return word;
-  endfunction
-
   // Configuration registers
   logic        [    NUM_CH-1:0]                                 enable_r;
   logic        [    NUM_CH-1:0]                                 pending_r;
-  logic        [    NUM_CH-1:0]                                 draining_r;
-  logic        [    NUM_CH-1:0][   QUIET_W-1:0]                 quiet_r;
-  logic        [    NUM_CH-1:0]                                 drain_end;
   logic        [    NUM_CH-1:0][     EVT_W-1:0]                 irq_en_r;
   static_cfg_t [    NUM_CH-1:0]                                 static_r;
   resv_cfg_t   [    NUM_CH-1:0]                                 resv_r;
@@ -217,6 +85,9 @@ module hth_regs
   logic        [    NUM_CH-1:0]                                 ch_reset_r;
   logic        [    NUM_CH-1:0]                                 rearm_r;
   logic                                                         irq_r;
+  logic        [    NUM_CH-1:0]                                 draining;
+  logic        [    NUM_CH-1:0]                                 disable_now;
+  logic        [    NUM_CH-1:0][    GCNT_W-1:0]                 fs_count;
 
   // Events and counters
   logic        [    NUM_CH-1:0][     EVT_W-1:0]                 events;
@@ -247,6 +118,7 @@ module hth_regs
   static_cfg_t                                                  chk_static_r;
   shadow_cfg_t                                                  chk_cfg_r;
   logic                                                         chk_free_r;
+  logic                                                         chk_changes_r;
   logic        [RING_END_W-1:0]                                 chk_ring_span_r;
   logic        [    NUM_CH-1:0]                                 chk_coef_busy_r;
   logic                                                         cfg_ok;
@@ -255,6 +127,25 @@ module hth_regs
   logic                                                         cfg_ok_r;
   logic                                                         fit_ok_r;
   logic                                                         static_ok_r;
+
+  // Decisions on the latched access
+  logic                                                         ctrl_write;
+  logic                                                         en_bit;
+  logic                                                         commit_bit;
+  logic                                                         cfg_refuse;
+  logic                                                         adm_need;
+  adm_kind_e                                                    adm_kind;
+  logic        [APB_DATA_W-1:0]                                 merged;
+  resv_cfg_t                                                    resv_new;
+  logic                                                         adm_start;
+  logic                                                         adm_ran_r;
+  adm_kind_e                                                    adm_kind_r;
+  logic                                                         adm_busy;
+  logic                                                         adm_done;
+  logic                                                         adm_admit;
+  logic                                                         adm_refuse;
+  logic        [ ADM_SUM_W-1:0]                                 adm_used;
+  logic        [ ADM_SUM_W-1:0]                                 adm_beats;
 
   // Decode the latched address
   always_comb begin
@@ -274,7 +165,7 @@ module hth_regs
     entry_en = {strb_r[3] && strb_r[2], strb_r[1] && strb_r[0]};
   end
 
-  // Step an access through decode, checks and execution
+  // Step an access through decode, checks, admission and execution
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= ACC_IDLE;
@@ -285,10 +176,13 @@ module hth_regs
       addr_r       <= '0;
       wdata_r      <= '0;
       strb_r       <= '0;
+      adm_ran_r    <= 1'b0;
+      adm_kind_r   <= ADM_SUMS;
     end else begin
       pready_r <= 1'b0;
       case (state_r)
         ACC_IDLE: begin
+          adm_ran_r <= 1'b0;
           if (i_psel && i_penable) begin
             state_r <= ACC_MUX;
             write_r <= i_pwrite;
@@ -298,7 +192,17 @@ module hth_regs
           end
         end
         ACC_MUX:   state_r <= ACC_CHECK;
-        ACC_CHECK: state_r <= ACC_EXEC;
+        ACC_CHECK: state_r <= ACC_ADMIT;
+        ACC_ADMIT: begin
+          adm_ran_r  <= adm_need;
+          adm_kind_r <= adm_kind;
+          state_r    <= adm_need ? ACC_WAIT : ACC_EXEC;
+        end
+        ACC_WAIT: begin
+          if (adm_done) begin
+            state_r <= ACC_EXEC;
+          end
+        end
         ACC_EXEC: begin
           if (write_r && entry_en != '0 && region == REGION_TABLE && chk_coef_busy_r == '0) begin
             coef_valid_r <= 1'b1;
@@ -336,6 +240,11 @@ module hth_regs
       end else begin
         chk_cfg_r <= shadow_r[acc_ch];
       end
+      chk_changes_r <= (shadow_r[acc_ch].log2n != committed_r[acc_ch].log2n) ||
+          (shadow_r[acc_ch].hop != committed_r[acc_ch].hop) ||
+          (shadow_r[acc_ch].out_raw != committed_r[acc_ch].out_raw) ||
+          (shadow_r[acc_ch].log2p != committed_r[acc_ch].log2p) ||
+          (shadow_r[acc_ch].arm != committed_r[acc_ch].arm);
       chk_free_r <= 1'b1;
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
         logic [GCNT_W:0] fs_lo_a;
@@ -354,14 +263,14 @@ module hth_regs
         tr_hi_a = tr_lo_a + (TPSZ_W + 1)'(static_r[acc_ch].tr_size);
         tr_lo_b = (TPSZ_W + 1)'(static_r[ch].tr_base);
         tr_hi_b = tr_lo_b + (TPSZ_W + 1)'(static_r[ch].tr_size);
-        if (32'(acc_ch) != ch && (enable_r[ch] || draining_r[ch]) &&
+        if (32'(acc_ch) != ch && (enable_r[ch] || draining[ch]) &&
             (((fs_lo_a < fs_hi_b) && (fs_lo_b < fs_hi_a)) ||
              ((tr_lo_a < tr_hi_b) && (tr_lo_b < tr_hi_a)))) begin
           chk_free_r <= 1'b0;
         end
       end
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        chk_coef_busy_r[ch] <= (enable_r[ch] || draining_r[ch]) &&
+        chk_coef_busy_r[ch] <= (enable_r[ch] || draining[ch]) &&
             (window_uses(committed_r[ch], addr_r[13:12], addr_r[11:2], entry_en) ||
              (pending_r[ch] && window_uses(shadow_r[ch], addr_r[13:12], addr_r[11:2], entry_en)));
       end
@@ -405,12 +314,97 @@ module hth_regs
     end
   end
 
+  // Decide a CTRL write from the checks
+  always_comb begin
+    ctrl_write = write_r && (region == REGION_CHANNEL) && (acc_off == OFF_CTRL) && strb_r[0];
+    en_bit     = wdata_r[0];
+    commit_bit = wdata_r[1];
+    cfg_refuse = 1'b0;
+    if (commit_bit && !cfg_ok_r) cfg_refuse = 1'b1;
+    if (commit_bit && enable_r[acc_ch] && en_bit && !fit_ok_r) cfg_refuse = 1'b1;
+    if (en_bit && !enable_r[acc_ch] && !(cfg_ok_r && fit_ok_r && static_ok_r)) cfg_refuse = 1'b1;
+    if (en_bit && draining[acc_ch]) cfg_refuse = 1'b1;
+  end
+
+  // Choose the admission check the access needs
+  always_comb begin
+    merged = (static_word(static_r[acc_ch], resv_r[acc_ch], acc_off) & ~bytemask) |
+        (wdata_r & bytemask);
+    resv_new = resv_merge(resv_r[acc_ch], acc_off, merged);
+    adm_need = 1'b0;
+    adm_kind = ADM_SUMS;
+    if (!write_r) begin
+      adm_need = (region == REGION_GLOBAL) &&
+          ((acc_off == OFF_ADM_USED) || (acc_off == OFF_ADM_BEATS));
+    end else if (region == REGION_CHANNEL) begin
+      if ((acc_off == OFF_RESERVE || acc_off == OFF_PERIOD || acc_off == OFF_QUANTUM) &&
+          enable_r[acc_ch]) begin
+        adm_need = 1'b1;
+        adm_kind = ADM_RESV;
+      end else if (ctrl_write && !cfg_refuse && en_bit && !enable_r[acc_ch]) begin
+        adm_need = 1'b1;
+        adm_kind = ADM_ENABLE;
+      end else if (ctrl_write && !cfg_refuse && en_bit && commit_bit && chk_changes_r) begin
+        adm_need = 1'b1;
+        adm_kind = ADM_COMMIT;
+      end
+    end
+  end
+
+  assign adm_start  = (state_r == ACC_ADMIT) && adm_need;
+  assign adm_refuse = adm_ran_r && (adm_kind_r != ADM_SUMS) && !adm_admit;
+
+  hth_regs_adm u_adm (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (adm_start),
+      .i_kind         (adm_kind),
+      .i_target       (acc_ch),
+      .i_target_shadow(commit_bit),
+      .i_resv_new     (resv_new),
+      .i_counted      (enable_r | draining),
+      .i_pending      (pending_r),
+      .i_committed    (committed_r),
+      .i_shadow       (shadow_r),
+      .i_resv         (resv_r),
+      .i_fs_count     (fs_count),
+      .o_busy         (adm_busy),
+      .o_done         (adm_done),
+      .o_admit        (adm_admit),
+      .o_used         (adm_used),
+      .o_beats        (adm_beats)
+  );
+
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      fs_count[ch] = static_r[ch].fs_count;
+    end
+  end
+
+  // Start draining on the disable that the access executes
+  always_comb begin
+    disable_now = '0;
+    if (state_r == ACC_EXEC && ctrl_write && !cfg_refuse && !adm_refuse && !en_bit &&
+        enable_r[acc_ch]) begin
+      disable_now[acc_ch] = 1'b1;
+    end
+  end
+
+  hth_regs_drain #(
+      .QUIET_CYCLES(QUIET_CYCLES)
+  ) u_drain (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_disable (disable_now),
+      .i_ch_busy (i_ch_busy),
+      .o_draining(draining)
+  );
+
   // Execute the access on the channel registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_r   <= '0;
       pending_r  <= '0;
-      draining_r <= '0;
       irq_en_r   <= '0;
       static_r   <= '0;
       resv_r     <= '0;
@@ -434,13 +428,6 @@ module hth_regs
       local_set  <= '0;
       clear_evt  <= '0;
       clear_cnt  <= '0;
-
-      // End draining once the channel has been quiet long enough
-      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        if (drain_end[ch]) begin
-          draining_r[ch] <= 1'b0;
-        end
-      end
 
       // Take a commit at the intake's frame start
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -479,6 +466,9 @@ module hth_regs
             if (!channel_mapped(acc_off)) begin
               pslverr_r <= 1'b1;
               prdata_r  <= '0;
+            end else if (write_r && adm_refuse) begin
+              pslverr_r <= 1'b1;
+              local_set[acc_ch][EV_ADM_REFUSED] <= 1'b1;
             end else if (write_r) begin
               channel_write();
             end
@@ -488,31 +478,6 @@ module hth_regs
     end
   end
 
-  function automatic shadow_cfg_t shadow_reset();
-    shadow_cfg_t cfg;
-    cfg       = '0;
-    cfg.log2n = 4'(LOG2N_MIN);
-    cfg.hop   = HOP_W'(64);
-    cfg.log2p = 4'(LOG2P_MIN);
-    return cfg;
-  endfunction
-
-  function automatic logic global_mapped(input logic [7:0] offset);
-    return (offset <= OFF_ADM_BEATS) ||
-        ((offset >= OFF_COST) && (offset <= OFF_COST + 8'(4 * (LOG2N_MAX - LOG2N_MIN))));
-  endfunction
-
-  function automatic logic channel_mapped(input logic [7:0] offset);
-    return (offset <= OFF_QUANTUM) || ((offset >= OFF_SHADOW) && (offset <= OFF_SHADOW + 8'h14)) ||
-        ((offset >= OFF_COMMITTED) && (offset <= OFF_COMMITTED + 8'h14)) ||
-        ((offset >= OFF_COUNTERS) && (offset <= OFF_CAP_SKIPS));
-  endfunction
-
-  // Counters sit at 0xC0 to 0xDC and, after the ring indices, at 0xE8 and 0xEC
-  function automatic logic [3:0] counter_index(input logic [7:0] offset);
-    return (offset >= OFF_CAPTURES) ? (4'd8 + 4'(offset[2])) : 4'(offset[4:2]);
-  endfunction
-
   // Read any mapped register of the latched address
   function automatic logic [APB_DATA_W-1:0] read_word();
     logic [APB_DATA_W-1:0] word;
@@ -521,11 +486,11 @@ module hth_regs
       case (acc_off)
         OFF_ID:         word = ID_VALUE;
         OFF_VERSION:    word = VERSION_VALUE;
-        OFF_CH_STATE:   word[2*NUM_CH-1:0] = {draining_r, enable_r};
+        OFF_CH_STATE:   word[2*NUM_CH-1:0] = {draining, enable_r};
         OFF_IRQ_STATUS: word[NUM_CH-1:0] = irq_status;
-        OFF_ADM_USED:   word = '0;
+        OFF_ADM_USED:   word[ADM_SUM_W-1:0] = adm_used;
         OFF_ADM_LIMIT:  word = APB_DATA_W'(ADMIT_LIMIT);
-        OFF_ADM_BEATS:  word = '0;
+        OFF_ADM_BEATS:  word[ADM_SUM_W-1:0] = adm_beats;
         default: begin
           if (acc_off >= OFF_COST) begin
             word = cost_word(LOG2N_W'(acc_off[7:2] - OFF_COST[7:2]) + LOG2N_W'(LOG2N_MIN));
@@ -540,7 +505,7 @@ module hth_regs
         end
         OFF_STATUS: begin
           word[0] = enable_r[acc_ch];
-          word[1] = draining_r[acc_ch];
+          word[1] = draining[acc_ch];
           word[2] = pending_r[acc_ch];
           word[3] = enable_r[acc_ch] && committed_r[acc_ch].arm && !i_fired[acc_ch];
           word[4] = i_fired[acc_ch];
@@ -568,133 +533,69 @@ module hth_regs
 
   // Write one channel register, refusing what the rules forbid
   task automatic channel_write();
-    logic [APB_DATA_W-1:0] merged;
-    logic                  enabled;
-    logic                  en_bit;
-    logic                  commit_bit;
-    logic                  refuse;
+    logic enabled;
     enabled = enable_r[acc_ch];
     case (acc_off)
       OFF_CTRL: begin
-        if (strb_r[0]) begin
-          en_bit     = wdata_r[0];
-          commit_bit = wdata_r[1];
-          refuse     = 1'b0;
-          if (commit_bit && !cfg_ok_r) refuse = 1'b1;
-          if (commit_bit && enabled && en_bit && !fit_ok_r) refuse = 1'b1;
-          if (en_bit && !enabled && !(cfg_ok_r && fit_ok_r && static_ok_r)) refuse = 1'b1;
-          if (en_bit && draining_r[acc_ch]) refuse = 1'b1;
-          if (refuse) begin
-            pslverr_r <= 1'b1;
-            local_set[acc_ch][EV_CFG_ERR] <= 1'b1;
-          end else begin
-            enable_r[acc_ch] <= en_bit;
-            if (enabled && !en_bit) begin
-              draining_r[acc_ch] <= 1'b1;
-            end
-            if (en_bit && !enabled) begin
-              ch_reset_r[acc_ch] <= 1'b1;
-              rearm_r[acc_ch]    <= 1'b1;
-              clear_cnt[acc_ch]  <= 1'b1;
-              cons_r[acc_ch]     <= '0;
-            end
-            // A commit, or one left pending at a disable, applies at once on a disabled channel
-            if ((commit_bit || pending_r[acc_ch]) && !(enabled && en_bit)) begin
-              committed_r[acc_ch] <= shadow_r[acc_ch];
-              pending_r[acc_ch]   <= 1'b0;
-              rearm_r[acc_ch]     <= 1'b1;
-            end else if (commit_bit) begin
-              pending_r[acc_ch] <= 1'b1;
-            end
-            if (wdata_r[2]) begin
-              restart_r[acc_ch] <= 1'b1;
-            end
+        if (ctrl_write && cfg_refuse) begin
+          pslverr_r <= 1'b1;
+          local_set[acc_ch][EV_CFG_ERR] <= 1'b1;
+        end else if (ctrl_write) begin
+          enable_r[acc_ch] <= en_bit;
+          if (en_bit && !enabled) begin
+            ch_reset_r[acc_ch] <= 1'b1;
+            rearm_r[acc_ch]    <= 1'b1;
+            clear_cnt[acc_ch]  <= 1'b1;
+            cons_r[acc_ch]     <= '0;
+          end
+          // A commit, or one left pending at a disable, applies at once on a disabled channel
+          if ((commit_bit || pending_r[acc_ch]) && !(enabled && en_bit)) begin
+            committed_r[acc_ch] <= shadow_r[acc_ch];
+            pending_r[acc_ch]   <= 1'b0;
+            rearm_r[acc_ch]     <= 1'b1;
+          end else if (commit_bit) begin
+            pending_r[acc_ch] <= 1'b1;
+          end
+          if (wdata_r[2]) begin
+            restart_r[acc_ch] <= 1'b1;
           end
         end
       end
       OFF_EVENTS: clear_evt[acc_ch] <= EVT_W'(wdata_r & bytemask);
-      OFF_IRQ_EN: begin
-        merged = (APB_DATA_W'(irq_en_r[acc_ch]) & ~bytemask) | (wdata_r & bytemask);
-        irq_en_r[acc_ch] <= merged[EVT_W-1:0];
-      end
+      OFF_IRQ_EN:
+      irq_en_r[acc_ch] <= EVT_W'((APB_DATA_W'(irq_en_r[acc_ch]) & ~bytemask) |
+                                             (wdata_r & bytemask));
       OFF_CONS_IDX: begin
-        merged = (APB_DATA_W'(cons_r[acc_ch]) & ~bytemask) | (wdata_r & bytemask);
-        cons_r[acc_ch] <= merged[RING_IDX_W-1:0];
+        cons_r[acc_ch] <= RING_IDX_W'((APB_DATA_W'(cons_r[acc_ch]) & ~bytemask) |
+                                      (wdata_r & bytemask));
       end
       OFF_FS_PART, OFF_TR_PART, OFF_RING_BASE, OFF_RING_CFG, OFF_CAP_BASE, OFF_CAP_SIZE: begin
-        if (enabled || draining_r[acc_ch]) begin
+        if (enabled || draining[acc_ch]) begin
           pslverr_r <= 1'b1;
-          local_set[acc_ch][EV_CFG_ERR] <= draining_r[acc_ch];
+          local_set[acc_ch][EV_CFG_ERR] <= draining[acc_ch];
         end else begin
-          merged = (static_word(static_r[acc_ch], resv_r[acc_ch], acc_off) & ~bytemask) |
-              (wdata_r & bytemask);
           static_r[acc_ch] <= static_merge(static_r[acc_ch], acc_off, merged);
         end
       end
-      OFF_RESERVE, OFF_PERIOD, OFF_QUANTUM: begin
-        merged = (static_word(static_r[acc_ch], resv_r[acc_ch], acc_off) & ~bytemask) |
-            (wdata_r & bytemask);
-        resv_r[acc_ch] <= resv_merge(resv_r[acc_ch], acc_off, merged);
-      end
+      OFF_RESERVE, OFF_PERIOD, OFF_QUANTUM: resv_r[acc_ch] <= resv_new;
       default: begin
         if (acc_off >= OFF_SHADOW && acc_off < OFF_COMMITTED) begin
           if (pending_r[acc_ch]) begin
             pslverr_r <= 1'b1;
           end else begin
-            merged = (shadow_word(shadow_r[acc_ch], acc_off[4:2]) & ~bytemask) |
-                (wdata_r & bytemask);
-            shadow_r[acc_ch] <= shadow_merge(shadow_r[acc_ch], acc_off[4:2], merged);
+            shadow_r[acc_ch] <= shadow_merge(
+                shadow_r[acc_ch],
+                acc_off[4:2],
+                (shadow_word(
+                    shadow_r[acc_ch], acc_off[4:2]) & ~bytemask) | (wdata_r & bytemask)
+            );
           end
         end
       end
     endcase
   endtask
 
-  function automatic static_cfg_t static_merge(input static_cfg_t cfg, input logic [7:0] offset,
-                                               input logic [APB_DATA_W-1:0] word);
-    static_cfg_t result;
-    result = cfg;
-    case (offset)
-      OFF_FS_PART: begin
-        result.fs_base  = word[5:0];
-        result.fs_count = word[14:8];
-      end
-      OFF_TR_PART: begin
-        result.tr_base = word[12:0];
-        result.tr_size = word[29:16];
-      end
-      OFF_RING_BASE: result.ring_base = word;
-      OFF_RING_CFG: begin
-        result.slot_log2  = word[4:0];
-        result.slot_count = word[31:16];
-      end
-      OFF_CAP_BASE: result.cap_base = word;
-      OFF_CAP_SIZE: result.cap_size = word;
-      default: result = cfg;
-    endcase
-    return result;
-  endfunction
-
-  // Only the low bits of a reservation word are fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic resv_cfg_t resv_merge(input resv_cfg_t cfg, input logic [7:0] offset,
-                                           input logic [APB_DATA_W-1:0] word);
-    resv_cfg_t result;
-    result = cfg;
-    case (offset)
-      OFF_RESERVE: result.frames = word[10:0];
-      OFF_PERIOD:  result.period = word[19:0];
-      OFF_QUANTUM: result.quantum = word[15:0];
-      default:     result = cfg;
-    endcase
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  hth_regs_evt #(
-      .EVT_W  (EVT_W),
-      .NUM_CNT(NUM_CNT)
-  ) u_evt (
+  hth_regs_evt u_evt (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_intake_evt(i_intake_evt),
@@ -708,27 +609,6 @@ module hth_regs
       .o_events    (events),
       .o_counters  (counters)
   );
-
-  // Count quiet cycles of each draining channel
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      quiet_r <= '0;
-    end else begin
-      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        if (!draining_r[ch] || i_ch_busy[ch]) begin
-          quiet_r[ch] <= '0;
-        end else if (!drain_end[ch]) begin
-          quiet_r[ch] <= quiet_r[ch] + QUIET_W'(1);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      drain_end[ch] = draining_r[ch] && !i_ch_busy[ch] && (quiet_r[ch] == QUIET_W'(QUIET_CYCLES - 1));
-    end
-  end
 
   // Interrupt
   always_comb begin
@@ -798,6 +678,20 @@ module hth_regs
   a_pready_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready)
   else $error("hth_regs: PREADY held for two cycles");
+  a_access_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ACC_IDLE && i_psel && i_penable |-> ##[1:ACCESS_CYCLES_MAX] o_pready)
+  else $error("hth_regs: access not completed within %0d cycles", ACCESS_CYCLES_MAX);
+  a_plain_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ACC_ADMIT && !adm_need |-> ##[1:PLAIN_CYCLES_MAX] o_pready)
+  else $error("hth_regs: access without a check not completed within %0d cycles", PLAIN_CYCLES_MAX);
+  a_admit_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) adm_busy |-> state_r == ACC_WAIT)
+  else $error("hth_regs: admission engine busy outside a checked access");
+  a_drain_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (draining & enable_r) == '0)
+  else $error("hth_regs: channel both enabled and draining");
 `endif
 
 endmodule

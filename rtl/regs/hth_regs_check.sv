@@ -5,7 +5,6 @@ module hth_regs_check
 #(
     parameter int unsigned RING_END_W = AXI_ADDR_W + 6
 ) (
-    // The capture size and the trigger fields take no part in these checks
     /* verilator lint_off UNUSEDSIGNAL */
     input  static_cfg_t                  i_static,
     input  shadow_cfg_t                  i_cfg,
@@ -24,6 +23,8 @@ module hth_regs_check
   logic [      GCNT_W:0] fs_end;
   logic [      TPSZ_W:0] tr_end;
   logic [RING_END_W-1:0] ring_end;
+  logic [          17:0] cap_words;
+  logic [          31:0] cap_bytes;
 
   // Sizes of the configured frame and trace
   always_comb begin
@@ -38,6 +39,12 @@ module hth_regs_check
     slot_bytes = (i_static.slot_log2 <= 5'd20) ? (32'd1 << i_static.slot_log2) : 32'd0;
   end
 
+  // Capture record of PRE + POST samples, four to a beat, behind its header
+  always_comb begin
+    cap_words = (18'(i_cfg.pre) + 18'(i_cfg.post) + 18'd3) >> 2;
+    cap_bytes = 32'(HDR_BYTES) + (32'(cap_words) << 4);
+  end
+
   // Shadow or committed set on its own
   always_comb begin
     o_cfg_ok = (i_cfg.log2n >= 4'(LOG2N_MIN)) && (i_cfg.log2n <= 4'(LOG2N_MAX)) &&
@@ -45,11 +52,12 @@ module hth_regs_check
         (i_cfg.log2p >= 4'(LOG2P_MIN)) && (i_cfg.log2p <= i_cfg.log2n) &&
         (i_cfg.det_mode <= DET_AVERAGE) && (i_cfg.trace_mode <= TRACE_MIN) &&
         ((i_cfg.trace_mode != TRACE_BLOCK) || (i_cfg.avg_shift <= 4'd8)) &&
-        (win_end <= 13'(WIN_ENTRIES));
+        (win_end <= 13'(WIN_ENTRIES)) && !(i_cfg.arm && i_cfg.out_raw);
   end
 
-  // Record fits a slot and the trace fits its partition
-  assign o_fit_ok = (32'(record_bytes) <= slot_bytes) && (i_static.tr_size >= TPSZ_W'(p_points));
+  // Record fits a slot, the trace its partition and an armed capture its window
+  assign o_fit_ok = (32'(record_bytes) <= slot_bytes) && (i_static.tr_size >= TPSZ_W'(p_points)) &&
+      (!i_cfg.arm || (cap_bytes <= i_static.cap_size));
 
   // Static fields checked on enable
   always_comb begin

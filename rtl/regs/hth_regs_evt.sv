@@ -2,10 +2,8 @@
 
 module hth_regs_evt
   import hth_pkg::*;
-#(
-    parameter int unsigned EVT_W   = 11,
-    parameter int unsigned NUM_CNT = 10
-) (
+  import hth_regs_pkg::*;
+(
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
     input  ch_evt_t [NUM_CH-1:0]                              i_intake_evt,
@@ -22,29 +20,6 @@ module hth_regs_evt
 
   localparam int unsigned INC_W = 5;
 
-  // Event bit positions
-  localparam int unsigned EV_REC_DONE = 0;
-  localparam int unsigned EV_TRIGGER = 1;
-  localparam int unsigned EV_CAP_DONE = 2;
-  localparam int unsigned EV_FRAME_DROP = 3;
-  localparam int unsigned EV_SAMPLE_DROP = 4;
-  localparam int unsigned EV_REC_DROP = 5;
-  localparam int unsigned EV_CFG_ERR = 6;
-  localparam int unsigned EV_AXI_ERR = 7;
-  localparam int unsigned EV_CAP_SKIPPED = 9;
-  localparam int unsigned EV_DISCARD = 10;
-
-  // Counter positions
-  localparam int unsigned CNT_DISCARDS = 0;
-  localparam int unsigned CNT_SAMPLE_DROPS = 1;
-  localparam int unsigned CNT_FRAME_DROPS = 2;
-  localparam int unsigned CNT_RECORD_DROPS = 3;
-  localparam int unsigned CNT_AXI_ERRORS = 4;
-  localparam int unsigned CNT_RECORDS = 5;
-  localparam int unsigned CNT_TRIGGERS = 6;
-  localparam int unsigned CNT_FRAMES = 7;
-  localparam int unsigned CNT_CAPTURES = 8;
-  localparam int unsigned CNT_CAP_SKIPS = 9;
   localparam int unsigned NUM_UNITS = 5;
 
   ch_evt_t [NUM_CH-1:0][NUM_UNITS-1:0]                 unit_evt;

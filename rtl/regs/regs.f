@@ -1,3 +1,6 @@
+rtl/regs/hth_regs_pkg.sv
 rtl/regs/hth_regs_check.sv
 rtl/regs/hth_regs_evt.sv
+rtl/regs/hth_regs_adm.sv
+rtl/regs/hth_regs_drain.sv
 rtl/regs/hth_regs.sv

@@ -93,10 +93,11 @@ module tb_regs;
   int unsigned        errors = 0;
   int unsigned        cycle = 0;
   int unsigned        max_access = 0;
+  int unsigned        max_checked = 0;
   int unsigned        checks = 0;
-  int unsigned        rearm_seen     [NUM_CH];
-  int unsigned        ch_reset_seen  [NUM_CH];
-  int unsigned        restart_seen   [NUM_CH];
+  int unsigned        rearm_seen      [NUM_CH];
+  int unsigned        ch_reset_seen   [NUM_CH];
+  int unsigned        restart_seen    [NUM_CH];
   int unsigned        coef_seen = 0;
   int unsigned        mask_seen = 0;
   coef_wr_t           coef_last;
@@ -141,6 +142,12 @@ module tb_regs;
     if (got !== want) fail($sformatf("%s: got 0x%08h, expected 0x%08h", what, got, want));
   endtask
 
+  function automatic bit may_check(input bit write, input logic [15:0] addr);
+    if (!write) return addr == 16'h0010 || addr == 16'h0018;
+    return addr[15:12] == 4'h1 && (addr[7:0] == 8'h00 || addr[7:0] == 8'h28 ||
+                                   addr[7:0] == 8'h2C || addr[7:0] == 8'h30);
+  endfunction
+
   // One APB transfer
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rd, output logic err);
@@ -158,9 +165,15 @@ module tb_regs;
     do begin
       @(posedge clk);
       waited++;
-    end while (!pready && waited < 64);
-    if (waited > max_access) max_access = waited;
-    if (waited > 32) fail($sformatf("access to 0x%04h took %0d cycles", addr, waited));
+    end while (!pready && waited < 200);
+    // Enables, commits, reservation writes and the admission sums may run the admission check
+    if (may_check(write, addr)) begin
+      if (waited > max_checked) max_checked = waited;
+      if (waited > 160) fail($sformatf("checked access to 0x%04h took %0d cycles", addr, waited));
+    end else begin
+      if (waited > max_access) max_access = waited;
+      if (waited > 32) fail($sformatf("access to 0x%04h took %0d cycles", addr, waited));
+    end
     rd  = prdata;
     err = pslverr;
     psel <= 1'b0;
@@ -318,6 +331,7 @@ module tb_regs;
     wr(CH0 + 16'h44, 32'd64);
     wr(CH0 + 16'h28, 32'hFFFF_FFFF);
     rd_expect(CH0 + 16'h28, 32'h7FF);
+    wr(CH0 + 16'h28, 32'h0);
 
     $display("regs: refused enable");
     wr(CH0 + 16'h10, 32'h0000_0000);
@@ -588,8 +602,10 @@ module tb_regs;
     expect_eq("restart pulse", restart_seen[0] - mark, 1);
     rd_expect(CH0 + 16'h00, 32'h1);
 
-    $display("regs: %0d checks, longest access %0d cycles", checks, max_access);
+    $display("regs: %0d checks, longest access %0d cycles, longest checked access %0d cycles",
+             checks, max_access, max_checked);
     $display("RESULT regs_access_max %0d cycles (target <= 32)", max_access);
+    $display("RESULT regs_checked_access_max %0d cycles (target <= 160)", max_checked);
     if (errors == 0) $display("TEST PASSED regs: %0d checks", checks);
     else $display("TEST FAILED regs: %0d errors", errors);
     $finish;

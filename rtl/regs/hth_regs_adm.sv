@@ -1,0 +1,497 @@
+// Admission engine
+
+module hth_regs_adm
+  import hth_pkg::*;
+  import hth_regs_pkg::*;
+(
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_start,
+    input  adm_kind_e                               i_kind,
+    input  logic        [     CH_W-1:0]             i_target,
+    input  logic                                    i_target_shadow,
+    input  resv_cfg_t                               i_resv_new,
+    input  logic        [   NUM_CH-1:0]             i_counted,
+    input  logic        [   NUM_CH-1:0]             i_pending,
+    input  shadow_cfg_t [   NUM_CH-1:0]             i_committed,
+    input  shadow_cfg_t [   NUM_CH-1:0]             i_shadow,
+    input  resv_cfg_t   [   NUM_CH-1:0]             i_resv,
+    input  logic        [   NUM_CH-1:0][GCNT_W-1:0] i_fs_count,
+    output logic                                    o_busy,
+    output logic                                    o_done,
+    output logic                                    o_admit,
+    output logic        [ADM_SUM_W-1:0]             o_used,
+    output logic        [ADM_SUM_W-1:0]             o_beats
+);
+
+  localparam int unsigned N_W = LOG2N_MAX + 1;
+  localparam int unsigned UNLOAD_W = LOG2N_MAX;
+  localparam int unsigned BEAT_W = 12;
+  localparam int unsigned OP_A_W = PERIOD_W;
+  localparam int unsigned OP_B_W = 23;
+  localparam int unsigned PROD_W = OP_A_W + OP_B_W;
+  localparam int unsigned A_W = 27;
+  localparam int unsigned Q_W = 25;
+  localparam int unsigned C_W = 16;
+  localparam int unsigned B_W = 22;
+  localparam int unsigned SLACK_W = 18;
+  localparam int unsigned LCONST_W = 15;
+  localparam int unsigned TCONST_W = 13;
+  localparam int unsigned CH_INTERVAL = 7;
+  localparam int unsigned BOUND_PHASES = 9;
+  localparam int unsigned SUM_PHASES = 4;
+  localparam int unsigned STEP_W = 7;
+  localparam int unsigned LATENCY_SLACK = 4000;
+  localparam int unsigned QUEUE_PERIODS = 63;
+  localparam int unsigned CHECK_CYCLES_MAX = 80;
+
+  typedef enum logic [2:0] {
+    ADM_IDLE  = 3'd0,
+    ADM_MIN   = 3'd1,
+    ADM_SUM   = 3'd2,
+    ADM_BOUND = 3'd3,
+    ADM_END   = 3'd4
+  } adm_state_e;
+
+  // One channel of the state under test
+  typedef struct packed {
+    logic                counted;
+    logic [LOG2N_W-1:0]  log2n;
+    logic                out_raw;
+    logic [LOG2P_W-1:0]  log2p;
+    logic [HOP_W-1:0]    hop;
+    logic                arm;
+    logic [14:0]         pre;
+    logic [RESV_W-1:0]   frames;
+    logic [PERIOD_W-1:0] period;
+    logic [GCNT_W-1:0]   fs_count;
+  } adm_ch_t;
+
+  // Terms of one channel that do not depend on the sums
+  typedef struct packed {
+    logic                      counted;
+    logic                      reserved;
+    logic [COST_W-1:0]         cost;
+    logic [BEAT_W-1:0]         beats;
+    logic [COST_W-1:0]         own_wait;
+    logic [LCONST_W-1:0]       lat_const;
+    logic [TCONST_W-1:0]       hold_const;
+    logic signed [SLACK_W-1:0] slack;
+    logic [RESV_W-1:0]         frames;
+    logic [PERIOD_W-1:0]       period;
+    logic [HOP_W-1:0]          hop;
+  } adm_term_t;
+
+  adm_state_e                    state_r;
+  adm_kind_e                     kind_r;
+  logic       [        CH_W-1:0] target_r;
+  logic                          target_shadow_r;
+  resv_cfg_t                     resv_new_r;
+  logic       [      NUM_CH-1:0] counted_r;
+  logic       [      STEP_W-1:0] step_r;
+  logic       [             2:0] phase_r;
+  logic       [          CH_W:0] chan_r;
+  logic       [        CH_W-1:0] sel_ch;
+  logic                          sel_go;
+  logic       [  SUM_PHASES-1:0] sum_tok_r;
+  logic       [BOUND_PHASES-1:0] bound_tok_r;
+
+  adm_ch_t    [      NUM_CH-1:0] cand;
+  logic       [     LOG2N_W-1:0] nmin;
+  logic       [    UNLOAD_W-1:0] nmin8_r;
+  adm_ch_t                       sel_r;
+  adm_term_t                     term_nxt;
+  adm_term_t                     term_r;
+
+  // Multipliers and their operands
+  logic       [      OP_A_W-1:0] op0_a_r;
+  logic       [      OP_B_W-1:0] op0_b_r;
+  logic       [      OP_A_W-1:0] op1_a_r;
+  logic       [      OP_B_W-1:0] op1_b_r;
+  logic       [      PROD_W-1:0] prod0_r;
+  logic       [      PROD_W-1:0] prod1_r;
+
+  // Sums and their pipeline tags
+  logic                          ops_counted_r;
+  logic                          ops_reserved_r;
+  logic       [      COST_W-1:0] ops_cost_r;
+  logic       [      BEAT_W-1:0] ops_beats_r;
+  logic                          prod_counted_r;
+  logic                          prod_reserved_r;
+  logic       [      COST_W-1:0] prod_cost_r;
+  logic       [      BEAT_W-1:0] prod_beats_r;
+  logic       [         A_W-1:0] sum_a_r;
+  logic       [         Q_W-1:0] sum_q_r;
+  logic       [         C_W-1:0] sum_c_r;
+  logic       [      COST_W-1:0] cost_max_r;
+  logic       [      BEAT_W-1:0] beats_max_r;
+
+  // Bounds of the channel in flight
+  logic       [   ADM_SUM_W-1:0] others;
+  logic       [         B_W-1:0] bound_r;
+  logic       [         B_W-1:0] ceil_term;
+  logic       [       B_W+1-1:0] latency;
+  logic       [       B_W+1-1:0] hold_time;
+  logic                          fail_rate_r;
+  logic                          fail_bound_r;
+  logic                          bound_resv_r;
+  logic                          refuse_r;
+  logic                          admit_r;
+  logic                          done_r;
+  logic       [   ADM_SUM_W-1:0] used_r;
+  logic       [   ADM_SUM_W-1:0] beats_r;
+
+  // Build the state under test from the live registers
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      shadow_cfg_t cfg;
+      resv_cfg_t   resv;
+      logic        is_target;
+      logic        use_shadow;
+      is_target = (CH_W'(ch) == target_r);
+      // Others take their pending set, which is in force from their next frame
+      if (kind_r == ADM_SUMS) begin
+        use_shadow = 1'b0;
+      end else if (!is_target) begin
+        use_shadow = i_pending[ch];
+      end else begin
+        case (kind_r)
+          ADM_COMMIT: use_shadow = 1'b1;
+          ADM_ENABLE: use_shadow = target_shadow_r;
+          default:    use_shadow = i_pending[ch];
+        endcase
+      end
+      cfg = use_shadow ? i_shadow[ch] : i_committed[ch];
+      resv = (is_target && kind_r == ADM_RESV) ? resv_new_r : i_resv[ch];
+      cand[ch].counted = counted_r[ch];
+      cand[ch].log2n = (cfg.log2n > LOG2N_W'(LOG2N_MAX)) ? LOG2N_W'(LOG2N_MAX) : cfg.log2n;
+      cand[ch].out_raw = cfg.out_raw;
+      cand[ch].log2p = (cfg.log2p > LOG2P_W'(LOG2N_MAX)) ? LOG2P_W'(LOG2N_MAX) : cfg.log2p;
+      cand[ch].hop = cfg.hop;
+      cand[ch].arm = cfg.arm;
+      cand[ch].pre = cfg.pre;
+      cand[ch].frames = resv.frames;
+      cand[ch].period = resv.period;
+      cand[ch].fs_count = i_fs_count[ch];
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Find the smallest counted frame size
+  always_comb begin
+    nmin = LOG2N_W'(LOG2N_MAX);
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      if (cand[ch].counted && cand[ch].log2n < nmin) begin
+        nmin = cand[ch].log2n;
+      end
+    end
+  end
+
+  // Step the passes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r     <= ADM_IDLE;
+      step_r      <= '0;
+      phase_r     <= '0;
+      chan_r      <= '0;
+      sum_tok_r   <= '0;
+      bound_tok_r <= '0;
+      done_r      <= 1'b0;
+    end else begin
+      done_r      <= 1'b0;
+      sum_tok_r   <= {sum_tok_r[SUM_PHASES-2:0], 1'b0};
+      bound_tok_r <= {bound_tok_r[BOUND_PHASES-2:0], 1'b0};
+      case (state_r)
+        ADM_IDLE: begin
+          if (i_start) begin
+            state_r <= ADM_MIN;
+          end
+        end
+        ADM_MIN: begin
+          state_r <= ADM_SUM;
+          step_r  <= '0;
+          phase_r <= '0;
+          chan_r  <= '0;
+        end
+        ADM_SUM: begin
+          step_r       <= step_r + STEP_W'(1);
+          sum_tok_r[0] <= (step_r < STEP_W'(NUM_CH));
+          if (step_r == STEP_W'(NUM_CH + SUM_PHASES - 1)) begin
+            step_r  <= '0;
+            state_r <= (kind_r == ADM_SUMS) ? ADM_END : ADM_BOUND;
+          end
+        end
+        ADM_BOUND: begin
+          step_r         <= step_r + STEP_W'(1);
+          bound_tok_r[0] <= sel_go;
+          if (phase_r == 3'(CH_INTERVAL - 1)) begin
+            phase_r <= '0;
+            chan_r  <= chan_r + 1'b1;
+          end else begin
+            phase_r <= phase_r + 3'd1;
+          end
+          if (step_r == STEP_W'(CH_INTERVAL * (NUM_CH - 1) + BOUND_PHASES)) begin
+            state_r <= ADM_END;
+          end
+        end
+        default: begin
+          done_r  <= 1'b1;
+          state_r <= ADM_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Hold the request for the whole check
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kind_r          <= ADM_SUMS;
+      target_r        <= '0;
+      target_shadow_r <= 1'b0;
+      resv_new_r      <= '0;
+      counted_r       <= '0;
+    end else if (state_r == ADM_IDLE && i_start) begin
+      kind_r          <= i_kind;
+      target_r        <= i_target;
+      target_shadow_r <= i_target_shadow;
+      resv_new_r      <= i_resv_new;
+      counted_r       <= i_counted;
+      if (i_kind == ADM_ENABLE) begin
+        counted_r[i_target] <= 1'b1;
+      end
+    end
+  end
+
+  // Select one channel a cycle in the sums pass and one every seven in the bounds pass
+  always_comb begin
+    sel_go = 1'b0;
+    sel_ch = '0;
+    if (state_r == ADM_SUM && step_r < STEP_W'(NUM_CH)) begin
+      sel_go = 1'b1;
+      sel_ch = CH_W'(step_r);
+    end else if (state_r == ADM_BOUND && chan_r < (CH_W + 1)'(NUM_CH)) begin
+      sel_go = (phase_r == '0);
+      sel_ch = chan_r[CH_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ADM_MIN) begin
+      nmin8_r <= UNLOAD_W'((N_W'(1) << nmin) >> 3);
+    end
+    if (sel_go) begin
+      sel_r <= cand[sel_ch];
+    end
+  end
+
+  // Derive the terms of the selected channel
+  always_comb begin
+    logic [     N_W-1:0] n_samples;
+    logic [UNLOAD_W-1:0] n8;
+    logic [UNLOAD_W-1:0] unload;
+    logic [UNLOAD_W-1:0] extra;
+    logic [         2:0] stage_count;
+    logic [     N_W-1:0] p_points;
+    logic [ SLACK_W-1:0] fs_samples;
+    n_samples         = N_W'(1) << sel_r.log2n;
+    n8                = UNLOAD_W'(n_samples >> 3);
+    unload            = sel_r.out_raw ? UNLOAD_W'(n_samples >> 1) : n8;
+    extra             = (unload > nmin8_r) ? (unload - nmin8_r) : '0;
+    stage_count       = stages_of(sel_r.log2n);
+    p_points          = N_W'(1) << sel_r.log2p;
+    fs_samples        = SLACK_W'(sel_r.fs_count) << 9;
+
+    term_nxt.counted  = sel_r.counted;
+    term_nxt.reserved = sel_r.counted && (sel_r.frames != '0);
+    term_nxt.cost     = cost_of(sel_r.log2n) + COST_W'(extra);
+    if (sel_r.out_raw) begin
+      term_nxt.beats = BEAT_W'(HDR_BEATS) + BEAT_W'(n_samples >> 1);
+    end else begin
+      term_nxt.beats = BEAT_W'(HDR_BEATS) + BEAT_W'(p_points >> 3);
+    end
+    // W = c + U - S N/8 reduces to 16 S + 32 + U plus the stage-2 wait term
+    term_nxt.own_wait = COST_W'({stage_count, 4'b0000}) + COST_W'(FRAME_SETUP) + COST_W'(extra) +
+        COST_W'(unload);
+    term_nxt.lat_const = LCONST_W'(term_nxt.cost) + LCONST_W'(unload) + LCONST_W'(64) +
+        LCONST_W'(3) * LCONST_W'(term_nxt.beats);
+    term_nxt.hold_const = TCONST_W'(n8) + TCONST_W'(32);
+    if (sel_r.arm) begin
+      term_nxt.hold_const = term_nxt.hold_const + TCONST_W'(term_nxt.cost) + TCONST_W'(unload) +
+          TCONST_W'(TRIG_LAT) + TCONST_W'(CAP_INTERVAL);
+    end
+    term_nxt.slack =
+        $signed(fs_samples - SLACK_W'(n_samples) - (sel_r.arm ? SLACK_W'(sel_r.pre) : '0));
+    term_nxt.frames = sel_r.frames;
+    term_nxt.period = sel_r.period;
+    term_nxt.hop = sel_r.hop;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sum_tok_r[0] || bound_tok_r[0]) begin
+      term_r <= term_nxt;
+    end
+  end
+
+  // Load the multiplier operands
+  always_comb begin
+    others = (sum_a_r - A_W'(prod0_r) > A_W'({ADM_SUM_W{1'b1}})) ? '1 :
+        ADM_SUM_W'(sum_a_r - A_W'(prod0_r));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sum_tok_r[1]) begin
+      op0_a_r <= OP_A_W'(term_r.frames);
+      op0_b_r <= OP_B_W'(term_r.cost);
+      op1_a_r <= OP_A_W'(term_r.frames);
+      op1_b_r <= OP_B_W'(term_r.beats);
+    end
+    if (bound_tok_r[1]) begin
+      op0_a_r <= OP_A_W'(term_r.frames);
+      op0_b_r <= OP_B_W'(term_r.cost);
+      op1_a_r <= OP_A_W'(term_r.frames);
+      op1_b_r <= OP_B_W'(term_r.period);
+    end
+    if (bound_tok_r[3]) begin
+      op0_a_r <= term_r.period;
+      op0_b_r <= OP_B_W'(others);
+    end
+    if (bound_tok_r[6]) begin
+      op0_a_r <= OP_A_W'(term_r.hop);
+      op0_b_r <= OP_B_W'(hold_time);
+      op1_a_r <= term_r.period;
+      op1_b_r <= term_r.slack[SLACK_W-1] ? '0 : OP_B_W'(term_r.slack);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    prod0_r <= op0_a_r * op0_b_r;
+    prod1_r <= op1_a_r * op1_b_r;
+  end
+
+  // Carry the tags of the sums pass beside the products
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ops_counted_r   <= 1'b0;
+      ops_reserved_r  <= 1'b0;
+      prod_counted_r  <= 1'b0;
+      prod_reserved_r <= 1'b0;
+    end else begin
+      ops_counted_r   <= sum_tok_r[1] && term_r.counted;
+      ops_reserved_r  <= sum_tok_r[1] && term_r.reserved;
+      prod_counted_r  <= ops_counted_r;
+      prod_reserved_r <= ops_reserved_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ops_cost_r   <= term_r.cost;
+    ops_beats_r  <= term_r.beats;
+    prod_cost_r  <= ops_cost_r;
+    prod_beats_r <= ops_beats_r;
+  end
+
+  // Add up the reserved work and the largest cost and record
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_a_r     <= '0;
+      sum_q_r     <= '0;
+      sum_c_r     <= '0;
+      cost_max_r  <= '0;
+      beats_max_r <= '0;
+    end else if (state_r == ADM_MIN) begin
+      sum_a_r     <= '0;
+      sum_q_r     <= '0;
+      sum_c_r     <= '0;
+      cost_max_r  <= '0;
+      beats_max_r <= '0;
+    end else if (sum_tok_r[3]) begin
+      if (prod_reserved_r) begin
+        sum_a_r <= sum_a_r + A_W'(prod0_r);
+        sum_q_r <= sum_q_r + Q_W'(prod1_r);
+        sum_c_r <= sum_c_r + C_W'(prod_cost_r);
+      end
+      if (prod_counted_r && prod_cost_r > cost_max_r) begin
+        cost_max_r <= prod_cost_r;
+      end
+      if (prod_counted_r && prod_beats_r > beats_max_r) begin
+        beats_max_r <= prod_beats_r;
+      end
+    end
+  end
+
+  // Service bound, latency and hold time of the channel in flight
+  always_comb begin
+    ceil_term = B_W'((prod0_r + PROD_W'(WINDOW_CYCLES - 1)) >> 16);
+    latency   = (B_W + 1)'(bound_r) + (B_W + 1)'(term_r.lat_const) +
+        (B_W + 1)'(3) * (B_W + 1)'(beats_max_r);
+    hold_time = (B_W + 1)'(bound_r) + (B_W + 1)'(term_r.hold_const);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (bound_tok_r[5]) begin
+      bound_r <= B_W'(term_r.own_wait) + B_W'(cost_max_r) + B_W'(sum_c_r) - B_W'(term_r.cost) +
+          ceil_term;
+    end
+  end
+
+  // Decide the channel and gather the refusals
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_rate_r  <= 1'b0;
+      fail_bound_r <= 1'b0;
+      bound_resv_r <= 1'b0;
+      refuse_r     <= 1'b0;
+    end else begin
+      if (state_r == ADM_MIN) begin
+        refuse_r <= 1'b0;
+      end
+      if (bound_tok_r[3]) begin
+        fail_rate_r <= (term_r.period == '0) || (prod1_r < PROD_W'(WINDOW_CYCLES));
+      end
+      if (bound_tok_r[6]) begin
+        bound_resv_r <= term_r.reserved;
+        fail_bound_r <= (latency > (B_W + 1)'(2 * term_r.period) + (B_W + 1)'(LATENCY_SLACK)) ||
+            (32'(bound_r) > QUEUE_PERIODS * 32'(term_r.period)) || term_r.slack[SLACK_W-1];
+      end
+      if (bound_tok_r[BOUND_PHASES-1] && bound_resv_r) begin
+        if (fail_rate_r || fail_bound_r || (prod0_r > prod1_r)) begin
+          refuse_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Report the decision and the sums
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      admit_r <= 1'b0;
+      used_r  <= '0;
+      beats_r <= '0;
+    end else if (state_r == ADM_END) begin
+      admit_r <= !refuse_r && (sum_a_r <= A_W'(ADMIT_LIMIT)) && (sum_q_r <= Q_W'(BEATS_LIMIT));
+      used_r  <= (sum_a_r > A_W'({ADM_SUM_W{1'b1}})) ? '1 : ADM_SUM_W'(sum_a_r);
+      beats_r <= (sum_q_r > Q_W'({ADM_SUM_W{1'b1}})) ? '1 : ADM_SUM_W'(sum_q_r);
+    end
+  end
+
+  assign o_busy  = (state_r != ADM_IDLE);
+  assign o_done  = done_r;
+  assign o_admit = admit_r;
+  assign o_used  = used_r;
+  assign o_beats = beats_r;
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ADM_IDLE)
+  else $error("hth_regs_adm: start while a check runs");
+  a_check_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> ##[1:CHECK_CYCLES_MAX] o_done)
+  else $error("hth_regs_adm: check did not finish within %0d cycles", CHECK_CYCLES_MAX);
+  a_two_channels_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(bound_tok_r) <= 2)
+  else $error("hth_regs_adm: more than two channels in the bounds pipeline");
+`endif
+
+endmodule

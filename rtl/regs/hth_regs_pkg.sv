@@ -1,0 +1,245 @@
+// Register map of the APB slave
+
+package hth_regs_pkg;
+  import hth_pkg::*;
+
+  localparam int unsigned EVT_W = 11;
+  localparam int unsigned NUM_CNT = 10;
+
+  // Event bits
+  localparam int unsigned EV_REC_DONE = 0;
+  localparam int unsigned EV_TRIGGER = 1;
+  localparam int unsigned EV_CAP_DONE = 2;
+  localparam int unsigned EV_FRAME_DROP = 3;
+  localparam int unsigned EV_SAMPLE_DROP = 4;
+  localparam int unsigned EV_REC_DROP = 5;
+  localparam int unsigned EV_CFG_ERR = 6;
+  localparam int unsigned EV_AXI_ERR = 7;
+  localparam int unsigned EV_ADM_REFUSED = 8;
+  localparam int unsigned EV_CAP_SKIPPED = 9;
+  localparam int unsigned EV_DISCARD = 10;
+
+  // Counter positions
+  localparam int unsigned CNT_DISCARDS = 0;
+  localparam int unsigned CNT_SAMPLE_DROPS = 1;
+  localparam int unsigned CNT_FRAME_DROPS = 2;
+  localparam int unsigned CNT_RECORD_DROPS = 3;
+  localparam int unsigned CNT_AXI_ERRORS = 4;
+  localparam int unsigned CNT_RECORDS = 5;
+  localparam int unsigned CNT_TRIGGERS = 6;
+  localparam int unsigned CNT_FRAMES = 7;
+  localparam int unsigned CNT_CAPTURES = 8;
+  localparam int unsigned CNT_CAP_SKIPS = 9;
+
+  // Channel register offsets
+  localparam logic [7:0] OFF_CTRL = 8'h00;
+  localparam logic [7:0] OFF_STATUS = 8'h04;
+  localparam logic [7:0] OFF_EVENTS = 8'h08;
+  localparam logic [7:0] OFF_IRQ_EN = 8'h0C;
+  localparam logic [7:0] OFF_FS_PART = 8'h10;
+  localparam logic [7:0] OFF_TR_PART = 8'h14;
+  localparam logic [7:0] OFF_RING_BASE = 8'h18;
+  localparam logic [7:0] OFF_RING_CFG = 8'h1C;
+  localparam logic [7:0] OFF_CAP_BASE = 8'h20;
+  localparam logic [7:0] OFF_CAP_SIZE = 8'h24;
+  localparam logic [7:0] OFF_RESERVE = 8'h28;
+  localparam logic [7:0] OFF_PERIOD = 8'h2C;
+  localparam logic [7:0] OFF_QUANTUM = 8'h30;
+  localparam logic [7:0] OFF_SHADOW = 8'h40;
+  localparam logic [7:0] OFF_SHADOW_LAST = 8'h54;
+  localparam logic [7:0] OFF_COMMITTED = 8'h80;
+  localparam logic [7:0] OFF_COMMITTED_LAST = 8'h94;
+  localparam logic [7:0] OFF_COUNTERS = 8'hC0;
+  localparam logic [7:0] OFF_PROD_IDX = 8'hE0;
+  localparam logic [7:0] OFF_CONS_IDX = 8'hE4;
+  localparam logic [7:0] OFF_CAPTURES = 8'hE8;
+  localparam logic [7:0] OFF_CAP_SKIPS = 8'hEC;
+
+  // Global register offsets
+  localparam logic [7:0] OFF_ID = 8'h00;
+  localparam logic [7:0] OFF_VERSION = 8'h04;
+  localparam logic [7:0] OFF_CH_STATE = 8'h08;
+  localparam logic [7:0] OFF_IRQ_STATUS = 8'h0C;
+  localparam logic [7:0] OFF_ADM_USED = 8'h10;
+  localparam logic [7:0] OFF_ADM_LIMIT = 8'h14;
+  localparam logic [7:0] OFF_ADM_BEATS = 8'h18;
+  localparam logic [7:0] OFF_COST = 8'h20;
+  localparam logic [7:0] OFF_COST_LAST = 8'h38;
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4852_5441;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+
+  // Admission
+  localparam int unsigned ADM_SUM_W = 17;
+  localparam int unsigned BEATS_LIMIT = 58982;
+
+  typedef enum logic [1:0] {
+    ADM_SUMS   = 2'd0,
+    ADM_RESV   = 2'd1,
+    ADM_ENABLE = 2'd2,
+    ADM_COMMIT = 2'd3
+  } adm_kind_e;
+
+  // Reset value of a shadow or committed set
+  function automatic shadow_cfg_t shadow_reset();
+    shadow_cfg_t cfg;
+    cfg       = '0;
+    cfg.log2n = 4'(LOG2N_MIN);
+    cfg.hop   = HOP_W'(64);
+    cfg.log2p = 4'(LOG2P_MIN);
+    return cfg;
+  endfunction
+
+  // Pack the shadowed fields into their register words
+  function automatic logic [APB_DATA_W-1:0] shadow_word(input shadow_cfg_t cfg,
+                                                        input logic [2:0] idx);
+    logic [APB_DATA_W-1:0] word;
+    word = '0;
+    case (idx)
+      3'd0: begin
+        word[3:0]   = cfg.log2n;
+        word[4]     = cfg.out_raw;
+        word[9:8]   = cfg.win_table;
+        word[21:16] = cfg.win_base;
+      end
+      3'd1: word[12:0] = cfg.hop;
+      3'd2: begin
+        word[3:0]   = cfg.log2p;
+        word[5:4]   = cfg.det_mode;
+        word[10:8]  = cfg.trace_mode;
+        word[15:12] = cfg.avg_shift;
+      end
+      3'd3: word[0] = cfg.arm;
+      3'd4: word[14:0] = cfg.pre;
+      3'd5: word[15:0] = cfg.post;
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  // Unpack one shadowed register word into the set
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic shadow_cfg_t shadow_merge(input shadow_cfg_t cfg, input logic [2:0] idx,
+                                               input logic [APB_DATA_W-1:0] word);
+    shadow_cfg_t result;
+    result = cfg;
+    case (idx)
+      3'd0: begin
+        result.log2n     = word[3:0];
+        result.out_raw   = word[4];
+        result.win_table = word[9:8];
+        result.win_base  = word[21:16];
+      end
+      3'd1:    result.hop = word[12:0];
+      3'd2: begin
+        result.log2p      = word[3:0];
+        result.det_mode   = det_mode_e'(word[5:4]);
+        result.trace_mode = trace_mode_e'(word[10:8]);
+        result.avg_shift  = word[15:12];
+      end
+      3'd3:    result.arm = word[0];
+      3'd4:    result.pre = word[14:0];
+      3'd5:    result.post = word[15:0];
+      default: result = cfg;
+    endcase
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pack the static and reservation fields into their register words
+  function automatic logic [APB_DATA_W-1:0] static_word(
+      input static_cfg_t cfg, input resv_cfg_t resv, input logic [7:0] offset);
+    logic [APB_DATA_W-1:0] word;
+    word = '0;
+    case (offset)
+      OFF_FS_PART: begin
+        word[5:0]  = cfg.fs_base;
+        word[14:8] = cfg.fs_count;
+      end
+      OFF_TR_PART: begin
+        word[12:0]  = cfg.tr_base;
+        word[29:16] = cfg.tr_size;
+      end
+      OFF_RING_BASE: word = cfg.ring_base;
+      OFF_RING_CFG: begin
+        word[4:0]   = cfg.slot_log2;
+        word[31:16] = cfg.slot_count;
+      end
+      OFF_CAP_BASE: word = cfg.cap_base;
+      OFF_CAP_SIZE: word = cfg.cap_size;
+      OFF_RESERVE: word[10:0] = resv.frames;
+      OFF_PERIOD: word[19:0] = resv.period;
+      OFF_QUANTUM: word[15:0] = resv.quantum;
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  function automatic static_cfg_t static_merge(input static_cfg_t cfg, input logic [7:0] offset,
+                                               input logic [APB_DATA_W-1:0] word);
+    static_cfg_t result;
+    result = cfg;
+    case (offset)
+      OFF_FS_PART: begin
+        result.fs_base  = word[5:0];
+        result.fs_count = word[14:8];
+      end
+      OFF_TR_PART: begin
+        result.tr_base = word[12:0];
+        result.tr_size = word[29:16];
+      end
+      OFF_RING_BASE: result.ring_base = word;
+      OFF_RING_CFG: begin
+        result.slot_log2  = word[4:0];
+        result.slot_count = word[31:16];
+      end
+      OFF_CAP_BASE: result.cap_base = word;
+      OFF_CAP_SIZE: result.cap_size = word;
+      default: result = cfg;
+    endcase
+    return result;
+  endfunction
+
+  // Only the low bits of a reservation word are fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic resv_cfg_t resv_merge(input resv_cfg_t cfg, input logic [7:0] offset,
+                                           input logic [APB_DATA_W-1:0] word);
+    resv_cfg_t result;
+    result = cfg;
+    case (offset)
+      OFF_RESERVE: result.frames = word[10:0];
+      OFF_PERIOD:  result.period = word[19:0];
+      OFF_QUANTUM: result.quantum = word[15:0];
+      default:     result = cfg;
+    endcase
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Charged engine cost of a trace frame and of a raw frame
+  function automatic logic [APB_DATA_W-1:0] cost_word(input logic [LOG2N_W-1:0] log2n);
+    logic [APB_DATA_W-1:0] word;
+    logic [    COST_W-1:0] trace_cost;
+    trace_cost  = cost_of(log2n);
+    word        = '0;
+    word[12:0]  = trace_cost;
+    word[28:16] = trace_cost + COST_W'((3 << log2n) >> 3);
+    return word;
+  endfunction
+
+  function automatic logic global_mapped(input logic [7:0] offset);
+    return (offset <= OFF_ADM_BEATS) || ((offset >= OFF_COST) && (offset <= OFF_COST_LAST));
+  endfunction
+
+  function automatic logic channel_mapped(input logic [7:0] offset);
+    return (offset <= OFF_QUANTUM) || ((offset >= OFF_SHADOW) && (offset <= OFF_SHADOW_LAST)) ||
+        ((offset >= OFF_COMMITTED) && (offset <= OFF_COMMITTED_LAST)) ||
+        ((offset >= OFF_COUNTERS) && (offset <= OFF_CAP_SKIPS));
+  endfunction
+
+  // Counters sit at 0xC0 to 0xDC and, after the ring indices, at 0xE8 and 0xEC
+  function automatic logic [3:0] counter_index(input logic [7:0] offset);
+    return (offset >= OFF_CAPTURES) ? (4'd8 + 4'(offset[2])) : 4'(offset[4:2]);
+  endfunction
+
+endpackage
