@@ -175,9 +175,13 @@ The fetched words wait in small FIFOs (ten words for quarters 0 and 2, six for
      - Lane ``2q+b`` holds sample ``n + b + q*N/4``
 
 Each engine multiplies 16 sample components by their coefficients in every
-cycle. The product is formed from the two coefficient bytes in one stage and
-summed in the next, so ``o_s1`` follows the frame store stream by three
-cycles.
+cycle. The product is formed from the two coefficient bytes in one stage. In
+the next stage the two parts are summed with 2^13, the sum is shifted right
+by 14 bits, and the lowest result bit is cleared when the 14 dropped bits are
+all zero. This is the rounding of the 32-bit product to the 18-bit stage-1
+input with ties to even. ``o_s1`` carries the eight rounded lanes as
+``cplx_t`` and follows the frame store stream by three cycles. An assertion
+checks that every component lies within plus or minus 131070.
 
 Verification
 ------------
@@ -194,10 +198,13 @@ Verification
        alignments and 200 random ones, with every pair compared with a
        reference memory
    * - ``make test-win_products``
-     - Every product of 80 frames of every size against the window formula,
-       after one entry of every pair has been rewritten by a single-entry
-       write, with full and single-entry table writes to unused entries
-       running alongside
+     - Every rounded stage-1 input of 80 frames of every size against the
+       window formula and a rounding written in the testbench, after one
+       entry of every pair has been rewritten by a single-entry write, with
+       full and single-entry table writes to unused entries running
+       alongside. Coefficients that are odd multiples of 2^13 meet odd
+       samples to force ties, and the test fails unless ties are rounded
+       both down and up.
    * - ``make test-in_frames``
      - Grid, odd hops, time stamps, sequence numbers, store contents and
        descriptor timing of every frame, commits with and without a grid
