@@ -17,7 +17,6 @@ module hth_fstore
     output fs_stream_t [NUM_ENG-1:0] o_stream,
     output rd_prog_t   [NUM_ENG-1:0] o_rd_prog,
 
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic    [NUM_CH-1:0]             i_enable,
     input logic    [NUM_CH-1:0][SCNT_W-1:0] i_wr_cnt,
     input ch_evt_t [NUM_CH-1:0]             i_intake_evt,
@@ -165,7 +164,59 @@ module hth_fstore
     end
   end
 
-  // Bank ports: owned banks read for their engine, the others take writes
+  // Banks that may take a write in the next cycle: every waiting entry and the new write
+  logic [FS_BANKS-1:0] wr_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_pending_r <= '0;
+    end else begin
+      for (int b = 0; b < FS_BANKS; b++) begin
+        wr_pending_r[b] <= i_wr_valid && (i_wr.waddr[BANK_W-1:0] == BANK_W'(b));
+        for (int i = 0; i < WB_DEPTH; i++) begin
+          if (wb_valid_r[i] && (wb_r[i].bank == BANK_W'(b))) begin
+            wr_pending_r[b] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Capture reader
+  logic                 cap_rd_valid;
+  logic [   BANK_W-1:0] cap_rd_bank;
+  logic [   BANK_W-1:0] cap_rd_bank_r;
+  logic [    ROW_W-1:0] cap_rd_row;
+  logic [FS_WORD_W-1:0] cap_rd_data;
+
+  hth_fstore_cap #(
+      .FS_ROW_W (ROW_W),
+      .FS_BANK_W(BANK_W)
+  ) u_cap (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_static_cfg(i_static_cfg),
+      .i_hand      (hand),
+      .i_wr_pending(wr_pending_r),
+      .i_enable    (i_enable),
+      .i_wr_cnt    (i_wr_cnt),
+      .i_intake_evt(i_intake_evt),
+      .i_job_valid (i_cap_job_valid),
+      .o_job_ready (o_cap_job_ready),
+      .i_job       (i_cap_job),
+      .o_hold_valid(o_cap_hold_valid),
+      .o_hold_cnt  (o_cap_hold_cnt),
+      .o_rd_valid  (cap_rd_valid),
+      .o_rd_bank   (cap_rd_bank),
+      .o_rd_row    (cap_rd_row),
+      .i_rd_data   (cap_rd_data),
+      .o_cap_valid (o_cap_valid),
+      .i_cap_ready (i_cap_ready),
+      .o_cap       (o_cap),
+      .o_evt       (o_evt)
+  );
+
+  // Bank ports: owned banks read for their engine, the others take writes or a capture read
   logic [FS_BANKS-1:0]                ram_en;
   logic [FS_BANKS-1:0]                ram_we;
   logic [FS_BANKS-1:0][    ROW_W-1:0] ram_addr;
@@ -180,6 +231,10 @@ module hth_fstore
       ram_addr[b]  = '0;
       ram_wdata[b] = '0;
       ram_wmask[b] = '0;
+      if (cap_rd_valid && (cap_rd_bank == BANK_W'(b))) begin
+        ram_en[b]   = 1'b1;
+        ram_addr[b] = cap_rd_row;
+      end
       for (int e = 0; e < NUM_ENG; e++) begin
         for (int s = 0; s < 2; s++) begin
           if (slot_valid[e][s] && (slot_bank[e][s] == BANK_W'(b))) begin
@@ -219,8 +274,11 @@ module hth_fstore
 
   // Return read data to the slot that asked for it
   always_ff @(posedge i_clk) begin
-    slot_bank_r <= slot_bank;
+    slot_bank_r   <= slot_bank;
+    cap_rd_bank_r <= cap_rd_bank;
   end
+
+  assign cap_rd_data = ram_rdata[cap_rd_bank_r];
 
   always_comb begin
     for (int e = 0; e < NUM_ENG; e++) begin
@@ -229,27 +287,6 @@ module hth_fstore
       end
     end
   end
-
-  // Skip every capture; the reader is not built yet
-  ch_evt_t [NUM_CH-1:0] evt_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      evt_r <= '0;
-    end else begin
-      evt_r <= '0;
-      if (i_cap_job_valid) begin
-        evt_r[i_cap_job.ch].cap_skipped <= 1'b1;
-      end
-    end
-  end
-
-  assign o_cap_job_ready  = 1'b1;
-  assign o_cap_hold_valid = '0;
-  assign o_cap_hold_cnt   = '0;
-  assign o_cap_valid      = 1'b0;
-  assign o_cap            = '0;
-  assign o_evt            = evt_r;
 
 `ifndef SYNTHESIS
   // Buffer bound and bank ownership
@@ -293,6 +330,10 @@ module hth_fstore
     a_write_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_we[b] |-> !(|readers))
     else $error("hth_fstore: bank %0d read and written together", b);
+    a_capture_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cap_rd_valid && (cap_rd_bank == BANK_W'(b)) |-> !ram_we[b] && !(|readers))
+    else $error("hth_fstore: capture read of bank %0d meets another access", b);
   end
 `endif
 

@@ -1,0 +1,568 @@
+// Frame store capture reader
+
+module hth_fstore_cap
+  import hth_pkg::*;
+#(
+    parameter int unsigned FS_ROW_W  = 9,
+    parameter int unsigned FS_BANK_W = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input static_cfg_t [NUM_CH-1:0] i_static_cfg,
+
+    // Wheel hand and banks that may take a write in this cycle
+    input logic [FS_BANK_W-1:0] i_hand,
+    input logic [ FS_BANKS-1:0] i_wr_pending,
+
+    input logic    [NUM_CH-1:0]             i_enable,
+    input logic    [NUM_CH-1:0][SCNT_W-1:0] i_wr_cnt,
+    input ch_evt_t [NUM_CH-1:0]             i_intake_evt,
+
+    input  logic     i_job_valid,
+    output logic     o_job_ready,
+    input  cap_job_t i_job,
+
+    output logic [NUM_CH-1:0]             o_hold_valid,
+    output logic [NUM_CH-1:0][SCNT_W-1:0] o_hold_cnt,
+
+    // Bank read, data one cycle later
+    output logic                 o_rd_valid,
+    output logic [FS_BANK_W-1:0] o_rd_bank,
+    output logic [ FS_ROW_W-1:0] o_rd_row,
+    input  logic [FS_WORD_W-1:0] i_rd_data,
+
+    output logic                   o_cap_valid,
+    input  logic      [NUM_CH-1:0] i_cap_ready,
+    output cap_beat_t              o_cap,
+
+    output ch_evt_t [NUM_CH-1:0] o_evt
+);
+
+  localparam int unsigned LEN_W = 17;
+  localparam int unsigned STEP_W = 16;
+  localparam int unsigned NEED_W = 18;
+  localparam int unsigned SIZE_W = FS_SADDR_W + 1;
+  localparam int unsigned WSIZE_W = FS_WADDR_W + 1;
+  localparam int unsigned FIFO_DEPTH = 2;
+  localparam int unsigned WAIT_W = 6;
+  localparam logic [LEN_W-1:0] NEED_MAX = '1;
+
+  typedef logic [FS_SPW-1:0][2*SAMPLE_W-1:0] word_t;
+
+  // Header fields of the firing frame
+  typedef struct packed {
+    logic [SEQ_W-1:0]   seq;
+    logic [TS_W-1:0]    ts;
+    logic [LOG2N_W-1:0] log2n;
+    logic [HOP_W-1:0]   hop;
+    logic [14:0]        pre;
+    logic [15:0]        post;
+  } hdr_t;
+
+  function automatic logic [STEP_W-1:0] steps_of(input logic [LEN_W-1:0] len,
+                                                 input logic [1:0] rot);
+    if (len == '0) return '0;
+    return STEP_W'(((LEN_W + 1)'(len) + (LEN_W + 1)'(3)) >> 2) + STEP_W'(rot != 2'd0);
+  endfunction
+
+  function automatic logic [STEP_W-1:0] reads_of(input logic [LEN_W-1:0] len,
+                                                 input logic [1:0] rot);
+    if (len == '0) return '0;
+    return STEP_W'(((LEN_W + 1)'(len) + (LEN_W + 1)'(rot) - 1'b1) >> 2) + 1'b1;
+  endfunction
+
+  function automatic logic [NEED_W-1:0] need_of(input logic [STEP_W-1:0] step,
+                                                input logic [LEN_W-1:0] len, input logic [1:0] rot);
+    logic [NEED_W-1:0] whole;
+    logic [NEED_W-1:0] tail;
+    whole = {step, 2'b00} + NEED_W'(4);
+    tail  = NEED_W'(len) + NEED_W'(rot);
+    return (whole < tail) ? whole : tail;
+  endfunction
+
+  // Enable history and the write offset of each channel's next sample
+  logic [NUM_CH-1:0]                 en_d1_r;
+  logic [NUM_CH-1:0]                 en_d2_r;
+  logic [NUM_CH-1:0][           1:0] cnt_lo_r;
+  logic [NUM_CH-1:0][FS_SADDR_W-1:0] woff_r;
+  logic [NUM_CH-1:0][    SIZE_W-1:0] part_size;
+  logic [NUM_CH-1:0][   WSIZE_W-1:0] part_words;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      part_size[c]  = SIZE_W'({i_static_cfg[c].fs_count, 9'd0});
+      part_words[c] = WSIZE_W'({i_static_cfg[c].fs_count, 7'd0});
+    end
+  end
+
+  // Follow the intake's offset: it restarts at the enable and steps with the count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      en_d1_r  <= '0;
+      en_d2_r  <= '0;
+      cnt_lo_r <= '0;
+      woff_r   <= '0;
+    end else begin
+      en_d1_r <= i_enable;
+      en_d2_r <= en_d1_r;
+      for (int c = 0; c < NUM_CH; c++) begin
+        cnt_lo_r[c] <= i_wr_cnt[c][1:0];
+        if (en_d1_r[c] && !en_d2_r[c]) begin
+          cnt_lo_r[c] <= '0;
+          woff_r[c]   <= '0;
+        end else if (i_wr_cnt[c][1:0] != cnt_lo_r[c]) begin
+          woff_r[c] <= (SIZE_W'(woff_r[c]) + 1'b1 == part_size[c]) ? '0 : woff_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // A sample drop or a disabled channel cuts a capture at the stored count
+  logic [NUM_CH-1:0] cut;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      cut[c] = i_intake_evt[c].sample_drop || !en_d1_r[c];
+    end
+  end
+
+  // Capture slots, one per channel
+  logic [NUM_CH-1:0]                   act_r;
+  logic [NUM_CH-1:0][      SCNT_W-1:0] first_r;
+  logic [NUM_CH-1:0][       LEN_W-1:0] len_r;
+  logic [NUM_CH-1:0]                   trunc_r;
+  logic [NUM_CH-1:0][      STEP_W-1:0] step_r;
+  logic [NUM_CH-1:0][  FS_WADDR_W-1:0] roff_r;
+  logic [NUM_CH-1:0][      SCNT_W-1:0] hold_r;
+  hdr_t [NUM_CH-1:0]                   hdr_r;
+  logic [NUM_CH-1:0][             1:0] hdr_idx_r;
+  logic [NUM_CH-1:0][       LEN_W-1:0] avail_r;
+  logic [NUM_CH-1:0]                   go_r;
+  logic [NUM_CH-1:0]                   flush_r;
+  logic [NUM_CH-1:0]                   done_r;
+  logic [NUM_CH-1:0]                   reads_done_r;
+  logic [NUM_CH-1:0]                   stepped_r;
+  logic [NUM_CH-1:0][3*SAMPLE_W*2-1:0] carry_r;
+
+  // Job stage
+  logic                                stage_valid_r;
+  hdr_t                                stage_hdr_r;
+  logic [  CH_W-1:0]                   stage_ch_r;
+  logic [SCNT_W-1:0]                   stage_first_r;
+  logic                                stage_keep_r;
+  logic                                stage_trunc_r;
+  logic [ LEN_W-1:0]                   stage_len_r;
+  logic [SIZE_W-1:0]                   stage_dist_r;
+  logic                                job_take;
+  logic [SCNT_W-1:0]                   job_dist;
+  logic                                job_keep;
+
+  assign o_job_ready = !stage_valid_r && !act_r[i_job.ch];
+  assign job_take    = i_job_valid && o_job_ready;
+  assign job_dist    = i_wr_cnt[i_job.ch] - i_job.first_cnt;
+  assign job_keep    = !i_job.never_stored && (job_dist <= SCNT_W'(part_size[i_job.ch]));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else begin
+      stage_valid_r <= job_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_take) begin
+      stage_ch_r    <= i_job.ch;
+      stage_first_r <= i_job.first_cnt;
+      stage_hdr_r.seq   <= i_job.seq;
+      stage_hdr_r.ts    <= i_job.ts;
+      stage_hdr_r.log2n <= i_job.log2n;
+      stage_hdr_r.hop   <= i_job.hop;
+      stage_hdr_r.pre   <= i_job.pre;
+      stage_hdr_r.post  <= i_job.post;
+      stage_keep_r  <= job_keep;
+      stage_dist_r  <= SIZE_W'(job_dist);
+      stage_len_r   <= i_job.samples;
+      stage_trunc_r <= 1'b0;
+      if (cut[i_job.ch] && (job_dist < SCNT_W'(i_job.samples))) begin
+        stage_len_r   <= LEN_W'(job_dist);
+        stage_trunc_r <= 1'b1;
+      end
+    end
+  end
+
+  // Start offset of the staged capture in its partition
+  logic [  CH_W-1:0] stage_ch;
+  logic [SIZE_W-1:0] stage_off;
+  logic [SCNT_W-1:0] stage_rel;
+  logic              stage_cut;
+  logic              stage_start;
+
+  always_comb begin
+    stage_ch  = stage_ch_r;
+    stage_off = SIZE_W'(woff_r[stage_ch]) - stage_dist_r;
+    if (SIZE_W'(woff_r[stage_ch]) < stage_dist_r) begin
+      stage_off = stage_off + part_size[stage_ch];
+    end
+    stage_rel   = i_wr_cnt[stage_ch] - stage_first_r;
+    stage_cut   = cut[stage_ch] && (stage_rel < SCNT_W'(stage_len_r));
+    stage_start = stage_valid_r && stage_keep_r;
+  end
+
+  // Slot selection for a read
+  logic [NUM_CH-1:0]                                room;
+  logic [NUM_CH-1:0]                                bank_ok;
+  logic [NUM_CH-1:0]                                eligible;
+  logic [NUM_CH-1:0]                                step_now;
+  logic [  CH_W-1:0]                                step_ch;
+  logic                                             step_any;
+  logic [  CH_W-1:0]                                step_last_r;
+
+  // Beat stage
+  logic                                             b_valid_r;
+  logic [  CH_W-1:0]                                b_ch_r;
+  logic                                             b_read_r;
+  logic                                             b_emit_r;
+  logic [       2:0]                                b_lanes_r;
+  logic [       1:0]                                b_rot_r;
+
+  // Beat FIFOs
+  logic [NUM_CH-1:0][FIFO_DEPTH-1:0][FS_WORD_W-1:0] fifo_r;
+  logic [NUM_CH-1:0]                                fifo_rd_r;
+  logic [NUM_CH-1:0]                                fifo_wr_r;
+  logic [NUM_CH-1:0][           1:0]                fifo_cnt_r;
+  logic [NUM_CH-1:0]                                fifo_push;
+  logic [NUM_CH-1:0]                                fifo_pop;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic [FS_BANK_W-1:0] bank;
+      logic [          1:0] rel;
+      bank = roff_r[c][FS_BANK_W-1:0];
+      rel = 2'(bank - i_hand);
+      bank_ok[c] = (rel != 2'd0) && !i_wr_pending[bank];
+      room[c]     = (32'(fifo_cnt_r[c]) + 32'(b_valid_r && b_emit_r && (b_ch_r == CH_W'(c))))
+          < FIFO_DEPTH;
+      eligible[c] = go_r[c] && !stepped_r[c] && room[c] && (flush_r[c] || bank_ok[c]);
+    end
+  end
+
+  // Serve the eligible slots in turn
+  always_comb begin
+    step_now = '0;
+    step_ch  = '0;
+    step_any = 1'b0;
+    for (int k = 1; k <= NUM_CH; k++) begin
+      logic [CH_W-1:0] c;
+      c = CH_W'(step_last_r + CH_W'(k));
+      if (eligible[c] && !step_any) begin
+        step_any    = 1'b1;
+        step_ch     = c;
+        step_now[c] = 1'b1;
+      end
+    end
+  end
+
+  // Read the slot's next word
+  logic [FS_WADDR_W-1:0] rd_word;
+  logic [           1:0] step_rot;
+  logic [     LEN_W-1:0] step_rem;
+  logic                  step_emit;
+
+  always_comb begin
+    rd_word    = FS_WADDR_W'({i_static_cfg[step_ch].fs_base, 7'd0}) + roff_r[step_ch];
+    o_rd_valid = step_any && !flush_r[step_ch];
+    o_rd_bank  = rd_word[FS_BANK_W-1:0];
+    o_rd_row   = rd_word[FS_WADDR_W-1:FS_BANK_W];
+    step_rot   = first_r[step_ch][1:0];
+    step_emit  = (step_rot == 2'd0) || (step_r[step_ch] != '0);
+    if (step_rot == 2'd0) begin
+      step_rem = len_r[step_ch] - LEN_W'({step_r[step_ch], 2'b00});
+    end else begin
+      step_rem = len_r[step_ch] - LEN_W'({step_r[step_ch], 2'b00}) + LEN_W'(4);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r   <= 1'b0;
+      step_last_r <= '0;
+      stepped_r   <= '0;
+    end else begin
+      b_valid_r <= step_any;
+      stepped_r <= step_now;
+      if (step_any) begin
+        step_last_r <= step_ch;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step_any) begin
+      b_ch_r    <= step_ch;
+      b_read_r  <= !flush_r[step_ch];
+      b_emit_r  <= step_emit;
+      b_lanes_r <= (step_rem >= LEN_W'(4)) ? 3'd4 : 3'(step_rem);
+      b_rot_r   <= step_rot;
+    end
+  end
+
+  // Realign into a beat: sample k of the capture goes to lane k mod 4
+  word_t b_word;
+  word_t b_carry;
+  word_t b_beat;
+
+  always_comb begin
+    b_word  = b_read_r ? word_t'(i_rd_data) : '0;
+    b_carry = word_t'({carry_r[b_ch_r], 32'd0});
+    for (int k = 0; k < FS_SPW; k++) begin
+      if (b_rot_r == 2'd0) begin
+        b_beat[k] = b_word[k];
+      end else if (k < 4 - int'(b_rot_r)) begin
+        b_beat[k] = b_carry[k+int'(b_rot_r)];
+      end else begin
+        b_beat[k] = b_word[k-4+int'(b_rot_r)];
+      end
+      if (k >= int'(b_lanes_r)) begin
+        b_beat[k] = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    fifo_push = '0;
+    if (b_valid_r && b_emit_r) begin
+      fifo_push[b_ch_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_valid_r) begin
+      carry_r[b_ch_r] <= {b_word[3], b_word[2], b_word[1]};
+    end
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (fifo_push[c]) begin
+        fifo_r[c][fifo_wr_r[c]] <= b_beat;
+      end
+    end
+  end
+
+  // Offer the channels' beats in turn, payload first and then the header
+  logic [   NUM_CH-1:0] hdr_phase;
+  logic [   NUM_CH-1:0] offer;
+  logic [     CH_W-1:0] out_ch;
+  logic                 out_any;
+  logic [     CH_W-1:0] out_last_r;
+  logic [FS_WORD_W-1:0] hdr_beat;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      hdr_phase[c] = act_r[c] && done_r[c] && (fifo_cnt_r[c] == '0)
+          && !(b_valid_r && (b_ch_r == CH_W'(c)));
+      offer[c] = i_cap_ready[c] && ((fifo_cnt_r[c] != '0) || hdr_phase[c]);
+    end
+    out_ch  = '0;
+    out_any = 1'b0;
+    for (int k = 1; k <= NUM_CH; k++) begin
+      logic [CH_W-1:0] c;
+      c = CH_W'(out_last_r + CH_W'(k));
+      if (offer[c] && !out_any) begin
+        out_any = 1'b1;
+        out_ch  = c;
+      end
+    end
+  end
+
+  // Build the capture record header
+  always_comb begin
+    hdr_t        h;
+    logic [15:0] flags;
+    logic [31:0] bytes;
+    h                      = hdr_r[out_ch];
+    flags                  = '0;
+    flags[FLAG_TRIG_FIRED] = 1'b1;
+    flags[FLAG_CAP_TRUNC]  = trunc_r[out_ch];
+    bytes                  = 32'({len_r[out_ch], 2'b00});
+    hdr_beat               = '0;
+    case (hdr_idx_r[out_ch])
+      2'd0:    hdr_beat = {h.ts, h.seq, 8'd0, 4'd0, h.log2n, 5'd0, out_ch, REC_CAPTURE};
+      2'd1:
+      hdr_beat = {16'd0, 3'd0, h.hop, h.post, 1'b0, h.pre, bytes, flags, 16'd0};
+      default: hdr_beat = '0;
+    endcase
+  end
+
+  always_comb begin
+    o_cap_valid = out_any;
+    o_cap.ch    = out_ch;
+    o_cap.hdr   = hdr_phase[out_ch];
+    o_cap.last  = hdr_phase[out_ch] && (hdr_idx_r[out_ch] == 2'd3);
+    o_cap.data  = hdr_phase[out_ch] ? hdr_beat : fifo_r[out_ch][fifo_rd_r[out_ch]];
+    fifo_pop    = '0;
+    if (out_any && !hdr_phase[out_ch]) begin
+      fifo_pop[out_ch] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_last_r <= '0;
+      fifo_rd_r  <= '0;
+      fifo_wr_r  <= '0;
+      fifo_cnt_r <= '0;
+    end else begin
+      if (out_any) begin
+        out_last_r <= out_ch;
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (fifo_push[c]) begin
+          fifo_wr_r[c] <= !fifo_wr_r[c];
+        end
+        if (fifo_pop[c]) begin
+          fifo_rd_r[c] <= !fifo_rd_r[c];
+        end
+        fifo_cnt_r[c] <= fifo_cnt_r[c] + 2'(fifo_push[c]) - 2'(fifo_pop[c]);
+      end
+    end
+  end
+
+  // Slot state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_r        <= '0;
+      go_r         <= '0;
+      flush_r      <= '0;
+      done_r       <= '0;
+      reads_done_r <= '0;
+      hdr_idx_r    <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        logic [STEP_W-1:0] steps;
+        logic [STEP_W-1:0] reads;
+        logic [1:0] rot;
+        rot   = first_r[c][1:0];
+        steps = steps_of(len_r[c], rot);
+        reads = reads_of(len_r[c], rot);
+        go_r[c]         <= act_r[c] && (step_r[c] < steps)
+            && ((step_r[c] >= reads) || (NEED_W'(avail_r[c]) >= need_of(
+            step_r[c], len_r[c], rot
+        )));
+        flush_r[c] <= step_r[c] >= reads;
+        done_r[c] <= act_r[c] && (step_r[c] >= steps);
+        reads_done_r[c] <= act_r[c] && (step_r[c] >= reads);
+        if (out_any && (out_ch == CH_W'(c)) && hdr_phase[c]) begin
+          hdr_idx_r[c] <= hdr_idx_r[c] + 1'b1;
+          if (hdr_idx_r[c] == 2'd3) begin
+            act_r[c]  <= 1'b0;
+            go_r[c]   <= 1'b0;
+            done_r[c] <= 1'b0;
+          end
+        end
+        if (stage_start && (stage_ch == CH_W'(c))) begin
+          act_r[c]        <= 1'b1;
+          go_r[c]         <= 1'b0;
+          done_r[c]       <= 1'b0;
+          reads_done_r[c] <= 1'b0;
+          hdr_idx_r[c]    <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic [SCNT_W-1:0] avail;
+      logic [SCNT_W-1:0] rel;
+      avail = i_wr_cnt[c] - {first_r[c][SCNT_W-1:2], 2'b00};
+      avail_r[c] <= (avail > SCNT_W'(NEED_MAX)) ? NEED_MAX : LEN_W'(avail);
+      rel = i_wr_cnt[c] - first_r[c];
+      if (act_r[c] && cut[c] && (rel < SCNT_W'(len_r[c]))) begin
+        len_r[c]   <= LEN_W'(rel);
+        trunc_r[c] <= 1'b1;
+      end
+      if (step_now[c]) begin
+        step_r[c] <= step_r[c] + 1'b1;
+        roff_r[c] <= (WSIZE_W'(roff_r[c]) + 1'b1 == part_words[c]) ? '0 : roff_r[c] + 1'b1;
+        hold_r[c] <= hold_r[c] + ((step_r[c] == '0) ? SCNT_W'(3'd4 - 3'(first_r[c][1:0])) :
+            SCNT_W'(4));
+      end
+      if (stage_start && (stage_ch == CH_W'(c))) begin
+        first_r[c] <= stage_first_r;
+        len_r[c]   <= stage_cut ? LEN_W'(stage_rel) : stage_len_r;
+        trunc_r[c] <= stage_trunc_r || stage_cut;
+        step_r[c]  <= '0;
+        roff_r[c]  <= FS_WADDR_W'(stage_off >> 2);
+        hold_r[c]  <= stage_first_r;
+        avail_r[c] <= '0;
+        hdr_r[c]   <= stage_hdr_r;
+      end
+    end
+  end
+
+  // Pin every sample that the capture has not read
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      o_hold_valid[c] = act_r[c] && !reads_done_r[c];
+      o_hold_cnt[c]   = hold_r[c];
+    end
+    if (stage_valid_r && stage_keep_r) begin
+      o_hold_valid[stage_ch] = 1'b1;
+      o_hold_cnt[stage_ch]   = stage_first_r;
+    end
+  end
+
+  // Skip a capture whose first sample is not stored
+  ch_evt_t [NUM_CH-1:0] evt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_r <= '0;
+    end else begin
+      evt_r <= '0;
+      if (stage_valid_r && !stage_keep_r) begin
+        evt_r[stage_ch].cap_skipped <= 1'b1;
+      end
+    end
+  end
+
+  assign o_evt = evt_r;
+
+`ifndef SYNTHESIS
+  // Service interval, bank use, output and count steps
+  logic [NUM_CH-1:0][WAIT_W-1:0] wait_r;
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (!i_rst_n || !go_r[c] || step_now[c]) begin
+        wait_r[c] <= '0;
+      end else if (room[c] && (wait_r[c] != '1)) begin
+        wait_r[c] <= wait_r[c] + 1'b1;
+      end
+    end
+  end
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
+    a_interval :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r[c]) < CAP_INTERVAL)
+    else $error("hth_fstore_cap: channel %0d capture waited %0d cycles", c, wait_r[c]);
+    a_count_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      en_d1_r[c] && en_d2_r[c] |-> 2'(i_wr_cnt[c][1:0] - cnt_lo_r[c]) <= 2'd1)
+    else $error("hth_fstore_cap: channel %0d count moved by more than one", c);
+    a_offer_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cap_valid && o_cap.ch == CH_W'(c) |-> i_cap_ready[c])
+    else $error("hth_fstore_cap: beat of channel %0d offered without ready", c);
+    a_fifo_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_cnt_r[c]) <= FIFO_DEPTH)
+    else $error("hth_fstore_cap: channel %0d beat FIFO overflow", c);
+  end
+  a_read_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_valid |-> (2'(o_rd_bank - i_hand) != 2'd0) && !i_wr_pending[o_rd_bank])
+  else $error("hth_fstore_cap: read of bank %0d while it is owned or written", o_rd_bank);
+  a_job_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_start |-> !act_r[stage_ch])
+  else $error("hth_fstore_cap: capture of channel %0d started on a busy slot", stage_ch);
+`endif
+
+endmodule
