@@ -45,25 +45,28 @@ module hth_intake
   localparam int unsigned POST_HOLD = DESC_DELAY + 6;
   localparam int unsigned POST_W = 5;
   localparam int unsigned SIZE_W = FS_SADDR_W + 1;
+  localparam int unsigned PRE_W = 15;
 
   typedef struct packed {
-    logic [SCNT_W-1:0]     cnt;
-    logic [FS_SADDR_W-1:0] woff;
-    logic [FS_WORD_W-1:0]  stage;
-    logic [FS_SPW-1:0]     flushed;
-    logic [HOP_W-1:0]      gap;
-    logic [SEQ_W-1:0]      seq;
-    logic [2:0]            n_open;
-    logic [SCNT_W-1:0]     open_start;
-    logic [SLOT_W-1:0]     slot_next;
-    logic [LOG2N_W-1:0]    grid_log2n;
-    logic [HOP_W-1:0]      grid_hop;
-    logic                  draining;
-    logic                  restart_pend;
-    logic                  disc_pend;
-    logic                  post_valid;
-    logic [SCNT_W-1:0]     post_start;
-    logic [POST_W-1:0]     post_timer;
+    logic [SCNT_W-1:0]              cnt;
+    logic [FS_SADDR_W-1:0]          woff;
+    logic [FS_WORD_W-1:0]           stage;
+    logic [FS_SPW-1:0]              flushed;
+    logic [HOP_W-1:0]               gap;
+    logic [SEQ_W-1:0]               seq;
+    logic [2:0]                     n_open;
+    logic [SCNT_W-1:0]              open_start;
+    logic [SLOT_W-1:0]              slot_next;
+    logic [LOG2N_W-1:0]             grid_log2n;
+    logic [HOP_W-1:0]               grid_hop;
+    logic                           draining;
+    logic                           restart_pend;
+    logic                           disc_pend;
+    logic                           post_valid;
+    logic [SCNT_W-1:0]              post_start;
+    logic [POST_W-1:0]              post_timer;
+    logic [MAX_OPEN-1:0][PRE_W-1:0] pin;
+    logic [PRE_W-1:0]               post_pin;
   } ch_state_t;
 
   typedef struct packed {
@@ -129,6 +132,21 @@ module hth_intake
     return s;
   endfunction
 
+  // Pin of an armed frame, PRE samples before its start where the partition allows
+  function automatic logic [PRE_W-1:0] pin_of(input logic arm, input logic [PRE_W-1:0] pre,
+                                              input logic [LOG2N_W-1:0] log2n,
+                                              input logic [SIZE_W-1:0] size);
+    logic [SIZE_W:0] room;
+    room = (SIZE_W + 1)'(size) - ((SIZE_W + 1)'(1) << log2n);
+    if (!arm || room[SIZE_W]) return '0;
+    return ((SIZE_W + 1)'(pre) < room) ? pre : PRE_W'(room);
+  endfunction
+
+  function automatic logic [SCNT_W-1:0] pin_floor(input logic [SCNT_W-1:0] start,
+                                                  input logic [PRE_W-1:0] pin);
+    return (start < SCNT_W'(pin)) ? '0 : start - SCNT_W'(pin);
+  endfunction
+
   // Space for the next sample of each channel
   logic [NUM_CH-1:0]             open_valid;
   logic [NUM_CH-1:0][SCNT_W-1:0] open_cnt;
@@ -138,10 +156,19 @@ module hth_intake
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
+      logic [      1:0] oldest;
+      logic [PRE_W-1:0] pin_max;
+      oldest  = 2'(st_r[c].slot_next - SLOT_W'(st_r[c].n_open));
+      pin_max = '0;
+      for (int j = 0; j < MAX_OPEN; j++) begin
+        if ((3'(2'(j) - oldest) < st_r[c].n_open) && (st_r[c].pin[j] > pin_max)) begin
+          pin_max = st_r[c].pin[j];
+        end
+      end
       open_valid[c] = en_r[c] && (st_r[c].n_open != '0);
-      open_cnt[c]   = st_r[c].open_start;
+      open_cnt[c]   = pin_floor(st_r[c].open_start, pin_max);
       post_valid[c] = en_r[c] && st_r[c].post_valid;
-      post_cnt[c]   = st_r[c].post_start;
+      post_cnt[c]   = pin_floor(st_r[c].post_start, st_r[c].post_pin);
       wr_cnt[c]     = st_r[c].cnt;
     end
   end
@@ -264,18 +291,20 @@ module hth_intake
         upd.open_start = view.open_start + SCNT_W'(view.grid_hop);
         upd.post_valid = 1'b1;
         upd.post_start = view.open_start;
+        upd.post_pin   = view.pin[close_slot[1:0]];
         upd.post_timer = POST_W'(POST_HOLD);
       end
 
       // Open a frame, or wait for the old grid to close
       if (opens) begin
-        upd.seq          = view.seq + 1'b1;
-        upd.slot_next    = view.slot_next + 1'b1;
-        upd.grid_log2n   = snap.log2n;
-        upd.grid_hop     = snap.hop;
-        upd.gap          = snap.hop - 1'b1;
-        upd.restart_pend = 1'b0;
-        upd.disc_pend    = 1'b0;
+        upd.seq                      = view.seq + 1'b1;
+        upd.slot_next                = view.slot_next + 1'b1;
+        upd.grid_log2n               = snap.log2n;
+        upd.grid_hop                 = snap.hop;
+        upd.gap                      = snap.hop - 1'b1;
+        upd.restart_pend             = 1'b0;
+        upd.pin[view.slot_next[1:0]] = pin_of(snap.arm, snap.pre, snap.log2n, part_size);
+        upd.disc_pend                = 1'b0;
         if (n_left == '0) begin
           upd.open_start = view.cnt;
         end
