@@ -1,2 +1,3 @@
 rtl/dma/hth_dma_src.sv
+rtl/dma/hth_dma_cap.sv
 rtl/dma/hth_dma.sv

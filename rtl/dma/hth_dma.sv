@@ -46,21 +46,27 @@ module hth_dma
     output ch_evt_t [NUM_CH-1:0] o_evt
 );
 
-  localparam int unsigned NUM_SRC = NUM_ENG;
+  localparam int unsigned NUM_REC = NUM_ENG;
+  localparam int unsigned NUM_SRC = NUM_ENG + 1;
+  localparam int unsigned CAP_SRC = NUM_ENG;
+  localparam int unsigned SRC_W = $clog2(NUM_SRC);
+  localparam int unsigned SRC_SLOTS = 1 << SRC_W;
+  localparam int unsigned HELD_W = 11;
   localparam int unsigned WDATA_DEPTH = 4;
   localparam int unsigned WDATA_CNT_W = $clog2(WDATA_DEPTH + 1);
 
   // Burst bookkeeping, in issue order
   typedef struct packed {
     logic [CH_W-1:0] ch;
-    logic            rec_last;
+    logic            cap;
+    logic            last;
     logic            no_resp;
   } resp_ent_t;
 
   typedef struct packed {
-    logic       src;
-    logic [4:0] len;
-    logic       discard;
+    logic [SRC_W-1:0] src;
+    logic [4:0]       len;
+    logic             discard;
   } wbeat_ent_t;
 
   typedef struct packed {
@@ -80,39 +86,42 @@ module hth_dma
   logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] prod_idx_nxt;
 
   // Slot decisions
-  logic       [    NUM_SRC-1:0]                  stg_first;
-  logic       [    NUM_SRC-1:0][       CH_W-1:0] stg_ch;
-  logic       [    NUM_SRC-1:0][REC_BEATS_W-1:0] stg_beats;
-  logic       [    NUM_SRC-1:0]                  stg_keep;
-  logic       [    NUM_SRC-1:0][ RING_IDX_W-1:0] stg_idx;
-  logic       [    NUM_SRC-1:0]                  stg_full;
-  logic       [    NUM_SRC-1:0]                  stg_big;
-  logic       [    NUM_SRC-1:0][ RING_IDX_W-1:0] stg_count;
-  logic       [    NUM_SRC-1:0][ RING_IDX_W-1:0] stg_base;
-  logic       [    NUM_SRC-1:0][ RING_IDX_W-1:0] stg_next;
+  logic       [    NUM_REC-1:0]                  stg_first;
+  logic       [    NUM_REC-1:0][       CH_W-1:0] stg_ch;
+  logic       [    NUM_REC-1:0][REC_BEATS_W-1:0] stg_beats;
+  logic       [    NUM_REC-1:0]                  stg_keep;
+  logic       [    NUM_REC-1:0][ RING_IDX_W-1:0] stg_idx;
+  logic       [    NUM_REC-1:0]                  stg_full;
+  logic       [    NUM_REC-1:0]                  stg_big;
+  logic       [    NUM_REC-1:0][ RING_IDX_W-1:0] stg_count;
+  logic       [    NUM_REC-1:0][ RING_IDX_W-1:0] stg_base;
+  logic       [    NUM_REC-1:0][ RING_IDX_W-1:0] stg_next;
   logic       [ RING_IDX_W-1:0]                  stg_next2;
   logic                                          stg_shared;
 
   // Burst candidates and arbitration
-  logic       [    NUM_SRC-1:0]                  cand_valid;
-  logic       [    NUM_SRC-1:0][ AXI_ADDR_W-1:0] cand_addr;
-  logic       [    NUM_SRC-1:0][            4:0] cand_len;
-  logic       [    NUM_SRC-1:0][       CH_W-1:0] cand_ch;
-  logic       [    NUM_SRC-1:0][ RING_IDX_W-1:0] cand_idx;
-  logic       [    NUM_SRC-1:0]                  cand_rec_last;
-  logic       [    NUM_SRC-1:0]                  cand_in_ring;
-  logic       [    NUM_SRC-1:0]                  eligible;
-  logic       [    NUM_SRC-1:0]                  grant;
-  logic                                          rr_r;
+  logic       [  SRC_SLOTS-1:0]                  cand_valid;
+  logic       [  SRC_SLOTS-1:0][ AXI_ADDR_W-1:0] cand_addr;
+  logic       [  SRC_SLOTS-1:0][            4:0] cand_len;
+  logic       [  SRC_SLOTS-1:0][       CH_W-1:0] cand_ch;
+  logic       [  SRC_SLOTS-1:0][ RING_IDX_W-1:0] cand_idx;
+  logic       [  SRC_SLOTS-1:0]                  cand_last;
+  logic       [  SRC_SLOTS-1:0]                  cand_in_bounds;
+  logic       [    NUM_REC-1:0]                  drop_end;
+  logic       [  SRC_SLOTS-1:0]                  eligible;
+  logic       [  SRC_SLOTS-1:0]                  grant;
+  logic       [      SRC_W-1:0]                  rr_r;
   logic                                          issue_room;
   logic                                          issue;
-  logic                                          issue_src;
+  logic       [      SRC_W-1:0]                  issue_src;
+  logic                                          issue_cap;
 
   // Address channel
   logic                                          aw_valid_r;
   logic       [ AXI_ADDR_W-1:0]                  aw_addr_r;
   logic       [            7:0]                  aw_len_r;
   logic       [       CH_W-1:0]                  aw_ch_r;
+  logic                                          aw_cap_r;
 
   // Response tracking
   resp_ent_t                                     resp_in;
@@ -134,19 +143,25 @@ module hth_dma
   logic       [            3:0]                  wbeat_count;
   logic       [            3:0]                  fetch_cnt_r;
   logic                                          fetch;
-  logic       [    NUM_SRC-1:0]                  rd_en;
-  logic       [    NUM_SRC-1:0][ AXI_DATA_W-1:0] rd_data;
+  logic       [  SRC_SLOTS-1:0]                  rd_en;
+  logic       [  SRC_SLOTS-1:0][ AXI_DATA_W-1:0] rd_data;
   logic                                          pend_valid_r;
-  logic                                          pend_src_r;
+  logic       [      SRC_W-1:0]                  pend_src_r;
   logic                                          pend_last_r;
   wdata_t                                        wdata_in;
   wdata_t                                        wdata_out;
   logic                                          wdata_ready;
+  logic                                          wdata_valid;
   logic       [WDATA_CNT_W-1:0]                  wdata_count;
 
-  logic                                          cap_open_r;
-  logic                                          cap_take;
-  logic                                          any_busy;
+  // Channel activity
+  logic       [     NUM_CH-1:0][     HELD_W-1:0] rec_held_r;
+  logic       [     NUM_CH-1:0][     HELD_W-1:0] rec_held_nxt;
+  logic       [     NUM_CH-1:0]                  cap_held_r;
+  logic       [     NUM_CH-1:0]                  take_ch;
+  logic       [     NUM_CH-1:0]                  cap_seg_held;
+  logic                                          rec_retire;
+  logic                                          cap_retire;
 
   ch_evt_t    [     NUM_CH-1:0]                  evt_r;
   ch_evt_t    [     NUM_CH-1:0]                  evt_nxt;
@@ -175,8 +190,12 @@ module hth_dma
     end
   end
 
-  // Sources
-  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+  function automatic logic [SRC_W-1:0] src_next(input logic [SRC_W-1:0] src);
+    return (32'(src) == NUM_SRC - 1) ? '0 : src + 1'b1;
+  endfunction
+
+  // Record sources
+  for (genvar s = 0; s < NUM_REC; s++) begin : g_src
     hth_dma_src u_src (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -187,6 +206,7 @@ module hth_dma
         .o_stg_first    (stg_first[s]),
         .o_stg_ch       (stg_ch[s]),
         .o_stg_beats    (stg_beats[s]),
+        .o_drop_end     (drop_end[s]),
         .i_stg_keep     (stg_keep[s]),
         .i_stg_idx      (stg_idx[s]),
         .i_static_cfg   (i_static_cfg),
@@ -196,18 +216,52 @@ module hth_dma
         .o_cand_len     (cand_len[s]),
         .o_cand_ch      (cand_ch[s]),
         .o_cand_idx     (cand_idx[s]),
-        .o_cand_rec_last(cand_rec_last[s]),
-        .o_cand_in_ring (cand_in_ring[s]),
+        .o_cand_rec_last(cand_last[s]),
+        .o_cand_in_ring (cand_in_bounds[s]),
         .i_cand_grant   (grant[s]),
         .i_rd_en        (rd_en[s]),
         .o_rd_data      (rd_data[s])
     );
   end
 
+  // Capture source
+  hth_dma_cap u_cap (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_static_cfg    (i_static_cfg),
+      .i_cap_valid     (i_cap_valid),
+      .o_cap_ready     (o_cap_ready),
+      .i_cap           (i_cap),
+      .o_cand_valid    (cand_valid[CAP_SRC]),
+      .o_cand_addr     (cand_addr[CAP_SRC]),
+      .o_cand_len      (cand_len[CAP_SRC]),
+      .o_cand_ch       (cand_ch[CAP_SRC]),
+      .o_cand_last     (cand_last[CAP_SRC]),
+      .o_cand_in_window(cand_in_bounds[CAP_SRC]),
+      .i_cand_grant    (grant[CAP_SRC]),
+      .i_rd_en         (rd_en[CAP_SRC]),
+      .o_rd_data       (rd_data[CAP_SRC]),
+      .o_held          (cap_seg_held)
+  );
+
+  assign cand_idx[CAP_SRC] = '0;
+
+  // Tie off the spare source slot, so that every source index selects a defined value
+  for (genvar s = NUM_SRC; s < SRC_SLOTS; s++) begin : g_spare
+    assign cand_valid[s]     = 1'b0;
+    assign cand_addr[s]      = '0;
+    assign cand_len[s]       = '0;
+    assign cand_ch[s]        = '0;
+    assign cand_idx[s]       = '0;
+    assign cand_last[s]      = 1'b0;
+    assign cand_in_bounds[s] = 1'b0;
+    assign rd_data[s]        = '0;
+  end
+
   // Reserve slots. Source 1 sees the slot that source 0 takes in the same cycle, so its
   // decision is formed for both cases and picked by the outcome of source 0.
   always_comb begin
-    for (int s = 0; s < NUM_SRC; s++) begin
+    for (int s = 0; s < NUM_REC; s++) begin
       stg_count[s] = i_static_cfg[stg_ch[s]].slot_count;
       stg_base[s] = resv_idx_r[stg_ch[s]];
       stg_next[s] = ring_next(stg_base[s], stg_count[s]);
@@ -233,17 +287,33 @@ module hth_dma
     end
   end
 
-  // Pick one burst per cycle, alternating between sources
+  // Pick one burst per cycle, the sources in turn after the last one granted
   always_comb begin
-    for (int s = 0; s < NUM_SRC; s++) begin
-      eligible[s] = cand_valid[s] &&
-          (!cand_rec_last[s] || (cand_idx[s] == issue_idx_r[cand_ch[s]]));
+    for (int s = 0; s < NUM_REC; s++) begin
+      eligible[s] = cand_valid[s] && (!cand_last[s] || (cand_idx[s] == issue_idx_r[cand_ch[s]]));
+    end
+    for (int s = NUM_REC; s < SRC_SLOTS; s++) begin
+      eligible[s] = cand_valid[s];
+    end
+  end
+
+  always_comb begin
+    logic [SRC_W-1:0] order[NUM_SRC];
+    order[0] = src_next(rr_r);
+    for (int i = 1; i < NUM_SRC; i++) begin
+      order[i] = src_next(order[i-1]);
+    end
+    issue_src = order[0];
+    for (int i = NUM_SRC - 1; i >= 0; i--) begin
+      if (eligible[order[i]]) begin
+        issue_src = order[i];
+      end
     end
   end
 
   assign issue_room = resp_ready && wbeat_ready && (!aw_valid_r || i_m_awready);
-  assign issue_src  = eligible[rr_r] ? rr_r : !rr_r;
   assign issue      = issue_room && (eligible != '0);
+  assign issue_cap  = (32'(issue_src) == CAP_SRC);
 
   always_comb begin
     grant = '0;
@@ -256,7 +326,7 @@ module hth_dma
   // so that in-order responses complete records in slot order
   always_comb begin
     issue_idx_nxt = issue_idx_r;
-    if (issue && cand_rec_last[issue_src]) begin
+    if (issue && !issue_cap && cand_last[issue_src]) begin
       issue_idx_nxt[cand_ch[issue_src]] =
           ring_next(cand_idx[issue_src], i_static_cfg[cand_ch[issue_src]].slot_count);
     end
@@ -264,9 +334,9 @@ module hth_dma
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_r <= 1'b0;
+      rr_r <= SRC_W'(NUM_SRC - 1);
     end else if (issue) begin
-      rr_r <= !issue_src;
+      rr_r <= issue_src;
     end
   end
 
@@ -274,7 +344,7 @@ module hth_dma
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_valid_r <= 1'b0;
-    end else if (issue && cand_in_ring[issue_src]) begin
+    end else if (issue && cand_in_bounds[issue_src]) begin
       aw_valid_r <= 1'b1;
     end else if (i_m_awready) begin
       aw_valid_r <= 1'b0;
@@ -282,14 +352,16 @@ module hth_dma
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue && cand_in_ring[issue_src]) begin
+    if (issue && cand_in_bounds[issue_src]) begin
       aw_addr_r <= cand_addr[issue_src];
       aw_len_r  <= 8'(cand_len[issue_src] - 1'b1);
       aw_ch_r   <= cand_ch[issue_src];
+      aw_cap_r  <= issue_cap;
     end
   end
 
-  assign o_m_awvalid = aw_valid_r;
+  // Offer nothing while in reset, also in the cycle the reset is first seen
+  assign o_m_awvalid = aw_valid_r && i_rst_n;
   assign o_m_awid    = '0;
   assign o_m_awaddr  = aw_addr_r;
   assign o_m_awlen   = aw_len_r;
@@ -300,12 +372,13 @@ module hth_dma
   assign o_m_awprot  = '0;
   assign o_m_awqos   = '0;
 
-  // Expect one response a burst. A burst outside its ring is not issued, and its entry
-  // retires without a response.
+  // Expect one response a burst. A burst outside its ring or window is not issued, and its
+  // entry retires without a response.
   assign resp_push   = issue;
   assign resp_in.ch  = cand_ch[issue_src];
-  assign resp_in.rec_last = cand_rec_last[issue_src];
-  assign resp_in.no_resp = !cand_in_ring[issue_src];
+  assign resp_in.cap = issue_cap;
+  assign resp_in.last = cand_last[issue_src];
+  assign resp_in.no_resp = !cand_in_bounds[issue_src];
 
   hth_fifo #(
       .WIDTH($bits(resp_ent_t)),
@@ -330,14 +403,16 @@ module hth_dma
     end
   end
 
-  assign o_m_bready = bready_r && !(resp_valid && resp_head.no_resp);
+  assign o_m_bready = bready_r && i_rst_n && !(resp_valid && resp_head.no_resp);
   assign b_take     = i_m_bvalid && o_m_bready;
   assign resp_pop   = resp_valid && (resp_head.no_resp || b_take);
+  assign rec_retire = resp_pop && resp_head.last && !resp_head.cap;
+  assign cap_retire = resp_pop && resp_head.last && resp_head.cap;
 
   // Publish a record after its last response
   always_comb begin
     prod_idx_nxt = prod_idx_r;
-    if (resp_pop && resp_head.rec_last) begin
+    if (rec_retire) begin
       prod_idx_nxt[resp_head.ch] =
           ring_next(prod_idx_r[resp_head.ch], i_static_cfg[resp_head.ch].slot_count);
     end
@@ -368,7 +443,7 @@ module hth_dma
   // Beats of issued bursts, in issue order
   assign wbeat_in.src = issue_src;
   assign wbeat_in.len = cand_len[issue_src];
-  assign wbeat_in.discard = !cand_in_ring[issue_src];
+  assign wbeat_in.discard = !cand_in_bounds[issue_src];
 
   hth_fifo #(
       .WIDTH($bits(wbeat_ent_t)),
@@ -427,55 +502,91 @@ module hth_dma
       .i_valid(pend_valid_r),
       .o_ready(wdata_ready),
       .i_data (wdata_in),
-      .o_valid(o_m_wvalid),
+      .o_valid(wdata_valid),
       .i_ready(i_m_wready),
       .o_data (wdata_out),
       .o_count(wdata_count)
   );
 
-  assign o_m_wdata = wdata_out.data;
-  assign o_m_wlast = wdata_out.last;
-  assign o_m_wstrb = '1;
+  assign o_m_wvalid = wdata_valid && i_rst_n;
+  assign o_m_wdata  = wdata_out.data;
+  assign o_m_wlast  = wdata_out.last;
+  assign o_m_wstrb  = '1;
 
-  // Capture beats are taken and not yet written
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cap_open_r <= 1'b0;
-    end else begin
-      cap_open_r <= 1'b1;
+  // Hold a channel busy from the cycle its beat is taken until the record is dropped or
+  // its last response arrives, and a capture until the response to its header
+  always_comb begin
+    take_ch = '0;
+    for (int s = 0; s < NUM_REC; s++) begin
+      if (i_rec_valid[s] && o_rec_ready[s]) begin
+        take_ch[i_rec[s].ch] = 1'b1;
+      end
+    end
+    if (i_cap_valid && o_cap_ready[i_cap.ch]) begin
+      take_ch[i_cap.ch] = 1'b1;
     end
   end
 
-  assign o_cap_ready = {NUM_CH{cap_open_r}};
-  assign cap_take = i_cap_valid && cap_open_r;
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      rec_held_nxt[c] = rec_held_r[c];
+      for (int s = 0; s < NUM_REC; s++) begin
+        if (i_rec_valid[s] && o_rec_ready[s] && i_rec[s].first && i_rec[s].ch == CH_W'(c)) begin
+          rec_held_nxt[c] = rec_held_nxt[c] + 1'b1;
+        end
+        if (drop_end[s] && stg_ch[s] == CH_W'(c)) begin
+          rec_held_nxt[c] = rec_held_nxt[c] - 1'b1;
+        end
+      end
+      if (rec_retire && resp_head.ch == CH_W'(c)) begin
+        rec_held_nxt[c] = rec_held_nxt[c] - 1'b1;
+      end
+    end
+  end
 
-  // Mark every channel busy while anything is queued or outstanding
-  assign any_busy = (o_fifo_free[0] != (REC_BEATS_W + 1)'(2048)) ||
-      (o_fifo_free[1] != (REC_BEATS_W + 1)'(2048)) || (cand_valid != '0) || resp_valid ||
-      wbeat_valid || o_m_wvalid || pend_valid_r || aw_valid_r || (i_rec_valid != '0);
-  assign o_busy = {NUM_CH{any_busy}};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_held_r <= '0;
+      cap_held_r <= '0;
+    end else begin
+      rec_held_r <= rec_held_nxt;
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (i_cap_valid && o_cap_ready[c] && i_cap.ch == CH_W'(c)) begin
+          cap_held_r[c] <= 1'b1;
+        end else if (cap_retire && resp_head.ch == CH_W'(c)) begin
+          cap_held_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      o_busy[c] = (rec_held_r[c] != '0) || cap_held_r[c] || cap_seg_held[c] || take_ch[c];
+    end
+  end
 
   // Events
   always_comb begin
     evt_nxt = '0;
-    if (cap_take && i_cap.hdr && i_cap.last) begin
-      evt_nxt[i_cap.ch].cap_done = 1'b1;
-    end
-    for (int s = 0; s < NUM_SRC; s++) begin
+    for (int s = 0; s < NUM_REC; s++) begin
       if (stg_first[s] && stg_big[s]) begin
         evt_nxt[stg_ch[s]].cfg_err = 1'b1;
       end else if (stg_first[s] && stg_full[s]) begin
         evt_nxt[stg_ch[s]].record_drop = 1'b1;
       end
     end
-    if (issue && !cand_in_ring[issue_src]) begin
+    if (issue && !cand_in_bounds[issue_src]) begin
       evt_nxt[cand_ch[issue_src]].cfg_err = 1'b1;
     end
     if (b_take && ((i_m_bresp == 2'd2) || (i_m_bresp == 2'd3))) begin
       evt_nxt[resp_head.ch].axi_err = 1'b1;
     end
-    if (resp_pop && resp_head.rec_last) begin
+    if (rec_retire) begin
       evt_nxt[resp_head.ch].record_done = 1'b1;
+    end
+    if (cap_retire) begin
+      evt_nxt[resp_head.ch].cap_done = 1'b1;
     end
   end
 
@@ -510,8 +621,14 @@ module hth_dma
   else $error("hth_dma: burst at %h crosses a 4 KB boundary", aw_addr_r);
   a_aw_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_awvalid |-> aw_addr_r >= i_static_cfg[aw_ch_r].ring_base && aw_end <= ring_end_r[aw_ch_r])
+    o_m_awvalid && !aw_cap_r |->
+      aw_addr_r >= i_static_cfg[aw_ch_r].ring_base && aw_end <= ring_end_r[aw_ch_r])
   else $error("hth_dma: burst at %h outside the ring of channel %0d", aw_addr_r, aw_ch_r);
+  a_aw_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_awvalid && aw_cap_r |-> aw_addr_r >= i_static_cfg[aw_ch_r].cap_base &&
+      aw_end <= {1'b0, i_static_cfg[aw_ch_r].cap_base} + {1'b0, i_static_cfg[aw_ch_r].cap_size})
+  else $error("hth_dma: burst at %h outside the capture window of channel %0d", aw_addr_r, aw_ch_r);
   a_aw_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_awvalid |-> aw_addr_r[3:0] == 4'd0)
   else $error("hth_dma: unaligned burst address %h", aw_addr_r);
@@ -527,9 +644,32 @@ module hth_dma
   a_wdata_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_valid_r |-> wdata_ready)
   else $error("hth_dma: write data queue overflow");
+  // Count bursts being read whose response entry retired without a response
+  logic [3:0] discard_cnt_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_cnt_r <= '0;
+    end else begin
+      discard_cnt_r <= discard_cnt_r + 4'(resp_pop && resp_head.no_resp)
+          - 4'(wbeat_pop && wbeat_head.discard);
+    end
+  end
+
   a_wbeat_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wbeat_count <= resp_count)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wbeat_count <= resp_count + discard_cnt_r)
   else $error("hth_dma: more bursts being read than outstanding");
+  a_spare_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant[SRC_SLOTS-1] == 1'b0 && rd_en[SRC_SLOTS-1] == 1'b0)
+  else $error("hth_dma: spare source slot used");
+  a_held_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_held_r[resp_head.ch] != '0 || !rec_retire)
+  else $error("hth_dma: record of channel %0d retired but none held", resp_head.ch);
+  a_cap_retire_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_retire |-> cap_held_r[resp_head.ch])
+  else $error("hth_dma: capture of channel %0d retired but none held", resp_head.ch);
   a_same_ch_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stg_first[0] && stg_first[1] |-> stg_ch[0] != stg_ch[1])

@@ -18,6 +18,7 @@ module hth_dma_src
     output logic                   o_stg_first,
     output logic [       CH_W-1:0] o_stg_ch,
     output logic [REC_BEATS_W-1:0] o_stg_beats,
+    output logic                   o_drop_end,
     input  logic                   i_stg_keep,
     input  logic [ RING_IDX_W-1:0] i_stg_idx,
 
@@ -122,7 +123,7 @@ module hth_dma_src
   logic        [   AXI_ADDR_W:0] burst_end;
   logic                          burst_in_ring;
 
-  assign o_rec_ready = (count_r < CNT_W'(DEPTH));
+  assign o_rec_ready = i_rst_n && (count_r < CNT_W'(DEPTH));
   assign o_fifo_free = (REC_BEATS_W + 1)'(CNT_W'(DEPTH) - count_r);
   assign accept      = i_rec_valid && o_rec_ready;
 
@@ -147,6 +148,7 @@ module hth_dma_src
 
   // Keep or drop the beat, the record decision coming from its first beat
   assign keep = stg_beat_r.first ? i_stg_keep : !drop_r;
+  assign o_drop_end = stg_valid_r && stg_beat_r.last && !keep;
 
   // Register the decision before the queue write, which keeps the slot chain off the RAM pins
   always_ff @(posedge i_clk) begin
