@@ -10,6 +10,9 @@ module tb_dma;
   logic                                         rst_n;
 
   static_cfg_t [    NUM_CH-1:0]                 scfg;
+  static_cfg_t [    NUM_CH-1:0]                 scfg_dut;
+  logic        [    NUM_CH-1:0][AXI_ADDR_W-1:0] cap_base;
+  logic        [    NUM_CH-1:0][AXI_ADDR_W-1:0] cap_size;
   logic        [    NUM_CH-1:0]                 ch_reset;
   logic        [   NUM_SRC-1:0]                 rec_valid;
   logic        [   NUM_SRC-1:0]                 rec_ready;
@@ -47,7 +50,7 @@ module tb_dma;
   hth_dma dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
-      .i_static_cfg(scfg),
+      .i_static_cfg(scfg_dut),
       .i_ch_reset  (ch_reset),
       .i_rec_valid (rec_valid),
       .o_rec_ready (rec_ready),
@@ -82,6 +85,28 @@ module tb_dma;
       .o_evt       (evt)
   );
 
+  // Capture reader model and checker
+  tb_dma_caps u_caps (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cycle    (cycle),
+      .cap_ready(cap_ready),
+      .evt      (evt),
+      .busy     (busy),
+      .cap_valid(cap_valid),
+      .cap      (cap),
+      .cap_base (cap_base),
+      .cap_size (cap_size)
+  );
+
+  always_comb begin
+    scfg_dut = scfg;
+    for (int c = 0; c < NUM_CH; c++) begin
+      scfg_dut[c].cap_base = cap_base[c];
+      scfg_dut[c].cap_size = cap_size[c];
+    end
+  end
+
   // Clock and watchdog
   initial begin
     clk = 1'b0;
@@ -90,6 +115,7 @@ module tb_dma;
 
   int unsigned cycle;
   int unsigned errors;
+  int unsigned n_caps;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
@@ -154,6 +180,7 @@ module tb_dma;
   endfunction
 
   function automatic int ch_of_addr(logic [31:0] addr);
+    if (u_caps.owns(addr)) return u_caps.ch_of_region(addr);
     for (int c = 0; c < NUM_CH; c++) begin
       longint unsigned lo = scfg[c].ring_base;
       longint unsigned hi = lo + (longint'(scfg[c].slot_count) << scfg[c].slot_log2);
@@ -327,8 +354,16 @@ module tb_dma;
         if (awaddr[3:0] != 0) fail($sformatf("unaligned burst %h", awaddr));
         if ((awaddr & 32'hFFF) + a.len * 16 > 4096)
           fail($sformatf("burst %h of %0d beats crosses 4 KB", awaddr, a.len));
-        if ((awaddr & 32'hFFF) + a.len * 16 == 4096 && a.len < 16) n_page_splits++;
-        if (ch_of_addr(awaddr) < 0 || ch_of_addr(awaddr) != ch_of_addr(awaddr + a.len * 16 - 1))
+        if (!u_caps.owns(awaddr) && (awaddr & 32'hFFF) + a.len * 16 == 4096 && a.len < 16)
+          n_page_splits++;
+        if (u_caps.owns(awaddr)) u_caps.aw(awaddr, a.len);
+        else if (ch_of_addr(
+                awaddr
+            ) < 0 || ch_of_addr(
+                awaddr
+            ) != ch_of_addr(
+                awaddr + a.len * 16 - 1
+            ))
           fail($sformatf("burst %h outside a ring", awaddr));
         aw_q.push_back(a);
         outstanding++;
@@ -355,7 +390,9 @@ module tb_dma;
           ad = a.addr + 16 * i;
           if (w.last != (i == int'(a.len) - 1))
             fail($sformatf("WLAST %0d on beat %0d of %0d", w.last, i, a.len));
-          if (!exp_mem.exists(ad)) begin
+          if (u_caps.owns(ad)) begin
+            u_caps.write(ad, w.data);
+          end else if (!exp_mem.exists(ad)) begin
             fail($sformatf("write to %h, which no accepted record owns", ad));
           end else begin
             if (w.data !== exp_mem[ad])
@@ -378,7 +415,8 @@ module tb_dma;
         bq = b_q.pop_front();
         outstanding--;
         if (bq.resp[1]) n_axierr_model[ch_of_addr(bq.addr)]++;
-        for (int i = 0; i < int'(bq.len); i++) exp_acked[bq.addr+16*i] = 1'b1;
+        if (u_caps.owns(bq.addr)) u_caps.ack(bq.addr, bq.len);
+        else for (int i = 0; i < int'(bq.len); i++) exp_acked[bq.addr+16*i] = 1'b1;
       end
       awready <= ($urandom % 100) < aw_ready_pct;
       wready  <= ($urandom % 100) < w_ready_pct;
@@ -447,6 +485,17 @@ module tb_dma;
       end
     end
     prod_seen <= prod_idx;
+    // A channel with a record taken and not yet published must be busy
+    if (rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (pending[c].size() > 0 && !evt[c].record_done && !busy[c])
+          fail($sformatf("ch %0d not busy with %0d records unpublished", c, pending[c].size()));
+      end
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (rec_valid[s] && rec_ready[s] && !busy[rec[s].ch])
+          fail($sformatf("ch %0d not busy in the cycle its beat is taken", rec[s].ch));
+      end
+    end
   end
 
   // Consumer: reads published slots at a varying pace
@@ -474,7 +523,7 @@ module tb_dma;
     t0 = cycle;
     while ((pending[0].size() + pending[1].size() + pending[2].size() + pending[3].size() +
             pending[4].size() + pending[5].size() + pending[6].size() + pending[7].size()) != 0 ||
-           aw_q.size() != 0 || b_q.size() != 0) begin
+           aw_q.size() != 0 || b_q.size() != 0 || !u_caps.idle()) begin
       @(posedge clk);
       if (cycle - t0 > 200000) begin
         fail("records not published after the sources stopped");
@@ -482,7 +531,78 @@ module tb_dma;
       end
     end
     repeat (20) @(posedge clk);
+    if (busy != '0) fail($sformatf("busy %b with nothing in the DMA", busy));
   endtask
+
+  // Reset in mid-traffic and drop what the models expected of the abandoned transfers
+  int unsigned n_abandoned_caps;
+  int unsigned n_first_taken;
+  logic        check_first_cycle;
+  logic        rst_q;
+
+  task automatic reset_mid_traffic();
+    int unsigned held;
+    n_records = 40;
+    n_caps = 8;
+    sent[0] = 0;
+    sent[1] = 0;
+    stop_sources = 1'b0;
+    aw_ready_pct = 60;
+    w_ready_pct = 60;
+    b_delay_max = 20;
+    err_pct = 0;
+    cons_pct = 50;
+    fork
+      run_source(0);
+      run_source(1);
+      u_caps.run(n_caps);
+      repeat (3000) @(posedge clk);
+    join_any
+    disable fork;
+    @(negedge clk);
+    held = $countones(busy);
+    rec_valid = '0;
+    u_caps.cap_valid = 1'b0;
+    rst_n = 1'b0;
+    $display("reset: at cycle %0d with %0d channels busy, %0d bursts outstanding", cycle, held,
+             outstanding);
+    if (held == 0) fail("reset found nothing in flight");
+    for (int c = 0; c < NUM_CH; c++) begin
+      n_accepted -= pending[c].size();
+      pending[c].delete();
+      if (u_caps.active[c]) n_abandoned_caps++;
+      resv_model[c] = 0;
+      n_dropped_model[c] = 0;
+      n_big_model[c] = 0;
+      n_axierr_model[c] = 0;
+      n_drop_evt[c] = 0;
+      n_cfgerr_evt[c] = 0;
+      n_axierr_evt[c] = 0;
+      u_caps.n_cfgerr_model[c] = 0;
+    end
+    exp_mem.delete();
+    exp_written.delete();
+    exp_acked.delete();
+    u_caps.clear();
+    busy_ch[0] = -1;
+    busy_ch[1] = -1;
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < 4; i++) begin
+      @(posedge clk);
+      if (rec_ready != '0 || cap_ready != '0) fail("record or capture ready high in reset");
+      if (busy != '0) fail($sformatf("busy %b in reset", busy));
+    end
+    rst_n <= 1'b1;
+  endtask
+
+  // Both a record beat and a capture beat must be taken in the first cycle after reset
+  always @(posedge clk) begin
+    rst_q <= rst_n;
+    if (rst_n && !rst_q && check_first_cycle) begin
+      if (rec_valid[0] && rec_ready[0]) n_first_taken++;
+      if (cap_valid && cap_ready[cap.ch]) n_first_taken++;
+    end
+  end
 
   task automatic run_phase(string name, int unsigned records);
     n_records = records;
@@ -490,16 +610,17 @@ module tb_dma;
     sent[1] = 0;
     stop_sources = 1'b0;
     $display(
-        "phase %s: %0d records per source, AW %0d%% W %0d%% ready, B delay <= %0d, %0d%% errors, consumer %0d%%",
-        name, records, aw_ready_pct, w_ready_pct, b_delay_max, err_pct, cons_pct);
+        "phase %s: %0d records per source, %0d captures, AW %0d%% W %0d%% ready, B delay <= %0d, %0d%% errors, consumer %0d%%",
+        name, records, n_caps, aw_ready_pct, w_ready_pct, b_delay_max, err_pct, cons_pct);
     fork
       run_source(0);
       run_source(1);
+      u_caps.run(n_caps);
     join
     cons_pct = 100;
     drain();
-    $display("phase %s: done at cycle %0d, %0d published, %0d bursts", name, cycle, n_published,
-             n_bursts);
+    $display("phase %s: done at cycle %0d, %0d published, %0d captures done, %0d bursts", name,
+             cycle, n_published, u_caps.n_done, n_bursts);
   endtask
 
   initial begin
@@ -507,9 +628,10 @@ module tb_dma;
     rst_n = 1'b0;
     ch_reset = '0;
     rec_valid = '0;
-    cap_valid = 1'b0;
-    cap = '0;
     rec = '0;
+    check_first_cycle = 1'b0;
+    n_first_taken = 0;
+    n_abandoned_caps = 0;
     bresp = '0;
     busy_ch[0] = -1;
     busy_ch[1] = -1;
@@ -537,6 +659,7 @@ module tb_dma;
     b_delay_max = 0;
     err_pct = 0;
     cons_pct = 100;
+    n_caps = 12;
     run_phase("open", 60);
 
     aw_ready_pct = 40;
@@ -544,6 +667,7 @@ module tb_dma;
     b_delay_max = 40;
     err_pct = 5;
     cons_pct = 3;
+    n_caps = 24;
     run_phase("stalls", 150);
 
     // Restart every ring from slot 0
@@ -562,6 +686,19 @@ module tb_dma;
     cons_pct = 20;
     run_phase("slow", 120);
 
+    reset_mid_traffic();
+    u_caps.start_pct = 100;
+    check_first_cycle = 1'b1;
+    aw_ready_pct = 70;
+    w_ready_pct = 70;
+    b_delay_max = 10;
+    err_pct = 5;
+    cons_pct = 50;
+    n_caps = 10;
+    run_phase("after reset", 30);
+    if (n_first_taken != 2)
+      fail("record and capture beat not both taken in the first cycle after reset");
+
     drops = 0;
     bigs = 0;
     axierrs = 0;
@@ -569,8 +706,14 @@ module tb_dma;
       if (n_drop_evt[c] != n_dropped_model[c])
         fail($sformatf("ch %0d record drops %0d, expected %0d", c, n_drop_evt[c], n_dropped_model[c]
              ));
-      if (n_cfgerr_evt[c] != n_big_model[c])
-        fail($sformatf("ch %0d cfg errors %0d, expected %0d", c, n_cfgerr_evt[c], n_big_model[c]));
+      if (n_cfgerr_evt[c] != n_big_model[c] + u_caps.n_cfgerr_model[c])
+        fail($sformatf(
+             "ch %0d cfg errors %0d, expected %0d records and %0d capture bursts",
+             c,
+             n_cfgerr_evt[c],
+             n_big_model[c],
+             u_caps.n_cfgerr_model[c]
+             ));
       if (n_axierr_evt[c] != n_axierr_model[c])
         fail($sformatf("ch %0d AXI errors %0d, expected %0d", c, n_axierr_evt[c], n_axierr_model[c]
              ));
@@ -586,12 +729,34 @@ module tb_dma;
     if (axierrs == 0) fail("no error response was exercised");
     if (n_page_splits == 0) fail("no burst was cut at a 4 KB boundary");
     if (n_longer_than_queue == 0) fail("no record longer than the queue was published");
+    if (u_caps.n_done + n_abandoned_caps != u_caps.n_started)
+      fail($sformatf(
+           "%0d captures done and %0d abandoned of %0d started",
+           u_caps.n_done,
+           n_abandoned_caps,
+           u_caps.n_started
+           ));
+    if (u_caps.n_outside == 0) fail("no capture burst fell outside its window");
+    if (u_caps.n_page_cuts == 0) fail("no capture burst was cut at a 4 KB boundary");
+    if (u_caps.n_empty == 0) fail("no capture without payload was exercised");
+    if (u_caps.n_refused == 0) fail("no capture beat was offered to a full segment");
+    if (u_caps.n_overlap == 0) fail("captures of several channels never overlapped");
+    errors += u_caps.errors;
+    $display(
+        "captures: %0d done, %0d abandoned by the reset, %0d beats, %0d bursts outside the window, %0d cut at 4 KB, %0d without payload, %0d beats refused",
+        u_caps.n_done, n_abandoned_caps, u_caps.n_beats, u_caps.n_outside, u_caps.n_page_cuts,
+        u_caps.n_empty, u_caps.n_refused);
     $display(
         "records: %0d published, %0d dropped on a full ring, %0d oversized, %0d error responses, %0d bursts cut at 4 KB, %0d longer than the queue",
         n_published, drops, bigs, axierrs, n_page_splits, n_longer_than_queue);
     $display("RESULT dma_max_outstanding %0d bursts (target at most %0d)", max_outstanding,
              AXI_MAX_OUTSTANDING);
-    if (errors == 0) $display("TEST PASSED dma: %0d records checked beat by beat", n_published);
+    if (errors == 0)
+      $display(
+          "TEST PASSED dma: %0d records and %0d captures checked beat by beat",
+          n_published,
+          u_caps.n_done
+      );
     else $display("TEST FAILED dma: %0d errors", errors);
     $finish;
   end
