@@ -1,3 +1,4 @@
 rtl/dma/hth_dma_src.sv
 rtl/dma/hth_dma_cap.sv
+rtl/dma/hth_dma_busy.sv
 rtl/dma/hth_dma.sv

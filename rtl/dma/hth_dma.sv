@@ -155,10 +155,7 @@ module hth_dma
   logic       [WDATA_CNT_W-1:0]                  wdata_count;
 
   // Channel activity
-  logic       [     NUM_CH-1:0][     HELD_W-1:0] rec_held_r;
-  logic       [     NUM_CH-1:0][     HELD_W-1:0] rec_held_nxt;
-  logic       [     NUM_CH-1:0]                  cap_held_r;
-  logic       [     NUM_CH-1:0]                  take_ch;
+  logic       [    NUM_REC-1:0]                  rec_take;
   logic       [     NUM_CH-1:0]                  cap_seg_held;
   logic                                          rec_retire;
   logic                                          cap_retire;
@@ -513,58 +510,30 @@ module hth_dma
   assign o_m_wlast  = wdata_out.last;
   assign o_m_wstrb  = '1;
 
-  // Hold a channel busy from the cycle its beat is taken until the record is dropped or
-  // its last response arrives, and a capture until the response to its header
+  // Channel activity
   always_comb begin
-    take_ch = '0;
     for (int s = 0; s < NUM_REC; s++) begin
-      if (i_rec_valid[s] && o_rec_ready[s]) begin
-        take_ch[i_rec[s].ch] = 1'b1;
-      end
-    end
-    if (i_cap_valid && o_cap_ready[i_cap.ch]) begin
-      take_ch[i_cap.ch] = 1'b1;
+      rec_take[s] = i_rec_valid[s] && o_rec_ready[s];
     end
   end
 
-  always_comb begin
-    for (int c = 0; c < NUM_CH; c++) begin
-      rec_held_nxt[c] = rec_held_r[c];
-      for (int s = 0; s < NUM_REC; s++) begin
-        if (i_rec_valid[s] && o_rec_ready[s] && i_rec[s].first && i_rec[s].ch == CH_W'(c)) begin
-          rec_held_nxt[c] = rec_held_nxt[c] + 1'b1;
-        end
-        if (drop_end[s] && stg_ch[s] == CH_W'(c)) begin
-          rec_held_nxt[c] = rec_held_nxt[c] - 1'b1;
-        end
-      end
-      if (rec_retire && resp_head.ch == CH_W'(c)) begin
-        rec_held_nxt[c] = rec_held_nxt[c] - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rec_held_r <= '0;
-      cap_held_r <= '0;
-    end else begin
-      rec_held_r <= rec_held_nxt;
-      for (int c = 0; c < NUM_CH; c++) begin
-        if (i_cap_valid && o_cap_ready[c] && i_cap.ch == CH_W'(c)) begin
-          cap_held_r[c] <= 1'b1;
-        end else if (cap_retire && resp_head.ch == CH_W'(c)) begin
-          cap_held_r[c] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NUM_CH; c++) begin
-      o_busy[c] = (rec_held_r[c] != '0) || cap_held_r[c] || cap_seg_held[c] || take_ch[c];
-    end
-  end
+  hth_dma_busy #(
+      .HELD_W(HELD_W)
+  ) u_busy (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rec_take  (rec_take),
+      .i_rec       (i_rec),
+      .i_cap_take  (i_cap_valid && o_cap_ready[i_cap.ch]),
+      .i_cap_ch    (i_cap.ch),
+      .i_drop_end  (drop_end),
+      .i_drop_ch   (stg_ch),
+      .i_rec_retire(rec_retire),
+      .i_cap_retire(cap_retire),
+      .i_retire_ch (resp_head.ch),
+      .i_cap_held  (cap_seg_held),
+      .o_busy      (o_busy)
+  );
 
   // Events
   always_comb begin
@@ -655,6 +624,22 @@ module hth_dma
     end
   end
 
+  // Count the bursts granted to other sources while a source waits
+  logic [SRC_SLOTS-1:0][3:0] passed_r;
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SRC_SLOTS; s++) begin
+      if (!i_rst_n || !eligible[s] || grant[s]) begin
+        passed_r[s] <= '0;
+      end else if (issue) begin
+        passed_r[s] <= passed_r[s] + 1'b1;
+      end
+    end
+  end
+
+  a_turns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && eligible[issue_src] |-> 32'(passed_r[issue_src]) < NUM_SRC)
+  else $error("hth_dma: source %0d passed over %0d times", issue_src, passed_r[issue_src]);
   a_wbeat_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wbeat_count <= resp_count + discard_cnt_r)
@@ -663,13 +648,6 @@ module hth_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant[SRC_SLOTS-1] == 1'b0 && rd_en[SRC_SLOTS-1] == 1'b0)
   else $error("hth_dma: spare source slot used");
-  a_held_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rec_held_r[resp_head.ch] != '0 || !rec_retire)
-  else $error("hth_dma: record of channel %0d retired but none held", resp_head.ch);
-  a_cap_retire_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_retire |-> cap_held_r[resp_head.ch])
-  else $error("hth_dma: capture of channel %0d retired but none held", resp_head.ch);
   a_same_ch_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stg_first[0] && stg_first[1] |-> stg_ch[0] != stg_ch[1])
