@@ -2,14 +2,18 @@
 
 module hth_sched
   import hth_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH     = RQ_DEPTH,
+    parameter int unsigned WINDOW_W  = 16,
+    parameter int unsigned ROW_SHIFT = 3,
+    parameter int unsigned GAP       = STAGE_GAP_MAX,
+    parameter int unsigned SETUP     = FRAME_SETUP,
+    parameter int unsigned ARM_DEPTH = 4
+) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
     input  logic        [ NUM_CH-1:0]             i_enable,
-    // Reservations are not scheduled yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  resv_cfg_t   [ NUM_CH-1:0]             i_resv_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                  i_frm_valid,
     input  frame_desc_t                           i_frm_desc,
     output logic        [NUM_ENG-1:0]             o_disp_valid,
@@ -18,19 +22,16 @@ module hth_sched
     input  eng_stat_t   [NUM_ENG-1:0]             i_eng_stat,
     output logic        [ NUM_CH-1:0]             o_hold_valid,
     output logic        [ NUM_CH-1:0][SCNT_W-1:0] o_hold_cnt,
-    // Mask decisions are not followed yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [ NUM_CH-1:0]             i_decided,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic        [ NUM_CH-1:0]             o_busy,
     output ch_evt_t     [ NUM_CH-1:0]             o_evt
 );
 
+  localparam int unsigned TIME_W = 24;
   localparam int unsigned REM_W = 14;
   localparam int unsigned TAG_W = 2;
   localparam int unsigned ENG_W = (NUM_ENG > 1) ? $clog2(NUM_ENG) : 1;
-  localparam int unsigned AGE_W = 13;
-  localparam int unsigned STARVE_LIMIT = 4096;
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
 
   typedef enum logic [1:0] {
     PRED_IDLE    = 2'd0,
@@ -38,17 +39,27 @@ module hth_sched
     PRED_UNLOAD  = 2'd2
   } pred_state_e;
 
-  // Stage 1 length, N/8 cycles
+  // Stage length, N/8 cycles at full size
   function automatic logic [REM_W-1:0] stage1_of(input logic [LOG2N_W-1:0] log2n);
     logic [LOG2N_W-1:0] clamped;
     clamped = (log2n < LOG2N_W'(LOG2N_MIN)) ? LOG2N_W'(LOG2N_MIN) :
         (log2n > LOG2N_W'(LOG2N_MAX)) ? LOG2N_W'(LOG2N_MAX) : log2n;
-    return REM_W'(1) << (clamped - LOG2N_W'(3));
+    return REM_W'(1) << (clamped - LOG2N_W'(ROW_SHIFT));
   endfunction
 
   // Shortest possible compute time, the butterfly issue cycles alone
-  function automatic logic [REM_W-1:0] lower_bound_of(input logic [LOG2N_W-1:0] log2n);
+  function automatic logic [REM_W-1:0] bound_of(input logic [LOG2N_W-1:0] log2n);
     return REM_W'(stages_of(log2n)) * stage1_of(log2n);
+  endfunction
+
+  // Longest compute time without waits, S x (N/8 + gap) + setup
+  function automatic logic [REM_W-1:0] cost_local(input logic [LOG2N_W-1:0] log2n);
+    return REM_W'(stages_of(log2n)) * (stage1_of(log2n) + REM_W'(GAP)) + REM_W'(SETUP);
+  endfunction
+
+  // Stages after the first, with the setup as margin for the restart
+  function automatic logic [REM_W-1:0] rest_of(input logic [LOG2N_W-1:0] log2n);
+    return REM_W'(stages_of(log2n) - 3'd1) * (stage1_of(log2n) + REM_W'(GAP)) + REM_W'(SETUP);
   endfunction
 
   // Unload time, one row a cycle or one row in four for raw bins
@@ -56,77 +67,109 @@ module hth_sched
     return raw ? (stage1_of(log2n) << 2) : stage1_of(log2n);
   endfunction
 
+  // Time
+  logic        [ TIME_W-1:0]              now_r;
+
   // Queues
-  logic        [ NUM_CH-1:0]             head_valid;
-  frame_desc_t [ NUM_CH-1:0]             head_desc;
-  logic        [ NUM_CH-1:0]             pending;
-  logic        [ NUM_CH-1:0]             push_taken;
-  logic        [ NUM_CH-1:0]             pop;
-  logic        [ NUM_CH-1:0]             claimed;
-  logic        [ NUM_CH-1:0]             evt_queued;
-  logic        [ NUM_CH-1:0][       2:0] evt_drop;
-  logic        [ NUM_CH-1:0]             drop_owed;
+  logic        [ NUM_CH-1:0]              head_valid;
+  frame_desc_t [ NUM_CH-1:0]              head_desc;
+  logic        [ NUM_CH-1:0][ TIME_W-1:0] head_ready;
+  logic        [ NUM_CH-1:0]              pending;
+  logic        [ NUM_CH-1:0][  CNT_W-1:0] queue_count;
+  logic        [ NUM_CH-1:0]              queued;
+  logic        [ NUM_CH-1:0]              push_taken;
+  logic        [ NUM_CH-1:0]              pop;
+  logic        [ NUM_CH-1:0]              claimed;
+  logic        [ NUM_CH-1:0]              evt_queued;
+  logic        [ NUM_CH-1:0][        2:0] evt_drop;
+  logic        [ NUM_CH-1:0]              drop_owed;
 
   // Offers and engines
-  logic        [NUM_ENG-1:0]             offer_valid_r;
-  logic        [NUM_ENG-1:0][  CH_W-1:0] offer_ch_r;
-  logic        [NUM_ENG-1:0]             accepted;
-  frame_desc_t [NUM_ENG-1:0]             accept_desc;
-  logic        [NUM_ENG-1:0]             busy_r;
-  logic        [NUM_ENG-1:0][ TAG_W-1:0] accept_tag_r;
-  logic        [NUM_ENG-1:0][ TAG_W-1:0] done_tag_r;
-  logic        [NUM_ENG-1:0][ TAG_W-1:0] unload_tag_r;
-  logic        [NUM_ENG-1:0][ REM_W-1:0] compute_unload_r;
-  logic        [NUM_ENG-1:0]             compute_raw_r;
-  logic        [NUM_ENG-1:0]             held_raw_r;
-  logic        [NUM_ENG-1:0][ REM_W-1:0] unload_rem_r;
-  logic        [NUM_ENG-1:0][ REM_W-1:0] unload_left;
-  logic        [NUM_ENG-1:0]             eng_free;
-
-  // Dispatched frames still held per engine
-  logic        [NUM_ENG-1:0]             eng_hold_r;
-  logic        [NUM_ENG-1:0]             eng_release_r;
-  logic        [NUM_ENG-1:0][  CH_W-1:0] eng_hold_ch_r;
-  logic        [NUM_ENG-1:0][SCNT_W-1:0] eng_hold_cnt_r;
+  logic        [NUM_ENG-1:0]              offer_valid_r;
+  logic        [NUM_ENG-1:0][   CH_W-1:0] offer_ch_r;
+  logic        [NUM_ENG-1:0]              offer_resv_r;
+  logic        [NUM_ENG-1:0]              accepted;
+  frame_desc_t [NUM_ENG-1:0]              accept_desc;
+  logic        [NUM_ENG-1:0]              busy_r;
+  logic        [NUM_ENG-1:0][  TAG_W-1:0] accept_tag_r;
+  logic        [NUM_ENG-1:0][  TAG_W-1:0] done_tag_r;
+  logic        [NUM_ENG-1:0][  TAG_W-1:0] unload_tag_r;
+  logic        [NUM_ENG-1:0][  REM_W-1:0] compute_unload_r;
+  logic        [NUM_ENG-1:0]              compute_raw_r;
+  logic        [NUM_ENG-1:0]              held_raw_r;
+  logic        [NUM_ENG-1:0][  REM_W-1:0] unload_rem_r;
+  logic        [NUM_ENG-1:0][  REM_W-1:0] unload_left;
+  logic        [NUM_ENG-1:0]              eng_free;
 
   // Predecessor of each channel's next frame
-  pred_state_e [ NUM_CH-1:0]             pred_state_r;
-  logic        [ NUM_CH-1:0][ ENG_W-1:0] pred_eng_r;
-  logic        [ NUM_CH-1:0][ TAG_W-1:0] pred_tag_r;
-  logic        [ NUM_CH-1:0][ REM_W-1:0] pred_rem_r;
+  pred_state_e [ NUM_CH-1:0]              pred_state_r;
+  logic        [ NUM_CH-1:0][  ENG_W-1:0] pred_eng_r;
+  logic        [ NUM_CH-1:0][  TAG_W-1:0] pred_tag_r;
+  logic        [ NUM_CH-1:0][  REM_W-1:0] pred_rem_r;
+  logic        [ NUM_CH-1:0][  REM_W-1:0] pred_rest_r;
+
+  // Classes and costs
+  logic        [ NUM_CH-1:0]              credit;
+  logic        [ NUM_CH-1:0]              settled;
+  logic        [ NUM_CH-1:0]              take;
+  logic        [ NUM_CH-1:0]              charge;
+  logic        [ NUM_CH-1:0][  REM_W-1:0] charge_r;
+  logic        [ NUM_CH-1:0][LOG2N_W-1:0] last_log2n_r;
+  logic        [ NUM_CH-1:0]              seen_r;
+  logic        [LOG2N_W-1:0]              nmin_r;
+  logic        [ NUM_CH-1:0]              drr_head;
+  logic        [ NUM_CH-1:0]              armed_full;
+  logic        [ NUM_CH-1:0]              hold_busy;
+  // Deadlines are observed by the bound checkers only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [ NUM_CH-1:0][ TIME_W-1:0] deadline;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Eligibility and pick
-  logic        [ NUM_CH-1:0]             ready_head;
-  logic        [ NUM_CH-1:0]             order_ok;
-  logic        [ NUM_CH-1:0][ AGE_W-1:0] age_r;
-  logic        [ NUM_CH-1:0]             starving;
-  logic        [NUM_ENG-1:0][NUM_CH-1:0] elig_nxt;
-  logic        [NUM_ENG-1:0][NUM_CH-1:0] elig_r;
-  logic        [NUM_ENG-1:0][NUM_CH-1:0] gate;
-  logic        [NUM_ENG-1:0]             pick_valid;
-  logic        [NUM_ENG-1:0][  CH_W-1:0] pick_ch;
-  logic        [   CH_W-1:0]             rr_ptr_r;
-  logic        [  ENG_W-1:0]             eng_ptr_r;
-  logic                                  offer_go;
-  logic        [  ENG_W-1:0]             offer_eng;
+  logic        [ NUM_CH-1:0]              ready_head;
+  logic        [ NUM_CH-1:0]              order_ok;
+  logic        [ NUM_CH-1:0]              resv_req;
+  logic        [NUM_ENG-1:0][ NUM_CH-1:0] drr_req;
+  logic                                   win_valid;
+  logic        [   CH_W-1:0]              win_ch;
+  logic        [NUM_ENG-1:0]              drr_valid;
+  logic        [NUM_ENG-1:0][   CH_W-1:0] drr_ch;
+  logic        [NUM_ENG-1:0]              drr_refill;
+  logic        [NUM_ENG-1:0]              pick_valid_r;
+  logic        [NUM_ENG-1:0][   CH_W-1:0] pick_ch_r;
+  logic        [NUM_ENG-1:0]              pick_resv_r;
+  logic        [NUM_ENG-1:0]              pick_refill_r;
+  logic        [NUM_ENG-1:0]              gate;
+  logic        [  ENG_W-1:0]              eng_ptr_r;
+  logic                                   offer_go;
+  logic        [  ENG_W-1:0]              offer_eng;
 
-  // Holds
-  logic        [ NUM_CH-1:0]             hold_valid_r;
-  logic        [ NUM_CH-1:0][SCNT_W-1:0] hold_cnt_r;
-  logic        [ NUM_CH-1:0]             hold_valid_nxt;
-  logic        [ NUM_CH-1:0][SCNT_W-1:0] hold_cnt_nxt;
+  // Count free-running time, wrapping at 2^24
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+    end else begin
+      now_r <= now_r + 1'b1;
+    end
+  end
 
-  hth_sched_queue u_queue (
+  hth_sched_queue #(
+      .DEPTH (DEPTH),
+      .TIME_W(TIME_W)
+  ) u_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_enable    (i_enable),
+      .i_now       (now_r),
       .i_push_valid(i_frm_valid),
       .i_push_desc (i_frm_desc),
       .i_pop       (pop),
       .i_head_keep (claimed),
       .o_head_valid(head_valid),
       .o_head_desc (head_desc),
+      .o_head_ready(head_ready),
       .o_pending   (pending),
+      .o_count     (queue_count),
       .o_push_taken(push_taken),
       .o_evt_queued(evt_queued),
       .o_evt_drop  (evt_drop),
@@ -137,6 +180,8 @@ module hth_sched
   always_comb begin
     claimed = '0;
     pop     = '0;
+    take    = '0;
+    charge  = '0;
     for (int unsigned e = 0; e < NUM_ENG; e++) begin
       accepted[e]    = offer_valid_r[e] && i_disp_ready[e];
       accept_desc[e] = head_desc[offer_ch_r[e]];
@@ -145,6 +190,77 @@ module hth_sched
       end
       if (accepted[e]) begin
         pop[offer_ch_r[e]] = 1'b1;
+        if (offer_resv_r[e]) begin
+          take[offer_ch_r[e]] = 1'b1;
+        end else begin
+          charge[offer_ch_r[e]] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      queued[ch]   = head_valid[ch] || pending[ch];
+      drr_head[ch] = queued[ch] && !credit[ch];
+    end
+  end
+
+  hth_sched_resv #(
+      .TIME_W  (TIME_W),
+      .WINDOW_W(WINDOW_W)
+  ) u_resv (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_enable    (i_enable),
+      .i_resv_cfg  (i_resv_cfg),
+      .i_now       (now_r),
+      .i_head_valid(head_valid),
+      .i_head_ready(head_ready),
+      .i_queued    (queued),
+      .i_req       (resv_req),
+      .i_take      (take),
+      .o_credit    (credit),
+      .o_settled   (settled),
+      .o_win_valid (win_valid),
+      .o_win_ch    (win_ch),
+      .o_deadline  (deadline)
+  );
+
+  // Take the smallest N of the channels in the mix from their last frames
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_log2n_r <= '0;
+      seen_r       <= '0;
+      nmin_r       <= LOG2N_W'(LOG2N_MAX);
+    end else begin
+      logic [LOG2N_W-1:0] smallest;
+      smallest = LOG2N_W'(LOG2N_MAX);
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        if (push_taken[ch]) begin
+          last_log2n_r[ch] <= i_frm_desc.cfg.log2n;
+          seen_r[ch]       <= 1'b1;
+        end else if (!i_enable[ch] && !queued[ch] && !hold_busy[ch]) begin
+          seen_r[ch] <= 1'b0;
+        end
+        if (seen_r[ch] && last_log2n_r[ch] < smallest) begin
+          smallest = last_log2n_r[ch];
+        end
+      end
+      nmin_r <= smallest;
+    end
+  end
+
+  // Register the charged cost of every head
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charge_r <= '0;
+    end else begin
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        logic [REM_W-1:0] unload;
+        logic [REM_W-1:0] overlap;
+        unload  = unload_of(head_desc[ch].cfg.log2n, head_desc[ch].cfg.out_raw);
+        overlap = stage1_of(nmin_r);
+        charge_r[ch] <= cost_local(
+            head_desc[ch].cfg.log2n
+        ) + ((unload > overlap) ? unload - overlap : '0);
       end
     end
   end
@@ -162,81 +278,96 @@ module hth_sched
     end
   end
 
-  // Check the dispatch rules for every head and engine
+  // Check the order rule of every head against its predecessor
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      ready_head[ch] = head_valid[ch] && !claimed[ch] && i_enable[ch];
-      order_ok[ch] = (pred_state_r[ch] == PRED_IDLE) ||
-          ((pred_rem_r[ch] != '0) && (lower_bound_of(head_desc[ch].cfg.log2n) >= pred_rem_r[ch]));
-      starving[ch] = age_r[ch] >= AGE_W'(STARVE_LIMIT);
+      int unsigned             pe;
+      logic        [REM_W-1:0] left;
+      pe   = 32'(pred_eng_r[ch]);
+      left = pred_rem_r[ch];
+      if (pred_state_r[ch] == PRED_UNLOAD && unload_left[pe] > left) begin
+        left = unload_left[pe];
+      end
+      ready_head[ch] = head_valid[ch] && !claimed[ch] && i_enable[ch] && settled[ch] &&
+          (!head_desc[ch].cfg.arm || !armed_full[ch]);
+      case (pred_state_r[ch])
+        PRED_IDLE: order_ok[ch] = 1'b1;
+        // A predecessor queued behind an older unload cannot be timed yet
+        PRED_COMPUTE:
+        order_ok[ch] = !i_eng_stat[pe].result_held && (left != '0) &&
+            (bound_of(head_desc[ch].cfg.log2n) >= left);
+        default: order_ok[ch] = (left != '0) && (bound_of(head_desc[ch].cfg.log2n) >= left);
+      endcase
     end
+  end
+
+  // Sort heads into the reserved class and the round robin
+  always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      resv_req[ch] = ready_head[ch] && order_ok[ch] && credit[ch] && (|eng_free);
       for (int unsigned e = 0; e < NUM_ENG; e++) begin
-        elig_nxt[e][ch] = ready_head[ch] && order_ok[ch] && eng_free[e] &&
+        drr_req[e][ch] = ready_head[ch] && order_ok[ch] && !credit[ch] && eng_free[e] &&
             (stage1_of(head_desc[ch].cfg.log2n) > unload_left[e]);
-        // Serve starving heads alone, even if an engine idles, so that the unload rule cannot
-        // starve a channel of small frames behind a stream of large ones
-        if (|starving && !starving[ch]) begin
-          elig_nxt[e][ch] = 1'b0;
-        end
       end
     end
   end
 
-  // Age heads that may go but find no engine
+  hth_sched_drr #(
+      .CHARGE_W(REM_W)
+  ) u_drr (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_resv_cfg    (i_resv_cfg),
+      .i_drr_head    (drr_head),
+      .i_req         (drr_req),
+      .o_pick_valid  (drr_valid),
+      .o_pick_ch     (drr_ch),
+      .o_pick_refill (drr_refill),
+      .i_grant       (offer_go && !pick_resv_r[offer_eng]),
+      .i_grant_ch    (pick_ch_r[offer_eng]),
+      .i_grant_refill(pick_refill_r[offer_eng]),
+      .i_charge      (charge),
+      .i_charge_cost (charge_r)
+  );
+
+  // Register one pick per engine, the reserved class first
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      age_r <= '0;
+      pick_valid_r  <= '0;
+      pick_ch_r     <= '0;
+      pick_resv_r   <= '0;
+      pick_refill_r <= '0;
     end else begin
-      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        if (!ready_head[ch]) begin
-          age_r[ch] <= '0;
-        end else if (order_ok[ch] && !starving[ch]) begin
-          age_r[ch] <= age_r[ch] + 1'b1;
-        end
+      for (int unsigned e = 0; e < NUM_ENG; e++) begin
+        // A pick made in an offer cycle saw the old state and is dropped
+        pick_valid_r[e]  <= eng_free[e] && (win_valid || drr_valid[e]) && !offer_go;
+        pick_resv_r[e]   <= win_valid;
+        pick_ch_r[e]     <= win_valid ? win_ch : drr_ch[e];
+        pick_refill_r[e] <= !win_valid && drr_refill[e];
       end
     end
   end
 
-  // Requalify with this cycle's state and pick one offer
+  // Requalify with this cycle's state and offer to one engine
   always_comb begin
     for (int unsigned e = 0; e < NUM_ENG; e++) begin
-      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        gate[e][ch] = elig_r[e][ch] && head_valid[ch] && !claimed[ch] && i_enable[ch] &&
-            !busy_r[e] && !offer_valid_r[e];
-      end
+      gate[e] = pick_valid_r[e] && head_valid[pick_ch_r[e]] && !claimed[pick_ch_r[e]] &&
+          i_enable[pick_ch_r[e]] && !busy_r[e] && !offer_valid_r[e];
     end
-  end
-
-  for (genvar e = 0; e < NUM_ENG; e++) begin : g_pick
-    hth_sched_arb #(
-        .WIDTH(NUM_CH)
-    ) u_arb (
-        .i_req  (gate[e]),
-        .i_ptr  (rr_ptr_r),
-        .o_valid(pick_valid[e]),
-        .o_idx  (pick_ch[e])
-    );
-  end
-
-  // Alternate between engines when both can take a frame
-  always_comb begin
-    offer_go  = |pick_valid;
+    offer_go  = |gate;
     offer_eng = eng_ptr_r;
-    if (!pick_valid[eng_ptr_r]) begin
+    if (!gate[eng_ptr_r]) begin
       offer_eng = ~eng_ptr_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      elig_r        <= '0;
       offer_valid_r <= '0;
       offer_ch_r    <= '0;
-      rr_ptr_r      <= '0;
+      offer_resv_r  <= '0;
       eng_ptr_r     <= '0;
     end else begin
-      elig_r <= elig_nxt;
       for (int unsigned e = 0; e < NUM_ENG; e++) begin
         if (accepted[e]) begin
           offer_valid_r[e] <= 1'b0;
@@ -244,8 +375,8 @@ module hth_sched
       end
       if (offer_go) begin
         offer_valid_r[offer_eng] <= 1'b1;
-        offer_ch_r[offer_eng]    <= pick_ch[offer_eng];
-        rr_ptr_r                 <= pick_ch[offer_eng] + 1'b1;
+        offer_ch_r[offer_eng]    <= pick_ch_r[offer_eng];
+        offer_resv_r[offer_eng]  <= pick_resv_r[offer_eng];
         eng_ptr_r                <= ~offer_eng;
       end
     end
@@ -262,10 +393,6 @@ module hth_sched
       compute_raw_r    <= '0;
       held_raw_r       <= '0;
       unload_rem_r     <= '0;
-      eng_hold_r       <= '0;
-      eng_release_r    <= '0;
-      eng_hold_ch_r    <= '0;
-      eng_hold_cnt_r   <= '0;
     end else begin
       for (int unsigned e = 0; e < NUM_ENG; e++) begin
         if (unload_rem_r[e] != '0) begin
@@ -276,15 +403,6 @@ module hth_sched
           accept_tag_r[e]     <= accept_tag_r[e] + 1'b1;
           compute_unload_r[e] <= unload_of(accept_desc[e].cfg.log2n, accept_desc[e].cfg.out_raw);
           compute_raw_r[e]    <= accept_desc[e].cfg.out_raw;
-          eng_hold_r[e]       <= 1'b1;
-          eng_release_r[e]    <= 1'b0;
-          eng_hold_ch_r[e]    <= offer_ch_r[e];
-          eng_hold_cnt_r[e]   <= accept_desc[e].start_cnt;
-        end else if (eng_release_r[e]) begin
-          eng_hold_r[e]    <= 1'b0;
-          eng_release_r[e] <= 1'b0;
-        end else if (i_eng_stat[e].s1_issued && eng_hold_r[e]) begin
-          eng_release_r[e] <= 1'b1;
         end
         if (i_eng_stat[e].frame_done) begin
           busy_r[e]       <= 1'b0;
@@ -307,13 +425,23 @@ module hth_sched
       pred_eng_r   <= '0;
       pred_tag_r   <= '0;
       pred_rem_r   <= '0;
+      pred_rest_r  <= '0;
     end else begin
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        int unsigned pe;
-        pe = 32'(pred_eng_r[ch]);
-        if (pred_rem_r[ch] != '0) begin
-          pred_rem_r[ch] <= pred_rem_r[ch] - 1'b1;
+        int unsigned             pe;
+        logic        [REM_W-1:0] rem;
+        pe  = 32'(pred_eng_r[ch]);
+        rem = pred_rem_r[ch];
+        if (rem != '0) begin
+          rem = rem - 1'b1;
         end
+
+        // Restart the estimate when an older unload lets the predecessor's stage 2 go
+        if (pred_state_r[ch] == PRED_COMPUTE && i_eng_stat[pe].unload_done &&
+            pred_rest_r[ch] > rem) begin
+          rem = pred_rest_r[ch];
+        end
+        pred_rem_r[ch] <= rem;
         if (pred_state_r[ch] == PRED_COMPUTE && i_eng_stat[pe].frame_done &&
             pred_tag_r[ch] == done_tag_r[pe]) begin
           pred_state_r[ch] <= PRED_UNLOAD;
@@ -329,9 +457,14 @@ module hth_sched
             pred_state_r[ch] <= PRED_COMPUTE;
             pred_eng_r[ch] <= ENG_W'(e);
             pred_tag_r[ch] <= accept_tag_r[e];
-            pred_rem_r[ch] <= REM_W'(cost_of(
+            pred_rem_r[ch] <= cost_local(
                 accept_desc[e].cfg.log2n
-            )) + unload_of(
+            ) + unload_of(
+                accept_desc[e].cfg.log2n, accept_desc[e].cfg.out_raw
+            );
+            pred_rest_r[ch] <= rest_of(
+                accept_desc[e].cfg.log2n
+            ) + unload_of(
                 accept_desc[e].cfg.log2n, accept_desc[e].cfg.out_raw
             );
           end
@@ -340,65 +473,39 @@ module hth_sched
     end
   end
 
-  // Hold the oldest frame that is queued or dispatched
-  always_comb begin
-    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      logic              found;
-      logic [SCNT_W-1:0] eng_cnt;
-      found   = 1'b0;
-      eng_cnt = '0;
-
-      // Take the earlier of two engine holds by the sign of their distance
-      for (int unsigned e = 0; e < NUM_ENG; e++) begin
-        if (eng_hold_r[e] && 32'(eng_hold_ch_r[e]) == ch) begin
-          if (!found || $signed(eng_hold_cnt_r[e] - eng_cnt) < 0) begin
-            eng_cnt = eng_hold_cnt_r[e];
-          end
-          found = 1'b1;
-        end
-      end
-      hold_valid_nxt[ch] = 1'b1;
-      if (found) begin
-        hold_cnt_nxt[ch] = eng_cnt;
-      end else if (head_valid[ch]) begin
-        hold_cnt_nxt[ch] = head_desc[ch].start_cnt;
-      end else if (pending[ch] && hold_valid_r[ch]) begin
-        // Keep the older count while the next head is read from the RAM
-        hold_cnt_nxt[ch] = hold_cnt_r[ch];
-      end else if (push_taken[ch]) begin
-        hold_cnt_nxt[ch] = i_frm_desc.start_cnt;
-      end else begin
-        hold_valid_nxt[ch] = 1'b0;
-        hold_cnt_nxt[ch]   = hold_cnt_r[ch];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_valid_r <= '0;
-      hold_cnt_r   <= '0;
-    end else begin
-      hold_valid_r <= hold_valid_nxt;
-      hold_cnt_r   <= hold_cnt_nxt;
-    end
-  end
+  hth_sched_hold #(
+      .ARM_DEPTH(ARM_DEPTH),
+      .CNT_W    (CNT_W)
+  ) u_hold (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_enable     (i_enable),
+      .i_push_taken (push_taken),
+      .i_push_desc  (i_frm_desc),
+      .i_head_valid (head_valid),
+      .i_head_desc  (head_desc),
+      .i_pending    (pending),
+      .i_count      (queue_count),
+      .i_pop        (pop),
+      .i_accept     (accepted),
+      .i_accept_ch  (offer_ch_r),
+      .i_accept_desc(accept_desc),
+      .i_eng_stat   (i_eng_stat),
+      .i_decided    (i_decided),
+      .o_armed_full (armed_full),
+      .o_busy       (hold_busy),
+      .o_hold_valid (o_hold_valid),
+      .o_hold_cnt   (o_hold_cnt)
+  );
 
   // Outputs
   assign o_disp_valid = offer_valid_r;
   assign o_disp_desc  = accept_desc;
-  assign o_hold_valid = hold_valid_r;
-  assign o_hold_cnt   = hold_cnt_r;
 
-  // Flag every channel with a frame or report still here
+  // Flag every channel with a frame, report or decision still here
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      o_busy[ch] = push_taken[ch] || head_valid[ch] || pending[ch] || drop_owed[ch];
-      for (int unsigned e = 0; e < NUM_ENG; e++) begin
-        if (eng_hold_r[e] && 32'(eng_hold_ch_r[e]) == ch) begin
-          o_busy[ch] = 1'b1;
-        end
-      end
+      o_busy[ch] = push_taken[ch] || queued[ch] || drop_owed[ch] || hold_busy[ch];
     end
   end
 
@@ -424,25 +531,28 @@ module hth_sched
     a_done_busy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eng_stat[e].frame_done |-> busy_r[e])
     else $error("hth_sched: frame_done from idle engine %0d", e);
-    a_s1_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_eng_stat[e].s1_issued |-> eng_hold_r[e] && !eng_release_r[e])
-    else $error("hth_sched: s1_issued without a dispatched frame on engine %0d", e);
     a_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       TAG_W'(accept_tag_r[e] - unload_tag_r[e]) <= TAG_W'(2))
     else $error("hth_sched: more than two frames in flight on engine %0d", e);
+    a_rule_unload :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offer_go && offer_eng == ENG_W'(e) && !pick_resv_r[e] |->
+        stage1_of(
+        head_desc[pick_ch_r[e]].cfg.log2n
+    ) > unload_left[e])
+    else $error("hth_sched: round-robin frame offered into the unload of engine %0d", e);
   end
+  a_offer_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(offer_valid_r[0] && offer_valid_r[NUM_ENG-1] && offer_ch_r[0] == offer_ch_r[NUM_ENG-1]
+      && NUM_ENG > 1))
+  else $error("hth_sched: one head offered to two engines");
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check_ch
-    a_hold_no_gap :
+    a_busy_queued :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_valid[ch] || pending[ch] |=> hold_valid_r[ch])
-    else $error("hth_sched: channel %0d has queued frames and no hold", ch);
-    a_offer_one :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(offer_valid_r[0] && offer_valid_r[NUM_ENG-1] && offer_ch_r[0] == offer_ch_r[NUM_ENG-1]
-        && NUM_ENG > 1))
-    else $error("hth_sched: one head offered to two engines");
+      head_valid[ch] || pending[ch] || push_taken[ch] |-> o_busy[ch])
+    else $error("hth_sched: channel %0d holds frames and is not busy", ch);
   end
   a_desc_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,30 +3,36 @@
 module hth_sched_queue
   import hth_pkg::*;
 #(
-    parameter int unsigned CNT_W = $clog2(RQ_DEPTH + 1)
+    parameter int unsigned DEPTH  = RQ_DEPTH,
+    parameter int unsigned TIME_W = 24,
+    parameter int unsigned CNT_W  = $clog2(DEPTH + 1)
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic        [NUM_CH-1:0]      i_enable,
-    input  logic                          i_push_valid,
-    input  frame_desc_t                   i_push_desc,
-    input  logic        [NUM_CH-1:0]      i_pop,
-    input  logic        [NUM_CH-1:0]      i_head_keep,
-    output logic        [NUM_CH-1:0]      o_head_valid,
-    output frame_desc_t [NUM_CH-1:0]      o_head_desc,
-    output logic        [NUM_CH-1:0]      o_pending,
-    output logic        [NUM_CH-1:0]      o_push_taken,
-    output logic        [NUM_CH-1:0]      o_evt_queued,
-    output logic        [NUM_CH-1:0][2:0] o_evt_drop,
-    output logic        [NUM_CH-1:0]      o_drop_owed
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic        [NUM_CH-1:0]             i_enable,
+    input  logic        [TIME_W-1:0]             i_now,
+    input  logic                                 i_push_valid,
+    input  frame_desc_t                          i_push_desc,
+    input  logic        [NUM_CH-1:0]             i_pop,
+    input  logic        [NUM_CH-1:0]             i_head_keep,
+    output logic        [NUM_CH-1:0]             o_head_valid,
+    output frame_desc_t [NUM_CH-1:0]             o_head_desc,
+    output logic        [NUM_CH-1:0][TIME_W-1:0] o_head_ready,
+    output logic        [NUM_CH-1:0]             o_pending,
+    output logic        [NUM_CH-1:0][ CNT_W-1:0] o_count,
+    output logic        [NUM_CH-1:0]             o_push_taken,
+    output logic        [NUM_CH-1:0]             o_evt_queued,
+    output logic        [NUM_CH-1:0][       2:0] o_evt_drop,
+    output logic        [NUM_CH-1:0]             o_drop_owed
 );
 
   localparam int unsigned DESC_W = $bits(frame_desc_t);
+  localparam int unsigned ENTRY_W = DESC_W + TIME_W;
   localparam int unsigned SLICE_W = 64;
-  localparam int unsigned SLICES = (DESC_W + SLICE_W - 1) / SLICE_W;
+  localparam int unsigned SLICES = (ENTRY_W + SLICE_W - 1) / SLICE_W;
   localparam int unsigned PAD_W = SLICES * SLICE_W;
-  localparam int unsigned PTR_W = $clog2(RQ_DEPTH);
-  localparam int unsigned RAM_DEPTH = NUM_CH * RQ_DEPTH;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned RAM_DEPTH = NUM_CH * DEPTH;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned OWED_W = CNT_W + 1;
   localparam int unsigned DROP_BURST = 6;
@@ -41,6 +47,7 @@ module hth_sched_queue
   logic        [    NUM_CH-1:0]             head_valid_r;
   logic        [    NUM_CH-1:0]             head_valid_nxt;
   frame_desc_t [    NUM_CH-1:0]             head_desc_r;
+  logic        [    NUM_CH-1:0][TIME_W-1:0] head_ready_r;
   logic        [    NUM_CH-1:0][OWED_W-1:0] owed_r;
   logic        [    NUM_CH-1:0][OWED_W-1:0] owed_nxt;
   logic        [    NUM_CH-1:0]             evt_queued_r;
@@ -90,8 +97,7 @@ module hth_sched_queue
       logic [CNT_W:0] total;
       total = (CNT_W + 1)'(ram_cnt_r[ch]) + (CNT_W + 1)'(fill_busy[ch]) +
           (CNT_W + 1)'(head_valid_r[ch]);
-      push_here[ch] = i_push_valid && (32'(push_ch) == ch) && i_enable[ch] &&
-          (32'(total) < RQ_DEPTH);
+      push_here[ch] = i_push_valid && (32'(push_ch) == ch) && i_enable[ch] && (32'(total) < DEPTH);
       push_drop[ch] = i_push_valid && (32'(push_ch) == ch) && !push_here[ch];
     end
   end
@@ -176,13 +182,14 @@ module hth_sched_queue
   always_ff @(posedge i_clk) begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       if (fill_land[ch]) begin
-        head_desc_r[ch] <= frame_desc_t'(ram_rdata[DESC_W-1:0]);
+        head_desc_r[ch]  <= frame_desc_t'(ram_rdata[DESC_W-1:0]);
+        head_ready_r[ch] <= ram_rdata[DESC_W+:TIME_W];
       end
     end
   end
 
-  // Split the wide descriptor over several RAMs
-  assign ram_wdata = PAD_W'(i_push_desc);
+  // Store the ready time above the descriptor and split the entry over several RAMs
+  assign ram_wdata = PAD_W'({i_now, i_push_desc});
   assign ram_waddr = {push_ch, wr_ptr_r[push_ch]};
   assign ram_raddr = {fill_ch, rd_ptr_r[fill_ch]};
 
@@ -203,12 +210,14 @@ module hth_sched_queue
 
   assign o_head_valid = head_valid_r;
   assign o_head_desc  = head_desc_r;
+  assign o_head_ready = head_ready_r;
   assign o_evt_queued = evt_queued_r;
   assign o_evt_drop   = evt_drop_r;
 
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       o_pending[ch]   = (ram_cnt_r[ch] != '0) || fill_busy[ch];
+      o_count[ch]     = ram_cnt_r[ch] + CNT_W'(fill_busy[ch]) + CNT_W'(head_valid_r[ch]);
       o_drop_owed[ch] = (owed_r[ch] != '0) || (evt_drop_r[ch] != '0) || push_drop[ch];
     end
   end
@@ -217,7 +226,7 @@ module hth_sched_queue
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check
     a_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(ram_cnt_r[ch]) + 32'(fill_busy[ch]) + 32'(head_valid_r[ch]) <= RQ_DEPTH)
+      32'(ram_cnt_r[ch]) + 32'(fill_busy[ch]) + 32'(head_valid_r[ch]) <= DEPTH)
     else $error("hth_sched_queue: channel %0d holds more than the queue depth", ch);
     a_pop_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[ch] |-> head_valid_r[ch])

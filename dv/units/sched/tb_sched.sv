@@ -3,17 +3,24 @@
 module tb_sched;
   import hth_pkg::*;
 
-  localparam int unsigned WATCHDOG = 2_000_000;
-  localparam int unsigned STARVE_LIMIT = 4096;
-  localparam int unsigned MAX_UNLOAD = 2048;
+  localparam int unsigned WATCHDOG = 4_000_000;
+  localparam int unsigned ARM_DEPTH = 4;
+  localparam int unsigned WAIT_W = 20;
+  localparam int unsigned WINDOW = 65536;
+  localparam int unsigned TIME_MASK = 32'h00FF_FFFF;
 
   // Frame record kept by the scoreboard
   typedef struct {
     int unsigned seq;
     int unsigned start_cnt;
+    int unsigned point;
     int unsigned log2n;
     bit          raw;
+    bit          arm;
+    bit          dip;
+    int unsigned ready;
     int unsigned disp_idx;
+    int unsigned release_at;
   } frame_t;
 
   logic clk = 1'b0;
@@ -33,8 +40,13 @@ module tb_sched;
   ch_evt_t     [ NUM_CH-1:0]             evt;
   logic        [ NUM_CH-1:0]             decided;
   logic        [ NUM_CH-1:0]             busy;
+  logic        [ NUM_CH-1:0]             bound_check;
+  logic        [ NUM_CH-1:0][WAIT_W-1:0] bound_cycles;
+  logic        [ NUM_CH-1:0][WAIT_W-1:0] bound_wait;
 
-  hth_sched dut (
+  hth_sched #(
+      .ARM_DEPTH(ARM_DEPTH)
+  ) dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_enable    (enable),
@@ -52,47 +64,106 @@ module tb_sched;
       .o_evt       (evt)
   );
 
+  // Service bound as a concurrent assertion, the mix supplied by the testbench
+  hth_formal_sched_bound #(
+      .WAIT_W(WAIT_W)
+  ) u_bound (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_check     (bound_check),
+      .i_bound     (bound_cycles),
+      .i_disp_valid(disp_valid),
+      .i_disp_ready(disp_ready),
+      .i_disp_desc (disp_desc),
+      .i_evt       (evt),
+      .o_wait      (bound_wait)
+  );
+
   // Test settings
   int unsigned cycles_run = 120000;
+  int unsigned windows_run = 4;
   bit          stall_mode = 1'b0;
   int unsigned cycle = 0;
   int unsigned errors = 0;
+  string       phase_name = "reset";
 
-  // Stimulus state per channel
-  int unsigned next_seq            [NUM_CH];
-  int unsigned next_cnt            [NUM_CH];
-  int unsigned hop                 [NUM_CH];
-  int unsigned push_permille       [NUM_CH];
+  // Stimulus settings per channel
+  int unsigned next_seq              [ NUM_CH];
+  int unsigned next_cnt              [ NUM_CH];
+  int unsigned hop                   [ NUM_CH];
+  int unsigned push_permille         [ NUM_CH];
+  int unsigned fixed_log2n           [ NUM_CH];
+  bit          raw_allowed           [ NUM_CH];
+  bit          arm_now               [ NUM_CH];
+  int unsigned pre_now               [ NUM_CH];
+  bit          arm_toggles           [ NUM_CH];
+  int unsigned period_push           [ NUM_CH];
+  int unsigned due_at                [ NUM_CH];
   bit          pushing = 1'b0;
   bit          flipping = 1'b0;
 
   // Scoreboard per channel
-  frame_t      queue_m             [NUM_CH] [$];
-  frame_t      live_disp           [NUM_CH] [$];
-  int unsigned pushes              [NUM_CH];
-  int unsigned expect_drops        [NUM_CH];
-  int unsigned seen_drops          [NUM_CH];
-  int unsigned seen_queued         [NUM_CH];
-  int unsigned accepted            [NUM_CH];
-  int unsigned dispatched          [NUM_CH];
+  frame_t      queue_m               [ NUM_CH] [$];
+  frame_t      live_disp             [ NUM_CH] [$];
+  int unsigned pushes                [ NUM_CH];
+  int unsigned expect_drops          [ NUM_CH];
+  int unsigned seen_drops            [ NUM_CH];
+  int unsigned seen_queued           [ NUM_CH];
+  int unsigned accepted              [ NUM_CH];
+  int unsigned dispatched            [ NUM_CH];
   int unsigned full_drops = 0;
   int unsigned flush_drops = 0;
   int unsigned disabled_drops = 0;
-  int unsigned disp_count          [NUM_CH];
-  int unsigned unload_mark         [NUM_CH];
-  bit          unloaded            [NUM_CH] [int unsigned];
-  int unsigned front_since         [NUM_CH];
-  int unsigned max_wait = 0;
+  int unsigned disp_count            [ NUM_CH];
+  int unsigned unload_mark           [ NUM_CH];
+  bit          unloaded              [ NUM_CH] [int unsigned];
+  int unsigned unload_end_at         [ NUM_CH];
+  int unsigned done_at               [ NUM_CH] [int unsigned];
+  int unsigned front_since           [ NUM_CH];
+  int unsigned free_wait_max = 0;
   int unsigned dr2_violations = 0;
+  int unsigned early_frames = 0;
+  int unsigned early_max = 0;
+  int unsigned early_excess_max = 0;
   int unsigned rule_violations = 0;
   int unsigned hold_checks = 0;
   int unsigned hold_exact = 0;
-  int unsigned empty_run           [NUM_CH];
-  int unsigned recent_oldest       [NUM_CH] [4];
-  bit          recent_valid        [NUM_CH] [4];
+  int unsigned busy_checks = 0;
+  int unsigned empty_run             [ NUM_CH];
+  int unsigned recent_oldest         [ NUM_CH] [4];
+  bit          recent_valid          [ NUM_CH] [4];
+  bit          dip_floor_valid       [ NUM_CH];
+  int unsigned dip_floor             [ NUM_CH];
+  int unsigned last_point            [ NUM_CH];
+  int unsigned dips = 0;
   bit          pushed_last;
   bit          queued_last;
   int unsigned pushed_last_ch;
+
+  // Reservation model
+  bit          counted               [ NUM_CH];
+  int unsigned mix_log2n             [ NUM_CH];
+  int unsigned credit_m              [ NUM_CH];
+  bit          last_dl_valid         [ NUM_CH];
+  int unsigned last_dl               [ NUM_CH];
+  bit          resv_checked          [ NUM_CH];
+  longint      bound_of_ch           [ NUM_CH];
+  int unsigned resv_wait_max         [ NUM_CH];
+  int unsigned resv_since            [ NUM_CH];
+  int unsigned resv_dispatches = 0;
+  int unsigned edf_checks = 0;
+  int unsigned class_checks = 0;
+  int unsigned window_takes          [ NUM_CH];
+  int unsigned full_windows = 0;
+  bit          count_windows = 1'b0;
+  int unsigned window_started_at = 0;
+  int unsigned last_refill_at = 0;
+  int unsigned front_stalls          [ NUM_CH];
+  longint      served_cost           [ NUM_CH];
+  int unsigned phase_dispatched      [ NUM_CH];
+  int unsigned phase_drops           [ NUM_CH];
+  int unsigned stall_total = 0;
+  bit          offered_resv          [NUM_ENG];
 
   // Engine models
   typedef enum int {
@@ -114,12 +185,22 @@ module tb_sched;
   bit                        held         [NUM_ENG];
   frame_t                    held_frm     [NUM_ENG];
   int unsigned               held_ch      [NUM_ENG];
+  int unsigned               held_stalls  [NUM_ENG];
   int unsigned               rows_left    [NUM_ENG];
   int unsigned               row_timer    [NUM_ENG];
   int unsigned               release_at   [NUM_ENG];
-  frame_t                    hold_frm     [NUM_ENG];
+  int unsigned               hold_seq     [NUM_ENG];
   int unsigned               hold_ch_m    [NUM_ENG];
   bit                        hold_m       [NUM_ENG];
+  bit                        stall_now    [NUM_ENG];
+  int unsigned               stall_of     [ NUM_CH] [int unsigned];
+
+  // Decision model of armed frames, in frame order per channel
+  typedef struct {
+    int unsigned disp_idx;
+    int unsigned ready_at;
+  } decision_t;
+  decision_t decide_q[NUM_CH][$];
 
   function automatic int unsigned stages(int unsigned log2n);
     return (log2n + 1) / 2;
@@ -133,14 +214,37 @@ module tb_sched;
     return raw ? (1 << log2n) / 2 : (1 << log2n) / 8;
   endfunction
 
+  // Charged cost of the Admission formula for a mix whose smallest N is 2^nmin
+  function automatic int unsigned charged(int unsigned log2n, bit raw, int unsigned nmin);
+    int unsigned u;
+    int unsigned overlap;
+    u = unload_cycles(log2n, raw);
+    overlap = (1 << nmin) / 8;
+    return cost(log2n) + ((u > overlap) ? u - overlap : 0);
+  endfunction
+
   // Exact cycles left of an engine's unload when it does not stall
   function automatic int unsigned unload_left(int unsigned e);
     if (!held[e]) return 0;
     return (rows_left[e] - 1) * (held_frm[e].raw ? 4 : 1) + row_timer[e];
   endfunction
 
+  // Hold point of a frame
+  function automatic int unsigned point_of(int unsigned start_cnt, bit arm, int unsigned pre);
+    return arm ? start_cnt - pre : start_cnt;
+  endfunction
+
+  // Wrapped order of two 24-bit deadlines, ties to the lower channel
+  function automatic bit deadline_first(int unsigned da, int unsigned ca, int unsigned db,
+                                        int unsigned cb);
+    int diff;
+    diff = int'(((da - db) & TIME_MASK) << 8) >>> 8;
+    return (diff < 0) || (diff == 0 && ca < cb);
+  endfunction
+
   // Pick the frame size of a channel's next frame
   function automatic int unsigned pick_log2n(int unsigned ch, int unsigned seq);
+    if (fixed_log2n[ch] != 0) return fixed_log2n[ch];
     case (ch)
       0: return (seq % 2 == 0) ? 12 : 6;
       1: return 6;
@@ -155,7 +259,50 @@ module tb_sched;
 
   task automatic fail(string msg);
     errors++;
-    $display("ERROR cycle %0d: %s", cycle, msg);
+    $display("ERROR cycle %0d (%s): %s", cycle, phase_name, msg);
+  endtask
+
+  // Service bound of the Admission section for the configured mix
+  task automatic compute_bounds();
+    int unsigned nmin;
+    longint      a_sum;
+    longint      c_sum;
+    longint      c_max;
+    longint      c_of  [NUM_CH];
+    nmin  = LOG2N_MAX;
+    a_sum = 0;
+    c_sum = 0;
+    c_max = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (counted[ch] && mix_log2n[ch] < nmin) nmin = mix_log2n[ch];
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      c_of[ch] = charged(mix_log2n[ch], 1'b0, nmin);
+      if (!counted[ch]) continue;
+      if (c_of[ch] > c_max) c_max = c_of[ch];
+      if (resv_cfg[ch].frames != 0) begin
+        a_sum += longint'(resv_cfg[ch].frames) * c_of[ch];
+        c_sum += c_of[ch];
+      end
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      longint w;
+      longint p;
+      longint share;
+      bound_of_ch[ch] = 0;
+      if (!counted[ch] || resv_cfg[ch].frames == 0) continue;
+      p = resv_cfg[ch].period;
+      w = c_of[ch] + unload_cycles(mix_log2n[ch], 1'b0) -
+          stages(mix_log2n[ch]) * ((1 << mix_log2n[ch]) / 8);
+      share = (p * (a_sum - longint'(resv_cfg[ch].frames) * c_of[ch]) + WINDOW - 1) / WINDOW;
+      bound_of_ch[ch] = w + c_max + (c_sum - c_of[ch]) + share;
+      $display("sched: channel %0d N %0d RESERVE %0d PERIOD %0d c %0d B %0d", ch,
+               1 << mix_log2n[ch], resv_cfg[ch].frames, p, c_of[ch], bound_of_ch[ch]);
+      if (bound_of_ch[ch] > 63 * p) fail($sformatf("mix: B of channel %0d above 63 PERIOD", ch));
+      if (longint'(resv_cfg[ch].frames) * p < WINDOW) fail("mix: reservation below its period");
+    end
+    $display("sched: mix A %0d, C %0d, c_max %0d, N_min %0d", a_sum, c_sum, c_max, 1 << nmin);
+    if (a_sum > ADMIT_LIMIT) fail("mix: A above the admission limit");
   endtask
 
   // Drive the engine status from the models
@@ -174,7 +321,7 @@ module tb_sched;
     end
   end
 
-  // Check holds against the frames that are queued or held on an engine
+  // Check holds against the frames that are queued, dispatched or undecided
   task automatic check_holds();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       bit          any;
@@ -182,12 +329,11 @@ module tb_sched;
       any = 1'b0;
       oldest = 0;
       for (int i = 0; i < live_disp[ch].size(); i++) begin
-        if (!any || int'(live_disp[ch][i].start_cnt - oldest) < 0)
-          oldest = live_disp[ch][i].start_cnt;
+        if (!any || int'(live_disp[ch][i].point - oldest) < 0) oldest = live_disp[ch][i].point;
         any = 1'b1;
       end
-      if (queue_m[ch].size() != 0) begin
-        if (!any || int'(queue_m[ch][0].start_cnt - oldest) < 0) oldest = queue_m[ch][0].start_cnt;
+      for (int i = 0; i < queue_m[ch].size(); i++) begin
+        if (!any || int'(queue_m[ch][i].point - oldest) < 0) oldest = queue_m[ch][i].point;
         any = 1'b1;
       end
       for (int k = 3; k > 0; k--) begin
@@ -197,7 +343,6 @@ module tb_sched;
       recent_oldest[ch][0] = oldest;
       recent_valid[ch][0]  = any;
       if (any) begin
-        bit          bounded;
         int unsigned floor_cnt;
         hold_checks++;
         empty_run[ch] = 0;
@@ -207,16 +352,15 @@ module tb_sched;
           fail($sformatf("channel %0d: hold %0d past oldest frame %0d", ch, hold_cnt[ch], oldest));
         end else begin
           if (hold_cnt[ch] == oldest) hold_exact++;
-          // The hold may lag by a few cycles, never by more
-          bounded   = 1'b0;
+          // The hold may lag by a few cycles, or stay on a queued dip, never more
           floor_cnt = oldest;
           for (int k = 0; k < 4; k++) begin
             if (recent_valid[ch][k] && int'(recent_oldest[ch][k] - floor_cnt) < 0) begin
               floor_cnt = recent_oldest[ch][k];
             end
           end
-          if (int'(hold_cnt[ch] - floor_cnt) >= 0) bounded = 1'b1;
-          if (!bounded) begin
+          if (dip_floor_valid[ch] && int'(dip_floor[ch] - floor_cnt) < 0) floor_cnt = dip_floor[ch];
+          if (int'(hold_cnt[ch] - floor_cnt) < 0) begin
             fail($sformatf(
                  "channel %0d: hold %0d older than any recent frame (%0d)",
                  ch,
@@ -234,11 +378,71 @@ module tb_sched;
     end
   endtask
 
+  // Check that every channel with state in the scheduler is busy
+  task automatic check_busy();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      bit need;
+      need = (queue_m[ch].size() != 0) || (seen_drops[ch] < expect_drops[ch]) ||
+          (frm_valid && int'(frm_desc.ch) == ch);
+      // Dispatched frames count until their stage-1 read or decision is seen
+      for (int i = 0; i < live_disp[ch].size(); i++)
+      if (live_disp[ch][i].release_at == 0) need = 1'b1;
+      if (need) begin
+        busy_checks++;
+        if (!busy[ch])
+          fail($sformatf("channel %0d: not busy while it holds frames or reports", ch));
+      end
+    end
+  endtask
+
+  // Clear the dip floor once no dip frame is queued
+  task automatic update_dip_floor(int ch);
+    bit any_dip;
+    any_dip = 1'b0;
+    for (int i = 0; i < queue_m[ch].size(); i++) if (queue_m[ch][i].dip) any_dip = 1'b1;
+    if (!any_dip) dip_floor_valid[ch] = 1'b0;
+  endtask
+
+  // Check the deadline order of a reserved dispatch against waiting reserved heads
+  task automatic check_edf(int unsigned ch, int unsigned dl, int unsigned e);
+    for (int other = 0; other < NUM_CH; other++) begin
+      int unsigned odl;
+      bit          claimed;
+      if (other == ch || queue_m[other].size() == 0 || credit_m[other] == 0) continue;
+      if (!enable[other] || cycle - front_since[other] < 8) continue;
+      if (unload_mark[other] != disp_count[other]) continue;
+      if (disp_count[other] != 0 && cycle - unload_end_at[other] < 8) continue;
+      if (queue_m[other][0].arm && decide_q[other].size() + 1 >= ARM_DEPTH) continue;
+      if (cycle - last_refill_at < 8) continue;
+      claimed = 1'b0;
+      for (int k = 0; k < NUM_ENG; k++) begin
+        if (k != e && disp_valid[k] && int'(disp_desc[k].ch) == other) claimed = 1'b1;
+      end
+      if (claimed) continue;
+      odl = (last_dl_valid[other] && int'(((last_dl[other] - queue_m[other][0].ready)
+          & TIME_MASK) << 8) > 0) ? last_dl[other] : queue_m[other][0].ready;
+      odl = (odl + resv_cfg[other].period) & TIME_MASK;
+      edf_checks++;
+      if (deadline_first(odl, other, dl, ch)) begin
+        fail($sformatf(
+             "channel %0d dispatched with deadline %0d before channel %0d with %0d",
+             ch,
+             dl,
+             other,
+             odl
+             ));
+      end
+    end
+  endtask
+
   // Clocked model: check outputs of the previous cycle, then apply this edge's events
   always @(posedge clk) begin
     if (rst_n) begin
+      int unsigned now;
+      now = int'(dut.now_r);
       cycle++;
       check_holds();
+      check_busy();
 
       // Events registered one cycle after the push
       for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -264,17 +468,33 @@ module tb_sched;
         pushes[ch]++;
         f.seq = frm_desc.seq;
         f.start_cnt = frm_desc.start_cnt;
+        f.arm = frm_desc.cfg.arm;
+        f.point = point_of(frm_desc.start_cnt, frm_desc.cfg.arm, int'(frm_desc.cfg.pre));
         f.log2n = int'(frm_desc.cfg.log2n);
         f.raw = frm_desc.cfg.out_raw;
+        f.ready = now;
         f.disp_idx = 0;
+        f.release_at = 0;
+        f.dip = 1'b0;
         if (!enable[ch]) begin
           expect_drops[ch]++;
           disabled_drops++;
+          phase_drops[ch]++;
         end else if (queue_m[ch].size() >= RQ_DEPTH) begin
           expect_drops[ch]++;
           full_drops++;
+          phase_drops[ch]++;
         end else begin
-          if (queue_m[ch].size() == 0) front_since[ch] = cycle;
+          if (queue_m[ch].size() == 0) begin
+            front_since[ch]  = cycle;
+            front_stalls[ch] = stall_total;
+          end else if (int'(f.point - last_point[ch]) < 0) begin
+            f.dip = 1'b1;
+            dips++;
+            if (!dip_floor_valid[ch] || int'(f.point - dip_floor[ch]) < 0) dip_floor[ch] = f.point;
+            dip_floor_valid[ch] = 1'b1;
+          end
+          last_point[ch] = f.point;
           queue_m[ch].push_back(f);
           queued_last = 1'b1;
           accepted[ch]++;
@@ -283,6 +503,7 @@ module tb_sched;
 
       // Flush disabled channels, keeping a head that is under offer
       for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!enable[ch]) last_dl_valid[ch] = 1'b0;
         if (!enable[ch] && queue_m[ch].size() != 0) begin
           bit keep;
           keep = 1'b0;
@@ -293,42 +514,92 @@ module tb_sched;
             void'(queue_m[ch].pop_back());
             expect_drops[ch]++;
             flush_drops++;
+            phase_drops[ch]++;
           end
+          update_dip_floor(ch);
         end
       end
 
-      // Engine pulses seen at this edge
+      // Unloads seen at this edge, and how early a successor finished
       for (int e = 0; e < NUM_ENG; e++) begin
         if (unload_pulse[e]) begin
-          unloaded[held_ch[e]][held_frm[e].disp_idx] = 1'b1;
-          while (unloaded[held_ch[e]].exists(
-              unload_mark[held_ch[e]]
+          int unsigned ch;
+          int unsigned idx;
+          ch = held_ch[e];
+          idx = held_frm[e].disp_idx;
+          unloaded[ch][idx] = 1'b1;
+          stall_of[ch][idx] = held_stalls[e];
+          if (done_at[ch].exists(idx + 1)) begin
+            int unsigned early;
+            early = cycle - done_at[ch][idx+1];
+            early_frames++;
+            if (early > early_max) early_max = early;
+            if (early > held_stalls[e]) begin
+              if (early - held_stalls[e] > early_excess_max)
+                early_excess_max = early - held_stalls[e];
+              fail($sformatf(
+                   "channel %0d: frame %0d finished %0d cycles early, predecessor stalled %0d",
+                   ch,
+                   idx + 1,
+                   early,
+                   held_stalls[e]
+                   ));
+            end
+            done_at[ch].delete(idx + 1);
+          end
+          while (unloaded[ch].exists(
+              unload_mark[ch]
           )) begin
-            unloaded[held_ch[e]].delete(unload_mark[held_ch[e]]);
-            unload_mark[held_ch[e]]++;
+            unloaded[ch].delete(unload_mark[ch]);
+            unload_mark[ch]++;
+          end
+          unload_end_at[ch] = cycle;
+          for (int i = 0; i < decide_q[ch].size(); i++) begin
+            if (decide_q[ch][i].disp_idx == idx)
+              decide_q[ch][i].ready_at = cycle + 1 + $urandom % 64;
           end
         end
       end
       for (int e = 0; e < NUM_ENG; e++) begin
-        if (done_pulse[e] && unload_mark[comp_ch[e]] < comp_frm[e].disp_idx) begin
-          dr2_violations++;
-          if (!stall_mode) begin
-            fail($sformatf(
-                 "channel %0d: frame %0d finished before its predecessor unloaded",
-                 comp_ch[e],
-                 comp_frm[e].seq
-                 ));
-          end
-        end
-        if (s1_pulse[e]) release_at[e] = cycle + 2;
-        if (hold_m[e] && release_at[e] != 0 && cycle >= release_at[e]) begin
-          for (int i = 0; i < live_disp[hold_ch_m[e]].size(); i++) begin
-            if (live_disp[hold_ch_m[e]][i].seq == hold_frm[e].seq) begin
-              live_disp[hold_ch_m[e]].delete(i);
-              break;
+        if (done_pulse[e]) begin
+          if (unload_mark[comp_ch[e]] < comp_frm[e].disp_idx) begin
+            dr2_violations++;
+            done_at[comp_ch[e]][comp_frm[e].disp_idx] = cycle;
+            if (!stall_mode) begin
+              fail($sformatf(
+                   "channel %0d: frame %0d finished before its predecessor unloaded",
+                   comp_ch[e],
+                   comp_frm[e].seq
+                   ));
             end
           end
+        end
+        if (s1_pulse[e] && hold_m[e]) begin
+          release_at[e] = cycle + 2;
+          for (int i = 0; i < live_disp[hold_ch_m[e]].size(); i++) begin
+            if (live_disp[hold_ch_m[e]][i].seq == hold_seq[e] && !live_disp[hold_ch_m[e]][i].arm)
+              live_disp[hold_ch_m[e]][i].release_at = release_at[e];
+          end
           hold_m[e] = 1'b0;
+        end
+      end
+
+      // Decisions release armed frames two cycles later, in frame order
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (decided[ch]) begin
+          bit found;
+          found = 1'b0;
+          for (int i = 0; i < live_disp[ch].size(); i++) begin
+            if (!found && live_disp[ch][i].arm && live_disp[ch][i].release_at == 0) begin
+              live_disp[ch][i].release_at = cycle + 2;
+              found = 1'b1;
+            end
+          end
+          if (!found) fail($sformatf("channel %0d: decision without an armed frame", ch));
+        end
+        for (int i = live_disp[ch].size() - 1; i >= 0; i--) begin
+          if (live_disp[ch][i].release_at != 0 && cycle >= live_disp[ch][i].release_at)
+            live_disp[ch].delete(i);
         end
       end
 
@@ -337,18 +608,62 @@ module tb_sched;
         if (disp_valid[e] && disp_ready[e]) begin
           int unsigned ch;
           frame_t      f;
-          ch = int'(disp_desc[e].ch);
+          bit          resv;
+          ch   = int'(disp_desc[e].ch);
+          resv = dut.offer_resv_r[e];
           if (queue_m[ch].size() == 0) begin
             fail($sformatf("engine %0d: dispatch of channel %0d with nothing queued", e, ch));
           end else begin
+            int unsigned waited;
             f = queue_m[ch].pop_front();
+            update_dip_floor(ch);
             if (f.seq != disp_desc[e].seq || f.start_cnt != disp_desc[e].start_cnt) begin
               fail($sformatf(
                    "channel %0d: dispatched seq %0d, expected %0d", ch, disp_desc[e].seq, f.seq));
             end
-            if (cycle - front_since[ch] > max_wait) max_wait = cycle - front_since[ch];
-            front_since[ch] = cycle;
-            if (unload_left(e) >= (1 << f.log2n) / 8) begin
+
+            // Class against the credit model, and EDF order among reserved heads
+            if (cycle - last_refill_at >= 4) class_checks++;
+            if (cycle - last_refill_at >= 4 && resv != (credit_m[ch] != 0)) begin
+              fail($sformatf(
+                   "channel %0d: dispatched in class %0d with %0d credits", ch, resv, credit_m[ch]
+                   ));
+            end
+            if (resv) begin
+              int unsigned dl;
+              dl = (last_dl_valid[ch] && int'(((last_dl[ch] - f.ready) & TIME_MASK) << 8) > 0) ?
+                  last_dl[ch] : f.ready;
+              dl = (dl + resv_cfg[ch].period) & TIME_MASK;
+              check_edf(ch, dl, e);
+              last_dl[ch] = dl;
+              last_dl_valid[ch] = 1'b1;
+              if (credit_m[ch] != 0) credit_m[ch]--;
+              window_takes[ch]++;
+              resv_dispatches++;
+            end
+
+            // Head wait: reserved heads against B, others only measured
+            waited = cycle - front_since[ch];
+            if (resv && resv_checked[ch]) begin
+              int unsigned start;
+              start = (int'(resv_since[ch] - front_since[ch]) > 0) ? resv_since[ch] :
+                  front_since[ch];
+              waited = cycle - start;
+              if (waited > resv_wait_max[ch]) resv_wait_max[ch] = waited;
+              if (longint'(waited) > bound_of_ch[ch] + (stall_total - front_stalls[ch])) begin
+                fail($sformatf(
+                     "channel %0d: reserved head waited %0d cycles, B %0d",
+                     ch,
+                     waited,
+                     bound_of_ch[ch]
+                     ));
+              end
+            end else if (!resv && waited > free_wait_max) begin
+              free_wait_max = waited;
+            end
+            front_since[ch]  = cycle;
+            front_stalls[ch] = stall_total;
+            if (!resv && unload_left(e) >= (1 << f.log2n) / 8) begin
               rule_violations++;
               fail($sformatf(
                    "engine %0d: %0d-point frame dispatched with %0d unload cycles left",
@@ -361,14 +676,67 @@ module tb_sched;
             end
             f.disp_idx = disp_count[ch]++;
             dispatched[ch]++;
+            phase_dispatched[ch]++;
+            served_cost[ch] += charged(f.log2n, f.raw, 9);
             live_disp[ch].push_back(f);
-            hold_frm[e] = f;
+            if (f.arm) begin
+              decision_t d;
+              d.disp_idx = f.disp_idx;
+              d.ready_at = 0;
+              decide_q[ch].push_back(d);
+              if (decide_q[ch].size() > ARM_DEPTH) begin
+                fail($sformatf("channel %0d: %0d armed frames undecided", ch, decide_q[ch].size()));
+              end
+            end
+            hold_seq[e] = f.seq;
             hold_ch_m[e] = ch;
             hold_m[e] = 1'b1;
             release_at[e] = 0;
             comp_frm[e] = f;
             comp_ch[e] = ch;
           end
+        end
+      end
+
+      // Refill the model's credits after this edge's takes, as the scheduler does
+      if ((now % WINDOW) == 0) begin
+        if (count_windows && cycle - window_started_at >= WINDOW - 1) begin
+          full_windows++;
+          for (int ch = 0; ch < NUM_CH; ch++) begin
+            if (resv_cfg[ch].frames != 0 && period_push[ch] != 0 &&
+                period_push[ch] * resv_cfg[ch].frames < WINDOW &&
+                window_takes[ch] != resv_cfg[ch].frames) begin
+              fail($sformatf(
+                   "channel %0d: %0d reserved dispatches in a window, RESERVE %0d",
+                   ch,
+                   window_takes[ch],
+                   resv_cfg[ch].frames
+                   ));
+            end
+          end
+        end
+        window_started_at = cycle;
+        last_refill_at = cycle;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (credit_m[ch] == 0 && resv_cfg[ch].frames != 0) resv_since[ch] = cycle;
+          credit_m[ch] = resv_cfg[ch].frames;
+          window_takes[ch] = 0;
+        end
+      end
+    end
+  end
+
+  // Decisions of armed frames, one a cycle per channel at most
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      decided <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        decided[ch] <= 1'b0;
+        if (decide_q[ch].size() != 0 && decide_q[ch][0].ready_at != 0 &&
+            cycle >= decide_q[ch][0].ready_at) begin
+          decided[ch] <= 1'b1;
+          void'(decide_q[ch].pop_front());
         end
       end
     end
@@ -385,6 +753,7 @@ module tb_sched;
         unload_pulse[e] <= 1'b0;
         comp_ch[e] <= 0;
         held_ch[e] <= 0;
+        held_stalls[e] <= 0;
       end
     end else begin
       for (int e = 0; e < NUM_ENG; e++) begin
@@ -393,7 +762,12 @@ module tb_sched;
         unload_pulse[e] <= 1'b0;
 
         // Unload a row every cycle, every fourth for raw bins, with optional stalls
-        if (held[e] && !(stall_mode && ($urandom % 4 == 0))) begin
+        stall_now[e] = stall_mode && ($urandom % 4 == 0);
+        if (held[e] && stall_now[e]) begin
+          held_stalls[e] <= held_stalls[e] + 1;
+          stall_total++;
+        end
+        if (held[e] && !stall_now[e]) begin
           if (row_timer[e] > 1) begin
             row_timer[e] <= row_timer[e] - 1;
           end else if (rows_left[e] > 1) begin
@@ -445,6 +819,7 @@ module tb_sched;
               held[e] <= 1'b1;
               held_frm[e] <= comp_frm[e];
               held_ch[e] <= comp_ch[e];
+              held_stalls[e] <= 0;
               rows_left[e] <= (1 << comp_frm[e].log2n) / 8;
               row_timer[e] <= comp_frm[e].raw ? 4 : 1;
             end
@@ -454,17 +829,33 @@ module tb_sched;
     end
   end
 
-  // Frame source
+  // Frame source: periodic channels when due, else random channels
   always @(posedge clk) begin
     if (!rst_n) begin
       frm_valid <= 1'b0;
       frm_desc  <= '0;
     end else begin
-      int unsigned ch;
+      int          ch;
+      frame_desc_t d;
       frm_valid <= 1'b0;
-      ch = $urandom % NUM_CH;
-      if (pushing && ($urandom % 1000) < push_permille[ch]) begin
-        frame_desc_t d;
+      ch = -1;
+      if (pushing) begin
+        for (int c = NUM_CH - 1; c >= 0; c--) begin
+          if (period_push[c] != 0 && cycle >= due_at[c]) ch = c;
+        end
+        if (ch >= 0) begin
+          due_at[ch] = cycle + period_push[ch] + $urandom % (period_push[ch] / 8 + 1);
+        end else begin
+          int unsigned c;
+          c = $urandom % NUM_CH;
+          if (period_push[c] == 0 && ($urandom % 1000) < push_permille[c]) ch = int'(c);
+        end
+      end
+      if (ch >= 0) begin
+        if (arm_toggles[ch] && ($urandom % 40) == 0) begin
+          arm_now[ch] = !arm_now[ch];
+          pre_now[ch] = 64 + $urandom % 4000;
+        end
         d = '0;
         d.ch = CH_W'(ch);
         d.seq = next_seq[ch];
@@ -472,8 +863,10 @@ module tb_sched;
         d.start_cnt = next_cnt[ch];
         d.start_off = FS_SADDR_W'($urandom);
         d.cfg.log2n = LOG2N_W'(pick_log2n(ch, next_seq[ch]));
-        d.cfg.out_raw = ($urandom % 8 == 0);
+        d.cfg.out_raw = raw_allowed[ch] && !arm_now[ch] && ($urandom % 8 == 0);
         d.cfg.hop = HOP_W'(hop[ch]);
+        d.cfg.arm = arm_now[ch];
+        d.cfg.pre = 15'(pre_now[ch]);
         frm_valid <= 1'b1;
         frm_desc  <= d;
         next_seq[ch] = next_seq[ch] + 1;
@@ -501,7 +894,7 @@ module tb_sched;
   // Watchdog
   always @(posedge clk) begin
     if (cycle > WATCHDOG) begin
-      $display("TEST FAILED sched: watchdog at cycle %0d", cycle);
+      $display("TEST FAILED sched: watchdog at cycle %0d in %s", cycle, phase_name);
       $finish;
     end
   end
@@ -509,6 +902,7 @@ module tb_sched;
   function automatic bit all_idle();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (queue_m[ch].size() != 0 || live_disp[ch].size() != 0) return 1'b0;
+      if (decide_q[ch].size() != 0) return 1'b0;
     end
     for (int e = 0; e < NUM_ENG; e++) begin
       if (phase[e] != ENG_IDLE || held[e]) return 1'b0;
@@ -516,15 +910,52 @@ module tb_sched;
     return 1'b1;
   endfunction
 
+  // Stop pushing and wait for every frame to leave
+  task automatic drain(string name);
+    pushing = 1'b0;
+    phase_name = name;
+    $display("sched: %s, cycle %0d", name, cycle);
+    repeat (300) @(posedge clk);
+    while (!all_idle()) @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Set a reserved channel of fixed size arriving at its period
+  task automatic reserve(int ch, int log2n, int unsigned period, int unsigned extra,
+                         int unsigned push_period);
+    fixed_log2n[ch] = log2n;
+    mix_log2n[ch] = log2n;
+    raw_allowed[ch] = 1'b0;
+    resv_cfg[ch].frames = RESV_W'((WINDOW + period - 1) / period + extra);
+    resv_cfg[ch].period = PERIOD_W'(period);
+    resv_cfg[ch].quantum = 16'd512;
+    period_push[ch] = push_period;
+    due_at[ch] = cycle + $urandom % period;
+  endtask
+
+  // Clear the phase counters
+  task automatic start_phase(string name);
+    phase_name = name;
+    $display("sched: %s, cycle %0d", name, cycle);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      phase_dispatched[ch] = 0;
+      phase_drops[ch] = 0;
+      served_cost[ch] = 0;
+      resv_wait_max[ch] = 0;
+    end
+  endtask
+
   initial begin
-    int unsigned bound;
     int unsigned total_push;
     int unsigned total_disp;
+    longint      mean;
     void'($value$plusargs("cycles=%d", cycles_run));
+    void'($value$plusargs("windows=%d", windows_run));
     void'($value$plusargs("stall=%d", stall_mode));
-    enable   = '0;
+    enable = '0;
     resv_cfg = '0;
-    decided  = '0;
+    bound_check = '0;
+    bound_cycles = '0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       next_seq[ch] = 0;
       // Start near the wrap of the running count
@@ -532,40 +963,156 @@ module tb_sched;
       hop[ch] = 64 << ($urandom % 5);
       unload_mark[ch] = 0;
       disp_count[ch] = 0;
+      fixed_log2n[ch] = 0;
+      raw_allowed[ch] = 1'b1;
+      arm_now[ch] = 1'b0;
+      pre_now[ch] = 0;
+      arm_toggles[ch] = (ch == 6);
+      period_push[ch] = 0;
+      due_at[ch] = 0;
+      credit_m[ch] = 0;
+      last_dl_valid[ch] = 1'b0;
+      resv_checked[ch] = 1'b0;
+      resv_since[ch] = 0;
+      dip_floor_valid[ch] = 1'b0;
+      last_point[ch] = 0;
+      window_takes[ch] = 0;
     end
     pushed_last = 1'b0;
     queued_last = 1'b0;
     pushed_last_ch = 0;
-    $display("sched: %0d cycles per phase, stall mode %0d", cycles_run, stall_mode);
+    $display("sched: %0d cycles per phase, %0d windows per reserved phase, stall mode %0d",
+             cycles_run, windows_run, stall_mode);
     repeat (5) @(posedge clk);
     rst_n  <= 1'b1;
     enable <= '1;
 
-    $display("sched: phase 1, moderate load");
+    start_phase("phase 1, moderate load without reservations");
     for (int ch = 0; ch < NUM_CH; ch++) push_permille[ch] = 2;
     pushing = 1'b1;
     repeat (cycles_run) @(posedge clk);
 
-    $display("sched: phase 2, overload with full queues, cycle %0d", cycle);
+    start_phase("phase 2, overload with full queues");
     for (int ch = 0; ch < NUM_CH; ch++) push_permille[ch] = 40;
     repeat (cycles_run / 2) @(posedge clk);
 
-    $display("sched: phase 3, enables toggled under load, cycle %0d", cycle);
+    start_phase("phase 3, enables toggled under load");
     for (int ch = 0; ch < NUM_CH; ch++) push_permille[ch] = 10;
     flipping = 1'b1;
     repeat (cycles_run) @(posedge clk);
     flipping = 1'b0;
 
-    $display("sched: phase 4, push into disabled channels, cycle %0d", cycle);
+    start_phase("phase 4, push into disabled channels");
     enable <= 8'b0101_0101;
     repeat (cycles_run / 8) @(posedge clk);
     enable <= '1;
-    pushing = 1'b0;
+    drain("drain before reservations");
 
-    $display("sched: drain, cycle %0d", cycle);
-    repeat (300) @(posedge clk);
-    while (!all_idle()) @(posedge clk);
-    repeat (20) @(posedge clk);
+    // Four reserved channels with a margin of two frames, four unreserved channels
+    start_phase("phase 5, reserved channels under unreserved overload");
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      counted[ch] = 1'b1;
+      arm_toggles[ch] = 1'b0;
+      arm_now[ch] = 1'b0;
+    end
+    reserve(0, 10, 4096, 2, 4096);
+    reserve(1, 8, 2048, 2, 2048);
+    reserve(2, 12, 16384, 2, 16384);
+    reserve(3, 6, 1024, 2, 1024);
+    arm_now[3] = 1'b1;
+    pre_now[3] = 1500;
+    for (int ch = 4; ch < NUM_CH; ch++) begin
+      fixed_log2n[ch] = 9;
+      mix_log2n[ch] = 9;
+      raw_allowed[ch] = 1'b0;
+      push_permille[ch] = 20;
+      resv_cfg[ch] = '0;
+      resv_cfg[ch].quantum = 16'd512;
+    end
+    compute_bounds();
+
+    // Credits are set only at a window start, so start the reserved traffic there
+    while (dut.now_r[15:0] != '0) @(posedge clk);
+    @(posedge clk);
+    $display("sched: reserved traffic starts at the window start, cycle %0d", cycle);
+    for (int ch = 0; ch < 4; ch++) due_at[ch] = cycle + $urandom % resv_cfg[ch].period;
+    for (int ch = 0; ch < 4; ch++) begin
+      resv_checked[ch] = 1'b1;
+      bound_cycles[ch] = WAIT_W'(bound_of_ch[ch]);
+    end
+    bound_check <= stall_mode ? '0 : 8'h0F;
+    pushing = 1'b1;
+    repeat (windows_run * WINDOW) @(posedge clk);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (ch < 4) begin
+        $display("RESULT sched_resv_wait_ch%0d %0d cycles (target <= %0d)", ch, resv_wait_max[ch],
+                 bound_of_ch[ch]);
+      end
+      if (ch < 4 && phase_drops[ch] != 0) fail($sformatf("reserved channel %0d lost frames", ch));
+      if (ch >= 4 && phase_dispatched[ch] == 0) fail($sformatf("channel %0d got no service", ch));
+      $display("sched: channel %0d dispatched %0d dropped %0d", ch, phase_dispatched[ch],
+               phase_drops[ch]);
+    end
+
+    // Channel 1 sends twice its reservation and must lose only its own frames
+    start_phase("phase 6, one channel arriving twice as fast as its reservation");
+    bound_check <= stall_mode ? '0 : 8'h0D;
+    resv_checked[1] = 1'b0;
+    period_push[1] = resv_cfg[1].period / 2;
+    count_windows = 1'b1;
+    window_started_at = cycle + WINDOW;
+    repeat (windows_run * WINDOW) @(posedge clk);
+    count_windows = 1'b0;
+    bound_check <= '0;
+    for (int ch = 0; ch < 4; ch++) resv_checked[ch] = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (ch != 1 && ch < 4) begin
+        $display("RESULT sched_oversend_wait_ch%0d %0d cycles (target <= %0d)", ch,
+                 resv_wait_max[ch], bound_of_ch[ch]);
+        if (phase_drops[ch] != 0) fail($sformatf("reserved channel %0d lost frames", ch));
+      end
+      $display("sched: channel %0d dispatched %0d dropped %0d", ch, phase_dispatched[ch],
+               phase_drops[ch]);
+    end
+    if (full_windows == 0) fail("no full window was counted");
+    drain("drain before the round robin share");
+
+    // Trace and raw frames of one size on four unreserved channels
+    start_phase("phase 7, round robin share of backlogged channels");
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      resv_cfg[ch] = '0;
+      resv_cfg[ch].quantum = 16'd512;
+      period_push[ch] = 0;
+      push_permille[ch] = (ch >= 4) ? 100 : 0;
+    end
+    enable <= 8'hF0;
+    for (int ch = 4; ch < NUM_CH; ch++) begin
+      fixed_log2n[ch] = 9;
+      raw_allowed[ch] = 1'b0;
+    end
+    // Raw frames on channels 6 and 7 only
+    raw_allowed[6] = 1'b1;
+    raw_allowed[7] = 1'b1;
+    repeat (100) @(posedge clk);
+    start_phase("phase 7, round robin share of backlogged channels");
+    pushing = 1'b1;
+    repeat (cycles_run) @(posedge clk);
+    mean = 0;
+    for (int ch = 4; ch < NUM_CH; ch++) mean += served_cost[ch];
+    mean = mean / 4;
+    for (int ch = 4; ch < NUM_CH; ch++) begin
+      $display("sched: channel %0d served %0d engine cycles in %0d frames", ch, served_cost[ch],
+               phase_dispatched[ch]);
+      if (served_cost[ch] * 10 < mean * 9 || served_cost[ch] * 10 > mean * 11) begin
+        fail($sformatf("channel %0d served %0d engine cycles, mean %0d", ch, served_cost[ch], mean
+             ));
+      end
+    end
+    $display(
+        "RESULT sched_drr_share_min %0d permille of the mean",
+        (served_cost[4] < served_cost[5] ? served_cost[4] : served_cost[5]) * 1000 / (mean == 0 ? 1 : mean));
+    enable <= '1;
+    drain("final drain");
 
     // Conservation per channel
     total_push = 0;
@@ -594,6 +1141,7 @@ module tb_sched;
              accepted[ch]
              ));
       end
+      if (busy[ch]) fail($sformatf("channel %0d: busy after the drain", ch));
       $display("sched: channel %0d pushed %0d dispatched %0d dropped %0d", ch, pushes[ch],
                dispatched[ch], expect_drops[ch]);
     end
@@ -602,21 +1150,24 @@ module tb_sched;
     if (full_drops == 0) fail("no queue-full drop happened");
     if (flush_drops == 0) fail("no frame was dropped by a disable");
     if (disabled_drops == 0) fail("no push reached a disabled channel");
-
-    // Longest wait of a queue head, against the bound of round robin with aging
-    bound = STARVE_LIMIT + (NUM_CH + 1) * (cost(LOG2N_MAX) + MAX_UNLOAD + 32);
-    if (max_wait > bound) fail($sformatf("head waited %0d cycles, bound %0d", max_wait, bound));
+    if (resv_dispatches == 0) fail("no reserved dispatch happened");
+    if (edf_checks == 0) fail("no deadline order was checked");
+    if (dips == 0) fail("no frame was pushed with an older hold point than the one before");
+    if (stall_mode && early_frames == 0) fail("no frame finished before its predecessor unloaded");
 
     $display(
         "sched: %0d frames pushed, %0d dispatched, %0d full drops, %0d flushed, %0d to disabled",
         total_push, total_disp, full_drops, flush_drops, disabled_drops);
-    $display("sched: %0d hold checks, %0d exact, %0d predecessor-order violations", hold_checks,
-             hold_exact, dr2_violations);
-    $display("RESULT sched_head_wait_max %0d cycles (target <= %0d)", max_wait, bound);
+    $display("sched: %0d hold checks, %0d exact, %0d dips, %0d busy checks", hold_checks,
+             hold_exact, dips, busy_checks);
+    $display("sched: %0d reserved dispatches, %0d class checks, %0d deadline order checks",
+             resv_dispatches, class_checks, edf_checks);
+    $display("RESULT sched_unreserved_head_wait_max %0d cycles (no bound in the specification)",
+             free_wait_max);
     if (stall_mode) begin
       $display(
-          "RESULT sched_dr2_late_with_stalls %0d frames (no target, stalled unloads defeat the estimate)",
-          dr2_violations);
+          "RESULT sched_early_finish_max %0d cycles over %0d frames (target <= stalls of the predecessor's unload, excess %0d)",
+          early_max, early_frames, early_excess_max);
     end
     if (errors == 0) begin
       $display("TEST PASSED sched: %0d frames, %0d cycles", total_push, cycle);

@@ -1,19 +1,22 @@
 # Frame scheduler unit tests
 TESTS += sched_rand
 sched_rand_TOP   := tb_sched
-sched_rand_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/units/sched/tb_sched.sv
+sched_rand_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/formal/hth_formal_sched_bound.sv \
+  dv/units/sched/tb_sched.sv
 sched_rand_SEED  := 1
 sched_rand_DUT   := hth_sched
 
 TESTS += sched_rand_s2
 sched_rand_s2_TOP   := tb_sched
-sched_rand_s2_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/units/sched/tb_sched.sv
+sched_rand_s2_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/formal/hth_formal_sched_bound.sv \
+  dv/units/sched/tb_sched.sv
 sched_rand_s2_SEED  := 2
 sched_rand_s2_DUT   := hth_sched
 
 TESTS += sched_stall
 sched_stall_TOP   := tb_sched
-sched_stall_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/units/sched/tb_sched.sv
+sched_stall_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/formal/hth_formal_sched_bound.sv \
+  dv/units/sched/tb_sched.sv
 sched_stall_SEED  := 3
 sched_stall_DUT   := hth_sched
 sched_stall_ARGS  := +stall=1

@@ -1,0 +1,187 @@
+// Reservation credits and deadlines
+
+module hth_sched_resv
+  import hth_pkg::*;
+#(
+    parameter int unsigned TIME_W   = 24,
+    parameter int unsigned WINDOW_W = 16,
+    parameter int unsigned HORIZON  = 1 << 22
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic      [NUM_CH-1:0]             i_enable,
+    input  resv_cfg_t [NUM_CH-1:0]             i_resv_cfg,
+    input  logic      [TIME_W-1:0]             i_now,
+    input  logic      [NUM_CH-1:0]             i_head_valid,
+    input  logic      [NUM_CH-1:0][TIME_W-1:0] i_head_ready,
+    input  logic      [NUM_CH-1:0]             i_queued,
+    input  logic      [NUM_CH-1:0]             i_req,
+    input  logic      [NUM_CH-1:0]             i_take,
+    output logic      [NUM_CH-1:0]             o_credit,
+    output logic      [NUM_CH-1:0]             o_settled,
+    output logic                               o_win_valid,
+    output logic      [  CH_W-1:0]             o_win_ch,
+    output logic      [NUM_CH-1:0][TIME_W-1:0] o_deadline
+);
+
+  localparam int unsigned SETTLE = 2;
+  localparam int unsigned AGE_W = 2;
+
+  logic                          window_start;
+  logic [NUM_CH-1:0][RESV_W-1:0] credit_r;
+  logic [NUM_CH-1:0]             last_valid_r;
+  logic [NUM_CH-1:0][TIME_W-1:0] last_dl_r;
+  logic [NUM_CH-1:0][TIME_W-1:0] dl_r;
+  logic [NUM_CH-1:0][TIME_W-1:0] dl_nxt;
+  logic [NUM_CH-1:0][ AGE_W-1:0] age_r;
+  logic [NUM_CH-1:0][NUM_CH-1:0] first_r;
+  logic [NUM_CH-1:0][NUM_CH-1:0] first_nxt;
+  logic [NUM_CH-1:0]             win;
+
+  // Start a window when the low time bits wrap
+  assign window_start = (i_now[WINDOW_W-1:0] == '0);
+
+  // Refill credits at every window start and take one per reserved dispatch
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= '0;
+    end else begin
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        if (window_start) begin
+          credit_r[ch] <= i_resv_cfg[ch].frames;
+        end else if (i_take[ch] && credit_r[ch] != '0) begin
+          // A take in the refill cycle was offered in the old window and is charged to it
+          credit_r[ch] <= credit_r[ch] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Form each head's deadline from its ready time and the last reserved deadline
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      logic [TIME_W-1:0] base;
+      logic [TIME_W-1:0] ahead;
+      base  = i_head_ready[ch];
+      ahead = last_dl_r[ch] - i_head_ready[ch];
+      if (last_valid_r[ch] && $signed(ahead) > 0) begin
+        base = last_dl_r[ch];
+        // Clamp a deadline that ran far ahead so that live deadlines stay comparable
+        if (ahead > TIME_W'(HORIZON)) begin
+          base = i_head_ready[ch] + TIME_W'(HORIZON);
+        end
+      end
+      dl_nxt[ch] = base + TIME_W'(i_resv_cfg[ch].period);
+    end
+  end
+
+  // Keep the last reserved deadline until it has passed on an empty queue
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r <= '0;
+      last_dl_r    <= '0;
+    end else begin
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        if (!i_enable[ch]) begin
+          last_valid_r[ch] <= 1'b0;
+        end else if (i_take[ch]) begin
+          last_valid_r[ch] <= 1'b1;
+          last_dl_r[ch]    <= dl_r[ch];
+        end else if (!i_queued[ch] && $signed(i_now - last_dl_r[ch]) >= 0) begin
+          last_valid_r[ch] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Register deadlines and count the cycles since each head arrived
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dl_r  <= '0;
+      age_r <= '0;
+    end else begin
+      dl_r <= dl_nxt;
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        if (!i_head_valid[ch] || i_take[ch]) begin
+          age_r[ch] <= '0;
+        end else if (age_r[ch] != AGE_W'(SETTLE)) begin
+          age_r[ch] <= age_r[ch] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Compare every pair of deadlines, ties to the lower channel
+  always_comb begin
+    first_nxt = '0;
+    for (int unsigned i = 0; i < NUM_CH; i++) begin
+      for (int unsigned j = i + 1; j < NUM_CH; j++) begin
+        first_nxt[i][j] = $signed(dl_r[i] - dl_r[j]) <= 0;
+        first_nxt[j][i] = !first_nxt[i][j];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_r <= '0;
+    end else begin
+      first_r <= first_nxt;
+    end
+  end
+
+  // Pick the request that comes first against every other request
+  always_comb begin
+    o_win_valid = 1'b0;
+    o_win_ch    = '0;
+    for (int unsigned i = 0; i < NUM_CH; i++) begin
+      win[i] = i_req[i];
+      for (int unsigned j = 0; j < NUM_CH; j++) begin
+        if (j != i && i_req[j] && !first_r[i][j]) begin
+          win[i] = 1'b0;
+        end
+      end
+      if (win[i]) begin
+        o_win_valid = 1'b1;
+        o_win_ch    = CH_W'(i);
+      end
+    end
+
+    // Fall back to the lowest request if wrapped deadlines ever lose their order
+    if (!o_win_valid) begin
+      for (int i = NUM_CH - 1; i >= 0; i--) begin
+        if (i_req[i]) begin
+          o_win_valid = 1'b1;
+          o_win_ch    = CH_W'(i);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      o_credit[ch]  = (credit_r[ch] != '0);
+      o_settled[ch] = i_head_valid[ch] && (age_r[ch] == AGE_W'(SETTLE));
+    end
+  end
+
+  assign o_deadline = dl_r;
+
+`ifndef SYNTHESIS
+  a_one_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(win))
+  else $error("hth_sched_resv: more than one earliest deadline");
+  a_winner_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win_valid |-> i_req[o_win_ch])
+  else $error("hth_sched_resv: winner without a request");
+  a_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_req |-> |win)
+  else $error("hth_sched_resv: requested deadlines out of wrapped order");
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check
+    a_take_settled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req[ch] |-> o_settled[ch])
+    else $error("hth_sched_resv: request of channel %0d before its deadline settled", ch);
+  end
+`endif
+
+endmodule
