@@ -28,6 +28,12 @@ module tb_detect;
   logic        [ NUM_CH-1:0]                rearm;
   logic        [ NUM_CH-1:0]                fired;
   ch_evt_t     [ NUM_CH-1:0]                trig_evt;
+  logic        [ NUM_CH-1:0]                busy;
+  logic                                     cap_job_valid;
+  cap_job_t                                 cap_job;
+  logic        [ NUM_CH-1:0]                decided;
+  logic        [ NUM_CH-1:0]                cap_active;
+  logic        [ NUM_CH-1:0]                cap_end;
 
   hth_detect dut (
       .i_clk          (clk),
@@ -47,18 +53,28 @@ module tb_detect;
       .i_fifo_free    (fifo_free),
       .i_mask_wr_valid(mask_wr_valid),
       .o_mask_wr_ready(mask_wr_ready),
-      .i_mask_wr      (mask_wr)
+      .i_mask_wr      (mask_wr),
+      .o_busy         (busy)
   );
 
   hth_trigger u_trigger (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
-      .i_trig_pt (trig_pt),
-      .o_trig_res(trig_res),
-      .i_rearm   (rearm),
-      .o_fired   (fired),
-      .o_evt     (trig_evt)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_trig_pt      (trig_pt),
+      .o_trig_res     (trig_res),
+      .i_rearm        (rearm),
+      .o_fired        (fired),
+      .o_cap_job_valid(cap_job_valid),
+      .i_cap_job_ready(1'b1),
+      .o_cap_job      (cap_job),
+      .o_decided      (decided),
+      .o_cap_active   (cap_active),
+      .i_cap_end      (cap_end),
+      .o_evt          (trig_evt)
   );
+
+  // End every capture a cycle after it starts
+  always @(posedge clk) cap_end <= rst_n ? (cap_active & ~cap_end) : '0;
 
   // Clock and watchdog
   initial begin
@@ -671,6 +687,79 @@ module tb_detect;
       n_contend++;
   end
 
+  // Frame descriptor on the trigger points, and channel busy: busy while a row or record beat
+  // is taken, while a frame's rows are in the pipeline and until its record's last beat is
+  // taken, and never more than 64 cycles after the last row of a frame without a record
+  frame_desc_t held_desc      [NUM_ENG];
+  bit          held_valid     [NUM_ENG];
+  bit          held_rows      [NUM_ENG];
+  bit          held_rec       [NUM_ENG];
+  int unsigned held_deadline  [NUM_ENG];
+  int unsigned n_desc_checked;
+  int unsigned n_busy_checked;
+  int unsigned n_busy_norec;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < NUM_ENG; e++) held_valid[e] = 1'b0;
+    end else begin
+      logic [NUM_CH-1:0] need, known;
+      need  = '0;
+      known = '0;
+      for (int e = 0; e < NUM_ENG; e++) begin
+        if (trig_pt[e].valid) begin
+          n_desc_checked++;
+          if (!held_valid[e] || trig_pt[e].desc !== held_desc[e])
+            fail($sformatf(
+                 "pipeline %0d: trigger point of ch %0d seq %0d, frame ch %0d seq %0d",
+                 e,
+                 trig_pt[e].desc.ch,
+                 trig_pt[e].desc.seq,
+                 held_desc[e].ch,
+                 held_desc[e].seq
+                 ));
+        end
+        if (ul_valid[e] && ul_ready[e]) begin
+          need[ul_info[e].desc.ch] = 1'b1;
+          if (ul_first[e]) begin
+            held_desc[e]  = ul_info[e].desc;
+            held_valid[e] = 1'b1;
+            held_rows[e]  = 1'b1;
+            held_rec[e]   = 1'b0;
+            foreach (expect_q[e][i])
+            if (expect_q[e][i].ch == ul_info[e].desc.ch && expect_q[e][i].seq == ul_info[e].desc.seq)
+              held_rec[e] = 1'b1;
+            held_deadline[e] = 32'hFFFF_FFFF;
+          end
+          if (ul_last[e]) begin
+            held_rows[e] = 1'b0;
+            if (!held_rec[e]) begin
+              held_deadline[e] = cycle + 64;
+              n_busy_norec++;
+            end
+          end
+        end
+        if (rec_valid[e] && rec_ready[e]) begin
+          need[rec[e].ch] = 1'b1;
+          if (rec[e].last) held_rec[e] = 1'b0;
+        end
+        if (held_valid[e] && (held_rows[e] || held_rec[e])) need[held_desc[e].ch] = 1'b1;
+        if (held_valid[e] && (held_rows[e] || held_rec[e] || cycle <= held_deadline[e]))
+          known[held_desc[e].ch] = 1'b1;
+        if (ul_valid[e] && ul_first[e]) known[ul_info[e].desc.ch] = 1'b1;
+        if (rec_valid[e]) known[rec[e].ch] = 1'b1;
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (need[c]) begin
+          n_busy_checked++;
+          if (!busy[c]) fail($sformatf("ch %0d not busy with a frame in a pipeline", c));
+        end
+        if (busy[c] && !known[c] && !need[c])
+          fail($sformatf("ch %0d busy with nothing in the pipelines", c));
+      end
+    end
+  end
+
   // Trigger events
   always @(posedge clk) begin
     if (rst_n) for (int c = 0; c < NUM_CH; c++) if (trig_evt[c].trigger) trig_seen[c]++;
@@ -898,6 +987,11 @@ module tb_detect;
              rate_slowest_rows, rate_slowest_cycles);
     if (rate_slowest_rows != rate_slowest_cycles)
       fail("a frame was taken slower than one row a cycle");
+    if (n_desc_checked == 0 || n_busy_norec == 0)
+      fail("descriptor or busy of a frame without a record not checked");
+    $display(
+        "trigger point descriptors checked: %0d, busy checks: %0d, frames without a record: %0d",
+        n_desc_checked, n_busy_checked, n_busy_norec);
     if (errors == 0) $display("TEST PASSED detect: %0d records compared beat by beat", n_records);
     else $display("TEST FAILED detect: %0d errors", errors);
     $finish;
