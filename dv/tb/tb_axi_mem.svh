@@ -19,6 +19,26 @@ typedef struct {
   string name;
 } tb_region_t;
 
+typedef struct {
+  bit [31:0] addr;
+  int unsigned beats;
+  int region;
+  longint unsigned aw_cycle;
+  longint unsigned data_cycle;
+  longint unsigned resp_cycle;
+  bit [1:0] resp;
+  bit complete;
+  bit responded;
+  bit abandoned;
+} tb_burst_t;
+
+typedef struct {
+  bit [31:0] base;
+  longint unsigned size;
+  bit [1:0] resp;
+  int unsigned count;
+} tb_fault_t;
+
 class tb_axi_mem;
   virtual tb_axi_if vif;
   bit [127:0] lines[bit [27:0]];
@@ -32,10 +52,15 @@ class tb_axi_mem;
   int unsigned max_outstanding_seen = 0;
   bit hold_aw = 0;
 
-  // Bursts to answer with an error, by burst index
+  // Bursts to answer with an error, by burst index or by address range
   bit [1:0] error_at[int unsigned];
+  tb_fault_t faults[$];
   int unsigned errors_sent[8];
   int unsigned errors_sent_total = 0;
+
+  // Every burst by index, and the cycles in which the block was stalled
+  tb_burst_t log[int unsigned];
+  longint unsigned stall_cycles = 0;
 
   tb_region_t regions[$];
   tb_aw_t aw_q[$];
@@ -51,6 +76,7 @@ class tb_axi_mem;
   bit awready_r = 0;
   bit wready_r = 0;
   bit bvalid_r = 0;
+  bit reset_seen = 0;
 
   function new(virtual tb_axi_if vif);
     this.vif = vif;
@@ -78,6 +104,62 @@ class tb_axi_mem;
     regions.delete();
   endfunction
 
+  // Take back the rings and windows of a channel whose drain has ended
+  function void remove_regions(int ch);
+    tb_region_t keep[$];
+    foreach (regions[i]) if (regions[i].ch != ch) keep.push_back(regions[i]);
+    regions = keep;
+  endfunction
+
+  // Answer the next bursts that start inside a range with an error
+  function void fail_in(bit [31:0] base, longint unsigned size, bit [1:0] resp,
+                        int unsigned count = 1);
+    tb_fault_t f;
+    f.base  = base;
+    f.size  = size;
+    f.resp  = resp;
+    f.count = count;
+    faults.push_back(f);
+  endfunction
+
+  function bit [1:0] fault_for(int unsigned index, bit [31:0] addr);
+    if (error_at.exists(index)) return error_at[index];
+    foreach (faults[i]) begin
+      if (faults[i].count != 0 && longint'(addr) >= longint'(faults[i].base) &&
+          longint'(addr) < longint'(faults[i].base) + faults[i].size) begin
+        faults[i].count--;
+        return faults[i].resp;
+      end
+    end
+    return 2'b00;
+  endfunction
+
+  // Indices of the bursts from index first on that start inside a range
+  function void bursts_in(bit [31:0] base, longint unsigned size, int unsigned first,
+                          ref int unsigned found[$]);
+    found.delete();
+    foreach (log[i]) begin
+      if (i >= first && longint'(log[i].addr) >= longint'(base) &&
+          longint'(log[i].addr) < longint'(base) + size)
+        found.push_back(i);
+    end
+  endfunction
+
+  // Count the bursts inside a range that still wait for data or a response
+  function int unsigned pending_in(bit [31:0] base, longint unsigned size);
+    int unsigned count = 0;
+    foreach (log[i]) begin
+      if (!log[i].responded && !log[i].abandoned && longint'(log[i].addr) >= longint'(base) &&
+          longint'(log[i].addr) < longint'(base) + size)
+        count++;
+    end
+    return count;
+  endfunction
+
+  function bit written(bit [31:0] addr);
+    return lines.exists(addr[31:4]);
+  endfunction
+
   function int region_of(bit [31:0] addr, int unsigned bytes);
     foreach (regions[i]) begin
       if (longint'(addr) >= longint'(regions[i].base) &&
@@ -100,6 +182,7 @@ class tb_axi_mem;
 
   // Drop everything in flight, as the reset does
   function void reset_state();
+    foreach (log[i]) if (!log[i].responded) log[i].abandoned = 1;
     aw_q.delete();
     w_beats.delete();
     w_open.delete();
@@ -134,7 +217,11 @@ class tb_axi_mem;
                       aw.beats * 16
                       ));
       b.index = aw.index;
-      b.resp  = error_at.exists(aw.index) ? error_at[aw.index] : 2'b00;
+      b.resp = fault_for(aw.index, aw.addr);
+      log[aw.index].region = r;
+      log[aw.index].data_cycle = cycle;
+      log[aw.index].resp = b.resp;
+      log[aw.index].complete = 1;
       if (b.resp >= 2) begin
         errors_sent_total++;
         if (r >= 0) errors_sent[regions[r].ch]++;
@@ -149,12 +236,17 @@ class tb_axi_mem;
       @(vif.cb);
       cycle++;
       if (!vif.cb.rst_n) begin
-        reset_state();
+        if (!reset_seen) reset_state();
+        reset_seen = 1;
         vif.cb.awready <= 0;
         vif.cb.wready  <= 0;
         vif.cb.bvalid  <= 0;
         continue;
       end
+      reset_seen = 0;
+
+      // Count the cycles in which a transfer that the block offers is stalled
+      if ((vif.cb.awvalid && !awready_r) || (vif.cb.wvalid && !wready_r)) stall_cycles++;
 
       // Take the address handshake
       if (vif.cb.awvalid && awready_r) begin
@@ -163,6 +255,20 @@ class tb_axi_mem;
         aw.beats = int'(vif.cb.awlen) + 1;
         aw.index = bursts++;
         aw_q.push_back(aw);
+        begin
+          tb_burst_t entry;
+          entry.addr = aw.addr;
+          entry.beats = aw.beats;
+          entry.region = -1;
+          entry.aw_cycle = cycle;
+          entry.data_cycle = 0;
+          entry.resp_cycle = 0;
+          entry.resp = 2'b00;
+          entry.complete = 0;
+          entry.responded = 0;
+          entry.abandoned = 0;
+          log[aw.index] = entry;
+        end
         outstanding++;
         if (outstanding > max_outstanding_seen) max_outstanding_seen = outstanding;
         if (outstanding > 8)
@@ -191,7 +297,9 @@ class tb_axi_mem;
 
       // Take the response handshake
       if (bvalid_r && vif.cb.bready) begin
-        void'(b_q.pop_front());
+        tb_b_t b = b_q.pop_front();
+        log[b.index].responded  = 1;
+        log[b.index].resp_cycle = cycle;
         outstanding--;
         responses++;
         bvalid_r = 0;

@@ -69,6 +69,11 @@ class tb_digitizer;
   bit [63:0] beat_stamp;
   real phase[8];
 
+  // A second signal for a span of offered samples
+  tb_chan_cfg alt[8];
+  longint unsigned alt_from[8];
+  longint unsigned alt_until[8];
+
   function new(virtual tb_stream_if vif);
     this.vif = vif;
     for (int ch = 0; ch < 8; ch++) begin
@@ -78,7 +83,21 @@ class tb_digitizer;
       offered[ch] = 0;
       due[ch] = 0;
       phase[ch] = 0.0;
+      alt[ch] = null;
+      alt_from[ch] = 0;
+      alt_until[ch] = 0;
     end
+  endfunction
+
+  // Send another signal for count samples, starting after skip more offered samples
+  function void burst(int ch, tb_chan_cfg signal, longint unsigned skip, longint unsigned count);
+    alt[ch] = signal;
+    alt_from[ch] = offered[ch] + skip;
+    alt_until[ch] = alt_from[ch] + count;
+  endfunction
+
+  function void end_burst(int ch);
+    alt[ch] = null;
   endfunction
 
   function void idle();
@@ -131,8 +150,8 @@ class tb_digitizer;
   endfunction
 
   function bit [31:0] make_sample(int ch);
-    tb_chan_cfg c = cfg[ch];
     longint unsigned n = offered[ch];
+    tb_chan_cfg c = alt[ch] != null && n >= alt_from[ch] && n < alt_until[ch] ? alt[ch] : cfg[ch];
     int i_part, q_part;
     case (c.pattern)
       PAT_TONE: begin

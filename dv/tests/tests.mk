@@ -91,6 +91,54 @@ top_capture_SEED  := 20
 top_capture_DUT   := hth_rtsa
 top_capture_ARGS  := +test=capture
 
+TESTS += top_capture_commit
+top_capture_commit_TOP   := tb_top
+top_capture_commit_FILES := $(TOP_TB_FILES)
+top_capture_commit_C     := $(TOP_TB_C)
+top_capture_commit_SEED  := 41
+top_capture_commit_DUT   := hth_rtsa
+top_capture_commit_ARGS  := +test=capture_commit
+
+TESTS += top_capture_two
+top_capture_two_TOP   := tb_top
+top_capture_two_FILES := $(TOP_TB_FILES)
+top_capture_two_C     := $(TOP_TB_C)
+top_capture_two_SEED  := 42
+top_capture_two_DUT   := hth_rtsa
+top_capture_two_ARGS  := +test=capture_two
+
+TESTS += top_capture_disable
+top_capture_disable_TOP   := tb_top
+top_capture_disable_FILES := $(TOP_TB_FILES)
+top_capture_disable_C     := $(TOP_TB_C)
+top_capture_disable_SEED  := 43
+top_capture_disable_DUT   := hth_rtsa
+top_capture_disable_ARGS  := +test=capture_disable
+
+TESTS += top_capture_skip
+top_capture_skip_TOP   := tb_top
+top_capture_skip_FILES := $(TOP_TB_FILES)
+top_capture_skip_C     := $(TOP_TB_C)
+top_capture_skip_SEED  := 44
+top_capture_skip_DUT   := hth_rtsa
+top_capture_skip_ARGS  := +test=capture_skip
+
+TESTS += top_capture_reset
+top_capture_reset_TOP   := tb_top
+top_capture_reset_FILES := $(TOP_TB_FILES)
+top_capture_reset_C     := $(TOP_TB_C)
+top_capture_reset_SEED  := 45
+top_capture_reset_DUT   := hth_rtsa
+top_capture_reset_ARGS  := +test=capture_reset
+
+TESTS += top_capture_axi_error
+top_capture_axi_error_TOP   := tb_top
+top_capture_axi_error_FILES := $(TOP_TB_FILES)
+top_capture_axi_error_C     := $(TOP_TB_C)
+top_capture_axi_error_SEED  := 46
+top_capture_axi_error_DUT   := hth_rtsa
+top_capture_axi_error_ARGS  := +test=capture_axi_error
+
 TESTS += top_eight_channels
 top_eight_channels_TOP   := tb_top
 top_eight_channels_FILES := $(TOP_TB_FILES)

@@ -2647,6 +2647,8 @@ package tb_tests;
     endtask
   endclass
 
+  `include "dv/tests/top_capture_tests.svh"
+
   task automatic run(string name, tb_env env);
     tb_test test;
     case (name)
@@ -2679,7 +2681,7 @@ package tb_tests;
         test = t;
       end
       "drain": begin
-        test_regs t = new(env, 1);
+        test_drain t = new(env);
         test = t;
       end
       "commit": begin
@@ -2699,7 +2701,31 @@ package tb_tests;
         test = t;
       end
       "capture": begin
-        test_trigger t = new(env, 1);
+        test_capture_rate t = new(env);
+        test = t;
+      end
+      "capture_commit": begin
+        test_capture_commit t = new(env);
+        test = t;
+      end
+      "capture_two": begin
+        test_capture_two t = new(env);
+        test = t;
+      end
+      "capture_disable": begin
+        test_capture_disable t = new(env);
+        test = t;
+      end
+      "capture_skip": begin
+        test_capture_skip t = new(env);
+        test = t;
+      end
+      "capture_reset": begin
+        test_capture_reset t = new(env);
+        test = t;
+      end
+      "capture_axi_error": begin
+        test_capture_axi_error t = new(env);
         test = t;
       end
       "corners": begin

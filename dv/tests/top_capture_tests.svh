@@ -1,0 +1,1176 @@
+// IQ capture and draining tests
+
+localparam bit [7:0] C_CAPTURE_COUNT = 8'hE8;
+localparam bit [7:0] C_CAPTURE_SKIPS = 8'hEC;
+localparam int CAP_INTERVAL = 32;
+localparam int TRIG_LAT = 64;
+localparam longint unsigned DRAIN_LIMIT = 32768;
+
+// The stream gives no store latency, so a word counts as complete this many
+// cycles after its last sample was taken.
+localparam int STORE_SLACK = 32;
+
+// A firing frame and the configuration it started with
+class tb_firing;
+  int ch;
+  int unsigned seq;
+  int unsigned start;
+  bit [63:0] stamp;
+  int log2n;
+  int hop;
+  int pre;
+  int post;
+
+  function string describe();
+    return $sformatf(
+        "ch%0d frame %0d at sample %0d, N=%0d HOP=%0d PRE=%0d POST=%0d",
+        ch,
+        seq,
+        start,
+        1 << log2n,
+        hop,
+        pre,
+        post
+    );
+  endfunction
+endclass
+
+// Expected capture records, from the samples the digitizer sent
+class tb_capture_ref;
+  static function int unsigned window_bytes(int unsigned samples);
+    return 64 + 16 * ((samples + 3) / 4);
+  endfunction
+
+  // Build the record of a capture that took the given samples, zero padded to whole beats
+  static function tb_bytes_t record(tb_firing f, bit [31:0] samples[$], bit truncated);
+    tb_bytes_t rec = new[window_bytes(samples.size())];
+    bit [63:0] fields[int unsigned];
+    int widths[int unsigned];
+    foreach (rec[i]) rec[i] = 8'h00;
+
+    // Place the header fields, little-endian
+    fields[0]  = 3;
+    widths[0]  = 1;
+    fields[1]  = f.ch;
+    widths[1]  = 1;
+    fields[2]  = f.log2n;
+    widths[2]  = 1;
+    fields[4]  = f.seq;
+    widths[4]  = 4;
+    fields[8]  = f.stamp;
+    widths[8]  = 8;
+    fields[18] = truncated ? 16'h0018 : 16'h0008;
+    widths[18] = 2;
+    fields[20] = 4 * samples.size();
+    widths[20] = 4;
+    fields[24] = f.pre;
+    widths[24] = 2;
+    fields[26] = f.post;
+    widths[26] = 2;
+    fields[28] = f.hop;
+    widths[28] = 2;
+    foreach (fields[at]) for (int i = 0; i < widths[at]; i++) rec[at+i] = fields[at][8*i+:8];
+
+    // Place the samples in the format of the stream
+    foreach (samples[k]) for (int i = 0; i < 4; i++) rec[64+4*k+i] = samples[k][8*i+:8];
+    return rec;
+  endfunction
+
+  static function string field_of(int unsigned offset);
+    if (offset >= 64) return $sformatf("sample %0d", (offset - 64) / 4);
+    case (offset)
+      0: return "kind";
+      1: return "channel";
+      2: return "log2N";
+      3: return "log2P";
+      4, 5, 6, 7: return "sequence";
+      8, 9, 10, 11, 12, 13, 14, 15: return "time stamp";
+      16, 17: return "block exponent";
+      18, 19: return "flags";
+      20, 21, 22, 23: return "payload length";
+      24, 25: return "PRE";
+      26, 27: return "POST";
+      28, 29: return "HOP";
+      default: return "reserved";
+    endcase
+  endfunction
+endclass
+
+// Helpers shared by the capture and drain tests
+class tb_capture_test extends tb_test;
+  function new(tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Set up an armed trace channel with a capture window that fits exactly
+  function tb_setup armed(int ch, int log2n, int hop, int log2p, int pre, int post);
+    tb_setup s = new(ch);
+    s.log2n = log2n;
+    s.hop = hop;
+    s.log2p = log2p;
+    s.detector = 0;
+    s.trace_mode = 0;
+    s.tr_size = 1 << log2p;
+    s.slot_log2 = clog2(64 + 2 * (1 << log2p));
+    if (s.slot_log2 < 6) s.slot_log2 = 6;
+    s.slot_count = 16;
+    s.arm = 1;
+    s.pre = pre;
+    s.post = post;
+    s.cap_size = tb_capture_ref::window_bytes(pre + post);
+    return s;
+  endfunction
+
+  task automatic set_mask(int tr_base, int points, int level);
+    for (int j = 0; j < points; j += 2) begin
+      env.apb.wr(MASK_BASE + 16'(2 * (tr_base + j)), {16'(level), 16'(level)});
+      hth_m_mask_write(tr_base + j, level);
+      hth_m_mask_write(tr_base + j + 1, level);
+    end
+  endtask
+
+  static function tb_chan_cfg quiet(int period);
+    tb_chan_cfg c = new();
+    c.period = period;
+    c.pattern = PAT_RANDOM;
+    c.amplitude = 50;
+    return c;
+  endfunction
+
+  static function tb_chan_cfg loud(int period);
+    tb_chan_cfg c = new();
+    c.period = period;
+    c.pattern = PAT_TONE;
+    c.amplitude = 20000;
+    c.tone_milli = 203;
+    return c;
+  endfunction
+
+  // Start a quiet stream with a loud span that should fire the trigger
+  function void stream_with_tone(int ch, int period, int unsigned total, int unsigned loud_from,
+                                 int unsigned loud_count);
+    env.dig.cfg[ch] = quiet(period);
+    env.dig.burst(ch, loud(period), loud_from, loud_count);
+    env.dig.start(ch, total);
+  endfunction
+
+  task automatic read_reg(int ch, bit [7:0] offset, output bit [31:0] value);
+    env.ch_read(ch, offset, value);
+  endtask
+
+  task automatic clear_events(int ch);
+    env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
+  endtask
+
+  task automatic expect_status(int ch, int bit_index, bit expected, string what);
+    bit [31:0] status;
+    env.ch_status(ch, status);
+    tb_log::check(
+        status[bit_index] == expected, $sformatf(
+        "ch%0d STATUS 0x%02h: %s bit %0d should be %0d", ch, status, what, bit_index, expected));
+  endtask
+
+  // Wait for one event of one channel through o_irq, which gives its cycle
+  task automatic wait_irq(int ch, int event_bit, longint unsigned limit, output bit seen,
+                          output longint unsigned at);
+    longint unsigned waited = 0;
+    env.apb.wr(ch_addr(ch, C_IRQ_EN), 32'h1 << event_bit);
+    seen = 0;
+    at   = 0;
+    while (waited < limit) begin
+      @(env.ctl.cb);
+      waited++;
+      if (env.ctl.cb.irq) begin
+        seen = 1;
+        at   = env.dig.cycle;
+        break;
+      end
+    end
+    env.apb.wr(ch_addr(ch, C_IRQ_EN), 32'h0);
+    if (seen) expect_event(ch, event_bit, 1, "event behind o_irq");
+  endtask
+
+  // Poll EVENTS until an event is set or a cycle limit passes
+  task automatic wait_event(int ch, int event_bit, longint unsigned limit, output bit seen);
+    bit [31:0] events;
+    longint unsigned waited = 0;
+    seen = 0;
+    while (waited < limit) begin
+      env.ch_read(ch, C_EVENTS, events);
+      if (events[event_bit]) begin
+        seen = 1;
+        break;
+      end
+      env.wait_cycles(50);
+      waited += 50;
+    end
+  endtask
+
+  // Describe the frame that the model fired on, with the configuration it started with
+  function tb_firing firing(int ch, int log2n, int hop, int pre, int post);
+    tb_firing f = new();
+    tb_track  t = env.sb.track[ch];
+    t.advance();
+    f.ch = ch;
+    f.seq = t.fired_seq < 0 ? 0 : int'(t.fired_seq);
+    f.start = t.fired_start;
+    f.stamp = t.fired_seq < 0 ? 64'h0 : env.dig.stamp[ch][t.base+t.fired_start];
+    f.log2n = log2n;
+    f.hop = hop;
+    f.pre = pre;
+    f.post = post;
+    return f;
+  endfunction
+
+  // The samples a capture takes, by their count since the enable
+  function void capture_samples(tb_firing f, int unsigned count, ref bit [31:0] samples[$]);
+    tb_track t = env.sb.track[f.ch];
+    samples.delete();
+    for (int unsigned k = 0; k < count; k++) begin
+      int unsigned index = t.base + f.start - f.pre + k;
+      if (index < env.dig.data[f.ch].size()) samples.push_back(env.dig.data[f.ch][index]);
+    end
+  endfunction
+
+  // Latest cycle for CAP_DONE, with every word served within CAP_INTERVAL of being complete
+  function longint unsigned done_bound(tb_firing f, int unsigned count, longint unsigned fired_at,
+                                       int b_max);
+    tb_track t = env.sb.track[f.ch];
+    longint unsigned served = fired_at;
+    for (int unsigned w = 0; w < (count + 3) / 4; w++) begin
+      int unsigned last = 4 * w + 3 < count ? 4 * w + 3 : count - 1;
+      longint unsigned ready = env.dig.taken_at[f.ch][t.base+f.start-f.pre+last] + STORE_SLACK;
+      served = (ready > served ? ready : served) + CAP_INTERVAL;
+    end
+    return served + TRIG_LAT + 3 * (b_max + 20);
+  endfunction
+
+  // Compare the capture window with the expected record and check its bursts
+  function void check_capture(tb_firing f, bit [31:0] cap_base, int unsigned cap_size,
+                              int unsigned first_burst, int unsigned count, bit truncated,
+                              string what);
+    bit [31:0] samples[$];
+    tb_bytes_t expected;
+    int unsigned bad = 0;
+    int unsigned found[$];
+    int unsigned header_burst = 0;
+    bit header_seen = 0;
+    int unsigned stray = 0;
+    capture_samples(f, count, samples);
+    tb_log::check_eq(samples.size(), count, $sformatf("%s: samples sent for the capture", what));
+    expected = tb_capture_ref::record(f, samples, truncated);
+    foreach (expected[i]) begin
+      bit [7:0] seen = env.mem.read_byte(cap_base + i);
+      if (seen != expected[i]) begin
+        bad++;
+        if (bad <= 8)
+          tb_log::info($sformatf(
+                       "  %s byte %0d (%s): 0x%02h, expected 0x%02h",
+                       what,
+                       i,
+                       tb_capture_ref::field_of(
+                           i
+                       ),
+                       seen,
+                       expected[i]
+                       ));
+      end
+    end
+    tb_log::check(bad == 0, $sformatf(
+                  "%s: %0d of %0d capture bytes differ (%s, %0d samples%s)",
+                  what,
+                  bad,
+                  expected.size(),
+                  f.describe(),
+                  count,
+                  truncated ? ", truncated" : ""
+                  ));
+
+    // Check that the header went last and nothing landed past the record
+    env.mem.bursts_in(cap_base, cap_size, first_burst, found);
+    foreach (found[i]) begin
+      if (env.mem.log[found[i]].addr == cap_base) begin
+        header_seen  = 1;
+        header_burst = found[i];
+      end
+    end
+    tb_log::check(header_seen, $sformatf("%s: no burst wrote the capture header", what));
+    foreach (found[i])
+    tb_log::check(found[i] <= header_burst, $sformatf(
+                  "%s: burst %0d at 0x%08h issued after the header burst %0d",
+                  what,
+                  found[i],
+                  env.mem.log[found[i]].addr,
+                  header_burst
+                  ));
+    for (
+        longint unsigned a = longint'(cap_base) + expected.size();
+        a < longint'(cap_base) + cap_size;
+        a += 16
+    )
+    if (env.mem.written(32'(a))) stray++;
+    tb_log::check(stray == 0, $sformatf(
+                  "%s: %0d beats written in the window past the record's %0d bytes",
+                  what,
+                  stray,
+                  expected.size()
+                  ));
+    tb_log::info($sformatf(
+                 "%s: capture of %0d samples in %0d bursts compared, %0d bytes differ",
+                 what,
+                 count,
+                 found.size(),
+                 bad
+                 ));
+  endfunction
+
+  // Check that a skipped capture wrote nothing into its window
+  function void check_window_empty(bit [31:0] cap_base, int unsigned cap_size,
+                                   int unsigned first_burst, string what);
+    int unsigned found[$];
+    env.mem.bursts_in(cap_base, cap_size, first_burst, found);
+    tb_log::check(found.size() == 0, $sformatf(
+                  "%s: %0d bursts written into the capture window", what, found.size()));
+  endfunction
+
+  // Wait for CAP_DONE and check that it follows the last write response of the window
+  task automatic wait_capture(int ch, bit [31:0] cap_base, int unsigned cap_size,
+                              longint unsigned limit, output bit seen, output longint unsigned at);
+    wait_irq(ch, EV_CAP_DONE, limit, seen, at);
+    tb_log::check(seen, $sformatf("ch%0d: no CAP_DONE within %0d cycles", ch, limit));
+    if (seen)
+      tb_log::check_eq(env.mem.pending_in(cap_base, cap_size), 0, $sformatf(
+                       "ch%0d: capture bursts without a response at CAP_DONE", ch));
+  endtask
+
+  // Clear ENABLE and time the drain against the bound of the specification
+  task automatic disable_timed(int ch, output longint unsigned took, output bit over);
+    bit [31:0] status;
+    longint unsigned start;
+    longint unsigned stalls;
+    longint unsigned last_busy;
+    longint unsigned allowed;
+    env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
+    start  = env.dig.cycle;
+    stalls = env.mem.stall_cycles;
+    hth_m_disable(ch);
+    last_busy = start;
+    over = 0;
+    forever begin
+      longint unsigned asked = env.dig.cycle;
+      env.ch_status(ch, status);
+      if (!status[ST_DRAINING]) break;
+      last_busy = asked;
+      allowed   = DRAIN_LIMIT + (env.mem.stall_cycles - stalls);
+      if (last_busy - start > allowed) begin
+        over = 1;
+        break;
+      end
+    end
+    took = last_busy - start;
+    tb_log::check(!over, $sformatf(
+                  "ch%0d: still draining %0d cycles after the enable fell, bound %0d (%0d stalled)",
+                  ch,
+                  took,
+                  DRAIN_LIMIT + (env.mem.stall_cycles - stalls),
+                  env.mem.stall_cycles - stalls
+                  ));
+    tb_log::check(!status[ST_ENABLED] && !status[ST_CAPTURE_ACTIVE], $sformatf(
+                  "ch%0d: STATUS 0x%02h after the drain", ch, status));
+    env.apb.read_check(R_CH_STATE, 32'h0, 32'h1_01 << ch, $sformatf(
+                       "CH_STATE bits of ch%0d after the drain", ch));
+    tb_log::info($sformatf(
+                 "ch%0d: drain over at most %0d cycles after the enable fell (%0d stalled)",
+                 ch,
+                 took,
+                 env.mem.stall_cycles - stalls
+                 ));
+    hth_m_drained(ch);
+    env.sb.check_ring(ch);
+    env.sb.active[ch] = 0;
+    env.mem.remove_regions(ch);
+  endtask
+
+  // Wait until the stream of a channel has been taken
+  task automatic wait_stream(int ch, longint unsigned limit = 2_000_000);
+    longint unsigned waited = 0;
+    while ((env.dig.on[ch] || env.dig.busy(
+        ch
+    )) && waited < limit) begin
+      env.wait_cycles(64);
+      waited += 64;
+    end
+    tb_log::check(!env.dig.on[ch], $sformatf("ch%0d: stream not over after %0d cycles", ch, waited
+                  ));
+  endtask
+
+  // Check the record counters of a channel that lost nothing
+  task automatic expect_lossless(int ch, string what);
+    env.sb.track[ch].advance();
+    env.wait_records(ch, env.sb.track[ch].records_expected);
+    expect_counter(ch, C_SAMPLE_DROPS, 0, {what, " SAMPLE_DROPS"});
+    expect_counter(ch, C_FRAME_DROPS, 0, {what, " FRAME_DROPS"});
+    expect_counter(ch, C_RECORD_DROPS, 0, {what, " RECORD_DROPS"});
+    expect_counter(ch, C_FRAMES, env.sb.track[ch].seq, {what, " FRAMES"});
+    tb_log::check(
+        env.sb.matched[ch] == env.sb.track[ch].records_expected &&
+                      env.sb.missing[ch] == 0 && env.sb.mismatched[ch] == 0 &&
+                      env.sb.seq_gaps[ch] == 0,
+        $sformatf(
+        "%s: %0d of %0d records matched, %0d missing, %0d differ, %0d sequence gaps",
+        what,
+        env.sb.matched[ch],
+        env.sb.track[ch].records_expected,
+        env.sb.missing[ch],
+        env.sb.mismatched[ch],
+        env.sb.seq_gaps[ch]
+        ));
+  endtask
+endclass
+
+// 80 MS/s, 4096 points, PRE and POST, with the capture read bit-exact
+class test_capture_rate extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture");
+    tb_log::watchdog = 600_000;
+  endfunction
+
+  // Refuse an enable whose capture window is one byte short
+  task automatic refuse_small_window(int ch, tb_setup s);
+    bit err;
+    tb_setup short_window = armed(ch, s.log2n, s.hop, s.log2p, s.pre, s.post);
+    short_window.cap_size = s.cap_size - 1;
+    env.ch_write(ch, C_FS_PART, fs_part_word(s.fs_base, s.fs_count));
+    env.ch_write(ch, C_TR_PART, tr_part_word(s.tr_base, s.tr_size));
+    env.ch_write(ch, C_RING_BASE, s.ring_base);
+    env.ch_write(ch, C_RING_CFG, ring_cfg_word(s.slot_log2, s.slot_count));
+    env.ch_write(ch, C_CAP_BASE, s.cap_base);
+    env.ch_write(ch, C_CAP_SIZE, short_window.cap_size);
+    env.ch_write(ch, C_FFT_CFG, s.fft_cfg());
+    env.ch_write(ch, C_HOP, s.hop);
+    env.ch_write(ch, C_DET_CFG, s.det_cfg());
+    env.ch_write(ch, C_TRIG_CFG, 1);
+    env.ch_write(ch, C_PRE, s.pre);
+    env.ch_write(ch, C_POST, s.post);
+    env.apb.write_check(ch_addr(ch, C_CTRL), 32'h2, 0, "commit on the disabled channel");
+    env.apb.write(ch_addr(ch, C_CTRL), 32'h1, err);
+    tb_log::check(err, "capture: enable with a capture window one byte short was taken");
+    expect_event(ch, EV_CFG_ERR, 1, "CFG_ERR after the short window");
+    expect_status(ch, ST_ENABLED, 0, "ENABLED after the refused enable");
+    if (!err) env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
+    clear_events(ch);
+  endtask
+
+  task automatic body();
+    int ch = 0;
+    int pre = 1000;
+    int post = 12000;
+    int frames = 16;
+    int unsigned total = 4096 + (frames - 1) * 2048;
+    tb_setup s = armed(ch, 12, 2048, 8, pre, post);
+    tb_firing f;
+    bit seen;
+    longint unsigned fired_at;
+    longint unsigned done_at;
+    bit [31:0] status;
+    int unsigned first_burst;
+
+    s.fs_base = 0;
+    s.fs_count = 64;
+    s.tr_base = 0;
+    s.slot_count = 64;
+    env.load_window(0, 0, 12, 1);
+    set_mask(s.tr_base, 256, 6400);
+    tb_log::info("capture: an enable with a window one byte short");
+    refuse_small_window(ch, s);
+
+    // Reserve a frame every 2048 cycles, as at 80 MS/s and 50% overlap
+    env.ch_write(ch, C_PERIOD, 2048);
+    env.ch_write(ch, C_QUANTUM, budget_cost(12));
+    env.ch_write(ch, C_RESERVE, 33);
+    env.configure(ch, s);
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    expect_status(ch, ST_ARMED, 1, "ARMED after the enable");
+
+    // Stream a sample a cycle with a tone from the middle of frame 5
+    tb_log::info($sformatf(
+                 "capture: %0d samples at 80 MS/s, a tone from sample %0d", total, 5 * 2048 + 700));
+    clear_events(ch);
+    stream_with_tone(ch, 1, total, 5 * 2048 + 700, 3000);
+    wait_irq(ch, EV_TRIGGER, 200000, seen, fired_at);
+    tb_log::check(seen, "capture: the trigger did not fire");
+    env.ch_status(ch, status);
+    tb_log::check(
+        status[ST_FIRED] && status[ST_CAPTURE_ACTIVE] && !status[ST_ARMED], $sformatf(
+        "capture: STATUS 0x%02h after the firing, FIRED and CAPTURE_ACTIVE expected", status));
+    wait_capture(ch, s.cap_base, s.cap_size, 300000, seen, done_at);
+    f = firing(ch, 12, 2048, pre, post);
+    tb_log::check_eq(env.sb.track[ch].firings, 1, "capture: model firings");
+    if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, pre + post, 0, "capture");
+    tb_log::info($sformatf(
+                 "capture: %s, fired at cycle %0d, CAP_DONE at cycle %0d, last sample taken at cycle %0d",
+                 f.describe(),
+                 fired_at,
+                 done_at,
+                 env.dig.taken_at[ch][env.sb.track[ch].base+f.start+post-1]
+                 ));
+    expect_status(ch, ST_CAPTURE_ACTIVE, 0, "CAPTURE_ACTIVE after CAP_DONE");
+
+    // Check that nothing was lost and the counters
+    wait_stream(ch);
+    expect_lossless(ch, "capture");
+    expect_counter(ch, C_TRIGGERS, 1, "TRIGGERS");
+    expect_counter(ch, C_CAPTURE_COUNT, 1, "CAPTURES");
+    expect_counter(ch, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
+    expect_counter(ch, C_RECORDS, frames, "RECORDS");
+    expect_event(ch, EV_CAP_SKIPPED, 0, "CAP_SKIPPED");
+    expect_event(ch, EV_SAMPLE_DROP, 0, "SAMPLE_DROP");
+    expect_status(ch, ST_FIRED, 1, "FIRED at the end");
+    env.disable_channel(ch);
+  endtask
+endclass
+
+// A commit pending on the frame that fires: old set for its record and capture, new set after
+class test_capture_commit extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture_commit");
+    tb_log::watchdog = 800_000;
+  endfunction
+
+  task automatic body();
+    int ch = 2;
+    tb_setup s = armed(ch, 8, 256, 5, 300, 500);
+    tb_firing f;
+    bit seen;
+    longint unsigned at;
+    bit [31:0] value;
+    int unsigned first_burst;
+    int unsigned fire_seq;
+
+    s.fs_base   = 32;
+    s.fs_count  = 4;
+    s.tr_base   = 2048;
+    s.tr_size   = 64;
+    s.slot_log2 = 8;
+    s.cap_size  = 4096;
+    s.table_id  = 3;
+    s.win_base  = 8;
+    env.load_window(3, 8, 8, 1);
+    set_mask(s.tr_base, 64, 6400);
+    env.configure(ch, s);
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    clear_events(ch);
+
+    // Three quiet frames, then a loud frame with a commit written inside it
+    tb_log::info("capture_commit: a commit of PRE, POST, HOP and DET_CFG inside the firing frame");
+    env.dig.cfg[ch] = quiet(2);
+    env.stream(ch, 3 * 256);
+    env.dig.cfg[ch] = loud(2);
+    env.stream(ch, 100);
+    env.commit_running(ch, '{C_PRE, C_POST, C_HOP, C_DET_CFG},
+                       '{32'd200, 32'd700, 32'd128, det_cfg_word(6, 1, 0, 0)});
+    expect_status(ch, ST_COMMIT_PENDING, 1, "COMMIT_PENDING inside the firing frame");
+    env.stream(ch, 156);
+    env.dig.cfg[ch] = quiet(2);
+    env.stream(ch, 700);
+    wait_capture(ch, s.cap_base, s.cap_size, 100000, seen, at);
+    f = firing(ch, 8, 256, 300, 500);
+    fire_seq = 3;
+    tb_log::check_eq(f.seq, fire_seq, "capture_commit: frame the model fired on");
+    if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, 800, 0, "capture_commit first");
+    expect_status(ch, ST_COMMIT_PENDING, 0, "COMMIT_PENDING after the next frame start");
+    expect_status(ch, ST_FIRED, 0, "FIRED after the commit was taken");
+    env.ch_read(ch, C_COMMITTED + 8'h04, value);
+    tb_log::check_eq(value, 128, "capture_commit: committed HOP after the next frame start");
+    env.ch_read(ch, C_COMMITTED + 8'h10, value);
+    tb_log::check_eq(value, 200, "capture_commit: committed PRE after the next frame start");
+    env.sb.track[ch].advance();
+    env.wait_records(ch, env.sb.track[ch].records_expected);
+
+    // Fire again on the new set
+    tb_log::info("capture_commit: a second firing under the new configuration");
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    clear_events(ch);
+    env.dig.cfg[ch] = loud(2);
+    env.stream(ch, 256);
+    env.dig.cfg[ch] = quiet(2);
+    env.stream(ch, 900);
+    wait_capture(ch, s.cap_base, s.cap_size, 100000, seen, at);
+    f = firing(ch, 8, 128, 200, 700);
+    tb_log::check_eq(env.sb.track[ch].firings, 2, "capture_commit: model firings");
+    if (seen)
+      check_capture(f, s.cap_base, s.cap_size, first_burst, 900, 0, "capture_commit second");
+    expect_lossless(ch, "capture_commit");
+    expect_counter(ch, C_TRIGGERS, 2, "TRIGGERS");
+    expect_counter(ch, C_CAPTURE_COUNT, 2, "CAPTURES");
+    expect_counter(ch, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
+    env.disable_channel(ch);
+  endtask
+endclass
+
+// A capture at 1 MS/s waiting for its post-trigger samples beside a reserved 20 MS/s capture
+class test_capture_two extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture_two");
+    tb_log::watchdog = 900_000;
+  endfunction
+
+  task automatic body();
+    int slow = 1;
+    int fast = 4;
+    tb_setup a = armed(slow, 8, 256, 5, 256, 2048);
+    tb_setup b = armed(fast, 10, 512, 8, 512, 1536);
+    tb_firing fa;
+    tb_firing fb;
+    bit seen;
+    longint unsigned a_fired;
+    longint unsigned b_fired;
+    longint unsigned a_done;
+    longint unsigned b_done;
+    longint unsigned bound;
+    bit [31:0] status;
+    int unsigned a_first;
+    int unsigned b_first;
+    int b_max = 4 + 256 / 8;
+
+    a.fs_base  = 0;
+    a.fs_count = 8;
+    a.tr_base  = 0;
+    b.fs_base  = 16;
+    b.fs_count = 8;
+    b.tr_base  = 1024;
+    env.load_window(0, 0, 8, 1);
+    env.load_window(1, 0, 10, 1);
+    b.table_id = 1;
+    set_mask(a.tr_base, 32, 6400);
+    set_mask(b.tr_base, 256, 6400);
+    env.configure(slow, a);
+    env.ch_write(fast, C_PERIOD, 2048);
+    env.ch_write(fast, C_QUANTUM, budget_cost(10));
+    env.ch_write(fast, C_RESERVE, 33);
+    env.configure(fast, b);
+    env.mem.poison(a.cap_base, a.cap_size);
+    env.mem.poison(b.cap_base, b.cap_size);
+    a_first = env.mem.bursts;
+    clear_events(slow);
+    clear_events(fast);
+
+    // Fire the slow channel on frame 2; its capture then waits about 160,000 cycles
+    tb_log::info("capture_two: ch1 at 1 MS/s fires and waits for 2048 post-trigger samples");
+    stream_with_tone(slow, 80, 3072 + 256, 512, 256);
+    wait_irq(slow, EV_TRIGGER, 400000, seen, a_fired);
+    tb_log::check(seen, "capture_two: ch1 did not fire");
+
+    // Fire the reserved channel while the slow capture waits
+    tb_log::info("capture_two: ch4 at 20 MS/s, N=1024, PRE 512, fires during the ch1 capture");
+    b_first = env.mem.bursts;
+    stream_with_tone(fast, 4, 1024 + 15 * 512, 1024 + 3 * 512, 1024);
+    wait_irq(fast, EV_TRIGGER, 200000, seen, b_fired);
+    tb_log::check(seen, "capture_two: ch4 did not fire");
+    wait_capture(fast, b.cap_base, b.cap_size, 200000, seen, b_done);
+    fb = firing(fast, 10, 512, 512, 1536);
+    if (seen) begin
+      bound = done_bound(fb, 2048, b_fired, b_max);
+      tb_log::check(
+          b_done <= bound, $sformatf(
+          "capture_two: ch4 CAP_DONE at cycle %0d, bound %0d (fired at %0d)", b_done, bound, b_fired
+          ));
+      tb_log::info(
+          $sformatf(
+          "capture_two: ch4 fired at cycle %0d, CAP_DONE at %0d, bound %0d", b_fired, b_done, bound
+          ));
+      check_capture(fb, b.cap_base, b.cap_size, b_first, 2048, 0, "capture_two ch4");
+    end
+    env.ch_status(slow, status);
+    tb_log::check(
+        status[ST_CAPTURE_ACTIVE], $sformatf(
+        "capture_two: ch1 STATUS 0x%02h when ch4 finished, its capture should wait", status));
+    wait_stream(fast);
+    expect_lossless(fast, "capture_two ch4");
+    expect_counter(fast, C_CAPTURE_COUNT, 1, "CAPTURES");
+
+    // Let the slow capture end
+    wait_capture(slow, a.cap_base, a.cap_size, 400000, seen, a_done);
+    fa = firing(slow, 8, 256, 256, 2048);
+    if (seen) check_capture(fa, a.cap_base, a.cap_size, a_first, 2304, 0, "capture_two ch1");
+    tb_log::check(a_done > b_done, "capture_two: ch1 finished before ch4");
+    wait_stream(slow);
+    expect_lossless(slow, "capture_two ch1");
+    expect_counter(slow, C_CAPTURE_COUNT, 1, "CAPTURES");
+    expect_counter(slow, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
+    expect_counter(fast, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
+    env.disable_channel(fast);
+    env.disable_channel(slow);
+  endtask
+endclass
+
+// Disable during a capture that waits for post-trigger samples
+class test_capture_disable extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture_disable");
+    tb_log::watchdog = 800_000;
+  endfunction
+
+  task automatic body();
+    int ch = 3;
+    int other = 5;
+    tb_setup a = armed(ch, 8, 256, 5, 128, 4000);
+    tb_setup b = armed(other, 9, 256, 6, 256, 1200);
+    tb_firing fa;
+    tb_firing fb;
+    bit seen;
+    longint unsigned at;
+    longint unsigned took;
+    bit over;
+    bit [31:0] value;
+    int unsigned a_first;
+    int unsigned b_first;
+    int unsigned taken;
+    int unsigned started;
+
+    a.fs_base  = 8;
+    a.fs_count = 4;
+    a.tr_base  = 256;
+    b.fs_base  = 24;
+    b.fs_count = 4;
+    b.tr_base  = 512;
+    env.load_window(2, 0, 9, 1);
+    a.table_id = 2;
+    b.table_id = 2;
+    set_mask(a.tr_base, 32, 6400);
+    set_mask(b.tr_base, 64, 6400);
+    env.configure(ch, a);
+    env.configure(other, b);
+    env.mem.poison(a.cap_base, a.cap_size);
+    env.mem.poison(b.cap_base, b.cap_size);
+    a_first = env.mem.bursts;
+    clear_events(ch);
+    clear_events(other);
+
+    // Fire ch3 on frame 2 and stop its stream 1002 samples after the frame start
+    tb_log::info("capture_disable: ch3 fires, then its stream stops short of POST");
+    stream_with_tone(ch, 8, 512 + 1002, 512, 256);
+    wait_irq(ch, EV_TRIGGER, 100000, seen, at);
+    tb_log::check(seen, "capture_disable: ch3 did not fire");
+    wait_stream(ch);
+
+    // Fire ch5 so that its capture waits too
+    b_first = env.mem.bursts;
+    stream_with_tone(other, 16, 512 + 11 * 256, 768, 512);
+    wait_irq(other, EV_TRIGGER, 200000, seen, at);
+    tb_log::check(seen, "capture_disable: ch5 did not fire");
+    expect_status(other, ST_CAPTURE_ACTIVE, 1, "ch5 CAPTURE_ACTIVE before the disable");
+    expect_status(ch, ST_CAPTURE_ACTIVE, 1, "ch3 CAPTURE_ACTIVE before the disable");
+
+    // Disable ch3 and check the truncated capture
+    tb_log::info("capture_disable: disabling ch3 during its capture");
+    fa = firing(ch, 8, 256, 128, 4000);
+    taken = env.sb.track[ch].stream_len() - (fa.start - fa.pre);
+    started = (env.sb.track[ch].stream_len() + 255) / 256;
+    disable_timed(ch, took, over);
+    expect_event(ch, EV_CAP_DONE, 1, "CAP_DONE of the truncated capture");
+    expect_counter(ch, C_CAPTURE_COUNT, 1, "CAPTURES of the truncated capture");
+    check_capture(fa, a.cap_base, a.cap_size, a_first, taken, 1, "capture_disable ch3");
+    env.read_counter(ch, C_FRAME_DROPS, value);
+    tb_log::check_eq(value, started - env.sb.published[ch],
+                     "capture_disable: ch3 FRAME_DROPS, frames started less records");
+    tb_log::check_eq(env.sb.mismatched[ch], 0, "capture_disable: ch3 records that differ");
+
+    // The other capture goes on to its end
+    wait_capture(other, b.cap_base, b.cap_size, 200000, seen, at);
+    fb = firing(other, 9, 256, 256, 1200);
+    if (seen) check_capture(fb, b.cap_base, b.cap_size, b_first, 1456, 0, "capture_disable ch5");
+    wait_stream(other);
+    expect_lossless(other, "capture_disable ch5");
+    env.disable_channel(other);
+  endtask
+endclass
+
+// Disable a channel with work in flight and enable another on its resources
+class test_drain extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "drain");
+    tb_log::watchdog = 800_000;
+  endfunction
+
+  task automatic body();
+    int a_ch = 3;
+    int b_ch = 6;
+    tb_setup a = new(a_ch);
+    tb_setup b = new(b_ch);
+    bit err;
+    bit [31:0] status;
+    bit [31:0] value;
+    longint unsigned took;
+    bit over;
+    int unsigned started;
+    int unsigned stream_len;
+    longint unsigned disabled_at;
+    longint unsigned stalls_at;
+
+    a.log2n = 10;
+    a.hop = 512;
+    a.log2p = 8;
+    a.fs_base = 40;
+    a.fs_count = 8;
+    a.tr_base = 4096;
+    a.tr_size = 256;
+    a.slot_log2 = 10;
+    a.slot_count = 16;
+    env.load_window(1, 4, 10, 2);
+    a.table_id = 1;
+    a.win_base = 4;
+    env.configure(a_ch, a);
+    env.sb.auto_poll = 0;
+
+    // Hold the addresses so that records queue, then stop inside an open frame
+    tb_log::info("drain: ch3 with records held back and a frame on an engine");
+    env.mem.hold_aw = 1;
+    env.dig.cfg[a_ch] = quiet(1);
+    env.dig.cfg[a_ch].amplitude = 3000;
+    env.stream(a_ch, 5 * 512 + 300);
+    env.wait_cycles(100);
+    stream_len = env.sb.track[a_ch].stream_len();
+    started = (stream_len + 511) / 512;
+    tb_log::info($sformatf(
+                 "drain: %0d samples, %0d frames started, AWVALID %0d",
+                 stream_len,
+                 started,
+                 env.axi_vif.awvalid
+                 ));
+    env.apb.wr(ch_addr(a_ch, C_CTRL), 32'h0);
+    disabled_at = env.dig.cycle;
+    stalls_at   = env.mem.stall_cycles;
+    hth_m_disable(a_ch);
+    env.ch_status(a_ch, status);
+    tb_log::check(status[ST_DRAINING] && !status[ST_ENABLED], $sformatf(
+                  "drain: ch3 STATUS 0x%02h after the disable, DRAINING expected", status));
+    env.apb.read_check(R_CH_STATE, 32'h1 << (8 + a_ch), 32'hFFFF, "CH_STATE while ch3 drains");
+
+    // Enable ch6 on the partitions, trace points and ring of ch3
+    b.log2n = 9;
+    b.hop = 256;
+    b.log2p = 7;
+    b.detector = 2;
+    b.fs_base = a.fs_base;
+    b.fs_count = a.fs_count;
+    b.tr_base = a.tr_base;
+    b.tr_size = a.tr_size;
+    b.ring_base = a.ring_base;
+    b.slot_log2 = a.slot_log2;
+    b.slot_count = a.slot_count;
+    env.load_window(2, 0, 9, 1);
+    b.table_id = 2;
+    env.ch_write(b_ch, C_FS_PART, fs_part_word(b.fs_base, b.fs_count));
+    env.ch_write(b_ch, C_TR_PART, tr_part_word(b.tr_base, b.tr_size));
+    env.ch_write(b_ch, C_RING_BASE, b.ring_base);
+    env.ch_write(b_ch, C_RING_CFG, ring_cfg_word(b.slot_log2, b.slot_count));
+    env.ch_write(b_ch, C_FFT_CFG, b.fft_cfg());
+    env.ch_write(b_ch, C_HOP, b.hop);
+    env.ch_write(b_ch, C_DET_CFG, b.det_cfg());
+    env.apb.write_check(ch_addr(b_ch, C_CTRL), 32'h2, 0, "ch6 commit while disabled");
+    env.apb.write(ch_addr(b_ch, C_CTRL), 32'h1, err);
+    tb_log::check(err, "drain: ch6 enable on the resources of draining ch3 was taken");
+    expect_event(b_ch, EV_CFG_ERR, 1, "ch6 CFG_ERR for the refused enable");
+    expect_status(b_ch, ST_ENABLED, 0, "ch6 ENABLED after the refused enable");
+    env.ch_status(a_ch, status);
+    tb_log::check(
+        status[ST_DRAINING], $sformatf(
+        "drain: ch3 STATUS 0x%02h, no longer draining before the memory was released", status));
+    if (!err) begin
+      env.apb.wr(ch_addr(b_ch, C_CTRL), 32'h0);
+      env.wait_cycles(2000);
+    end
+    clear_events(b_ch);
+
+    // Release the memory and time the drain from the disable
+    env.mem.hold_aw  = 0;
+    env.sb.auto_poll = 1;
+    begin
+      longint unsigned last_busy = disabled_at;
+      longint unsigned allowed = 0;
+      do begin
+        longint unsigned asked = env.dig.cycle;
+        env.ch_status(a_ch, status);
+        if (status[ST_DRAINING]) last_busy = asked;
+        allowed = DRAIN_LIMIT + (env.mem.stall_cycles - stalls_at);
+      end while (status[ST_DRAINING] && last_busy - disabled_at <= allowed);
+      took = last_busy - disabled_at;
+      tb_log::check(took <= allowed, $sformatf(
+                    "drain: ch3 still draining %0d cycles after the enable fell, bound %0d (%0d stalled)",
+                    took,
+                    allowed,
+                    env.mem.stall_cycles - stalls_at
+                    ));
+      tb_log::info($sformatf(
+                   "drain: ch3 drained at most %0d cycles after the enable fell, %0d of them stalled",
+                   took,
+                   env.mem.stall_cycles - stalls_at
+                   ));
+    end
+    tb_log::check(!status[ST_DRAINING] && !status[ST_ENABLED], $sformatf(
+                  "drain: ch3 STATUS 0x%02h at the end of the drain", status));
+    hth_m_drained(a_ch);
+    env.sb.check_ring(a_ch);
+    env.sb.active[a_ch] = 0;
+    env.mem.remove_regions(a_ch);
+    env.read_counter(a_ch, C_FRAME_DROPS, value);
+    tb_log::check(env.sb.published[a_ch] >= 1 && value >= 2, $sformatf(
+                  "drain: ch3 published %0d records and dropped %0d frames, expected a frame from an engine and the open frames dropped",
+                  env.sb.published[a_ch],
+                  value
+                  ));
+    tb_log::check_eq(value, started - env.sb.published[a_ch],
+                     "drain: ch3 FRAME_DROPS, frames started less records");
+    tb_log::check_eq(env.sb.mismatched[a_ch], 0, "drain: ch3 records that differ");
+
+    // Now the enable of ch6 is accepted and its records are its own
+    tb_log::info("drain: ch6 on the same resources after the drain");
+    env.configure(b_ch, b);
+    env.dig.cfg[b_ch] = quiet(2);
+    env.dig.cfg[b_ch].pattern = PAT_TONE;
+    env.dig.cfg[b_ch].amplitude = 9000;
+    env.stream(b_ch, 512 + 9 * 256);
+    expect_lossless(b_ch, "drain ch6");
+    expect_counter(b_ch, C_RECORDS, 10, "ch6 RECORDS");
+    env.disable_channel(b_ch);
+    expect_counter(a_ch, C_FRAME_DROPS, value, "ch3 FRAME_DROPS after ch6 ran");
+  endtask
+endclass
+
+// Captures skipped: range before the enable, previous capture active, range overwritten
+class test_capture_skip extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture_skip");
+    tb_log::watchdog = 1_200_000;
+  endfunction
+
+  task automatic body();
+    int ch = 6;
+    tb_setup s = armed(ch, 8, 256, 5, 600, 2000);
+    tb_firing f;
+    bit seen;
+    longint unsigned at;
+    int unsigned first_burst;
+    bit [31:0] status;
+
+    s.fs_base  = 48;
+    s.fs_count = 4;
+    s.tr_base  = 6144;
+    env.load_window(0, 0, 8, 1);
+    set_mask(s.tr_base, 32, 6400);
+    env.configure(ch, s);
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    clear_events(ch);
+
+    // Fire on frame 1, whose first sample 256 is less than PRE
+    tb_log::info("capture_skip: the trigger fires on frame 1 with PRE 600");
+    env.dig.cfg[ch] = quiet(4);
+    env.stream(ch, 256);
+    env.dig.cfg[ch] = loud(4);
+    env.stream(ch, 256);
+    env.dig.cfg[ch] = quiet(4);
+    env.stream(ch, 512);
+    wait_event(ch, EV_CAP_SKIPPED, 20000, seen);
+    tb_log::check(seen, "capture_skip: no CAP_SKIPPED for a range before the enable");
+    f = firing(ch, 8, 256, 600, 2000);
+    tb_log::check_eq(f.seq, 1, "capture_skip: frame the model fired on");
+    expect_counter(ch, C_TRIGGERS, 1, "TRIGGERS");
+    expect_counter(ch, C_CAPTURE_SKIPS, 1, "CAP_SKIPS after the first skip");
+    expect_counter(ch, C_CAPTURE_COUNT, 0, "CAPTURES after the first skip");
+    expect_event(ch, EV_CAP_DONE, 0, "CAP_DONE of a skipped capture");
+    expect_status(ch, ST_CAPTURE_ACTIVE, 0, "CAPTURE_ACTIVE after a skip");
+    expect_status(ch, ST_FIRED, 1, "FIRED after a skip");
+    env.wait_cycles(2000);
+    check_window_empty(s.cap_base, s.cap_size, first_burst, "capture_skip first");
+
+    // Re-arm and fire; then re-arm during that capture and fire again
+    tb_log::info("capture_skip: a firing while the previous capture is active");
+    clear_events(ch);
+    env.commit_running(ch, '{C_TRIG_CFG}, '{32'd1});
+    env.stream(ch, 256);
+    expect_status(ch, ST_ARMED, 1, "ARMED after the commit");
+    env.dig.cfg[ch] = loud(4);
+    env.stream(ch, 256);
+    env.dig.cfg[ch] = quiet(4);
+    env.stream(ch, 256);
+    wait_event(ch, EV_TRIGGER, 20000, seen);
+    tb_log::check(seen, "capture_skip: the second firing was not seen");
+    expect_status(ch, ST_CAPTURE_ACTIVE, 1, "CAPTURE_ACTIVE during the second capture");
+    f = firing(ch, 8, 256, 600, 2000);
+    env.commit_running(ch, '{C_TRIG_CFG}, '{32'd1});
+    env.stream(ch, 256);
+    env.dig.cfg[ch] = loud(4);
+    env.stream(ch, 256);
+    env.dig.cfg[ch] = quiet(4);
+    env.stream(ch, 256);
+    wait_event(ch, EV_CAP_SKIPPED, 20000, seen);
+    tb_log::check(seen, "capture_skip: no CAP_SKIPPED for a firing during a capture");
+    env.sb.track[ch].advance();
+    tb_log::check_eq(env.sb.track[ch].firings, 3, "capture_skip: model firings");
+    expect_counter(ch, C_TRIGGERS, 3, "TRIGGERS");
+    expect_counter(ch, C_CAPTURE_SKIPS, 2, "CAP_SKIPS after the second skip");
+    expect_status(ch, ST_CAPTURE_ACTIVE, 1, "CAPTURE_ACTIVE of the first capture after the skip");
+
+    // The capture that was running ends normally
+    env.stream(ch, 2000);
+    wait_capture(ch, s.cap_base, s.cap_size, 100000, seen, at);
+    if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, 2600, 0, "capture_skip");
+    expect_counter(ch, C_CAPTURE_COUNT, 1, "CAPTURES");
+    expect_lossless(ch, "capture_skip");
+    env.disable_channel(ch);
+  endtask
+endclass
+
+// Reset in the middle of a capture
+class test_capture_reset extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture_reset");
+    tb_log::watchdog = 800_000;
+  endfunction
+
+  task automatic start_capture(int ch, tb_setup s, output bit fired);
+    longint unsigned at;
+    env.load_window(0, 0, 8, 1);
+    set_mask(s.tr_base, 32, 6400);
+    env.configure(ch, s);
+    env.mem.poison(s.cap_base, s.cap_size);
+    clear_events(ch);
+    stream_with_tone(ch, 4, 256 * 20, 512, 256);
+    wait_irq(ch, EV_TRIGGER, 100000, fired, at);
+  endtask
+
+  task automatic body();
+    int ch = 0;
+    tb_setup s = armed(ch, 8, 256, 5, 200, 3000);
+    bit fired;
+    bit seen;
+    bit done;
+    bit err;
+    bit [31:0] data;
+    longint unsigned at;
+    int unsigned found[$];
+    int unsigned first_burst;
+    int unsigned bursts_at_reset;
+    int unsigned waited = 0;
+    tb_firing f;
+    s.fs_base   = 4;
+    s.fs_count  = 4;
+    first_burst = env.mem.bursts;
+    tb_log::info("capture_reset: reset while a capture waits for its samples");
+    start_capture(ch, s, fired);
+    tb_log::check(fired, "capture_reset: no firing before the reset");
+
+    // Reset once some capture bursts have been written
+    do begin
+      env.wait_cycles(1);
+      waited++;
+      env.mem.bursts_in(s.cap_base, s.cap_size, first_burst, found);
+    end while (found.size() == 0 && waited < 40000);
+    tb_log::check(found.size() != 0, "capture_reset: no capture burst before the reset");
+    expect_status(ch, ST_CAPTURE_ACTIVE, 1, "CAPTURE_ACTIVE before the reset");
+    env.ctl.cb.rst_n <= 0;
+    repeat (6) @(env.ctl.cb);
+    env.dig.abandon();
+    env.dig.stop_all();
+    env.dig.end_burst(ch);
+    hth_m_reset();
+    env.sb.reset();
+    env.mem.clear_regions();
+    bursts_at_reset = env.mem.bursts;
+    fork
+      begin
+        @(env.ctl.cb);
+        env.ctl.cb.rst_n <= 1;
+      end
+      env.apb.xfer(0, ch_addr(ch, C_STATUS), '0, 4'h0, data, err, done);
+    join
+    tb_log::check(done && !err && data == 0, $sformatf(
+                  "capture_reset: first-cycle read of STATUS gave 0x%08h, PSLVERR %0d, done %0d",
+                  data,
+                  err,
+                  done
+                  ));
+    env.wait_cycles(3000);
+    tb_log::check_eq(env.mem.bursts, bursts_at_reset, "capture_reset: bursts after the reset");
+    expect_counter(ch, C_CAPTURE_COUNT, 0, "CAPTURES after the reset");
+    expect_counter(ch, C_TRIGGERS, 0, "TRIGGERS after the reset");
+    env.apb.read_check(ch_addr(ch, C_EVENTS), 0, '1, "EVENTS after the reset");
+    tb_log::check(env.ctl.cb.irq == 0, "capture_reset: o_irq high after the reset");
+
+    // Capture again from scratch; tables and masks are loaded again
+    tb_log::info("capture_reset: a whole capture after the reset");
+    first_burst = env.mem.bursts;
+    start_capture(ch, s, fired);
+    tb_log::check(fired, "capture_reset: no firing after the reset");
+    wait_capture(ch, s.cap_base, s.cap_size, 200000, seen, at);
+    f = firing(ch, 8, 256, 200, 3000);
+    if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, 3200, 0, "capture_reset");
+    wait_stream(ch);
+    expect_lossless(ch, "capture_reset");
+    expect_counter(ch, C_CAPTURE_COUNT, 1, "CAPTURES");
+    env.disable_channel(ch);
+  endtask
+endclass
+
+// Error responses on capture bursts
+class test_capture_axi_error extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture_axi_error");
+    tb_log::watchdog = 800_000;
+  endfunction
+
+  task automatic body();
+    int ch = 5;
+    tb_setup s = armed(ch, 9, 256, 6, 400, 1600);
+    tb_firing f;
+    bit seen;
+    longint unsigned at;
+    int unsigned first_burst;
+    s.fs_base  = 20;
+    s.fs_count = 4;
+    s.tr_base  = 1024;
+    env.load_window(2, 2, 9, 2);
+    s.table_id = 2;
+    s.win_base = 2;
+    set_mask(s.tr_base, 64, 6400);
+    env.configure(ch, s);
+    env.mem.aw_stall_pct = 20;
+    env.mem.w_stall_pct  = 20;
+    env.mem.b_delay_max  = 20;
+
+    // SLVERR on a payload burst, DECERR on the header
+    for (int round = 0; round < 2; round++) begin
+      bit [31:0] target = round == 0 ? s.cap_base + 64 : s.cap_base;
+      longint unsigned span = round == 0 ? s.cap_size - 64 : 16;
+      bit [1:0] resp = round == 0 ? 2'b10 : 2'b11;
+      env.mem.poison(s.cap_base, s.cap_size);
+      first_burst = env.mem.bursts;
+      clear_events(ch);
+      if (round == 1) env.commit_running(ch, '{C_TRIG_CFG}, '{32'd1});
+      env.mem.fail_in(target, span, resp);
+      tb_log::info($sformatf(
+                   "capture_axi_error: %s on the first capture burst from 0x%08h",
+                   resp == 2'b10 ? "SLVERR" : "DECERR",
+                   target
+                   ));
+      stream_with_tone(ch, 2, 512 * 4, 700, 512);
+      wait_capture(ch, s.cap_base, s.cap_size, 100000, seen, at);
+      f = firing(ch, 9, 256, 400, 1600);
+      if (seen)
+        check_capture(f, s.cap_base, s.cap_size, first_burst, 2000, 0, $sformatf(
+                      "capture_axi_error round %0d", round));
+      wait_stream(ch);
+      tb_log::check_eq(env.mem.errors_sent[ch], round + 1, "capture_axi_error: errors sent");
+      expect_counter(ch, C_AXI_ERRORS, round + 1, "AXI_ERRORS");
+      expect_event(ch, EV_AXI_ERR, 1, "AXI_ERR");
+      expect_counter(ch, C_CAPTURE_COUNT, round + 1, "CAPTURES");
+    end
+    expect_lossless(ch, "capture_axi_error");
+    env.disable_channel(ch);
+  endtask
+endclass
