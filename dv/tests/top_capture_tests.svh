@@ -935,9 +935,9 @@ class test_drain extends tb_capture_test;
     env.dig.cfg[b_ch].amplitude = 9000;
     env.stream(b_ch, 512 + 9 * 256);
     expect_lossless(b_ch, "drain ch6");
-    expect_counter(b_ch, C_RECORDS, 10, "ch6 RECORDS");
+    expect_counter(b_ch, C_RECORDS, 10, "RECORDS");
     env.disable_channel(b_ch);
-    expect_counter(a_ch, C_FRAME_DROPS, value, "ch3 FRAME_DROPS after ch6 ran");
+    expect_counter(a_ch, C_FRAME_DROPS, value, "FRAME_DROPS after ch6 ran");
   endtask
 endclass
 
@@ -1023,7 +1023,93 @@ class test_capture_skip extends tb_capture_test;
     expect_counter(ch, C_CAPTURE_COUNT, 1, "CAPTURES");
     expect_lossless(ch, "capture_skip");
     env.disable_channel(ch);
+    overflow_skip();
   endtask
+
+  // Fire on the first frame after a run of dropped samples longer than PRE
+  task automatic overflow_skip();
+    int ch = 7;
+    tb_setup s = armed(ch, 8, 256, 8, 240, 400);
+    bit seen;
+    bit skipped;
+    bit [31:0] drops_before;
+    bit [31:0] drops_after;
+    bit [31:0] value;
+    int unsigned first_burst;
+    int unsigned resumed_at;
+    s.fs_base  = 63;
+    s.fs_count = 1;
+    s.tr_base  = 7168;
+    set_mask(s.tr_base, 256, 6400);
+    env.configure(ch, s);
+    env.sb.active[ch] = 0;
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    clear_events(ch);
+
+    // Hold the addresses until the pipeline stalls and every sample is dropped
+    tb_log::info("capture_skip: ch7 overflows its 512 samples with the AXI addresses held");
+    env.mem.hold_aw = 1;
+    env.dig.cfg[ch] = quiet(1);
+    env.stream(ch, 40000);
+    env.read_counter(ch, C_SAMPLE_DROPS, drops_before);
+    env.stream(ch, 1000);
+    env.read_counter(ch, C_SAMPLE_DROPS, drops_after);
+    tb_log::check_eq(drops_after - drops_before, 1000,
+                     "capture_skip: ch7 samples dropped of the last 1000 before the pause");
+    env.mem.hold_aw = 0;
+    env.wait_cycles(20000);
+    env.ch_read(ch, C_PROD_IDX, value);
+    env.apb.wr(ch_addr(ch, C_CONS_IDX), value);
+    expect_counter(ch, C_TRIGGERS, 0, "TRIGGERS before the tone");
+
+    // The first frame of the restarted grid is loud; its PRE samples were all dropped
+    resumed_at = env.dig.accepted(ch);
+    env.dig.cfg[ch] = loud(1);
+    env.stream(ch, 256);
+    env.dig.cfg[ch] = quiet(1);
+    env.stream(ch, 600);
+    wait_event(ch, EV_TRIGGER, 20000, seen);
+    tb_log::check(seen, "capture_skip: ch7 did not fire on the first frame after the pause");
+    wait_event(ch, EV_CAP_SKIPPED, 20000, skipped);
+    tb_log::check(skipped, $sformatf(
+                  "capture_skip: no CAP_SKIPPED for ch7, whose PRE range (samples %0d to %0d) was dropped",
+                  resumed_at - 240,
+                  resumed_at - 1
+                  ));
+    expect_counter(ch, C_TRIGGERS, 1, "TRIGGERS");
+    expect_counter(ch, C_CAPTURE_SKIPS, 1, "CAP_SKIPS");
+    expect_counter(ch, C_CAPTURE_COUNT, 0, "CAPTURES");
+    env.wait_cycles(2000);
+    if (!skipped) locate_payload(ch, s.cap_base);
+    check_window_empty(s.cap_base, s.cap_size, first_burst, "capture_skip ch7");
+    env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
+    hth_m_disable(ch);
+    env.wait_cycles(5000);
+    hth_m_drained(ch);
+  endtask
+
+  // Tell which samples a capture holds that should have been skipped
+  function void locate_payload(int ch, bit [31:0] cap_base);
+    bit [31:0] first = {
+      env.mem.read_byte(cap_base + 67),
+      env.mem.read_byte(cap_base + 66),
+      env.mem.read_byte(cap_base + 65),
+      env.mem.read_byte(cap_base + 64)
+    };
+    foreach (env.dig.data[ch][i]) begin
+      if (env.dig.data[ch][i] == first) begin
+        tb_log::info($sformatf(
+                     "capture_skip: ch7 capture starts with sample %0d of %0d sent",
+                     i,
+                     env.dig.data[ch].size()
+                     ));
+        return;
+      end
+    end
+    tb_log::info($sformatf("capture_skip: ch7 capture starts with 0x%08h, not a sample sent", first
+                 ));
+  endfunction
 endclass
 
 // Reset in the middle of a capture
