@@ -75,18 +75,6 @@ module hth_det_pipe
   // Frame control
   state_e                                               state_r;
   frame_desc_t                                          desc_r;
-  logic        [          CH_W-1:0]                     ch_r;
-  logic        [         SEQ_W-1:0]                     seq_r;
-  logic        [          TS_W-1:0]                     ts_r;
-  logic                                                 disc_r;
-  logic                                                 raw_r;
-  logic        [       LOG2N_W-1:0]                     log2n_r;
-  logic        [       LOG2P_W-1:0]                     log2p_r;
-  logic        [               1:0]                     win_table_r;
-  logic        [         HOP_W-1:0]                     hop_r;
-  det_mode_e                                            det_mode_r;
-  trace_mode_e                                          trace_mode_r;
-  logic        [         AVG_W-1:0]                     avg_shift_r;
   logic        [         AVG_W-1:0]                     step_shift_r;
   logic signed [        BEXP_W-1:0]                     bexp_r;
   logic        [       LOG2N_W-1:0]                     log2d_r;
@@ -95,7 +83,6 @@ module hth_det_pipe
   logic                                                 armed_r;
   logic                                                 record_r;
   logic                                                 blk_first_r;
-  logic                                                 restart_r;
   logic        [ FLAG_TRIG_FIRED:0]                     blk_flags_r;
   logic        [   REC_BEATS_W-1:0]                     beats_r;
   logic        [   REC_BEATS_W-1:0]                     beats_start;
@@ -193,30 +180,17 @@ module hth_det_pipe
   assign o_pending = i_ul_valid && i_ul_first;
   assign o_start = (state_r == ST_IDLE) && o_pending && i_start_allow && start_room;
   assign o_busy = (state_r != ST_IDLE);
-  assign o_busy_ch = ch_r;
+  assign o_busy_ch = desc_r.ch;
 
   always_ff @(posedge i_clk) begin
     if (o_start) begin
       desc_r       <= i_ul_info.desc;
-      ch_r         <= i_ul_info.desc.ch;
-      seq_r        <= i_ul_info.desc.seq;
-      ts_r         <= i_ul_info.desc.ts;
-      disc_r       <= i_ul_info.desc.disc;
-      raw_r        <= start_raw;
-      log2n_r      <= i_ul_info.desc.cfg.log2n;
-      log2p_r      <= i_ul_info.desc.cfg.log2p;
-      win_table_r  <= i_ul_info.desc.cfg.win_table;
-      hop_r        <= i_ul_info.desc.cfg.hop;
-      det_mode_r   <= i_ul_info.desc.cfg.det_mode;
-      trace_mode_r <= i_ul_info.desc.cfg.trace_mode;
-      avg_shift_r  <= i_ul_info.desc.cfg.avg_shift;
       step_shift_r <= step_shift_start;
       bexp_r       <= i_ul_info.bexp;
       log2d_r      <= log2d_start;
       armed_r      <= i_ul_info.desc.cfg.arm && !start_raw;
       record_r     <= start_record;
       blk_first_r  <= i_blk_first;
-      restart_r    <= i_ul_info.desc.restart;
       blk_flags_r  <= i_blk_flags;
       beats_r      <= beats_start;
       word_base_r  <= i_static_cfg[i_ul_info.desc.ch].tr_base[TP_W-1:3];
@@ -313,7 +287,7 @@ module hth_det_pipe
       .i_row       (ctl_row_r[LOG_LAT]),
       .i_log       (log_val),
       .i_log2d     (log2d_r),
-      .i_det_mode  (det_mode_r),
+      .i_det_mode  (desc_r.cfg.det_mode),
       .i_word_base (word_base_r),
       .o_word_valid(word_done),
       .o_word_addr (wq_in.addr),
@@ -383,9 +357,9 @@ module hth_det_pipe
       shifted = {upd_word_r.value[l], 8'd0};
       base[l] = old_state[l];
       step[l] = '0;
-      case (trace_mode_r)
+      case (desc_r.cfg.trace_mode)
         TRACE_EXP: begin
-          if (restart_r) begin
+          if (desc_r.restart) begin
             base[l] = shifted;
           end else begin
             step[l] = $signed({1'b0, shifted}) - $signed({1'b0, old_state[l]});
@@ -399,12 +373,12 @@ module hth_det_pipe
           end
         end
         TRACE_MAX: begin
-          if (restart_r || shifted > old_state[l]) begin
+          if (desc_r.restart || shifted > old_state[l]) begin
             base[l] = shifted;
           end
         end
         TRACE_MIN: begin
-          if (restart_r || shifted < old_state[l]) begin
+          if (desc_r.restart || shifted < old_state[l]) begin
             base[l] = shifted;
           end
         end
@@ -439,8 +413,8 @@ module hth_det_pipe
   // Output values from the registered new state
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      if (trace_mode_r == TRACE_BLOCK) begin
-        out_val[l] = TVAL_W'(wb_state_r[0][l*TSTATE_W+:TSTATE_W] >> avg_shift_r);
+      if (desc_r.cfg.trace_mode == TRACE_BLOCK) begin
+        out_val[l] = TVAL_W'(wb_state_r[0][l*TSTATE_W+:TSTATE_W] >> desc_r.cfg.avg_shift);
       end else begin
         out_val[l] = wb_state_r[0][l*TSTATE_W+TSTATE_W-1-:TVAL_W];
       end
@@ -485,7 +459,7 @@ module hth_det_pipe
   // Send each word's eight points and masks to the trigger as it is updated
   always_comb begin
     o_trig_pt.valid = upd_valid_r && armed_r;
-    o_trig_pt.ch    = ch_r;
+    o_trig_pt.ch    = desc_r.ch;
     o_trig_pt.armed = 1'b1;
     o_trig_pt.last  = upd_word_r.last;
     o_trig_pt.live  = '1;
@@ -571,32 +545,37 @@ module hth_det_pipe
   // Header
   always_comb begin
     flags = '0;
-    flags[FLAG_DISC] = disc_r;
-    flags[FLAG_TRIG_HIT] = trig_hit_r && !raw_r;
-    flags[FLAG_RESTART] = restart_r && !raw_r;
-    flags[FLAG_TRIG_FIRED] = trig_fired_r && !raw_r;
+    flags[FLAG_DISC] = desc_r.disc;
+    flags[FLAG_TRIG_HIT] = trig_hit_r && !desc_r.cfg.out_raw;
+    flags[FLAG_RESTART] = desc_r.restart && !desc_r.cfg.out_raw;
+    flags[FLAG_TRIG_FIRED] = trig_fired_r && !desc_r.cfg.out_raw;
     flags[FLAG_TRIG_FIRED:0] = flags[FLAG_TRIG_FIRED:0] | blk_flags_r;
-    if (raw_r) begin
-      payload_bytes = 32'(1 << log2n_r) << 3;
+    if (desc_r.cfg.out_raw) begin
+      payload_bytes = 32'(1 << desc_r.cfg.log2n) << 3;
     end else begin
-      payload_bytes = 32'(1 << log2p_r) << 1;
+      payload_bytes = 32'(1 << desc_r.cfg.log2p) << 1;
     end
     header[0] = {
-      ts_r, seq_r, raw_r ? 8'd0 : 8'(log2p_r), 8'(log2n_r), 8'(ch_r), raw_r ? REC_RAW : REC_TRACE
+      desc_r.ts,
+      desc_r.seq,
+      desc_r.cfg.out_raw ? 8'd0 : 8'(desc_r.cfg.log2p),
+      8'(desc_r.cfg.log2n),
+      8'(desc_r.ch),
+      desc_r.cfg.out_raw ? REC_RAW : REC_TRACE
     };
     header[1] = {
       16'd0,
-      16'(hop_r),
-      8'(win_table_r),
-      8'(avg_shift_r),
-      8'(trace_mode_r),
-      8'(det_mode_r),
+      16'(desc_r.cfg.hop),
+      8'(desc_r.cfg.win_table),
+      8'(desc_r.cfg.avg_shift),
+      8'(desc_r.cfg.trace_mode),
+      8'(desc_r.cfg.det_mode),
       payload_bytes,
       flags,
       16'(bexp_r)
     };
     for (int k = 0; k < 8; k++) begin
-      if (peak_valid[k] && !raw_r) begin
+      if (peak_valid[k] && !desc_r.cfg.out_raw) begin
         header[2+k/4][32*(k%4)+:32] = {peak_val[k], 16'(peak_idx[k])};
       end else begin
         header[2+k/4][32*(k%4)+:32] = {16'd0, 16'hFFFF};
@@ -617,7 +596,7 @@ module hth_det_pipe
   // Send the payload beats, then the header
   always_comb begin
     o_rec_valid = 1'b0;
-    o_rec.ch    = ch_r;
+    o_rec.ch    = desc_r.ch;
     o_rec.beats = beats_r;
     o_rec.first = 1'b0;
     o_rec.last  = 1'b0;
