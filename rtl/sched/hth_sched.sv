@@ -292,9 +292,9 @@ module hth_sched
           (!head_desc[ch].cfg.arm || !armed_full[ch]);
       case (pred_state_r[ch])
         PRED_IDLE: order_ok[ch] = 1'b1;
-        // A predecessor queued behind an older unload cannot be timed yet
+        // A predecessor queued behind an older unload cannot be timed until its estimate restarts
         PRED_COMPUTE:
-        order_ok[ch] = !i_eng_stat[pe].result_held && (left != '0) &&
+        order_ok[ch] = !i_eng_stat[pe].result_held && !i_eng_stat[pe].unload_done && (left != '0) &&
             (bound_of(head_desc[ch].cfg.log2n) >= left);
         default: order_ok[ch] = (left != '0) && (bound_of(head_desc[ch].cfg.log2n) >= left);
       endcase

@@ -10,8 +10,8 @@ frm_eng_sva_ARGS  := +frames=30
 
 TESTS += frm_sched_sva
 frm_sched_sva_TOP   := tb_sched
-frm_sched_sva_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/units/sched/tb_sched.sv \
-  dv/formal/hth_sched_sva.sv dv/formal/hth_sched_queue_sva.sv
+frm_sched_sva_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/formal/hth_formal_sched_bound.sv \
+  dv/units/sched/tb_sched.sv dv/formal/hth_sched_sva.sv dv/formal/hth_sched_queue_sva.sv
 frm_sched_sva_SEED  := 5
 frm_sched_sva_DUT   := hth_sched
 
