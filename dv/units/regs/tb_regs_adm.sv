@@ -1,0 +1,1138 @@
+// Register unit testbench: admission, draining and reset
+
+module tb_regs_adm;
+  import hth_pkg::*;
+
+  localparam int unsigned WATCHDOG = 3000000;
+  localparam int unsigned CHECKED_MAX = 160;
+  localparam int unsigned PLAIN_MAX = 32;
+  localparam longint SPEC_ADM_LIMIT = 117964;
+  localparam longint SPEC_BEATS_LIMIT = 58982;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic                                         psel;
+  logic                                         penable;
+  logic                                         pwrite;
+  logic        [APB_ADDR_W-1:0]                 paddr;
+  logic        [APB_DATA_W-1:0]                 pwdata;
+  logic        [           3:0]                 pstrb;
+  logic                                         pready;
+  logic        [APB_DATA_W-1:0]                 prdata;
+  logic                                         pslverr;
+  logic        [    NUM_CH-1:0]                 enable;
+  static_cfg_t [    NUM_CH-1:0]                 static_cfg;
+  shadow_cfg_t [    NUM_CH-1:0]                 shadow_cfg;
+  shadow_cfg_t [    NUM_CH-1:0]                 committed_cfg;
+  resv_cfg_t   [    NUM_CH-1:0]                 resv_cfg;
+  logic        [    NUM_CH-1:0]                 commit_req;
+  logic        [    NUM_CH-1:0]                 commit_ack;
+  logic        [    NUM_CH-1:0]                 restart_req;
+  logic        [    NUM_CH-1:0]                 ch_reset;
+  logic        [    NUM_CH-1:0]                 rearm;
+  logic        [    NUM_CH-1:0]                 fired;
+  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] cons_idx;
+  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] prod_idx;
+  logic                                         coef_wr_valid;
+  logic                                         coef_wr_ready;
+  coef_wr_t                                     coef_wr;
+  logic                                         mask_wr_valid;
+  logic                                         mask_wr_ready;
+  mask_wr_t                                     mask_wr;
+  ch_evt_t     [    NUM_CH-1:0]                 intake_evt;
+  ch_evt_t     [    NUM_CH-1:0]                 sched_evt;
+  ch_evt_t     [    NUM_CH-1:0]                 trig_evt;
+  ch_evt_t     [    NUM_CH-1:0]                 dma_evt;
+  ch_evt_t     [    NUM_CH-1:0]                 fstore_evt;
+  logic        [    NUM_CH-1:0]                 ch_busy;
+  logic        [    NUM_CH-1:0]                 cap_active;
+  logic                                         irq;
+
+  hth_regs dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_psel         (psel),
+      .i_penable      (penable),
+      .i_pwrite       (pwrite),
+      .i_paddr        (paddr),
+      .i_pwdata       (pwdata),
+      .i_pstrb        (pstrb),
+      .i_pprot        (3'b000),
+      .o_pready       (pready),
+      .o_prdata       (prdata),
+      .o_pslverr      (pslverr),
+      .o_enable       (enable),
+      .o_static_cfg   (static_cfg),
+      .o_shadow_cfg   (shadow_cfg),
+      .o_committed_cfg(committed_cfg),
+      .o_resv_cfg     (resv_cfg),
+      .o_commit_req   (commit_req),
+      .i_commit_ack   (commit_ack),
+      .o_restart_req  (restart_req),
+      .o_ch_reset     (ch_reset),
+      .o_rearm        (rearm),
+      .i_fired        (fired),
+      .o_cons_idx     (cons_idx),
+      .i_prod_idx     (prod_idx),
+      .o_coef_wr_valid(coef_wr_valid),
+      .i_coef_wr_ready(coef_wr_ready),
+      .o_coef_wr      (coef_wr),
+      .o_mask_wr_valid(mask_wr_valid),
+      .i_mask_wr_ready(mask_wr_ready),
+      .o_mask_wr      (mask_wr),
+      .i_intake_evt   (intake_evt),
+      .i_sched_evt    (sched_evt),
+      .i_trig_evt     (trig_evt),
+      .i_dma_evt      (dma_evt),
+      .i_fstore_evt   (fstore_evt),
+      .i_ch_busy      (ch_busy),
+      .i_cap_active   (cap_active),
+      .o_irq          (irq)
+  );
+
+  // Testbench view of one channel
+  typedef struct {
+    bit enabled;
+    bit draining;
+    int log2n;
+    bit raw;
+    int log2p;
+    int hop;
+    bit arm;
+    int pre;
+    int post;
+    int frames;
+    int period;
+    int quantum;
+    int fs_base;
+    int fs_count;
+  } chan_t;
+
+  typedef chan_t state_t[NUM_CH];
+
+  state_t      model;
+  longint      lat_margin      [NUM_CH];
+  longint      part_margin     [NUM_CH];
+  longint      hold_time       [NUM_CH];
+  bit          ceil_inexact    [NUM_CH];
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  int unsigned cycle = 0;
+  int unsigned max_plain = 0;
+  int unsigned max_checked = 0;
+  int unsigned admitted        [     3];
+  int unsigned refused         [     3];
+  string       kind_name       [     3] = '{"reservation", "enable", "commit"};
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED regs_adm: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  always @(posedge clk) begin
+    coef_wr_ready <= coef_wr_valid && !coef_wr_ready;
+    mask_wr_ready <= mask_wr_valid && !mask_wr_ready;
+  end
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  task automatic expect_eq(string what, longint got, longint want);
+    checks++;
+    if (got != want) fail($sformatf("%s: got %0d, expected %0d", what, got, want));
+  endtask
+
+  // Admission written from the formulas of the specification
+  function automatic bit spec_admit(input state_t st, output longint a_sum, output longint q_sum,
+                                    output string why);
+    longint n     [NUM_CH];
+    longint s     [NUM_CH];
+    longint u     [NUM_CH];
+    longint c     [NUM_CH];
+    longint b     [NUM_CH];
+    longint nmin;
+    longint c_sum;
+    longint c_max;
+    longint b_max;
+    bit     any;
+    bit     ok;
+    ok    = 1;
+    why   = "";
+    a_sum = 0;
+    q_sum = 0;
+    c_sum = 0;
+    c_max = 0;
+    b_max = 0;
+    nmin  = 4096;
+    any   = 0;
+    for (int j = 0; j < NUM_CH; j++) begin
+      if (st[j].enabled || st[j].draining) begin
+        any = 1;
+        if ((64'd1 << st[j].log2n) < nmin) nmin = 64'd1 << st[j].log2n;
+      end
+    end
+    if (!any) return 1;
+    for (int j = 0; j < NUM_CH; j++) begin
+      if (!(st[j].enabled || st[j].draining)) continue;
+      n[j] = 64'd1 << st[j].log2n;
+      s[j] = (st[j].log2n + 1) / 2;
+      u[j] = st[j].raw ? n[j] / 2 : n[j] / 8;
+      c[j] = s[j] * (n[j] / 8 + 16) + 32 + ((u[j] > nmin / 8) ? u[j] - nmin / 8 : 0);
+      b[j] = st[j].raw ? 4 + n[j] / 2 : 4 + (64'd1 << st[j].log2p) / 8;
+      if (c[j] > c_max) c_max = c[j];
+      if (b[j] > b_max) b_max = b[j];
+      if (st[j].frames >= 1) begin
+        a_sum += st[j].frames * c[j];
+        q_sum += st[j].frames * b[j];
+        c_sum += c[j];
+      end
+    end
+    if (a_sum > SPEC_ADM_LIMIT) begin
+      ok  = 0;
+      why = {why, " engine"};
+    end
+    if (q_sum > SPEC_BEATS_LIMIT) begin
+      ok  = 0;
+      why = {why, " beats"};
+    end
+    for (int i = 0; i < NUM_CH; i++) begin
+      longint p;
+      longint w;
+      longint bound;
+      longint latency;
+      longint hold;
+      longint a;
+      if (!(st[i].enabled || st[i].draining) || st[i].frames < 1) continue;
+      p = st[i].period;
+      if (p < 1 || st[i].frames * p < 65536) begin
+        ok  = 0;
+        why = {why, $sformatf(" rate%0d", i)};
+      end
+      w = c[i] + u[i] - s[i] * n[i] / 8;
+      bound = w + c_max + (c_sum - c[i]) + (p * (a_sum - st[i].frames * c[i]) + 65535) / 65536;
+      latency = bound + c[i] + u[i] + 64 + 3 * (b_max + b[i]);
+      if (latency > 2 * p + 4000) begin
+        ok  = 0;
+        why = {why, $sformatf(" latency%0d", i)};
+      end
+      if (bound > 63 * p) begin
+        ok  = 0;
+        why = {why, $sformatf(" queue%0d", i)};
+      end
+      lat_margin[i] = latency - (2 * p + 4000);
+      ceil_inexact[i] = ((p * (a_sum - st[i].frames * c[i])) % 65536) != 0;
+      a = st[i].arm ? 1 : 0;
+      hold = bound + n[i] / 8 + 32 + a * (c[i] + u[i] + 64 + 32);
+      hold_time[i] = hold;
+      part_margin[i] = (n[i] + a * st[i].pre) * p + st[i].hop * hold - 512 * st[i].fs_count * p;
+      if (512 * st[i].fs_count * p < (n[i] + a * st[i].pre) * p + st[i].hop * hold) begin
+        ok  = 0;
+        why = {why, $sformatf(" partition%0d", i)};
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic logic [15:0] ch_addr(int ch, int offset);
+    return 16'h1000 + 16'(ch * 16'h100) + 16'(offset);
+  endfunction
+
+  // Enables, commits, reservation writes and the admission sums may run the check
+  function automatic bit may_check(input bit write, input logic [15:0] addr);
+    if (!write) return addr == 16'h0010 || addr == 16'h0018;
+    return addr[15:12] == 4'h1 && (addr[7:0] == 8'h00 || addr[7:0] == 8'h28 ||
+                                   addr[7:0] == 8'h2C || addr[7:0] == 8'h30);
+  endfunction
+
+  // One APB transfer, timed from the access phase
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     output logic [31:0] rd, output logic err, input bit now = 0);
+    int unsigned waited;
+    if (!now) @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= data;
+    pstrb   <= write ? 4'hF : 4'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!pready && waited < 400);
+    if (may_check(write, addr)) begin
+      if (waited > max_checked) max_checked = waited;
+      if (waited > CHECKED_MAX) fail($sformatf("access to 0x%04h took %0d cycles", addr, waited));
+    end else begin
+      if (waited > max_plain) max_plain = waited;
+      if (waited > PLAIN_MAX) fail($sformatf("access to 0x%04h took %0d cycles", addr, waited));
+    end
+    rd  = prdata;
+    err = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input bit want_err = 0);
+    logic [31:0] rd;
+    logic        err;
+    apb(1'b1, addr, data, rd, err);
+    checks++;
+    if (err !== want_err) begin
+      fail($sformatf("write 0x%08h to 0x%04h: PSLVERR %0d, expected %0d", data, addr, err, want_err
+           ));
+    end
+  endtask
+
+  task automatic rd_get(input logic [15:0] addr, output logic [31:0] value);
+    logic err;
+    apb(1'b0, addr, '0, value, err);
+    checks++;
+    if (err !== 1'b0) fail($sformatf("read 0x%04h: PSLVERR", addr));
+  endtask
+
+  task automatic rd_expect(input logic [15:0] addr, input logic [31:0] want, input string what);
+    logic [31:0] value;
+    rd_get(addr, value);
+    expect_eq($sformatf("%s (0x%04h)", what, addr), value, want);
+  endtask
+
+  // Read and clear a channel's events, expecting ADM_REFUSED and CFG_ERR as given
+  task automatic expect_events(int ch, bit adm_refused, bit cfg_err, string what);
+    logic [31:0] value;
+    rd_get(ch_addr(ch, 'h08), value);
+    expect_eq($sformatf("%s: ADM_REFUSED of channel %0d", what, ch), value[8], adm_refused);
+    expect_eq($sformatf("%s: CFG_ERR of channel %0d", what, ch), value[6], cfg_err);
+    wr(ch_addr(ch, 'h08), 32'h7FF);
+  endtask
+
+  // Compare ADM_USED and ADM_BEATS with the state in force
+  task automatic check_sums(string what);
+    longint a_sum;
+    longint q_sum;
+    string  why;
+    void'(spec_admit(model, a_sum, q_sum, why));
+    rd_expect(16'h0010, 32'(a_sum > 131071 ? 131071 : a_sum), {what, ": ADM_USED"});
+    rd_expect(16'h0018, 32'(q_sum > 131071 ? 131071 : q_sum), {what, ": ADM_BEATS"});
+  endtask
+
+  function automatic chan_t blank_channel(int ch);
+    chan_t c;
+    c.enabled = 0;
+    c.draining = 0;
+    c.log2n = 6;
+    c.raw = 0;
+    c.log2p = 3;
+    c.hop = 64;
+    c.arm = 0;
+    c.pre = 0;
+    c.post = 0;
+    c.frames = 0;
+    c.period = 0;
+    c.quantum = 0;
+    c.fs_base = 8 * ch;
+    c.fs_count = 8;
+    return c;
+  endfunction
+
+  // Write the shadow set of a channel
+  task automatic write_shadow(int ch, chan_t c);
+    wr(ch_addr(ch, 'h40), 32'(c.log2n) | (32'(c.raw) << 4));
+    wr(ch_addr(ch, 'h44), 32'(c.hop));
+    wr(ch_addr(ch, 'h48), 32'(c.log2p));
+    wr(ch_addr(ch, 'h4C), 32'(c.arm));
+    wr(ch_addr(ch, 'h50), 32'(c.pre));
+    wr(ch_addr(ch, 'h54), 32'(c.post));
+  endtask
+
+  // Configure a disabled channel in full: static fields, committed set and reservation
+  task automatic setup_channel(int ch, chan_t c);
+    wr(ch_addr(ch, 'h10), 32'(c.fs_base) | (32'(c.fs_count) << 8));
+    wr(ch_addr(ch, 'h14), 32'(1024 * ch) | (32'd1024 << 16));
+    wr(ch_addr(ch, 'h18), 32'(ch) << 24);
+    wr(ch_addr(ch, 'h1C), 32'd16 | (32'd4 << 16));
+    wr(ch_addr(ch, 'h20), (32'(ch) << 24) | 32'h0080_0000);
+    wr(ch_addr(ch, 'h24), 32'h0010_0000);
+    write_shadow(ch, c);
+    wr(ch_addr(ch, 'h00), 32'h2);
+    wr(ch_addr(ch, 'h28), 32'(c.frames));
+    wr(ch_addr(ch, 'h2C), 32'(c.period));
+    wr(ch_addr(ch, 'h30), 32'(c.quantum));
+    c.enabled  = 0;
+    c.draining = model[ch].draining;
+    model[ch]  = c;
+  endtask
+
+  // Reservation write: checked on an enabled channel, stored otherwise
+  task automatic req_resv(int ch, int field, int value, int want = -1);
+    state_t        cand;
+    longint        a_sum;
+    longint        q_sum;
+    string         why;
+    bit            admit;
+    int            offset;
+    logic   [31:0] readback;
+    cand = model;
+    case (field)
+      0: cand[ch].frames = value & 'h7FF;
+      1: cand[ch].period = value & 'hF_FFFF;
+      default: cand[ch].quantum = value & 'hFFFF;
+    endcase
+    offset = 'h28 + 4 * field;
+    admit  = model[ch].enabled ? spec_admit(cand, a_sum, q_sum, why) : 1'b1;
+    if (want >= 0)
+      expect_eq($sformatf(
+                "specification decision on %0d to 0x%02h of channel %0d", value, offset, ch), admit,
+                want);
+    if (model[ch].enabled) begin
+      if (admit) admitted[0]++;
+      else refused[0]++;
+    end
+    wr(ch_addr(ch, offset), 32'(value), !admit);
+    expect_events(ch, !admit, 0, $sformatf("reservation write%s", why));
+    if (admit) model = cand;
+    case (field)
+      0: readback = 32'(model[ch].frames);
+      1: readback = 32'(model[ch].period);
+      default: readback = 32'(model[ch].quantum);
+    endcase
+    rd_expect(ch_addr(ch, offset), readback, "reservation read back");
+  endtask
+
+  // Enable of a disabled channel whose configuration passes the other checks
+  task automatic req_enable(int ch, int want = -1);
+    state_t cand;
+    longint a_sum;
+    longint q_sum;
+    string  why;
+    bit     admit;
+    cand = model;
+    cand[ch].enabled = 1;
+    admit = spec_admit(cand, a_sum, q_sum, why);
+    if (want >= 0)
+      expect_eq($sformatf("specification decision on the enable of channel %0d", ch), admit, want);
+    if (admit) admitted[1]++;
+    else refused[1]++;
+    wr(ch_addr(ch, 'h00), 32'h1, !admit);
+    expect_events(ch, !admit, 0, $sformatf("enable%s", why));
+    if (admit) model = cand;
+    rd_expect(ch_addr(ch, 'h04),
+              32'(model[ch].enabled) | (32'(model[ch].enabled && model[ch].arm) << 3),
+              "STATUS after an enable");
+  endtask
+
+  // Commit on an enabled channel; an admitted one is acknowledged at once
+  task automatic req_commit(int ch, chan_t c, int want = -1);
+    state_t cand;
+    longint a_sum;
+    longint q_sum;
+    string  why;
+    bit     admit;
+    bit     changes;
+    cand = model;
+    cand[ch].log2n = c.log2n;
+    cand[ch].raw = c.raw;
+    cand[ch].log2p = c.log2p;
+    cand[ch].hop = c.hop;
+    cand[ch].arm = c.arm;
+    cand[ch].pre = c.pre;
+    cand[ch].post = c.post;
+    changes = (c.log2n != model[ch].log2n) || (c.raw != model[ch].raw) ||
+        (c.log2p != model[ch].log2p) || (c.hop != model[ch].hop) || (c.arm != model[ch].arm);
+    admit = changes ? spec_admit(cand, a_sum, q_sum, why) : 1'b1;
+    if (want >= 0)
+      expect_eq($sformatf("specification decision on the commit of channel %0d", ch), admit, want);
+    if (changes) begin
+      if (admit) admitted[2]++;
+      else refused[2]++;
+    end
+    write_shadow(ch, c);
+    wr(ch_addr(ch, 'h00), 32'h3, !admit);
+    expect_events(ch, !admit, 0, $sformatf("commit%s", why));
+    if (admit) begin
+      checks++;
+      if (!commit_req[ch]) fail($sformatf("no commit request on channel %0d", ch));
+      @(posedge clk);
+      commit_ack[ch] <= 1'b1;
+      @(posedge clk);
+      commit_ack[ch] <= 1'b0;
+      model = cand;
+    end else begin
+      rd_expect(ch_addr(ch, 'h04), 32'h1 | (32'(model[ch].arm) << 3),
+                "STATUS after a refused commit");
+      write_shadow(ch, model[ch]);
+    end
+    rd_expect(ch_addr(ch, 'h80), 32'(model[ch].log2n) | (32'(model[ch].raw) << 4),
+              "committed FFT_CFG");
+    rd_expect(ch_addr(ch, 'h84), 32'(model[ch].hop), "committed HOP");
+  endtask
+
+  // Disable with the channel held busy, so that it keeps draining
+  task automatic req_disable(int ch);
+    ch_busy[ch] <= 1'b1;
+    wr(ch_addr(ch, 'h00), 32'h0);
+    model[ch].enabled  = 0;
+    model[ch].draining = 1;
+    rd_expect(ch_addr(ch, 'h04), 32'h2, "STATUS of a draining channel");
+  endtask
+
+  task automatic release_channel(int ch);
+    ch_busy[ch] <= 1'b0;
+    repeat (10) @(posedge clk);
+    model[ch].draining = 0;
+    rd_expect(ch_addr(ch, 'h04), 32'h0, "STATUS after draining");
+  endtask
+
+  // Random channel configuration that passes every check but admission
+  function automatic chan_t random_channel(int ch);
+    chan_t c;
+    int    period_log;
+    c = blank_channel(ch);
+    c.log2n = 6 + $urandom_range(6);
+    c.raw = ($urandom_range(4) == 0);
+    c.log2p = 3 + $urandom_range((c.log2n > 10 ? 10 : c.log2n) - 3);
+    c.hop = (1 << c.log2n) / 4 + $urandom_range((1 << c.log2n) * 3 / 4);
+    c.arm = !c.raw && ($urandom_range(3) == 0);
+    c.pre = c.arm ? $urandom_range(2000) : 0;
+    c.post = $urandom_range(2000);
+    c.fs_count = ((1 << c.log2n) + 511) / 512 + $urandom_range(8 - ((1 << c.log2n) + 511) / 512);
+    period_log = 6 + $urandom_range(11);
+    c.period = (1 << period_log) + $urandom_range(1 << period_log);
+    c.frames = (65536 + c.period - 1) / c.period + $urandom_range(3) - 1;
+    if (c.frames < 1) c.frames = 1;
+    if (c.frames > 2047) c.frames = 2047;
+    if ($urandom_range(3) == 0) c.frames = 0;
+    if ($urandom_range(15) == 0) c.period = 0;
+    c.quantum = $urandom_range(65535);
+    return c;
+  endfunction
+
+  // Edge of one parameter: the last admitted value and the first refused one
+  task automatic directed_edges();
+    state_t probe;
+    longint a_sum;
+    longint q_sum;
+    string  why;
+    chan_t  c;
+    int     edge_value;
+
+    $display("regs_adm: engine limit, admitted at the largest sum below it");
+    c = blank_channel(0);
+    c.log2n = 10;
+    c.log2p = 7;
+    c.hop = 1024;
+    c.frames = 11;
+    c.period = 5958;
+    setup_channel(0, c);
+    c = blank_channel(1);
+    c.log2n = 6;
+    c.log2p = 6;
+    c.hop = 16;
+    c.frames = 1041;
+    c.period = 63;
+    setup_channel(1, c);
+    req_enable(0, 1);
+    req_enable(1, 1);
+    req_resv(1, 0, 1042, 1);
+    check_sums("engine limit");
+    rd_expect(16'h0010, 32'd117960, "ADM_USED at the engine limit");
+    $display("regs_adm: engine limit, one more frame refused");
+    req_resv(1, 0, 1043, 0);
+    rd_expect(16'h0010, 32'd117960, "ADM_USED after the refused frame");
+    req_resv(1, 2, 77, 1);
+    req_disable(0);
+    req_disable(1);
+    release_channel(0);
+    release_channel(1);
+    check_sums("after the engine limit");
+
+    $display("regs_adm: latency refusal of a 64-point channel beside two 4096-point raw channels");
+    c = blank_channel(0);
+    c.log2n = 12;
+    c.raw = 1;
+    c.log2p = 3;
+    c.hop = 4096;
+    c.frames = 8;
+    c.period = 40960;
+    c.fs_base = 0;
+    c.fs_count = 24;
+    setup_channel(0, c);
+    c.fs_base = 24;
+    setup_channel(1, c);
+    c = blank_channel(2);
+    c.log2n = 6;
+    c.log2p = 6;
+    c.frames = 328;
+    c.period = 200;
+    c.fs_base = 48;
+    c.fs_count = 12;
+    setup_channel(2, c);
+    req_enable(0, 1);
+    req_enable(1, 1);
+    probe = model;
+    probe[2].enabled = 1;
+    checks++;
+    if (spec_admit(
+            probe, a_sum, q_sum, why
+        ) || a_sum > SPEC_ADM_LIMIT || why != " latency2 queue2") begin
+      fail($sformatf("latency case is not refused by the latency bound alone: A %0d,%s", a_sum, why
+           ));
+    end
+    req_enable(2, 0);
+    check_sums("latency refusal");
+    req_disable(0);
+    req_disable(1);
+    release_channel(0);
+    release_channel(1);
+
+    $display("regs_adm: 4096-point raw channel at 80 MS/s and 50%% overlap with 32 frames");
+    c = blank_channel(0);
+    c.log2n = 12;
+    c.raw = 1;
+    c.log2p = 3;
+    c.hop = 2048;
+    c.frames = 32;
+    c.period = 2048;
+    c.fs_count = 16;
+    setup_channel(0, c);
+    req_enable(0, 0);
+    c.frames = 0;
+    setup_channel(0, c);
+    req_enable(0, 1);
+    req_resv(0, 1, 2048, 1);
+    req_resv(0, 0, 32, 0);
+    req_resv(0, 0, 31, 0);
+    req_disable(0);
+    release_channel(0);
+
+    $display("regs_adm: beats sum at its largest reachable value");
+    c = blank_channel(0);
+    c.log2n = 10;
+    c.raw = 1;
+    c.log2p = 3;
+    c.hop = 1024;
+    c.frames = 103;
+    c.period = 4000;
+    c.fs_count = 16;
+    setup_channel(0, c);
+    req_enable(0, 1);
+    rd_expect(16'h0018, 32'd53148, "ADM_BEATS of 103 raw 1024-point frames");
+    rd_expect(16'h0010, 32'd117008, "ADM_USED of 103 raw 1024-point frames");
+    req_resv(0, 0, 104, 0);
+
+    $display("regs_adm: rate edge, R P = 65536 admitted and 65535 refused");
+    req_resv(0, 1, 4096, 1);
+    req_resv(0, 0, 16, 1);
+    probe = model;
+    probe[0].period = 4095;
+    checks++;
+    if (spec_admit(probe, a_sum, q_sum, why) || why != " rate0") begin
+      fail($sformatf("rate edge is not refused by the rate alone:%s", why));
+    end
+    req_resv(0, 1, 4095, 0);
+
+    $display("regs_adm: latency edge found by the testbench's own formulas");
+    req_resv(0, 1, 8000, 1);
+    req_resv(0, 0, 103, 1);
+    edge_value = 8000;
+    probe = model;
+    while (edge_value > 700) begin
+      probe[0].period = edge_value - 1;
+      if (!spec_admit(probe, a_sum, q_sum, why)) break;
+      edge_value--;
+    end
+    checks++;
+    if (why != " latency0") fail($sformatf("latency edge refused for%s", why));
+    $display("regs_adm: latency edge at PERIOD %0d", edge_value);
+    req_resv(0, 1, edge_value - 1, 0);
+    req_resv(0, 1, edge_value, 1);
+    req_disable(0);
+    release_channel(0);
+
+    $display("regs_adm: partition edge of an armed channel");
+    c = blank_channel(0);
+    c.log2n = 11;
+    c.log2p = 9;
+    c.hop = 1024;
+    c.arm = 1;
+    c.pre = 3000;
+    c.post = 100;
+    c.frames = 20;
+    c.period = 3277;
+    edge_value = 16;
+    probe = model;
+    probe[0] = c;
+    probe[0].enabled = 1;
+    while (edge_value > 4) begin
+      probe[0].fs_count = edge_value - 1;
+      if (!spec_admit(probe, a_sum, q_sum, why)) break;
+      edge_value--;
+    end
+    checks++;
+    if (why != " partition0") fail($sformatf("partition edge refused for%s", why));
+    $display("regs_adm: partition edge at COUNT %0d", edge_value);
+    c.fs_count = edge_value - 1;
+    setup_channel(0, c);
+    req_enable(0, 0);
+    c.fs_count = edge_value;
+    setup_channel(0, c);
+    req_enable(0, 1);
+    $display("regs_adm: commit refused by admission, commits that change nothing checked");
+    c.hop = 2048;
+    req_commit(0, c, 0);
+    c.hop  = 1024;
+    c.post = 7;
+    req_commit(0, c, 1);
+    // PRE is not among the fields whose commit runs the check, so this one is not refused
+    c.pre = 8000;
+    req_commit(0, c, 1);
+    c.pre = 3000;
+    req_commit(0, c, 1);
+    c.log2p = 8;
+    req_commit(0, c, 1);
+    req_disable(0);
+    release_channel(0);
+
+    $display("regs_adm: queue bound refused alone beside an unreserved 4096-point channel");
+    c = blank_channel(0);
+    c.log2n = 12;
+    c.log2p = 3;
+    c.hop = 4096;
+    setup_channel(0, c);
+    req_enable(0, 1);
+    c = blank_channel(1);
+    c.log2n = 6;
+    c.log2p = 3;
+    c.hop = 16;
+    c.frames = 1093;
+    c.period = 60;
+    setup_channel(1, c);
+    probe = model;
+    probe[1].enabled = 1;
+    checks++;
+    if (spec_admit(probe, a_sum, q_sum, why) || why != " queue1") begin
+      fail($sformatf("queue case is not refused by the queue bound alone:%s", why));
+    end
+    req_enable(1, 0);
+    c.frames = 1075;
+    c.period = 61;
+    setup_channel(1, c);
+    req_enable(1);
+    req_disable(1);
+    req_disable(0);
+    release_channel(1);
+    release_channel(0);
+  endtask
+
+  // Latency bound met with no cycle to spare, and missed by one cycle of a rounded-up term
+  task automatic tight_latency_edge();
+    state_t probe;
+    longint a_sum;
+    longint q_sum;
+    string  why;
+    chan_t  c;
+    int     period_admit;
+    int     period_refuse;
+    $display("regs_adm: latency bound met exactly and missed by one cycle");
+    c = blank_channel(0);
+    c.log2n = 10;
+    c.raw = 1;
+    c.log2p = 3;
+    c.hop = 1024;
+    c.frames = 60;
+    c.period = 4000;
+    c.fs_count = 16;
+    setup_channel(0, c);
+    c = blank_channel(1);
+    c.log2n = 10;
+    c.log2p = 7;
+    c.hop = 1024;
+    c.frames = 22;
+    c.period = 4000;
+    c.fs_base = 16;
+    setup_channel(1, c);
+    req_enable(0, 1);
+    req_enable(1, 1);
+    period_admit = -1;
+    period_refuse = -1;
+    probe = model;
+    for (int p = 1100; p < 8000; p++) begin
+      bit admit;
+      probe[0].period = p;
+      admit = spec_admit(probe, a_sum, q_sum, why);
+      if (admit && lat_margin[0] == 0) period_admit = p;
+      if (!admit && why == " latency0" && lat_margin[0] == 1 && ceil_inexact[0]) period_refuse = p;
+    end
+    checks++;
+    if (period_admit < 0 || period_refuse < 0) begin
+      fail("no period meets the latency bound exactly or misses it by one cycle");
+    end else begin
+      $display("regs_adm: latency met exactly at PERIOD %0d, missed by one at PERIOD %0d",
+               period_admit, period_refuse);
+      req_resv(0, 1, period_admit, 1);
+      req_resv(0, 1, period_refuse, 0);
+    end
+    req_disable(0);
+    req_disable(1);
+    release_channel(0);
+    release_channel(1);
+
+    $display("regs_adm: partition bound of an armed channel edged by HOP");
+    c = blank_channel(2);
+    c.log2n = 11;
+    c.log2p = 9;
+    c.hop = 512;
+    c.arm = 1;
+    c.pre = 3000;
+    c.post = 100;
+    c.frames = 20;
+    c.period = 3277;
+    c.fs_base = 24;
+    c.fs_count = 13;
+    setup_channel(2, c);
+    req_enable(2, 1);
+    probe = model;
+    period_admit = -1;
+    for (int hop = 512; hop <= 2048; hop++) begin
+      probe[2].hop = hop;
+      if (spec_admit(probe, a_sum, q_sum, why)) period_admit = hop;
+    end
+    probe[2].hop = period_admit + 1;
+    checks++;
+    if (period_admit < 512 || period_admit >= 2048 || spec_admit(
+            probe, a_sum, q_sum, why
+        ) || why != " partition2") begin
+      fail($sformatf("no HOP edge of the partition bound, last admitted %0d", period_admit));
+    end else begin
+      $display("regs_adm: partition met at HOP %0d, missed at %0d by %0d sample-cycles",
+               period_admit, period_admit + 1, part_margin[2]);
+      c.hop = period_admit + 1;
+      req_commit(2, c, 0);
+      c.hop = period_admit;
+      req_commit(2, c, 1);
+    end
+    req_disable(2);
+    release_channel(2);
+
+    // The hold time of a lone reserved channel does not depend on HOP or PRE, so both can be
+    // solved for a partition margin of exactly 0 and exactly 1
+    $display("regs_adm: partition bound met exactly and missed by one");
+    c = blank_channel(4);
+    c.log2n = 10;
+    c.log2p = 7;
+    c.hop = 1024;
+    c.arm = 1;
+    c.frames = 20;
+    c.fs_count = 8;
+    begin
+      int     found_exact[3];
+      int     found_one  [3];
+      longint slack_base;
+      found_exact = '{-1, -1, -1};
+      found_one = '{-1, -1, -1};
+      c.period = 4000;
+      probe = model;
+      probe[4] = c;
+      probe[4].enabled = 1;
+      void'(spec_admit(probe, a_sum, q_sum, why));
+      slack_base = 512 * c.fs_count - 1024;
+      for (int p = 3300; p < 9000; p++) begin
+        for (int hop = 256; hop <= 1024; hop++) begin
+          longint rest;
+          rest = slack_base * p - hop * hold_time[4];
+          if (found_exact[0] < 0 && rest >= 0 && rest % p == 0 && rest / p <= 30000) begin
+            found_exact = '{p, hop, int'(rest / p)};
+          end
+          if (found_one[0] < 0 && rest + 1 >= 0 && (rest + 1) % p == 0 && (rest + 1) / p <= 30000)
+          begin
+            found_one = '{p, hop, int'((rest + 1) / p)};
+          end
+        end
+      end
+      checks++;
+      if (found_exact[0] < 0 || found_one[0] < 0) begin
+        fail("no PERIOD, HOP and PRE put the partition margin at exactly 0 and 1");
+      end else begin
+        $display(
+            "regs_adm: margin 0 at PERIOD %0d HOP %0d PRE %0d, margin 1 at PERIOD %0d HOP %0d PRE %0d",
+            found_exact[0], found_exact[1], found_exact[2], found_one[0], found_one[1],
+            found_one[2]);
+        for (int k = 0; k < 2; k++) begin
+          c.period = (k == 0) ? found_exact[0] : found_one[0];
+          c.hop    = (k == 0) ? found_exact[1] : found_one[1];
+          c.pre    = (k == 0) ? found_exact[2] : found_one[2];
+          probe[4] = c;
+          probe[4].enabled = 1;
+          void'(spec_admit(probe, a_sum, q_sum, why));
+          expect_eq("partition margin of the edge case", part_margin[4], k);
+          setup_channel(4, c);
+          req_enable(4, k == 0);
+          if (model[4].enabled) begin
+            req_disable(4);
+            release_channel(4);
+          end
+        end
+      end
+    end
+
+    $display("regs_adm: rate edge at R P = 65535 and 65536");
+    c = blank_channel(5);
+    c.frames = 255;
+    c.period = 257;
+    setup_channel(5, c);
+    req_enable(5, 0);
+    c.frames = 256;
+    c.period = 256;
+    setup_channel(5, c);
+    req_enable(5, 1);
+    req_resv(5, 0, 255, 0);
+    req_resv(5, 0, 257, 1);
+    req_resv(5, 1, 255, 0);
+    req_resv(5, 0, 256, 1);
+    req_disable(5);
+    release_channel(5);
+  endtask
+
+  // Draining rules
+  task automatic draining_rules();
+    chan_t c;
+    int    quiet_end;
+    $display("regs_adm: draining state and its refusals");
+    c = blank_channel(0);
+    c.log2n = 10;
+    c.log2p = 7;
+    c.hop = 1024;
+    c.frames = 80;
+    c.period = 1000;
+    setup_channel(0, c);
+    req_enable(0, 1);
+    ch_busy[0] <= 1'b1;
+    wr(ch_addr(0, 'h00), 32'h0);
+    model[0].enabled  = 0;
+    model[0].draining = 1;
+    checks++;
+    if (enable[0] !== 1'b0) fail("o_enable still high after the disable");
+    rd_expect(ch_addr(0, 'h04), 32'h2, "STATUS.DRAINING");
+    rd_expect(16'h0008, 32'h0000_0100, "CH_STATE with channel 0 draining");
+    check_sums("draining channel counts");
+    wr(ch_addr(0, 'h10), 32'h0000_0800, 1);
+    expect_events(0, 0, 1, "static write while draining");
+    wr(ch_addr(0, 'h00), 32'h1, 1);
+    expect_events(0, 0, 1, "enable while draining");
+    rd_expect(ch_addr(0, 'h04), 32'h2, "STATUS after the refused enable");
+    // Another channel on the draining channel's granules is refused for its configuration
+    c = blank_channel(1);
+    c.fs_base = 4;
+    c.fs_count = 8;
+    setup_channel(1, c);
+    wr(ch_addr(1, 'h00), 32'h1, 1);
+    expect_events(1, 0, 1, "enable over a draining partition");
+    // A channel beside it that would break the engine limit with it is refused by admission
+    c = blank_channel(1);
+    c.log2n = 10;
+    c.log2p = 7;
+    c.hop = 1024;
+    c.frames = 80;
+    c.period = 1000;
+    setup_channel(1, c);
+    req_enable(1, 0);
+    // Draining ends only after eight quiet cycles in a row
+    repeat (3) begin
+      ch_busy[0] <= 1'b0;
+      repeat (7) @(posedge clk);
+      ch_busy[0] <= 1'b1;
+      @(posedge clk);
+    end
+    checks++;
+    if (dut.draining[0] !== 1'b1) fail("draining ended after seven quiet cycles");
+    ch_busy[0] <= 1'b0;
+    quiet_end = -1;
+    for (int k = 1; k <= 12; k++) begin
+      @(posedge clk);
+      #1;
+      if (dut.draining[0] === 1'b0 && quiet_end < 0) quiet_end = k;
+    end
+    expect_eq("quiet cycles before draining ends", quiet_end, 8);
+    model[0].draining = 0;
+    rd_expect(16'h0008, 32'h0, "CH_STATE after draining");
+    req_enable(1, 1);
+    check_sums("after draining");
+    // The reservation of a disabled channel is stored unchecked
+    req_resv(0, 0, 2047, 1);
+    req_resv(0, 1, 1, 1);
+    req_enable(0, 0);
+    req_disable(1);
+    release_channel(1);
+    req_resv(0, 0, 0, 1);
+  endtask
+
+  // Random requests on fixed seeds
+  task automatic random_mix(int count);
+    $display("regs_adm: %0d random requests", count);
+    for (int k = 0; k < count; k++) begin
+      int    ch;
+      int    op;
+      chan_t c;
+      ch = $urandom_range(NUM_CH - 1);
+      op = $urandom_range(9);
+      if (model[ch].draining) begin
+        release_channel(ch);
+      end else if (!model[ch].enabled) begin
+        if (op < 2) begin
+          req_resv(ch, $urandom_range(2), $urandom_range(3000));
+        end else begin
+          c = random_channel(ch);
+          setup_channel(ch, c);
+          req_enable(ch);
+        end
+      end else begin
+        if (op < 3) begin
+          c = random_channel(ch);
+          case ($urandom_range(
+              2
+          ))
+            0: req_resv(ch, 0, c.frames);
+            1: req_resv(ch, 1, c.period);
+            default: req_resv(ch, 2, c.quantum);
+          endcase
+        end else if (op < 7) begin
+          c = random_channel(ch);
+          c.frames = model[ch].frames;
+          c.period = model[ch].period;
+          c.quantum = model[ch].quantum;
+          c.fs_count = model[ch].fs_count;
+          while ((1 << c.log2n) > 512 * c.fs_count) c.log2n--;
+          if (c.log2p > c.log2n) c.log2p = c.log2n;
+          c.hop = (1 << c.log2n) / 4 + $urandom_range((1 << c.log2n) * 3 / 4);
+          req_commit(ch, c);
+        end else if (op < 9) begin
+          check_sums("random mix");
+        end else begin
+          req_disable(ch);
+        end
+      end
+    end
+  endtask
+
+  // Reset in the middle of a checked access, then an access in the first cycle out of reset
+  task automatic reset_mid_check();
+    logic  [31:0] value;
+    logic         err;
+    chan_t        c;
+    $display("regs_adm: reset during a checked access");
+    c = blank_channel(3);
+    c.log2n = 8;
+    c.log2p = 5;
+    c.hop = 256;
+    c.frames = 300;
+    c.period = 300;
+    setup_channel(3, c);
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= ch_addr(3, 'h00);
+    pwdata  <= 32'h1;
+    pstrb   <= 4'hF;
+    @(posedge clk);
+    penable <= 1'b1;
+    repeat (20) @(posedge clk);
+    checks++;
+    if (dut.u_adm.o_busy !== 1'b1) fail("admission engine not busy 20 cycles into an enable");
+    ch_busy <= '1;
+    rst_n   <= 1'b0;
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      checks++;
+      if (pready !== 1'b0) fail("PREADY high in reset");
+    end
+    // Start the setup phase in the cycle in which reset ends
+    rst_n <= 1'b1;
+    for (int ch = 0; ch < NUM_CH; ch++) model[ch] = blank_channel(ch);
+    apb(1'b0, 16'h0000, '0, value, err, 1);
+    expect_eq("ID in the first access after reset", value, 32'h4852_5441);
+    expect_eq("PSLVERR of the first access after reset", err, 0);
+    ch_busy <= '0;
+    rd_expect(16'h0008, 32'h0, "CH_STATE after reset");
+    rd_expect(16'h0010, 32'h0, "ADM_USED after reset");
+    rd_expect(ch_addr(3, 'h28), 32'h0, "RESERVE after reset");
+    rd_expect(ch_addr(3, 'h04), 32'h0, "STATUS after reset");
+    checks++;
+    if (dut.u_adm.o_busy !== 1'b0) fail("admission engine busy after reset");
+    rd_get(ch_addr(3, 'h08), value);
+    expect_eq("events after reset", value, 0);
+  endtask
+
+  initial begin
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    commit_ack = '0;
+    fired = '0;
+    intake_evt = '0;
+    sched_evt = '0;
+    trig_evt = '0;
+    dma_evt = '0;
+    fstore_evt = '0;
+    ch_busy = '0;
+    cap_active = '0;
+    prod_idx = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) model[ch] = blank_channel(ch);
+    for (int k = 0; k < 3; k++) begin
+      admitted[k] = 0;
+      refused[k]  = 0;
+    end
+
+    $display("regs_adm: reset");
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    check_sums("after reset");
+
+    directed_edges();
+    tight_latency_edge();
+    draining_rules();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (model[ch].enabled) req_disable(ch);
+      if (model[ch].draining) release_channel(ch);
+    end
+    random_mix(600);
+    check_sums("end of the random mix");
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (model[ch].enabled) req_disable(ch);
+      if (model[ch].draining) release_channel(ch);
+    end
+    reset_mid_check();
+    random_mix(100);
+
+    for (int k = 0; k < 3; k++) begin
+      $display("regs_adm: %s requests %0d admitted, %0d refused", kind_name[k], admitted[k],
+               refused[k]);
+      checks++;
+      if (admitted[k] < 5 || refused[k] < 5) begin
+        fail($sformatf("too few admitted or refused %s requests to compare", kind_name[k]));
+      end
+    end
+    $display("regs_adm: %0d checks, longest plain access %0d cycles, longest checked access %0d",
+             checks, max_plain, max_checked);
+    $display("RESULT regs_adm_checked_access_max %0d cycles (target <= 160)", max_checked);
+    if (errors == 0) $display("TEST PASSED regs_adm: %0d checks", checks);
+    else $display("TEST FAILED regs_adm: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,18 @@
+# Register unit tests of admission, draining and reset
+TESTS += regs_adm
+regs_adm_TOP   := tb_regs_adm
+regs_adm_FILES := -f rtl/common.f -f rtl/regs/regs.f dv/units/regs/tb_regs_adm.sv
+regs_adm_SEED  := 1
+regs_adm_DUT   := hth_regs
+
+TESTS += regs_adm_s2
+regs_adm_s2_TOP   := tb_regs_adm
+regs_adm_s2_FILES := -f rtl/common.f -f rtl/regs/regs.f dv/units/regs/tb_regs_adm.sv
+regs_adm_s2_SEED  := 2
+regs_adm_s2_DUT   := hth_regs
+
+TESTS += regs_adm_s3
+regs_adm_s3_TOP   := tb_regs_adm
+regs_adm_s3_FILES := -f rtl/common.f -f rtl/regs/regs.f dv/units/regs/tb_regs_adm.sv
+regs_adm_s3_SEED  := 3
+regs_adm_s3_DUT   := hth_regs
