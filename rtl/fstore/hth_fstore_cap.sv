@@ -46,6 +46,9 @@ module hth_fstore_cap
   localparam int unsigned WSIZE_W = FS_WADDR_W + 1;
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned WAIT_W = 6;
+  localparam int unsigned URGENT = 12;
+  localparam int unsigned SETTLE = 24;
+  localparam int unsigned SETTLE_W = 5;
   localparam logic [LEN_W-1:0] NEED_MAX = '1;
 
   typedef logic [FS_SPW-1:0][2*SAMPLE_W-1:0] word_t;
@@ -72,13 +75,15 @@ module hth_fstore_cap
     return STEP_W'(((LEN_W + 1)'(len) + (LEN_W + 1)'(rot) - 1'b1) >> 2) + 1'b1;
   endfunction
 
+  // A word is read once full, and a disabled channel's last word once its partial write is in
   function automatic logic [NEED_W-1:0] need_of(input logic [STEP_W-1:0] step,
-                                                input logic [LEN_W-1:0] len, input logic [1:0] rot);
+                                                input logic [LEN_W-1:0] len, input logic [1:0] rot,
+                                                input logic partial);
     logic [NEED_W-1:0] whole;
     logic [NEED_W-1:0] tail;
     whole = {step, 2'b00} + NEED_W'(4);
     tail  = NEED_W'(len) + NEED_W'(rot);
-    return (whole < tail) ? whole : tail;
+    return (partial && (tail < whole)) ? tail : whole;
   endfunction
 
   // Enable history and the write offset of each channel's next sample
@@ -115,6 +120,30 @@ module hth_fstore_cap
           woff_r[c] <= (SIZE_W'(woff_r[c]) + 1'b1 == part_size[c]) ? '0 : woff_r[c] + 1'b1;
         end
       end
+    end
+  end
+
+  // The intake writes a disabled channel's partial word within SETTLE cycles
+  logic [NUM_CH-1:0][SETTLE_W-1:0] settle_r;
+  logic [NUM_CH-1:0]               partial_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (en_d1_r[c]) begin
+          settle_r[c] <= '0;
+        end else if (!partial_ok[c]) begin
+          settle_r[c] <= settle_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      partial_ok[c] = (32'(settle_r[c]) == SETTLE);
     end
   end
 
@@ -248,7 +277,33 @@ module hth_fstore_cap
     end
   end
 
-  // Serve the eligible slots in turn
+  // Count how long a ready slot has waited; a slot past URGENT goes first
+  logic [NUM_CH-1:0][WAIT_W-1:0] wait_r;
+  logic [NUM_CH-1:0]             urgent;
+  logic [NUM_CH-1:0]             pick;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (!go_r[c] || step_now[c]) begin
+          wait_r[c] <= '0;
+        end else if (room[c] && (wait_r[c] != '1)) begin
+          wait_r[c] <= wait_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      urgent[c] = 32'(wait_r[c]) >= URGENT;
+    end
+    pick = ((eligible & urgent) != '0) ? (eligible & urgent) : eligible;
+  end
+
+  // Serve the slots in turn
   always_comb begin
     step_now = '0;
     step_ch  = '0;
@@ -256,7 +311,7 @@ module hth_fstore_cap
     for (int k = 1; k <= NUM_CH; k++) begin
       logic [CH_W-1:0] c;
       c = CH_W'(step_last_r + CH_W'(k));
-      if (eligible[c] && !step_any) begin
+      if (pick[c] && !step_any) begin
         step_any    = 1'b1;
         step_ch     = c;
         step_now[c] = 1'b1;
@@ -446,7 +501,7 @@ module hth_fstore_cap
         reads = reads_of(len_r[c], rot);
         go_r[c]         <= act_r[c] && (step_r[c] < steps)
             && ((step_r[c] >= reads) || (NEED_W'(avail_r[c]) >= need_of(
-            step_r[c], len_r[c], rot
+            step_r[c], len_r[c], rot, partial_ok[c]
         )));
         flush_r[c] <= step_r[c] >= reads;
         done_r[c] <= act_r[c] && (step_r[c] >= steps);
@@ -530,16 +585,6 @@ module hth_fstore_cap
 
 `ifndef SYNTHESIS
   // Service interval, bank use, output and count steps
-  logic [NUM_CH-1:0][WAIT_W-1:0] wait_r;
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CH; c++) begin
-      if (!i_rst_n || !go_r[c] || step_now[c]) begin
-        wait_r[c] <= '0;
-      end else if (room[c] && (wait_r[c] != '1)) begin
-        wait_r[c] <= wait_r[c] + 1'b1;
-      end
-    end
-  end
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chk
     a_interval :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r[c]) < CAP_INTERVAL)

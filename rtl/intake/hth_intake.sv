@@ -390,22 +390,58 @@ module hth_intake
   end
 
   // Frame store write of full words and of words ending a frame
-  fs_wr_t wr_r;
-  logic   wr_valid_r;
+  fs_wr_t              wr_r;
+  logic                wr_valid_r;
+  logic                smp_write;
+  logic   [NUM_CH-1:0] flush_pend_r;
+  logic   [NUM_CH-1:0] flush_take;
+  logic   [  CH_W-1:0] flush_ch;
+  logic   [FS_SPW-1:0] flush_mask;
+
+  assign smp_write = smp_store && (word_full || closing);
+
+  // Write a disabled channel's partial word in a cycle free of sample writes, so that a
+  // capture can read the channel's last samples
+  always_comb begin
+    flush_take = '0;
+    flush_ch   = '0;
+    for (int c = NUM_CH - 1; c >= 0; c--) begin
+      if (flush_pend_r[c]) begin
+        flush_ch = CH_W'(c);
+      end
+    end
+    if (!smp_write && (flush_pend_r != '0)) begin
+      flush_take[flush_ch] = 1'b1;
+    end
+    flush_mask = FS_SPW'((5'd1 << st_r[flush_ch].woff[1:0]) - 1'b1) & ~st_r[flush_ch].flushed;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_valid_r <= 1'b0;
+      wr_valid_r   <= 1'b0;
+      flush_pend_r <= '0;
     end else begin
-      wr_valid_r <= smp_store && (word_full || closing);
+      wr_valid_r <= smp_write || (flush_pend_r != '0);
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (en_fall[c]) begin
+          flush_pend_r[c] <= (FS_SPW'((5'd1 << st_r[c].woff[1:0]) - 1'b1) & ~st_r[c].flushed) != '0;
+        end else if (flush_take[c]) begin
+          flush_pend_r[c] <= 1'b0;
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (smp_store) begin
+    if (smp_write) begin
       wr_r.waddr <= wr_addr;
       wr_r.smask <= word_full ? ~view.flushed : wr_mask;
       wr_r.data  <= upd.stage;
+    end else begin
+      wr_r.waddr <= FS_WADDR_W'({i_static_cfg[flush_ch].fs_base, 7'd0})
+          + FS_WADDR_W'(st_r[flush_ch].woff >> 2);
+      wr_r.smask <= flush_mask;
+      wr_r.data <= st_r[flush_ch].stage;
     end
   end
 
@@ -503,7 +539,8 @@ module hth_intake
   // Busy while a descriptor or a drop report of the channel is still here
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      o_busy[c] = en_r[c] || en_prev_r[c] || (evt_r[c].frame_drop != '0) || evt_r[c].sample_drop;
+      o_busy[c] = en_r[c] || en_prev_r[c] || flush_pend_r[c] || (evt_r[c].frame_drop != '0)
+          || evt_r[c].sample_drop;
       for (int k = 0; k < DESC_DELAY; k++) begin
         if (close_r[k].valid && (close_r[k].ch == CH_W'(c))) begin
           o_busy[c] = 1'b1;
@@ -524,6 +561,21 @@ module hth_intake
   a_open_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) smp_store |-> upd.n_open <= 3'(MAX_OPEN))
   else $error("hth_intake: channel %0d has more than %0d open frames", in_ch_r, MAX_OPEN);
+  logic [NUM_CH-1:0][4:0] flush_wait_r;
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      flush_wait_r[c] <= flush_pend_r[c] ? flush_wait_r[c] + 1'b1 : '0;
+    end
+  end
+  // The capture reader waits 24 cycles after the enable falls before it reads a partial word
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_flush_chk
+    a_flush_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_wait_r[c] < 5'd16)
+    else $error("hth_intake: channel %0d partial word waited %0d cycles", c, flush_wait_r[c]);
+  end
+  a_flush_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (flush_pend_r & en_r) == '0)
+  else $error("hth_intake: partial word flush pending on an enabled channel");
   a_one_desc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_commit_ack))
   else $error("hth_intake: two commits acknowledged at once");

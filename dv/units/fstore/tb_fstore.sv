@@ -24,16 +24,28 @@ module tb_fstore;
   always #6.25 clk = !clk;
 
   hth_fstore dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_static_cfg  (static_cfg),
-      .i_wr_valid    (wr_valid),
-      .i_wr          (wr),
-      .i_s1_req_valid(req_valid),
-      .o_s1_req_ready(req_ready),
-      .i_s1_req      (req),
-      .o_stream      (stream),
-      .o_rd_prog     (rd_prog)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_static_cfg    (static_cfg),
+      .i_wr_valid      (wr_valid),
+      .i_wr            (wr),
+      .i_s1_req_valid  (req_valid),
+      .o_s1_req_ready  (req_ready),
+      .i_s1_req        (req),
+      .o_stream        (stream),
+      .o_rd_prog       (rd_prog),
+      .i_enable        ('0),
+      .i_wr_cnt        ('0),
+      .i_intake_evt    ('0),
+      .i_cap_job_valid (1'b0),
+      .o_cap_job_ready (),
+      .i_cap_job       ('0),
+      .o_cap_hold_valid(),
+      .o_cap_hold_cnt  (),
+      .o_cap_valid     (),
+      .i_cap_ready     ('0),
+      .o_cap           (),
+      .o_evt           ()
   );
 
   // Reference memory and channel writers

@@ -1,0 +1,621 @@
+// Capture reader testbench
+
+`timescale 1ns / 1ps
+
+module tb_fscap;
+  import hth_pkg::*;
+
+  localparam int unsigned WATCHDOG = 3_000_000;
+  localparam int unsigned PART_GRANULES = 8;
+
+  logic                                  clk = 1'b0;
+  logic                                  rst_n = 1'b0;
+  static_cfg_t [ NUM_CH-1:0]             static_cfg;
+  logic                                  wr_valid;
+  fs_wr_t                                wr;
+  logic        [NUM_ENG-1:0]             req_valid;
+  logic        [NUM_ENG-1:0]             req_ready;
+  s1_req_t     [NUM_ENG-1:0]             req;
+  fs_stream_t  [NUM_ENG-1:0]             stream;
+  rd_prog_t    [NUM_ENG-1:0]             rd_prog;
+  logic        [ NUM_CH-1:0]             enable;
+  logic        [ NUM_CH-1:0][SCNT_W-1:0] wr_cnt;
+  ch_evt_t     [ NUM_CH-1:0]             intake_evt;
+  logic                                  job_valid;
+  logic                                  job_ready;
+  cap_job_t                              job;
+  logic        [ NUM_CH-1:0]             hold_valid;
+  logic        [ NUM_CH-1:0][SCNT_W-1:0] hold_cnt;
+  logic                                  cap_valid;
+  logic        [ NUM_CH-1:0]             cap_ready;
+  cap_beat_t                             cap;
+  ch_evt_t     [ NUM_CH-1:0]             evt;
+
+  always #6.25 clk = !clk;
+
+  hth_fstore dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_static_cfg    (static_cfg),
+      .i_wr_valid      (wr_valid),
+      .i_wr            (wr),
+      .i_s1_req_valid  (req_valid),
+      .o_s1_req_ready  (req_ready),
+      .i_s1_req        (req),
+      .o_stream        (stream),
+      .o_rd_prog       (rd_prog),
+      .i_enable        (enable),
+      .i_wr_cnt        (wr_cnt),
+      .i_intake_evt    (intake_evt),
+      .i_cap_job_valid (job_valid),
+      .o_cap_job_ready (job_ready),
+      .i_cap_job       (job),
+      .o_cap_hold_valid(hold_valid),
+      .o_cap_hold_cnt  (hold_cnt),
+      .o_cap_valid     (cap_valid),
+      .i_cap_ready     (cap_ready),
+      .o_cap           (cap),
+      .o_evt           (evt)
+  );
+
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 30) $display("ERROR at cycle %0d: %s", cycle, msg);
+  endtask
+
+  // Channel writers in the intake's manner: counts, offsets, partial words at frame ends
+  int unsigned                 part_size      [NUM_CH];
+  int unsigned                 part_base      [NUM_CH];
+  int unsigned                 woff           [NUM_CH];
+  int unsigned                 wcnt           [NUM_CH];
+  logic        [          3:0] flushed        [NUM_CH];
+  logic        [FS_WORD_W-1:0] stage          [NUM_CH];
+  int unsigned                 frame_gap      [NUM_CH];
+  logic        [         31:0] hist           [NUM_CH] [$];
+  int unsigned                 rate           [NUM_CH];
+  int unsigned                 drops          [NUM_CH];
+  bit                          writing = 1'b0;
+  bit                          pin_valid      [NUM_CH];
+  int unsigned                 pin_cnt        [NUM_CH];
+  bit                          en_seen        [NUM_CH];
+  int                          flush_delay    [NUM_CH];
+  int unsigned                 n_flush = 0;
+
+  task automatic set_partitions(input int unsigned granules);
+    for (int c = 0; c < NUM_CH; c++) begin
+      static_cfg[c] = '0;
+      static_cfg[c].fs_base = GRAN_W'(c * granules);
+      static_cfg[c].fs_count = GCNT_W'(granules);
+      part_base[c] = c * granules * FS_GRAN_SAMPLES;
+      part_size[c] = granules * FS_GRAN_SAMPLES;
+    end
+  endtask
+
+  task automatic restart_channel(input int unsigned c);
+    woff[c] = 0;
+    wcnt[c] = 0;
+    flushed[c] = '0;
+    frame_gap[c] = $urandom_range(0, 20);
+    flush_delay[c] = -1;
+    hist[c].delete();
+  endtask
+
+  // A sample that would overwrite a held one is dropped, as the intake does
+  function automatic bit space_for(input int unsigned c);
+    if (hold_valid[c] && (wcnt[c] - hold_cnt[c] >= part_size[c])) return 1'b0;
+    if (pin_valid[c] && (wcnt[c] - pin_cnt[c] >= part_size[c])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic put_sample(input int unsigned c, output logic do_wr, output fs_wr_t w);
+    int unsigned lane;
+    logic [3:0] filled;
+    logic frame_end;
+    logic [31:0] value;
+    lane = woff[c] % 4;
+    value = $urandom();
+    stage[c][32*lane+:32] = value;
+    hist[c].push_back(value);
+    frame_end = (frame_gap[c] == 0);
+    frame_gap[c] = frame_end ? 16 + $urandom_range(0, 40) : frame_gap[c] - 1;
+    filled = 4'((5'd2 << lane) - 1);
+    do_wr = (lane == 3) || frame_end;
+    w.waddr = FS_WADDR_W'((part_base[c] + woff[c]) / 4);
+    w.smask = (lane == 3) ? ~flushed[c] : (filled & ~flushed[c]);
+    w.data = stage[c];
+    if (do_wr) flushed[c] = (lane == 3) ? 4'd0 : (flushed[c] | w.smask);
+    wcnt[c]++;
+    woff[c] = (woff[c] + 1 == part_size[c]) ? 0 : woff[c] + 1;
+  endtask
+
+  // A disabled channel's partial word is written a few cycles later, as the intake does
+  function automatic bit flush_due(output int unsigned fc);
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (flush_delay[c] == 0) begin
+        fc = c;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // One sample per clock for a channel picked by its rate weight
+  always @(negedge clk) begin
+    logic do_wr;
+    fs_wr_t w;
+    int unsigned fc;
+    wr_valid   <= 1'b0;
+    intake_evt <= '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (en_seen[c] && !enable[c] && (woff[c] % 4 != 0)
+          && ((4'((1 << (woff[c] % 4)) - 1) & ~flushed[c]) != 0))
+        flush_delay[c] = $urandom_range(1, 12);
+      else if (flush_delay[c] > 0) flush_delay[c]--;
+      en_seen[c] = enable[c];
+    end
+    if (rst_n && flush_due(fc)) begin
+      w.waddr = FS_WADDR_W'((part_base[fc] + woff[fc]) / 4);
+      w.smask = 4'((1 << (woff[fc] % 4)) - 1) & ~flushed[fc];
+      w.data  = stage[fc];
+      flushed[fc] |= w.smask;
+      flush_delay[fc] = -1;
+      wr_valid <= 1'b1;
+      wr <= w;
+      n_flush++;
+    end else if (rst_n && writing) begin
+      int unsigned total;
+      int unsigned pick;
+      int c;
+      total = 0;
+      for (int k = 0; k < NUM_CH; k++) total += enable[k] ? rate[k] : 0;
+      c = -1;
+      if (total != 0) begin
+        pick = $urandom_range(0, total - 1);
+        for (int k = 0; k < NUM_CH; k++) begin
+          if (c < 0 && enable[k]) begin
+            if (pick < rate[k]) c = k;
+            else pick -= rate[k];
+          end
+        end
+      end
+      if (c >= 0) begin
+        if (!space_for(c)) begin
+          intake_evt[c].sample_drop <= 1'b1;
+          drops[c]++;
+        end else begin
+          put_sample(c, do_wr, w);
+          wr_cnt[c] <= wcnt[c];
+          if (do_wr) begin
+            wr_valid <= 1'b1;
+            wr <= w;
+          end
+        end
+      end
+    end
+  end
+
+  // Reference captures
+  typedef struct {
+    bit              busy;
+    bit              offered;
+    bit              accepted;
+    bit              skip;
+    int unsigned     first;
+    int unsigned     len;
+    int unsigned     samples;
+    cap_job_t        job;
+    logic [127:0]    beats[$];
+    int unsigned     hdr_seen;
+    int unsigned     reads;
+    longint unsigned ready_since;
+  } cap_ref_t;
+
+  cap_ref_t    cref             [NUM_CH];
+  bit          en_prev          [NUM_CH];
+  int unsigned n_done = 0;
+  int unsigned n_skipped = 0;
+  int unsigned n_trunc = 0;
+  int unsigned n_trunc_dis = 0;
+  int unsigned n_rot            [     4];
+  int unsigned n_zero = 0;
+  int unsigned n_wait_post = 0;
+  int unsigned interval_max = 0;
+  bit          measure = 1'b0;
+  int unsigned max_active = 0;
+
+  task automatic check_record(input int unsigned c);
+    int unsigned nb;
+    logic [127:0] h0, h1;
+    logic [15:0] flags;
+    bit trunc;
+    trunc = cref[c].len < cref[c].samples;
+    nb = (cref[c].len + 3) / 4;
+    if (cref[c].beats.size() != nb + HDR_BEATS) begin
+      fail($sformatf(
+           "ch %0d: %0d beats, expected %0d payload and 4 header (len %0d)",
+           c,
+           cref[c].beats.size(),
+           nb,
+           cref[c].len
+           ));
+      return;
+    end
+    for (int j = 0; j < int'(nb); j++) begin
+      for (int k = 0; k < 4; k++) begin
+        logic [31:0] want;
+        logic [31:0] got;
+        int unsigned idx;
+        idx  = 4 * j + k;
+        want = (idx < cref[c].len) ? hist[c][cref[c].first+idx] : 32'd0;
+        got  = cref[c].beats[j][32*k+:32];
+        if (got !== want)
+          fail($sformatf(
+               "ch %0d: sample %0d (first %0d len %0d) got %08h want %08h",
+               c,
+               idx,
+               cref[c].first,
+               cref[c].len,
+               got,
+               want
+               ));
+      end
+    end
+    flags = 16'h0008 | (trunc ? 16'h0010 : 16'h0000);
+    h0 = {cref[c].job.ts, cref[c].job.seq, 8'd0, 4'd0, cref[c].job.log2n, 5'd0, CH_W'(c), 8'd3};
+    h1 = {
+      16'd0,
+      3'd0,
+      cref[c].job.hop,
+      cref[c].job.post,
+      1'b0,
+      cref[c].job.pre,
+      32'(4 * cref[c].len),
+      flags,
+      16'd0
+    };
+    if (cref[c].beats[nb] !== h0)
+      fail($sformatf("ch %0d: header beat 0 %032h", c, cref[c].beats[nb]));
+    if (cref[c].beats[nb+1] !== h1)
+      fail($sformatf("ch %0d: header beat 1 %032h want %032h", c, cref[c].beats[nb+1], h1));
+    if (cref[c].beats[nb+2] !== '0 || cref[c].beats[nb+3] !== '0)
+      fail($sformatf("ch %0d: header beats 2 and 3 not zero", c));
+    n_done++;
+    if (trunc) n_trunc++;
+    if (trunc && !enable[c]) n_trunc_dis++;
+    if (cref[c].len == 0) n_zero++;
+    n_rot[cref[c].first%4]++;
+  endtask
+
+  // Follow acceptance, cuts, skips and beats at every edge
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED watchdog at cycle %0d", cycle);
+      $finish;
+    end
+    if (rst_n) begin
+      int unsigned active;
+      active = 0;
+      if (job_valid && job_ready) begin
+        int unsigned c;
+        c = job.ch;
+        cref[c].accepted = 1'b1;
+        cref[c].skip = job.never_stored || (wr_cnt[c] - job.first_cnt > part_size[c]);
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (cref[c].accepted && !cref[c].skip) begin
+          active++;
+          if ((intake_evt[c].sample_drop || !en_prev[c])
+              && (wr_cnt[c] - cref[c].first < cref[c].len))
+            cref[c].len = wr_cnt[c] - cref[c].first;
+        end
+        if (evt[c].cap_skipped) begin
+          if (!(cref[c].accepted && cref[c].skip)) fail($sformatf("ch %0d: unexpected skip", c));
+          cref[c].busy = 1'b0;
+          cref[c].accepted = 1'b0;
+          n_skipped++;
+        end
+        en_prev[c] = enable[c];
+      end
+      if (active > max_active) max_active = active;
+      if (cap_valid) begin
+        int unsigned c;
+        c = cap.ch;
+        if (!cap_ready[c]) fail($sformatf("ch %0d: beat offered without ready", c));
+        if (!cref[c].accepted || cref[c].skip) fail($sformatf("ch %0d: beat without capture", c));
+        cref[c].beats.push_back(cap.data);
+        if (cap.hdr) begin
+          cref[c].hdr_seen++;
+          if (cap.last != (cref[c].hdr_seen == HDR_BEATS))
+            fail($sformatf("ch %0d: last on header beat %0d", c, cref[c].hdr_seen));
+          if (cap.last) begin
+            check_record(c);
+            cref[c].busy = 1'b0;
+            cref[c].accepted = 1'b0;
+          end
+        end else if (cref[c].hdr_seen != 0 || cap.last) begin
+          fail($sformatf("ch %0d: payload beat after the header or with last", c));
+        end
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (hold_valid[c] && !(cref[c].accepted && !cref[c].skip))
+          fail($sformatf("ch %0d: hold without a capture", c));
+      end
+    end
+  end
+
+  // Holds and service interval, from the later of a complete next word and the last read
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int unsigned rd_ch;
+      rd_ch = NUM_CH;
+      if (dut.cap_rd_valid) rd_ch = ({dut.cap_rd_row, dut.cap_rd_bank} * 4) / part_size[0];
+      for (int c = 0; c < NUM_CH; c++) begin
+        int unsigned base;
+        int unsigned need;
+        int unsigned rot;
+        rot  = cref[c].first % 4;
+        base = cref[c].first - rot;
+        if (hold_valid[c] && cref[c].accepted
+            && hold_cnt[c] != ((cref[c].reads == 0) ? cref[c].first : base + 4 * cref[c].reads))
+          fail($sformatf(
+               "ch %0d: hold %0d after %0d reads from %0d",
+               c,
+               hold_cnt[c],
+               cref[c].reads,
+               cref[c].first
+               ));
+        if (rd_ch == c) begin
+          if (!cref[c].accepted || cref[c].skip) fail($sformatf("ch %0d: read without capture", c));
+          if (measure && cref[c].ready_since != 0 && cycle - cref[c].ready_since > interval_max)
+            interval_max = int'(cycle - cref[c].ready_since);
+          cref[c].reads++;
+          cref[c].ready_since = 0;
+        end else if (cref[c].accepted && !cref[c].skip && cref[c].ready_since == 0) begin
+          need = (4 * cref[c].reads + 4 < rot + cref[c].len || enable[c]) ?
+              4 * cref[c].reads + 4 : rot + cref[c].len;
+          if ((4 * cref[c].reads < rot + cref[c].len) && (wr_cnt[c] - base >= need))
+            cref[c].ready_since = cycle;
+        end
+      end
+    end
+  end
+
+  // Offer one capture job
+  task automatic offer(input int unsigned c, input int unsigned back, input int unsigned samples,
+                       input bit never);
+    cap_job_t j;
+    int unsigned pre;
+    pre = (samples > 32767) ? 32767 : $urandom_range(0, samples);
+    if (samples - pre > 65535) pre = samples - 65535;
+    j.ch = CH_W'(c);
+    j.never_stored = never;
+    j.first_cnt = wcnt[c] - back;
+    j.samples = 17'(samples);
+    j.seq = $urandom();
+    j.ts = {$urandom(), $urandom()};
+    j.log2n = LOG2N_W'($urandom_range(6, 12));
+    j.hop = HOP_W'($urandom());
+    j.pre = 15'(pre);
+    j.post = 16'(samples - pre);
+    cref[c] = '{default: 0};
+    cref[c].busy = 1'b1;
+    cref[c].first = j.first_cnt;
+    cref[c].len = samples;
+    cref[c].samples = samples;
+    cref[c].job = j;
+    // Pin the first sample until the reader holds it, as the frame pin does
+    pin_valid[c] = !never && (back <= part_size[c]);
+    pin_cnt[c] = j.first_cnt;
+    job <= j;
+    job_valid <= 1'b1;
+    @(posedge clk);
+    while (!job_ready) @(posedge clk);
+    @(negedge clk);
+    job_valid <= 1'b0;
+    pin_valid[c] = 1'b0;
+    if (samples > back && !never && back <= part_size[c]) n_wait_post++;
+  endtask
+
+  task automatic wait_idle(input int unsigned c);
+    while (cref[c].busy) @(negedge clk);
+  endtask
+
+  // Random jobs on every channel for a number of cycles
+  int unsigned job_lock = 0;
+  task automatic run_random(input longint unsigned cycles, input int unsigned max_samples);
+    longint unsigned stop;
+    stop = cycle + cycles;
+    while (cycle < stop) begin
+      int unsigned c;
+      @(negedge clk);
+      c = $urandom_range(0, NUM_CH - 1);
+      if (!cref[c].busy && enable[c] && wcnt[c] > 8) begin
+        int unsigned kind;
+        int unsigned back;
+        int unsigned samples;
+        kind = $urandom_range(0, 19);
+        back = $urandom_range(0, (wcnt[c] < part_size[c]) ? wcnt[c] : part_size[c]);
+        samples = $urandom_range(0, max_samples);
+        if (kind == 0) samples = 0;
+        if (kind == 1) samples = $urandom_range(1, 7);
+        if (kind == 2 && wcnt[c] > part_size[c] + 8)
+          back = $urandom_range(part_size[c] + 1, wcnt[c]);
+        offer(c, back, samples, kind == 3);
+      end
+    end
+  endtask
+
+  task automatic randomize_ready(input int unsigned percent);
+    for (int c = 0; c < NUM_CH; c++) cap_ready[c] <= ($urandom_range(0, 99) < percent);
+  endtask
+
+  bit ready_random = 1'b0;
+  always @(negedge clk) begin
+    if (ready_random) randomize_ready(70);
+  end
+
+  task automatic drain_all();
+    for (int c = 0; c < NUM_CH; c++) wait_idle(c);
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n   = 1'b0;
+    writing = 1'b0;
+    job_valid <= 1'b0;
+    wr_valid  <= 1'b0;
+    repeat (3) @(negedge clk);
+    for (int c = 0; c < NUM_CH; c++) begin
+      restart_channel(c);
+      cref[c] = '{default: 0};
+      pin_valid[c] = 1'b0;
+      en_prev[c] = 1'b0;
+    end
+    wr_cnt <= '0;
+    enable <= '0;
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    $display("tb_fscap: start");
+    req_valid = '0;
+    req = '0;
+    job_valid = 1'b0;
+    job = '0;
+    cap_ready = '1;
+    wr_valid = 1'b0;
+    wr = '0;
+    wr_cnt = '0;
+    enable = '0;
+    intake_evt = '0;
+    set_partitions(PART_GRANULES);
+    for (int c = 0; c < NUM_CH; c++) begin
+      restart_channel(c);
+      rate[c] = 1;
+      drops[c] = 0;
+      en_seen[c] = 1'b0;
+      pin_valid[c] = 1'b0;
+      en_prev[c] = 1'b0;
+      cref[c] = '{default: 0};
+    end
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Zero-length capture in the first cycle after reset
+    $display("tb_fscap: capture job in the first cycle after reset");
+    enable <= '1;
+    offer(0, 0, 0, 1'b0);
+    wait_idle(0);
+
+    // Fill the partitions at one sample per clock
+    writing = 1'b1;
+    repeat (PART_GRANULES * FS_GRAN_SAMPLES * NUM_CH + 64) @(posedge clk);
+
+    $display("tb_fscap: random captures on eight channels, ready 70%%");
+    ready_random = 1'b1;
+    run_random(150_000, 2 * part_size[0]);
+    ready_random = 1'b0;
+    cap_ready <= '1;
+    drain_all();
+    $display("tb_fscap:   cycle %0d, records %0d, skips %0d, truncated %0d, errors %0d", cycle,
+             n_done, n_skipped, n_trunc, errors);
+
+    // Eight stored captures at once against full-rate writes, ready high
+    $display("tb_fscap: eight captures at once, service interval");
+    measure = 1'b1;
+    for (int r = 0; r < 20; r++) begin
+      for (int c = 0; c < NUM_CH; c++)
+      offer(c, part_size[c] / 2 + $urandom_range(0, 200), part_size[c] / 2 - 256 + $urandom_range(
+            0, 200), 1'b0);
+      drain_all();
+    end
+    measure = 1'b0;
+    $display("tb_fscap:   cycle %0d, records %0d, interval max %0d, errors %0d", cycle, n_done,
+             interval_max, errors);
+
+    // A capture that waits for samples until its partition fills
+    $display("tb_fscap: truncation by sample drops");
+    for (int r = 0; r < 8; r++) begin
+      int unsigned c;
+      int unsigned drops_before;
+      c = r % NUM_CH;
+      rate[c] = 40;
+      drops_before = drops[c];
+      cap_ready[c] <= 1'b0;
+      offer(c, part_size[c] / 2, part_size[c] + $urandom_range(1, 3000), 1'b0);
+      while (drops[c] == drops_before) @(negedge clk);
+      cap_ready[c] <= 1'b1;
+      wait_idle(c);
+      rate[c] = 1;
+    end
+    $display("tb_fscap:   records %0d, truncated %0d, errors %0d", n_done, n_trunc, errors);
+
+    // A channel disabled while its capture waits, then enabled again
+    $display("tb_fscap: disable during a capture");
+    for (int r = 0; r < 8; r++) begin
+      int unsigned c;
+      c = r;
+      offer(c, $urandom_range(0, 300), 2000 + $urandom_range(0, 2000), 1'b0);
+      repeat ($urandom_range(0, 400)) @(negedge clk);
+      enable[c] <= 1'b0;
+      wait_idle(c);
+      repeat (4) @(negedge clk);
+      rate[c] = 0;
+      enable[c] <= 1'b1;
+      repeat (2) @(negedge clk);
+      restart_channel(c);
+      wr_cnt[c] <= '0;
+      rate[c] = 1;
+      repeat (3000) @(negedge clk);
+      offer(c, 100, 500, 1'b0);
+      wait_idle(c);
+    end
+    $display(
+        "tb_fscap:   records %0d, truncated by disable %0d, partial words written %0d, errors %0d",
+        n_done, n_trunc_dis, n_flush, errors);
+
+    // Reset in mid-traffic, then more captures
+    $display("tb_fscap: reset during captures");
+    ready_random = 1'b1;
+    fork
+      run_random(3000, 3000);
+    join_none
+    repeat (2000) @(negedge clk);
+    disable fork;
+    ready_random = 1'b0;
+    cap_ready <= '1;
+    do_reset();
+    enable <= '1;
+    offer(3, 0, 0, 1'b1);
+    writing = 1'b1;
+    wait_idle(3);
+    repeat (PART_GRANULES * FS_GRAN_SAMPLES * NUM_CH) @(posedge clk);
+    run_random(20_000, 1000);
+    drain_all();
+
+    repeat (20) @(posedge clk);
+    $display("captures with first sample in lane 0..3: %p, zero length %0d", n_rot, n_zero);
+    $display("captures waiting for later samples %0d, most active at once %0d", n_wait_post,
+             max_active);
+    $display("RESULT fs_cap_records %0d records (target none)", n_done);
+    $display("RESULT fs_cap_skips %0d skips (target none)", n_skipped);
+    $display("RESULT fs_cap_truncated %0d records (target none)", n_trunc);
+    $display("RESULT fs_cap_interval_max %0d cycles (target at most %0d)", interval_max,
+             CAP_INTERVAL);
+    if (interval_max > CAP_INTERVAL) fail("service interval above CAP_INTERVAL");
+    for (int r = 0; r < 4; r++)
+    if (n_rot[r] == 0) fail($sformatf("no capture starting in lane %0d", r));
+    if (n_zero == 0 || n_skipped == 0 || n_trunc == 0 || n_trunc_dis == 0 || max_active < NUM_CH)
+      fail("zero length, skip, truncation, disable or eight active captures not exercised");
+    if (errors == 0) $display("TEST PASSED tb_fscap: %0d capture records checked", n_done);
+    else $display("TEST FAILED tb_fscap: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
