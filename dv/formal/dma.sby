@@ -18,10 +18,12 @@ cov: smtbmc yices
 deep: abc bmc3
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS --top hth_formal_dma hth_pkg.sv hth_ram_tp.sv hth_fifo.sv hth_dma_src.sv hth_dma.sv hth_formal_dma.sv
+read_slang -DFORMAL -DSYNTHESIS --top hth_formal_dma hth_pkg.sv hth_ram_tp.sv hth_fifo.sv hth_dma_src.sv hth_dma_cap.sv hth_dma_busy.sv hth_dma.sv hth_formal_dma.sv
 full: cutpoint w:*u_beats.o_rdata
+full: cutpoint w:*u_buf.o_rdata
 cut: cutpoint w:u_dma.g_src*.u_src.o_*
-cut: chformal -remove c:*a_dma_len* c:*a_dma_page* c:*a_dma_ring*
+cut: cutpoint w:u_dma.u_cap.o_*
+cut: chformal -remove c:*a_dma_len* c:*a_dma_page* c:*a_dma_ring* c:*a_dma_window*
 prep -top hth_formal_dma
 
 [files]
@@ -29,5 +31,7 @@ prep -top hth_formal_dma
 ../../rtl/common/hth_ram_tp.sv
 ../../rtl/common/hth_fifo.sv
 ../../rtl/dma/hth_dma_src.sv
+../../rtl/dma/hth_dma_cap.sv
+../../rtl/dma/hth_dma_busy.sv
 ../../rtl/dma/hth_dma.sv
 hth_formal_dma.sv

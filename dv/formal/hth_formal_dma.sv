@@ -13,6 +13,8 @@ module hth_formal_dma
     input logic        [NUM_ENG-1:0]                 i_rec_valid,
     input rec_beat_t   [NUM_ENG-1:0]                 i_rec,
     input logic        [ NUM_CH-1:0][RING_IDX_W-1:0] i_cons_idx,
+    input logic                                      i_cap_valid,
+    input cap_beat_t                                 i_cap,
     input logic                                      i_m_awready,
     input logic                                      i_m_wready,
     input logic                                      i_m_bvalid,
@@ -59,9 +61,9 @@ module hth_formal_dma
       .o_fifo_free (fifo_free),
       .i_cons_idx  (i_cons_idx),
       .o_prod_idx  (prod_idx),
-      .i_cap_valid (1'b0),
+      .i_cap_valid (i_cap_valid),
       .o_cap_ready (cap_ready),
-      .i_cap       ('0),
+      .i_cap       (i_cap),
       .o_busy      (busy),
       .o_m_awvalid (awvalid),
       .i_m_awready (i_m_awready),
@@ -98,12 +100,16 @@ module hth_formal_dma
     else outstanding_r <= outstanding_r + OUT_W'(aw_take) - OUT_W'(b_take);
   end
 
-  // Ring window of the burst's channel
+  // Ring or capture window of the burst's channel
   logic [CH_W-1:0] aw_ch;
+  logic aw_cap;
   logic [AXI_ADDR_W:0] aw_end;
   logic [AXI_ADDR_W:0] ring_end;
+  logic [AXI_ADDR_W:0] window_end;
 
   assign aw_ch = u_dma.aw_ch_r;
+  assign aw_cap = u_dma.aw_cap_r;
+  assign window_end = {1'b0, cfg[aw_ch].cap_base} + {1'b0, cfg[aw_ch].cap_size};
   assign aw_end = {1'b0, awaddr} + ((AXI_ADDR_W + 1)'(awlen) + 1'b1) * (AXI_ADDR_W + 1)'(16);
   assign ring_end = {1'b0, cfg[aw_ch].ring_base}
       + ((AXI_ADDR_W + 1)'(cfg[aw_ch].slot_count) << cfg[aw_ch].slot_log2);
@@ -134,6 +140,7 @@ module hth_formal_dma
     if (rst_n) begin
       for (int c = 0; c < NUM_CH; c++) begin
         assume (cfg[c].ring_base[5:0] == '0);
+        assume (cfg[c].cap_base[5:0] == '0);
         assume (cfg[c].slot_log2 >= SLOT_LOG2_W'(6) && cfg[c].slot_log2 <= SLOT_LOG2_W'(20));
         assume (cfg[c].slot_count >= RING_IDX_W'(2) && cfg[c].slot_count <= RING_IDX_W'(MAX_SLOTS));
         assume (cfg[c].slot_log2 <= SLOT_LOG2_W'(MAX_SLOT_LOG2));
@@ -158,14 +165,18 @@ module hth_formal_dma
     end
   end
 
-  // Bursts of at most 16 beats inside one 4 KB page and the channel's ring
+  // Bursts of at most 16 beats inside one 4 KB page and the channel's ring or capture window.
+  // Capture beats are left free, so the window holds for any order of beats.
   a_dma_len :
   assert property (@(posedge i_clk) !rst_n || !awvalid || awlen < 8'd16);
   a_dma_page :
   assert property (@(posedge i_clk) !rst_n || !awvalid || awaddr[31:12] == 20'((aw_end - 1'b1) >> 12));
   a_dma_ring :
-  assert property (@(posedge i_clk) !rst_n || !awvalid
+  assert property (@(posedge i_clk) !rst_n || !awvalid || aw_cap
       || ({1'b0, awaddr} >= {1'b0, cfg[aw_ch].ring_base} && aw_end <= ring_end));
+  a_dma_window :
+  assert property (@(posedge i_clk) !rst_n || !awvalid || !aw_cap
+      || ({1'b0, awaddr} >= {1'b0, cfg[aw_ch].cap_base} && aw_end <= window_end));
 
   // At most eight bursts outstanding
   a_dma_outstanding :
@@ -173,6 +184,8 @@ module hth_formal_dma
 
   c_burst :
   cover property (@(posedge i_clk) rst_n && aw_take);
+  c_capture :
+  cover property (@(posedge i_clk) rst_n && aw_take && aw_cap);
   c_eight :
   cover property (@(posedge i_clk) rst_n && outstanding_r == OUT_W'(AXI_MAX_OUTSTANDING));
 `endif
