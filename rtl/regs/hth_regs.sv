@@ -146,6 +146,7 @@ module hth_regs
   logic                                                         adm_refuse;
   logic        [ ADM_SUM_W-1:0]                                 adm_used;
   logic        [ ADM_SUM_W-1:0]                                 adm_beats;
+  logic        [APB_DATA_W-1:0]                                 read_word;
 
   // Decode the latched address
   always_comb begin
@@ -229,71 +230,29 @@ module hth_regs
   end
 
   // Gather the addressed channel's fields and the coefficient users
-  always_ff @(posedge i_clk) begin
-    if (state_r == ACC_MUX) begin
-      chk_static_r <= static_r[acc_ch];
-      // Shift the ring size here so that the check stage only adds and compares
-      chk_ring_span_r <= RING_END_W'(static_r[acc_ch].slot_count) << static_r[acc_ch].slot_log2;
-      // Check the committed set for a plain enable, the shadow set otherwise
-      if ((acc_off == OFF_CTRL) && strb_r[0] && wdata_r[0] && !wdata_r[1] && !enable_r[acc_ch]) begin
-        chk_cfg_r <= committed_r[acc_ch];
-      end else begin
-        chk_cfg_r <= shadow_r[acc_ch];
-      end
-      chk_changes_r <= (shadow_r[acc_ch].log2n != committed_r[acc_ch].log2n) ||
-          (shadow_r[acc_ch].hop != committed_r[acc_ch].hop) ||
-          (shadow_r[acc_ch].out_raw != committed_r[acc_ch].out_raw) ||
-          (shadow_r[acc_ch].log2p != committed_r[acc_ch].log2p) ||
-          (shadow_r[acc_ch].arm != committed_r[acc_ch].arm);
-      chk_free_r <= 1'b1;
-      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        logic [GCNT_W:0] fs_lo_a;
-        logic [GCNT_W:0] fs_hi_a;
-        logic [GCNT_W:0] fs_lo_b;
-        logic [GCNT_W:0] fs_hi_b;
-        logic [TPSZ_W:0] tr_lo_a;
-        logic [TPSZ_W:0] tr_hi_a;
-        logic [TPSZ_W:0] tr_lo_b;
-        logic [TPSZ_W:0] tr_hi_b;
-        fs_lo_a = (GCNT_W + 1)'(static_r[acc_ch].fs_base);
-        fs_hi_a = fs_lo_a + (GCNT_W + 1)'(static_r[acc_ch].fs_count);
-        fs_lo_b = (GCNT_W + 1)'(static_r[ch].fs_base);
-        fs_hi_b = fs_lo_b + (GCNT_W + 1)'(static_r[ch].fs_count);
-        tr_lo_a = (TPSZ_W + 1)'(static_r[acc_ch].tr_base);
-        tr_hi_a = tr_lo_a + (TPSZ_W + 1)'(static_r[acc_ch].tr_size);
-        tr_lo_b = (TPSZ_W + 1)'(static_r[ch].tr_base);
-        tr_hi_b = tr_lo_b + (TPSZ_W + 1)'(static_r[ch].tr_size);
-        if (32'(acc_ch) != ch && (enable_r[ch] || draining[ch]) &&
-            (((fs_lo_a < fs_hi_b) && (fs_lo_b < fs_hi_a)) ||
-             ((tr_lo_a < tr_hi_b) && (tr_lo_b < tr_hi_a)))) begin
-          chk_free_r <= 1'b0;
-        end
-      end
-      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        chk_coef_busy_r[ch] <= (enable_r[ch] || draining[ch]) &&
-            (window_uses(committed_r[ch], addr_r[13:12], addr_r[11:2], entry_en) ||
-             (pending_r[ch] && window_uses(shadow_r[ch], addr_r[13:12], addr_r[11:2], entry_en)));
-      end
-    end
-  end
-
-  // Whether a set's half-window covers an enabled entry of a coefficient pair
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic window_uses(input shadow_cfg_t cfg, input logic [1:0] table_sel,
-                                       input logic [WIN_IDX_W-2:0] pair, input logic [1:0] enable);
-    logic [12:0] lo;
-    logic [12:0] hi;
-    logic [12:0] first;
-    logic        uses_low;
-    logic        uses_high;
-    lo        = 13'(WIN_BASE_UNIT) * 13'(cfg.win_base);
-    hi        = lo + ((cfg.log2n <= 4'(LOG2N_MAX)) ? (13'd1 << (cfg.log2n - 4'd1)) : 13'd0);
-    first     = {2'b00, pair, 1'b0};
-    uses_low  = enable[0] && (first >= lo) && (first < hi);
-    uses_high = enable[1] && (first + 13'd1 >= lo) && (first + 13'd1 < hi);
-    return (cfg.win_table == table_sel) && (uses_low || uses_high);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  hth_regs_gather #(
+      .RING_END_W(RING_END_W)
+  ) u_gather (
+      .i_clk(i_clk),
+      .i_load(state_r == ACC_MUX),
+      .i_acc_ch(acc_ch),
+      .i_plain_enable(acc_off == OFF_CTRL && strb_r[0] && wdata_r[0] && !wdata_r[1] &&
+                      !enable_r[acc_ch]),
+      .i_in_use(enable_r | draining),
+      .i_pending(pending_r),
+      .i_static(static_r),
+      .i_shadow(shadow_r),
+      .i_committed(committed_r),
+      .i_table_sel(addr_r[13:12]),
+      .i_pair(addr_r[11:2]),
+      .i_entry_en(entry_en),
+      .o_static(chk_static_r),
+      .o_ring_span(chk_ring_span_r),
+      .o_cfg(chk_cfg_r),
+      .o_changes(chk_changes_r),
+      .o_free(chk_free_r),
+      .o_coef_busy(chk_coef_busy_r)
+  );
 
   hth_regs_check #(
       .RING_END_W(RING_END_W)
@@ -440,7 +399,7 @@ module hth_regs
 
       if (state_r == ACC_EXEC) begin
         pslverr_r <= 1'b0;
-        prdata_r  <= read_word();
+        prdata_r  <= read_word;
         case (region)
           REGION_NONE: begin
             pslverr_r <= 1'b1;
@@ -479,57 +438,30 @@ module hth_regs
   end
 
   // Read any mapped register of the latched address
-  function automatic logic [APB_DATA_W-1:0] read_word();
-    logic [APB_DATA_W-1:0] word;
-    word = '0;
-    if (region == REGION_GLOBAL) begin
-      case (acc_off)
-        OFF_ID:         word = ID_VALUE;
-        OFF_VERSION:    word = VERSION_VALUE;
-        OFF_CH_STATE:   word[2*NUM_CH-1:0] = {draining, enable_r};
-        OFF_IRQ_STATUS: word[NUM_CH-1:0] = irq_status;
-        OFF_ADM_USED:   word[ADM_SUM_W-1:0] = adm_used;
-        OFF_ADM_LIMIT:  word = APB_DATA_W'(ADMIT_LIMIT);
-        OFF_ADM_BEATS:  word[ADM_SUM_W-1:0] = adm_beats;
-        default: begin
-          if (acc_off >= OFF_COST) begin
-            word = cost_word(LOG2N_W'(acc_off[7:2] - OFF_COST[7:2]) + LOG2N_W'(LOG2N_MIN));
-          end
-        end
-      endcase
-    end else if (region == REGION_CHANNEL) begin
-      case (acc_off)
-        OFF_CTRL: begin
-          word[0] = enable_r[acc_ch];
-          word[1] = pending_r[acc_ch];
-        end
-        OFF_STATUS: begin
-          word[0] = enable_r[acc_ch];
-          word[1] = draining[acc_ch];
-          word[2] = pending_r[acc_ch];
-          word[3] = enable_r[acc_ch] && committed_r[acc_ch].arm && !i_fired[acc_ch];
-          word[4] = i_fired[acc_ch];
-          word[5] = i_cap_active[acc_ch];
-        end
-        OFF_EVENTS:   word[EVT_W-1:0] = events[acc_ch];
-        OFF_IRQ_EN:   word[EVT_W-1:0] = irq_en_r[acc_ch];
-        OFF_PROD_IDX: word[RING_IDX_W-1:0] = i_prod_idx[acc_ch];
-        OFF_CONS_IDX: word[RING_IDX_W-1:0] = cons_r[acc_ch];
-        default: begin
-          if (acc_off >= OFF_COUNTERS) begin
-            word = counters[acc_ch][counter_index(acc_off)];
-          end else if (acc_off >= OFF_COMMITTED) begin
-            word = shadow_word(committed_r[acc_ch], acc_off[4:2]);
-          end else if (acc_off >= OFF_SHADOW) begin
-            word = shadow_word(shadow_r[acc_ch], acc_off[4:2]);
-          end else begin
-            word = static_word(static_r[acc_ch], resv_r[acc_ch], acc_off);
-          end
-        end
-      endcase
-    end
-    return word;
-  endfunction
+  hth_regs_read u_read (
+      .i_global    (region == REGION_GLOBAL),
+      .i_channel   (region == REGION_CHANNEL),
+      .i_offset    (acc_off),
+      .i_ch        (acc_ch),
+      .i_enable    (enable_r),
+      .i_draining  (draining),
+      .i_pending   (pending_r),
+      .i_irq_status(irq_status),
+      .i_adm_used  (adm_used),
+      .i_adm_beats (adm_beats),
+      .i_fired     (i_fired),
+      .i_cap_active(i_cap_active),
+      .i_events    (events),
+      .i_irq_en    (irq_en_r),
+      .i_prod_idx  (i_prod_idx),
+      .i_cons_idx  (cons_r),
+      .i_counters  (counters),
+      .i_static    (static_r),
+      .i_resv      (resv_r),
+      .i_shadow    (shadow_r),
+      .i_committed (committed_r),
+      .o_word      (read_word)
+  );
 
   // Write one channel register, refusing what the rules forbid
   task automatic channel_write();

@@ -3,4 +3,6 @@ rtl/regs/hth_regs_check.sv
 rtl/regs/hth_regs_evt.sv
 rtl/regs/hth_regs_adm.sv
 rtl/regs/hth_regs_drain.sv
+rtl/regs/hth_regs_gather.sv
+rtl/regs/hth_regs_read.sv
 rtl/regs/hth_regs.sv

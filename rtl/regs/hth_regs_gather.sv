@@ -1,0 +1,105 @@
+// Addressed channel's fields for the checks
+
+module hth_regs_gather
+  import hth_pkg::*;
+#(
+    parameter int unsigned RING_END_W = AXI_ADDR_W + 6
+) (
+    input  logic                         i_clk,
+    input  logic                         i_load,
+    input  logic        [      CH_W-1:0] i_acc_ch,
+    input  logic                         i_plain_enable,
+    input  logic        [    NUM_CH-1:0] i_in_use,
+    input  logic        [    NUM_CH-1:0] i_pending,
+    input  static_cfg_t [    NUM_CH-1:0] i_static,
+    input  shadow_cfg_t [    NUM_CH-1:0] i_shadow,
+    input  shadow_cfg_t [    NUM_CH-1:0] i_committed,
+    input  logic        [           1:0] i_table_sel,
+    input  logic        [ WIN_IDX_W-2:0] i_pair,
+    input  logic        [           1:0] i_entry_en,
+    output static_cfg_t                  o_static,
+    output logic        [RING_END_W-1:0] o_ring_span,
+    output shadow_cfg_t                  o_cfg,
+    output logic                         o_changes,
+    output logic                         o_free,
+    output logic        [    NUM_CH-1:0] o_coef_busy
+);
+
+  static_cfg_t                  static_r;
+  logic        [RING_END_W-1:0] ring_span_r;
+  shadow_cfg_t                  cfg_r;
+  logic                         changes_r;
+  logic                         free_r;
+  logic        [    NUM_CH-1:0] coef_busy_r;
+
+  // Whether a set's half-window covers an enabled entry of a coefficient pair
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic window_uses(input shadow_cfg_t cfg, input logic [1:0] table_sel,
+                                       input logic [WIN_IDX_W-2:0] pair, input logic [1:0] enable);
+    logic [12:0] lo;
+    logic [12:0] hi;
+    logic [12:0] first;
+    logic        uses_low;
+    logic        uses_high;
+    lo        = 13'(WIN_BASE_UNIT) * 13'(cfg.win_base);
+    hi        = lo + ((cfg.log2n <= 4'(LOG2N_MAX)) ? (13'd1 << (cfg.log2n - 4'd1)) : 13'd0);
+    first     = {2'b00, pair, 1'b0};
+    uses_low  = enable[0] && (first >= lo) && (first < hi);
+    uses_high = enable[1] && (first + 13'd1 >= lo) && (first + 13'd1 < hi);
+    return (cfg.win_table == table_sel) && (uses_low || uses_high);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Register the addressed channel's fields, its partition overlaps and the coefficient users
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      static_r <= i_static[i_acc_ch];
+      // Shift the ring size here so that the check stage only adds and compares
+      ring_span_r <= RING_END_W'(i_static[i_acc_ch].slot_count) << i_static[i_acc_ch].slot_log2;
+      // Check the committed set for a plain enable, the shadow set otherwise
+      cfg_r <= i_plain_enable ? i_committed[i_acc_ch] : i_shadow[i_acc_ch];
+      changes_r <= (i_shadow[i_acc_ch].log2n != i_committed[i_acc_ch].log2n) ||
+          (i_shadow[i_acc_ch].hop != i_committed[i_acc_ch].hop) ||
+          (i_shadow[i_acc_ch].out_raw != i_committed[i_acc_ch].out_raw) ||
+          (i_shadow[i_acc_ch].log2p != i_committed[i_acc_ch].log2p) ||
+          (i_shadow[i_acc_ch].arm != i_committed[i_acc_ch].arm);
+      free_r <= 1'b1;
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        logic [GCNT_W:0] fs_lo_a;
+        logic [GCNT_W:0] fs_hi_a;
+        logic [GCNT_W:0] fs_lo_b;
+        logic [GCNT_W:0] fs_hi_b;
+        logic [TPSZ_W:0] tr_lo_a;
+        logic [TPSZ_W:0] tr_hi_a;
+        logic [TPSZ_W:0] tr_lo_b;
+        logic [TPSZ_W:0] tr_hi_b;
+        fs_lo_a = (GCNT_W + 1)'(i_static[i_acc_ch].fs_base);
+        fs_hi_a = fs_lo_a + (GCNT_W + 1)'(i_static[i_acc_ch].fs_count);
+        fs_lo_b = (GCNT_W + 1)'(i_static[ch].fs_base);
+        fs_hi_b = fs_lo_b + (GCNT_W + 1)'(i_static[ch].fs_count);
+        tr_lo_a = (TPSZ_W + 1)'(i_static[i_acc_ch].tr_base);
+        tr_hi_a = tr_lo_a + (TPSZ_W + 1)'(i_static[i_acc_ch].tr_size);
+        tr_lo_b = (TPSZ_W + 1)'(i_static[ch].tr_base);
+        tr_hi_b = tr_lo_b + (TPSZ_W + 1)'(i_static[ch].tr_size);
+        if (32'(i_acc_ch) != ch && i_in_use[ch] &&
+            (((fs_lo_a < fs_hi_b) && (fs_lo_b < fs_hi_a)) ||
+             ((tr_lo_a < tr_hi_b) && (tr_lo_b < tr_hi_a)))) begin
+          free_r <= 1'b0;
+        end
+      end
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        coef_busy_r[ch] <= i_in_use[ch] &&
+            (window_uses(i_committed[ch], i_table_sel, i_pair, i_entry_en) ||
+             (i_pending[ch] && window_uses(i_shadow[ch], i_table_sel, i_pair, i_entry_en)));
+      end
+    end
+  end
+
+  assign o_static    = static_r;
+  assign o_ring_span = ring_span_r;
+  assign o_cfg       = cfg_r;
+  assign o_changes   = changes_r;
+  assign o_free      = free_r;
+  assign o_coef_busy = coef_busy_r;
+
+endmodule
