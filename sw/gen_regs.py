@@ -14,6 +14,7 @@ GLOBAL_REGS = [
     ("IRQ_STATUS", 0x00C, [("CH", 0, 8)]),
     ("ADM_USED", 0x010, [("CYCLES", 0, 17)]),
     ("ADM_LIMIT", 0x014, [("CYCLES", 0, 32)]),
+    ("ADM_BEATS", 0x018, [("BEATS", 0, 17)]),
 ]
 
 # COST table, one word per log2(N) from 6 to 12
@@ -83,6 +84,8 @@ CHANNEL_REGS = [
     ("FRAMES", 0xDC, []),
     ("PROD_IDX", 0xE0, [("IDX", 0, 16)]),
     ("CONS_IDX", 0xE4, [("IDX", 0, 16)]),
+    ("CAPTURES", 0xE8, []),
+    ("CAP_SKIPS", 0xEC, []),
 ]
 
 # Address map
@@ -101,6 +104,7 @@ VALUES = [
     ("ID_VALUE", 0x48525441),
     ("VERSION_VALUE", 0x00010000),
     ("ADM_LIMIT_VALUE", 117964),
+    ("ADM_BEATS_LIMIT_VALUE", 58982),
     ("DETECTOR_PEAK", 0),
     ("DETECTOR_SAMPLE", 1),
     ("DETECTOR_AVERAGE", 2),
