@@ -187,7 +187,7 @@ module hth_fstore_cap
   logic [SCNT_W-1:0]                   job_dist;
   logic                                job_keep;
 
-  assign o_job_ready = !stage_valid_r && !act_r[i_job.ch];
+  assign o_job_ready = i_rst_n && !stage_valid_r && !act_r[i_job.ch];
   assign job_take    = i_job_valid && o_job_ready;
   assign job_dist    = i_wr_cnt[i_job.ch] - i_job.first_cnt;
   assign job_keep    = !i_job.never_stored && (job_dist <= SCNT_W'(part_size[i_job.ch]));
@@ -449,7 +449,7 @@ module hth_fstore_cap
   end
 
   always_comb begin
-    o_cap_valid = out_any;
+    o_cap_valid = i_rst_n && out_any;
     o_cap.ch    = out_ch;
     o_cap.hdr   = hdr_phase[out_ch];
     o_cap.last  = hdr_phase[out_ch] && (hdr_idx_r[out_ch] == 2'd3);

@@ -144,7 +144,7 @@ module hth_trigger
 
   // Offer the jobs in turn, pipeline 0 first
   assign job_sel         = !job_valid_r[0];
-  assign o_cap_job_valid = |job_valid_r;
+  assign o_cap_job_valid = i_rst_n && (job_valid_r != '0);
   assign o_cap_job       = job_r[job_sel];
   assign job_accept      = o_cap_job_valid && i_cap_job_ready;
 
