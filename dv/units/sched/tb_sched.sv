@@ -163,6 +163,14 @@ module tb_sched;
   int unsigned phase_dispatched      [ NUM_CH];
   int unsigned phase_drops           [ NUM_CH];
   int unsigned stall_total = 0;
+  int unsigned decide_lat_max = 64;
+  bit          reset_pushes = 1'b0;
+  bit          first_push = 1'b0;
+  int unsigned first_seq = 0;
+  int unsigned resets = 0;
+  int unsigned total_push = 0;
+  int unsigned total_disp = 0;
+  int unsigned armed_blocked = 0;
   bit          offered_resv          [NUM_ENG];
 
   // Engine models
@@ -443,6 +451,9 @@ module tb_sched;
       cycle++;
       check_holds();
       check_busy();
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (dut.armed_full[ch] && queue_m[ch].size() != 0 && queue_m[ch][0].arm) armed_blocked++;
+      end
 
       // Events registered one cycle after the push
       for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -556,7 +567,7 @@ module tb_sched;
           unload_end_at[ch] = cycle;
           for (int i = 0; i < decide_q[ch].size(); i++) begin
             if (decide_q[ch][i].disp_idx == idx)
-              decide_q[ch][i].ready_at = cycle + 1 + $urandom % 64;
+              decide_q[ch][i].ready_at = cycle + 1 + $urandom % decide_lat_max;
           end
         end
       end
@@ -831,7 +842,7 @@ module tb_sched;
 
   // Frame source: periodic channels when due, else random channels
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && !reset_pushes && !first_push) begin
       frm_valid <= 1'b0;
       frm_desc  <= '0;
     end else begin
@@ -839,7 +850,11 @@ module tb_sched;
       frame_desc_t d;
       frm_valid <= 1'b0;
       ch = -1;
-      if (pushing) begin
+      if (first_push) begin
+        ch = 0;
+        first_push = 1'b0;
+        first_seq = next_seq[0];
+      end else if (pushing) begin
         for (int c = NUM_CH - 1; c >= 0; c--) begin
           if (period_push[c] != 0 && cycle >= due_at[c]) ch = c;
         end
@@ -945,10 +960,74 @@ module tb_sched;
     end
   endtask
 
+  // Check that every push was dispatched or reported dropped exactly once
+  task automatic check_conservation();
+    total_push = 0;
+    total_disp = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      total_push += pushes[ch];
+      total_disp += dispatched[ch];
+      if (seen_drops[ch] != expect_drops[ch]) begin
+        fail($sformatf(
+             "channel %0d: %0d drops counted, %0d expected", ch, seen_drops[ch], expect_drops[ch]));
+      end
+      if (dispatched[ch] + expect_drops[ch] != pushes[ch]) begin
+        fail($sformatf(
+             "channel %0d: %0d pushed, %0d dispatched, %0d dropped",
+             ch,
+             pushes[ch],
+             dispatched[ch],
+             expect_drops[ch]
+             ));
+      end
+      if (seen_queued[ch] != accepted[ch]) begin
+        fail($sformatf(
+             "channel %0d: %0d frame_queued events for %0d accepted pushes",
+             ch,
+             seen_queued[ch],
+             accepted[ch]
+             ));
+      end
+      if (busy[ch]) fail($sformatf("channel %0d: busy after the drain", ch));
+      $display("sched: channel %0d pushed %0d dispatched %0d dropped %0d", ch, pushes[ch],
+               dispatched[ch], expect_drops[ch]);
+    end
+
+  endtask
+
+  // Clear the scoreboard for a reset
+  task automatic reset_model();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      queue_m[ch].delete();
+      live_disp[ch].delete();
+      decide_q[ch].delete();
+      unloaded[ch].delete();
+      done_at[ch].delete();
+      stall_of[ch].delete();
+      pushes[ch] = 0;
+      expect_drops[ch] = 0;
+      seen_drops[ch] = 0;
+      seen_queued[ch] = 0;
+      accepted[ch] = 0;
+      dispatched[ch] = 0;
+      disp_count[ch] = 0;
+      unload_mark[ch] = 0;
+      credit_m[ch] = 0;
+      last_dl_valid[ch] = 1'b0;
+      dip_floor_valid[ch] = 1'b0;
+      empty_run[ch] = 0;
+      for (int k = 0; k < 4; k++) recent_valid[ch][k] = 1'b0;
+    end
+    for (int e = 0; e < NUM_ENG; e++) begin
+      hold_m[e] = 1'b0;
+      release_at[e] = 0;
+    end
+    pushed_last = 1'b0;
+    queued_last = 1'b0;
+  endtask
+
   initial begin
-    int unsigned total_push;
-    int unsigned total_disp;
-    longint      mean;
+    longint mean;
     void'($value$plusargs("cycles=%d", cycles_run));
     void'($value$plusargs("windows=%d", windows_run));
     void'($value$plusargs("stall=%d", stall_mode));
@@ -967,7 +1046,7 @@ module tb_sched;
       raw_allowed[ch] = 1'b1;
       arm_now[ch] = 1'b0;
       pre_now[ch] = 0;
-      arm_toggles[ch] = (ch == 6);
+      arm_toggles[ch] = (ch == 3 || ch == 6);
       period_push[ch] = 0;
       due_at[ch] = 0;
       credit_m[ch] = 0;
@@ -1112,39 +1191,59 @@ module tb_sched;
         "RESULT sched_drr_share_min %0d permille of the mean",
         (served_cost[4] < served_cost[5] ? served_cost[4] : served_cost[5]) * 1000 / (mean == 0 ? 1 : mean));
     enable <= '1;
-    drain("final drain");
+    drain("drain before late decisions");
 
-    // Conservation per channel
-    total_push = 0;
-    total_disp = 0;
+    // Decisions later than the trigger's bound fill the scheduler's armed list
+    start_phase("phase 8, one armed channel with late decisions");
+    for (int ch = 0; ch < NUM_CH; ch++) push_permille[ch] = 0;
+    push_permille[0] = 50;
+    fixed_log2n[0] = 8;
+    raw_allowed[0] = 1'b0;
+    arm_now[0] = 1'b1;
+    pre_now[0] = 700;
+    decide_lat_max = 5000;
+    pushing = 1'b1;
+    repeat (cycles_run / 4) @(posedge clk);
+    $display("sched: channel 0 dispatched %0d, armed head waited for room %0d cycles",
+             phase_dispatched[0], armed_blocked);
+    drain("final drain");
+    decide_lat_max = 64;
+
+    check_conservation();
+
+    // Reset in mid-traffic, then a push in the first cycle after it
+    start_phase("phase 9, reset under load");
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      total_push += pushes[ch];
-      total_disp += dispatched[ch];
-      if (seen_drops[ch] != expect_drops[ch]) begin
-        fail($sformatf(
-             "channel %0d: %0d drops counted, %0d expected", ch, seen_drops[ch], expect_drops[ch]));
-      end
-      if (dispatched[ch] + expect_drops[ch] != pushes[ch]) begin
-        fail($sformatf(
-             "channel %0d: %0d pushed, %0d dispatched, %0d dropped",
-             ch,
-             pushes[ch],
-             dispatched[ch],
-             expect_drops[ch]
-             ));
-      end
-      if (seen_queued[ch] != accepted[ch]) begin
-        fail($sformatf(
-             "channel %0d: %0d frame_queued events for %0d accepted pushes",
-             ch,
-             seen_queued[ch],
-             accepted[ch]
-             ));
-      end
-      if (busy[ch]) fail($sformatf("channel %0d: busy after the drain", ch));
-      $display("sched: channel %0d pushed %0d dispatched %0d dropped %0d", ch, pushes[ch],
-               dispatched[ch], expect_drops[ch]);
+      push_permille[ch] = 10;
+      fixed_log2n[ch] = 0;
+      raw_allowed[ch] = 1'b1;
+      arm_now[ch] = (ch == 3);
+      pre_now[ch] = 300;
     end
+    pushing = 1'b1;
+    repeat (cycles_run / 8) @(posedge clk);
+    if (all_idle()) fail("the reset found no frame in flight");
+    reset_pushes = 1'b1;
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+    if (disp_valid != '0) fail("offer to an engine in reset");
+    reset_model();
+    resets++;
+    first_push = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    reset_pushes = 1'b0;
+    @(posedge clk);
+    #1;
+    if (first_push) fail("no push in the first cycle after the reset");
+    if (queue_m[0].size() == 0 || queue_m[0][0].seq != first_seq) begin
+      fail("push in the first cycle after the reset not taken");
+    end
+    repeat (cycles_run / 8) @(posedge clk);
+    drain("drain after the reset");
+    check_conservation();
+    if (dispatched[0] == 0) fail("channel 0 dispatched nothing after the reset");
 
     // Coverage of the cases that the checks need
     if (full_drops == 0) fail("no queue-full drop happened");
@@ -1153,6 +1252,7 @@ module tb_sched;
     if (resv_dispatches == 0) fail("no reserved dispatch happened");
     if (edf_checks == 0) fail("no deadline order was checked");
     if (dips == 0) fail("no frame was pushed with an older hold point than the one before");
+    if (armed_blocked == 0) fail("no armed head waited for room in the armed list");
     if (stall_mode && early_frames == 0) fail("no frame finished before its predecessor unloaded");
 
     $display(
@@ -1160,6 +1260,7 @@ module tb_sched;
         total_push, total_disp, full_drops, flush_drops, disabled_drops);
     $display("sched: %0d hold checks, %0d exact, %0d dips, %0d busy checks", hold_checks,
              hold_exact, dips, busy_checks);
+    $display("sched: %0d cycles of armed heads waiting for room", armed_blocked);
     $display("sched: %0d reserved dispatches, %0d class checks, %0d deadline order checks",
              resv_dispatches, class_checks, edf_checks);
     $display("RESULT sched_unreserved_head_wait_max %0d cycles (no bound in the specification)",
