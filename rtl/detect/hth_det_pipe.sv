@@ -536,7 +536,7 @@ module hth_det_pipe
   assign raw_bin_lo  = raw_row_r[{raw_sub_r, 1'b0}];
   assign raw_bin_hi  = raw_row_r[{raw_sub_r, 1'b1}];
 
-  assign o_ul_ready  = row_take || raw_take;
+  assign o_ul_ready  = i_rst_n && (row_take || raw_take);
 
   // Hand the flags of a frame that closes no block on to the next frame of its block
   assign o_blk_save  = (state_r == ST_DRAIN) && wb_done_r && (trig_done_r || !armed_r) && !record_r;
@@ -617,6 +617,10 @@ module hth_det_pipe
     end else if (r2_valid_r && record_r) begin
       o_rec_valid = 1'b1;
       o_rec.first = r2_first_r;
+    end
+    // Offer nothing in the cycle the reset is first seen
+    if (!i_rst_n) begin
+      o_rec_valid = 1'b0;
     end
   end
 

@@ -612,7 +612,12 @@ module tb_detect;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int e = 0; e < NUM_ENG; e++) sink_count[e] = 0;
+      // The queue is empty after a reset and takes beats from the first cycle after it
+      for (int e = 0; e < NUM_ENG; e++) begin
+        sink_count[e] = 0;
+        fifo_free[e] <= (REC_BEATS_W + 1)'(SINK_CAP);
+        rec_ready[e] <= 1'b1;
+      end
     end else begin
       for (int e = 0; e < NUM_ENG; e++) begin
         if (rec_valid[e] && rec_ready[e]) begin
@@ -858,6 +863,86 @@ module tb_detect;
     mask_wr_valid = 1'b0;
   endtask
 
+  // Reset in mid-traffic, then offer a frame and a mask write in the first cycle after it
+  // The masks are RAMs and keep their contents, so the mask model stays valid.
+  int unsigned n_first_rows;
+  int unsigned n_first_masks;
+  logic        check_first_cycle;
+  logic        rst_q;
+
+  task automatic reset_mid_traffic();
+    frame_t f;
+    bins_t  fb;
+    frames_per_engine = 40;
+    gap_pct = 5;
+    drain_pct = 50;
+    engines_done[0] = 0;
+    engines_done[1] = 0;
+    fork
+      run_engine(0);
+      run_engine(1);
+      repeat (1500) @(posedge clk);
+    join_any
+    disable fork;
+    @(negedge clk);
+    $display("reset: at cycle %0d with busy %b, %0d records expected", cycle, busy,
+             expect_q[0].size() + expect_q[1].size());
+    if (busy == '0) fail("reset found nothing in the pipelines");
+    ul_valid = '0;
+    mask_wr_valid = 1'b0;
+    rst_n = 1'b0;
+    for (int e = 0; e < NUM_ENG; e++) begin
+      expect_q[e].delete();
+      rec_pos[e]   = 0;
+      tail_open[e] = 1'b0;
+    end
+    for (int c = 0; c < NUM_CH; c++) begin
+      seq_started[c] = seq_next[c];
+      seq_offered[c] = seq_next[c];
+      blk_count[c] = 0;
+      blk_flags[c] = 0;
+      fired_ref[c] = 0;
+      trig_expected[c] = trig_seen[c];
+      ch_used[c] = 0;
+    end
+    for (int i = 0; i < 5; i++) begin
+      @(posedge clk);
+      if (ul_ready != '0 || rec_valid != '0 || mask_wr_ready)
+        fail($sformatf("detector offers or takes a transfer in reset cycle %0d", i));
+      if (i > 0 && (busy != '0 || trig_pt[0].valid || trig_pt[1].valid))
+        fail($sformatf("detector busy or sending points in reset cycle %0d", i));
+    end
+    rst_n <= 1'b1;
+    check_first_cycle <= 1'b1;
+    f  = pick_frame(1);
+    fb = make_bins(f.log2n);
+    model_frame(f, fb, 0);
+    n_frames++;
+    fork
+      present(0, f, fb);
+      write_mask(scfg[1].tr_base / 2, {
+                 16'(mask_ref[scfg[1].tr_base+1]), 16'(mask_ref[scfg[1].tr_base])}, 2'b11);
+    join
+    check_first_cycle <= 1'b0;
+    while (expect_q[0].size() != 0) @(posedge clk);
+    if (n_first_rows != 2) fail("frame offered in the first cycle after reset not started at once");
+    if (n_first_masks != 1) fail("mask write not taken within two cycles after reset");
+  endtask
+
+  // Accesses in the first cycles after the reset
+  int unsigned since_reset;
+  always @(posedge clk) begin
+    rst_q <= rst_n;
+    since_reset = (!rst_n) ? 0 : since_reset + 1;
+    if (check_first_cycle && rst_n) begin
+      // A pipeline starts a frame in the cycle its first row is offered and takes the row in
+      // the next cycle
+      if (since_reset == 1 && dut.start[0]) n_first_rows++;
+      if (since_reset == 2 && ul_valid[0] && ul_ready[0] && ul_first[0]) n_first_rows++;
+      if (since_reset <= 2 && mask_wr_valid && mask_wr_ready) n_first_masks++;
+    end
+  end
+
   task automatic run_phase(string name, int unsigned frames, int unsigned gaps, int unsigned drain);
     frames_per_engine = frames;
     gap_pct = gaps;
@@ -903,6 +988,9 @@ module tb_detect;
     mask_wr_valid = 1'b0;
     mask_wr = '0;
     rearm = '0;
+    check_first_cycle = 1'b0;
+    n_first_rows = 0;
+    n_first_masks = 0;
     // Trace partitions: one of 4096 points, seven of 512 at every group alignment
     scfg = '0;
     scfg[0].tr_base = '0;
@@ -959,6 +1047,8 @@ module tb_detect;
     rearm <= '0;
     for (int c = 0; c < NUM_CH; c++) fired_ref[c] = 0;
     run_phase("new masks", 40, 0, 100);
+    reset_mid_traffic();
+    run_phase("after reset", 30, 5, 60);
 
     for (int c = 0; c < NUM_CH; c++)
     if (trig_seen[c] != trig_expected[c])
