@@ -586,11 +586,11 @@ module tb_dma;
     u_caps.clear();
     busy_ch[0] = -1;
     busy_ch[1] = -1;
-    repeat (2) @(posedge clk);
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 6; i++) begin
       @(posedge clk);
-      if (rec_ready != '0 || cap_ready != '0) fail("record or capture ready high in reset");
-      if (busy != '0) fail($sformatf("busy %b in reset", busy));
+      if (rec_ready != '0 || cap_ready != '0)
+        fail($sformatf("record or capture ready high in reset cycle %0d", i));
+      if (i > 0 && busy != '0) fail($sformatf("busy %b in reset cycle %0d", busy, i));
     end
     rst_n <= 1'b1;
   endtask
