@@ -2,28 +2,62 @@ Registers
 =========
 
 The register block (``hth_regs``) is the APB4 slave. It holds every channel's
-enable, static fields, shadow and committed sets, reservation fields, event
-bits and counters, checks enables and commits, and forwards coefficient and
-mask writes. The register map and its rules are those of the interface
-specification. This page covers how the block implements them.
+enable, draining state, static fields, shadow and committed sets, reservation
+fields, event bits and counters. It checks enables, commits and reservations,
+including admission, and forwards coefficient and mask writes. The register
+map and its rules are those of the interface specification. This page covers
+how the block implements them.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hth_regs``
+     - Access sequence, register storage, execution of writes, interrupt
+   * - ``hth_regs_pkg``
+     - Offsets, event and counter positions, packing of register words
+   * - ``hth_regs_gather``
+     - The addressed channel's fields, partition overlap and coefficient users
+   * - ``hth_regs_check``
+     - Configuration checks of an enable or commit
+   * - ``hth_regs_adm``
+     - Admission engine and the sums shown in ``ADM_USED`` and ``ADM_BEATS``
+   * - ``hth_regs_drain``
+     - Draining state of each channel
+   * - ``hth_regs_evt``
+     - Event bits and counters
+   * - ``hth_regs_read``
+     - Read multiplexer
 
 Access timing
 -------------
 
 The block serves one access at a time. It latches the transfer in the first
 cycle of the access phase, gathers the addressed channel's fields in the
-second, runs the checks in the third and executes in the fourth. ``PREADY``
-rises in the fifth cycle of the access phase for a register access. A
-coefficient or mask write waits in addition for ``i_coef_wr_ready`` or
-``i_mask_wr_ready``, and an assertion requires that to come within 24 cycles,
-so every access completes within 32 cycles. ``PREADY`` is low while
-``i_rst_n`` is low.
+second, runs the configuration checks in the third and decides in the fourth
+whether the access needs the admission engine. An access that does not is
+executed in the fifth cycle, and ``PREADY`` rises in the sixth. A coefficient
+or mask write waits in addition for ``i_coef_wr_ready`` or
+``i_mask_wr_ready``, and an assertion requires that to come within 24 cycles.
+
+An enable, a commit, a reservation write or a read of ``ADM_USED`` or
+``ADM_BEATS`` that needs the engine waits for it before it executes. A read
+of the sums completes in 21 cycles and a checked write in 80, as measured by
+``make test-regs_adm`` (``regs_adm_sums_read_max`` and
+``regs_adm_checked_access_max``). Assertions in ``hth_regs`` require every
+access to complete within 160 cycles and every access other than a checked
+write within 32. ``PREADY`` is low while ``i_rst_n`` is
+low, and the engine is reset with the rest of the block, so a check cut by a
+reset changes nothing.
 
 Enable and commit
 -----------------
 
-A write to ``CTRL`` is checked as a whole, and a refused write changes nothing
-and sets ``CFG_ERR``.
+A write to ``CTRL`` is checked as a whole. A write refused for its
+configuration changes nothing and sets ``CFG_ERR``. A write that passes the
+configuration checks and needs admission is then checked by the engine, and a
+refusal changes nothing and sets ``ADM_REFUSED``.
 
 .. list-table::
    :header-rows: 1
@@ -32,31 +66,105 @@ and sets ``CFG_ERR``.
      - Channel
      - Effect
    * - COMMIT
-     - disabled
+     - disabled or draining
      - The shadow set is copied at once and ``o_rearm`` pulses
    * - COMMIT
      - enabled
      - ``o_commit_req`` rises and stays high until ``i_commit_ack``, which
        copies the shadow set on the same edge. ``o_rearm`` pulses one cycle
-       later
+       later. A change of N, HOP, RAW, P or ARM is checked by admission first
    * - ENABLE 0 to 1
      - disabled
-     - ``o_ch_reset`` and ``o_rearm`` pulse, the counters and ``CONS_IDX``
-       are cleared
+     - Checked by admission. ``o_ch_reset`` and ``o_rearm`` pulse, the
+       counters and ``CONS_IDX`` are cleared
+   * - ENABLE 0 to 1
+     - draining
+     - Refused with ``CFG_ERR``
    * - ENABLE and COMMIT together
      - disabled
      - The commit is applied first and the enable is checked against the new
        set
    * - ENABLE 1 to 0
      - enabled
-     - A pending commit is applied at once, as on a disabled channel
+     - ``o_enable`` falls with the access and the channel drains. A pending
+       commit is applied at once, as on a disabled channel
    * - RESTART
      - any
      - ``o_restart_req`` pulses
 
-A commit is checked on the shadow set and an enable on the committed set. The
-partition overlap check compares the frame store and trace store partitions
-with those of every other enabled channel.
+A commit is checked on the shadow set and a plain enable on the committed set.
+Besides the rules of the specification, the configuration checks refuse an
+armed set with RAW set, and an enable or a commit on an enabled channel whose
+armed set needs a capture window of more than ``CAP_SIZE`` bytes. The window
+needed is ``64 + 16 * ceil((PRE + POST) / 4)`` bytes. The partition overlap
+check compares the frame store and trace store partitions with those of every
+other enabled or draining channel, and a coefficient write is refused when an
+enabled or draining channel uses the entry.
+
+Admission
+---------
+
+The engine checks the state that the request would make. Every enabled or
+draining channel is counted, and the target of an enable is counted too. Each
+counted channel takes its committed set, or its shadow set while a commit is
+pending, because that set is in force from its next frame. The target of a
+commit takes its shadow set and the target of a reservation write takes the
+written value. A read of ``ADM_USED`` or ``ADM_BEATS`` runs the sums on the
+state in force instead, with the committed set of every counted channel.
+
+The engine reads the channels through a multiplexer on the live registers.
+No register write can happen during a check, and a commit that the intake
+acknowledges during a check leaves the set under test unchanged. The counted
+channels are sampled when the check starts, so a channel whose draining ends
+during a check is still counted.
+
+.. list-table:: Engine passes
+   :header-rows: 1
+
+   * - Pass
+     - Cycles
+     - Work
+   * - Smallest N
+     - 1
+     - The smallest counted N, from a tree of compares
+   * - Sums
+     - 12
+     - One channel a cycle: cost c, record beats b, the products R c and R b,
+       then A, Q, C, the largest c and the largest b
+   * - Bounds
+     - 59
+     - One channel every seven cycles: R c and R P, then P (A - R c), then
+       B and L, then HOP T and the partition slack times P
+   * - Decision
+     - 1
+     - A and Q against their limits, with the refusals of every reserved
+       channel
+
+Two multipliers of 20 by 23 bits are shared by the passes. Each has
+registered operands and a registered product, so a product takes one full
+cycle. A channel's bound pipeline is nine cycles long, and the next channel
+enters it seven cycles later, after the last use of the first channel's
+terms. The cross-multiplied compares need no division. The round-up of
+``P (A - R c) / 65536`` is an add and a shift. When ``A - R c`` exceeds 17
+bits, A is over its limit anyway, so the engine clamps it to keep the
+multiplier narrow. The compare ``512 COUNT P >= (N + a PRE) P + HOP T`` is
+formed as ``(512 COUNT - N - a PRE) P >= HOP T``, and a negative left factor
+refuses the channel.
+
+``ADM_USED`` and ``ADM_BEATS`` saturate at 2^17 - 1. A check writes neither,
+because an admitted commit is not in force until the intake takes it.
+
+Draining
+--------
+
+A disable that executes sets the channel's draining bit on the same edge on
+which ``o_enable`` falls. The bit clears after ``i_ch_busy`` of the channel
+has been low for eight cycles in a row, counted from the cycle after the
+disable. While it is set, ``STATUS.DRAINING`` and ``CH_STATE`` bit 8 + ch read
+1, static writes and an enable of the channel get ``PSLVERR`` and
+``CFG_ERR``, the channel's partitions block overlapping enables and its
+reservation counts in admission. A static write to an enabled channel gets
+``PSLVERR`` alone, as before.
 
 Table and mask writes
 ---------------------
@@ -74,9 +182,10 @@ Events and counters
 -------------------
 
 Each unit's ``ch_evt_t`` reaches the event bits and counters one cycle after
-the pulse. The counters add the events of all four units in a cycle, so two
-events in one cycle count twice, and they wrap at 32 bits. A set wins over a
-write-1-to-clear in the same cycle. ``o_irq`` is registered.
+the pulse. The counters add the events of all five sources in a cycle (intake,
+scheduler, trigger, DMA and frame store), so two events in one cycle count
+twice, and they wrap at 32 bits. A set wins over a write-1-to-clear in the
+same cycle. ``o_irq`` is registered.
 
 .. list-table::
    :header-rows: 1
@@ -84,45 +193,85 @@ write-1-to-clear in the same cycle. ``o_irq`` is registered.
    * - Event bit
      - Source
    * - REC_DONE, TRIGGER, SAMPLE_DROP, REC_DROP, AXI_ERR, DISCARD
-     - The field of the same meaning from any unit
+     - The field of the same meaning from any source
+   * - CAP_DONE
+     - ``cap_done`` from any source (the DMA sends it)
+   * - CAP_SKIPPED
+     - ``cap_skipped`` from any source (the frame store and the trigger send
+       it)
    * - FRAME_DROP
-     - A nonzero ``frame_drop`` from any unit
+     - A nonzero ``frame_drop`` from any source
    * - CFG_ERR
-     - ``cfg_err`` from any unit, a refused enable or commit, and a refused
-       table write (on every channel that uses the entries)
-   * - ADM_REFUSED, CAP_DONE, CAP_SKIPPED
-     - Nothing, see Not built
+     - ``cfg_err`` from any source, a refused enable or commit, a static
+       write or enable while draining, and a refused table write (on every
+       channel that uses the entries)
+   * - ADM_REFUSED
+     - A reservation write, enable or commit refused by admission
 
+``CAPTURES`` counts ``cap_done`` and ``CAP_SKIPS`` counts ``cap_skipped``.
 ``STATUS.ARMED`` reads 1 while the channel is enabled, its committed ARM is 1
-and ``i_fired`` is low. A write to a read-only register in the map completes
-without an error and changes nothing.
+and ``i_fired`` is low. ``STATUS.CAPTURE_ACTIVE`` is ``i_cap_active``. A
+write to a read-only register in the map completes without an error and
+changes nothing.
 
-Not built
----------
+Testbenches
+-----------
 
-The following need signals that the units do not provide yet:
+``dv/units/sched/tb_regs.sv`` (``make test-regs_rules``) checks the reset
+values, ID, VERSION, the COST table, unmapped addresses, reserved bits and
+strobes, refused enables and commits for every configuration check,
+pending commits and their acknowledge, refused shadow and static writes,
+partition overlap, coefficient and mask writes, writes to read-only
+registers, counters and the interrupt, set-over-clear of event bits, the
+clearing of counters on enable, arming with raw bins, the capture window
+check at enable and commit, the capture events and counters and
+``STATUS.CAPTURE_ACTIVE``. It reports ``regs_access_max`` (target 32 cycles
+or less) and ``regs_checked_access_max`` (target 160 or less).
 
-- ``STATUS.DRAINING`` and ``CH_STATE`` bits 15:8 read 0, and a disabled
-  channel accepts static writes and an enable at once. Draining needs a
-  per-channel retired indication from the engines, detectors and DMA.
-- Admission is not built. ``ADM_USED`` reads 0, reservation writes are always
-  accepted and ``ADM_REFUSED`` is never set.
-- ``CAP_DONE``, ``CAP_SKIPPED`` and ``STATUS.CAPTURE_ACTIVE`` have no source,
-  because ``ch_evt_t`` carries no capture events and no unit reports an
-  active capture.
+``dv/units/regs/tb_regs_adm.sv`` (``make test-regs_adm``, with seeds 2 and 3
+in ``regs_adm_s2`` and ``regs_adm_s3``) compares every admission decision and
+every read of ``ADM_USED`` and ``ADM_BEATS`` with its own implementation of
+the specification's formulas, written with division and without the
+engine's widths. It runs these cases:
 
-Testbench
----------
+- the engine limit, admitted at A = 117960 and refused one frame later,
+- the latency refusal of a 64-point channel with a 200-cycle period beside
+  two 4096-point raw channels reserving 8 frames each,
+- a 4096-point raw channel at 80 MS/s and 50% overlap reserving 32 frames,
+- the largest reachable beats sum (see below),
+- the rate rule at ``R P`` = 65535 and 65536,
+- the latency bound met with no cycle to spare and missed by one cycle,
+- the queue bound refused alone,
+- the partition bound edged by COUNT, by HOP and by a margin of exactly 0
+  and 1,
+- a commit refused by admission, and commits that change none of N, HOP,
+  RAW, P and ARM, which are not checked,
+- draining, its refusals, its end after eight quiet cycles and a channel
+  admitted only once another has drained,
+- a reset in the middle of a check, followed by an access that starts in the
+  first cycle after the reset,
+- 700 random reservation writes, enables, commits, disables and reads.
 
-``dv/units/sched/tb_regs.sv`` checks the reset values, ID, VERSION, the COST
-table (computed from the cost formula), unmapped addresses, reserved bits and
-strobes, refused enables and commits for every check that the specification
-lists, pending commits and their acknowledge, shadow and static writes that
-are refused, partition overlap, coefficient writes to entries in use by the
-committed and the pending set, mask writes, single-entry coefficient and
-mask writes for every strobe pattern that enables one entry or none, writes
-to read-only registers, counters with events from several
-units in one cycle, the interrupt, set-over-clear of event bits and the
-clearing of counters on enable. Run it with ``make test-regs_rules``, which
-reports ``regs_access_max``, the longest access in cycles (target 32 or less).
-The top-level register tests are separate.
+It requires at least five admitted and five refused requests of each kind and
+reports ``regs_adm_checked_access_max`` (target 160 cycles or less).
+
+Known limits
+------------
+
+- The beats limit ``Q <= 58982`` cannot be the reason for a refusal. A
+  record has at most 0.455 beats per engine cycle of its charged cost (raw
+  1024-point frames), so ``A <= 117964`` keeps Q below 53,600. The engine
+  checks Q, but no test can tell whether it does.
+- A commit that changes only PRE is not checked by admission, as the
+  specification states, although PRE enters the partition bound of an armed
+  channel. Such a commit can leave a state in force that admission would
+  refuse.
+- A reservation write to a draining channel is stored unchecked, because the
+  channel is not enabled, and the new value counts until draining ends. A
+  commit on a draining channel and a commit written together with a disable
+  are applied at once without admission in the same way.
+- A check of a request sees the pending set of another channel, not both its
+  pending and its committed set. A state that mixes the old set of one
+  channel with the new set of another is not checked.
+- A read of ``ADM_USED`` or ``ADM_BEATS`` during which the intake takes a
+  commit can mix the old and new sets of that channel.

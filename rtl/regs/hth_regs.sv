@@ -614,10 +614,14 @@ module hth_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == ACC_IDLE && i_psel && i_penable |-> ##[1:ACCESS_CYCLES_MAX] o_pready)
   else $error("hth_regs: access not completed within %0d cycles", ACCESS_CYCLES_MAX);
+  // The decision state is the fourth cycle of the access phase
   a_plain_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ACC_ADMIT && !adm_need |-> ##[1:PLAIN_CYCLES_MAX] o_pready)
-  else $error("hth_regs: access without a check not completed within %0d cycles", PLAIN_CYCLES_MAX);
+    state_r == ACC_ADMIT && !(adm_need && write_r) |-> ##[1:PLAIN_CYCLES_MAX-3] o_pready)
+  else
+    $error(
+        "hth_regs: access without a checked write not completed within %0d cycles", PLAIN_CYCLES_MAX
+    );
   a_admit_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) adm_busy |-> state_r == ACC_WAIT)
   else $error("hth_regs: admission engine busy outside a checked access");

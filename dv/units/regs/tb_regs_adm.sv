@@ -122,6 +122,7 @@ module tb_regs_adm;
   int unsigned cycle = 0;
   int unsigned max_plain = 0;
   int unsigned max_checked = 0;
+  int unsigned max_sums = 0;
   int unsigned admitted        [     3];
   int unsigned refused         [     3];
   string       kind_name       [     3] = '{"reservation", "enable", "commit"};
@@ -269,6 +270,7 @@ module tb_regs_adm;
       @(posedge clk);
       waited++;
     end while (!pready && waited < 400);
+    if (!write && may_check(write, addr) && waited > max_sums) max_sums = waited;
     if (may_check(write, addr)) begin
       if (waited > max_checked) max_checked = waited;
       if (waited > CHECKED_MAX) fail($sformatf("access to 0x%04h took %0d cycles", addr, waited));
@@ -1130,6 +1132,9 @@ module tb_regs_adm;
     $display("regs_adm: %0d checks, longest plain access %0d cycles, longest checked access %0d",
              checks, max_plain, max_checked);
     $display("RESULT regs_adm_checked_access_max %0d cycles (target <= 160)", max_checked);
+    $display("RESULT regs_adm_sums_read_max %0d cycles (target <= 32)", max_sums);
+    checks++;
+    if (max_sums > PLAIN_MAX) fail($sformatf("a read of the sums took %0d cycles", max_sums));
     if (errors == 0) $display("TEST PASSED regs_adm: %0d checks", checks);
     else $display("TEST FAILED regs_adm: %0d errors", errors);
     $finish;
