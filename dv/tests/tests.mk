@@ -123,6 +123,14 @@ top_capture_skip_SEED  := 44
 top_capture_skip_DUT   := hth_rtsa
 top_capture_skip_ARGS  := +test=capture_skip
 
+TESTS += top_capture_overflow
+top_capture_overflow_TOP   := tb_top
+top_capture_overflow_FILES := $(TOP_TB_FILES)
+top_capture_overflow_C     := $(TOP_TB_C)
+top_capture_overflow_SEED  := 47
+top_capture_overflow_DUT   := hth_rtsa
+top_capture_overflow_ARGS  := +test=capture_overflow
+
 TESTS += top_capture_reset
 top_capture_reset_TOP   := tb_top
 top_capture_reset_FILES := $(TOP_TB_FILES)

@@ -2720,6 +2720,10 @@ package tb_tests;
         test_capture_skip t = new(env);
         test = t;
       end
+      "capture_overflow": begin
+        test_capture_overflow t = new(env);
+        test = t;
+      end
       "capture_reset": begin
         test_capture_reset t = new(env);
         test = t;

@@ -904,6 +904,61 @@ module tb_regs_adm;
     release_channel(5);
   endtask
 
+  // A pending commit is checked as in force for later requests, but the sums follow the intake
+  task automatic pending_commit();
+    state_t after;
+    state_t probe;
+    longint a_sum;
+    longint q_sum;
+    longint a_after;
+    string  why;
+    chan_t  c;
+    $display("regs_adm: sums and checks while a commit is pending");
+    c = blank_channel(0);
+    c.log2n = 8;
+    c.log2p = 5;
+    c.hop = 256;
+    c.frames = 60;
+    c.period = 1100;
+    c.fs_count = 16;
+    setup_channel(0, c);
+    req_enable(0, 1);
+    after = model;
+    after[0].log2n = 11;
+    after[0].log2p = 8;
+    after[0].hop = 1024;
+    checks++;
+    if (!spec_admit(after, a_after, q_sum, why)) fail($sformatf("pending case refused:%s", why));
+    c = after[0];
+    write_shadow(0, c);
+    wr(ch_addr(0, 'h00), 32'h3);
+    expect_events(0, 0, 0, "pending commit");
+    rd_expect(ch_addr(0, 'h04), 32'h5, "STATUS with a commit pending");
+    check_sums("commit pending, old set in force");
+    // A reservation that fits the old set but not the pending one is refused
+    probe = model;
+    probe[0].frames = 80;
+    after[0].frames = 80;
+    checks++;
+    if (!spec_admit(probe, a_sum, q_sum, why) || spec_admit(after, a_sum, q_sum, why)) begin
+      fail("pending case does not separate the old and the new set");
+    end
+    wr(ch_addr(0, 'h28), 32'd80, 1);
+    expect_events(0, 1, 0, "reservation checked against the pending set");
+    rd_expect(ch_addr(0, 'h28), 32'd60, "RESERVE after the refusal");
+    @(posedge clk);
+    commit_ack[0] <= 1'b1;
+    @(posedge clk);
+    commit_ack[0] <= 1'b0;
+    model[0].log2n = 11;
+    model[0].log2p = 8;
+    model[0].hop   = 1024;
+    check_sums("commit taken");
+    rd_expect(16'h0010, 32'(a_after), "ADM_USED after the commit is taken");
+    req_disable(0);
+    release_channel(0);
+  endtask
+
   // Draining rules
   task automatic draining_rules();
     chan_t c;
@@ -1107,6 +1162,7 @@ module tb_regs_adm;
 
     directed_edges();
     tight_latency_edge();
+    pending_commit();
     draining_rules();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (model[ch].enabled) req_disable(ch);
