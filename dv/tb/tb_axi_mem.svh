@@ -51,6 +51,7 @@ class tb_axi_mem;
   int unsigned b_stall_pct = 0;
   int unsigned max_outstanding_seen = 0;
   bit hold_aw = 0;
+  bit hold_w = 0;
 
   // Bursts to answer with an error, by burst index or by address range
   bit [1:0] error_at[int unsigned];
@@ -313,7 +314,7 @@ class tb_axi_mem;
           ) >= b_stall_pct)
         bvalid_r = 1;
       awready_r = !hold_aw && $urandom_range(0, 99) >= aw_stall_pct;
-      wready_r  = $urandom_range(0, 99) >= w_stall_pct;
+      wready_r  = !hold_w && $urandom_range(0, 99) >= w_stall_pct;
       vif.cb.awready <= awready_r;
       vif.cb.wready <= wready_r;
       vif.cb.bvalid <= bvalid_r;

@@ -315,6 +315,7 @@ class tb_capture_test extends tb_test;
                   stray,
                   expected.size()
                   ));
+    if (bad != 0) show_bursts(found, cap_base);
     tb_log::info($sformatf(
                  "%s: capture of %0d samples in %0d bursts compared, %0d bytes differ",
                  what,
@@ -322,6 +323,24 @@ class tb_capture_test extends tb_test;
                  found.size(),
                  bad
                  ));
+  endfunction
+
+  // Print the bursts of a capture window to locate a mismatch
+  function void show_bursts(int unsigned found[$], bit [31:0] cap_base);
+    foreach (found[i]) begin
+      tb_burst_t b = env.mem.log[found[i]];
+      if (i >= 24) break;
+      tb_log::info($sformatf(
+                   "  burst %0d at +0x%0h, %0d beats, address at cycle %0d, response %0d at cycle %0d%s",
+                   found[i],
+                   b.addr - cap_base,
+                   b.beats,
+                   b.aw_cycle,
+                   b.resp,
+                   b.resp_cycle,
+                   b.abandoned ? ", abandoned" : (b.responded ? "" : ", no response")
+                   ));
+    end
   endfunction
 
   // Check that a skipped capture wrote nothing into its window
@@ -941,7 +960,7 @@ class test_drain extends tb_capture_test;
   endtask
 endclass
 
-// Captures skipped: range before the enable, previous capture active, range overwritten
+// Captures skipped: range before the enable, and previous capture active
 class test_capture_skip extends tb_capture_test;
   function new(tb_env env);
     super.new(env, "capture_skip");
@@ -1023,13 +1042,20 @@ class test_capture_skip extends tb_capture_test;
     expect_counter(ch, C_CAPTURE_COUNT, 1, "CAPTURES");
     expect_lossless(ch, "capture_skip");
     env.disable_channel(ch);
-    overflow_skip();
   endtask
+endclass
+
+// A capture whose PRE samples were all dropped on a full partition
+class test_capture_overflow extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture_overflow");
+    tb_log::watchdog = 1_000_000;
+  endfunction
 
   // Fire on the first frame after a run of dropped samples longer than PRE
-  task automatic overflow_skip();
+  task automatic body();
     int ch = 7;
-    tb_setup s = armed(ch, 8, 256, 8, 240, 400);
+    tb_setup s = armed(ch, 8, 256, 8, 256, 400);
     bit seen;
     bit skipped;
     bit [31:0] drops_before;
@@ -1037,9 +1063,13 @@ class test_capture_skip extends tb_capture_test;
     bit [31:0] value;
     int unsigned first_burst;
     int unsigned resumed_at;
-    s.fs_base  = 63;
+    s.fs_base = 63;
     s.fs_count = 1;
-    s.tr_base  = 7168;
+    s.tr_base = 7168;
+
+    // A ring that never fills, so that held records stall the pipeline
+    s.slot_count = 4096;
+    env.load_window(0, 0, 8, 1);
     set_mask(s.tr_base, 256, 6400);
     env.configure(ch, s);
     env.sb.active[ch] = 0;
@@ -1047,17 +1077,49 @@ class test_capture_skip extends tb_capture_test;
     first_burst = env.mem.bursts;
     clear_events(ch);
 
-    // Hold the addresses until the pipeline stalls and every sample is dropped
-    tb_log::info("capture_skip: ch7 overflows its 512 samples with the AXI addresses held");
+    // Hold the port until the pipeline stalls and every sample is dropped
+    tb_log::info("capture_overflow: ch7 overflows its 512 samples with the AXI port held");
     env.mem.hold_aw = 1;
+    env.mem.hold_w  = 1;
     env.dig.cfg[ch] = quiet(1);
-    env.stream(ch, 40000);
+    begin
+      bit [31:0] frames;
+      bit [31:0] frames_before;
+      int chunks = 0;
+      env.read_counter(ch, C_FRAMES, frames);
+      do begin
+        frames_before = frames;
+        env.stream(ch, 4000);
+        env.read_counter(ch, C_FRAMES, frames);
+        chunks++;
+      end while (frames != frames_before && chunks < 100);
+      tb_log::check(frames == frames_before, $sformatf(
+                    "capture_overflow: ch7 still queues frames after %0d samples with the port held",
+                    4000 * chunks
+                    ));
+    end
     env.read_counter(ch, C_SAMPLE_DROPS, drops_before);
     env.stream(ch, 1000);
     env.read_counter(ch, C_SAMPLE_DROPS, drops_after);
+    begin
+      bit [31:0] counts [5];
+      bit [ 7:0] offsets[5] = '{C_FRAMES, C_FRAME_DROPS, C_RECORDS, C_RECORD_DROPS, C_SAMPLE_DROPS};
+      foreach (offsets[i]) env.read_counter(ch, offsets[i], counts[i]);
+      tb_log::info($sformatf(
+                   "capture_overflow: ch7 at the pause FRAMES %0d FRAME_DROPS %0d RECORDS %0d RECORD_DROPS %0d SAMPLE_DROPS %0d, %0d bursts, AWVALID %0d",
+                   counts[0],
+                   counts[1],
+                   counts[2],
+                   counts[3],
+                   counts[4],
+                   env.mem.bursts,
+                   env.axi_vif.awvalid
+                   ));
+    end
     tb_log::check_eq(drops_after - drops_before, 1000,
-                     "capture_skip: ch7 samples dropped of the last 1000 before the pause");
+                     "capture_overflow: ch7 samples dropped of the last 1000 before the pause");
     env.mem.hold_aw = 0;
+    env.mem.hold_w  = 0;
     env.wait_cycles(20000);
     env.ch_read(ch, C_PROD_IDX, value);
     env.apb.wr(ch_addr(ch, C_CONS_IDX), value);
@@ -1070,11 +1132,11 @@ class test_capture_skip extends tb_capture_test;
     env.dig.cfg[ch] = quiet(1);
     env.stream(ch, 600);
     wait_event(ch, EV_TRIGGER, 20000, seen);
-    tb_log::check(seen, "capture_skip: ch7 did not fire on the first frame after the pause");
+    tb_log::check(seen, "capture_overflow: ch7 did not fire on the first frame after the pause");
     wait_event(ch, EV_CAP_SKIPPED, 20000, skipped);
     tb_log::check(skipped, $sformatf(
-                  "capture_skip: no CAP_SKIPPED for ch7, whose PRE range (samples %0d to %0d) was dropped",
-                  resumed_at - 240,
+                  "capture_overflow: no CAP_SKIPPED for ch7, whose PRE range (samples %0d to %0d) was dropped",
+                  resumed_at - 256,
                   resumed_at - 1
                   ));
     expect_counter(ch, C_TRIGGERS, 1, "TRIGGERS");
@@ -1082,7 +1144,7 @@ class test_capture_skip extends tb_capture_test;
     expect_counter(ch, C_CAPTURE_COUNT, 0, "CAPTURES");
     env.wait_cycles(2000);
     if (!skipped) locate_payload(ch, s.cap_base);
-    check_window_empty(s.cap_base, s.cap_size, first_burst, "capture_skip ch7");
+    check_window_empty(s.cap_base, s.cap_size, first_burst, "capture_overflow");
     env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
     hth_m_disable(ch);
     env.wait_cycles(5000);
@@ -1091,23 +1153,44 @@ class test_capture_skip extends tb_capture_test;
 
   // Tell which samples a capture holds that should have been skipped
   function void locate_payload(int ch, bit [31:0] cap_base);
-    bit [31:0] first = {
-      env.mem.read_byte(cap_base + 67),
-      env.mem.read_byte(cap_base + 66),
-      env.mem.read_byte(cap_base + 65),
-      env.mem.read_byte(cap_base + 64)
+    bit [31:0] head[8];
+    int length = {
+      env.mem.read_byte(cap_base + 23),
+      env.mem.read_byte(cap_base + 22),
+      env.mem.read_byte(cap_base + 21),
+      env.mem.read_byte(cap_base + 20)
     };
-    foreach (env.dig.data[ch][i]) begin
-      if (env.dig.data[ch][i] == first) begin
+    foreach (head[k])
+    head[k] = {
+      env.mem.read_byte(cap_base + 67 + 4 * k),
+      env.mem.read_byte(cap_base + 66 + 4 * k),
+      env.mem.read_byte(cap_base + 65 + 4 * k),
+      env.mem.read_byte(cap_base + 64 + 4 * k)
+    };
+    for (int i = 0; i + 8 <= env.dig.data[ch].size(); i++) begin
+      bit same = 1;
+      foreach (head[k]) if (env.dig.data[ch][i+k] != head[k]) same = 0;
+      if (same) begin
         tb_log::info($sformatf(
-                     "capture_skip: ch7 capture starts with sample %0d of %0d sent",
+                     "capture_overflow: ch7 capture of %0d bytes, flags 0x%02h, starts with samples %0d to %0d of %0d sent",
+                     length,
+                     env.mem.read_byte(
+                         cap_base + 18
+                     ),
                      i,
+                     i + 7,
                      env.dig.data[ch].size()
                      ));
         return;
       end
     end
-    tb_log::info($sformatf("capture_skip: ch7 capture starts with 0x%08h, not a sample sent", first
+    tb_log::info($sformatf(
+                 "capture_overflow: ch7 capture of %0d bytes, flags 0x%02h, starts with 0x%08h, no run of 8 samples sent matches",
+                 length,
+                 env.mem.read_byte(
+                     cap_base + 18
+                 ),
+                 head[0]
                  ));
   endfunction
 endclass
@@ -1244,9 +1327,21 @@ class test_capture_axi_error extends tb_capture_test;
                    resp == 2'b10 ? "SLVERR" : "DECERR",
                    target
                    ));
-      stream_with_tone(ch, 2, 512 * 4, 700, 512);
+      stream_with_tone(ch, 2, 512 * 6, 700, 512);
+      wait_irq(ch, EV_TRIGGER, 100000, seen, at);
+      tb_log::check(seen, $sformatf("capture_axi_error: no firing in round %0d", round));
       wait_capture(ch, s.cap_base, s.cap_size, 100000, seen, at);
       f = firing(ch, 9, 256, 400, 1600);
+      if (!seen) begin
+        int unsigned found[$];
+        bit [31:0] status;
+        env.ch_status(ch, status);
+        env.mem.bursts_in(s.cap_base, s.cap_size, first_burst, found);
+        tb_log::info(
+            $sformatf(
+            "capture_axi_error: STATUS 0x%02h, %0d bursts into the window", status, found.size()));
+        show_bursts(found, s.cap_base);
+      end
       if (seen)
         check_capture(f, s.cap_base, s.cap_size, first_burst, 2000, 0, $sformatf(
                       "capture_axi_error round %0d", round));
