@@ -246,6 +246,8 @@ engine's widths. It runs these cases:
   and 1,
 - a commit refused by admission, and commits that change none of N, HOP,
   RAW, P and ARM, which are not checked,
+- the sums while a commit is pending, and a reservation write that fits the
+  committed set but not the pending one, which is refused,
 - draining, its refusals, its end after eight quiet cycles and a channel
   admitted only once another has drained,
 - a reset in the middle of a check, followed by an access that starts in the
