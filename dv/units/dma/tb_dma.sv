@@ -1,5 +1,7 @@
 // Result DMA testbench
 
+`include "dv/units/dma/tb_dma_caps.svh"
+
 module tb_dma;
   import hth_pkg::*;
 
@@ -85,6 +87,23 @@ module tb_dma;
       .o_evt       (evt)
   );
 
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned n_caps;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
   // Capture reader model and checker
   tb_dma_caps u_caps (
       .clk      (clk),
@@ -104,23 +123,6 @@ module tb_dma;
     for (int c = 0; c < NUM_CH; c++) begin
       scfg_dut[c].cap_base = cap_base[c];
       scfg_dut[c].cap_size = cap_size[c];
-    end
-  end
-
-  // Clock and watchdog
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  int unsigned cycle;
-  int unsigned errors;
-  int unsigned n_caps;
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("TEST FAILED watchdog at cycle %0d", cycle);
-      $finish;
     end
   end
 

@@ -55,10 +55,10 @@ module tb_dma_caps
   int unsigned                  avail_pct;
   int unsigned                  rr;
 
-  task automatic fail(input string msg);
+  function automatic void fail(input string msg);
     errors++;
     if (errors < 20) $display("ERROR cycle %0d: capture: %s", cycle, msg);
-  endtask
+  endfunction
 
   function automatic logic [AXI_DATA_W-1:0] beat_data(int unsigned id, int unsigned ch,
                                                       int unsigned k, bit hdr);
