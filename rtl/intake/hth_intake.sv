@@ -46,6 +46,7 @@ module hth_intake
   localparam int unsigned POST_W = 5;
   localparam int unsigned SIZE_W = FS_SADDR_W + 1;
   localparam int unsigned PRE_W = 15;
+  localparam int unsigned PIN_W = 18;
 
   typedef struct packed {
     logic [SCNT_W-1:0]              cnt;
@@ -154,19 +155,24 @@ module hth_intake
   logic [NUM_CH-1:0][SCNT_W-1:0] post_cnt;
   logic [NUM_CH-1:0][SCNT_W-1:0] wr_cnt;
 
+  // The open frames share one grid, so frame k starts k hops after the oldest one
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      logic [      1:0] oldest;
-      logic [PRE_W-1:0] pin_max;
-      oldest  = 2'(st_r[c].slot_next - SLOT_W'(st_r[c].n_open));
-      pin_max = '0;
+      logic        [      1:0] oldest;
+      logic signed [PIN_W-1:0] reach;
+      logic signed [PIN_W-1:0] cand;
+      logic        [      1:0] k;
+      oldest = 2'(st_r[c].slot_next - SLOT_W'(st_r[c].n_open));
+      reach  = -PIN_W'(st_r[c].pin[oldest]);
       for (int j = 0; j < MAX_OPEN; j++) begin
-        if ((3'(2'(j) - oldest) < st_r[c].n_open) && (st_r[c].pin[j] > pin_max)) begin
-          pin_max = st_r[c].pin[j];
+        k    = 2'(2'(j) - oldest);
+        cand = PIN_W'(k) * PIN_W'(st_r[c].grid_hop) - PIN_W'(st_r[c].pin[j]);
+        if ((3'(k) < st_r[c].n_open) && (cand < reach)) begin
+          reach = cand;
         end
       end
       open_valid[c] = en_r[c] && (st_r[c].n_open != '0);
-      open_cnt[c]   = pin_floor(st_r[c].open_start, pin_max);
+      open_cnt[c]   = pin_floor(st_r[c].open_start, PRE_W'(-reach));
       post_valid[c] = en_r[c] && st_r[c].post_valid;
       post_cnt[c]   = pin_floor(st_r[c].post_start, st_r[c].post_pin);
       wr_cnt[c]     = st_r[c].cnt;

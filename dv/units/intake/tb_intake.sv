@@ -86,6 +86,7 @@ module tb_intake;
   // A closed frame held by the intake until its descriptor has left
   typedef struct {
     int unsigned     start_cnt;
+    int unsigned     raw_cnt;
     longint unsigned last_cycle;
   } post_t;
 
@@ -97,6 +98,8 @@ module tb_intake;
     logic [NUM_CH-1:0]             en;
     logic [NUM_CH-1:0]             hold_valid;
     logic [NUM_CH-1:0][SCNT_W-1:0] hold_cnt;
+    logic [NUM_CH-1:0]             cap_valid;
+    logic [NUM_CH-1:0][SCNT_W-1:0] cap_cnt;
     rd_prog_t [NUM_ENG-1:0]        rd_prog;
   } record_t;
 
@@ -129,6 +132,10 @@ module tb_intake;
   int unsigned                  restarts_seen = 0;
   int unsigned                  disc_seen = 0;
   int unsigned                  post_drops = 0;
+  int unsigned                  cap_drops = 0;
+  int unsigned                  pin_drops = 0;
+  int unsigned                  flush_checks = 0;
+  int unsigned                  busy_max = 0;
 
   // Pace one channel: never two samples in a row, and none for 15 cycles
   // after a frame closes. The design's hold timer stops in every cycle in
@@ -159,6 +166,18 @@ module tb_intake;
         || (a.trace_mode != b.trace_mode);
   endfunction
 
+  // First sample an open or just-closed frame holds: PRE earlier for an armed frame,
+  // as far as the partition leaves room beside the frame
+  function automatic int unsigned pinned_start(input int unsigned c, input frame_desc_t d);
+    int unsigned pin;
+    pin = 0;
+    if (d.cfg.arm && part_size(c) > frame_n(d.cfg)) begin
+      pin = d.cfg.pre;
+      if (pin > part_size(c) - frame_n(d.cfg)) pin = part_size(c) - frame_n(d.cfg);
+    end
+    return (d.start_cnt < pin) ? 0 : d.start_cnt - pin;
+  endfunction
+
   task automatic model_reset(input int unsigned c);
     m_cnt[c] = 0;
     m_woff[c] = 0;
@@ -178,6 +197,8 @@ module tb_intake;
     int unsigned size;
     logic drop;
     logic post_drop;
+    logic pin_drop;
+    logic raw_drop;
     logic had_open;
     c = r.ch;
     acked = 1'b0;
@@ -185,8 +206,19 @@ module tb_intake;
 
     // Overflow against every holder
     drop = 1'b0;
-    if (m_open[c].size() > 0 && m_cnt[c] - m_open[c][0].d.start_cnt >= size) drop = 1'b1;
+    pin_drop = 1'b0;
+    foreach (m_open[c][k]) begin
+      if (m_cnt[c] - pinned_start(c, m_open[c][k].d) >= size) begin
+        drop = 1'b1;
+        if (m_cnt[c] - m_open[c][k].d.start_cnt < size) pin_drop = 1'b1;
+      end
+    end
     if (r.hold_valid[c] && m_cnt[c] - r.hold_cnt[c] >= size) drop = 1'b1;
+    raw_drop = drop && !pin_drop;
+    if (r.cap_valid[c] && m_cnt[c] - r.cap_cnt[c] >= size) begin
+      drop = 1'b1;
+      cap_drops++;
+    end
     for (int e = 0; e < NUM_ENG; e++) begin
       if (r.rd_prog[e].active && r.rd_prog[e].ch == CH_W'(c) && m_cnt[c] - r.rd_prog[e].pos_cnt >= size)
         drop = 1'b1;
@@ -196,8 +228,12 @@ module tb_intake;
     while (m_post[c].size() > 0 && m_post[c][0].last_cycle < cycle) void'(m_post[c].pop_front());
     post_drop = 1'b0;
     foreach (m_post[c][k]) begin
-      if (m_cnt[c] - m_post[c][k].start_cnt >= size) post_drop = 1'b1;
+      if (m_cnt[c] - m_post[c][k].start_cnt >= size) begin
+        post_drop = 1'b1;
+        if (m_cnt[c] - m_post[c][k].raw_cnt < size) pin_drop = 1'b1;
+      end
     end
+    if (pin_drop && !raw_drop) pin_drops++;
     if (post_drop && !drop) post_drops++;
     drop = drop || post_drop;
     if (drop) begin
@@ -221,7 +257,8 @@ module tb_intake;
       f = m_open[c].pop_front();
       f.close_cycle = cycle;
       m_closed[c].push_back(f);
-      m_post[c].push_back('{start_cnt: f.d.start_cnt, last_cycle: cycle + POST_HELD + HOLD_LAG});
+      m_post[c].push_back('{start_cnt: pinned_start(c, f.d), raw_cnt: f.d.start_cnt,
+                          last_cycle: cycle + POST_HELD + HOLD_LAG});
       if (c == pace_ch) pace_pause = POST_HELD - 1;
     end
     for (int k = 0; k < m_open[c].size(); k++) begin
@@ -287,6 +324,11 @@ module tb_intake;
   logic [NUM_CH-1:0] hold_valid_prev = '0;
   logic [NUM_CH-1:0][SCNT_W-1:0] hold_cnt_prev = '0;
   rd_prog_t [NUM_ENG-1:0] rd_prog_prev = '0;
+  logic [NUM_CH-1:0] cap_valid_prev = '0;
+  logic [NUM_CH-1:0][SCNT_W-1:0] cap_cnt_prev = '0;
+  logic [NUM_CH-1:0] busy_prev = '0;
+  logic [NUM_CH-1:0] quiet = '0;
+  longint unsigned busy_since[NUM_CH];
   logic [NUM_CH-1:0] en_prev;
   logic [NUM_CH-1:0] fall_seen;
   int unsigned traffic_on = 0;
@@ -404,6 +446,16 @@ module tb_intake;
     end else begin
       if (s_tready !== 1'b1) fail("tready low out of reset");
 
+      // Stored counts, and busy until every report and partial word of a disable is out
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (wr_cnt[c] !== SCNT_W'(m_cnt[c]))
+          fail($sformatf("channel %0d: stored count %0d want %0d", c, wr_cnt[c], m_cnt[c]));
+        if (quiet[c] && (evt[c].frame_drop != '0 || evt[c].sample_drop))
+          fail($sformatf("channel %0d: drop reported after busy fell", c));
+        if ((rec_prev.en[c] || en_prev[c]) && !busy[c])
+          fail($sformatf("channel %0d: not busy while enabled", c));
+      end
+
       // Registered events of the previous cycle
       for (int c = 0; c < NUM_CH; c++) begin
         got_discard[c] += evt[c].discard;
@@ -434,6 +486,25 @@ module tb_intake;
         end
       end
       if (frm_valid) check_desc(frm_desc);
+
+      // A disabled channel's last samples are in the store once busy falls
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (busy_prev[c] && !busy[c]) begin
+          for (int k = m_cnt[c] - m_cnt[c] % 4; k < int'(m_cnt[c]); k++) begin
+            int unsigned abs;
+            abs = static_cfg[c].fs_base * FS_GRAN_SAMPLES +
+                (m_woff[c] + part_size(c) - (m_cnt[c] - k)) % part_size(c);
+            if (fs_image[abs] !== m_hist[c][k])
+              fail($sformatf("channel %0d: sample %0d not in the store when busy fell", c, k));
+            flush_checks++;
+          end
+          if (cycle - busy_since[c] > busy_max) busy_max = cycle - busy_since[c];
+          quiet[c] = 1'b1;
+        end
+        if (enable[c]) quiet[c] = 1'b0;
+        if (enable[c] || !busy_prev[c]) busy_since[c] = cycle;
+        busy_prev[c] = busy[c];
+      end
 
       // Model the sample taken in the previous cycle
       r = rec_prev;
@@ -491,6 +562,10 @@ module tb_intake;
     rec_prev.en = enable;
     rec_prev.hold_valid = hold_valid_prev;
     rec_prev.hold_cnt = hold_cnt_prev;
+    rec_prev.cap_valid = cap_valid_prev;
+    rec_prev.cap_cnt = cap_cnt_prev;
+    cap_valid_prev = cap_hold_valid;
+    cap_cnt_prev = cap_hold_cnt;
     rec_prev.rd_prog = rd_prog_prev;
     hold_valid_prev = hold_valid;
     hold_cnt_prev = hold_cnt;
@@ -509,6 +584,11 @@ module tb_intake;
     cfg.det_mode = det_mode_e'($urandom_range(0, 2));
     cfg.trace_mode = trace_mode_e'($urandom_range(0, 4));
     cfg.avg_shift = AVG_W'($urandom_range(0, 8));
+    if (armed_cfgs) begin
+      cfg.arm  = $urandom_range(0, 2) != 0;
+      cfg.pre  = 15'(($urandom_range(0, 3) == 0) ? $urandom() : $urandom_range(0, 1500));
+      cfg.post = 16'($urandom());
+    end
     return cfg;
   endfunction
 
@@ -614,6 +694,20 @@ module tb_intake;
   endtask
 
   logic full_rate;
+  bit   armed_cfgs = 1'b0;
+
+  // Capture reader hold a little behind the writer
+  task automatic cap_squeeze(input int unsigned c, input int unsigned slack,
+                             input int unsigned cycles);
+    @(negedge clk);
+    cap_hold_valid[c] = 1'b1;
+    cap_hold_cnt[c]   = SCNT_W'(m_cnt[c] + slack - part_size(c));
+    repeat (cycles) begin
+      @(negedge clk);
+      if ($urandom_range(0, 63) == 0) cap_hold_cnt[c] = cap_hold_cnt[c] + 4;
+    end
+    cap_hold_valid[c] = 1'b0;
+  endtask
   int unsigned grans[NUM_CH] = '{9, 9, 9, 9, 5, 5, 2, 2};
   int unsigned log2n_start[NUM_CH] = '{12, 11, 10, 9, 8, 7, 6, 6};
 
@@ -726,15 +820,61 @@ module tb_intake;
 
     // Drops from the scheduler's hold and from engine progress
     $display("tb_intake: overflow drops");
-    repeat (40) begin
+    repeat (60) begin
       int unsigned c;
+      int unsigned kind;
       c = $urandom_range(0, NUM_CH - 1);
-      if ($urandom_range(0, 1) == 0) squeeze(c, $urandom_range(0, 40), $urandom_range(50, 600));
+      kind = $urandom_range(0, 2);
+      if (kind == 2) cap_squeeze(c, $urandom_range(0, 40), $urandom_range(50, 600));
+      else if (kind == 0) squeeze(c, $urandom_range(0, 40), $urandom_range(50, 600));
       else engine_hold($urandom_range(0, 1), c, $urandom_range(0, 40), $urandom_range(50, 600));
       run($urandom_range(100, 2000));
     end
     run(9000);
     check_totals("drops");
+
+    // Armed channels pin PRE samples before each frame, with commits of PRE and ARM
+    $display("tb_intake: armed channels");
+    armed_cfgs = 1'b1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      disable_channel(c);
+    end
+    settle_disabled();
+    for (int c = 0; c < NUM_CH; c++) begin
+      int unsigned l;
+      l = $urandom_range(6, max_log2n(c));
+      enable_channel(c, make_cfg(l, random_hop(l)));
+    end
+    repeat (40) begin
+      int unsigned c;
+      shadow_cfg_t cfg;
+      c = $urandom_range(0, NUM_CH - 1);
+      cfg = committed[c];
+      cfg.arm = $urandom_range(0, 2) != 0;
+      cfg.pre = 15'(($urandom_range(0, 3) == 0) ? $urandom() : $urandom_range(0, 1500));
+      if ($urandom_range(0, 1) == 0) cfg.hop = HOP_W'(random_hop(cfg.log2n));
+      request_commit(c, cfg);
+      run($urandom_range(100, 2000));
+      if ($urandom_range(0, 2) == 0) squeeze(c, $urandom_range(0, 40), $urandom_range(50, 300));
+    end
+    run(9000);
+    check_totals("armed");
+    begin
+      shadow_cfg_t cfg;
+      $display("tb_intake: armed channel with PRE above the partition's room");
+      cfg = make_cfg(8, 256);
+      cfg.arm = 1'b1;
+      cfg.pre = 15'h7fff;
+      disable_channel(6);
+      settle_disabled();
+      enable_channel(6, cfg);
+      weight[6] = 60;
+      run(6000);
+      weight[6] = 1 + (12 - log2n_start[6]) * 2;
+      run(2000);
+      check_totals("armed, PRE clamped");
+    end
+    armed_cfgs = 1'b0;
 
     // Disable and enable while samples flow
     $display("tb_intake: disable and enable");
@@ -858,8 +998,14 @@ module tb_intake;
       $display("RESULT intake_frames %0d frames (target none)", seen);
       $display("RESULT intake_sample_drops %0d samples (target none)", drops);
       $display("RESULT intake_frame_drops %0d frames (target none)", fdrops);
+      $display("tb_intake: drops by a capture hold %0d, by an armed pin alone %0d", cap_drops,
+               pin_drops);
+      $display("tb_intake: %0d last samples checked in the store after a disable", flush_checks);
+      $display("RESULT intake_busy_after_disable %0d cycles (target none)", busy_max);
       if (seen < 1000 || commits_seen < 20 || grid_commits < 5 || drops == 0 || disc_seen == 0)
         fail("stimulus did not reach every case");
+      if (cap_drops == 0 || pin_drops == 0 || flush_checks == 0)
+        fail("capture hold, armed pin or partial word of a disable not exercised");
     end
     if (errors == 0) $display("TEST PASSED tb_intake");
     else $display("TEST FAILED tb_intake: %0d errors", errors);
