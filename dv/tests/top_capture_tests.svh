@@ -1143,7 +1143,7 @@ class test_capture_overflow extends tb_capture_test;
     expect_counter(ch, C_CAPTURE_SKIPS, 1, "CAP_SKIPS");
     expect_counter(ch, C_CAPTURE_COUNT, 0, "CAPTURES");
     env.wait_cycles(2000);
-    if (!skipped) locate_payload(ch, s.cap_base);
+    if (!skipped) locate_payload(ch, s.cap_base, resumed_at, s.pre);
     check_window_empty(s.cap_base, s.cap_size, first_burst, "capture_overflow");
     env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
     hth_m_disable(ch);
@@ -1152,46 +1152,55 @@ class test_capture_overflow extends tb_capture_test;
   endtask
 
   // Tell which samples a capture holds that should have been skipped
-  function void locate_payload(int ch, bit [31:0] cap_base);
-    bit [31:0] head[8];
-    int length = {
+  function void locate_payload(int ch, bit [31:0] cap_base, int unsigned resumed_at, int pre);
+    int unsigned length = {
       env.mem.read_byte(cap_base + 23),
       env.mem.read_byte(cap_base + 22),
       env.mem.read_byte(cap_base + 21),
       env.mem.read_byte(cap_base + 20)
     };
-    foreach (head[k])
-    head[k] = {
-      env.mem.read_byte(cap_base + 67 + 4 * k),
-      env.mem.read_byte(cap_base + 66 + 4 * k),
-      env.mem.read_byte(cap_base + 65 + 4 * k),
-      env.mem.read_byte(cap_base + 64 + 4 * k)
-    };
-    for (int i = 0; i + 8 <= env.dig.data[ch].size(); i++) begin
+    bit [31:0] payload[$];
+    int unsigned start = 0;
+    int unsigned runs = 0;
+    for (int unsigned k = 0; k < length / 4 && k < 65536; k++)
+    payload.push_back({
+                      env.mem.read_byte(cap_base + 67 + 4 * k),
+                      env.mem.read_byte(cap_base + 66 + 4 * k),
+                      env.mem.read_byte(cap_base + 65 + 4 * k),
+                      env.mem.read_byte(cap_base + 64 + 4 * k)
+                      });
+
+    // Find where the PRE part and the rest come from in the samples sent
+    for (int unsigned i = 0; i + pre <= resumed_at; i++) begin
       bit same = 1;
-      foreach (head[k]) if (env.dig.data[ch][i+k] != head[k]) same = 0;
+      for (int k = 0; k < pre && k < payload.size() && same; k++)
+      if (env.dig.data[ch][i+k] != payload[k]) same = 0;
       if (same) begin
-        tb_log::info($sformatf(
-                     "capture_overflow: ch7 capture of %0d bytes, flags 0x%02h, starts with samples %0d to %0d of %0d sent",
-                     length,
-                     env.mem.read_byte(
-                         cap_base + 18
-                     ),
-                     i,
-                     i + 7,
-                     env.dig.data[ch].size()
-                     ));
-        return;
+        start = i;
+        runs++;
       end
     end
     tb_log::info($sformatf(
-                 "capture_overflow: ch7 capture of %0d bytes, flags 0x%02h, starts with 0x%08h, no run of 8 samples sent matches",
+                 "capture_overflow: ch7 capture of %0d bytes, flags 0x%02h, PRE part equal to samples %0d to %0d (%0d matches)",
                  length,
                  env.mem.read_byte(
                      cap_base + 18
                  ),
-                 head[0]
+                 start,
+                 start + pre - 1,
+                 runs
                  ));
+    if (payload.size() > pre) begin
+      int unsigned same = 0;
+      for (int k = pre; k < payload.size(); k++)
+      if (env.dig.data[ch][resumed_at+k-pre] == payload[k]) same++;
+      tb_log::info($sformatf(
+                   "capture_overflow: %0d of the %0d later payload samples equal the samples from %0d on",
+                   same,
+                   payload.size() - pre,
+                   resumed_at
+                   ));
+    end
   endfunction
 endclass
 
