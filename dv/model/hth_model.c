@@ -91,6 +91,8 @@ typedef struct {
 
   /* admission: the set in force once accepted commits land, and queued decisions */
   uint32_t adm_set[SHADOW_REGS];
+  uint32_t adm_prior[SHADOW_REGS];
+  int prior_valid;
   int verdicts[ADM_VERDICTS];
   int verdict_count;
   int refusal;
@@ -530,6 +532,7 @@ typedef struct {
 } adm_result_t;
 
 static adm_result_t adm_last;
+static int adm_request_rules;
 static adm_chan_t mix_chan[CHANNELS];
 static adm_result_t mix_last;
 
@@ -636,6 +639,28 @@ static int adm_state_eval(void) {
   return adm_eval(mix, &adm_last);
 }
 
+/* The state with each channel's last accepted running commit not yet taken */
+static void prior_eval(adm_result_t *r) {
+  adm_chan_t mix[CHANNELS];
+  int ch;
+  gather(mix);
+  for (ch = 0; ch < CHANNELS; ch++)
+    if (chan[ch].prior_valid) load_set(&mix[ch], chan[ch].adm_prior);
+  adm_eval(mix, r);
+}
+
+int hth_m_adm_used_prior(void) {
+  adm_result_t r;
+  prior_eval(&r);
+  return (int)r.used;
+}
+
+int hth_m_adm_beats_prior(void) {
+  adm_result_t r;
+  prior_eval(&r);
+  return (int)r.beats;
+}
+
 /* Reservation write: checked on an enabled channel, stored as it is otherwise */
 int hth_m_resv_write(int ch, int offset, int value) {
   chan_t *c = chan_at(ch);
@@ -649,7 +674,8 @@ int hth_m_resv_write(int ch, int offset, int value) {
     gather(mix);
     if (offset == R_RESERVE) mix[ch].reserve = (uint32_t)value & static_mask[i];
     if (offset == R_PERIOD) mix[ch].period = (uint32_t)value & static_mask[i];
-    if (!adm_eval(mix, &result)) {
+    adm_request_rules = adm_eval(mix, &result) ? 0 : result.reasons;
+    if (adm_request_rules != 0) {
       c->refusal = REFUSED_ADM;
       return 0;
     }
@@ -688,14 +714,37 @@ int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg
     load_set(&mix[ch], set);
     if (now.log2n != mix[ch].log2n || now.hop != mix[ch].hop || now.raw != mix[ch].raw ||
         now.log2p != mix[ch].log2p || now.arm != mix[ch].arm) {
-      if (!adm_eval(mix, &result)) verdict = REFUSED_ADM;
+      adm_request_rules = adm_eval(mix, &result) ? 0 : result.reasons;
+      if (adm_request_rules != 0) verdict = REFUSED_ADM;
     }
-    if (verdict == 0) memcpy(c->adm_set, set, sizeof(c->adm_set));
+    if (verdict == 0) {
+      memcpy(c->adm_prior, c->adm_set, sizeof(c->adm_prior));
+      c->prior_valid = 1;
+      memcpy(c->adm_set, set, sizeof(c->adm_set));
+    }
   }
 
   if (c->enabled && c->verdict_count < ADM_VERDICTS) c->verdicts[c->verdict_count++] = verdict;
   c->refusal = verdict;
   return verdict;
+}
+
+int hth_m_request_rules(void) { return adm_request_rules; }
+
+/* Follow the block after it decided a request differently, so later checks stay meaningful */
+void hth_m_follow_enable(int ch, int enabled) {
+  chan_t *c = chan_at(ch);
+  if (!c) return;
+  if (enabled && !c->enabled) {
+    memcpy(c->adm_set, c->committed, sizeof(c->adm_set));
+    c->enabled = 1;
+    c->draining = 0;
+    c->restart_pending = 1;
+    c->verdict_count = 0;
+  } else if (!enabled && c->enabled) {
+    c->enabled = 0;
+    c->draining = 0;
+  }
 }
 
 int hth_m_refusal(int ch) {
@@ -860,7 +909,8 @@ int hth_m_enable(int ch) {
     gather(mix);
     load_set(&mix[ch], c->committed);
     mix[ch].counted = 1;
-    if (!adm_eval(mix, &result)) {
+    adm_request_rules = adm_eval(mix, &result) ? 0 : result.reasons;
+    if (adm_request_rules != 0) {
       c->refusal = REFUSED_ADM;
       return 0;
     }
@@ -874,6 +924,7 @@ int hth_m_enable(int ch) {
   c->carried_flags = 0;
   c->cons_idx = 0;
   c->verdict_count = 0;
+  c->prior_valid = 0;
   c->refusal = 0;
   return 1;
 }

@@ -89,11 +89,22 @@ int hth_m_resv_write(int ch, int offset, int value);
  */
 int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg, int pre, int post);
 
+int hth_m_request_rules(void); /* rules broken by the last refused admission request, 0 when admitted */
+
+/*
+ * Make the model follow the block's decision on an enable (1 enabled, 0
+ * not enabled) when the two differ, so that later requests are compared
+ * on the state the block is in.
+ */
+void hth_m_follow_enable(int ch, int enabled);
+
 int hth_m_refusal(int ch);   /* cause of the channel's last refused request: 0, 1 CFG_ERR, 2 ADM_REFUSED */
 int hth_m_adm_admitted(void); /* 1 when the current state passes admission */
 int hth_m_adm_used(void);     /* ADM_USED, engine cycles reserved per window */
 int hth_m_adm_beats(void);    /* ADM_BEATS, output beats reserved per window */
-int hth_m_adm_reasons(void);  /* rules the current state breaks, bit mask, see hth_model.c */
+int hth_m_adm_reasons(void);  /* rules the current state breaks: bit 0 A, 1 Q, 2 RESERVE * PERIOD, 3 L, 4 B, 5 partition */
+int hth_m_adm_used_prior(void);  /* ADM_USED with each channel's last accepted running commit not yet taken */
+int hth_m_adm_beats_prior(void); /* ADM_BEATS the same way */
 int hth_m_adm_cost(int ch);   /* charged cost c of a counted channel */
 int hth_m_adm_bound(int ch);  /* service bound B of a reserved channel */
 int hth_m_adm_latency(int ch); /* latency bound L of a reserved channel */

@@ -35,6 +35,58 @@ import "DPI-C" function void hth_m_drained(int ch);
 import "DPI-C" function void hth_m_restart(int ch);
 import "DPI-C" function int hth_m_status(int ch);
 
+import "DPI-C" function int hth_m_resv_write(
+  int ch,
+  int offset,
+  int value
+);
+import "DPI-C" function int hth_m_commit_request(
+  int ch,
+  int fft_cfg,
+  int hop,
+  int det_cfg,
+  int trig_cfg,
+  int pre,
+  int post
+);
+import "DPI-C" function int hth_m_refusal(int ch);
+import "DPI-C" function int hth_m_request_rules();
+import "DPI-C" function void hth_m_follow_enable(
+  int ch,
+  int enabled
+);
+import "DPI-C" function int hth_m_adm_admitted();
+import "DPI-C" function int hth_m_adm_used();
+import "DPI-C" function int hth_m_adm_beats();
+import "DPI-C" function int hth_m_adm_used_prior();
+import "DPI-C" function int hth_m_adm_beats_prior();
+import "DPI-C" function int hth_m_adm_reasons();
+import "DPI-C" function int hth_m_adm_cost(int ch);
+import "DPI-C" function int hth_m_adm_bound(int ch);
+import "DPI-C" function int hth_m_adm_latency(int ch);
+import "DPI-C" function void hth_m_mix_clear();
+import "DPI-C" function void hth_m_mix_set(
+  int ch,
+  int log2n,
+  int raw,
+  int log2p,
+  int hop,
+  int arm,
+  int pre,
+  int granules,
+  int reserve,
+  int period
+);
+import "DPI-C" function void hth_m_mix_drop(int ch);
+import "DPI-C" function int hth_m_mix_eval();
+import "DPI-C" function int hth_m_mix_reasons();
+import "DPI-C" function int hth_m_mix_first();
+import "DPI-C" function int hth_m_mix_used();
+import "DPI-C" function int hth_m_mix_beats();
+import "DPI-C" function int hth_m_mix_cost(int ch);
+import "DPI-C" function int hth_m_mix_bound(int ch);
+import "DPI-C" function int hth_m_mix_latency(int ch);
+
 import "DPI-C" function void hth_m_frame_sample(
   int ch,
   int n,
