@@ -6,6 +6,17 @@ class tb_apb;
   int unsigned max_wait = 32;
   int unsigned accesses = 0;
 
+  int unsigned checked_wait = ADM_CHECK_CYCLES;
+  int unsigned longest_checked = 0;
+
+  // Writes that may run the admission check get the longer limit
+  static function bit checked_write(bit write, bit [15:0] addr, bit [31:0] wdata);
+    bit [7:0] offset = addr[7:0];
+    if (!write || addr < 16'h1000 || addr >= 16'h1800) return 0;
+    if (offset == C_CTRL) return wdata[CTRL_ENABLE] || wdata[CTRL_COMMIT];
+    return offset == C_RESERVE || offset == C_PERIOD || offset == C_QUANTUM;
+  endfunction
+
   function new(virtual tb_apb_if vif);
     this.vif = vif;
     lock = new(1);
@@ -26,6 +37,7 @@ class tb_apb;
                       input bit [3:0] strb, output bit [31:0] rdata, output bit err,
                       output bit done);
     int unsigned waited = 0;
+    int unsigned limit = checked_write(write, addr, wdata) ? checked_wait : max_wait;
     lock.get();
     rdata = '0;
     err   = 0;
@@ -45,15 +57,16 @@ class tb_apb;
       waited++;
       if (!vif.cb.rst_n) break;
       if (vif.cb.pready) begin
+        if (limit == checked_wait && waited > longest_checked) longest_checked = waited;
         done  = 1;
         rdata = vif.cb.prdata;
         err   = vif.cb.pslverr;
         break;
       end
-      if (waited > max_wait) begin
+      if (waited > limit) begin
         tb_log::error(
             $sformatf(
-            "apb: %s 0x%04h took more than %0d cycles", write ? "write" : "read", addr, max_wait));
+            "apb: %s 0x%04h took more than %0d cycles", write ? "write" : "read", addr, limit));
         waited = 0;
       end
     end

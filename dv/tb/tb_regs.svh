@@ -7,11 +7,14 @@ localparam bit [15:0] R_CH_STATE = 16'h0008;
 localparam bit [15:0] R_IRQ_STATUS = 16'h000C;
 localparam bit [15:0] R_ADM_USED = 16'h0010;
 localparam bit [15:0] R_ADM_LIMIT = 16'h0014;
+localparam bit [15:0] R_ADM_BEATS = 16'h0018;
 localparam bit [15:0] R_COST = 16'h0020;
 
 localparam bit [31:0] ID_VALUE = 32'h4852_5441;
 localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
 localparam bit [31:0] ADM_LIMIT_VALUE = 32'd117964;
+localparam bit [31:0] ADM_BEAT_LIMIT = 32'd58982;
+localparam int ADM_CHECK_CYCLES = 160;
 
 // Channel registers
 localparam bit [7:0] C_CTRL = 8'h00;
@@ -44,6 +47,8 @@ localparam bit [7:0] C_TRIGGERS = 8'hD8;
 localparam bit [7:0] C_FRAMES = 8'hDC;
 localparam bit [7:0] C_PROD_IDX = 8'hE0;
 localparam bit [7:0] C_CONS_IDX = 8'hE4;
+localparam bit [7:0] C_CAPTURES = 8'hE8;
+localparam bit [7:0] C_CAP_SKIPS = 8'hEC;
 
 // Control, status and event bits
 localparam int CTRL_ENABLE = 0;
