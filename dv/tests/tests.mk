@@ -194,3 +194,35 @@ top_commit_refused_C     := $(TOP_TB_C)
 top_commit_refused_SEED  := 34
 top_commit_refused_DUT   := hth_rtsa
 top_commit_refused_ARGS  := +test=commit_refused
+
+TESTS += top_resv_mixes
+top_resv_mixes_TOP   := tb_top
+top_resv_mixes_FILES := $(TOP_TB_FILES)
+top_resv_mixes_C     := $(TOP_TB_C)
+top_resv_mixes_SEED  := 41
+top_resv_mixes_DUT   := hth_rtsa
+top_resv_mixes_ARGS  := +test=resv_mixes
+
+TESTS += top_resv_isolation
+top_resv_isolation_TOP   := tb_top
+top_resv_isolation_FILES := $(TOP_TB_FILES)
+top_resv_isolation_C     := $(TOP_TB_C)
+top_resv_isolation_SEED  := 42
+top_resv_isolation_DUT   := hth_rtsa
+top_resv_isolation_ARGS  := +test=resv_isolation
+
+TESTS += top_adm_edges
+top_adm_edges_TOP   := tb_top
+top_adm_edges_FILES := $(TOP_TB_FILES)
+top_adm_edges_C     := $(TOP_TB_C)
+top_adm_edges_SEED  := 43
+top_adm_edges_DUT   := hth_rtsa
+top_adm_edges_ARGS  := +test=adm_edges
+
+TESTS += top_resv_64pt
+top_resv_64pt_TOP   := tb_top
+top_resv_64pt_FILES := $(TOP_TB_FILES)
+top_resv_64pt_C     := $(TOP_TB_C)
+top_resv_64pt_SEED  := 44
+top_resv_64pt_DUT   := hth_rtsa
+top_resv_64pt_ARGS  := +test=resv_64pt

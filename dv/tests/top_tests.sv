@@ -2648,6 +2648,7 @@ package tb_tests;
   endclass
 
   `include "dv/tests/top_capture_tests.svh"
+  `include "dv/tests/top_resv_tests.svh"
 
   task automatic run(string name, tb_env env);
     tb_test test;
@@ -2746,6 +2747,22 @@ package tb_tests;
       end
       "commit_refused": begin
         test_commit_refused t = new(env);
+        test = t;
+      end
+      "resv_mixes": begin
+        test_resv_mixes t = new(env);
+        test = t;
+      end
+      "resv_isolation": begin
+        test_resv_isolation t = new(env);
+        test = t;
+      end
+      "adm_edges": begin
+        test_adm_edges t = new(env);
+        test = t;
+      end
+      "resv_64pt": begin
+        test_resv_64pt t = new(env);
         test = t;
       end
       default: begin

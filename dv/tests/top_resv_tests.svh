@@ -1,0 +1,1074 @@
+// Reservation and admission tests
+
+// Admission requests checked against the model, and reserved channels run without loss
+class tb_resv_base extends tb_test;
+  tb_setup cfg[8];
+  bit [31:0] shadow[8][6];
+  int unsigned sample_period[8];
+  int unsigned reserve[8];
+  int unsigned period[8];
+  longint unsigned latency_max[8];
+  int unsigned latency_count[8];
+  longint unsigned first_taken[8];
+  bit live[8];
+  int unsigned requests = 0;
+  int unsigned refusals = 0;
+  int unsigned rng_state = 1;
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Draw from a generator of our own, so a seed gives the same mix in any simulator
+  function void seed(int unsigned value);
+    rng_state = value * 32'd2654435761 + 32'd1;
+  endfunction
+
+  function int unsigned next_rand();
+    rng_state = rng_state * 32'd1664525 + 32'd1013904223;
+    return rng_state >> 8;
+  endfunction
+
+  function int draw(int low, int high);
+    return low + int'(next_rand() % 32'(high - low + 1));
+  endfunction
+
+  static function longint ceil_div(longint num, longint den);
+    return num <= 0 ? 0 : (num + den - 1) / den;
+  endfunction
+
+  static function string reg_name(bit [7:0] offset);
+    case (offset)
+      C_RESERVE: return "RESERVE";
+      C_PERIOD:  return "PERIOD";
+      C_QUANTUM: return "QUANTUM";
+      default:   return $sformatf("register 0x%02h", offset);
+    endcase
+  endfunction
+
+  static function string cause_name(int cause);
+    case (cause)
+      0: return "accepted";
+      1: return "refused with CFG_ERR";
+      2: return "refused with ADM_REFUSED";
+      default: return "unknown";
+    endcase
+  endfunction
+
+  // Compare ADM_USED and ADM_BEATS with the model
+  task automatic read_adm(output int unsigned used, output int unsigned beats);
+    bit [31:0] value;
+    env.apb.rd(R_ADM_USED, value);
+    used = value;
+    env.apb.rd(R_ADM_BEATS, value);
+    beats = value;
+  endtask
+
+  // A commit just accepted may count from its frame start, so either state is allowed then
+  task automatic check_adm_regs(string what, bit allow_prior = 0);
+    bit [31:0] used;
+    bit [31:0] beats;
+    env.apb.rd(R_ADM_USED, used);
+    env.apb.rd(R_ADM_BEATS, beats);
+    if (allow_prior && used == 32'(hth_m_adm_used_prior()) && beats == 32'(hth_m_adm_beats_prior()))
+      return;
+    tb_log::check_eq(used, 32'(hth_m_adm_used()), $sformatf("%s: ADM_USED", what));
+    tb_log::check_eq(beats, 32'(hth_m_adm_beats()), $sformatf("%s: ADM_BEATS", what));
+  endtask
+
+  // Check PSLVERR, the cause event and the admission registers after one request
+  task automatic expect_outcome(int ch, bit err, int want, string what, bit allow_prior = 0);
+    bit [31:0] events;
+    requests++;
+    if (want == 2) refusals++;
+    tb_log::check(err == (want != 0), $sformatf(
+                  "%s: PSLVERR %0d, the model says %s", what, err, cause_name(want)));
+    env.ch_read(ch, C_EVENTS, events);
+    tb_log::check(
+        events[EV_ADM_REFUSED] == (want == 2), $sformatf(
+        "%s: ADM_REFUSED %0d, the model says %s", what, events[EV_ADM_REFUSED], cause_name(want)));
+    tb_log::check(events[EV_CFG_ERR] == (want == 1), $sformatf(
+                  "%s: CFG_ERR %0d, the model says %s", what, events[EV_CFG_ERR], cause_name(want)
+                  ));
+    if (events[EV_ADM_REFUSED] || events[EV_CFG_ERR])
+      env.apb.wr(ch_addr(ch, C_EVENTS), (32'd1 << EV_ADM_REFUSED) | (32'd1 << EV_CFG_ERR));
+    check_adm_regs(what, allow_prior);
+  endtask
+
+  // Reservation write, checked by admission on an enabled channel
+  task automatic resv_write(int ch, bit [7:0] offset, int unsigned value, output int want);
+    bit err;
+    bit [31:0] back;
+    string what = $sformatf("ch%0d %s write of %0d", ch, reg_name(offset), value);
+    want = hth_m_resv_write(ch, int'(offset), int'(value)) != 0 ? 0 : hth_m_refusal(ch);
+    env.apb.write(ch_addr(ch, offset), value, err);
+    expect_outcome(ch, err, want, what);
+    env.ch_read(ch, offset, back);
+    tb_log::check_eq(back, 32'(hth_m_reg_read(ch, int'(offset))), $sformatf("%s: read back", what));
+
+    // Follow the block after a different decision, so later checks compare like with like
+    if (err != (want != 0)) hth_m_reg_write(ch, int'(offset), int'(back));
+    if (offset == C_RESERVE) reserve[ch] = back;
+    if (offset == C_PERIOD) period[ch] = back;
+    tb_log::info($sformatf("%s: %s, ADM_USED %0d", what, cause_name(want), hth_m_adm_used()));
+  endtask
+
+  // Write every field of a disabled channel and commit its set
+  task automatic prepare(int ch, tb_setup s, int unsigned res, int unsigned per,
+                         int unsigned quantum = 0);
+    bit err;
+    int ok;
+    int want;
+    cfg[ch] = s;
+    env.setup[ch] = s;
+    env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
+    env.ch_write(ch, C_FS_PART, fs_part_word(s.fs_base, s.fs_count));
+    env.ch_write(ch, C_TR_PART, tr_part_word(s.tr_base, s.tr_size));
+    env.ch_write(ch, C_RING_BASE, s.ring_base);
+    env.ch_write(ch, C_RING_CFG, ring_cfg_word(s.slot_log2, s.slot_count));
+    env.ch_write(ch, C_CAP_BASE, s.cap_base);
+    env.ch_write(ch, C_CAP_SIZE, s.cap_size);
+    env.ch_write(ch, C_FFT_CFG, s.fft_cfg());
+    env.ch_write(ch, C_HOP, s.hop);
+    env.ch_write(ch, C_DET_CFG, s.det_cfg());
+    env.ch_write(ch, C_TRIG_CFG, 32'(s.arm));
+    env.ch_write(ch, C_PRE, s.pre);
+    env.ch_write(ch, C_POST, s.post);
+    shadow[ch] = '{s.fft_cfg(), s.hop, s.det_cfg(), 32'(s.arm), s.pre, s.post};
+    resv_write(ch, C_RESERVE, res, want);
+    resv_write(ch, C_PERIOD, per, want);
+    resv_write(ch, C_QUANTUM, quantum, want);
+    ok = hth_m_commit(ch);
+    env.apb.write(ch_addr(ch, C_CTRL), 32'h2, err);
+    expect_outcome(ch, err, ok != 0 ? 0 : 1, $sformatf("ch%0d commit of %s", ch, s.describe()));
+  endtask
+
+  // Enable a prepared channel; the model decides and the block must agree
+  task automatic enable(int ch, bit expect_ok, output bit ok);
+    bit err;
+    bit [31:0] status;
+    int want;
+    bit model_ok;
+    tb_setup s = cfg[ch];
+    string what = $sformatf(
+        "ch%0d enable of %s, RESERVE %0d PERIOD %0d", ch, s.describe(), reserve[ch], period[ch]
+    );
+    ok = hth_m_enable(ch) != 0;
+    model_ok = ok;
+    want = ok ? 0 : hth_m_refusal(ch);
+    if (ok) begin
+      env.mem.add_region(s.ring_base, longint'(s.slot_count) << s.slot_log2, ch, "ring");
+      if (s.cap_size != 0) env.mem.add_region(s.cap_base, s.cap_size, ch, "capture window");
+      first_taken[ch]   = env.dig.accepted(ch);
+      latency_max[ch]   = 0;
+      latency_count[ch] = 0;
+    end
+    env.apb.write(ch_addr(ch, C_CTRL), 32'h1, err);
+
+    // Follow the ring only once the block has the channel, its PROD_IDX is stale before
+    if (ok && !err) env.sb.start_channel(ch, s.ring_base, s.slot_log2, s.slot_count);
+    expect_outcome(ch, err, want, what);
+    env.ch_status(ch, status);
+    tb_log::check(status[ST_ENABLED] == ok, $sformatf(
+                  "%s: STATUS 0x%0h, the model says %s", what, status, cause_name(want)));
+
+    // Follow the block after a different decision, so later checks compare like with like
+    if (ok && !status[ST_ENABLED]) begin
+      hth_m_follow_enable(ch, 0);
+      env.sb.active[ch] = 0;
+      env.mem.remove_regions(ch);
+      ok = 0;
+      tb_log::info($sformatf("%s: the block refused it, the model follows", what));
+    end else if (!ok && status[ST_ENABLED]) begin
+      hth_m_follow_enable(ch, 1);
+      env.disable_channel(ch);
+      tb_log::info($sformatf("%s: the block enabled it, disabled again", what));
+    end
+    live[ch] = ok;
+    tb_log::check(model_ok == expect_ok, $sformatf(
+                  "%s: the model says %s, the test expects it %s",
+                  what,
+                  cause_name(
+                      want
+                  ),
+                  expect_ok ? "admitted" : "refused"
+                  ));
+    if (ok && reserve[ch] != 0)
+      tb_log::info($sformatf(
+                   "%s: admitted, c %0d, B %0d, L %0d against %0d",
+                   what,
+                   hth_m_adm_cost(
+                       ch
+                   ),
+                   hth_m_adm_bound(
+                       ch
+                   ),
+                   hth_m_adm_latency(
+                       ch
+                   ),
+                   2 * period[ch] + 4000
+                   ));
+    else
+      tb_log::info($sformatf("%s: %s, rules 0x%0h", what, cause_name(want), hth_m_request_rules()));
+  endtask
+
+  // Write shadow fields and commit at the current stream position
+  task automatic commit_checked(int ch, bit [7:0] offsets[$], bit [31:0] values[$], string what,
+                                output int want);
+    tb_cfg_event e = new();
+    bit err;
+    env.dig.wait_quiet(ch);
+    e.at = env.sb.track[ch].stream_len();
+
+    // Any earlier commit has met its frame start by now
+    check_adm_regs($sformatf("ch%0d before the commit (%s)", ch, what));
+    foreach (offsets[i]) begin
+      env.apb.write_check(ch_addr(ch, offsets[i]), values[i], 0, "shadow field");
+      shadow[ch][(offsets[i]-C_FFT_CFG)/4] = values[i];
+      e.offsets.push_back(offsets[i]);
+      e.values.push_back(values[i]);
+    end
+    want = hth_m_commit_request(
+        ch,
+        int'(shadow[ch][0]),
+        int'(shadow[ch][1]),
+        int'(shadow[ch][2]),
+        int'(shadow[ch][3]),
+        int'(shadow[ch][4]),
+        int'(shadow[ch][5])
+    );
+    env.apb.write(ch_addr(ch, C_CTRL), 32'h3, err);
+    expect_outcome(ch, err, want, $sformatf("ch%0d running commit (%s)", ch, what), want == 0);
+    e.commit = 1;
+    e.dut_refused = err;
+    env.sb.track[ch].events.push_back(e);
+  endtask
+
+  // Disable a channel, wait for its drain and check that admission no longer counts it
+  task automatic retire(int ch);
+    env.disable_channel(ch);
+    check_adm_regs($sformatf("ch%0d drained", ch));
+  endtask
+
+  task automatic poll_rings(int chans[$]);
+    foreach (chans[i]) env.sb.check_ring(chans[i]);
+  endtask
+
+  // Worst time from a frame's last sample to the PROD_IDX read that shows its record
+  function void measure_latency(int ch, int n_points, bit contiguous = 0);
+    tb_track t = env.sb.track[ch];
+    longint unsigned seen[int unsigned] = env.sb.seen_at[ch];
+    foreach (seen[seq]) begin
+      longint unsigned last;
+      if (!t.frame_start.exists(seq)) begin
+        tb_log::error($sformatf("ch%0d record %0d: no frame start known", ch, seq));
+        continue;
+      end
+      if (contiguous)
+        last = t.frame_start.exists(
+            seq + 1
+        ) ? t.frame_start[seq+1] - 1 : env.dig.taken_at[ch].size() - 1;
+      else last = t.frame_start[seq] + n_points - 1;
+      if (last < env.dig.taken_at[ch].size() && seen[seq] > env.dig.taken_at[ch][last]) begin
+        longint unsigned latency = seen[seq] - env.dig.taken_at[ch][last];
+        if (latency > latency_max[ch]) latency_max[ch] = latency;
+        latency_count[ch]++;
+      end else begin
+        tb_log::error($sformatf("ch%0d record %0d seen before its last sample", ch, seq));
+      end
+    end
+  endfunction
+
+  // Every frame queued, no drop of any kind, every record matched
+  task automatic expect_lossless(int ch, string what);
+    tb_track t = env.sb.track[ch];
+    t.advance();
+    expect_counter(ch, C_FRAMES, t.frames_run, "FRAMES");
+    expect_counter(ch, C_FRAME_DROPS, 0, "FRAME_DROPS");
+    expect_counter(ch, C_SAMPLE_DROPS, 0, "SAMPLE_DROPS");
+    expect_counter(ch, C_RECORD_DROPS, 0, "RECORD_DROPS");
+    tb_log::check_eq(env.sb.missing[ch], 0, $sformatf("%s: ch%0d records missing", what, ch));
+    tb_log::check_eq(env.sb.seq_gaps[ch], t.frames_run - t.records_expected, $sformatf(
+                     "%s: ch%0d sequence gaps", what, ch));
+    tb_log::check_eq(env.sb.matched[ch], t.records_expected, $sformatf(
+                     "%s: ch%0d records matched", what, ch));
+    tb_log::check_eq(env.sb.mismatched[ch], 0, $sformatf(
+                     "%s: ch%0d records that differ from the model", what, ch));
+    tb_log::check(t.frames_run > 0, $sformatf("%s: ch%0d ran no frame", what, ch));
+  endtask
+
+  // Stream a number of samples into each channel and poll the rings until every record is in
+  task automatic run_streams(int chans[$], int unsigned samples[8], longint unsigned limit,
+                             string what);
+    longint unsigned t0 = env.dig.cycle;
+    longint unsigned next_note = t0 + 200000;
+    bit pending;
+    env.sb.auto_poll = 0;
+    foreach (chans[i]) if (samples[chans[i]] != 0) env.dig.start(chans[i], samples[chans[i]]);
+    forever begin
+      bit streaming = 0;
+      poll_rings(chans);
+      env.wait_cycles(16);
+      foreach (chans[i]) if (env.dig.on[chans[i]] || env.dig.busy(chans[i])) streaming = 1;
+      pending = streaming;
+      if (!streaming)
+        foreach (chans[i]) begin
+          env.sb.track[chans[i]].advance();
+          if (env.sb.published[chans[i]] < env.sb.track[chans[i]].records_expected) pending = 1;
+        end
+      if (!pending) break;
+      if (env.dig.cycle - t0 > limit) begin
+        tb_log::error($sformatf("%s: records still missing after %0d cycles", what, limit));
+        break;
+      end
+      if (env.dig.cycle >= next_note) begin
+        string line = $sformatf("%s: cycle %0d,", what, env.dig.cycle - t0);
+        foreach (chans[i])
+        line = {
+          line,
+          $sformatf(
+              " ch%0d %0d/%0d",
+              chans[i],
+              env.sb.published[chans[i]],
+              env.sb.track[chans[i]].records_expected
+          )
+        };
+        tb_log::info(line);
+        next_note += 200000;
+      end
+    end
+    poll_rings(chans);
+    env.sb.auto_poll = 1;
+  endtask
+
+  // Samples per microsecond of a channel from its accepted samples
+  function real measured_rate(int ch);
+    int unsigned first = first_taken[ch];
+    int unsigned last = env.dig.taken_at[ch].size() - 1;
+    if (last <= first) return 0.0;
+    return 80.0 * real'(last - first) /
+          real'(env.dig.taken_at[ch][last] - env.dig.taken_at[ch][first]);
+  endfunction
+
+  // A setup with its ring sized for its records
+  function tb_setup make_setup(int ch, int log2n, bit raw, int log2p, int hop, int granules,
+                               int fs_base);
+    tb_setup s = new(ch);
+    s.log2n = log2n;
+    s.raw = raw;
+    s.log2p = log2p;
+    s.hop = hop;
+    s.fs_base = fs_base;
+    s.fs_count = granules;
+    s.tr_base = 1024 * ch;
+    s.tr_size = 1024;
+    s.slot_log2 = clog2(record_bytes(s)) < 6 ? 6 : clog2(record_bytes(s));
+    s.slot_count = 16;
+    s.detector = ch % 3;
+    s.trace_mode = raw ? 0 : (ch % 2 ? 1 : 0);
+    s.avg_shift = s.trace_mode == 1 ? 2 : 0;
+    return s;
+  endfunction
+
+  function void set_stream(int ch, int unsigned sp);
+    sample_period[ch] = sp;
+    env.dig.cfg[ch].period = sp;
+    env.dig.cfg[ch].gap_pct = 0;
+    env.dig.cfg[ch].pattern = ch % 2 ? PAT_TONE : PAT_RANDOM;
+    env.dig.cfg[ch].tone_milli = 17 + 57 * ch;
+    env.dig.cfg[ch].amplitude = 6000 + 3000 * ch;
+    env.dig.cfg[ch].noise = 12;
+    env.dig.cfg[ch].stamp_mode = ch % 2 ? TS_CHANNEL : TS_GLOBAL;
+    env.dig.cfg[ch].stamp_base = 64'(ch) << 40;
+    env.dig.cfg[ch].stamp_step = 1;
+  endfunction
+endclass
+
+// Eight-channel mixes drawn near the engine limit, each admitted and run without loss
+class test_resv_mixes extends tb_resv_base;
+  int log2n[8];
+  bit raw[8];
+  int log2p[8];
+  int hop[8];
+  int unsigned sp[8];
+  int granules[8];
+  int frames = 200;
+  int period_cap = 12000;
+
+  function new(tb_env env);
+    super.new(env, "resv_mixes");
+    tb_log::watchdog = 64'd60_000_000;
+    void'($value$plusargs("frames=%d", frames));
+    void'($value$plusargs("period_cap=%d", period_cap));
+  endfunction
+
+  // Evaluate the drawn mix with the model, sizing every partition from its bound
+  function longint evaluate();
+    longint rate = 0;
+    int total = 0;
+    foreach (sp[ch]) rate += 1_000_000 / sp[ch];
+    if (rate > 950_000) return -1;
+    hth_m_mix_clear();
+    for (int ch = 0; ch < 8; ch++) begin
+      int per = hop[ch] * int'(sp[ch]);
+      int res = int'(ceil_div(65536, per));
+      if (per > period_cap || res > 2047) return -1;
+      hth_m_mix_set(ch, log2n[ch], raw[ch], log2p[ch], hop[ch], 0, 0, 64, res, per);
+    end
+    if (hth_m_mix_eval() == 0) return -1;
+    for (int ch = 0; ch < 8; ch++) begin
+      longint n_points = longint'(1) << log2n[ch];
+      longint per = longint'(hop[ch]) * sp[ch];
+      granules[ch] = int'(ceil_div(n_points * per + longint'(hop[ch]) *
+                                   (hth_m_mix_bound(ch) + n_points / 8 + 32), 512 * per));
+      total += granules[ch];
+      hth_m_mix_set(ch, log2n[ch], raw[ch], log2p[ch], hop[ch], 0, 0, granules[ch], int'(ceil_div(
+                    65536, per)), int'(per));
+    end
+    if (total > 64) return -1;
+    if (hth_m_mix_eval() == 0) return -1;
+    return hth_m_mix_used();
+  endfunction
+
+  // Draw channel shapes, then shorten sample periods while the model admits the mix
+  function longint draw_mix(int top_log2n);
+    int best_log2n[8], best_log2p[8], best_hop[8];
+    bit best_raw[8];
+    int unsigned best_sp[8];
+    longint best = -1;
+    int trials = top_log2n > 10 ? 240 : 80;
+    for (
+        int trial = 0; trial < trials && best < longint'(ADM_LIMIT_VALUE) * 95 / 100; trial++
+    ) begin
+      longint current;
+      for (int ch = 0; ch < 8; ch++) begin
+        int n_points;
+        log2n[ch] = ch == 0 ? top_log2n : draw(6, top_log2n);
+        n_points = 1 << log2n[ch];
+        raw[ch] = ch == 1 ? 1 : draw(0, 3) == 0;
+        log2p[ch] = draw(3, log2n[ch] < 10 ? log2n[ch] : 10);
+        hop[ch] = draw(n_points / 4, n_points);
+        sp[ch] = period_cap / hop[ch] < 1 ? 1 : period_cap / hop[ch];
+      end
+      current = evaluate();
+      for (int step = 0; step < 400; step++) begin
+        int ch = draw(0, 7);
+        int unsigned old = sp[ch];
+        int percent[4] = '{70, 85, 95, 110};
+        longint seen;
+        sp[ch] = old * percent[draw(0, 3)] / 100;
+        if (sp[ch] < 1) sp[ch] = 1;
+        seen = evaluate();
+        if (seen < 0 || seen < current) sp[ch] = old;
+        else current = seen;
+      end
+      current = evaluate();
+      if (current > best) begin
+        best = current;
+        best_log2n = log2n;
+        best_raw = raw;
+        best_log2p = log2p;
+        best_hop = hop;
+        best_sp = sp;
+      end
+    end
+    log2n = best_log2n;
+    raw = best_raw;
+    log2p = best_log2p;
+    hop = best_hop;
+    sp = best_sp;
+    return evaluate();
+  endfunction
+
+  task automatic run_mix(int index, int top_log2n);
+    string tag = $sformatf("mix %0d", index);
+    int chans[$];
+    int unsigned samples[8];
+    longint used;
+    int unsigned block_used, block_beats;
+    longint unsigned span = 0;
+    int fs = 0;
+    int unsigned dropped = 0;
+    int probe = 0;
+    int want;
+    bit ok;
+
+    // Draw until the model admits a mix near the engine limit
+    seed(32'(1000 + 77 * index));
+    used = draw_mix(top_log2n);
+    if (used < 0) begin
+      tb_log::error($sformatf("%s: no admissible mix drawn", tag));
+      return;
+    end
+    tb_log::info(
+        $sformatf(
+        "%s: drawn with N up to %0d, A %0d of %0d", tag, 1 << top_log2n, used, ADM_LIMIT_VALUE));
+
+    // Set up and enable all eight, each enable checked against the model
+    for (int ch = 0; ch < 8; ch++) begin
+      tb_setup s = make_setup(ch, log2n[ch], raw[ch], log2p[ch], hop[ch], granules[ch], fs);
+      int per = hop[ch] * int'(sp[ch]);
+      s.table_id = ch % 2 ? 0 : 3;
+      fs += granules[ch];
+      set_stream(ch, sp[ch]);
+      prepare(ch, s, int'(ceil_div(65536, per)), per, 2 * budget_cost(log2n[ch]));
+      enable(ch, 1, ok);
+      if (ok) chans.push_back(ch);
+    end
+    check_adm_regs($sformatf("%s: all enabled", tag));
+    read_adm(block_used, block_beats);
+
+    // One more frame on the costliest channel and a shorter period must both be refused
+    for (int ch = 1; ch < 8; ch++) if (hth_m_adm_cost(ch) > hth_m_adm_cost(probe)) probe = ch;
+    begin
+      int extra = int'(ceil_div(
+          longint'(ADM_LIMIT_VALUE) - hth_m_adm_used() + 1, hth_m_adm_cost(probe)
+      ));
+      int old_reserve = reserve[probe];
+      int raised = reserve[probe] + extra > 2047 ? 2047 : reserve[probe] + extra;
+      resv_write(probe, C_RESERVE, raised, want);
+      tb_log::check(want == 2, $sformatf("%s: RESERVE past the limit not refused by the model", tag
+                    ));
+      if (want == 0) resv_write(probe, C_RESERVE, old_reserve, want);
+      resv_write(probe, C_PERIOD, period[probe] / 2, want);
+      tb_log::check(want == 2, $sformatf(
+                    "%s: PERIOD below the reservation not refused by the model", tag));
+    end
+
+    // Run every channel for the time of FRAMES frames of the slowest one
+    foreach (period[ch]) if (period[ch] > span) span = period[ch];
+    span = span * frames;
+    for (int ch = 0; ch < 8; ch++) begin
+      int count = int'(span / period[ch]);
+      samples[ch] = (1 << log2n[ch]) + (count - 1) * hop[ch];
+      tb_log::info($sformatf(
+                   "%s: ch%0d %s, a sample every %0d cycles, PERIOD %0d, RESERVE %0d, %0d granules, %0d frames",
+                   tag,
+                   ch,
+                   cfg[ch].describe(),
+                   sp[ch],
+                   period[ch],
+                   reserve[ch],
+                   granules[ch],
+                   count
+                   ));
+    end
+    run_streams(chans, samples, span + 400000, tag);
+
+    // No reserved channel may lose a frame
+    foreach (chans[i]) begin
+      int ch = chans[i];
+      expect_lossless(ch, tag);
+      dropped += env.sb.unpublished(ch);
+      measure_latency(ch, 1 << log2n[ch]);
+      tb_log::info($sformatf(
+                   "%s: ch%0d %0d records, worst latency %0d cycles, bound L %0d, 2 PERIOD + 4000 = %0d",
+                   tag,
+                   ch,
+                   env.sb.matched[ch],
+                   latency_max[ch],
+                   hth_m_adm_latency(
+                       ch
+                   ),
+                   2 * period[ch] + 4000
+                   ));
+      tb_log::check(latency_max[ch] <= 2 * period[ch] + 4000, $sformatf(
+                    "%s: ch%0d latency %0d over 2 PERIOD + 4000 = %0d",
+                    tag,
+                    ch,
+                    latency_max[ch],
+                    2 * period[ch] + 4000
+                    ));
+    end
+    tb_log::result($sformatf("resv_mix%0d_used", index), $sformatf("%0d", block_used), "cycles",
+                   $sformatf("<= %0d", ADM_LIMIT_VALUE));
+    tb_log::result($sformatf("resv_mix%0d_dropped_frames", index), $sformatf("%0d", dropped),
+                   "frames", "0");
+    foreach (chans[i]) retire(chans[i]);
+  endtask
+
+  task automatic body();
+    int tops[5] = '{9, 10, 11, 12, 10};
+    int count = 5;
+    void'($value$plusargs("mixes=%d", count));
+    tb_log::info("resv_mixes: loading windows");
+    env.load_window(0, 0, 12, 1);
+    env.load_window(3, 0, 12, 0);
+    for (int m = 0; m < count && m < 5; m++) run_mix(m, tops[m]);
+    if (frames < 200)
+      tb_log::info($sformatf(
+                   "resv_mixes: shortened run of %0d frames of the slowest channel", frames));
+  endtask
+endclass
+
+// Reserved channels beside a full ring and a channel that commits every frame
+class test_resv_isolation extends tb_resv_base;
+  int b_frames = 0;
+  bit b_running = 0;
+  bit b_done = 0;
+
+  function new(tb_env env);
+    super.new(env, "resv_isolation");
+    tb_log::watchdog = 64'd3_000_000;
+  endfunction
+
+  // Channel B: stream one frame, then commit the other size, window and P
+  task automatic commit_every_frame(int ch);
+    int size = 9;
+    int want;
+    while (b_running) begin
+      int next = size == 9 ? 8 : 9;
+      env.stream(ch, 1 << size);
+      b_frames++;
+      commit_checked(ch, '{C_FFT_CFG, C_HOP, C_DET_CFG},
+                     '{
+                         fft_cfg_word(next, 0, next == 9 ? 1 : 2, next == 9 ? 0 : 16),
+                         32'(1 << next),
+                         det_cfg_word(next - 2, next % 3, 0, 0)
+                     },
+                     $sformatf("N %0d", 1 << next), want);
+      tb_log::check(want == 0, $sformatf(
+                    "resv_isolation: the model refuses the commit to N %0d", 1 << next));
+      size = next;
+    end
+    b_done = 1;
+  endtask
+
+  task automatic body();
+    localparam int RUN_CYCLES = 400000;
+    localparam int FRAME_PERIOD = 8192;
+    int a = 0;
+    int b = 1;
+    int steady[5] = '{2, 3, 4, 5, 6};
+    int loose = 7;
+    int sizes[8] = '{10, 9, 11, 10, 8, 7, 6, 12};
+    int hops[8] = '{512, 512, 1024, 512, 256, 64, 32, 2048};
+    int raws[8] = '{0, 0, 0, 1, 0, 0, 0, 0};
+    int points[8] = '{8, 7, 8, 10, 6, 5, 4, 8};
+    int parts[8] = '{6, 5, 12, 6, 3, 1, 1, 16};
+    int reserves[8] = '{8, 8, 8, 8, 8, 8, 8, 0};
+    int fs = 0;
+    int chans[$];
+    longint unsigned t0;
+    bit [31:0] value;
+    bit ok;
+    int unsigned limit = 2 * FRAME_PERIOD + 4000;
+    int unsigned dropped = 0;
+
+    env.load_window(0, 0, 12, 1);
+    env.load_window(1, 0, 9, 2);
+    env.load_window(2, 16, 8, 1);
+    for (int ch = 0; ch < 8; ch++) begin
+      tb_setup s = make_setup(ch, sizes[ch], raws[ch], points[ch], hops[ch], parts[ch], fs);
+      fs += parts[ch];
+      if (ch == a) begin
+        s.slot_count = 2;
+      end
+      if (ch == b) begin
+        s.table_id   = 1;
+        s.detector   = 0;
+        s.trace_mode = 0;
+        s.avg_shift  = 0;
+      end
+      set_stream(ch, ch == b ? 32 : FRAME_PERIOD / hops[ch]);
+      prepare(ch, s, reserves[ch], reserves[ch] != 0 ? FRAME_PERIOD : 0);
+      enable(ch, 1, ok);
+    end
+    tb_log::info(
+        "resv_isolation: ch0 ring never consumed, ch1 commits every frame, ch2 to ch6 steady, ch7 unreserved");
+
+    env.sb.auto_poll = 0;
+    env.sb.active[a] = 0;
+    env.dig.start(a);
+    env.dig.start(loose);
+    foreach (steady[i]) env.dig.start(steady[i]);
+    b_running = live[b];
+    b_done = !live[b];
+    fork
+      if (live[b]) commit_every_frame(b);
+    join_none
+
+    // Poll the rings often, so each record is timed close to when it appears
+    t0 = env.dig.cycle;
+    foreach (steady[i]) chans.push_back(steady[i]);
+    chans.push_back(loose);
+    chans.push_back(b);
+    while (env.dig.cycle - t0 < RUN_CYCLES) begin
+      poll_rings(chans);
+      env.wait_cycles(16);
+    end
+    b_running = 0;
+    env.dig.stop(a);
+    env.dig.stop(loose);
+    foreach (steady[i]) env.dig.stop(steady[i]);
+    while (!b_done) env.wait_cycles(1);
+    foreach (chans[i]) env.dig.wait_quiet(chans[i]);
+    begin
+      int unsigned none[8] = '{default: 0};
+      run_streams(chans, none, 200000, "resv_isolation");
+    end
+
+    // Steady reserved channels: no loss, latency within two periods plus 4000 cycles
+    foreach (steady[i]) begin
+      int ch = steady[i];
+      if (!live[ch]) continue;
+      expect_lossless(ch, "resv_isolation");
+      dropped += env.sb.unpublished(ch);
+      measure_latency(ch, 1 << sizes[ch]);
+      tb_log::check(latency_count[ch] == env.sb.matched[ch], $sformatf(
+                    "resv_isolation: ch%0d latency measured on %0d of %0d records",
+                    ch,
+                    latency_count[ch],
+                    env.sb.matched[ch]
+                    ));
+      tb_log::check(latency_max[ch] <= limit, $sformatf(
+                    "resv_isolation: ch%0d latency %0d cycles over %0d", ch, latency_max[ch], limit
+                    ));
+      tb_log::result($sformatf("resv_isolation_latency_ch%0d", ch), $sformatf("%0d", latency_max[ch]
+                     ), "cycles", $sformatf("<= %0d", limit));
+    end
+
+    // The committing channel is reserved too and must keep every frame
+    if (live[b]) begin
+      expect_lossless(b, "resv_isolation");
+      dropped += env.sb.unpublished(b);
+      measure_latency(b, 0, 1);
+      tb_log::check_eq(env.sb.track[b].commits_applied, b_frames,
+                       "resv_isolation: ch1 commits taken");
+      tb_log::check(latency_max[b] <= limit, $sformatf(
+                    "resv_isolation: ch1 latency %0d cycles over %0d", latency_max[b], limit));
+      tb_log::result("resv_isolation_latency_ch1", $sformatf("%0d", latency_max[b]), "cycles",
+                     $sformatf("<= %0d", limit));
+    end
+    tb_log::result("resv_isolation_dropped_frames", $sformatf("%0d", dropped), "frames", "0");
+
+    // The unreserved channel: records match, drops reported only
+    if (live[loose])
+      tb_log::check_eq(env.sb.mismatched[loose], 0, "resv_isolation: ch7 records that differ");
+    env.read_counter(loose, C_FRAME_DROPS, value);
+    tb_log::info($sformatf(
+                 "resv_isolation: ch7 unreserved, %0d records matched, FRAME_DROPS %0d",
+                 env.sb.matched[loose],
+                 value
+                 ));
+
+    // The full ring
+    if (!live[a]) return;
+    env.ch_read(a, C_PROD_IDX, value);
+    tb_log::check_eq(value, cfg[a].slot_count - 1, "resv_isolation: ch0 PROD_IDX of its full ring");
+    env.read_counter(a, C_RECORD_DROPS, value);
+    tb_log::check(value > 0, "resv_isolation: ch0 dropped no record, so its ring was never full");
+    env.read_counter(a, C_FRAME_DROPS, value);
+    tb_log::check_eq(value, 0, "resv_isolation: ch0 FRAME_DROPS");
+
+    for (int ch = 1; ch < 8; ch++) if (live[ch]) retire(ch);
+    env.apb.wr(ch_addr(a, C_CTRL), 32'h0);
+    hth_m_disable(a);
+    env.wait_cycles(40000);
+    env.ch_status(a, value);
+    tb_log::check(!value[ST_DRAINING], "resv_isolation: ch0 still draining");
+    hth_m_drained(a);
+    check_adm_regs("resv_isolation: all drained");
+  endtask
+endclass
+
+// Admission at its edges
+class test_adm_edges extends tb_resv_base;
+  function new(tb_env env);
+    super.new(env, "adm_edges");
+    tb_log::watchdog = 64'd3_000_000;
+  endfunction
+
+  // A mix at the largest A a mix can reach, then one more frame
+  task automatic engine_limit();
+    tb_setup s0 = make_setup(0, 6, 0, 3, 64, 1, 0);
+    tb_setup s1 = make_setup(1, 7, 0, 3, 128, 1, 1);
+    int want;
+    int unsigned used, beats;
+    bit ok;
+    tb_log::info("adm_edges: engine limit");
+    prepare(0, s0, 605, 109);
+    prepare(1, s1, 327, 201);
+    enable(0, 1, ok);
+    enable(1, 1, ok);
+    check_adm_regs("engine limit, 605 and 327 frames");
+    resv_write(0, C_RESERVE, 606, want);
+    tb_log::check(want == 0 && hth_m_adm_used() == 117960, $sformatf(
+                  "engine limit: model A %0d, expected 117960 admitted", hth_m_adm_used()));
+    read_adm(used, beats);
+    tb_log::result("adm_edge_used_at_limit", $sformatf("%0d", used), "cycles", $sformatf(
+                   "<= %0d", ADM_LIMIT_VALUE));
+    resv_write(0, C_RESERVE, 607, want);
+    tb_log::check(want == 2, "engine limit: one more 64-point frame not refused by the model");
+    resv_write(1, C_RESERVE, 328, want);
+    tb_log::check(want == 2, "engine limit: one more 128-point frame not refused by the model");
+    resv_write(0, C_PERIOD, 108, want);
+    tb_log::check(want == 2, "engine limit: a period shorter than the reservation not refused");
+    resv_write(0, C_QUANTUM, 500, want);
+    tb_log::check(want == 0, "engine limit: QUANTUM write refused by the model");
+    retire(0);
+    retire(1);
+  endtask
+
+  // The largest reserved beats a mix can reach, and a refusal past both limits
+  task automatic beat_limit();
+    tb_setup s0 = make_setup(0, 10, 1, 10, 1024, 8, 0);
+    tb_setup s1 = make_setup(1, 12, 1, 10, 4096, 16, 8);
+    int want;
+    int unsigned used, beats;
+    bit ok;
+    tb_log::info("adm_edges: beat limit");
+    prepare(0, s0, 103, 1000);
+    enable(0, 1, ok);
+    read_adm(used, beats);
+    tb_log::result("adm_edge_beats_max_admitted", $sformatf("%0d", beats), "beats", $sformatf(
+                   "<= %0d", ADM_BEAT_LIMIT));
+    resv_write(0, C_RESERVE, 104, want);
+    tb_log::check(want == 2, "beat limit: one more raw frame not refused by the model");
+    retire(0);
+    prepare(1, s1, 29, 2260);
+    enable(1, 0, ok);
+    tb_log::check((hth_m_adm_reasons() & 3) == 0, "beat limit: model state left over the limits");
+    prepare(1, s1, 0, 0);
+    enable(1, 1, ok);
+    resv_write(1, C_PERIOD, 2260, want);
+    resv_write(1, C_RESERVE, 29, want);
+    tb_log::check(want == 2, "beat limit: 29 raw 4096-point frames not refused by the model");
+    retire(1);
+  endtask
+
+  // A 64-point channel with a 200-cycle period beside two raw 4096-point channels
+  task automatic short_period_beside_raw();
+    tb_setup raw0 = make_setup(0, 12, 1, 10, 4096, 18, 0);
+    tb_setup raw1 = make_setup(1, 12, 1, 10, 4096, 18, 18);
+    tb_setup short_ch = make_setup(2, 6, 0, 3, 32, 1, 36);
+    bit ok;
+    tb_log::info("adm_edges: 64-point channel with a 200-cycle period beside two raw channels");
+    prepare(0, raw0, 8, 20480);
+    prepare(1, raw1, 8, 20480);
+    enable(0, 1, ok);
+    enable(1, 1, ok);
+    prepare(2, short_ch, 328, 200);
+    enable(2, 0, ok);
+    retire(0);
+    retire(1);
+  endtask
+
+  // A raw 4096-point channel at 80 MS/s and 50% overlap
+  task automatic raw_at_full_rate();
+    tb_setup s = make_setup(3, 12, 1, 10, 2048, 64, 0);
+    int want;
+    bit ok;
+    tb_log::info("adm_edges: raw 4096-point channel at 80 MS/s");
+    prepare(3, s, 32, 2048);
+    enable(3, 0, ok);
+    prepare(3, s, 0, 2048);
+    enable(3, 1, ok);
+    resv_write(3, C_RESERVE, 32, want);
+    tb_log::check(want == 2, "raw at 80 MS/s: RESERVE 32 not refused by the model");
+    retire(3);
+  endtask
+
+  // A reserved 64-point channel at 5 MS/s beside four unreserved 4096-point channels
+  task automatic small_beside_large();
+    int chans[$];
+    int unsigned samples[8] = '{default: 0};
+    bit [31:0] value;
+    bit ok;
+    tb_log::info("adm_edges: reserved 64-point channel at 5 MS/s beside four 4096-point channels");
+    for (int i = 0; i < 4; i++) begin
+      int ch = 4 + i;
+      tb_setup s = make_setup(ch, 12, 0, 8, 2048, 15, 1 + 15 * i);
+      set_stream(ch, 8);
+      prepare(ch, s, 0, 0);
+      enable(ch, 1, ok);
+      if (ok) chans.push_back(ch);
+      samples[ch] = 4096 + 39 * 2048;
+    end
+    begin
+      tb_setup s = make_setup(0, 6, 0, 3, 32, 1, 0);
+      set_stream(0, 16);
+      prepare(0, s, 128, 512);
+      enable(0, 1, ok);
+      samples[0] = 64 + 1599 * 32;
+      if (!ok) begin
+        foreach (chans[i]) retire(chans[i]);
+        return;
+      end
+      chans.push_back(0);
+    end
+    run_streams(chans, samples, 1_500_000, "64-point beside 4096-point");
+    expect_lossless(0, "64-point beside 4096-point");
+    measure_latency(0, 64);
+    tb_log::check(latency_max[0] <= 2 * 512 + 4000, $sformatf(
+                  "64-point beside 4096-point: latency %0d over %0d", latency_max[0], 2 * 512 + 4000
+                  ));
+    tb_log::result("adm_edge_64pt_beside_4096_latency", $sformatf("%0d", latency_max[0]), "cycles",
+                   $sformatf("<= %0d", 2 * 512 + 4000));
+    tb_log::result("adm_edge_64pt_beside_4096_dropped", $sformatf("%0d", env.sb.unpublished(0)),
+                   "frames", "0");
+    for (int i = 0; i < 4; i++) begin
+      if (!live[4+i]) continue;
+      tb_log::check_eq(env.sb.mismatched[4+i], 0, $sformatf(
+                       "64-point beside 4096-point: ch%0d records that differ", 4 + i));
+      env.read_counter(4 + i, C_FRAME_DROPS, value);
+      tb_log::info($sformatf(
+                   "64-point beside 4096-point: ch%0d unreserved, %0d records, FRAME_DROPS %0d",
+                   4 + i,
+                   env.sb.matched[4+i],
+                   value
+                   ));
+    end
+    foreach (chans[i]) retire(chans[i]);
+  endtask
+
+  // The smallest partition admitted at 80 MS/s, 4096 points and 50% overlap, run for 200 frames
+  task automatic smallest_partition();
+    localparam int FRAMES = 200;
+    int ch = 5;
+    int smallest = 0;
+    int chans[$] = '{5};
+    int unsigned samples[8] = '{default: 0};
+    bit ok;
+    tb_log::info("adm_edges: smallest partition at 80 MS/s");
+
+    // Find the smallest admitted count with the model alone
+    for (int g = 8; g <= 64 && smallest == 0; g++) begin
+      hth_m_mix_clear();
+      hth_m_mix_set(ch, 12, 0, 10, 2048, 0, 0, g, 32, 2048);
+      if (hth_m_mix_eval() != 0) smallest = g;
+    end
+    tb_log::check(smallest != 0, "smallest partition: no partition admitted");
+    if (smallest == 0) return;
+
+    // One granule less is refused, the smallest is admitted
+    begin
+      tb_setup s = make_setup(ch, 12, 0, 10, 2048, smallest - 1, 0);
+      prepare(ch, s, 32, 2048);
+      enable(ch, 0, ok);
+      s = make_setup(ch, 12, 0, 10, 2048, smallest, 0);
+      s.table_id = 0;
+      set_stream(ch, 1);
+      prepare(ch, s, 32, 2048);
+      enable(ch, 1, ok);
+    end
+    if (!ok) return;
+    samples[ch] = 4096 + (FRAMES - 1) * 2048;
+    run_streams(chans, samples, samples[ch] + 200000, "smallest partition");
+    expect_lossless(ch, "smallest partition");
+    measure_latency(ch, 4096);
+    tb_log::result("adm_edge_smallest_partition_80msps", $sformatf("%0d", smallest), "granules",
+                   "the partition rule of Admission");
+    tb_log::result("adm_edge_smallest_partition_dropped", $sformatf("%0d", env.sb.unpublished(ch)),
+                   "frames", "0");
+    tb_log::info(
+        $sformatf(
+        "smallest partition: %0d granules, worst latency %0d cycles", smallest, latency_max[ch]));
+    retire(ch);
+  endtask
+
+  task automatic body();
+    env.load_window(0, 0, 12, 1);
+    env.load_window(3, 0, 12, 0);
+    engine_limit();
+    beat_limit();
+    short_period_beside_raw();
+    raw_at_full_rate();
+    small_beside_large();
+    smallest_partition();
+    tb_log::info($sformatf(
+                 "adm_edges: %0d requests checked, %0d refused by admission", requests, refusals));
+    tb_log::info($sformatf("adm_edges: longest checked write %0d cycles", env.apb.longest_checked));
+  endtask
+endclass
+
+// Eight 64-point channels at 75% overlap: admission up to the capacity, then no loss
+class test_resv_64pt extends tb_resv_base;
+  function new(tb_env env);
+    super.new(env, "resv_64pt");
+    tb_log::watchdog = 64'd3_000_000;
+  endfunction
+
+  task automatic body();
+    localparam int FRAMES = 200;
+    int chans[$];
+    int unsigned samples[8] = '{default: 0};
+    int slow_sp = 0;
+    int want;
+    bit ok;
+    real rate = 0.0;
+    real nominal = 0.0;
+    longint unsigned span = 0;
+
+    env.load_window(3, 0, 6, 1);
+
+    // Seven channels at a sample every 26 cycles fit, the eighth does not
+    for (int ch = 0; ch < 8; ch++) begin
+      tb_setup s = make_setup(ch, 6, 0, 3, 16, 1, ch);
+      s.table_id = 3;
+      set_stream(ch, 26);
+      prepare(ch, s, int'(ceil_div(65536, 16 * 26)), 16 * 26);
+      enable(ch, ch < 7, ok);
+      if (ok) chans.push_back(ch);
+    end
+
+    // A running channel cannot raise its rate
+    resv_write(0, C_PERIOD, 16 * 20, want);
+    tb_log::check(want == 2, "resv_64pt: a shorter PERIOD not refused by the model");
+    resv_write(0, C_RESERVE, 205, want);
+    tb_log::check(want == 2, "resv_64pt: RESERVE for 20-cycle samples not refused by the model");
+
+    // Slow the eighth channel until admission takes it, the model deciding
+    for (int sp = 27; sp <= 400 && slow_sp == 0; sp++) begin
+      hth_m_mix_clear();
+      for (int ch = 0; ch < 7; ch++)
+      hth_m_mix_set(ch, 6, 0, 3, 16, 0, 0, 1, reserve[ch], period[ch]);
+      hth_m_mix_set(7, 6, 0, 3, 16, 0, 0, 1, int'(ceil_div(65536, 16 * sp)), 16 * sp);
+      if (hth_m_mix_eval() != 0) slow_sp = sp;
+    end
+    tb_log::check(slow_sp != 0, "resv_64pt: no rate admits the eighth channel");
+    if (slow_sp != 0) begin
+      if (slow_sp > 27) begin
+        set_stream(7, slow_sp - 1);
+        prepare(7, cfg[7], int'(ceil_div(65536, 16 * (slow_sp - 1))), 16 * (slow_sp - 1));
+        enable(7, 0, ok);
+      end
+      set_stream(7, slow_sp);
+      prepare(7, cfg[7], int'(ceil_div(65536, 16 * slow_sp)), 16 * slow_sp);
+      enable(7, 1, ok);
+      if (ok) chans.push_back(7);
+    end
+    check_adm_regs("resv_64pt: admitted mix");
+
+    // Run 200 frames of the slowest channel and lose nothing
+    foreach (chans[i]) if (period[chans[i]] > span) span = period[chans[i]];
+    span = span * FRAMES;
+    foreach (chans[i]) samples[chans[i]] = 64 + (int'(span / period[chans[i]]) - 1) * 16;
+    run_streams(chans, samples, span + 300000, "resv_64pt");
+    foreach (chans[i]) begin
+      int ch = chans[i];
+      expect_lossless(ch, "resv_64pt");
+      measure_latency(ch, 64);
+      tb_log::check(
+          latency_max[ch] <= 2 * period[ch] + 4000, $sformatf(
+          "resv_64pt: ch%0d latency %0d over %0d", ch, latency_max[ch], 2 * period[ch] + 4000));
+      rate += measured_rate(ch);
+      nominal += 80.0 / real'(sample_period[ch]);
+    end
+    tb_log::info($sformatf(
+                 "resv_64pt: %0d channels admitted, A %0d, nominal %0.2f MS/s",
+                 chans.size(),
+                 hth_m_adm_used(),
+                 nominal
+                 ));
+    tb_log::result("resv_64pt_admitted_rate", $sformatf("%0.2f", rate), "MS/s", $sformatf(
+                   "reserved cycles <= %0d", ADM_LIMIT_VALUE));
+    begin
+      int unsigned used, beats;
+      read_adm(used, beats);
+      tb_log::result("resv_64pt_used", $sformatf("%0d", used), "cycles", $sformatf(
+                     "<= %0d", ADM_LIMIT_VALUE));
+    end
+    foreach (chans[i]) retire(chans[i]);
+  endtask
+endclass
