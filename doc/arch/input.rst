@@ -2,8 +2,8 @@ Input path
 ==========
 
 The input path takes the sample stream, stores every enabled channel's
-samples in its frame store partition and delivers windowed stage-1 data to the
-two engines. It has three units: the channel intake (``hth_intake``), the frame
+samples in its frame store partition, delivers windowed stage-1 data to the
+two engines and reads IQ captures for the DMA. It has three units: the channel intake (``hth_intake``), the frame
 store (``hth_fstore``) and the window unit (``hth_window``). All three are
 fully pipelined, and none of them stalls the stream or an engine.
 
@@ -40,10 +40,21 @@ Holds and overflow
 
 A sample is dropped when it would overwrite a held sample, that is when the
 distance from the channel's write count to any holder reaches the partition
-size. The holders are the channel's oldest open frame, the frame that closed
+size. The holders are the channel's open frames, the frame that closed
 last (held for 15 cycles after its last sample was handled, which covers the
-descriptor delay and six cycles more), the scheduler's hold and each engine's
-``rd_prog_t``. The distances are computed in two pipeline stages from
+descriptor delay and six cycles more), the scheduler's hold, the capture
+reader's hold (``i_cap_hold_valid``, ``i_cap_hold_cnt``) and each engine's
+``rd_prog_t``.
+
+A frame of an armed channel holds its samples from its pin, PRE samples
+before its first sample, so that a capture finds them. The pin is cut to
+``COUNT * 512 - N`` when PRE is larger, because a pin that leaves no room for
+the frame itself would drop every sample of the channel, and it stops at
+count 0. The pin is taken from the frame's own configuration when the frame
+opens. The open frames of a channel share one grid, so the intake forms the
+hold of its open frames as the oldest start plus the smallest of ``k * HOP -
+pin`` over the open frames, frame k being k hops after the oldest. The
+closed frame keeps its pin while the intake holds it. The distances are computed in two pipeline stages from
 registered holder values. The intake then allows for the zero, one or two
 samples the channel stored in the meantime, so the drop decision is exact
 with respect to the holds as they stood two cycles before the sample is
@@ -54,6 +65,31 @@ A dropped sample drops every open frame of its channel. The next sample then
 starts a new grid with the discontinuity flag. Disabling a channel drops its
 open frames and any descriptor that is still in the delay line, counts them
 in one ``frame_drop`` event, and discards later samples.
+
+Disabling a channel also writes its staging word when it holds samples that
+have not been written, so that a capture can read the channel's last
+samples. This write waits for a cycle without a sample write, and an
+assertion checks that it waits less than 16 cycles.
+
+Outputs to the capture path and the registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``o_wr_cnt[ch]``
+     - The channel's count of stored samples, from a register. It changes
+       in the cycle the sample's word write, if any, is offered on
+       ``o_fs_wr``, and it restarts at 0 (1 with a sample in the same cycle)
+       one cycle after the enable rises
+   * - ``o_busy[ch]``
+     - High while the channel's enable, as the intake sees it, is high or
+       was high in the previous cycle, while a descriptor of the channel is
+       in the delay line, while its partial word waits to be written, and
+       while a drop report of the channel is in the event register. The drop
+       reports of a disable are therefore counted before it falls
 
 Events
 ~~~~~~
@@ -141,6 +177,71 @@ read, the frame store reports ``rd_prog_t`` for the engine. ``pos_cnt`` is the
 count of the first first-quarter sample whose word has not been read yet, and
 it trails the reads by two cycles.
 
+Capture reader
+~~~~~~~~~~~~~~
+
+The capture reader (``hth_fstore_cap``) reads IQ captures from the
+partitions and sends them to the DMA as ``cap_beat_t`` beats. It has one slot
+per channel, so it holds up to eight captures.
+
+A job from the trigger is taken when no other job is being started and the
+channel's slot is free, which it always is when the trigger offers a job.
+In the next cycle the job starts its slot, or it is skipped with
+``cap_skipped`` when it is marked ``never_stored`` or its first sample is more
+than the partition size behind ``i_wr_cnt`` in the cycle it was taken. A
+skipped job produces no beat and no hold. The reader does not see the
+intake's write offset, so it keeps its own copy for every channel. The copy
+restarts at 0 one cycle after the enable rises and steps with ``i_wr_cnt``,
+and the offset of the capture's first sample is found from it by one
+subtraction and a wrap.
+
+A slot reads one frame store word per step, from the word that holds the
+first sample to the word that holds the last. A word is read once the
+channel's count shows it full, because the intake writes a word only when
+it fills or ends a frame. A disabled channel's last word is read partly
+full, 24 cycles after the enable falls, by which time the intake has
+written it. The samples are realigned with a carry of the last three
+samples of the previous word, so sample k of the capture goes to lane k mod
+4, and lanes past the end are zero. A capture that starts in lane 1 to 3
+takes one step more than it has beats, and its last step reads no word when
+the last sample is already in the carry.
+
+A read uses a bank that no engine owns in the cycle (bank ``h`` modulo 4
+with the wheel hand h) and that has no write waiting in the write buffer or
+offered in the previous cycle. Writes are granted only from the buffer, so
+a capture read never meets a write or an engine read, and it delays
+neither. The reader makes at most one read a cycle. It picks the slots in
+turn, starting after the last one served, from those that have a full word,
+room for its beat and a usable bank. A slot that has waited 12 cycles goes
+before the others. A slot steps at most every other cycle, because its next
+step is decided from registered state.
+
+Each channel has a beat FIFO of two entries, and a slot steps only while its
+FIFO and the beat in flight leave room. Beats go out one a cycle, in turn
+over the channels whose ``i_cap_ready`` is high, so ``o_cap_valid`` depends
+on ``i_cap_ready`` in the same cycle. When a capture's payload has left, the
+slot sends the four header beats of the capture record (``hdr`` set,
+``last`` on the fourth), built from the job and the samples taken, and the
+slot is free after the last one. No beat is offered while ``i_rst_n`` is
+low.
+
+A sample drop of the channel (``i_intake_evt[ch].sample_drop``) or a low
+enable cuts a capture that still waits for samples at the channel's count in
+that cycle. The record then has the truncated flag, and its length counts
+the samples taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``o_cap_hold_valid[ch]``, ``o_cap_hold_cnt[ch]``
+     - From the cycle after the job is taken until the last word has been
+       read: the count of the capture's first sample, then the first count
+       of the next word to read
+   * - ``o_evt[ch].cap_skipped``
+     - The job of the channel was skipped
+
 Window unit
 -----------
 
@@ -205,11 +306,26 @@ Verification
        alongside. Coefficients that are odd multiples of 2^13 meet odd
        samples to force ties, and the test fails unless ties are rounded
        both down and up.
+   * - ``make test-fs_capture``
+     - Captures on eight channels written at one sample per clock in the
+       intake's manner, with random lengths from 0 up to twice the
+       partition, random first lanes, jobs never stored or no longer stored,
+       a DMA ready that is low 30% of the time, eight long captures at once,
+       truncation by sample drops and by a disable, a reset during captures
+       and a job in the first cycle after reset: every payload and header
+       beat against the samples kept in the testbench, every skip, and the
+       hold every cycle. The testbench drops a sample that would overwrite a
+       held one, so a missing hold shows as wrong samples
    * - ``make test-in_frames``
      - Grid, odd hops, time stamps, sequence numbers, store contents and
        descriptor timing of every frame, commits with and without a grid
        change, restarts, drops with exact counts, disable and enable, all
-       against a reference model of the frame rules
+       against a reference model of the frame rules. Armed channels with
+       random PRE, commits of PRE and ARM, a PRE above the partition's room,
+       and a capture hold: every drop of the pins and of the capture hold.
+       The stored count every cycle, busy while enabled, no drop report
+       after busy falls, and the last samples of a disabled channel in the
+       store when busy falls
 
 The wheel check is an exhaustive simulation of the phases, not a formal
 proof. The write pointer alignments are not all covered, because there are
@@ -218,3 +334,15 @@ eight channels share one bank and lane, which give the longest same-bank
 bursts, and random ones. ``make test-fs_wheel`` reports the worst write wait
 and buffer fill as ``fs_wr_wait_max`` and ``fs_wb_fill_max``, and the time
 from acceptance to the first read as ``fs_s1_start_max``.
+
+``make test-fs_capture`` reports the longest time from a capture's next word
+becoming full in the count, or from its previous read if that is later, to
+its read as ``fs_cap_interval_max``. It is measured while eight captures
+run, the writers are at one sample per clock and the DMA is always ready.
+The target is ``CAP_INTERVAL`` = 32 cycles, and an assertion also checks it
+in every simulation that contains the reader, counting the cycles in which a
+slot has a full word and room for its beat. The figure includes the write
+buffer's wait, because the reader does not read a bank with a write
+waiting. The capture tests do not run engine reads, because the engine
+slots own their banks whether or not an engine reads, and an assertion in
+the frame store checks that a capture read never meets another access.
