@@ -131,6 +131,14 @@ top_capture_overflow_SEED  := 47
 top_capture_overflow_DUT   := hth_rtsa
 top_capture_overflow_ARGS  := +test=capture_overflow
 
+TESTS += top_capture_edges
+top_capture_edges_TOP   := tb_top
+top_capture_edges_FILES := $(TOP_TB_FILES)
+top_capture_edges_C     := $(TOP_TB_C)
+top_capture_edges_SEED  := 48
+top_capture_edges_DUT   := hth_rtsa
+top_capture_edges_ARGS  := +test=capture_edges
+
 TESTS += top_capture_reset
 top_capture_reset_TOP   := tb_top
 top_capture_reset_FILES := $(TOP_TB_FILES)

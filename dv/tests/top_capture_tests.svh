@@ -1204,6 +1204,82 @@ class test_capture_overflow extends tb_capture_test;
   endfunction
 endclass
 
+// Short captures at 64 points: no PRE, no POST, POST inside the frame, zero padding
+class test_capture_edges extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture_edges");
+    tb_log::watchdog = 600_000;
+  endfunction
+
+  // Fire on a loud frame and compare the capture it makes
+  task automatic fire_and_check(int ch, tb_setup s, int pre, int post, string what);
+    tb_firing f;
+    bit seen;
+    longint unsigned at;
+    int unsigned first_burst;
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    clear_events(ch);
+    env.dig.cfg[ch] = quiet(4);
+    env.stream(ch, 64);
+    expect_status(ch, ST_ARMED, 1, {what, ": ARMED before the loud frame"});
+    env.dig.cfg[ch] = loud(4);
+    env.stream(ch, 64);
+    env.dig.cfg[ch] = quiet(4);
+    env.stream(ch, 128);
+    wait_capture(ch, s.cap_base, s.cap_size, 20000, seen, at);
+    f = firing(ch, 6, 64, pre, post);
+    if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, pre + post, 0, what);
+    expect_event(ch, EV_CAP_SKIPPED, 0, {what, ": CAP_SKIPPED"});
+  endtask
+
+  task automatic body();
+    int ch = 1;
+    tb_setup s = armed(ch, 6, 64, 3, 0, 1);
+    s.fs_base  = 10;
+    s.fs_count = 1;
+    s.tr_base  = 512;
+    s.cap_size = 512;
+    env.load_window(0, 0, 6, 1);
+    set_mask(s.tr_base, 8, 6400);
+    env.configure(ch, s);
+
+    // One sample, three of padding
+    tb_log::info("capture_edges: PRE 0 and POST 1");
+    env.dig.cfg[ch] = quiet(4);
+    env.stream(ch, 128);
+    fire_and_check(ch, s, 0, 1, "capture_edges PRE 0 POST 1");
+
+    // Only the samples before the firing frame
+    tb_log::info("capture_edges: PRE 7 and POST 0");
+    env.commit_running(ch, '{C_PRE, C_POST}, '{32'd7, 32'd0});
+    fire_and_check(ch, s, 7, 0, "capture_edges PRE 7 POST 0");
+
+    // A capture that ends inside the firing frame
+    tb_log::info("capture_edges: PRE 3 and POST 58");
+    env.commit_running(ch, '{C_PRE, C_POST}, '{32'd3, 32'd58});
+    fire_and_check(ch, s, 3, 58, "capture_edges PRE 3 POST 58");
+
+    // A POST that no longer fits the window is refused and the old set stays
+    tb_log::info("capture_edges: a commit whose capture does not fit the window");
+    clear_events(ch);
+    env.commit_running(ch, '{C_POST}, '{32'd300}, 1);
+    expect_event(ch, EV_CFG_ERR, 1, "CFG_ERR for a capture larger than the window");
+    expect_status(ch, ST_COMMIT_PENDING, 0, "COMMIT_PENDING after the refused commit");
+    env.apb.read_check(ch_addr(ch, C_COMMITTED + 8'h14), 58, '1,
+                       "committed POST after the refusal");
+
+    // No samples at all, the header alone
+    tb_log::info("capture_edges: PRE 0 and POST 0");
+    env.commit_running(ch, '{C_PRE, C_POST}, '{32'd0, 32'd0});
+    fire_and_check(ch, s, 0, 0, "capture_edges PRE 0 POST 0");
+    expect_lossless(ch, "capture_edges");
+    expect_counter(ch, C_CAPTURE_COUNT, 4, "CAPTURES");
+    expect_counter(ch, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
+    env.disable_channel(ch);
+  endtask
+endclass
+
 // Reset in the middle of a capture
 class test_capture_reset extends tb_capture_test;
   function new(tb_env env);

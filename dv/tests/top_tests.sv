@@ -2725,6 +2725,10 @@ package tb_tests;
         test_capture_overflow t = new(env);
         test = t;
       end
+      "capture_edges": begin
+        test_capture_edges t = new(env);
+        test = t;
+      end
       "capture_reset": begin
         test_capture_reset t = new(env);
         test = t;
