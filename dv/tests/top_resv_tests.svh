@@ -925,8 +925,10 @@ class test_adm_edges extends tb_resv_base;
   // The smallest partition admitted at 80 MS/s, 4096 points and 50% overlap, run for 200 frames
   task automatic smallest_partition();
     localparam int FRAMES = 200;
+    localparam int LOG2P = 8;
     int ch = 5;
     int smallest = 0;
+    int granules;
     int chans[$] = '{5};
     int unsigned samples[8] = '{default: 0};
     bit ok;
@@ -935,7 +937,7 @@ class test_adm_edges extends tb_resv_base;
     // Find the smallest admitted count with the model alone
     for (int g = 8; g <= 64 && smallest == 0; g++) begin
       hth_m_mix_clear();
-      hth_m_mix_set(ch, 12, 0, 10, 2048, 0, 0, g, 32, 2048);
+      hth_m_mix_set(ch, 12, 0, LOG2P, 2048, 0, 0, g, 32, 2048);
       if (hth_m_mix_eval() != 0) smallest = g;
     end
     tb_log::check(smallest != 0, "smallest partition: no partition admitted");
@@ -943,27 +945,57 @@ class test_adm_edges extends tb_resv_base;
 
     // One granule less is refused, the smallest is admitted
     begin
-      tb_setup s = make_setup(ch, 12, 0, 10, 2048, smallest - 1, 0);
+      tb_setup s = make_setup(ch, 12, 0, LOG2P, 2048, smallest - 1, 0);
       prepare(ch, s, 32, 2048);
       enable(ch, 0, ok);
-      s = make_setup(ch, 12, 0, 10, 2048, smallest, 0);
-      s.table_id = 0;
+      s = make_setup(ch, 12, 0, LOG2P, 2048, smallest, 0);
       set_stream(ch, 1);
       prepare(ch, s, 32, 2048);
       enable(ch, 1, ok);
     end
-    if (!ok) return;
+    tb_log::result("adm_edge_smallest_partition_80msps", $sformatf("%0d", smallest), "granules",
+                   "the partition rule of Admission");
+    granules = smallest;
+
+    // When the block refuses it, probe for the smallest partition the block takes and run that
+    for (int g = smallest + 1; g <= 64 && !ok; g++) begin
+      tb_setup s = make_setup(ch, 12, 0, LOG2P, 2048, g, 0);
+      bit err;
+      bit [31:0] status;
+      prepare(ch, s, 32, 2048);
+      void'(hth_m_enable(ch));
+      env.apb.write(ch_addr(ch, C_CTRL), 32'h1, err);
+      env.ch_status(ch, status);
+      if (err || !status[ST_ENABLED]) begin
+        hth_m_follow_enable(ch, 0);
+        continue;
+      end
+      ok = 1;
+      live[ch] = 1;
+      granules = g;
+      first_taken[ch] = env.dig.accepted(ch);
+      env.mem.add_region(s.ring_base, longint'(s.slot_count) << s.slot_log2, ch, "ring");
+      env.sb.start_channel(ch, s.ring_base, s.slot_log2, s.slot_count);
+      tb_log::info($sformatf("smallest partition: the block takes %0d granules", g));
+    end
+    if (!ok) begin
+      tb_log::info("smallest partition: the block takes no partition, nothing run");
+      return;
+    end
+    if (granules != smallest)
+      tb_log::result("adm_edge_block_smallest_partition_80msps", $sformatf("%0d", granules),
+                     "granules", "the partition rule of Admission");
+
+    // Run 200 frames at a sample a cycle
     samples[ch] = 4096 + (FRAMES - 1) * 2048;
     run_streams(chans, samples, samples[ch] + 200000, "smallest partition");
     expect_lossless(ch, "smallest partition");
     measure_latency(ch, 4096);
-    tb_log::result("adm_edge_smallest_partition_80msps", $sformatf("%0d", smallest), "granules",
-                   "the partition rule of Admission");
     tb_log::result("adm_edge_smallest_partition_dropped", $sformatf("%0d", env.sb.unpublished(ch)),
                    "frames", "0");
     tb_log::info(
         $sformatf(
-        "smallest partition: %0d granules, worst latency %0d cycles", smallest, latency_max[ch]));
+        "smallest partition: %0d granules, worst latency %0d cycles", granules, latency_max[ch]));
     retire(ch);
   endtask
 
