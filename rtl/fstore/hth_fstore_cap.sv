@@ -364,24 +364,19 @@ module hth_fstore_cap
   end
 
   // Realign into a beat: sample k of the capture goes to lane k mod 4
+  typedef logic [2*FS_SPW-1:0][2*SAMPLE_W-1:0] pair_t;
+
   word_t b_word;
-  word_t b_carry;
+  pair_t b_pair;
   word_t b_beat;
 
   always_comb begin
-    b_word  = b_read_r ? word_t'(i_rd_data) : '0;
-    b_carry = word_t'({carry_r[b_ch_r], 32'd0});
+    b_word = b_read_r ? word_t'(i_rd_data) : '0;
+    b_pair = pair_t'({b_word, carry_r[b_ch_r], 32'd0});
     for (int k = 0; k < FS_SPW; k++) begin
-      if (b_rot_r == 2'd0) begin
-        b_beat[k] = b_word[k];
-      end else if (k < 4 - int'(b_rot_r)) begin
-        b_beat[k] = b_carry[k+int'(b_rot_r)];
-      end else begin
-        b_beat[k] = b_word[k-4+int'(b_rot_r)];
-      end
-      if (k >= int'(b_lanes_r)) begin
-        b_beat[k] = '0;
-      end
+      logic [2:0] lane;
+      lane      = (b_rot_r == 2'd0) ? 3'(4 + k) : 3'(b_rot_r) + 3'(k);
+      b_beat[k] = (k < int'(b_lanes_r)) ? b_pair[lane] : '0;
     end
   end
 
