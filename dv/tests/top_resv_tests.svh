@@ -1101,6 +1101,36 @@ class test_resv_64pt extends tb_resv_base;
       tb_log::result("resv_64pt_used", $sformatf("%0d", used), "cycles", $sformatf(
                      "<= %0d", ADM_LIMIT_VALUE));
     end
-    foreach (chans[i]) retire(chans[i]);
+    reset_in_traffic(chans);
+  endtask
+
+  // Reset with every admitted channel streaming, then admit again from a clean state
+  task automatic reset_in_traffic(int chans[$]);
+    bit ok;
+    bit [31:0] value;
+    tb_log::info("resv_64pt: reset with the admitted channels streaming");
+    foreach (chans[i]) env.dig.start(chans[i]);
+    env.wait_cycles(20000);
+    env.reset();
+    check_adm_regs("resv_64pt: after the reset");
+    for (int ch = 0; ch < 8; ch++) begin
+      live[ch] = 0;
+      reserve[ch] = 0;
+      period[ch] = 0;
+      env.ch_read(ch, C_STATUS, value);
+      tb_log::check_eq(value, 0, $sformatf("resv_64pt: ch%0d STATUS after the reset", ch));
+      env.ch_read(ch, C_RESERVE, value);
+      tb_log::check_eq(value, 0, $sformatf("resv_64pt: ch%0d RESERVE after the reset", ch));
+      env.ch_read(ch, C_PERIOD, value);
+      tb_log::check_eq(value, 0, $sformatf("resv_64pt: ch%0d PERIOD after the reset", ch));
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      tb_setup s = make_setup(ch, 6, 0, 3, 16, 1, ch);
+      s.table_id = 3;
+      set_stream(ch, 26);
+      prepare(ch, s, int'(ceil_div(65536, 16 * 26)), 16 * 26);
+      enable(ch, 1, ok);
+    end
+    for (int ch = 0; ch < 2; ch++) if (live[ch]) retire(ch);
   endtask
 endclass
