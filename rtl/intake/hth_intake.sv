@@ -443,7 +443,7 @@ module hth_intake
       wr_r.waddr <= wr_addr;
       wr_r.smask <= word_full ? ~view.flushed : wr_mask;
       wr_r.data  <= upd.stage;
-    end else begin
+    end else if (flush_pend_r != '0) begin
       wr_r.waddr <= FS_WADDR_W'({i_static_cfg[flush_ch].fs_base, 7'd0})
           + FS_WADDR_W'(st_r[flush_ch].woff >> 2);
       wr_r.smask <= flush_mask;
