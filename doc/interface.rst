@@ -370,8 +370,11 @@ mask has the mask-hit flag in its record. The first such frame after the
 trigger was armed fires the trigger. The channel's ``TRIGGER`` event is set,
 ``STATUS.FIRED`` is set, ``TRIGGERS`` counts, the record gets the fired flag,
 and a capture starts. While ``STATUS.FIRED`` is set the trigger does not fire
-again. It is cleared, and the trigger armed again, by any commit and by
-enabling the channel. Arming needs trace output, so a commit or an enable
+again. It is cleared, and the trigger armed again, by any commit (at the
+frame start where the commit takes effect) and by enabling the channel. A
+frame that started before that frame start keeps its decision, so when it
+fires after the commit has taken effect, ``STATUS.FIRED`` is set again and
+the trigger stays disarmed until the next commit. Arming needs trace output, so a commit or an enable
 with both ``ARM`` and ``RAW`` set is refused with ``CFG_ERR``.
 
 A capture takes the channel's stored samples by their count since the
@@ -389,7 +392,10 @@ which the enable and every commit of an armed channel check (``CFG_ERR``).
 A capture is skipped, with ``CAP_SKIPPED`` and the ``CAP_SKIPS`` counter and
 no record, when its first sample was never stored (``s < PRE``) or is no
 longer stored when the capture starts, and when the trigger fires while the
-channel's previous capture is still active. A capture that has started ends
+channel's previous capture is still active. The samples stored before a
+sample drop of the channel count as no longer stored for every capture that
+starts after the drop, so a capture never joins samples from both sides of a
+drop. A capture that has started ends
 early, at the last sample stored before the event, with the truncated flag in
 its record, when its channel drops a sample for lack of space and when the
 channel is disabled. The payload then holds only the samples taken.
@@ -494,8 +500,9 @@ the memory add to it. Admission refuses a state unless:
 
 - ``A <= 117964`` (``ADM_LIMIT``, 90% of two engines) and ``Q <= 58982`` (90% of
   the AXI port),
-- every reserved channel has ``PERIOD >= 1`` and ``R_i * P_i >= 65536``, that is,
-  it reserves at least the frames of its period,
+- every reserved channel has ``PERIOD >= 1`` and ``(R_i - 1) * P_i >= 65536``,
+  that is, it reserves one frame more than a window holds of its period,
+  because a window that does not start with a frame takes one frame more,
 - every reserved channel has ``L_i <= 2 * P_i + 4000`` and ``B_i <= 63 * P_i``
   (its frames within ``B_i`` fit its ready queue),
 - every reserved channel's partition holds ``512 * COUNT * P_i >=
