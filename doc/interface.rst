@@ -500,9 +500,10 @@ the memory add to it. Admission refuses a state unless:
 
 - ``A <= 117964`` (``ADM_LIMIT``, 90% of two engines) and ``Q <= 58982`` (90% of
   the AXI port),
-- every reserved channel has ``PERIOD >= 1`` and ``(R_i - 1) * P_i >= 65536``,
-  that is, it reserves one frame more than a window holds of its period,
-  because a window that does not start with a frame takes one frame more,
+- every reserved channel has ``PERIOD >= 1`` and ``(R_i - 1) * P_i >= 65536 + B_i``.
+  Credit is taken at dispatch, so the frames dispatched in one window can
+  have arrived over ``65536 + B_i`` cycles, and the reservation must cover
+  them all,
 - every reserved channel has ``L_i <= 2 * P_i + 4000`` and ``B_i <= 63 * P_i``
   (its frames within ``B_i`` fit its ready queue),
 - every reserved channel's partition holds ``512 * COUNT * P_i >=
