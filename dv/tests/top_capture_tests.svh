@@ -98,6 +98,9 @@ endclass
 
 // Helpers shared by the capture and drain tests
 class tb_capture_test extends tb_test;
+  longint unsigned disable_asked = 0;
+  longint unsigned disable_done  = 0;
+
   function new(tb_env env, string name);
     super.new(env, name);
   endfunction
@@ -369,8 +372,10 @@ class tb_capture_test extends tb_test;
     longint unsigned stalls;
     longint unsigned last_busy;
     longint unsigned allowed;
+    disable_asked = env.dig.cycle;
     env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
-    start  = env.dig.cycle;
+    start = env.dig.cycle;
+    disable_done = start;
     stalls = env.mem.stall_cycles;
     hth_m_disable(ch);
     last_busy = start;
@@ -805,6 +810,58 @@ class test_capture_disable extends tb_capture_test;
     wait_stream(other);
     expect_lossless(other, "capture_disable ch5");
     env.disable_channel(other);
+    disable_streaming(ch, a);
+  endtask
+
+  // Disable while samples keep arriving; the capture ends at the last one stored
+  task automatic disable_streaming(int ch, tb_setup a);
+    tb_firing f;
+    bit seen;
+    longint unsigned at;
+    longint unsigned took;
+    bit over;
+    bit [31:0] discards;
+    int unsigned first_burst;
+    int unsigned low = 0;
+    int unsigned high = 0;
+    int unsigned count;
+    int unsigned base;
+    tb_log::info("capture_disable: ch3 again, disabled while its samples keep arriving");
+    env.configure(ch, a);
+    env.mem.poison(a.cap_base, a.cap_size);
+    first_burst = env.mem.bursts;
+    clear_events(ch);
+    stream_with_tone(ch, 8, 4000, 512, 256);
+    wait_irq(ch, EV_TRIGGER, 100000, seen, at);
+    tb_log::check(seen, "capture_disable: ch3 did not fire the second time");
+    base = env.sb.track[ch].base;
+    while (env.dig.accepted(ch) - base < 1501 && env.dig.on[ch]) env.wait_cycles(1);
+    f = firing(ch, 8, 256, 128, 4000);
+    disable_timed(ch, took, over);
+    env.wait_cycles(200);
+    env.dig.stop(ch);
+    env.dig.wait_quiet(ch);
+
+    // Bound the stored samples by the cycles of the disabling write
+    for (int unsigned i = base; i < env.dig.accepted(ch); i++) begin
+      if (env.dig.taken_at[ch][i] <= disable_asked) low = i - base + 1;
+      if (env.dig.taken_at[ch][i] <= disable_done + 1) high = i - base + 1;
+    end
+    count = {env.mem.read_byte(a.cap_base + 23), env.mem.read_byte(a.cap_base + 22),
+             env.mem.read_byte(a.cap_base + 21), env.mem.read_byte(a.cap_base + 20)} / 4;
+    tb_log::check(count + f.start - f.pre >= low && count + f.start - f.pre <= high, $sformatf(
+                  "capture_disable: capture ends at sample %0d, the enable fell between samples %0d and %0d",
+                  count + f.start - f.pre,
+                  low,
+                  high
+                  ));
+    expect_event(ch, EV_CAP_DONE, 1, "CAP_DONE of the capture cut while streaming");
+    check_capture(f, a.cap_base, a.cap_size, first_burst, count, 1, "capture_disable streaming");
+    env.read_counter(ch, C_DISCARDS, discards);
+    tb_log::check(discards != 0, "capture_disable: no sample discarded after the disable");
+    tb_log::info($sformatf(
+                 "capture_disable: %0d samples in the cut capture, %0d discarded", count, discards
+                 ));
   endtask
 endclass
 
