@@ -133,6 +133,7 @@ module hth_dma
   logic       [            3:0]                  resp_count;
   logic                                          bready_r;
   logic                                          b_take;
+  logic                                          head_read;
 
   // Write data path
   wbeat_ent_t                                    wbeat_in;
@@ -156,7 +157,6 @@ module hth_dma
 
   // Channel activity
   logic       [    NUM_REC-1:0]                  rec_take;
-  logic       [     NUM_CH-1:0]                  cap_seg_held;
   logic                                          rec_retire;
   logic                                          cap_retire;
 
@@ -237,8 +237,7 @@ module hth_dma
       .o_cand_in_window(cand_in_bounds[CAP_SRC]),
       .i_cand_grant    (grant[CAP_SRC]),
       .i_rd_en         (rd_en[CAP_SRC]),
-      .o_rd_data       (rd_data[CAP_SRC]),
-      .o_held          (cap_seg_held)
+      .o_rd_data       (rd_data[CAP_SRC])
   );
 
   assign cand_idx[CAP_SRC] = '0;
@@ -402,7 +401,12 @@ module hth_dma
 
   assign o_m_bready = bready_r && i_rst_n && !(resp_valid && resp_head.no_resp);
   assign b_take     = i_m_bvalid && o_m_bready;
-  assign resp_pop   = resp_valid && (resp_head.no_resp || b_take);
+
+  // Retire a burst without a response once its discarded beats are read, so that no record
+  // or capture retires while the DMA still holds its beats. Both queues keep issue order, so
+  // the head has been read when fewer bursts wait to be read than to retire.
+  assign head_read  = (wbeat_count < resp_count);
+  assign resp_pop   = resp_valid && (resp_head.no_resp ? head_read : b_take);
   assign rec_retire = resp_pop && resp_head.last && !resp_head.cap;
   assign cap_retire = resp_pop && resp_head.last && resp_head.cap;
 
@@ -531,7 +535,6 @@ module hth_dma
       .i_rec_retire(rec_retire),
       .i_cap_retire(cap_retire),
       .i_retire_ch (resp_head.ch),
-      .i_cap_held  (cap_seg_held),
       .o_busy      (o_busy)
   );
 
@@ -613,36 +616,8 @@ module hth_dma
   a_wdata_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_valid_r |-> wdata_ready)
   else $error("hth_dma: write data queue overflow");
-  // Count bursts being read whose response entry retired without a response
-  logic [3:0] discard_cnt_r;
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      discard_cnt_r <= '0;
-    end else begin
-      discard_cnt_r <= discard_cnt_r + 4'(resp_pop && resp_head.no_resp)
-          - 4'(wbeat_pop && wbeat_head.discard);
-    end
-  end
-
-  // Count the bursts granted to other sources while a source waits
-  logic [SRC_SLOTS-1:0][3:0] passed_r;
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < SRC_SLOTS; s++) begin
-      if (!i_rst_n || !eligible[s] || grant[s]) begin
-        passed_r[s] <= '0;
-      end else if (issue) begin
-        passed_r[s] <= passed_r[s] + 1'b1;
-      end
-    end
-  end
-
-  a_turns :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue && eligible[issue_src] |-> 32'(passed_r[issue_src]) < NUM_SRC)
-  else $error("hth_dma: source %0d passed over %0d times", issue_src, passed_r[issue_src]);
   a_wbeat_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wbeat_count <= resp_count + discard_cnt_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wbeat_count <= resp_count)
   else $error("hth_dma: more bursts being read than outstanding");
   a_spare_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -20,7 +20,6 @@ module hth_dma_busy
     input logic                         i_rec_retire,
     input logic                         i_cap_retire,
     input logic [   CH_W-1:0]           i_retire_ch,
-    input logic [ NUM_CH-1:0]           i_cap_held,
 
     output logic [NUM_CH-1:0] o_busy
 );
@@ -80,7 +79,7 @@ module hth_dma_busy
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      o_busy[c] = (rec_held_r[c] != '0) || cap_open_r[c] || i_cap_held[c] || take_ch[c];
+      o_busy[c] = (rec_held_r[c] != '0) || cap_open_r[c] || take_ch[c];
     end
   end
 

@@ -26,10 +26,7 @@ module hth_dma_cap
 
     // Beat reads in grant order, data one cycle later
     input  logic                  i_rd_en,
-    output logic [AXI_DATA_W-1:0] o_rd_data,
-
-    // Channels with beats in their segment or a capture not yet claimed whole
-    output logic [NUM_CH-1:0] o_held
+    output logic [AXI_DATA_W-1:0] o_rd_data
 );
 
   localparam int unsigned SEG_W = $clog2(SEG_DEPTH);
@@ -149,12 +146,6 @@ module hth_dma_cap
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CH; c++) begin
       win_end_r[c] <= {1'b0, i_static_cfg[c].cap_base} + {1'b0, i_static_cfg[c].cap_size};
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NUM_CH; c++) begin
-      o_held[c] = (held_r[c] != '0) || open_r[c];
     end
   end
 
