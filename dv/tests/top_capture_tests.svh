@@ -563,18 +563,25 @@ class test_capture_commit extends tb_capture_test;
   endfunction
 
   task automatic body();
-    int ch = 2;
+    tb_log::info("capture_commit: the firing frame's decision comes before the next frame start");
+    commit_on_firing(2, 32, 2048, 1);
+    tb_log::info("capture_commit: the next frame start comes before the firing frame's decision");
+    commit_on_firing(6, 40, 4096, 0);
+  endtask
+
+  // Commit PRE, POST, HOP and DET_CFG inside the frame that fires, then fire on the new set
+  task automatic commit_on_firing(int ch, int fs_base, int tr_base, bit pause);
     tb_setup s = armed(ch, 8, 256, 5, 300, 500);
     tb_firing f;
     bit seen;
     longint unsigned at;
     bit [31:0] value;
     int unsigned first_burst;
-    int unsigned fire_seq;
+    string what = $sformatf("capture_commit ch%0d", ch);
 
-    s.fs_base   = 32;
+    s.fs_base   = fs_base;
     s.fs_count  = 4;
-    s.tr_base   = 2048;
+    s.tr_base   = tr_base;
     s.tr_size   = 64;
     s.slot_log2 = 8;
     s.cap_size  = 4096;
@@ -588,7 +595,6 @@ class test_capture_commit extends tb_capture_test;
     clear_events(ch);
 
     // Three quiet frames, then a loud frame with a commit written inside it
-    tb_log::info("capture_commit: a commit of PRE, POST, HOP and DET_CFG inside the firing frame");
     env.dig.cfg[ch] = quiet(2);
     env.stream(ch, 3 * 256);
     env.dig.cfg[ch] = loud(2);
@@ -597,24 +603,30 @@ class test_capture_commit extends tb_capture_test;
                        '{32'd200, 32'd700, 32'd128, det_cfg_word(6, 1, 0, 0)});
     expect_status(ch, ST_COMMIT_PENDING, 1, "COMMIT_PENDING inside the firing frame");
     env.stream(ch, 156);
+
+    // Either wait for the decision or start the next frame at once
+    if (pause) begin
+      wait_irq(ch, EV_TRIGGER, 20000, seen, at);
+      tb_log::check(seen, {what, ": no firing while the stream paused after the loud frame"});
+      expect_status(ch, ST_FIRED, 1, "FIRED before the next frame start");
+      expect_status(ch, ST_COMMIT_PENDING, 1, "COMMIT_PENDING before the next frame start");
+    end
     env.dig.cfg[ch] = quiet(2);
     env.stream(ch, 700);
     wait_capture(ch, s.cap_base, s.cap_size, 100000, seen, at);
     f = firing(ch, 8, 256, 300, 500);
-    fire_seq = 3;
-    tb_log::check_eq(f.seq, fire_seq, "capture_commit: frame the model fired on");
-    if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, 800, 0, "capture_commit first");
+    tb_log::check_eq(f.seq, 3, {what, ": frame the model fired on"});
+    if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, 800, 0, {what, " first"});
     expect_status(ch, ST_COMMIT_PENDING, 0, "COMMIT_PENDING after the next frame start");
     expect_status(ch, ST_FIRED, 0, "FIRED after the commit was taken");
     env.ch_read(ch, C_COMMITTED + 8'h04, value);
-    tb_log::check_eq(value, 128, "capture_commit: committed HOP after the next frame start");
+    tb_log::check_eq(value, 128, {what, ": committed HOP after the next frame start"});
     env.ch_read(ch, C_COMMITTED + 8'h10, value);
-    tb_log::check_eq(value, 200, "capture_commit: committed PRE after the next frame start");
+    tb_log::check_eq(value, 200, {what, ": committed PRE after the next frame start"});
     env.sb.track[ch].advance();
     env.wait_records(ch, env.sb.track[ch].records_expected);
 
     // Fire again on the new set
-    tb_log::info("capture_commit: a second firing under the new configuration");
     env.mem.poison(s.cap_base, s.cap_size);
     first_burst = env.mem.bursts;
     clear_events(ch);
@@ -624,10 +636,9 @@ class test_capture_commit extends tb_capture_test;
     env.stream(ch, 900);
     wait_capture(ch, s.cap_base, s.cap_size, 100000, seen, at);
     f = firing(ch, 8, 128, 200, 700);
-    tb_log::check_eq(env.sb.track[ch].firings, 2, "capture_commit: model firings");
-    if (seen)
-      check_capture(f, s.cap_base, s.cap_size, first_burst, 900, 0, "capture_commit second");
-    expect_lossless(ch, "capture_commit");
+    tb_log::check_eq(env.sb.track[ch].firings, 2, {what, ": model firings"});
+    if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, 900, 0, {what, " second"});
+    expect_lossless(ch, what);
     expect_counter(ch, C_TRIGGERS, 2, "TRIGGERS");
     expect_counter(ch, C_CAPTURE_COUNT, 2, "CAPTURES");
     expect_counter(ch, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
