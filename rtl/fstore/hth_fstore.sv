@@ -226,15 +226,11 @@ module hth_fstore
 
   always_comb begin
     for (int b = 0; b < FS_BANKS; b++) begin
-      ram_en[b]    = 1'b0;
+      ram_en[b]    = cap_rd_valid && (cap_rd_bank == BANK_W'(b));
       ram_we[b]    = 1'b0;
-      ram_addr[b]  = '0;
+      ram_addr[b]  = cap_rd_row;
       ram_wdata[b] = '0;
       ram_wmask[b] = '0;
-      if (cap_rd_valid && (cap_rd_bank == BANK_W'(b))) begin
-        ram_en[b]   = 1'b1;
-        ram_addr[b] = cap_rd_row;
-      end
       for (int e = 0; e < NUM_ENG; e++) begin
         for (int s = 0; s < 2; s++) begin
           if (slot_valid[e][s] && (slot_bank[e][s] == BANK_W'(b))) begin
