@@ -254,13 +254,18 @@ module hth_dma_cap
     end
   end
 
-  // Start each capture's payload 64 bytes into its window
+  // Start each capture's payload 64 bytes into its window. The address is reset because the
+  // burst length of an idle channel is formed from it.
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CH; c++) begin
-      if (write_ch[c] && !open_r[c]) begin
-        addr_r[c] <= {1'b0, i_static_cfg[c].cap_base} + (AXI_ADDR_W + 1)'(HDR_BYTES);
-      end else if (pick[c] && !hdr_phase[c]) begin
-        addr_r[c] <= addr_r[c] + {{(AXI_ADDR_W - 8) {1'b0}}, len[c], 4'b0000};
+    if (!i_rst_n) begin
+      addr_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (write_ch[c] && !open_r[c]) begin
+          addr_r[c] <= {1'b0, i_static_cfg[c].cap_base} + (AXI_ADDR_W + 1)'(HDR_BYTES);
+        end else if (pick[c] && !hdr_phase[c]) begin
+          addr_r[c] <= addr_r[c] + {{(AXI_ADDR_W - 8) {1'b0}}, len[c], 4'b0000};
+        end
       end
     end
   end
