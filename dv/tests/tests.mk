@@ -139,6 +139,14 @@ top_capture_edges_SEED  := 48
 top_capture_edges_DUT   := hth_rtsa
 top_capture_edges_ARGS  := +test=capture_edges
 
+TESTS += top_capture_stalls
+top_capture_stalls_TOP   := tb_top
+top_capture_stalls_FILES := $(TOP_TB_FILES)
+top_capture_stalls_C     := $(TOP_TB_C)
+top_capture_stalls_SEED  := 49
+top_capture_stalls_DUT   := hth_rtsa
+top_capture_stalls_ARGS  := +test=capture_stalls
+
 TESTS += top_capture_reset
 top_capture_reset_TOP   := tb_top
 top_capture_reset_FILES := $(TOP_TB_FILES)

@@ -1348,6 +1348,87 @@ class test_capture_edges extends tb_capture_test;
   endtask
 endclass
 
+// Three captures in a row behind a slow memory, beside a channel that only writes records
+class test_capture_stalls extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture_stalls");
+    tb_log::watchdog = 1_000_000;
+  endfunction
+
+  task automatic body();
+    int ch = 4;
+    int other = 0;
+    tb_setup s = armed(ch, 10, 512, 7, 1000, 3000);
+    tb_setup t = new(other);
+    tb_firing f;
+    bit seen;
+    longint unsigned at;
+    int unsigned first_burst;
+    s.fs_base = 16;
+    s.fs_count = 16;
+    s.tr_base = 2048;
+    t.log2n = 8;
+    t.hop = 128;
+    t.log2p = 8;
+    t.fs_base = 0;
+    t.fs_count = 8;
+    t.tr_base = 0;
+    t.tr_size = 256;
+    t.slot_log2 = 10;
+    t.slot_count = 32;
+    env.load_window(0, 0, 10, 2);
+    env.load_window(1, 0, 8, 1);
+    t.table_id = 1;
+    set_mask(s.tr_base, 128, 6400);
+    env.configure(ch, s);
+    env.configure(other, t);
+    env.mem.aw_stall_pct = 40;
+    env.mem.w_stall_pct = 40;
+    env.mem.b_delay_max = 40;
+    env.mem.b_stall_pct = 20;
+
+    // Records of the other channel share the port with every capture
+    env.dig.cfg[other] = quiet(3);
+    env.dig.cfg[other].pattern = PAT_TONE;
+    env.dig.cfg[other].amplitude = 12000;
+    env.dig.start(other);
+    for (int round = 0; round < 3; round++) begin
+      tb_log::info($sformatf(
+                   "capture_stalls: capture %0d of 3 behind 40%% address and data stalls", round + 1
+                   ));
+      env.mem.poison(s.cap_base, s.cap_size);
+      first_burst = env.mem.bursts;
+      clear_events(ch);
+      if (round != 0) env.commit_running(ch, '{C_TRIG_CFG}, '{32'd1});
+      stream_with_tone(ch, 4, 512 * 14, 512 * 4 + 100 * round, 700);
+      wait_irq(ch, EV_TRIGGER, 200000, seen, at);
+      tb_log::check(seen, $sformatf("capture_stalls: no firing in round %0d", round));
+      wait_capture(ch, s.cap_base, s.cap_size, 200000, seen, at);
+      f = firing(ch, 10, 512, 1000, 3000);
+      if (seen)
+        check_capture(f, s.cap_base, s.cap_size, first_burst, 4000, 0, $sformatf(
+                      "capture_stalls round %0d", round));
+      wait_stream(ch);
+      expect_counter(ch, C_CAPTURE_COUNT, round + 1, "CAPTURES");
+    end
+    env.dig.stop(other);
+    env.dig.wait_quiet(other);
+    tb_log::info(
+        $sformatf(
+        "capture_stalls: at most %0d bursts without a response", env.mem.max_outstanding_seen));
+    expect_lossless(ch, "capture_stalls armed");
+    expect_lossless(other, "capture_stalls records");
+    expect_counter(ch, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
+    expect_counter(ch, C_TRIGGERS, 3, "TRIGGERS");
+    env.mem.aw_stall_pct = 0;
+    env.mem.w_stall_pct  = 0;
+    env.mem.b_delay_max  = 0;
+    env.mem.b_stall_pct  = 0;
+    env.disable_channel(ch);
+    env.disable_channel(other);
+  endtask
+endclass
+
 // Reset in the middle of a capture
 class test_capture_reset extends tb_capture_test;
   function new(tb_env env);

@@ -2729,6 +2729,10 @@ package tb_tests;
         test_capture_edges t = new(env);
         test = t;
       end
+      "capture_stalls": begin
+        test_capture_stalls t = new(env);
+        test = t;
+      end
       "capture_reset": begin
         test_capture_reset t = new(env);
         test = t;
