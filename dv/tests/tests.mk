@@ -147,6 +147,14 @@ top_capture_stalls_SEED  := 49
 top_capture_stalls_DUT   := hth_rtsa
 top_capture_stalls_ARGS  := +test=capture_stalls
 
+TESTS += top_capture_long
+top_capture_long_TOP   := tb_top
+top_capture_long_FILES := $(TOP_TB_FILES)
+top_capture_long_C     := $(TOP_TB_C)
+top_capture_long_SEED  := 50
+top_capture_long_DUT   := hth_rtsa
+top_capture_long_ARGS  := +test=capture_long
+
 TESTS += top_capture_reset
 top_capture_reset_TOP   := tb_top
 top_capture_reset_FILES := $(TOP_TB_FILES)

@@ -1429,6 +1429,55 @@ class test_capture_stalls extends tb_capture_test;
   endtask
 endclass
 
+// The largest capture the frame store allows at 256 points, with a payload length past 16 bits
+class test_capture_long extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture_long");
+    tb_log::watchdog = 600_000;
+  endfunction
+
+  task automatic body();
+    int ch = 3;
+    int pre = 32768 - 256 - 512;
+    int post = 40000;
+    tb_setup s = armed(ch, 8, 256, 5, pre, post);
+    tb_firing f;
+    bit seen;
+    longint unsigned at;
+    int unsigned first_burst;
+    s.fs_base  = 0;
+    s.fs_count = 64;
+    s.tr_base  = 128;
+    env.load_window(2, 1, 8, 2);
+    s.table_id = 2;
+    s.win_base = 1;
+    set_mask(s.tr_base, 32, 6400);
+    env.configure(ch, s);
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    clear_events(ch);
+    tb_log::info($sformatf(
+                 "capture_long: PRE %0d and POST %0d at 40 MS/s, a window of %0d bytes",
+                 pre,
+                 post,
+                 s.cap_size
+                 ));
+    stream_with_tone(ch, 2, 256 * 127 + post, 256 * 126, 256);
+    wait_irq(ch, EV_TRIGGER, 200000, seen, at);
+    tb_log::check(seen, "capture_long: the trigger did not fire");
+    wait_capture(ch, s.cap_base, s.cap_size, 300000, seen, at);
+    f = firing(ch, 8, 256, pre, post);
+    tb_log::check(f.start >= pre, $sformatf(
+                  "capture_long: model fired at sample %0d, before PRE", f.start));
+    if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, pre + post, 0, "capture_long");
+    wait_stream(ch);
+    expect_lossless(ch, "capture_long");
+    expect_counter(ch, C_CAPTURE_COUNT, 1, "CAPTURES");
+    expect_counter(ch, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
+    env.disable_channel(ch);
+  endtask
+endclass
+
 // Reset in the middle of a capture
 class test_capture_reset extends tb_capture_test;
   function new(tb_env env);

@@ -2733,6 +2733,10 @@ package tb_tests;
         test_capture_stalls t = new(env);
         test = t;
       end
+      "capture_long": begin
+        test_capture_long t = new(env);
+        test = t;
+      end
       "capture_reset": begin
         test_capture_reset t = new(env);
         test = t;
