@@ -298,9 +298,11 @@ class tb_resv_base extends tb_test;
   endtask
 
   // Stream a number of samples into each channel and poll the rings until every record is in
-  task automatic run_streams(int chans[$], int unsigned samples[8], longint unsigned limit,
+  // The streams run as long as the digitizer needs, the records get tail cycles after that
+  task automatic run_streams(int chans[$], int unsigned samples[8], longint unsigned tail,
                              string what);
     longint unsigned t0 = env.dig.cycle;
+    longint unsigned ended = 0;
     longint unsigned next_note = t0 + 200000;
     bit pending;
     env.sb.auto_poll = 0;
@@ -311,14 +313,16 @@ class tb_resv_base extends tb_test;
       env.wait_cycles(16);
       foreach (chans[i]) if (env.dig.on[chans[i]] || env.dig.busy(chans[i])) streaming = 1;
       pending = streaming;
+      if (!streaming && ended == 0) ended = env.dig.cycle;
       if (!streaming)
         foreach (chans[i]) begin
           env.sb.track[chans[i]].advance();
           if (env.sb.published[chans[i]] < env.sb.track[chans[i]].records_expected) pending = 1;
         end
       if (!pending) break;
-      if (env.dig.cycle - t0 > limit) begin
-        tb_log::error($sformatf("%s: records still missing after %0d cycles", what, limit));
+      if (ended != 0 && env.dig.cycle - ended > tail) begin
+        tb_log::error($sformatf(
+                      "%s: records still missing %0d cycles after the streams ended", what, tail));
         break;
       end
       if (env.dig.cycle >= next_note) begin
@@ -553,7 +557,7 @@ class test_resv_mixes extends tb_resv_base;
                    count
                    ));
     end
-    run_streams(chans, samples, span + 400000, tag);
+    run_streams(chans, samples, 400000, tag);
 
     // No reserved channel may lose a frame
     foreach (chans[i]) begin
@@ -897,7 +901,7 @@ class test_adm_edges extends tb_resv_base;
       end
       chans.push_back(0);
     end
-    run_streams(chans, samples, 1_500_000, "64-point beside 4096-point");
+    run_streams(chans, samples, 200000, "64-point beside 4096-point");
     expect_lossless(0, "64-point beside 4096-point");
     measure_latency(0, 64);
     tb_log::check(latency_max[0] <= 2 * 512 + 4000, $sformatf(
@@ -988,7 +992,7 @@ class test_adm_edges extends tb_resv_base;
 
     // Run 200 frames at a sample a cycle
     samples[ch] = 4096 + (FRAMES - 1) * 2048;
-    run_streams(chans, samples, samples[ch] + 200000, "smallest partition");
+    run_streams(chans, samples, 200000, "smallest partition");
     expect_lossless(ch, "smallest partition");
     measure_latency(ch, 4096);
     tb_log::result("adm_edge_smallest_partition_dropped", $sformatf("%0d", env.sb.unpublished(ch)),
@@ -1076,7 +1080,7 @@ class test_resv_64pt extends tb_resv_base;
     foreach (chans[i]) if (period[chans[i]] > span) span = period[chans[i]];
     span = span * FRAMES;
     foreach (chans[i]) samples[chans[i]] = 64 + (int'(span / period[chans[i]]) - 1) * 16;
-    run_streams(chans, samples, span + 300000, "resv_64pt");
+    run_streams(chans, samples, 200000, "resv_64pt");
     foreach (chans[i]) begin
       int ch = chans[i];
       expect_lossless(ch, "resv_64pt");
