@@ -64,8 +64,7 @@ module hth_formal_sched_bound
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check
     a_sched_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_check[ch] |-> wait_r[ch] <= i_bound[ch]);
+    assert property (@(posedge i_clk) !i_rst_n || !i_check[ch] || wait_r[ch] <= i_bound[ch]);
   end
 
 endmodule
