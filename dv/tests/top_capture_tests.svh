@@ -942,6 +942,8 @@ class test_drain extends tb_capture_test;
     b.hop = 256;
     b.log2p = 7;
     b.detector = 2;
+    b.trace_mode = 1;
+    b.avg_shift = 2;
     b.fs_base = a.fs_base;
     b.fs_count = a.fs_count;
     b.tr_base = a.tr_base;
