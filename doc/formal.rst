@@ -133,6 +133,40 @@ cut, and the conservation proof cuts all four.
      - Pushes equal pops plus reported drops plus the frames still held (RAM
        count, refill, head, drops owed and drops being reported)
 
+Scheduler service bound
+-----------------------
+
+``hth_formal_sched`` runs the whole ``hth_sched`` at a reduced size. The
+queues hold 2 frames, a window lasts 32 cycles (``WINDOW_W`` = 5) and the cost
+model is scaled down (``ROW_SHIFT`` = 6, ``GAP`` = 1, ``SETUP`` = 2), so that
+a 64-point frame has stages of one cycle, a shortest compute time of 3
+cycles, a charged cost of 8 cycles and an unload of one cycle. Every frame is
+a 64-point trace frame. Two abstract engines take a frame when idle, issue
+stage 1 after a free wait of at most two cycles, hold stage 2 until their
+previous result has unloaded, finish 4 cycles later and unload in one cycle,
+so a frame takes at most 8 cycles without the hold. The queue RAM is not cut.
+
+Pushes are free but go only to the active channels, and a reserved channel
+pushes no faster than its ``PERIOD``. The proof with one reserved channel
+has channel 0 reserved (``PERIOD`` 16, ``RESERVE`` 4, two frames of margin)
+and channel 1 unreserved. The proof with two has channel 1 reserved too
+(``PERIOD`` 32, ``RESERVE`` 3) and channel 2 unreserved. The harness computes
+B_i from the Admission formula with the window of 32 cycles in place of
+65,536, which gives 14 cycles for channel 0 in the first proof, and 34 and
+54 cycles for channels 0 and 1 in the second. ``hth_formal_sched_bound``
+counts the frames taken into each queue from the ``frame_queued`` events,
+which trail the push by one cycle, and the dispatches, and keeps the age of
+each head.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_sched_bound``
+     - The head of a checked channel has waited at most B_i cycles since it
+       became the head
+
 Result DMA
 ----------
 
@@ -245,6 +279,20 @@ minutes in all. Times are wall clock with the other proofs running alongside.
      - 16
      - pass
      - 28 s
+   * - ``sched_bound_one``
+     - ``hth_sched``
+     - 1 reserved and 1 unreserved channel, queues of 2, window of 32
+     - abc bmc3
+     - 48
+     - pass
+     - 167 s
+   * - ``sched_bound_two``
+     - ``hth_sched``
+     - 2 reserved and 1 unreserved channel, queues of 2, window of 32
+     - abc bmc3
+     - 48
+     - pass
+     - 36 s
    * - ``dma_burst``
      - ``hth_dma``
      - 2 sources, reduced set-ups
@@ -274,6 +322,9 @@ the suite to pass. It shows how far into the behaviour a depth reaches:
      - 61
    * - A second pop of the probe channel (``queue_cover``)
      - 8
+   * - A reserved head within 4 cycles of its bound of 14
+       (``sched_bound_cover``)
+     - 22
    * - First burst, eight bursts outstanding (``dma_cover``)
      - 11, 20
    * - Eight bursts outstanding with the sources cut
@@ -301,13 +352,16 @@ Read the bounded results with these limits in mind:
   outstanding count for 5 minutes each and on the queue conservation for
   about 4 minutes, and none of them closed.
 
-The scheduler's service bound for a backlogged reserved channel is not
-proved, because reservations are not built and the scheduler has no size
-parameters. A proof of order at the dispatch ports of ``hth_sched`` did not
-reach a second offer of one channel within 5 minutes, so the order and
-conservation proofs are made on the queue. That the scheduler offers only
-heads and pops only an offered head was read from the RTL, not proved. The
-intake has no formal proof.
+The scheduler's service bound is proved only up to its depth and only at the
+reduced size. A depth of 48 cycles holds one window refill and at most three
+arrivals of channel 0, so a queue that stays full for several windows is not
+reached. The second proof cannot reach a wait of 54 cycles within its depth,
+so channel 1's assertion cannot fail there and only channel 0's bound of 34
+is checked. The three scheduler runs were made with ``sby`` directly, not in
+the suite run of the table, with the three running at the same time. The full-size bound is
+checked in simulation only. The order and conservation proofs are made on the
+queue. That the scheduler offers only heads and pops only an offered head was
+read from the RTL, not proved. The intake has no formal proof.
 
 Simulation checkers
 -------------------
@@ -330,6 +384,9 @@ testbench's file list binds the checker into every instance of the unit.
    * - ``hth_dma_sva``
      - ``hth_dma``
      - ``test-frm_dma_sva``
+   * - ``hth_formal_sched_bound``
+     - Instantiated by ``tb_sched`` with B_i of the phase's mix
+     - ``test-sched_rand``, ``test-sched_rand_s2``, ``test-frm_sched_sva``
 
 The checkers hold the same properties for every address and every channel at
 once, rather than for a probe. ``hth_fft_seq_sva`` checks the generators in

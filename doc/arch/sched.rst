@@ -2,19 +2,108 @@ Frame scheduler
 ===============
 
 The frame scheduler (``hth_sched``) keeps a ready queue of frame descriptors
-for every channel and hands the frames to the two FFT engines. It also tells
-the intake which samples are still needed, through one hold per channel.
+for every channel and hands the frames to the two FFT engines. Reserved
+channels are served by credits and earliest deadline first, and every other
+head by deficit round robin, as the interface specification describes under
+Reservations and admission. The scheduler also tells the intake which samples
+are still needed, through one hold per channel, and tells the channel state
+logic which channels it still holds.
+
+The scheduler is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hth_sched``
+     - Time counter, engine rules, picks and offers, engine and predecessor
+       tracking
+   * - ``hth_sched_queue``
+     - Ready queues, head registers and drop reports
+   * - ``hth_sched_resv``
+     - Credits, deadlines and the deadline compare matrix
+   * - ``hth_sched_drr``
+     - Deficits and the round-robin pointer
+   * - ``hth_sched_hold``
+     - Hold points, the list of undecided armed frames and part of the busy
+       flags
+   * - ``hth_sched_arb``
+     - Round-robin pick from a pointer
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``i_enable``
+     - in
+     - Channel enables. A low enable empties the channel's queue
+   * - ``i_resv_cfg``
+     - in
+     - ``RESERVE``, ``PERIOD`` and ``QUANTUM`` of every channel
+   * - ``i_frm_valid``, ``i_frm_desc``
+     - in
+     - A completed frame from the intake
+   * - ``o_disp_valid``, ``i_disp_ready``, ``o_disp_desc``
+     - out, in, out
+     - Offer of a frame to each engine
+   * - ``i_eng_stat``
+     - in
+     - Engine status (``eng_stat_t``)
+   * - ``o_hold_valid``, ``o_hold_cnt``
+     - out
+     - Oldest hold point of each channel
+   * - ``i_decided``
+     - in
+     - One pulse per decided frame of an armed channel, in frame order
+   * - ``o_busy``
+     - out
+     - High while the scheduler holds any state of the channel
+   * - ``o_evt``
+     - out
+     - ``frame_queued`` and ``frame_drop`` events
+
+The parameters keep their full-size values in the design. The formal harness
+sets smaller ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``DEPTH``
+     - 64
+     - Frames per ready queue
+   * - ``WINDOW_W``
+     - 16
+     - Window of 2^WINDOW_W cycles for the credits
+   * - ``ROW_SHIFT``
+     - 3
+     - A stage of N points takes N >> ROW_SHIFT cycles
+   * - ``GAP``, ``SETUP``
+     - 16, 32
+     - Stage gap and frame setup of the cost model
+   * - ``ARM_DEPTH``
+     - 4
+     - Undecided armed frames per channel
 
 Ready queues
 ------------
 
-Each channel has a queue of 64 descriptors. The queues share one RAM of 512
-entries (channel in the upper address bits), built from four 64-bit two-port
-RAMs because a descriptor is 219 bits wide. The intake's push writes the RAM
-and a refill reads it, so the RAM sees one write and one read per clock. The
-oldest frame of every channel sits in a head register, and the dispatch logic
-sees only the heads. A head is refilled two cycles after it leaves, and a
-frame pushed into an empty queue reaches its head three cycles after the push.
+Each channel has a queue of 64 entries. An entry holds the 219-bit descriptor
+and the 24-bit time at which the frame entered the queue (its ready time r).
+The queues share one RAM of 512 entries (channel in the upper address bits),
+built from four 64-bit two-port RAMs. The intake's push writes the RAM and a
+refill reads it, so the RAM sees one write and one read per clock. The oldest
+frame of every channel sits in a head register, and the dispatch logic sees
+only the heads. A head is refilled two cycles after it leaves, and a frame
+pushed into an empty queue reaches its head three cycles after the push.
 
 A push counts ``frame_queued``. A push to a full queue (64 frames, head
 included) or to a disabled channel is dropped and counts ``frame_drop``. While
@@ -24,19 +113,71 @@ push in the same cycle), so a full queue takes up to eleven cycles to report.
 A head already offered to an engine when the enable falls is not withdrawn and
 is dispatched.
 
+Credits and deadlines
+---------------------
+
+A 24-bit counter runs from reset. A window starts whenever its low 16 bits
+are zero, and then every channel's credit is set to its ``RESERVE``. The
+counter is 0 in the first cycle after reset, so the credits are set in that
+cycle. A head whose channel has credit is in the reserved class, and a
+reserved dispatch takes one credit when the engine accepts the frame. A take
+in the cycle of a refill was offered in the old window, so the refill wins.
+The class of a frame is fixed when it is offered.
+
+The deadline of a head is ``max(r, d') + PERIOD`` in wrapped 24-bit time,
+where d' is the deadline of the channel's last reserved dispatch. d' is
+forgotten when the channel is disabled, and also once it has passed while the
+channel's queue is empty, because every later frame then has r beyond it. A
+d' that runs more than 2^22 cycles ahead of r (a channel that sends far more
+than its reservation for a long time) is clamped to r + 2^22, so that every
+live deadline stays within half of the wrapped range of the others.
+
+Deadlines are registered one cycle after a head loads. In the next cycle all
+28 pairs of deadlines are compared at once and the results are registered.
+A head is in the reserved competition from its third cycle on, when both
+registers describe it. The winner is the requesting head that comes first
+against every other requesting head, ties going to the lower channel, so the
+requests of the current cycle are applied to the registered compares and no
+stale winner can be picked.
+
+Deficit round robin
+-------------------
+
+Every channel has a 19-bit signed deficit, which saturates at plus and minus
+2^17. The deficit is cleared while the channel has no queued frame or has
+credit. Among the heads outside the reserved class that an engine may take,
+the round robin takes the next one after the last channel it served whose
+deficit is not negative. When there is none, it takes the next such head
+anyway and adds ``QUANTUM`` to the deficit of every channel with a queued
+frame outside the reserved class, in the cycle of the offer. The served
+channel is charged the frame's charged cost when the engine accepts it.
+
+The charged cost is registered for every head from its size and format and
+from N_min, following the Admission formula with the stage gap and setup of
+the cost model. The scheduler takes N_min as the smallest N among the last
+frames pushed by the channels that are enabled or still have frames in the
+scheduler. A channel enabled without a frame yet is left out, and after a
+commit that changes N the new N counts from the channel's first frame with
+it.
+
 Dispatch
 --------
 
-An engine is free from the time it reports ``frame_done`` until it accepts a
-new frame. For every head and every free engine the scheduler checks the two
-dispatch rules below and registers the result. In the next cycle it picks one
-frame by round robin over the channels and offers it to that engine, and
-``o_disp_valid`` stays high until the engine takes it. When both engines are
-free the scheduler alternates between them. A frame is offered two cycles
-after it is eligible.
+Every cycle the scheduler forms one pick for each free engine. An engine is
+free from its ``frame_done`` until it accepts a new frame. A head may be
+picked when its channel is enabled, its deadline has settled, it passes the
+first engine rule and, for an armed frame, the channel's armed list has room.
+The reserved class goes first, earliest deadline first. Otherwise the round
+robin picks among the heads that also pass the second engine rule for that
+engine. The picks are registered. In the next cycle the picks are checked
+again against that cycle's heads, offers and engines, and one of them is
+offered, alternating between the engines when both have a pick.
+``o_disp_valid`` stays high until the engine takes the frame. The picks of a
+cycle in which an offer was made are dropped, because they were formed
+before that offer. A frame is offered two cycles after it is picked, and an
+engine takes it in the cycle it is offered.
 
-Frames of one channel leave in queue order, because only the head can go. The
-two rules are:
+The two engine rules are:
 
 .. list-table::
    :header-rows: 1
@@ -44,35 +185,44 @@ two rules are:
    * - Rule
      - Check
    * - A frame cannot finish before its predecessor's unload ends
-     - The frame's shortest compute time, S x N/8, is at least the predecessor's
-       remaining time
-   * - An unreserved frame outlasts the engine's unload with its stage 1
+     - The frame's shortest compute time, S x N/8, is at least the
+       predecessor's remaining time
+   * - A frame outside the reserved class outlasts the engine's unload with
+       its stage 1
      - N/8 is larger than what is left of the engine's unload
 
 The predecessor is the channel's last dispatched frame. Its remaining time
-starts at ``cost_of`` (S x (N/8 + 16) + 16) plus its unload time when the engine
-takes it, and counts down. At ``frame_done`` it is reloaded with the unload
-time alone (N/8 cycles, N/2 for raw bins), and at ``unload_done`` the
-predecessor is retired. If the count runs out before the engine reports the
-event, the channel waits for the event. The engine's remaining unload is the
-larger of the same countdown and ``unload_rows_left`` from ``eng_stat_t``
-(four cycles a row for raw bins).
+starts at S x (N/8 + 16) + 32 plus its unload time when the engine takes it,
+and counts down. While the predecessor's engine still unloads an older result,
+the predecessor's stage 2 cannot start and its time is unknown, so no
+successor is picked. When that unload ends, the remaining time is raised to
+at least the predecessor's later stages, (S - 1) x (N/8 + 16) + 32, plus its
+unload. At ``frame_done`` the remaining time is set to the unload time (N/8
+cycles, N/2 for raw bins), and from then on it never falls below the live
+unload count of the engine (``unload_rows_left``, four cycles a row for raw
+bins). At ``unload_done`` the predecessor is retired. If the count runs out
+before the engine reports the event, the channel waits for the event.
 
-A head that may go by the first rule but finds no engine for 4,096 cycles is
-marked as starving. While any head is starving, only starving heads are
-offered, even if an engine waits for its unload to shrink. Without this, a
-channel of small frames can wait for ever behind channels of large frames,
-because an engine that has just finished a large frame is always in a long
-unload.
+Because a stalled row keeps the live count, a successor is never picked early
+for stalls that happened before it was picked. Stalls of the predecessor's
+unload after that can still let the successor finish early, by at most the
+number of stalled cycles, as the specification allows.
 
 Holds
 -----
 
-``o_hold_cnt`` is the start count of the oldest frame of the channel that is
-queued or dispatched, and ``o_hold_valid`` is high while there is one. A
-dispatched frame is held until two cycles after its engine's ``s1_issued``
-pulse. The output is registered and shows the state of the previous cycle,
-which gives these latencies:
+A frame's hold point is its start count, or its start count minus ``PRE``
+when the frame is armed (wrapped 32-bit). ``o_hold_cnt`` is the oldest hold
+point of the channel among these frames, and ``o_hold_valid`` is high while
+there is one:
+
+- frames in the queue,
+- a frame just pushed,
+- dispatched frames until two cycles after their engine's ``s1_issued``,
+- dispatched armed frames until two cycles after their ``i_decided`` pulse.
+
+The candidates are reduced through a tree of wrapped compares and the result
+is registered, so the output shows the state of the previous cycle:
 
 .. list-table::
    :header-rows: 1
@@ -81,58 +231,140 @@ which gives these latencies:
      - Hold output
    * - ``i_frm_valid`` with a frame the queue takes
      - Held from cycle t + 1
-   * - ``s1_issued`` of the engine that has the frame
+   * - ``s1_issued`` of the engine that has an unarmed frame
+     - Held up to cycle t + 2, released from t + 3
+   * - ``i_decided`` of an armed frame
      - Held up to cycle t + 2, released from t + 3
    * - Enable low, queue emptied
      - Released from cycle t + 2
 
-While a new head is read from the RAM, the hold stays on the frame that has
-just left, so the hold can be up to three cycles older than the oldest frame.
-It is never newer.
+Dispatched armed frames enter a list of ``ARM_DEPTH`` (4) entries per channel,
+in dispatch order. Every ``i_decided`` pulse removes the oldest entry. When a
+frame enters, every entry ahead of it takes the older of its own point and
+the new one, so the first entry always holds the oldest point of the list. An
+armed head is not picked while its channel's list is full.
 
-Not built
----------
+The hold points of a channel's queued frames grow with the frames, except
+after a commit that raises ``PRE`` or arms the channel. A frame pushed with an
+older point than the frame before it is a dip. The scheduler keeps the oldest
+dip point until the last dip frame has left the queue, so the hold is never
+newer than any queued frame without a search of the RAM. While a new head is
+read from the RAM, the hold stays on the previous value. The hold can
+therefore be older than the oldest frame for up to three cycles, and for as
+long as a dip frame is queued. It is never newer.
 
-Reservations, earliest-deadline-first service of reserved frames, deficit
-round robin with ``QUANTUM`` and the admission check are not built.
-``i_resv_cfg`` is not used, and every frame is treated as unreserved. The
-eligibility stage is where the reserved class, its credits and deadlines
-would be added.
+Busy flags
+----------
+
+``o_busy`` of a channel is high in every cycle in which a frame of the channel
+is pushed and taken or dropped, while the queue holds frames (the head under
+offer included), while drops are still to be reported, while a dispatched
+frame is held for its stage-1 read and while the armed list holds a frame or a
+decision is being applied. A dispatched frame is handed to its engine in the
+cycle it is accepted, and the engine reports its own busy state from then on.
+
+Limits
+------
+
+- A channel that is enabled, or gets its reservation, in the middle of a
+  window has no credit until the next window starts, up to 65,535 cycles.
+  Its heads are served by the round robin until then, with no bound.
+- ``R x PERIOD >= 65536`` alone does not keep a channel in the reserved class.
+  Frames that arrive at exactly ``PERIOD`` but are dispatched late can place
+  ``RESERVE`` + 1 dispatches in one window, and the last of them waits in the
+  round robin. The testbench reserves two frames more than the period needs.
+- The second engine rule can hold small frames outside the reserved class
+  back for as long as larger frames keep both engines in long unloads. The
+  round robin only orders the heads that pass the rule, so the deficits do
+  not help. The longest such wait is reported by the testbench and has no
+  bound.
+- An armed frame stays in the armed list until its ``i_decided`` pulse. If a
+  decision never comes, the channel stays busy.
 
 Testbench
 ---------
 
-``dv/units/sched/tb_sched.sv`` pushes random frames on eight channels with
-different frame sizes (one channel alternates 4096 and 64 points), fills the
-queues, toggles enables and pushes into disabled channels. Two engine models
-follow the ``eng_stat_t`` contract: a wheel wait of 0 to 14 cycles, stages of
-N/8 plus a random gap of up to 16 cycles, stage 2 held until the previous
-result has unloaded, and an unload of one row a cycle (four for raw bins). The
-testbench checks in-order dispatch per channel, that every pushed frame is
-either dispatched or counted as dropped exactly once, the queue-full drops,
-the first dispatch rule at every ``frame_done``, the second at every accept,
-the hold in every cycle (never missing, never newer than the oldest frame,
-never older than the oldest of the last four cycles, released within three
-cycles of the last frame) and the longest wait of a head for dispatch.
+``dv/units/sched/tb_sched.sv`` pushes random frames on eight channels and runs
+two engine models that follow the ``eng_stat_t`` contract: a wheel wait of 0
+to 14 cycles, stages of N/8 plus a random gap of up to 16 cycles, stage 2 held
+until the previous result has unloaded, and an unload of one row a cycle (four
+for raw bins), with an optional stall in one cycle of four. A decision model
+pulses ``i_decided`` for each armed frame 1 to 64 cycles after its unload, in
+frame order. The testbench runs these phases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Traffic
+   * - 1 to 4
+     - Unreserved mixed sizes at moderate load, in overload with full
+       queues, with enables toggled, and into disabled channels. Channels 3
+       and 6 switch arming now and then, with a random ``PRE``
+   * - 5
+     - Four reserved channels (1024, 256, 4096 and 64 points, the last one
+       armed) arriving no faster than their period, with two frames of
+       margin in ``RESERVE``, and four unreserved channels of 512 points in
+       overload. The reserved traffic starts at a window start
+   * - 6
+     - As phase 5, with channel 1 arriving twice as fast as its reservation
+   * - 7
+     - Four unreserved channels of 512 points in overload, a few of them raw
+   * - 8
+     - One armed channel with decisions up to 5,000 cycles late, beyond the
+       trigger's bound, to fill the armed list
+   * - 9
+     - Load, a reset in mid-traffic with pushes during the reset, and a push
+       in the first cycle after it
+
+The testbench checks:
+
+- in-order dispatch per channel, and that every pushed frame is dispatched
+  or counted as dropped exactly once, before and after the reset,
+- the queue-full drops and the ``frame_queued`` events,
+- the first engine rule at every ``frame_done``. With stalls, a frame that
+  finishes before its predecessor's unload ends must do so by at most the
+  stall cycles of that unload, counted in the engine model,
+- the second engine rule at every accept of a frame outside the reserved
+  class,
+- the class of every dispatch against a credit model that refills at each
+  window start, except within 4 cycles after a refill, where the class was
+  fixed at the offer,
+- the deadline order of every reserved dispatch against each reserved head
+  that has waited 8 cycles with its predecessor unloaded,
+- the longest head-to-dispatch wait of each reserved channel against B_i,
+  computed from the Admission formula for the phase's mix, both in the
+  testbench and by the concurrent assertion of ``hth_formal_sched_bound``
+  (which is off in the stall test, where the testbench adds the stall
+  cycles to the bound),
+- that the channel arriving too fast takes exactly ``RESERVE`` reserved
+  dispatches in every full window and that the other reserved channels lose
+  no frame and keep their bound,
+- the engine cycles served to each round-robin channel in phase 7, within
+  10% of their mean,
+- the hold in every cycle (never missing, never newer than the oldest frame,
+  never older than the oldest of the last four cycles or a queued dip,
+  released within three cycles of the last frame),
+- ``o_busy`` in every cycle in which the model holds a queued frame, a drop
+  still to be reported, a dispatched frame before its stage-1 read or
+  decision, or a push, and low after the drain,
+- no offer during the reset, and the push in the first cycle after it.
 
 .. list-table::
    :header-rows: 1
 
    * - Make target
      - Setting
-     - Figure
+     - Figures
    * - ``test-sched_rand``
      - seed 1
-     - ``sched_head_wait_max``, the longest wait of a head, against the bound
-       of round robin with aging
+     - ``sched_resv_wait_chN`` and ``sched_oversend_wait_chN``, the longest
+       wait of each reserved head against B_i, ``sched_drr_share_min``,
+       ``sched_unreserved_head_wait_max``
    * - ``test-sched_rand_s2``
      - seed 2
      - as above
    * - ``test-sched_stall``
      - seed 3, unloads stall one cycle in four
-     - ``sched_dr2_late_with_stalls``, frames that finished before their
-       predecessor's unload ended
-
-With stalled unloads the first rule is an estimate, so the stall test counts
-late frames and does not fail on them. The detector pipelines keep the frame
-order in that case.
+     - as above, and ``sched_early_finish_max``, the most cycles a frame
+       finished before its predecessor's unload ended
