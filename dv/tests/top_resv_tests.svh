@@ -1003,6 +1003,55 @@ class test_adm_edges extends tb_resv_base;
     retire(ch);
   endtask
 
+  // A draining channel keeps its reservation until its last write response
+  task automatic draining_counted();
+    tb_setup x = make_setup(0, 6, 0, 3, 64, 1, 0);
+    tb_setup y = make_setup(1, 6, 0, 3, 64, 1, 1);
+    bit [31:0] status;
+    int unsigned waited = 0;
+    bit ok;
+    tb_log::info("adm_edges: a draining channel still counts");
+    set_stream(0, 2);
+    prepare(0, x, 600, 110);
+    prepare(1, y, 600, 110);
+    enable(0, 1, ok);
+    if (!ok) return;
+
+    // Hold the memory so that records stay in flight, then disable
+    env.mem.hold_aw = 1;
+    env.mem.hold_w  = 1;
+    env.stream(0, 64 * 20);
+    env.wait_cycles(3000);
+    env.apb.wr(ch_addr(0, C_CTRL), 32'h0);
+    hth_m_disable(0);
+    env.ch_status(0, status);
+    tb_log::check(status[ST_DRAINING], $sformatf(
+                  "draining counted: STATUS 0x%0h, ch0 not draining with the memory held", status));
+    check_adm_regs("draining counted: ch0 draining");
+    enable(1, 0, ok);
+    env.ch_status(0, status);
+    tb_log::check(status[ST_DRAINING],
+                  "draining counted: ch0 drain ended before the enable was checked");
+
+    // Release the memory, wait for the drain, then the same enable is admitted
+    env.mem.hold_aw = 0;
+    env.mem.hold_w  = 0;
+    do begin
+      env.sb.check_ring(0);
+      env.wait_cycles(100);
+      waited += 100;
+      env.ch_status(0, status);
+    end while (status[ST_DRAINING] && waited < 100000);
+    tb_log::check(!status[ST_DRAINING], "draining counted: ch0 drain did not end");
+    hth_m_drained(0);
+    env.sb.check_ring(0);
+    env.sb.active[0] = 0;
+    live[0] = 0;
+    check_adm_regs("draining counted: ch0 drained");
+    enable(1, 1, ok);
+    if (ok) retire(1);
+  endtask
+
   task automatic body();
     env.load_window(0, 0, 12, 1);
     env.load_window(3, 0, 12, 0);
@@ -1012,6 +1061,7 @@ class test_adm_edges extends tb_resv_base;
     raw_at_full_rate();
     small_beside_large();
     smallest_partition();
+    draining_counted();
     tb_log::info($sformatf(
                  "adm_edges: %0d requests checked, %0d refused by admission", requests, refusals));
     tb_log::info($sformatf("adm_edges: longest checked write %0d cycles", env.apb.longest_checked));
