@@ -241,7 +241,7 @@ module hth_sched_hold
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       o_armed_full[ch] = (arm_cnt_r[ch] == ARM_CNT_W'(ARM_DEPTH));
-      o_busy[ch]       = (arm_cnt_r[ch] != '0) || decided_r[ch] || i_decided[ch];
+      o_busy[ch]       = (arm_cnt_r[ch] != '0) || decided_r[ch];
       for (int unsigned e = 0; e < NUM_ENG; e++) begin
         if (eng_hold_r[e] && 32'(eng_hold_ch_r[e]) == ch) begin
           o_busy[ch] = 1'b1;
