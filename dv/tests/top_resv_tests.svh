@@ -242,6 +242,7 @@ class tb_resv_base extends tb_test;
     e.commit = 1;
     e.dut_refused = err;
     env.sb.track[ch].events.push_back(e);
+    tb_log::info($sformatf("ch%0d running commit (%s): %s", ch, what, cause_name(want)));
   endtask
 
   // Disable a channel, wait for its drain and check that admission no longer counts it
@@ -1052,6 +1053,25 @@ class test_adm_edges extends tb_resv_base;
     if (ok) retire(1);
   endtask
 
+  // Arming on a running reserved channel is checked with PRE in the partition rule
+  task automatic arming();
+    tb_setup s = make_setup(2, 8, 0, 5, 256, 2, 40);
+    int want;
+    bit ok;
+    tb_log::info("adm_edges: arming a running reserved channel");
+    s.cap_base = 32'h9000_0000;
+    s.cap_size = 65536;
+    prepare(2, s, 8, 8192);
+    enable(2, 1, ok);
+    if (!ok) return;
+    commit_checked(2, '{C_TRIG_CFG, C_PRE, C_POST}, '{32'd1, 32'd4096, 32'd100},
+                   "ARM with PRE 4096", want);
+    tb_log::check(want == 2, "arming: PRE 4096 in two granules not refused by the model");
+    commit_checked(2, '{C_PRE}, '{32'd100}, "ARM with PRE 100", want);
+    tb_log::check(want == 0, "arming: PRE 100 refused by the model");
+    retire(2);
+  endtask
+
   task automatic body();
     env.load_window(0, 0, 12, 1);
     env.load_window(3, 0, 12, 0);
@@ -1062,6 +1082,7 @@ class test_adm_edges extends tb_resv_base;
     small_beside_large();
     smallest_partition();
     draining_counted();
+    arming();
     tb_log::info($sformatf(
                  "adm_edges: %0d requests checked, %0d refused by admission", requests, refusals));
     tb_log::info($sformatf("adm_edges: longest checked write %0d cycles", env.apb.longest_checked));
@@ -1125,6 +1146,17 @@ class test_resv_64pt extends tb_resv_base;
       if (ok) chans.push_back(7);
     end
     check_adm_regs("resv_64pt: admitted mix");
+
+    // A running commit that raises the cost is refused, one that lowers the rate is taken
+    begin
+      int want;
+      commit_checked(1, '{C_FFT_CFG, C_HOP}, '{fft_cfg_word(7, 0, 3, 0), 32'd32}, "N 128", want);
+      tb_log::check(want == 2, "resv_64pt: commit to N 128 not refused by the model");
+      commit_checked(1, '{C_FFT_CFG, C_HOP}, '{fft_cfg_word(6, 0, 3, 0), 32'd16}, "N back to 64",
+                     want);
+      commit_checked(2, '{C_HOP}, '{32'd32}, "HOP 32", want);
+      tb_log::check(want == 0, "resv_64pt: commit to HOP 32 refused by the model");
+    end
 
     // Run 200 frames of the slowest channel and lose nothing
     foreach (chans[i]) if (period[chans[i]] > span) span = period[chans[i]];
