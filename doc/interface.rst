@@ -499,7 +499,10 @@ for a memory that takes every beat and response at once. The stall cycles of
 the memory add to it. Admission refuses a state unless:
 
 - ``A <= 117964`` (``ADM_LIMIT``, 90% of two engines) and ``Q <= 58982`` (90% of
-  the AXI port),
+  the AXI port). With the charged costs of this block the beats limit is
+  never reached before the engine limit (raw 1024-point frames have the
+  most beats per engine cycle, 516 for 1,136), so it refuses nothing on its
+  own,
 - every reserved channel has ``PERIOD >= 1`` and ``(R_i - 1) * P_i >= 65536 + B_i``.
   Credit is taken at dispatch, so the frames dispatched in one window can
   have arrived over ``65536 + B_i`` cycles, and the reservation must cover
@@ -513,12 +516,16 @@ the memory add to it. Admission refuses a state unless:
 
 The check compares cross-multiplied terms, so it needs no division. It runs
 when you write ``RESERVE``, ``PERIOD`` or ``QUANTUM`` of an enabled channel,
-when you enable a channel, and when you commit a change of N, HOP, RAW, P or
-arming on an enabled channel, in each case on the state that the request
-would make. A refused request gets ``PSLVERR`` and ``ADM_REFUSED`` on that
-channel, and the old state stays in force. Reservation writes to a disabled
-channel are stored unchecked, because the enable checks them. The access
-that runs the check completes within 160 cycles.
+when you enable a channel, and when you commit a change of N, HOP, RAW, P,
+arming or PRE on an enabled channel, in each case on the state that the
+request would make, with every other channel's pending set where it has one.
+A refused request gets ``PSLVERR`` and ``ADM_REFUSED`` on that channel, and the
+old state stays in force. Reservation writes to a disabled channel are
+stored unchecked, because the enable checks them. Reservation writes and
+commits to a draining channel are refused with ``PSLVERR`` and ``CFG_ERR``,
+because its reservation still counts. A ``CTRL`` write that clears ``ENABLE``
+and sets ``COMMIT`` disables the channel and refuses the commit in this way.
+The access that runs the check completes within 160 cycles.
 
 Records
 -------
@@ -1027,7 +1034,7 @@ TRACE_MODE is at most 4, AVG_SHIFT is at most 8 in block averaging,
 ``32 * WIN_BASE + N/2 <= 2048``, ARM and RAW are not both 1 and, on an enabled
 channel, the record fits one slot, ``P`` fits ``TR_PART.SIZE`` and an armed
 set's capture fits ``CAP_SIZE``. A commit on an enabled channel that changes
-N, HOP, RAW, P or ARM is then checked by admission. A refused commit leaves
+N, HOP, RAW, P, ARM or PRE is then checked by admission. A refused commit leaves
 the committed set and the pending state as they were, with ``CFG_ERR`` or
 ``ADM_REFUSED`` as the cause.
 
