@@ -814,7 +814,6 @@ package tb_tests;
 
     task automatic check_unmapped();
       bit [15:0] addrs[$] = '{
-          16'h0018,
           16'h001C,
           16'h003C,
           16'h0040,
@@ -828,7 +827,7 @@ package tb_tests;
           16'h127C,
           16'h1398,
           16'h14BC,
-          16'h15E8,
+          16'h15F0,
           16'h17FC,
           16'h1800,
           16'h2000,
@@ -2580,6 +2579,7 @@ package tb_tests;
       s.slot_log2 = 8;
       s.slot_count = 64;
       s.arm = 1;
+      s.cap_size = 4096;
       for (int j = 0; j < 32; j += 2) begin
         env.apb.wr(MASK_BASE + 16'(2 * (s.tr_base + j)), {16'(LEVEL_A), 16'(LEVEL_A)});
         hth_m_mask_write(s.tr_base + j, LEVEL_A);
