@@ -785,24 +785,30 @@ class test_adm_edges extends tb_resv_base;
   endfunction
 
   // A mix at the largest A a mix can reach, then one more frame
-  task automatic engine_limit();
+  task automatic engine_limit(int granules);
     tb_setup s0 = make_setup(0, 6, 0, 3, 64, 1, 0);
-    tb_setup s1 = make_setup(1, 7, 0, 3, 128, 1, 1);
+    tb_setup s1 = make_setup(1, 7, 0, 3, 128, granules, 1);
     int want;
     int unsigned used, beats;
     bit ok;
-    tb_log::info("adm_edges: engine limit");
+    tb_log::info($sformatf(
+                 "adm_edges: engine limit, the 128-point channel in %0d granules", granules));
     prepare(0, s0, 605, 109);
     prepare(1, s1, 327, 201);
     enable(0, 1, ok);
     enable(1, 1, ok);
     check_adm_regs("engine limit, 605 and 327 frames");
+    if (!live[0] || !live[1]) begin
+      tb_log::info("engine limit: the mix was not admitted, the rest of the step is skipped");
+      foreach (live[ch]) if (live[ch]) retire(ch);
+      return;
+    end
     resv_write(0, C_RESERVE, 606, want);
     tb_log::check(want == 0 && hth_m_adm_used() == 117960, $sformatf(
                   "engine limit: model A %0d, expected 117960 admitted", hth_m_adm_used()));
     read_adm(used, beats);
-    tb_log::result("adm_edge_used_at_limit", $sformatf("%0d", used), "cycles", $sformatf(
-                   "<= %0d", ADM_LIMIT_VALUE));
+    tb_log::result($sformatf("adm_edge_used_at_limit_%0dg", granules), $sformatf("%0d", used),
+                   "cycles", $sformatf("<= %0d", ADM_LIMIT_VALUE));
     resv_write(0, C_RESERVE, 607, want);
     tb_log::check(want == 2, "engine limit: one more 64-point frame not refused by the model");
     resv_write(1, C_RESERVE, 328, want);
@@ -816,21 +822,26 @@ class test_adm_edges extends tb_resv_base;
   endtask
 
   // The largest reserved beats a mix can reach, and a refusal past both limits
-  task automatic beat_limit();
+  task automatic beat_limit(int raw_period);
     tb_setup s0 = make_setup(0, 10, 1, 10, 1024, 8, 0);
     tb_setup s1 = make_setup(1, 12, 1, 10, 4096, 16, 8);
     int want;
     int unsigned used, beats;
     bit ok;
-    tb_log::info("adm_edges: beat limit");
-    prepare(0, s0, 103, 1000);
+    tb_log::info($sformatf(
+                 "adm_edges: beat limit, raw 1024-point frames with PERIOD %0d", raw_period));
+    prepare(0, s0, 103, raw_period);
     enable(0, 1, ok);
     read_adm(used, beats);
-    tb_log::result("adm_edge_beats_max_admitted", $sformatf("%0d", beats), "beats", $sformatf(
-                   "<= %0d", ADM_BEAT_LIMIT));
-    resv_write(0, C_RESERVE, 104, want);
-    tb_log::check(want == 2, "beat limit: one more raw frame not refused by the model");
-    retire(0);
+    if (ok) begin
+      tb_log::result($sformatf("adm_edge_beats_max_admitted_p%0d", raw_period), $sformatf(
+                     "%0d", beats), "beats", $sformatf("<= %0d", ADM_BEAT_LIMIT));
+      resv_write(0, C_RESERVE, 104, want);
+      tb_log::check(want == 2, "beat limit: one more raw frame not refused by the model");
+      retire(0);
+    end else begin
+      tb_log::info("beat limit: the raw channel was not admitted, one more frame not tried");
+    end
     prepare(1, s1, 29, 2260);
     enable(1, 0, ok);
     tb_log::check((hth_m_adm_reasons() & 3) == 0, "beat limit: model state left over the limits");
@@ -1075,8 +1086,12 @@ class test_adm_edges extends tb_resv_base;
   task automatic body();
     env.load_window(0, 0, 12, 1);
     env.load_window(3, 0, 12, 0);
-    engine_limit();
-    beat_limit();
+
+    // The first of each pair needs the blocking term k_i of the other channels, the second does not
+    engine_limit(1);
+    engine_limit(2);
+    beat_limit(1000);
+    beat_limit(1500);
     short_period_beside_raw();
     raw_at_full_rate();
     small_beside_large();
