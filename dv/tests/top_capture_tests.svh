@@ -897,6 +897,7 @@ class test_drain extends tb_capture_test;
     int unsigned stream_len;
     longint unsigned disabled_at;
     longint unsigned stalls_at;
+    bit [31:0] adm_used;
 
     a.log2n = 10;
     a.hop = 512;
@@ -910,7 +911,14 @@ class test_drain extends tb_capture_test;
     env.load_window(1, 4, 10, 2);
     a.table_id = 1;
     a.win_base = 4;
+
+    // Reserve a frame every 512 cycles, so that admission counts the channel
+    env.ch_write(a_ch, C_PERIOD, 512);
+    env.ch_write(a_ch, C_QUANTUM, budget_cost(10));
+    env.ch_write(a_ch, C_RESERVE, 128);
     env.configure(a_ch, a);
+    env.apb.rd(R_ADM_USED, adm_used);
+    tb_log::check(adm_used != 0, "drain: ADM_USED 0 with ch3 reserved");
     env.sb.auto_poll = 0;
 
     // Hold the addresses so that records queue, then stop inside an open frame
@@ -936,6 +944,15 @@ class test_drain extends tb_capture_test;
     tb_log::check(status[ST_DRAINING] && !status[ST_ENABLED], $sformatf(
                   "drain: ch3 STATUS 0x%02h after the disable, DRAINING expected", status));
     env.apb.read_check(R_CH_STATE, 32'h1 << (8 + a_ch), 32'hFFFF, "CH_STATE while ch3 drains");
+    env.apb.read_check(R_ADM_USED, adm_used, '1, "ADM_USED while ch3 drains");
+
+    // The draining channel takes no enable and no static write
+    env.apb.write(ch_addr(a_ch, C_CTRL), 32'h1, err);
+    tb_log::check(err, "drain: an enable of draining ch3 was taken");
+    expect_event(a_ch, EV_CFG_ERR, 1, "ch3 CFG_ERR for the enable while draining");
+    env.apb.write(ch_addr(a_ch, C_RING_BASE), a.ring_base + 32'h1000, err);
+    tb_log::check(err, "drain: a static write to draining ch3 was taken");
+    env.apb.read_check(ch_addr(a_ch, C_RING_BASE), a.ring_base, '1, "ch3 RING_BASE while draining");
 
     // Enable ch6 on the partitions, trace points and ring of ch3
     b.log2n = 9;
@@ -1006,6 +1023,7 @@ class test_drain extends tb_capture_test;
     env.sb.check_ring(a_ch);
     env.sb.active[a_ch] = 0;
     env.mem.remove_regions(a_ch);
+    env.apb.read_check(R_ADM_USED, 0, '1, "ADM_USED after ch3 drained");
     env.read_counter(a_ch, C_FRAME_DROPS, value);
     tb_log::check(env.sb.published[a_ch] >= 1 && value >= 2, $sformatf(
                   "drain: ch3 published %0d records and dropped %0d frames, expected a frame from an engine and the open frames dropped",
@@ -1014,6 +1032,11 @@ class test_drain extends tb_capture_test;
                   ));
     tb_log::check_eq(value, started - env.sb.published[a_ch],
                      "drain: ch3 FRAME_DROPS, frames started less records");
+    tb_log::info($sformatf(
+                 "drain: ch3 published %0d records after the disable, FRAME_DROPS %0d",
+                 env.sb.published[a_ch],
+                 value
+                 ));
     tb_log::check_eq(env.sb.mismatched[a_ch], 0, "drain: ch3 records that differ");
 
     // Now the enable of ch6 is accepted and its records are its own
