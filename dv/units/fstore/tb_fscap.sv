@@ -207,24 +207,39 @@ module tb_fscap;
     int unsigned     len;
     int unsigned     samples;
     cap_job_t        job;
-    logic [127:0]    beats[$];
     int unsigned     hdr_seen;
     int unsigned     reads;
     longint unsigned ready_since;
   } cap_ref_t;
 
-  cap_ref_t    cref             [NUM_CH];
-  bit          en_prev          [NUM_CH];
-  int unsigned n_done = 0;
-  int unsigned n_skipped = 0;
-  int unsigned n_trunc = 0;
-  int unsigned n_trunc_dis = 0;
-  int unsigned n_rot            [     4];
-  int unsigned n_zero = 0;
-  int unsigned n_wait_post = 0;
-  int unsigned interval_max = 0;
-  bit          measure = 1'b0;
-  int unsigned max_active = 0;
+  cap_ref_t            cref             [NUM_CH];
+  logic        [127:0] beats            [NUM_CH] [$];
+  bit                  en_prev          [NUM_CH];
+  int unsigned         n_done = 0;
+  int unsigned         n_skipped = 0;
+  int unsigned         n_trunc = 0;
+  int unsigned         n_trunc_dis = 0;
+  int unsigned         n_rot            [     4];
+  int unsigned         n_zero = 0;
+  int unsigned         n_wait_post = 0;
+  int unsigned         interval_max = 0;
+  bit                  measure = 1'b0;
+  int unsigned         max_active = 0;
+
+  function automatic void clear_ref(input int unsigned c);
+    cref[c].busy = 1'b0;
+    cref[c].offered = 1'b0;
+    cref[c].accepted = 1'b0;
+    cref[c].skip = 1'b0;
+    cref[c].first = 0;
+    cref[c].len = 0;
+    cref[c].samples = 0;
+    cref[c].job = '0;
+    cref[c].hdr_seen = 0;
+    cref[c].reads = 0;
+    cref[c].ready_since = 0;
+    beats[c].delete();
+  endfunction
 
   task automatic check_record(input int unsigned c);
     int unsigned nb;
@@ -233,11 +248,11 @@ module tb_fscap;
     bit trunc;
     trunc = cref[c].len < cref[c].samples;
     nb = (cref[c].len + 3) / 4;
-    if (cref[c].beats.size() != nb + HDR_BEATS) begin
+    if (beats[c].size() != nb + HDR_BEATS) begin
       fail($sformatf(
            "ch %0d: %0d beats, expected %0d payload and 4 header (len %0d)",
            c,
-           cref[c].beats.size(),
+           beats[c].size(),
            nb,
            cref[c].len
            ));
@@ -250,7 +265,7 @@ module tb_fscap;
         int unsigned idx;
         idx  = 4 * j + k;
         want = (idx < cref[c].len) ? hist[c][cref[c].first+idx] : 32'd0;
-        got  = cref[c].beats[j][32*k+:32];
+        got  = beats[c][j][32*k+:32];
         if (got !== want)
           fail($sformatf(
                "ch %0d: sample %0d (first %0d len %0d) got %08h want %08h",
@@ -276,11 +291,10 @@ module tb_fscap;
       flags,
       16'd0
     };
-    if (cref[c].beats[nb] !== h0)
-      fail($sformatf("ch %0d: header beat 0 %032h", c, cref[c].beats[nb]));
-    if (cref[c].beats[nb+1] !== h1)
-      fail($sformatf("ch %0d: header beat 1 %032h want %032h", c, cref[c].beats[nb+1], h1));
-    if (cref[c].beats[nb+2] !== '0 || cref[c].beats[nb+3] !== '0)
+    if (beats[c][nb] !== h0) fail($sformatf("ch %0d: header beat 0 %032h", c, beats[c][nb]));
+    if (beats[c][nb+1] !== h1)
+      fail($sformatf("ch %0d: header beat 1 %032h want %032h", c, beats[c][nb+1], h1));
+    if (beats[c][nb+2] !== '0 || beats[c][nb+3] !== '0)
       fail($sformatf("ch %0d: header beats 2 and 3 not zero", c));
     n_done++;
     if (trunc) n_trunc++;
@@ -326,7 +340,7 @@ module tb_fscap;
         c = cap.ch;
         if (!cap_ready[c]) fail($sformatf("ch %0d: beat offered without ready", c));
         if (!cref[c].accepted || cref[c].skip) fail($sformatf("ch %0d: beat without capture", c));
-        cref[c].beats.push_back(cap.data);
+        beats[c].push_back(cap.data);
         if (cap.hdr) begin
           cref[c].hdr_seen++;
           if (cap.last != (cref[c].hdr_seen == HDR_BEATS))
@@ -401,7 +415,7 @@ module tb_fscap;
     j.hop = HOP_W'($urandom());
     j.pre = 15'(pre);
     j.post = 16'(samples - pre);
-    cref[c] = '{default: 0};
+    clear_ref(c);
     cref[c].busy = 1'b1;
     cref[c].first = j.first_cnt;
     cref[c].len = samples;
@@ -410,12 +424,11 @@ module tb_fscap;
     // Pin the first sample until the reader holds it, as the frame pin does
     pin_valid[c] = !never && (back <= part_size[c]);
     pin_cnt[c] = j.first_cnt;
-    job <= j;
-    job_valid <= 1'b1;
-    @(posedge clk);
-    while (!job_ready) @(posedge clk);
-    @(negedge clk);
-    job_valid <= 1'b0;
+    job = j;
+    job_valid = 1'b1;
+    // The edge monitor decides acceptance, so read it only between edges
+    do @(negedge clk); while (!cref[c].accepted && cref[c].busy);
+    job_valid = 1'b0;
     pin_valid[c] = 1'b0;
     if (samples > back && !never && back <= part_size[c]) n_wait_post++;
   endtask
@@ -466,14 +479,14 @@ module tb_fscap;
     @(negedge clk);
     rst_n   = 1'b0;
     writing = 1'b0;
-    job_valid <= 1'b0;
+    job_valid = 1'b0;
     wr_valid  <= 1'b0;
     repeat (3) @(negedge clk);
     for (int c = 0; c < NUM_CH; c++) begin
       restart_channel(c);
-      cref[c] = '{default: 0};
+      clear_ref(c);
       pin_valid[c] = 1'b0;
-      en_prev[c] = 1'b0;
+      en_prev[c]   = 1'b0;
     end
     wr_cnt <= '0;
     enable <= '0;
@@ -501,7 +514,7 @@ module tb_fscap;
       en_seen[c] = 1'b0;
       pin_valid[c] = 1'b0;
       en_prev[c] = 1'b0;
-      cref[c] = '{default: 0};
+      clear_ref(c);
     end
     repeat (4) @(posedge clk);
     @(negedge clk);
