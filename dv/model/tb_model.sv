@@ -59,6 +59,20 @@ module tb_model;
         $display("RESULT model_sqnr_4096 %0.2f dB (target >= %0.0f)", sqnr, SQNR_TARGET_DB);
         if (sqnr < SQNR_TARGET_DB) failed++;
       end
+    end else if (checks == "admission") begin
+      string build;
+      string command;
+      int rc;
+      if (!$value$plusargs("build=%s", build)) build = "build/adm_check";
+      @(posedge clk);
+      command = $sformatf("python3 dv/scripts/adm_check.py --build %s", build);
+      $display("model: admission against a second implementation: %s", command);
+      $fflush();
+      rc = $system(command);
+      if (rc != 0) begin
+        $display("model: '%s' exited with %0d", command, rc);
+        failed++;
+      end
     end else begin
       $display("model: unknown check set %s", checks);
       failed++;

@@ -80,12 +80,13 @@ def main():
     parser.add_argument("--build", default="build/adm_check")
     parser.add_argument("--mixes", type=int, default=20000)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--model", default="dv/model/hth_model.c")
     args = parser.parse_args()
 
     # Build the model as a shared library
     os.makedirs(args.build, exist_ok=True)
     lib_path = os.path.join(args.build, "libhth_model.so")
-    subprocess.run(["cc", "-O2", "-shared", "-fPIC", "-o", lib_path, "dv/model/hth_model.c", "-lm"], check=True)
+    subprocess.run(["cc", "-O2", "-shared", "-fPIC", "-o", lib_path, args.model, "-lm"], check=True)
     lib = ctypes.CDLL(os.path.abspath(lib_path))
 
     rng = random.Random(args.seed)

@@ -1100,7 +1100,8 @@ class test_adm_edges extends tb_resv_base;
     arming();
     tb_log::info($sformatf(
                  "adm_edges: %0d requests checked, %0d refused by admission", requests, refusals));
-    tb_log::info($sformatf("adm_edges: longest checked write %0d cycles", env.apb.longest_checked));
+    tb_log::result("adm_check_access_max", $sformatf("%0d", env.apb.longest_checked), "cycles",
+                   $sformatf("<= %0d", ADM_CHECK_CYCLES));
   endtask
 endclass
 
