@@ -82,6 +82,8 @@ module tb_sched;
   // Test settings
   int unsigned cycles_run = 120000;
   int unsigned windows_run = 4;
+  int unsigned margin = 2;
+  bit          jitter = 1'b1;
   bit          stall_mode = 1'b0;
   int unsigned cycle = 0;
   int unsigned errors = 0;
@@ -859,7 +861,7 @@ module tb_sched;
           if (period_push[c] != 0 && cycle >= due_at[c]) ch = c;
         end
         if (ch >= 0) begin
-          due_at[ch] = cycle + period_push[ch] + $urandom % (period_push[ch] / 8 + 1);
+          due_at[ch] = cycle + period_push[ch] + (jitter ? $urandom % (period_push[ch] / 8 + 1) : 0);
         end else begin
           int unsigned c;
           c = $urandom % NUM_CH;
@@ -1030,6 +1032,8 @@ module tb_sched;
     longint mean;
     void'($value$plusargs("cycles=%d", cycles_run));
     void'($value$plusargs("windows=%d", windows_run));
+    void'($value$plusargs("margin=%d", margin));
+    void'($value$plusargs("jitter=%d", jitter));
     void'($value$plusargs("stall=%d", stall_mode));
     enable = '0;
     resv_cfg = '0;
@@ -1094,10 +1098,10 @@ module tb_sched;
       arm_toggles[ch] = 1'b0;
       arm_now[ch] = 1'b0;
     end
-    reserve(0, 10, 4096, 2, 4096);
-    reserve(1, 8, 2048, 2, 2048);
-    reserve(2, 12, 16384, 2, 16384);
-    reserve(3, 6, 1024, 2, 1024);
+    reserve(0, 10, 4096, margin, 4096);
+    reserve(1, 8, 2048, margin, 2048);
+    reserve(2, 12, 16384, margin, 16384);
+    reserve(3, 6, 1024, margin, 1024);
     arm_now[3] = 1'b1;
     pre_now[3] = 1500;
     for (int ch = 4; ch < NUM_CH; ch++) begin
