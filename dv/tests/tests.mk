@@ -155,6 +155,14 @@ top_capture_long_SEED  := 50
 top_capture_long_DUT   := hth_rtsa
 top_capture_long_ARGS  := +test=capture_long
 
+TESTS += top_capture_truncate
+top_capture_truncate_TOP   := tb_top
+top_capture_truncate_FILES := $(TOP_TB_FILES)
+top_capture_truncate_C     := $(TOP_TB_C)
+top_capture_truncate_SEED  := 51
+top_capture_truncate_DUT   := hth_rtsa
+top_capture_truncate_ARGS  := +test=capture_truncate
+
 TESTS += top_capture_reset
 top_capture_reset_TOP   := tb_top
 top_capture_reset_FILES := $(TOP_TB_FILES)

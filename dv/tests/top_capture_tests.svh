@@ -1503,6 +1503,92 @@ class test_capture_long extends tb_capture_test;
   endtask
 endclass
 
+// A capture cut short by a sample dropped for lack of space
+class test_capture_truncate extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture_truncate");
+    tb_log::watchdog = 600_000;
+  endfunction
+
+  task automatic body();
+    int ch = 2;
+    tb_setup s = armed(ch, 8, 256, 5, 100, 6000);
+    tb_firing f;
+    bit seen;
+    longint unsigned at;
+    longint unsigned drop_seen_at = 0;
+    bit [31:0] drops;
+    int unsigned first_burst;
+    int unsigned base;
+    int unsigned held_after;
+    int unsigned dropped_by;
+    int unsigned count;
+    int unsigned end_sample;
+    s.fs_base = 12;
+    s.fs_count = 2;
+    s.tr_base = 64;
+    s.slot_count = 4096;
+    env.load_window(0, 0, 8, 1);
+    set_mask(s.tr_base, 32, 6400);
+    env.configure(ch, s);
+    env.sb.active[ch] = 0;
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    clear_events(ch);
+    base = env.sb.track[ch].base;
+
+    // Fire, then hold the port so that the pinned capture fills the partition
+    tb_log::info("capture_truncate: the port is held during a capture at a sample a cycle");
+    stream_with_tone(ch, 1, 8000, 512, 256);
+    wait_irq(ch, EV_TRIGGER, 100000, seen, at);
+    tb_log::check(seen, "capture_truncate: no firing");
+    env.read_counter(ch, C_SAMPLE_DROPS, drops);
+    tb_log::check_eq(drops, 0, "capture_truncate: SAMPLE_DROPS before the port was held");
+    env.mem.hold_aw = 1;
+    env.mem.hold_w = 1;
+    held_after = env.dig.accepted(ch) - base;
+    while (drops == 0 && env.dig.on[ch]) begin
+      env.read_counter(ch, C_SAMPLE_DROPS, drops);
+      drop_seen_at = env.dig.cycle;
+    end
+    tb_log::check(drops != 0, "capture_truncate: no sample dropped with the port held");
+    dropped_by = 0;
+    for (int unsigned i = base; i < env.dig.accepted(ch); i++)
+      if (env.dig.taken_at[ch][i] <= drop_seen_at) dropped_by = i - base + 1;
+    env.wait_cycles(2000);
+    env.mem.hold_aw = 0;
+    env.mem.hold_w  = 0;
+    wait_capture(ch, s.cap_base, s.cap_size, 100000, seen, at);
+    f = firing(ch, 8, 256, 100, 6000);
+
+    // The capture must end between the hold and the first drop seen
+    count = {env.mem.read_byte(s.cap_base + 23), env.mem.read_byte(s.cap_base + 22),
+             env.mem.read_byte(s.cap_base + 21), env.mem.read_byte(s.cap_base + 20)} / 4;
+    end_sample = count + f.start - f.pre;
+    tb_log::check(end_sample >= held_after && end_sample < dropped_by, $sformatf(
+                  "capture_truncate: capture ends at sample %0d, expected from %0d (port held) to below %0d (drop seen)",
+                  end_sample,
+                  held_after,
+                  dropped_by
+                  ));
+    tb_log::info($sformatf(
+                 "capture_truncate: %0d samples taken, port held after sample %0d, drop seen by sample %0d",
+                 count,
+                 held_after,
+                 dropped_by
+                 ));
+    if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, count, 1, "capture_truncate");
+    expect_counter(ch, C_CAPTURE_COUNT, 1, "CAPTURES");
+    expect_event(ch, EV_SAMPLE_DROP, 1, "SAMPLE_DROP");
+    wait_stream(ch);
+    env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
+    hth_m_disable(ch);
+    env.wait_cycles(5000);
+    expect_status(ch, ST_DRAINING, 0, "DRAINING 5000 cycles after the disable");
+    hth_m_drained(ch);
+  endtask
+endclass
+
 // Reset in the middle of a capture
 class test_capture_reset extends tb_capture_test;
   function new(tb_env env);

@@ -2737,6 +2737,10 @@ package tb_tests;
         test_capture_long t = new(env);
         test = t;
       end
+      "capture_truncate": begin
+        test_capture_truncate t = new(env);
+        test = t;
+      end
       "capture_reset": begin
         test_capture_reset t = new(env);
         test = t;
