@@ -266,9 +266,11 @@ cycle it is accepted, and the engine reports its own busy state from then on.
 Limits
 ------
 
-- A channel that is enabled, or gets its reservation, in the middle of a
-  window has no credit until the next window starts, up to 65,535 cycles.
-  Its heads are served by the round robin until then, with no bound.
+- Credits follow ``RESERVE`` only at a window start. A ``RESERVE`` written in
+  the current window takes effect at the next one, up to 65,535 cycles later,
+  so a channel whose reservation is written and enabled within one window
+  has the old credit (usually none) until then. Its heads are served by the
+  round robin meanwhile, with no bound.
 - ``R x PERIOD >= 65536`` alone does not keep a channel in the reserved class.
   Frames that arrive at exactly ``PERIOD`` but are dispatched late can place
   ``RESERVE`` + 1 dispatches in one window, and the last of them waits in the
