@@ -1080,6 +1080,29 @@ class test_adm_edges extends tb_resv_base;
     tb_log::check(want == 2, "arming: PRE 4096 in two granules not refused by the model");
     commit_checked(2, '{C_PRE}, '{32'd100}, "ARM with PRE 100", want);
     tb_log::check(want == 0, "arming: PRE 100 refused by the model");
+
+    // Masks that no point exceeds, so the armed frames never fire
+    for (int i = 0; i < 16; i++) begin
+      env.apb.wr(MASK_BASE + 16'(4 * (1024 + i)), 32'hFFFF_FFFF);
+      hth_m_mask_write(2048 + 2 * i, 16'hFFFF);
+      hth_m_mask_write(2049 + 2 * i, 16'hFFFF);
+    end
+
+    // A commit of PRE alone is not checked, so it can leave a state that admission refuses
+    set_stream(2, 512);
+    env.stream(2, 256);
+    commit_checked(2, '{C_PRE}, '{32'd752}, "PRE 752, not checked", want);
+    tb_log::check(want == 0, "arming: a commit of PRE alone refused by the model");
+    env.stream(2, 256);
+    resv_write(2, C_QUANTUM, 300, want);
+    tb_log::check(want == 2, "arming: QUANTUM write on a state past the partition rule admitted");
+    commit_checked(2, '{C_PRE}, '{32'd100}, "PRE back to 100", want);
+    env.stream(2, 256);
+    resv_write(2, C_QUANTUM, 300, want);
+    tb_log::check(want == 0, "arming: QUANTUM write refused after PRE went back");
+    env.sb.track[2].advance();
+    env.wait_records(2, env.sb.track[2].records_expected);
+    expect_lossless(2, "arming");
     retire(2);
   endtask
 
