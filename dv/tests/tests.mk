@@ -163,6 +163,14 @@ top_capture_truncate_SEED  := 51
 top_capture_truncate_DUT   := hth_rtsa
 top_capture_truncate_ARGS  := +test=capture_truncate
 
+TESTS += top_capture_many
+top_capture_many_TOP   := tb_top
+top_capture_many_FILES := $(TOP_TB_FILES)
+top_capture_many_C     := $(TOP_TB_C)
+top_capture_many_SEED  := 52
+top_capture_many_DUT   := hth_rtsa
+top_capture_many_ARGS  := +test=capture_many
+
 TESTS += top_capture_reset
 top_capture_reset_TOP   := tb_top
 top_capture_reset_FILES := $(TOP_TB_FILES)

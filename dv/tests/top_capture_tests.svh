@@ -1589,6 +1589,93 @@ class test_capture_truncate extends tb_capture_test;
   endtask
 endclass
 
+// Four captures at once, each served within its bound
+class test_capture_many extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture_many");
+    tb_log::watchdog = 800_000;
+  endfunction
+
+  task automatic body();
+    int chans[4] = '{0, 2, 5, 7};
+    int periods[4] = '{4, 5, 6, 8};
+    int pres[4] = '{700, 300, 1000, 64};
+    int posts[4] = '{2500, 4000, 1500, 3001};
+    tb_setup s[4];
+    tb_firing f[4];
+    longint unsigned fired_at[4];
+    longint unsigned done_at[4];
+    int unsigned first_burst;
+    bit [31:0] events;
+    bit [3:0] fired = 0;
+    bit [3:0] done = 0;
+    longint unsigned waited = 0;
+    env.load_window(0, 0, 9, 1);
+    foreach (chans[k]) begin
+      s[k] = armed(chans[k], 9, 512, 6, pres[k], posts[k]);
+      s[k].fs_base = 16 * k;
+      s[k].fs_count = 16;
+      s[k].tr_base = 512 * k;
+      set_mask(s[k].tr_base, 64, 6400);
+      env.configure(chans[k], s[k]);
+      env.mem.poison(s[k].cap_base, s[k].cap_size);
+      clear_events(chans[k]);
+    end
+    first_burst = env.mem.bursts;
+
+    // Fire every channel on frame 3 and watch TRIGGER and CAP_DONE of all four
+    tb_log::info("capture_many: four channels fire on frame 3 and capture at once");
+    foreach (chans[k]) stream_with_tone(chans[k], periods[k], 512 * 14, 512 * 3, 512);
+    while (done != 4'hF && waited < 400000) begin
+      foreach (chans[k]) begin
+        if (done[k]) continue;
+        env.ch_read(chans[k], C_EVENTS, events);
+        if (events[EV_TRIGGER] && !fired[k]) begin
+          fired[k] = 1;
+          fired_at[k] = env.dig.cycle;
+        end
+        if (events[EV_CAP_DONE]) begin
+          done[k] = 1;
+          done_at[k] = env.dig.cycle;
+          tb_log::check_eq(env.mem.pending_in(s[k].cap_base, s[k].cap_size), 0, $sformatf(
+                           "ch%0d: capture bursts without a response at CAP_DONE", chans[k]));
+        end
+      end
+      waited += 16;
+    end
+    tb_log::check_eq(done, 4'hF, "capture_many: channels with CAP_DONE");
+
+    // Compare every capture and its time against its bound
+    foreach (chans[k]) begin
+      longint unsigned bound;
+      if (!done[k]) continue;
+      f[k]  = firing(chans[k], 9, 512, pres[k], posts[k]);
+
+      // Allow 128 cycles because the events are polled, eight reads a round
+      bound = done_bound(f[k], pres[k] + posts[k], fired_at[k], 4 + 64 / 8) + 128;
+      tb_log::check(
+          done_at[k] <= bound, $sformatf(
+          "capture_many: ch%0d CAP_DONE seen at cycle %0d, bound %0d", chans[k], done_at[k], bound
+          ));
+      tb_log::info($sformatf(
+                   "capture_many: ch%0d TRIGGER seen at cycle %0d, CAP_DONE at %0d, bound %0d",
+                   chans[k],
+                   fired_at[k],
+                   done_at[k],
+                   bound
+                   ));
+      check_capture(f[k], s[k].cap_base, s[k].cap_size, first_burst, pres[k] + posts[k], 0,
+                    $sformatf("capture_many ch%0d", chans[k]));
+    end
+    foreach (chans[k]) begin
+      wait_stream(chans[k]);
+      expect_lossless(chans[k], $sformatf("capture_many ch%0d", chans[k]));
+      expect_counter(chans[k], C_CAPTURE_COUNT, 1, "CAPTURES");
+    end
+    foreach (chans[k]) env.disable_channel(chans[k]);
+  endtask
+endclass
+
 // Reset in the middle of a capture
 class test_capture_reset extends tb_capture_test;
   function new(tb_env env);

@@ -2741,6 +2741,10 @@ package tb_tests;
         test_capture_truncate t = new(env);
         test = t;
       end
+      "capture_many": begin
+        test_capture_many t = new(env);
+        test = t;
+      end
       "capture_reset": begin
         test_capture_reset t = new(env);
         test = t;
