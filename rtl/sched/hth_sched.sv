@@ -120,10 +120,6 @@ module hth_sched
   logic        [ NUM_CH-1:0]              drr_head;
   logic        [ NUM_CH-1:0]              armed_full;
   logic        [ NUM_CH-1:0]              hold_busy;
-  // Deadlines are observed by the bound checkers only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [ NUM_CH-1:0][ TIME_W-1:0] deadline;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Eligibility and pick
   logic        [ NUM_CH-1:0]              ready_head;
@@ -220,8 +216,7 @@ module hth_sched
       .o_credit    (credit),
       .o_settled   (settled),
       .o_win_valid (win_valid),
-      .o_win_ch    (win_ch),
-      .o_deadline  (deadline)
+      .o_win_ch    (win_ch)
   );
 
   // Take the smallest N of the channels in the mix from their last frames

@@ -73,7 +73,7 @@ module hth_sched_queue
 
   // Descriptor RAM
   logic        [     PAD_W-1:0]             ram_wdata;
-  // The pad bits above the descriptor are written as zero and never read
+  // The pad bits above the ready time are written as zero and never read
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [     PAD_W-1:0]             ram_rdata;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -20,8 +20,7 @@ module hth_sched_resv
     output logic      [NUM_CH-1:0]             o_credit,
     output logic      [NUM_CH-1:0]             o_settled,
     output logic                               o_win_valid,
-    output logic      [  CH_W-1:0]             o_win_ch,
-    output logic      [NUM_CH-1:0][TIME_W-1:0] o_deadline
+    output logic      [  CH_W-1:0]             o_win_ch
 );
 
   localparam int unsigned SETTLE = 2;
@@ -165,7 +164,6 @@ module hth_sched_resv
     end
   end
 
-  assign o_deadline = dl_r;
 
 `ifndef SYNTHESIS
   a_one_winner :
