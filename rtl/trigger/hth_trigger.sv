@@ -239,7 +239,30 @@ module hth_trigger
   assign o_fired      = fired_r;
   assign o_evt        = evt_r;
   assign o_cap_active = cap_active_r;
-  assign o_decided    = decided_r | accept_ch;
+  // A decision behind a waiting job of its channel follows the job, to keep frame order
+  logic [NUM_CH-1:0] job_wait_ch;
+  logic [NUM_CH-1:0] held_r;
+  logic [NUM_CH-1:0] held_free;
+
+  always_comb begin
+    job_wait_ch = '0;
+    for (int p = 0; p < NUM_ENG; p++) begin
+      if (job_valid_r[p]) begin
+        job_wait_ch[job_r[p].ch] = 1'b1;
+      end
+    end
+    held_free = held_r & ~job_wait_ch;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= (held_r & job_wait_ch) | (decided_r & job_wait_ch);
+    end
+  end
+
+  assign o_decided = (decided_r & ~job_wait_ch) | accept_ch | held_free;
 
 `ifndef SYNTHESIS
   // Two pipelines never finish frames of one channel in the same cycle
@@ -256,8 +279,9 @@ module hth_trigger
     end
   end
   a_decided_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (decided_r & accept_ch) == '0)
-  else $error("hth_trigger: two decisions of one channel in a cycle");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((decided_r & held_r) == '0) && ((decided_r & ~job_wait_ch & held_free) == '0))
+  else $error("hth_trigger: two decisions of one channel wait at once");
   a_end_not_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_cap_end & ~cap_active_r) == '0)
   else $error("hth_trigger: capture end without an active capture");

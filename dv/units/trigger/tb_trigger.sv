@@ -87,6 +87,10 @@ module tb_trigger;
   int unsigned                  n_cap_skips;
   int unsigned                  n_never;
   int unsigned                  n_job_wait;
+  int unsigned                  n_skip_waiting;
+  int unsigned                  n_held;
+  int unsigned                  held_ref        [ NUM_CH];
+  bit                           active_prev     [ NUM_CH];
   int unsigned                  max_decided;
   cap_job_t                     job_prev;
   bit                           job_wait_prev;
@@ -120,6 +124,7 @@ module tb_trigger;
         dec_q[c].delete();
         busy_prev[c]  = 1'b0;
         active_ref[c] = 1'b0;
+        held_ref[c]   = 0;
         fired_ref[c]  = 1'b0;
         end_at[c]     = 0;
       end
@@ -129,16 +134,23 @@ module tb_trigger;
       in_reset = 1'b1;
     end else begin
       bit fire_now[NUM_CH];
-      in_reset = 1'b0;
       bit skip_exp[NUM_CH];
       bit dec_exp [NUM_CH];
       bit busy_now[NUM_CH];
       bit accepted[NUM_CH];
+      in_reset = 1'b0;
       for (int c = 0; c < NUM_CH; c++) begin
         fire_now[c] = 1'b0;
         skip_exp[c] = 1'b0;
         dec_exp[c]  = 1'b0;
         accepted[c] = 1'b0;
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (held_ref[c] != 0 && job_q[c].size() == 0) begin
+          held_ref[c]--;
+          dec_exp[c] = 1'b1;
+          n_held++;
+        end
       end
       for (int e = 0; e < NUM_ENG; e++) begin
         if (trig_pt[e].valid && trig_pt[e].last) last_at[e].push_back(cycle);
@@ -170,12 +182,17 @@ module tb_trigger;
           if (fire && busy_prev[p.ch]) begin
             skip_exp[p.ch] = 1'b1;
             n_cap_skips++;
+            if (!active_prev[p.ch]) n_skip_waiting++;
           end else if (fire) begin
             job_q[p.ch].push_back(job_of(p.ch, p.desc));
             n_jobs++;
             if (p.desc.start_cnt < SCNT_W'(p.desc.cfg.pre)) n_never++;
           end
-          if (p.armed && !(fire && !busy_prev[p.ch])) dec_exp[p.ch] = 1'b1;
+          // A decision behind a waiting job of its channel follows that job
+          if (p.armed && !(fire && !busy_prev[p.ch])) begin
+            if (job_q[p.ch].size() != 0) held_ref[p.ch]++;
+            else dec_exp[p.ch] = 1'b1;
+          end
           if (fire) begin
             fire_now[p.ch] = 1'b1;
             fires_ref[p.ch]++;
@@ -220,8 +237,9 @@ module tb_trigger;
         if (cap_active[c] != active_ref[c])
           fail($sformatf("ch %0d: capture active %0d, expected %0d", c, cap_active[c], active_ref[c]
                ));
-        active_ref[c] = (active_ref[c] && !cap_end[c]) || accepted[c];
-        busy_prev[c]  = busy_now[c];
+        active_prev[c] = active_ref[c];
+        active_ref[c]  = (active_ref[c] && !cap_end[c]) || accepted[c];
+        busy_prev[c]   = busy_now[c];
       end
       for (int c = 0; c < NUM_CH; c++) begin
         if (rearm_prev[c] && fire_now[c]) n_same_cycle++;
@@ -421,6 +439,27 @@ module tb_trigger;
     for (int l = 0; l < LANES; l++)
     if (n_lane_only[l] == 0) fail($sformatf("no armed frame hit in lane %0d alone", l));
     if (n_dead_above == 0) fail("no armed frame with only a lane that is not live above its mask");
+    // A firing after a rearm while the channel's first job still waits is skipped
+    $display("firing while the channel's job waits");
+    ready_hold = 1'b1;
+    fork
+      send_hit(0, 4);
+      begin
+        repeat (3) @(negedge clk);
+        rearm[4] = 1'b1;
+        @(negedge clk);
+        rearm[4] = 1'b0;
+      end
+      begin
+        repeat (3) @(negedge clk);
+        send_hit(1, 4);
+      end
+    join
+    ready_hold = 1'b0;
+    repeat (400) @(negedge clk);
+    if (n_skip_waiting == 0 || n_held == 0)
+      fail("no firing met a waiting job of its channel, or no decision waited behind one");
+
     // Reset with a job waiting, then a firing frame in the first cycle after reset
     $display("reset with a capture job waiting");
     ready_hold = 1'b1;
