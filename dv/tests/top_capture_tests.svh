@@ -1694,18 +1694,53 @@ class test_capture_reset extends tb_capture_test;
     wait_irq(ch, EV_TRIGGER, 100000, fired, at);
   endtask
 
-  task automatic body();
-    int ch = 0;
-    tb_setup s = armed(ch, 8, 256, 5, 200, 3000);
-    bit fired;
-    bit seen;
+  // Reset, read STATUS in the first cycle after it, and check that nothing runs on
+  task automatic reset_with_read(int ch, string what);
     bit done;
     bit err;
     bit [31:0] data;
+    int unsigned bursts_at_reset;
+    env.ctl.cb.rst_n <= 0;
+    repeat (6) @(env.ctl.cb);
+    env.dig.abandon();
+    env.dig.stop_all();
+    for (int k = 0; k < 8; k++) env.dig.end_burst(k);
+    hth_m_reset();
+    env.sb.reset();
+    env.mem.clear_regions();
+    env.mem.hold_aw = 0;
+    env.mem.hold_w  = 0;
+    bursts_at_reset = env.mem.bursts;
+    fork
+      begin
+        @(env.ctl.cb);
+        env.ctl.cb.rst_n <= 1;
+      end
+      env.apb.xfer(0, ch_addr(ch, C_STATUS), '0, 4'h0, data, err, done);
+    join
+    tb_log::check(
+        done && !err && data == 0, $sformatf(
+        "%s: first-cycle read of STATUS gave 0x%08h, PSLVERR %0d, done %0d", what, data, err, done
+        ));
+    env.wait_cycles(3000);
+    tb_log::check_eq(env.mem.bursts, bursts_at_reset, {what, ": bursts after the reset"});
+    expect_counter(ch, C_CAPTURE_COUNT, 0, "CAPTURES after the reset");
+    expect_counter(ch, C_TRIGGERS, 0, "TRIGGERS after the reset");
+    env.apb.read_check(ch_addr(ch, C_EVENTS), 0, '1, "EVENTS after the reset");
+    env.apb.read_check(R_CH_STATE, 0, '1, "CH_STATE after the reset");
+    tb_log::check(env.ctl.cb.irq == 0, {what, ": o_irq high after the reset"});
+  endtask
+
+  task automatic body();
+    int ch = 0;
+    int next = 1;
+    tb_setup s = armed(ch, 8, 256, 5, 200, 3000);
+    tb_setup t = armed(next, 8, 256, 5, 200, 3000);
+    bit fired;
+    bit seen;
     longint unsigned at;
     int unsigned found[$];
     int unsigned first_burst;
-    int unsigned bursts_at_reset;
     int unsigned waited = 0;
     tb_firing f;
     s.fs_base   = 4;
@@ -1723,34 +1758,7 @@ class test_capture_reset extends tb_capture_test;
     end while (found.size() == 0 && waited < 40000);
     tb_log::check(found.size() != 0, "capture_reset: no capture burst before the reset");
     expect_status(ch, ST_CAPTURE_ACTIVE, 1, "CAPTURE_ACTIVE before the reset");
-    env.ctl.cb.rst_n <= 0;
-    repeat (6) @(env.ctl.cb);
-    env.dig.abandon();
-    env.dig.stop_all();
-    env.dig.end_burst(ch);
-    hth_m_reset();
-    env.sb.reset();
-    env.mem.clear_regions();
-    bursts_at_reset = env.mem.bursts;
-    fork
-      begin
-        @(env.ctl.cb);
-        env.ctl.cb.rst_n <= 1;
-      end
-      env.apb.xfer(0, ch_addr(ch, C_STATUS), '0, 4'h0, data, err, done);
-    join
-    tb_log::check(done && !err && data == 0, $sformatf(
-                  "capture_reset: first-cycle read of STATUS gave 0x%08h, PSLVERR %0d, done %0d",
-                  data,
-                  err,
-                  done
-                  ));
-    env.wait_cycles(3000);
-    tb_log::check_eq(env.mem.bursts, bursts_at_reset, "capture_reset: bursts after the reset");
-    expect_counter(ch, C_CAPTURE_COUNT, 0, "CAPTURES after the reset");
-    expect_counter(ch, C_TRIGGERS, 0, "TRIGGERS after the reset");
-    env.apb.read_check(ch_addr(ch, C_EVENTS), 0, '1, "EVENTS after the reset");
-    tb_log::check(env.ctl.cb.irq == 0, "capture_reset: o_irq high after the reset");
+    reset_with_read(ch, "capture_reset");
 
     // Capture again from scratch; tables and masks are loaded again
     tb_log::info("capture_reset: a whole capture after the reset");
@@ -1763,7 +1771,40 @@ class test_capture_reset extends tb_capture_test;
     wait_stream(ch);
     expect_lossless(ch, "capture_reset");
     expect_counter(ch, C_CAPTURE_COUNT, 1, "CAPTURES");
-    env.disable_channel(ch);
+
+    // Reset while the channel drains with its capture and the port held
+    tb_log::info("capture_reset: reset while the channel drains a capture behind a held port");
+    clear_events(ch);
+    env.mem.poison(s.cap_base, s.cap_size);
+    env.commit_running(ch, '{C_TRIG_CFG}, '{32'd1});
+    stream_with_tone(ch, 4, 256 * 20, 512, 256);
+    wait_irq(ch, EV_TRIGGER, 100000, fired, at);
+    tb_log::check(fired, "capture_reset: no firing before the drain");
+    env.mem.hold_aw = 1;
+    env.mem.hold_w  = 1;
+    env.wait_cycles(500);
+    env.dig.stop(ch);
+    env.dig.wait_quiet(ch);
+    env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
+    hth_m_disable(ch);
+    env.wait_cycles(200);
+    expect_status(ch, ST_DRAINING, 1, "DRAINING behind the held port");
+    reset_with_read(ch, "capture_reset drain");
+
+    // The partitions of the reset channel are free at once
+    tb_log::info("capture_reset: ch1 on the partitions of ch0 after the reset");
+    t.fs_base   = s.fs_base;
+    t.fs_count  = s.fs_count;
+    t.tr_base   = s.tr_base;
+    first_burst = env.mem.bursts;
+    start_capture(next, t, fired);
+    tb_log::check(fired, "capture_reset: ch1 did not fire");
+    wait_capture(next, t.cap_base, t.cap_size, 200000, seen, at);
+    f = firing(next, 8, 256, 200, 3000);
+    if (seen) check_capture(f, t.cap_base, t.cap_size, first_burst, 3200, 0, "capture_reset ch1");
+    wait_stream(next);
+    expect_lossless(next, "capture_reset ch1");
+    env.disable_channel(next);
   endtask
 endclass
 
