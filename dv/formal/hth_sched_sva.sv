@@ -11,6 +11,7 @@ module hth_sched_sva
     input logic        [NUM_ENG-1:0] o_disp_valid,
     input logic        [NUM_ENG-1:0] i_disp_ready,
     input frame_desc_t [NUM_ENG-1:0] o_disp_desc,
+    input logic        [ NUM_CH-1:0] o_busy,
     input ch_evt_t     [ NUM_CH-1:0] o_evt
 );
 
@@ -103,6 +104,20 @@ module hth_sched_sva
         o_disp_desc[e]
     ));
   end
+
+  // A channel with a push or an offer is busy
+  logic [NUM_CH-1:0] busy_ok;
+
+  always_comb begin
+    busy_ok = '1;
+    if (i_frm_valid && !o_busy[i_frm_desc.ch]) busy_ok[i_frm_desc.ch] = 1'b0;
+    for (int e = 0; e < NUM_ENG; e++) begin
+      if (o_disp_valid[e] && !o_busy[o_disp_desc[e].ch]) busy_ok[o_disp_desc[e].ch] = 1'b0;
+    end
+  end
+
+  a_sva_sched_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &busy_ok);
 
   // Offers and reported drops never outnumber the pushes
   a_sva_sched_accounting :
