@@ -1304,6 +1304,14 @@ class test_capture_edges extends tb_capture_test;
     tb_log::watchdog = 600_000;
   endfunction
 
+  // Stamp samples with a channel count that wraps past 2^64 during the test
+  function void use_signal(int ch, tb_chan_cfg c);
+    c.stamp_mode = TS_CHANNEL;
+    c.stamp_base = 64'hFFFF_FFFF_FFFF_F800;
+    c.stamp_step = 3;
+    env.dig.cfg[ch] = c;
+  endfunction
+
   // Fire on a loud frame and compare the capture it makes
   task automatic fire_and_check(int ch, tb_setup s, int pre, int post, string what);
     tb_firing f;
@@ -1313,12 +1321,12 @@ class test_capture_edges extends tb_capture_test;
     env.mem.poison(s.cap_base, s.cap_size);
     first_burst = env.mem.bursts;
     clear_events(ch);
-    env.dig.cfg[ch] = quiet(4);
+    use_signal(ch, quiet(4));
     env.stream(ch, 64);
     expect_status(ch, ST_ARMED, 1, {what, ": ARMED before the loud frame"});
-    env.dig.cfg[ch] = loud(4);
+    use_signal(ch, loud(4));
     env.stream(ch, 64);
-    env.dig.cfg[ch] = quiet(4);
+    use_signal(ch, quiet(4));
     env.stream(ch, 128);
     wait_capture(ch, s.cap_base, s.cap_size, 20000, seen, at);
     f = firing(ch, 6, 64, pre, post);
@@ -1339,7 +1347,7 @@ class test_capture_edges extends tb_capture_test;
 
     // One sample, three of padding
     tb_log::info("capture_edges: PRE 0 and POST 1");
-    env.dig.cfg[ch] = quiet(4);
+    use_signal(ch, quiet(4));
     env.stream(ch, 128);
     fire_and_check(ch, s, 0, 1, "capture_edges PRE 0 POST 1");
 
