@@ -617,7 +617,8 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
     r->bound[i] = bound;
     r->latency[i] = latency;
 
-    if (a->period < 1 || a->reserve * a->period < ADM_WINDOW) reasons |= ADM_SHORT_RESERVE;
+    /* Credit is taken at dispatch, so a window's frames can have arrived over 65536 + B cycles */
+    if (a->period < 1 || (a->reserve - 1) * a->period < ADM_WINDOW + bound) reasons |= ADM_SHORT_RESERVE;
     if (latency > 2 * a->period + ADM_LATENCY_SLACK) reasons |= ADM_OVER_LATENCY;
     if (bound > ADM_QUEUE_PERIODS * a->period) reasons |= ADM_OVER_QUEUE;
 
@@ -670,6 +671,12 @@ int hth_m_resv_write(int ch, int offset, int value) {
   if (!c || offset < R_RESERVE || offset > R_QUANTUM || (offset & 3) != 0) return 0;
   i = (offset - R_FS_PART) / 4;
   c->refusal = 0;
+
+  /* A draining channel's reservation still counts, so it cannot change */
+  if (c->draining) {
+    c->refusal = REFUSED_CFG;
+    return 0;
+  }
   if (c->enabled) {
     gather(mix);
     if (offset == R_RESERVE) mix[ch].reserve = (uint32_t)value & static_mask[i];
@@ -703,7 +710,7 @@ int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg
   set[5] = (uint32_t)post;
   for (i = 0; i < SHADOW_REGS; i++) set[i] &= shadow_mask[i];
 
-  if (!set_valid(set) || (c->enabled && !set_fits(c, set))) {
+  if (c->draining || !set_valid(set) || (c->enabled && !set_fits(c, set))) {
     verdict = REFUSED_CFG;
   } else if (c->enabled) {
     adm_chan_t mix[CHANNELS];
@@ -713,7 +720,7 @@ int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg
     now = mix[ch];
     load_set(&mix[ch], set);
     if (now.log2n != mix[ch].log2n || now.hop != mix[ch].hop || now.raw != mix[ch].raw ||
-        now.log2p != mix[ch].log2p || now.arm != mix[ch].arm) {
+        now.log2p != mix[ch].log2p || now.arm != mix[ch].arm || now.pre != mix[ch].pre) {
       adm_request_rules = adm_eval(mix, &result) ? 0 : result.reasons;
       if (adm_request_rules != 0) verdict = REFUSED_ADM;
     }
@@ -831,7 +838,7 @@ static int pop_verdict(chan_t *c) {
 
 int hth_m_commit(int ch) {
   chan_t *c = chan_at(ch);
-  if (!c) return 0;
+  if (!c || c->draining) return 0;
   if (c->enabled && c->verdict_count > 0 && pop_verdict(c) != 0) return 0;
   if (!set_valid(c->shadow)) return 0;
   if (c->enabled && !set_fits(c, c->shadow)) return 0;

@@ -76,8 +76,9 @@ int hth_m_status(int ch);                 /* STATUS bits 0 ENABLED .. 4 FIRED as
 
 /*
  * A reservation write (RESERVE, PERIOD or QUANTUM). On an enabled channel it
- * is checked by admission and stored only when admitted; on any other
- * channel it is stored unchecked. Returns 1 when stored.
+ * is checked by admission and stored only when admitted, on a draining one
+ * it is refused (CFG_ERR), and on a disabled one it is stored unchecked.
+ * Returns 1 when stored.
  */
 int hth_m_resv_write(int ch, int offset, int value);
 

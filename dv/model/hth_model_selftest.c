@@ -746,22 +746,24 @@ static void test_checks(void) {
  * of Admission in the interface specification.
  */
 static void test_admission(void) {
-  /* 4096-point trace, P = 1024, HOP 2048 at a sample a cycle */
+  /* 4096-point trace, P = 1024, HOP 2048 at a sample a cycle, 34 frames */
   hth_m_mix_clear();
-  hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 11, 32, 2048);
+  hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 11, 34, 2048);
   CHECK(hth_m_mix_eval(), "80 MS/s trace in 11 granules refused, rules 0x%x", hth_m_mix_reasons());
   CHECK(hth_m_mix_cost(0) == 3200, "cost %d, expected 3200", hth_m_mix_cost(0));
-  CHECK(hth_m_mix_used() == 102400 && hth_m_mix_beats() == 4224, "A %d Q %d, expected 102400 and 4224",
+  CHECK(hth_m_mix_used() == 108800 && hth_m_mix_beats() == 4488, "A %d Q %d, expected 108800 and 4488",
         hth_m_mix_used(), hth_m_mix_beats());
   CHECK(hth_m_mix_bound(0) == 640 && hth_m_mix_latency(0) == 5208, "B %d L %d, expected 640 and 5208",
         hth_m_mix_bound(0), hth_m_mix_latency(0));
-  hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 10, 32, 2048);
+  hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 10, 34, 2048);
   CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x20, "10 granules: rules 0x%x, expected 0x20",
         hth_m_mix_reasons());
-  hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 11, 31, 2048);
-  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x4, "31 frames of 2048 cycles: rules 0x%x",
+
+  /* (R - 1) * PERIOD must cover 65536 + B = 66176 cycles */
+  hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 11, 33, 2048);
+  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x4, "33 frames of 2048 cycles: rules 0x%x",
         hth_m_mix_reasons());
-  hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 11, 32, 0);
+  hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 11, 34, 0);
   CHECK(!hth_m_mix_eval() && (hth_m_mix_reasons() & 0x4), "PERIOD 0 admitted");
 
   /* The same as raw bins: over both engine and beat limits */
@@ -793,27 +795,45 @@ static void test_admission(void) {
   hth_m_reg_write(1, 0x1C, 0x00020010);
   set_channel(1, 12, 2048, 10, 0);
   CHECK(hth_m_commit(1), "4096-point commit refused");
-  CHECK(hth_m_resv_write(1, 0x28, 32) && hth_m_resv_write(1, 0x2C, 2048), "write to a disabled channel refused");
+  CHECK(hth_m_resv_write(1, 0x28, 34) && hth_m_resv_write(1, 0x2C, 2048), "write to a disabled channel refused");
   CHECK(hth_m_enable(1) && hth_m_refusal(1) == 0, "80 MS/s enable refused");
-  CHECK(hth_m_adm_used() == 102400 && hth_m_adm_beats() == 4224, "ADM_USED %d ADM_BEATS %d",
+  CHECK(hth_m_adm_used() == 108800 && hth_m_adm_beats() == 4488, "ADM_USED %d ADM_BEATS %d",
         hth_m_adm_used(), hth_m_adm_beats());
-  CHECK(!hth_m_resv_write(1, 0x28, 31) && hth_m_refusal(1) == 2, "RESERVE 31 admitted");
-  CHECK(hth_m_reg_read(1, 0x28) == 32, "refused RESERVE stored");
+  CHECK(!hth_m_resv_write(1, 0x28, 33) && hth_m_refusal(1) == 2, "RESERVE 33 admitted");
+  CHECK(hth_m_reg_read(1, 0x28) == 34, "refused RESERVE stored");
   CHECK(hth_m_resv_write(1, 0x30, 9999) && hth_m_reg_read(1, 0x30) == 9999, "QUANTUM refused");
   CHECK(hth_m_commit_request(1, 12 | 1 << 4, 2048, 10, 0, 0, 0) == 2, "raw commit not refused by admission");
   CHECK(hth_m_commit_request(1, 12, 1024, 10, 0, 0, 0) == 0, "HOP 1024 commit refused");
   CHECK(hth_m_commit_request(1, 12, 4096, 10, 0, 0, 0) == 2, "HOP 4096 commit not refused by admission");
   CHECK(hth_m_commit_request(1, 12, 2048, 9, 0, 0, 0) == 0, "P 512 commit refused");
   CHECK(hth_m_commit_request(1, 12, 8192, 9, 0, 0, 0) == 1, "HOP past N not refused by the commit checks");
-  CHECK(hth_m_adm_beats() == 32 * 68, "ADM_BEATS %d after P 512", hth_m_adm_beats());
+  CHECK(hth_m_adm_beats() == 34 * 68, "ADM_BEATS %d after P 512", hth_m_adm_beats());
 
   /* The frame side takes the five decisions in order */
   CHECK(!hth_m_commit(1) && hth_m_commit(1) && !hth_m_commit(1) && hth_m_commit(1) && !hth_m_commit(1),
         "queued decisions not taken in order by the frame side");
+
+  /* A draining channel still counts and takes no reservation write or commit */
   hth_m_disable(1);
-  CHECK(hth_m_adm_used() == 102400, "draining channel not counted");
+  CHECK(hth_m_adm_used() == 108800, "draining channel not counted");
+  CHECK(!hth_m_resv_write(1, 0x28, 40) && hth_m_refusal(1) == 1, "reservation write while draining taken");
+  CHECK(hth_m_commit_request(1, 12, 2048, 9, 0, 0, 0) == 1, "commit while draining not refused");
+  CHECK(!hth_m_commit(1), "frame-side commit while draining taken");
   hth_m_drained(1);
   CHECK(hth_m_adm_used() == 0 && hth_m_adm_beats() == 0, "drained channel still counted");
+
+  /* PRE alone is checked on an armed channel: 752 samples do not fit two granules beside a frame */
+  hth_m_reg_write(2, 0x10, 0x0228);
+  hth_m_reg_write(2, 0x14, 0x00400800);
+  hth_m_reg_write(2, 0x1C, 0x00020009);
+  hth_m_reg_write(2, 0x24, 65536);
+  set_channel(2, 8, 256, 5, 1);
+  hth_m_reg_write(2, 0x50, 100);
+  CHECK(hth_m_commit(2), "armed 256-point commit refused");
+  CHECK(hth_m_resv_write(2, 0x28, 11) && hth_m_resv_write(2, 0x2C, 8192), "write to a disabled channel refused");
+  CHECK(hth_m_enable(2), "armed 256-point enable refused, rules 0x%x", hth_m_request_rules());
+  CHECK(hth_m_commit_request(2, 8, 256, 5, 1, 752, 0) == 2, "PRE 752 commit not refused by admission");
+  CHECK(hth_m_commit_request(2, 8, 256, 5, 1, 700, 0) == 0, "PRE 700 commit refused");
 }
 
 /* Multitone SQNR of the model, in dB */

@@ -48,7 +48,7 @@ def admit(mix):
         bounds[i] = (bound, latency)
         armed = 1 if m["arm"] else 0
         hold = bound + n // 8 + 32 + armed * (cost[i] + unload[i] + TRIG_LAT + CAP_INTERVAL)
-        ok = ok and m["period"] >= 1 and m["reserve"] * m["period"] >= WINDOW
+        ok = ok and m["period"] >= 1 and (m["reserve"] - 1) * m["period"] >= WINDOW + bound
         ok = ok and latency <= 2 * m["period"] + 4000 and bound <= 63 * m["period"]
         ok = ok and 512 * m["granules"] * m["period"] >= (n + armed * m["pre"]) * m["period"] + m["hop"] * hold
     return ok, used, out_beats, cost, bounds
@@ -66,7 +66,7 @@ def draw(rng):
         period = rng.choice([0, rng.randint(1, 400), rng.randint(400, 20000), rng.randint(20000, 1 << 20)])
         reserve = 0 if rng.random() < 0.2 else rng.randint(1, 2047)
         if rng.random() < 0.5 and period > 0:
-            reserve = min(2047, ceil_div(WINDOW, period) + rng.randint(0, 2))
+            reserve = min(2047, ceil_div(WINDOW + rng.randint(0, 30000), period) + rng.randint(1, 2))
         mix[ch] = dict(log2n=log2n, raw=int(raw), log2p=rng.randint(3, log2n), hop=rng.randint(n // 4, n),
                        arm=int(arm), pre=rng.randint(0, 0x7FFF) if arm else 0, granules=rng.randint(1, 64),
                        reserve=reserve, period=period)
