@@ -23,10 +23,11 @@ class tb_firing;
 
   function string describe();
     return $sformatf(
-        "ch%0d frame %0d at sample %0d, N=%0d HOP=%0d PRE=%0d POST=%0d",
+        "ch%0d frame %0d at sample %0d stamped 0x%016h, N=%0d HOP=%0d PRE=%0d POST=%0d",
         ch,
         seq,
         start,
+        stamp,
         1 << log2n,
         hop,
         pre,
@@ -320,11 +321,12 @@ class tb_capture_test extends tb_test;
                   ));
     if (bad != 0) show_bursts(found, cap_base);
     tb_log::info($sformatf(
-                 "%s: capture of %0d samples in %0d bursts compared, %0d bytes differ",
+                 "%s: capture of %0d samples in %0d bursts compared, %0d bytes differ (%s)",
                  what,
                  count,
                  found.size(),
-                 bad
+                 bad,
+                 f.describe()
                  ));
   endfunction
 
