@@ -351,6 +351,13 @@ module tb_trigger;
 
   // One armed beat whose first lane is above its mask
   task automatic send_hit(input int unsigned e, input int unsigned ch);
+    @(negedge clk);
+    set_hit(e, ch);
+    @(negedge clk);
+    trig_pt[e].valid = 1'b0;
+  endtask
+
+  function automatic void set_hit(input int unsigned e, input int unsigned ch);
     frame_desc_t desc;
     desc = '0;
     desc.ch = CH_W'(ch);
@@ -359,7 +366,6 @@ module tb_trigger;
     desc.cfg.arm = 1'b1;
     desc.cfg.pre = 100;
     desc.cfg.post = 200;
-    @(negedge clk);
     trig_pt[e] = '0;
     trig_pt[e].valid = 1'b1;
     trig_pt[e].ch = CH_W'(ch);
@@ -370,9 +376,7 @@ module tb_trigger;
     trig_pt[e].mask[0] = 16'd10;
     trig_pt[e].desc = desc;
     pend[e].push_back('{ch: ch, hit: 1'b1, armed: 1'b1, desc: desc});
-    @(negedge clk);
-    trig_pt[e].valid = 1'b0;
-  endtask
+  endfunction
   always @(negedge clk) begin
     job_ready <= 1'b1;
     if (ready_hold || (ready_low < 2 && ($urandom % 3) == 0)) begin
@@ -442,19 +446,18 @@ module tb_trigger;
     // A firing after a rearm while the channel's first job still waits is skipped
     $display("firing while the channel's job waits");
     ready_hold = 1'b1;
-    fork
-      send_hit(0, 4);
-      begin
-        repeat (3) @(negedge clk);
-        rearm[4] = 1'b1;
-        @(negedge clk);
-        rearm[4] = 1'b0;
-      end
-      begin
-        repeat (3) @(negedge clk);
-        send_hit(1, 4);
-      end
-    join
+    @(negedge clk);
+    @(negedge clk);
+    set_hit(0, 4);
+    @(negedge clk);
+    trig_pt[0].valid = 1'b0;
+    @(negedge clk);
+    set_hit(1, 4);
+    rearm[4] = 1'b1;
+    @(negedge clk);
+    trig_pt[1].valid = 1'b0;
+    rearm[4] = 1'b0;
+    @(negedge clk);
     ready_hold = 1'b0;
     repeat (400) @(negedge clk);
     if (n_skip_waiting == 0 || n_held == 0)
