@@ -77,6 +77,7 @@ module hth_engine
   logic  [     UL_W-1:0]                               ul_push_data;
   logic  [     UL_W-1:0]                               ul_pop_data;
   logic                                                ul_fifo_ready;
+  logic                                                ul_fifo_valid;
 
   hth_fft_seq #(
       .ENG_ID(ENG_ID)
@@ -230,13 +231,13 @@ module hth_engine
       .i_valid(ul_push),
       .o_ready(ul_fifo_ready),
       .i_data (ul_push_data),
-      .o_valid(o_ul_valid),
+      .o_valid(ul_fifo_valid),
       .i_ready(i_ul_ready),
       .o_data (ul_pop_data),
       .o_count(ul_count)
   );
 
-  // Mark the channels of the accepted, computing and held frames
+  // Mark the channels of the accepted, computing and held frames, and none in reset
   always_comb begin
     o_busy = '0;
     if (i_disp_valid && o_disp_ready) begin
@@ -248,8 +249,13 @@ module hth_engine
     if (o_stat.result_held) begin
       o_busy[o_stat.ch_result] = 1'b1;
     end
+    if (!i_rst_n) begin
+      o_busy = '0;
+    end
   end
 
+  // Offer no row in reset
+  assign o_ul_valid = ul_fifo_valid && i_rst_n;
   assign ul_pop     = o_ul_valid && i_ul_ready;
   assign o_ul_first = ul_pop_data[UL_W-1];
   assign o_ul_last  = ul_pop_data[UL_W-2];

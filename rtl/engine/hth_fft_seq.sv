@@ -227,7 +227,7 @@ module hth_fft_seq
   end
 
   assign o_disp_ready   = (state_r == ST_IDLE) && i_rst_n;
-  assign o_s1_req_valid = s1_req_valid_r;
+  assign o_s1_req_valid = s1_req_valid_r && i_rst_n;
   assign o_s1_req       = s1_req_r;
 
   // Decode the next stage: stage 1 on accept, stage s+1 when stage s is written

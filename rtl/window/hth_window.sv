@@ -83,7 +83,7 @@ module hth_window
   end
 
   assign wr_go           = wr_valid_r && bank_free[wr_addr_r[2:0]];
-  assign o_coef_wr_ready = !wr_valid_r;
+  assign o_coef_wr_ready = !wr_valid_r && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -233,7 +233,14 @@ module hth_window
     end
   end
 
-  assign o_s1 = out_r;
+  // Offer nothing in reset
+  always_comb begin
+    o_s1 = out_r;
+    for (int e = 0; e < NUM_ENG; e++) begin
+      o_s1[e].valid = out_r[e].valid && i_rst_n;
+      o_s1[e].last  = out_r[e].last && i_rst_n;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Wheel ownership and stream timing

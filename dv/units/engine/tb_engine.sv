@@ -253,6 +253,16 @@ module tb_engine;
     s1.prod  <= '0;
   endtask
 
+  // Nothing is offered or taken while in reset
+  int reset_cycles = 0;
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 8) begin
+      reset_cycles++;
+      if (disp_ready || s1_req_valid || ul_valid || busy != '0)
+        fail("engine offers or takes a transfer in reset");
+    end
+  end
+
   // Check busy against the frames between accept and their last unloaded row
   int busy_cycles = 0;
   task automatic check_busy();
@@ -480,6 +490,7 @@ module tb_engine;
            ));
     if (frames_checked != frames_sent || frames_checked == 0) fail("not every frame was unloaded");
     if (busy_cycles == 0) fail("busy never seen");
+    if (reset_cycles == 0) fail("no cycle checked in reset");
     $display("busy checked every cycle, high in %0d cycles", busy_cycles);
     for (int m = LOG2N_MIN; m <= LOG2N_MAX; m++) begin
       automatic int n = 1 << m;

@@ -117,7 +117,7 @@ module tb_window;
   expect_t expect_q[NUM_ENG][$];
 
   task automatic run_frame(input int e, input int unsigned log2n, input int unsigned t,
-                           input int unsigned base);
+                           input int unsigned base, input int unsigned lead = 6);
     int unsigned n;
     int unsigned w [];
     n = 1 << log2n;
@@ -126,7 +126,7 @@ module tb_window;
     use_lo[e] = 32 * base;
     use_hi[e] = 32 * base + n / 2;
     use_on[e] = 1;
-    repeat (6) @(negedge clk);
+    repeat (lead) @(negedge clk);
     for (int k = 0; k < int'(n); k++) begin
       int unsigned m;
       m = (k < int'(n) - 1 - k) ? k : n - 1 - k;
@@ -173,6 +173,54 @@ module tb_window;
     stream[e].last  <= 1'b0;
     repeat (3) @(negedge clk);
     use_on[e] = 0;
+  endtask
+
+  // Nothing is offered or taken while in reset
+  int unsigned reset_cycles = 0;
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 8) begin
+      reset_cycles++;
+      if (coef_ready) fail("table write ready in reset");
+      for (int e = 0; e < NUM_ENG; e++) begin
+        if (s1[e].valid) fail($sformatf("engine %0d: stage-1 input offered in reset", e));
+      end
+    end
+  end
+
+  // Reset while both engines stream and a write waits, then write and stream in the first cycle
+  task automatic reset_mid_traffic(input int unsigned hold);
+    fork
+      begin : traffic
+        fork
+          run_frame(0, 12, 1, 0, 0);
+          run_frame(1, 10, 2, 8, 0);
+        join
+      end
+      begin
+        repeat (hold) @(negedge clk);
+      end
+    join_any
+    disable fork;
+    rst_n <= 1'b0;
+    stream <= '0;
+    coef_valid <= 1'b1;
+    coef_wr.table_sel <= 2'd3;
+    coef_wr.pair <= (WIN_IDX_W - 1)'(5);
+    coef_wr.entry_en <= 2'b11;
+    coef_wr.data <= 32'h2000_6000;
+    repeat (4) @(negedge clk);
+    for (int e = 0; e < NUM_ENG; e++) begin
+      expect_q[e].delete();
+      use_on[e] = 0;
+    end
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (!coef_ready) fail("table write not taken in the first cycle after reset");
+    table_model[3][10] = 16'h6000;
+    table_model[3][11] = 16'h2000;
+    @(negedge clk);
+    coef_valid <= 1'b0;
+    $display("tb_window: reset after %0d cycles of streaming", hold);
   endtask
 
   // Compare every product with the queued expectation
@@ -235,6 +283,8 @@ module tb_window;
     end
   endtask
 
+  int unsigned reset_holds[3] = '{3, 24, 300};
+
   initial begin
     $display("tb_window: start");
     stream = '0;
@@ -277,6 +327,23 @@ module tb_window;
       background_writes();
     join
     repeat (20) @(negedge clk);
+    if (frames_done[0] != 40 || frames_done[1] != 40) fail("not every frame was streamed");
+
+    // Resets in mid-traffic, each followed by a stream that starts in the first cycle after it
+    foreach (reset_holds[i]) begin
+      int unsigned done_before[NUM_ENG];
+      reset_mid_traffic(reset_holds[i]);
+      done_before = frames_done;
+      fork
+        run_frame(0, 6, 3, 0, 0);
+        run_frame(1, 9, 0, 4, 0);
+      join
+      repeat (8) @(negedge clk);
+      if (frames_done[0] != done_before[0] + 1 || frames_done[1] != done_before[1] + 1)
+        fail("frame after reset not streamed");
+    end
+    if (reset_cycles == 0) fail("no cycle checked in reset");
+
     $display("tb_window: frames %0d/%0d, products %0d, table writes %0d, single-entry %0d",
              frames_done[0], frames_done[1], products, table_writes, single_writes);
     if (expect_q[0].size() != 0 || expect_q[1].size() != 0) fail("products missing at the end");
@@ -285,7 +352,7 @@ module tb_window;
              ties_up);
     if (ties_down == 0 || ties_up == 0) fail("ties to even not exercised in both directions");
     $display("RESULT win_table_write_wait_max %0d cycles (target none)", write_wait_max);
-    if (errors == 0 && frames_done[0] == 40 && frames_done[1] == 40)
+    if (errors == 0)
       $display(
           "TEST PASSED tb_window: %0d frames, %0d products",
           frames_done[0] + frames_done[1],
