@@ -282,7 +282,8 @@ by 14 bits, and the lowest result bit is cleared when the 14 dropped bits are
 all zero. This is the rounding of the 32-bit product to the 18-bit stage-1
 input with ties to even. ``o_s1`` carries the eight rounded lanes as
 ``cplx_t`` and follows the frame store stream by three cycles. An assertion
-checks that every component lies within plus or minus 131070.
+checks that every component lies within plus or minus 131070. In reset the
+unit offers no stage-1 input and takes no table write.
 
 Verification
 ------------
@@ -305,7 +306,10 @@ Verification
        full and single-entry table writes to unused entries running
        alongside. Coefficients that are odd multiples of 2^13 meet odd
        samples to force ties, and the test fails unless ties are rounded
-       both down and up.
+       both down and up. Three resets while both engines stream and a table
+       write waits, with no stage-1 input offered and no write taken in
+       reset, then a table write and a stream on each engine in the first
+       cycle after reset
    * - ``make test-fs_capture``
      - Captures on eight channels written at one sample per clock in the
        intake's manner, with random lengths from 0 up to twice the
