@@ -397,6 +397,7 @@ class test_resv_mixes extends tb_resv_base;
   int hop[8];
   int unsigned sp[8];
   int granules[8];
+  int reserves[8];
   int frames = 200;
   int period_cap = 12000;
 
@@ -407,7 +408,7 @@ class test_resv_mixes extends tb_resv_base;
     void'($value$plusargs("period_cap=%d", period_cap));
   endfunction
 
-  // Evaluate the drawn mix with the model, sizing every partition from its bound
+  // Evaluate the drawn mix with the model, sizing reservations and partitions from the bounds
   function longint evaluate();
     longint rate = 0;
     int total = 0;
@@ -416,19 +417,32 @@ class test_resv_mixes extends tb_resv_base;
     hth_m_mix_clear();
     for (int ch = 0; ch < 8; ch++) begin
       int per = hop[ch] * int'(sp[ch]);
-      int res = int'(ceil_div(65536, per));
-      if (per > period_cap || res > 2047) return -1;
-      hth_m_mix_set(ch, log2n[ch], raw[ch], log2p[ch], hop[ch], 0, 0, 64, res, per);
+      if (per > period_cap) return -1;
+      reserves[ch] = int'(ceil_div(65536, per)) + 1;
+      hth_m_mix_set(ch, log2n[ch], raw[ch], log2p[ch], hop[ch], 0, 0, 64, reserves[ch], per);
+    end
+
+    // Raise each reservation to cover 65536 + B cycles, B growing with the others
+    for (int round = 0; round < 4; round++) begin
+      void'(hth_m_mix_eval());
+      for (int ch = 0; ch < 8; ch++) begin
+        int per = hop[ch] * int'(sp[ch]);
+        reserves[ch] = int'(ceil_div(65536 + hth_m_mix_bound(ch), per)) + 1;
+        if (reserves[ch] > 2047) return -1;
+        hth_m_mix_set(ch, log2n[ch], raw[ch], log2p[ch], hop[ch], 0, 0, 64, reserves[ch], per);
+      end
     end
     if (hth_m_mix_eval() == 0) return -1;
+
+    // Smallest partitions from the bounds
     for (int ch = 0; ch < 8; ch++) begin
       longint n_points = longint'(1) << log2n[ch];
       longint per = longint'(hop[ch]) * sp[ch];
       granules[ch] = int'(ceil_div(n_points * per + longint'(hop[ch]) *
                                    (hth_m_mix_bound(ch) + n_points / 8 + 32), 512 * per));
       total += granules[ch];
-      hth_m_mix_set(ch, log2n[ch], raw[ch], log2p[ch], hop[ch], 0, 0, granules[ch], int'(ceil_div(
-                    65536, per)), int'(per));
+      hth_m_mix_set(ch, log2n[ch], raw[ch], log2p[ch], hop[ch], 0, 0, granules[ch], reserves[ch],
+                    int'(per));
     end
     if (total > 64) return -1;
     if (hth_m_mix_eval() == 0) return -1;
@@ -516,7 +530,7 @@ class test_resv_mixes extends tb_resv_base;
       s.table_id = ch % 2 ? 0 : 3;
       fs += granules[ch];
       set_stream(ch, sp[ch]);
-      prepare(ch, s, int'(ceil_div(65536, per)), per, 2 * budget_cost(log2n[ch]));
+      prepare(ch, s, reserves[ch], per, 2 * budget_cost(log2n[ch]));
       enable(ch, 1, ok);
       if (ok) chans.push_back(ch);
     end
@@ -651,7 +665,7 @@ class test_resv_isolation extends tb_resv_base;
     int raws[8] = '{0, 0, 0, 1, 0, 0, 0, 0};
     int points[8] = '{8, 7, 8, 10, 6, 5, 4, 8};
     int parts[8] = '{6, 5, 12, 6, 3, 1, 1, 16};
-    int reserves[8] = '{8, 8, 8, 8, 8, 8, 8, 0};
+    int reserves[8] = '{11, 11, 11, 11, 11, 11, 11, 0};
     int fs = 0;
     int chans[$];
     longint unsigned t0;
@@ -793,8 +807,8 @@ class test_adm_edges extends tb_resv_base;
     bit ok;
     tb_log::info($sformatf(
                  "adm_edges: engine limit, the 128-point channel in %0d granules", granules));
-    prepare(0, s0, 605, 109);
-    prepare(1, s1, 327, 201);
+    prepare(0, s0, 605, 110);
+    prepare(1, s1, 327, 203);
     enable(0, 1, ok);
     enable(1, 1, ok);
     check_adm_regs("engine limit, 605 and 327 frames");
@@ -813,7 +827,7 @@ class test_adm_edges extends tb_resv_base;
     tb_log::check(want == 2, "engine limit: one more 64-point frame not refused by the model");
     resv_write(1, C_RESERVE, 328, want);
     tb_log::check(want == 2, "engine limit: one more 128-point frame not refused by the model");
-    resv_write(0, C_PERIOD, 108, want);
+    resv_write(0, C_PERIOD, 109, want);
     tb_log::check(want == 2, "engine limit: a period shorter than the reservation not refused");
     resv_write(0, C_QUANTUM, 500, want);
     tb_log::check(want == 0, "engine limit: QUANTUM write refused by the model");
@@ -904,7 +918,7 @@ class test_adm_edges extends tb_resv_base;
     begin
       tb_setup s = make_setup(0, 6, 0, 3, 32, 1, 0);
       set_stream(0, 16);
-      prepare(0, s, 128, 512);
+      prepare(0, s, 137, 512);
       enable(0, 1, ok);
       samples[0] = 64 + 1599 * 32;
       if (!ok) begin
@@ -953,7 +967,7 @@ class test_adm_edges extends tb_resv_base;
     // Find the smallest admitted count with the model alone
     for (int g = 8; g <= 64 && smallest == 0; g++) begin
       hth_m_mix_clear();
-      hth_m_mix_set(ch, 12, 0, LOG2P, 2048, 0, 0, g, 32, 2048);
+      hth_m_mix_set(ch, 12, 0, LOG2P, 2048, 0, 0, g, 34, 2048);
       if (hth_m_mix_eval() != 0) smallest = g;
     end
     tb_log::check(smallest != 0, "smallest partition: no partition admitted");
@@ -962,11 +976,11 @@ class test_adm_edges extends tb_resv_base;
     // One granule less is refused, the smallest is admitted
     begin
       tb_setup s = make_setup(ch, 12, 0, LOG2P, 2048, smallest - 1, 0);
-      prepare(ch, s, 32, 2048);
+      prepare(ch, s, 34, 2048);
       enable(ch, 0, ok);
       s = make_setup(ch, 12, 0, LOG2P, 2048, smallest, 0);
       set_stream(ch, 1);
-      prepare(ch, s, 32, 2048);
+      prepare(ch, s, 34, 2048);
       enable(ch, 1, ok);
     end
     tb_log::result("adm_edge_smallest_partition_80msps", $sformatf("%0d", smallest), "granules",
@@ -978,7 +992,7 @@ class test_adm_edges extends tb_resv_base;
       tb_setup s = make_setup(ch, 12, 0, LOG2P, 2048, g, 0);
       bit err;
       bit [31:0] status;
-      prepare(ch, s, 32, 2048);
+      prepare(ch, s, 34, 2048);
       void'(hth_m_enable(ch));
       env.apb.write(ch_addr(ch, C_CTRL), 32'h1, err);
       env.ch_status(ch, status);
@@ -1072,7 +1086,7 @@ class test_adm_edges extends tb_resv_base;
     tb_log::info("adm_edges: arming a running reserved channel");
     s.cap_base = 32'h9000_0000;
     s.cap_size = 65536;
-    prepare(2, s, 8, 8192);
+    prepare(2, s, 10, 8192);
     enable(2, 1, ok);
     if (!ok) return;
     commit_checked(2, '{C_TRIG_CFG, C_PRE, C_POST}, '{32'd1, 32'd4096, 32'd100},
@@ -1135,10 +1149,35 @@ class test_resv_64pt extends tb_resv_base;
     tb_log::watchdog = 64'd3_000_000;
   endfunction
 
+  int plan_reserve[8];
+  int plan_sp[8];
+
+  // Eight channels, fast ones first and the rest slow; RESERVE raised until each covers 65536 + B
+  function bit plan(int fast, int fast_sp, int slow_sp);
+    for (int ch = 0; ch < 8; ch++) begin
+      plan_sp[ch] = ch < fast ? fast_sp : slow_sp;
+      plan_reserve[ch] = int'(ceil_div(65536, 16 * plan_sp[ch])) + 1;
+    end
+    for (int round = 0; round < 6; round++) begin
+      hth_m_mix_clear();
+      for (int ch = 0; ch < 8; ch++)
+      hth_m_mix_set(ch, 6, 0, 3, 16, 0, 0, 1, plan_reserve[ch], 16 * plan_sp[ch]);
+      void'(hth_m_mix_eval());
+      for (int ch = 0; ch < 8; ch++)
+      plan_reserve[ch] = int'(ceil_div(65536 + hth_m_mix_bound(ch), 16 * plan_sp[ch])) + 1;
+    end
+    hth_m_mix_clear();
+    for (int ch = 0; ch < 8; ch++)
+    hth_m_mix_set(ch, 6, 0, 3, 16, 0, 0, 1, plan_reserve[ch], 16 * plan_sp[ch]);
+    return hth_m_mix_eval() != 0;
+  endfunction
+
   task automatic body();
     localparam int FRAMES = 200;
+    localparam int FAST = 26;
     int chans[$];
     int unsigned samples[8] = '{default: 0};
+    int fast = -1;
     int slow_sp = 0;
     int want;
     bit ok;
@@ -1148,42 +1187,46 @@ class test_resv_64pt extends tb_resv_base;
 
     env.load_window(3, 0, 6, 1);
 
-    // Seven channels at a sample every 26 cycles fit, the eighth does not
+    // The most channels at a sample every 26 cycles that leave room for the rest, slowest rate first
+    for (int count = 7; count >= 0 && fast < 0; count--)
+      for (int sp = FAST + 1; sp <= 1000 && fast < 0; sp++)
+        if (plan(count, FAST, sp)) begin
+          fast = count;
+          slow_sp = sp;
+        end
+    tb_log::check(fast >= 0, "resv_64pt: no plan of eight channels admitted");
+    if (fast < 0) return;
+    void'(plan(fast, FAST, slow_sp));
+    tb_log::info($sformatf(
+                 "resv_64pt: %0d channels at a sample every %0d cycles, %0d at one every %0d",
+                 fast,
+                 FAST,
+                 8 - fast,
+                 slow_sp
+                 ));
+
+    // One more fast channel does not fit beside them
+    tb_log::check(!plan(fast + 1, FAST, slow_sp), "resv_64pt: one more fast channel fits");
+    void'(plan(fast, FAST, slow_sp));
+
+    // Enable all eight, each checked against the model
     for (int ch = 0; ch < 8; ch++) begin
       tb_setup s = make_setup(ch, 6, 0, 3, 16, 1, ch);
       s.table_id = 3;
-      set_stream(ch, 26);
-      prepare(ch, s, int'(ceil_div(65536, 16 * 26)), 16 * 26);
-      enable(ch, ch < 7, ok);
+      set_stream(ch, plan_sp[ch]);
+      prepare(ch, s, plan_reserve[ch], 16 * plan_sp[ch]);
+      enable(ch, 1, ok);
       if (ok) chans.push_back(ch);
     end
 
-    // A running channel cannot raise its rate
+    // No channel can raise its rate or its reservation past the limit
+    resv_write(7, C_PERIOD, 16 * FAST, want);
+    tb_log::check(want == 2, "resv_64pt: a slow channel sped up without refusal by the model");
     resv_write(0, C_PERIOD, 16 * 20, want);
     tb_log::check(want == 2, "resv_64pt: a shorter PERIOD not refused by the model");
-    resv_write(0, C_RESERVE, 205, want);
-    tb_log::check(want == 2, "resv_64pt: RESERVE for 20-cycle samples not refused by the model");
-
-    // Slow the eighth channel until admission takes it, the model deciding
-    for (int sp = 27; sp <= 400 && slow_sp == 0; sp++) begin
-      hth_m_mix_clear();
-      for (int ch = 0; ch < 7; ch++)
-      hth_m_mix_set(ch, 6, 0, 3, 16, 0, 0, 1, reserve[ch], period[ch]);
-      hth_m_mix_set(7, 6, 0, 3, 16, 0, 0, 1, int'(ceil_div(65536, 16 * sp)), 16 * sp);
-      if (hth_m_mix_eval() != 0) slow_sp = sp;
-    end
-    tb_log::check(slow_sp != 0, "resv_64pt: no rate admits the eighth channel");
-    if (slow_sp != 0) begin
-      if (slow_sp > 27) begin
-        set_stream(7, slow_sp - 1);
-        prepare(7, cfg[7], int'(ceil_div(65536, 16 * (slow_sp - 1))), 16 * (slow_sp - 1));
-        enable(7, 0, ok);
-      end
-      set_stream(7, slow_sp);
-      prepare(7, cfg[7], int'(ceil_div(65536, 16 * slow_sp)), 16 * slow_sp);
-      enable(7, 1, ok);
-      if (ok) chans.push_back(7);
-    end
+    resv_write(0, C_RESERVE, reserve[0] + int'(ceil_div(
+               longint'(ADM_LIMIT_VALUE) - hth_m_adm_used() + 1, 104)), want);
+    tb_log::check(want == 2, "resv_64pt: RESERVE past the engine limit not refused by the model");
     check_adm_regs("resv_64pt: admitted mix");
 
     // A running commit that raises the cost is refused, one that lowers the rate is taken
@@ -1252,8 +1295,8 @@ class test_resv_64pt extends tb_resv_base;
     for (int ch = 0; ch < 2; ch++) begin
       tb_setup s = make_setup(ch, 6, 0, 3, 16, 1, ch);
       s.table_id = 3;
-      set_stream(ch, 26);
-      prepare(ch, s, int'(ceil_div(65536, 16 * 26)), 16 * 26);
+      set_stream(ch, plan_sp[ch]);
+      prepare(ch, s, plan_reserve[ch], 16 * plan_sp[ch]);
       enable(ch, 1, ok);
     end
     for (int ch = 0; ch < 2; ch++) if (live[ch]) retire(ch);
