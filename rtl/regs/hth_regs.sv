@@ -132,7 +132,13 @@ module hth_regs
   logic                                                         ctrl_write;
   logic                                                         en_bit;
   logic                                                         commit_bit;
+  logic                                                         enable_refuse;
+  logic                                                         commit_refuse;
   logic                                                         cfg_refuse;
+  logic                                                         cfg_refuse_r;
+  logic                                                         keeps_disable;
+  logic                                                         keeps_disable_r;
+  logic                                                         acc_draining_r;
   logic                                                         adm_need;
   adm_kind_e                                                    adm_kind;
   logic        [APB_DATA_W-1:0]                                 merged;
@@ -276,13 +282,27 @@ module hth_regs
   // Decide a CTRL write from the checks
   always_comb begin
     ctrl_write = write_r && (region == REGION_CHANNEL) && (acc_off == OFF_CTRL) && strb_r[0];
-    en_bit     = wdata_r[0];
+    en_bit = wdata_r[0];
     commit_bit = wdata_r[1];
-    cfg_refuse = 1'b0;
-    if (commit_bit && !cfg_ok_r) cfg_refuse = 1'b1;
-    if (commit_bit && enable_r[acc_ch] && en_bit && !fit_ok_r) cfg_refuse = 1'b1;
-    if (en_bit && !enable_r[acc_ch] && !(cfg_ok_r && fit_ok_r && static_ok_r)) cfg_refuse = 1'b1;
-    if (en_bit && draining[acc_ch]) cfg_refuse = 1'b1;
+    enable_refuse = en_bit && !enable_r[acc_ch] &&
+        (!(cfg_ok_r && fit_ok_r && static_ok_r) || draining[acc_ch]);
+    commit_refuse = commit_bit && (!cfg_ok_r || draining[acc_ch] ||
+                                   (enable_r[acc_ch] && (!en_bit || !fit_ok_r)));
+    cfg_refuse = enable_refuse || commit_refuse;
+    keeps_disable = enable_r[acc_ch] && !en_bit;
+  end
+
+  // Hold the decision, so that a drain ending before the execute cannot change it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_refuse_r    <= 1'b0;
+      keeps_disable_r <= 1'b0;
+      acc_draining_r  <= 1'b0;
+    end else if (state_r == ACC_ADMIT) begin
+      cfg_refuse_r    <= cfg_refuse;
+      keeps_disable_r <= keeps_disable;
+      acc_draining_r  <= draining[acc_ch];
+    end
   end
 
   // Choose the admission check the access needs
@@ -343,8 +363,8 @@ module hth_regs
   // Start draining on the disable that the access executes
   always_comb begin
     disable_now = '0;
-    if (state_r == ACC_EXEC && ctrl_write && !cfg_refuse && !adm_refuse && !en_bit &&
-        enable_r[acc_ch]) begin
+    if (state_r == ACC_EXEC && ctrl_write && (!cfg_refuse_r || keeps_disable_r) && !adm_refuse &&
+        !en_bit && enable_r[acc_ch]) begin
       disable_now[acc_ch] = 1'b1;
     end
   end
@@ -466,13 +486,17 @@ module hth_regs
   // Write one channel register, refusing what the rules forbid
   task automatic channel_write();
     logic enabled;
-    enabled = enable_r[acc_ch];
+    logic commit_ok;
+    enabled   = enable_r[acc_ch];
+    commit_ok = commit_bit && !cfg_refuse_r;
     case (acc_off)
       OFF_CTRL: begin
-        if (ctrl_write && cfg_refuse) begin
+        if (ctrl_write && cfg_refuse_r) begin
           pslverr_r <= 1'b1;
           local_set[acc_ch][EV_CFG_ERR] <= 1'b1;
-        end else if (ctrl_write) begin
+        end
+        // A disable carries out even when the commit written with it is refused
+        if (ctrl_write && (!cfg_refuse_r || keeps_disable_r)) begin
           enable_r[acc_ch] <= en_bit;
           if (en_bit && !enabled) begin
             ch_reset_r[acc_ch] <= 1'b1;
@@ -481,11 +505,11 @@ module hth_regs
             cons_r[acc_ch]     <= '0;
           end
           // A commit, or one left pending at a disable, applies at once on a disabled channel
-          if ((commit_bit || pending_r[acc_ch]) && !(enabled && en_bit)) begin
+          if ((commit_ok || pending_r[acc_ch]) && !(enabled && en_bit)) begin
             committed_r[acc_ch] <= shadow_r[acc_ch];
             pending_r[acc_ch]   <= 1'b0;
             rearm_r[acc_ch]     <= 1'b1;
-          end else if (commit_bit) begin
+          end else if (commit_ok) begin
             pending_r[acc_ch] <= 1'b1;
           end
           if (wdata_r[2]) begin
@@ -502,14 +526,22 @@ module hth_regs
                                       (wdata_r & bytemask));
       end
       OFF_FS_PART, OFF_TR_PART, OFF_RING_BASE, OFF_RING_CFG, OFF_CAP_BASE, OFF_CAP_SIZE: begin
-        if (enabled || draining[acc_ch]) begin
+        if (enabled || acc_draining_r) begin
           pslverr_r <= 1'b1;
-          local_set[acc_ch][EV_CFG_ERR] <= draining[acc_ch];
+          local_set[acc_ch][EV_CFG_ERR] <= acc_draining_r;
         end else begin
           static_r[acc_ch] <= static_merge(static_r[acc_ch], acc_off, merged);
         end
       end
-      OFF_RESERVE, OFF_PERIOD, OFF_QUANTUM: resv_r[acc_ch] <= resv_new;
+      // The reservation of a draining channel still counts, so it cannot change
+      OFF_RESERVE, OFF_PERIOD, OFF_QUANTUM: begin
+        if (acc_draining_r) begin
+          pslverr_r <= 1'b1;
+          local_set[acc_ch][EV_CFG_ERR] <= 1'b1;
+        end else begin
+          resv_r[acc_ch] <= resv_new;
+        end
+      end
       default: begin
         if (acc_off >= OFF_SHADOW && acc_off < OFF_COMMITTED) begin
           if (pending_r[acc_ch]) begin

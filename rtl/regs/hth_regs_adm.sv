@@ -69,6 +69,7 @@ module hth_regs_adm
 
   // Terms of one channel that do not depend on the sums
   typedef struct packed {
+    logic [CH_W-1:0]           chan;
     logic                      counted;
     logic                      reserved;
     logic [COST_W-1:0]         cost;
@@ -92,6 +93,7 @@ module hth_regs_adm
   logic       [             2:0] phase_r;
   logic       [          CH_W:0] chan_r;
   logic       [        CH_W-1:0] sel_ch;
+  logic       [        CH_W-1:0] sel_ch_r;
   logic                          sel_go;
   logic       [  SUM_PHASES-1:0] sum_tok_r;
   logic       [BOUND_PHASES-1:0] bound_tok_r;
@@ -114,22 +116,28 @@ module hth_regs_adm
   // Sums and their pipeline tags
   logic                          ops_counted_r;
   logic                          ops_reserved_r;
+  logic       [        CH_W-1:0] ops_chan_r;
   logic       [      COST_W-1:0] ops_cost_r;
   logic       [      BEAT_W-1:0] ops_beats_r;
   logic                          prod_counted_r;
   logic                          prod_reserved_r;
+  logic       [        CH_W-1:0] prod_chan_r;
   logic       [      COST_W-1:0] prod_cost_r;
   logic       [      BEAT_W-1:0] prod_beats_r;
   logic       [         A_W-1:0] sum_a_r;
   logic       [         Q_W-1:0] sum_q_r;
   logic       [         C_W-1:0] sum_c_r;
   logic       [      COST_W-1:0] cost_max_r;
+  logic       [        CH_W-1:0] cost_max_ch_r;
+  logic       [      COST_W-1:0] cost_next_r;
   logic       [      BEAT_W-1:0] beats_max_r;
 
   // Bounds of the channel in flight
   logic       [   ADM_SUM_W-1:0] others;
+  logic       [      COST_W-1:0] blocking;
   logic       [         B_W-1:0] bound_r;
   logic       [         B_W-1:0] ceil_term;
+  logic       [      PROD_W-1:0] rate_need;
   logic       [       B_W+1-1:0] latency;
   logic       [       B_W+1-1:0] hold_time;
   logic                          fail_rate_r;
@@ -281,7 +289,8 @@ module hth_regs_adm
       nmin8_r <= UNLOAD_W'((N_W'(1) << nmin) >> 3);
     end
     if (sel_go) begin
-      sel_r <= cand[sel_ch];
+      sel_r    <= cand[sel_ch];
+      sel_ch_r <= sel_ch;
     end
   end
 
@@ -302,6 +311,7 @@ module hth_regs_adm
     p_points          = N_W'(1) << sel_r.log2p;
     fs_samples        = SLACK_W'(sel_r.fs_count) << 9;
 
+    term_nxt.chan     = sel_ch_r;
     term_nxt.counted  = sel_r.counted;
     term_nxt.reserved = sel_r.counted && (sel_r.frames != '0);
     term_nxt.cost     = cost_of(sel_r.log2n) + COST_W'(extra);
@@ -385,34 +395,45 @@ module hth_regs_adm
   end
 
   always_ff @(posedge i_clk) begin
+    ops_chan_r   <= term_r.chan;
     ops_cost_r   <= term_r.cost;
     ops_beats_r  <= term_r.beats;
+    prod_chan_r  <= ops_chan_r;
     prod_cost_r  <= ops_cost_r;
     prod_beats_r <= ops_beats_r;
   end
 
-  // Add up the reserved work and the largest cost and record
+  // Add up the reserved work, the two largest costs and the largest record
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sum_a_r     <= '0;
-      sum_q_r     <= '0;
-      sum_c_r     <= '0;
-      cost_max_r  <= '0;
-      beats_max_r <= '0;
+      sum_a_r       <= '0;
+      sum_q_r       <= '0;
+      sum_c_r       <= '0;
+      cost_max_r    <= '0;
+      cost_max_ch_r <= '0;
+      cost_next_r   <= '0;
+      beats_max_r   <= '0;
     end else if (state_r == ADM_MIN) begin
-      sum_a_r     <= '0;
-      sum_q_r     <= '0;
-      sum_c_r     <= '0;
-      cost_max_r  <= '0;
-      beats_max_r <= '0;
+      sum_a_r       <= '0;
+      sum_q_r       <= '0;
+      sum_c_r       <= '0;
+      cost_max_r    <= '0;
+      cost_max_ch_r <= '0;
+      cost_next_r   <= '0;
+      beats_max_r   <= '0;
     end else if (sum_tok_r[3]) begin
       if (prod_reserved_r) begin
         sum_a_r <= sum_a_r + A_W'(prod0_r);
         sum_q_r <= sum_q_r + Q_W'(prod1_r);
         sum_c_r <= sum_c_r + C_W'(prod_cost_r);
       end
+      // A tie with the largest moves into the second place, so both places hold that cost
       if (prod_counted_r && prod_cost_r > cost_max_r) begin
-        cost_max_r <= prod_cost_r;
+        cost_max_r    <= prod_cost_r;
+        cost_max_ch_r <= prod_chan_r;
+        cost_next_r   <= cost_max_r;
+      end else if (prod_counted_r && prod_cost_r > cost_next_r) begin
+        cost_next_r <= prod_cost_r;
       end
       if (prod_counted_r && prod_beats_r > beats_max_r) begin
         beats_max_r <= prod_beats_r;
@@ -422,7 +443,9 @@ module hth_regs_adm
 
   // Service bound, latency and hold time of the channel in flight
   always_comb begin
+    blocking = (term_r.chan == cost_max_ch_r) ? cost_next_r : cost_max_r;
     ceil_term = B_W'((prod0_r + PROD_W'(WINDOW_CYCLES - 1)) >> 16);
+    rate_need = PROD_W'(WINDOW_CYCLES) + PROD_W'(bound_r) + PROD_W'(term_r.period);
     latency   = (B_W + 1)'(bound_r) + (B_W + 1)'(term_r.lat_const) +
         (B_W + 1)'(3) * (B_W + 1)'(beats_max_r);
     hold_time = (B_W + 1)'(bound_r) + (B_W + 1)'(term_r.hold_const);
@@ -430,7 +453,7 @@ module hth_regs_adm
 
   always_ff @(posedge i_clk) begin
     if (bound_tok_r[5]) begin
-      bound_r <= B_W'(term_r.own_wait) + B_W'(cost_max_r) + B_W'(sum_c_r) - B_W'(term_r.cost) +
+      bound_r <= B_W'(term_r.own_wait) + B_W'(blocking) + B_W'(sum_c_r) - B_W'(term_r.cost) +
           ceil_term;
     end
   end
@@ -446,10 +469,9 @@ module hth_regs_adm
       if (state_r == ADM_MIN) begin
         refuse_r <= 1'b0;
       end
-      if (bound_tok_r[3]) begin
-        fail_rate_r <= (term_r.period == '0) || (prod1_r < PROD_W'(WINDOW_CYCLES));
-      end
+      // R P still sits in the second product, so (R - 1) P >= 65536 + B is R P >= 65536 + B + P
       if (bound_tok_r[6]) begin
+        fail_rate_r <= (term_r.period == '0) || (prod1_r < rate_need);
         bound_resv_r <= term_r.reserved;
         fail_bound_r <= (latency > (B_W + 1)'(2 * term_r.period) + (B_W + 1)'(LATENCY_SLACK)) ||
             (32'(bound_r) > QUEUE_PERIODS * 32'(term_r.period)) || term_r.slack[SLACK_W-1];
@@ -489,6 +511,13 @@ module hth_regs_adm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> ##[1:CHECK_CYCLES_MAX] o_done)
   else $error("hth_regs_adm: check did not finish within %0d cycles", CHECK_CYCLES_MAX);
+  a_rate_product :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bound_tok_r[6] |-> prod1_r == PROD_W'(term_r.frames) * PROD_W'(term_r.period))
+  else $error("hth_regs_adm: rate check without R P in the second product");
+  a_cost_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cost_next_r <= cost_max_r)
+  else $error("hth_regs_adm: second largest cost above the largest");
   a_two_channels_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(bound_tok_r) <= 2)
   else $error("hth_regs_adm: more than two channels in the bounds pipeline");

@@ -62,7 +62,8 @@ module hth_regs_gather
           (i_shadow[i_acc_ch].hop != i_committed[i_acc_ch].hop) ||
           (i_shadow[i_acc_ch].out_raw != i_committed[i_acc_ch].out_raw) ||
           (i_shadow[i_acc_ch].log2p != i_committed[i_acc_ch].log2p) ||
-          (i_shadow[i_acc_ch].arm != i_committed[i_acc_ch].arm);
+          (i_shadow[i_acc_ch].arm != i_committed[i_acc_ch].arm) ||
+          (i_shadow[i_acc_ch].pre != i_committed[i_acc_ch].pre);
       free_r <= 1'b1;
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
         logic [GCNT_W:0] fs_lo_a;
