@@ -310,6 +310,7 @@ module tb_fscap;
       $display("TEST FAILED watchdog at cycle %0d", cycle);
       $finish;
     end
+    if (!rst_n && (cap_valid || job_ready)) fail("beat or job taken in reset");
     if (rst_n) begin
       int unsigned active;
       active = 0;
@@ -477,10 +478,10 @@ module tb_fscap;
 
   task automatic do_reset();
     @(negedge clk);
-    rst_n   = 1'b0;
+    rst_n = 1'b0;
     writing = 1'b0;
     job_valid = 1'b0;
-    wr_valid  <= 1'b0;
+    wr_valid <= 1'b0;
     repeat (3) @(negedge clk);
     for (int c = 0; c < NUM_CH; c++) begin
       restart_channel(c);

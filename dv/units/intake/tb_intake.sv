@@ -136,6 +136,9 @@ module tb_intake;
   int unsigned                  pin_drops = 0;
   int unsigned                  flush_checks = 0;
   int unsigned                  busy_max = 0;
+  int unsigned                  resets_seen = 0;
+  bit                           in_reset = 1'b0;
+  bit                           ran = 1'b0;
 
   // Pace one channel: never two samples in a row, and none for 15 cycles
   // after a frame closes. The design's hold timer stops in every cycle in
@@ -439,12 +442,38 @@ module tb_intake;
     end
     if (!rst_n) begin
       if (s_tready !== 1'b0) fail("tready high in reset");
+      // Outputs registered before the reset edge still count; the model then restarts
+      if (!in_reset && ran) begin
+        for (int c = 0; c < NUM_CH; c++) begin
+          got_discard[c] += evt[c].discard;
+          got_sample_drop[c] += evt[c].sample_drop;
+          got_frame_drop[c] += evt[c].frame_drop;
+        end
+        if (frm_valid) check_desc(frm_desc);
+        for (int c = 0; c < NUM_CH; c++) begin
+          frames_opened[c] -= m_open[c].size() + m_closed[c].size();
+          m_open[c].delete();
+          m_closed[c].delete();
+          model_reset(c);
+          m_en[c] = 1'b0;
+        end
+        fall_seen = '0;
+        busy_prev = '0;
+        quiet = '0;
+        resets_seen++;
+      end else if (in_reset && (busy != '0 || wr_cnt != '0 || evt != '0 || frm_valid
+                                || fs_wr_valid)) begin
+        fail("busy, count, event, descriptor or write after a reset edge");
+      end
+      in_reset = 1'b1;
       rec_prev = '{default: '0};
       en_prev = '0;
       evt_check = '0;
       ack_expect = '0;
     end else begin
       if (s_tready !== 1'b1) fail("tready low out of reset");
+      in_reset = 1'b0;
+      ran = 1'b1;
 
       // Stored counts, and busy until every report and partial word of a disable is out
       for (int c = 0; c < NUM_CH; c++) begin
@@ -959,6 +988,37 @@ module tb_intake;
                post_drops - drops_before);
       if (post_drops == drops_before) fail("no sample met the closed-frame hold");
     end
+
+    // Reset in mid-traffic, with samples in the first cycle after it
+    $display("tb_intake: reset in mid-traffic");
+    traffic_pct = 100;
+    traffic_on  = 1;
+    run($urandom_range(50, 500));
+    @(negedge clk);
+    rst_n = 1'b0;
+    enable = '0;
+    commit_req = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    run(300);
+    traffic_on = 0;
+    run(4);
+    check_totals("after reset");
+    traffic_on = 1;
+    // Enable every channel again on the first partition layout
+    for (int c = 0; c < NUM_CH; c++) begin
+      int unsigned l;
+      static_cfg[c].fs_base = GRAN_W'(0);
+      for (int k = 0; k < c; k++) static_cfg[c].fs_base += GRAN_W'(grans[k]);
+      static_cfg[c].fs_count = GCNT_W'(grans[c]);
+      weight[c] = 1 + (12 - log2n_start[c]) * 2;
+      l = $urandom_range(6, max_log2n(c));
+      enable_channel(c, make_cfg(l, random_hop(l)));
+    end
+    run(20000);
+    check_totals("enabled after reset");
+    traffic_pct = 90;
+    if (resets_seen == 0) fail("no reset in mid-traffic");
 
     // Close down and account for every frame
     traffic_on = 0;
