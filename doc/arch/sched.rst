@@ -311,7 +311,8 @@ frame order. The testbench runs these phases:
    * - 6
      - As phase 5, with channel 1 arriving twice as fast as its reservation
    * - 7
-     - Four unreserved channels of 512 points in overload, a few of them raw
+     - Four unreserved channels of 512 points in overload, channels 6 and 7
+       with raw bins, whose charged cost is 1.44 times that of a trace frame
    * - 8
      - One armed channel with decisions up to 5,000 cycles late, beyond the
        trigger's bound, to fill the armed list
@@ -326,7 +327,8 @@ The testbench checks:
 - the queue-full drops and the ``frame_queued`` events,
 - the first engine rule at every ``frame_done``. With stalls, a frame that
   finishes before its predecessor's unload ends must do so by at most the
-  stall cycles of that unload, counted in the engine model,
+  stall cycles of that unload, counted in the engine model, and by at most
+  the stall cycles from three cycles before its own accept on,
 - the second engine rule at every accept of a frame outside the reserved
   class,
 - the class of every dispatch against a credit model that refills at each

@@ -96,6 +96,7 @@ module tb_sched;
   int unsigned push_permille         [ NUM_CH];
   int unsigned fixed_log2n           [ NUM_CH];
   bit          raw_allowed           [ NUM_CH];
+  bit          raw_always            [ NUM_CH];
   bit          arm_now               [ NUM_CH];
   int unsigned pre_now               [ NUM_CH];
   bit          arm_toggles           [ NUM_CH];
@@ -203,6 +204,8 @@ module tb_sched;
   int unsigned               hold_ch_m    [NUM_ENG];
   bit                        hold_m       [NUM_ENG];
   bit                        stall_now    [NUM_ENG];
+  bit          [        2:0] stall_hist   [NUM_ENG];
+  int unsigned               stall_base   [ NUM_CH] [int unsigned];
   int unsigned               stall_of     [ NUM_CH] [int unsigned];
 
   // Decision model of armed frames, in frame order per channel
@@ -558,8 +561,21 @@ module tb_sched;
                    held_stalls[e]
                    ));
             end
+            // Stalls before the successor was picked are seen in the live row count
+            if (stall_base[ch].exists(
+                    idx + 1
+                ) && early > held_stalls[e] - stall_base[ch][idx+1]) begin
+              fail($sformatf(
+                   "channel %0d: frame %0d finished %0d cycles early, predecessor stalled %0d after the pick",
+                   ch,
+                   idx + 1,
+                   early,
+                   held_stalls[e] - stall_base[ch][idx+1]
+                   ));
+            end
             done_at[ch].delete(idx + 1);
           end
+          stall_base[ch].delete(idx + 1);
           while (unloaded[ch].exists(
               unload_mark[ch]
           )) begin
@@ -688,6 +704,14 @@ module tb_sched;
                    ));
             end
             f.disp_idx = disp_count[ch]++;
+
+            // Stalls of the predecessor's unload up to three cycles before this accept
+            stall_base[ch][f.disp_idx] = 0;
+            for (int k = 0; k < NUM_ENG; k++) begin
+              if (held[k] && held_ch[k] == ch && held_frm[k].disp_idx + 1 == f.disp_idx) begin
+                stall_base[ch][f.disp_idx] = held_stalls[k] - $countones(stall_hist[k]);
+              end
+            end
             dispatched[ch]++;
             phase_dispatched[ch]++;
             served_cost[ch] += charged(f.log2n, f.raw, 9);
@@ -780,6 +804,7 @@ module tb_sched;
           held_stalls[e] <= held_stalls[e] + 1;
           stall_total++;
         end
+        stall_hist[e] <= {stall_hist[e][1:0], held[e] && stall_now[e]};
         if (held[e] && !stall_now[e]) begin
           if (row_timer[e] > 1) begin
             row_timer[e] <= row_timer[e] - 1;
@@ -880,7 +905,7 @@ module tb_sched;
         d.start_cnt = next_cnt[ch];
         d.start_off = FS_SADDR_W'($urandom);
         d.cfg.log2n = LOG2N_W'(pick_log2n(ch, next_seq[ch]));
-        d.cfg.out_raw = raw_allowed[ch] && !arm_now[ch] && ($urandom % 8 == 0);
+        d.cfg.out_raw = raw_always[ch] || (raw_allowed[ch] && !arm_now[ch] && ($urandom % 8 == 0));
         d.cfg.hop = HOP_W'(hop[ch]);
         d.cfg.arm = arm_now[ch];
         d.cfg.pre = 15'(pre_now[ch]);
@@ -1048,6 +1073,7 @@ module tb_sched;
       disp_count[ch] = 0;
       fixed_log2n[ch] = 0;
       raw_allowed[ch] = 1'b1;
+      raw_always[ch] = 1'b0;
       arm_now[ch] = 1'b0;
       pre_now[ch] = 0;
       arm_toggles[ch] = (ch == 3 || ch == 6);
@@ -1173,9 +1199,9 @@ module tb_sched;
       fixed_log2n[ch] = 9;
       raw_allowed[ch] = 1'b0;
     end
-    // Raw frames on channels 6 and 7 only
-    raw_allowed[6] = 1'b1;
-    raw_allowed[7] = 1'b1;
+    // Raw frames on channels 6 and 7 only, a charged cost 1.44 times that of a trace frame
+    raw_always[6] = 1'b1;
+    raw_always[7] = 1'b1;
     repeat (100) @(posedge clk);
     start_phase("phase 7, round robin share of backlogged channels");
     pushing = 1'b1;
@@ -1201,6 +1227,8 @@ module tb_sched;
     start_phase("phase 8, one armed channel with late decisions");
     for (int ch = 0; ch < NUM_CH; ch++) push_permille[ch] = 0;
     push_permille[0] = 50;
+    raw_always[6] = 1'b0;
+    raw_always[7] = 1'b0;
     fixed_log2n[0] = 8;
     raw_allowed[0] = 1'b0;
     arm_now[0] = 1'b1;
