@@ -285,14 +285,14 @@ minutes in all. Times are wall clock with the other proofs running alongside.
      - abc bmc3
      - 48
      - pass
-     - 167 s
+     - 197 s
    * - ``sched_bound_two``
      - ``hth_sched``
      - 2 reserved and 1 unreserved channel, queues of 2, window of 32
      - abc bmc3
      - 48
      - pass
-     - 36 s
+     - 29 s
    * - ``dma_burst``
      - ``hth_dma``
      - 2 sources, reduced set-ups
