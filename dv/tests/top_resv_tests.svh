@@ -1102,18 +1102,17 @@ class test_adm_edges extends tb_resv_base;
       hth_m_mask_write(2049 + 2 * i, 16'hFFFF);
     end
 
-    // A commit of PRE alone is not checked, so it can leave a state that admission refuses
+    // A commit of PRE alone is checked too, and a state that passes takes a QUANTUM write
     set_stream(2, 512);
     env.stream(2, 256);
-    commit_checked(2, '{C_PRE}, '{32'd752}, "PRE 752, not checked", want);
-    tb_log::check(want == 0, "arming: a commit of PRE alone refused by the model");
+    commit_checked(2, '{C_PRE}, '{32'd752}, "PRE 752", want);
+    tb_log::check(want == 2, "arming: PRE 752 in two granules not refused by the model");
     env.stream(2, 256);
     resv_write(2, C_QUANTUM, 300, want);
-    tb_log::check(want == 2, "arming: QUANTUM write on a state past the partition rule admitted");
-    commit_checked(2, '{C_PRE}, '{32'd100}, "PRE back to 100", want);
+    tb_log::check(want == 0, "arming: QUANTUM write refused by the model");
+    commit_checked(2, '{C_PRE}, '{32'd700}, "PRE 700", want);
+    tb_log::check(want == 0, "arming: PRE 700 refused by the model");
     env.stream(2, 256);
-    resv_write(2, C_QUANTUM, 300, want);
-    tb_log::check(want == 0, "arming: QUANTUM write refused after PRE went back");
     env.sb.track[2].advance();
     env.wait_records(2, env.sb.track[2].records_expected);
     expect_lossless(2, "arming");
