@@ -575,9 +575,16 @@ module tb_fscap;
     for (int r = 0; r < 8; r++) begin
       int unsigned c;
       c = r;
-      offer(c, $urandom_range(0, 300), 2000 + $urandom_range(0, 2000), 1'b0);
-      repeat ($urandom_range(0, 400)) @(negedge clk);
-      enable[c] <= 1'b0;
+      // Odd rounds take the job after the disable, as from a frame already on an engine
+      if (r % 2 == 0) begin
+        offer(c, $urandom_range(0, 300), 2000 + $urandom_range(0, 2000), 1'b0);
+        repeat ($urandom_range(0, 400)) @(negedge clk);
+        enable[c] <= 1'b0;
+      end else begin
+        enable[c] <= 1'b0;
+        repeat ($urandom_range(1, 40)) @(negedge clk);
+        offer(c, $urandom_range(1, 300), 2000 + $urandom_range(0, 2000), 1'b0);
+      end
       wait_idle(c);
       repeat (4) @(negedge clk);
       rate[c] = 0;
