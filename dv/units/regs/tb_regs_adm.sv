@@ -113,19 +113,22 @@ module tb_regs_adm;
   typedef chan_t state_t[NUM_CH];
 
   state_t      model;
-  longint      lat_margin      [NUM_CH];
-  longint      part_margin     [NUM_CH];
-  longint      hold_time       [NUM_CH];
-  bit          ceil_inexact    [NUM_CH];
+  longint      lat_margin         [NUM_CH];
+  longint      rate_margin        [NUM_CH];
+  longint      blocking_term      [NUM_CH];
+  longint      part_margin        [NUM_CH];
+  longint      hold_time          [NUM_CH];
+  bit          ceil_inexact       [NUM_CH];
   int unsigned errors = 0;
   int unsigned checks = 0;
   int unsigned cycle = 0;
   int unsigned max_plain = 0;
   int unsigned max_checked = 0;
   int unsigned max_sums = 0;
-  int unsigned admitted        [     3];
-  int unsigned refused         [     3];
-  string       kind_name       [     3] = '{"reservation", "enable", "commit"};
+  int unsigned drain_refusals = 0;
+  int unsigned admitted           [     3];
+  int unsigned refused            [     3];
+  string       kind_name          [     3] = '{"reservation", "enable", "commit"};
 
   always @(posedge clk) begin
     cycle++;
@@ -160,7 +163,6 @@ module tb_regs_adm;
     longint b     [NUM_CH];
     longint nmin;
     longint c_sum;
-    longint c_max;
     longint b_max;
     bit     any;
     bit     ok;
@@ -169,7 +171,6 @@ module tb_regs_adm;
     a_sum = 0;
     q_sum = 0;
     c_sum = 0;
-    c_max = 0;
     b_max = 0;
     nmin  = 4096;
     any   = 0;
@@ -187,7 +188,6 @@ module tb_regs_adm;
       u[j] = st[j].raw ? n[j] / 2 : n[j] / 8;
       c[j] = s[j] * (n[j] / 8 + 16) + 32 + ((u[j] > nmin / 8) ? u[j] - nmin / 8 : 0);
       b[j] = st[j].raw ? 4 + n[j] / 2 : 4 + (64'd1 << st[j].log2p) / 8;
-      if (c[j] > c_max) c_max = c[j];
       if (b[j] > b_max) b_max = b[j];
       if (st[j].frames >= 1) begin
         a_sum += st[j].frames * c[j];
@@ -206,18 +206,25 @@ module tb_regs_adm;
     for (int i = 0; i < NUM_CH; i++) begin
       longint p;
       longint w;
+      longint k;
       longint bound;
       longint latency;
       longint hold;
       longint a;
       if (!(st[i].enabled || st[i].draining) || st[i].frames < 1) continue;
       p = st[i].period;
-      if (p < 1 || st[i].frames * p < 65536) begin
+      k = 0;
+      for (int j = 0; j < NUM_CH; j++) begin
+        if (j != i && (st[j].enabled || st[j].draining) && c[j] > k) k = c[j];
+      end
+      blocking_term[i] = k;
+      w = c[i] + u[i] - s[i] * n[i] / 8;
+      bound = w + k + (c_sum - c[i]) + (p * (a_sum - st[i].frames * c[i]) + 65535) / 65536;
+      rate_margin[i] = (st[i].frames - 1) * p - (65536 + bound);
+      if (p < 1 || rate_margin[i] < 0) begin
         ok  = 0;
         why = {why, $sformatf(" rate%0d", i)};
       end
-      w = c[i] + u[i] - s[i] * n[i] / 8;
-      bound = w + c_max + (c_sum - c[i]) + (p * (a_sum - st[i].frames * c[i]) + 65535) / 65536;
       latency = bound + c[i] + u[i] + 64 + 3 * (b_max + b[i]);
       if (latency > 2 * p + 4000) begin
         ok  = 0;
@@ -390,7 +397,8 @@ module tb_regs_adm;
       default: cand[ch].quantum = value & 'hFFFF;
     endcase
     offset = 'h28 + 4 * field;
-    admit  = model[ch].enabled ? spec_admit(cand, a_sum, q_sum, why) : 1'b1;
+    why    = "";
+    admit  = model[ch].enabled ? spec_admit(cand, a_sum, q_sum, why) : !model[ch].draining;
     if (want >= 0)
       expect_eq($sformatf(
                 "specification decision on %0d to 0x%02h of channel %0d", value, offset, ch), admit,
@@ -399,8 +407,10 @@ module tb_regs_adm;
       if (admit) admitted[0]++;
       else refused[0]++;
     end
+    if (model[ch].draining) drain_refusals++;
     wr(ch_addr(ch, offset), 32'(value), !admit);
-    expect_events(ch, !admit, 0, $sformatf("reservation write%s", why));
+    expect_events(ch, !admit && !model[ch].draining, model[ch].draining, $sformatf(
+                  "reservation write%s", model[ch].draining ? " while draining" : why));
     if (admit) model = cand;
     case (field)
       0: readback = 32'(model[ch].frames);
@@ -449,7 +459,8 @@ module tb_regs_adm;
     cand[ch].pre = c.pre;
     cand[ch].post = c.post;
     changes = (c.log2n != model[ch].log2n) || (c.raw != model[ch].raw) ||
-        (c.log2p != model[ch].log2p) || (c.hop != model[ch].hop) || (c.arm != model[ch].arm);
+        (c.log2p != model[ch].log2p) || (c.hop != model[ch].hop) || (c.arm != model[ch].arm) ||
+        (c.pre != model[ch].pre);
     admit = changes ? spec_admit(cand, a_sum, q_sum, why) : 1'b1;
     if (want >= 0)
       expect_eq($sformatf("specification decision on the commit of channel %0d", ch), admit, want);
@@ -473,9 +484,26 @@ module tb_regs_adm;
                 "STATUS after a refused commit");
       write_shadow(ch, model[ch]);
     end
-    rd_expect(ch_addr(ch, 'h80), 32'(model[ch].log2n) | (32'(model[ch].raw) << 4),
-              "committed FFT_CFG");
-    rd_expect(ch_addr(ch, 'h84), 32'(model[ch].hop), "committed HOP");
+    expect_committed(ch, "after a commit");
+  endtask
+
+  task automatic expect_committed(int ch, string what);
+    rd_expect(ch_addr(ch, 'h80), 32'(model[ch].log2n) | (32'(model[ch].raw) << 4), {
+              what, ": committed FFT_CFG"});
+    rd_expect(ch_addr(ch, 'h84), 32'(model[ch].hop), {what, ": committed HOP"});
+    rd_expect(ch_addr(ch, 'h8C), 32'(model[ch].arm), {what, ": committed TRIG_CFG"});
+    rd_expect(ch_addr(ch, 'h90), 32'(model[ch].pre), {what, ": committed PRE"});
+  endtask
+
+  // Commit on a draining channel, refused for its configuration with the sets kept
+  task automatic req_commit_draining(int ch, chan_t c, logic [31:0] ctrl);
+    write_shadow(ch, c);
+    drain_refusals++;
+    wr(ch_addr(ch, 'h00), ctrl, 1);
+    expect_events(ch, 0, 1, $sformatf("CTRL 0x%0h while draining", ctrl));
+    rd_expect(ch_addr(ch, 'h04), 32'h2, "STATUS after a commit refused while draining");
+    expect_committed(ch, "commit refused while draining");
+    write_shadow(ch, model[ch]);
   endtask
 
   // Disable with the channel held busy, so that it keeps draining
@@ -509,7 +537,7 @@ module tb_regs_adm;
     c.fs_count = ((1 << c.log2n) + 511) / 512 + $urandom_range(8 - ((1 << c.log2n) + 511) / 512);
     period_log = 6 + $urandom_range(11);
     c.period = (1 << period_log) + $urandom_range(1 << period_log);
-    c.frames = (65536 + c.period - 1) / c.period + $urandom_range(3) - 1;
+    c.frames = (65536 + $urandom_range(6000) + c.period - 1) / c.period + $urandom_range(2);
     if (c.frames < 1) c.frames = 1;
     if (c.frames > 2047) c.frames = 2047;
     if ($urandom_range(3) == 0) c.frames = 0;
@@ -533,14 +561,14 @@ module tb_regs_adm;
     c.log2p = 7;
     c.hop = 1024;
     c.frames = 11;
-    c.period = 5958;
+    c.period = 8000;
     setup_channel(0, c);
     c = blank_channel(1);
     c.log2n = 6;
     c.log2p = 6;
     c.hop = 16;
     c.frames = 1041;
-    c.period = 63;
+    c.period = 70;
     setup_channel(1, c);
     req_enable(0, 1);
     req_enable(1, 1);
@@ -557,7 +585,8 @@ module tb_regs_adm;
     release_channel(1);
     check_sums("after the engine limit");
 
-    $display("regs_adm: latency refusal of a 64-point channel beside two 4096-point raw channels");
+    // Every RESERVE that keeps A within its limit also misses the rate rule here
+    $display("regs_adm: 64-point channel with PERIOD 200 beside two 4096-point raw channels");
     c = blank_channel(0);
     c.log2n = 12;
     c.raw = 1;
@@ -585,9 +614,9 @@ module tb_regs_adm;
     checks++;
     if (spec_admit(
             probe, a_sum, q_sum, why
-        ) || a_sum > SPEC_ADM_LIMIT || why != " latency2 queue2") begin
-      fail($sformatf("latency case is not refused by the latency bound alone: A %0d,%s", a_sum, why
-           ));
+        ) || a_sum > SPEC_ADM_LIMIT || why != " rate2 latency2 queue2") begin
+      fail($sformatf(
+           "64-point case is not refused by its rate, latency and queue: A %0d,%s", a_sum, why));
     end
     req_enable(2, 0);
     check_sums("latency refusal");
@@ -631,16 +660,18 @@ module tb_regs_adm;
     rd_expect(16'h0010, 32'd117008, "ADM_USED of 103 raw 1024-point frames");
     req_resv(0, 0, 104, 0);
 
-    $display("regs_adm: rate edge, R P = 65536 admitted and 65535 refused");
-    req_resv(0, 1, 4096, 1);
-    req_resv(0, 0, 16, 1);
+    $display("regs_adm: rate edge of a raw 1024-point channel, (R - 1) P = 65536 + B");
+    req_resv(0, 1, 4159, 1);
+    req_resv(0, 0, 17, 1);
+    expect_eq("rate margin at RESERVE 17 and PERIOD 4159", rate_margin[0], 0);
     probe = model;
-    probe[0].period = 4095;
+    probe[0].period = 4158;
     checks++;
     if (spec_admit(probe, a_sum, q_sum, why) || why != " rate0") begin
       fail($sformatf("rate edge is not refused by the rate alone:%s", why));
     end
-    req_resv(0, 1, 4095, 0);
+    req_resv(0, 1, 4158, 0);
+    req_resv(0, 0, 16, 0);
 
     $display("regs_adm: latency edge found by the testbench's own formulas");
     req_resv(0, 1, 8000, 1);
@@ -668,7 +699,7 @@ module tb_regs_adm;
     c.arm = 1;
     c.pre = 3000;
     c.post = 100;
-    c.frames = 20;
+    c.frames = 22;
     c.period = 3277;
     edge_value = 16;
     probe = model;
@@ -694,17 +725,35 @@ module tb_regs_adm;
     c.hop  = 1024;
     c.post = 7;
     req_commit(0, c, 1);
-    // PRE is not among the fields whose commit runs the check, so this one is not refused
-    c.pre = 8000;
-    req_commit(0, c, 1);
-    c.pre = 3000;
-    req_commit(0, c, 1);
     c.log2p = 8;
+    req_commit(0, c, 1);
+
+    $display("regs_adm: commits that change only PRE, at the edge of the partition bound");
+    probe = model;
+    edge_value = model[0].pre;
+    while (edge_value < 32767) begin
+      probe[0].pre = edge_value + 1;
+      if (!spec_admit(probe, a_sum, q_sum, why)) break;
+      edge_value++;
+    end
+    checks++;
+    if (edge_value >= 32767 || why != " partition0") begin
+      fail($sformatf("no PRE edge of the partition bound, last admitted %0d:%s", edge_value, why));
+    end
+    $display("regs_adm: partition met at PRE %0d, missed at %0d", edge_value, edge_value + 1);
+    c.pre = edge_value + 1;
+    req_commit(0, c, 0);
+    c.pre = edge_value;
+    req_commit(0, c, 1);
+    c.pre = 8000;
+    req_commit(0, c, 0);
+    c.pre = 3000;
     req_commit(0, c, 1);
     req_disable(0);
     release_channel(0);
 
-    $display("regs_adm: queue bound refused alone beside an unreserved 4096-point channel");
+    // The rate rule refuses every state that the queue bound refuses within the engine limit
+    $display("regs_adm: queue bound refused beside an unreserved 4096-point channel");
     c = blank_channel(0);
     c.log2n = 12;
     c.log2p = 3;
@@ -721,14 +770,14 @@ module tb_regs_adm;
     probe = model;
     probe[1].enabled = 1;
     checks++;
-    if (spec_admit(probe, a_sum, q_sum, why) || why != " queue1") begin
-      fail($sformatf("queue case is not refused by the queue bound alone:%s", why));
+    if (spec_admit(probe, a_sum, q_sum, why) || why != " rate1 queue1") begin
+      fail($sformatf("queue case is not refused by the queue bound and the rate:%s", why));
     end
     req_enable(1, 0);
-    c.frames = 1075;
-    c.period = 61;
+    c.frames = 1120;
+    c.period = 62;
     setup_channel(1, c);
-    req_enable(1);
+    req_enable(1, 1);
     req_disable(1);
     req_disable(0);
     release_channel(1);
@@ -758,7 +807,7 @@ module tb_regs_adm;
     c.log2n = 10;
     c.log2p = 7;
     c.hop = 1024;
-    c.frames = 22;
+    c.frames = 40;
     c.period = 4000;
     c.fs_base = 16;
     setup_channel(1, c);
@@ -796,7 +845,7 @@ module tb_regs_adm;
     c.arm = 1;
     c.pre = 3000;
     c.post = 100;
-    c.frames = 20;
+    c.frames = 22;
     c.period = 3277;
     c.fs_base = 24;
     c.fs_count = 13;
@@ -833,7 +882,7 @@ module tb_regs_adm;
     c.log2p = 7;
     c.hop = 1024;
     c.arm = 1;
-    c.frames = 20;
+    c.frames = 22;
     c.fs_count = 8;
     begin
       int     found_exact[3];
@@ -886,20 +935,23 @@ module tb_regs_adm;
       end
     end
 
-    $display("regs_adm: rate edge at R P = 65535 and 65536");
+    $display("regs_adm: rate edge of a lone 64-point channel at (R - 1) P = 65536 + B");
     c = blank_channel(5);
-    c.frames = 255;
-    c.period = 257;
+    c.log2p = 6;
+    c.frames = 105;
+    c.period = 630;
     setup_channel(5, c);
     req_enable(5, 0);
-    c.frames = 256;
-    c.period = 256;
+    c.period = 631;
     setup_channel(5, c);
     req_enable(5, 1);
-    req_resv(5, 0, 255, 0);
-    req_resv(5, 0, 257, 1);
-    req_resv(5, 1, 255, 0);
-    req_resv(5, 0, 256, 1);
+    expect_eq("rate margin at RESERVE 105 and PERIOD 631", rate_margin[5], 0);
+    req_resv(5, 0, 104, 0);
+    req_resv(5, 1, 630, 0);
+    req_resv(5, 1, 0, 0);
+    req_resv(5, 0, 106, 1);
+    req_resv(5, 1, 625, 1);
+    req_resv(5, 1, 624, 0);
     req_disable(5);
     release_channel(5);
   endtask
@@ -919,7 +971,7 @@ module tb_regs_adm;
     c.log2p = 5;
     c.hop = 256;
     c.frames = 60;
-    c.period = 1100;
+    c.period = 1200;
     c.fs_count = 16;
     setup_channel(0, c);
     req_enable(0, 1);
@@ -986,6 +1038,19 @@ module tb_regs_adm;
     wr(ch_addr(0, 'h00), 32'h1, 1);
     expect_events(0, 0, 1, "enable while draining");
     rd_expect(ch_addr(0, 'h04), 32'h2, "STATUS after the refused enable");
+
+    $display("regs_adm: reservation writes and commits refused while draining");
+    req_resv(0, 0, 10, 0);
+    req_resv(0, 1, 5000, 0);
+    req_resv(0, 2, 300, 0);
+    req_resv(0, 0, 80, 0);
+    c = model[0];
+    c.hop = 512;
+    c.pre = 9;
+    req_commit_draining(0, c, 32'h2);
+    req_commit_draining(0, c, 32'h6);
+    req_commit_draining(0, c, 32'h3);
+    check_sums("draining channel after the refused writes");
     // Another channel on the draining channel's granules is refused for its configuration
     c = blank_channel(1);
     c.fs_base = 4;
@@ -1027,9 +1092,270 @@ module tb_regs_adm;
     req_resv(0, 0, 2047, 1);
     req_resv(0, 1, 1, 1);
     req_enable(0, 0);
-    req_disable(1);
+
+    $display("regs_adm: disable written together with a commit");
+    c = model[1];
+    c.hop = 512;
+    write_shadow(1, c);
+    ch_busy[1] <= 1'b1;
+    drain_refusals++;
+    wr(ch_addr(1, 'h00), 32'h2, 1);
+    model[1].enabled  = 0;
+    model[1].draining = 1;
+    expect_events(1, 0, 1, "disable written with a commit");
+    rd_expect(ch_addr(1, 'h04), 32'h2, "STATUS after a disable written with a commit");
+    rd_expect(ch_addr(1, 'h44), 32'd512, "shadow HOP after the refused commit");
+    expect_committed(1, "disable written with a commit");
+    check_sums("disable written with a commit");
+    write_shadow(1, model[1]);
+    release_channel(1);
+
+    // The disable applies a commit left pending, and refuses the one written with it
+    $display("regs_adm: disable written with a commit while another commit is pending");
+    req_enable(1, 1);
+    c = model[1];
+    c.hop = 768;
+    write_shadow(1, c);
+    wr(ch_addr(1, 'h00), 32'h3);
+    expect_events(1, 0, 0, "commit left pending");
+    rd_expect(ch_addr(1, 'h04), 32'h5, "STATUS with a commit pending");
+    ch_busy[1] <= 1'b1;
+    drain_refusals++;
+    wr(ch_addr(1, 'h00), 32'h2, 1);
+    model[1].enabled  = 0;
+    model[1].draining = 1;
+    model[1].hop      = 768;
+    expect_events(1, 0, 1, "disable written with a commit over a pending one");
+    rd_expect(ch_addr(1, 'h04), 32'h2, "STATUS after the disable");
+    expect_committed(1, "pending commit applied by the disable");
+    check_sums("pending commit applied by the disable");
     release_channel(1);
     req_resv(0, 0, 0, 1);
+  endtask
+
+  // Enables and reservation writes whose access spans the end of draining
+  task automatic drain_end_race();
+    chan_t c;
+    int    accepted;
+    int    refused_here;
+    $display("regs_adm: enables and reservation writes around the end of draining");
+    c = blank_channel(6);
+    c.log2n = 10;
+    c.log2p = 7;
+    c.hop = 1024;
+    c.frames = 80;
+    c.period = 1000;
+    setup_channel(6, c);
+    accepted = 0;
+    refused_here = 0;
+    // Release the channel d cycles before the access, so that draining ends around its decision
+    for (int d = 0; d < 16; d++) begin
+      logic        [31:0] value;
+      logic               err;
+      int unsigned        start;
+      req_enable(6, 1);
+      req_disable(6);
+      ch_busy[6] <= 1'b0;
+      repeat (d) @(posedge clk);
+      start = cycle;
+      apb(1'b1, ch_addr(6, 'h00), 32'h1, value, err);
+      repeat (10) @(posedge clk);
+      model[6].draining = 0;
+      rd_get(ch_addr(6, 'h08), value);
+      wr(ch_addr(6, 'h08), 32'h7FF);
+      checks++;
+      if (err) begin
+        refused_here++;
+        if (!value[6] || value[8] || enable[6]) begin
+          fail($sformatf(
+               "enable refused at the drain end %0d: events 0x%0h, enable %0d", d, value, enable[6]
+               ));
+        end
+      end else begin
+        accepted++;
+        model[6].enabled = 1;
+        // An enable that is accepted must have waited for the admission check
+        if (value[6] || value[8] || !enable[6] || cycle - start < 40) begin
+          fail($sformatf(
+               "enable accepted at the drain end %0d: events 0x%0h, %0d cycles",
+               d,
+               value,
+               cycle - start
+               ));
+        end
+      end
+      if (!model[6].enabled) req_enable(6, 1);
+      req_disable(6);
+      ch_busy[6] <= 1'b0;
+      repeat (d) @(posedge clk);
+      apb(1'b1, ch_addr(6, 'h30), 32'(100 + d), value, err);
+      repeat (10) @(posedge clk);
+      model[6].draining = 0;
+      if (!err) model[6].quantum = 100 + d;
+      rd_expect(ch_addr(6, 'h30), 32'(model[6].quantum), "QUANTUM written at the drain end");
+      rd_get(ch_addr(6, 'h08), value);
+      wr(ch_addr(6, 'h08), 32'h7FF);
+      expect_eq($sformatf("CFG_ERR of a reservation write at the drain end %0d", d), value[6], err);
+    end
+    $display("regs_adm: %0d enables refused while draining, %0d admitted after it", refused_here,
+             accepted);
+    checks++;
+    if (accepted == 0 || refused_here == 0) fail("the enables did not straddle the drain end");
+  endtask
+
+  // Blocking term of the other channels, and the rate rule of a 4096-point trace channel
+  task automatic blocking_term_cases();
+    state_t probe;
+    longint a_sum;
+    longint q_sum;
+    string  why;
+    chan_t  c;
+    int     edge_value;
+    $display("regs_adm: 4096-point trace channel, HOP 2048, PERIOD 2048, RESERVE 34");
+    c = blank_channel(0);
+    c.log2n = 12;
+    c.log2p = 10;
+    c.hop = 2048;
+    c.frames = 34;
+    c.period = 2048;
+    c.fs_base = 0;
+    c.fs_count = 10;
+    setup_channel(0, c);
+    probe = model;
+    probe[0].enabled = 1;
+    checks++;
+    if (spec_admit(probe, a_sum, q_sum, why) || why != " partition0") begin
+      fail($sformatf("10 granules not refused by the partition alone:%s", why));
+    end
+    req_enable(0, 0);
+    c.fs_count = 11;
+    setup_channel(0, c);
+    req_enable(0, 1);
+    expect_eq("blocking term of a lone channel", blocking_term[0], 0);
+    probe = model;
+    probe[0].frames = 33;
+    checks++;
+    if (spec_admit(probe, a_sum, q_sum, why) || why != " rate0") begin
+      fail($sformatf("RESERVE 33 not refused by the rate alone:%s", why));
+    end
+    req_resv(0, 0, 33, 0);
+    req_disable(0);
+    release_channel(0);
+    c.frames = 33;
+    setup_channel(0, c);
+    req_enable(0, 0);
+
+    $display("regs_adm: the trace channel at the rate edge, RESERVE 33 and PERIOD 2068");
+    c.period = 2068;
+    setup_channel(0, c);
+    req_enable(0, 1);
+    expect_eq("rate margin at RESERVE 33 and PERIOD 2068", rate_margin[0], 0);
+    req_resv(0, 1, 2067, 0);
+    req_disable(0);
+    release_channel(0);
+
+    // Both channel orders, so that the largest cost is found first and last
+    for (int order = 0; order < 2; order++) begin
+      int costly;
+      int cheap;
+      costly = order;
+      cheap  = 1 - order;
+      $display("regs_adm: blocking term of 4096-point channel %0d from unreserved channel %0d",
+               costly, cheap);
+      c = blank_channel(cheap);
+      c.log2n = 10;
+      c.log2p = 7;
+      c.hop = 1024;
+      c.fs_base = 16;
+      setup_channel(cheap, c);
+      req_enable(cheap, 1);
+      c = blank_channel(costly);
+      c.log2n = 12;
+      c.log2p = 10;
+      c.hop = 4096;
+      c.frames = 17;
+      c.period = 4206;
+      c.fs_base = 0;
+      c.fs_count = 16;
+      setup_channel(costly, c);
+      probe = model;
+      probe[costly].enabled = 1;
+      checks++;
+      if (spec_admit(probe, a_sum, q_sum, why) || why != $sformatf(" rate%0d", costly)) begin
+        fail($sformatf("PERIOD 4206 not refused by the rate alone:%s", why));
+      end
+      req_enable(costly, 0);
+      c.period = 4207;
+      setup_channel(costly, c);
+      req_enable(costly, 1);
+      expect_eq("blocking term of the 4096-point channel", blocking_term[costly], 752);
+      expect_eq("rate margin at PERIOD 4207", rate_margin[costly], 0);
+
+      $display("regs_adm: blocking term of the 1024-point channel from the 4096-point channel");
+      req_resv(costly, 1, 8000, 1);
+      req_resv(cheap, 0, 10, 0);
+      probe = model;
+      probe[cheap].frames = 10;
+      edge_value = 60000;
+      while (edge_value > 1) begin
+        probe[cheap].period = edge_value - 1;
+        if (!spec_admit(probe, a_sum, q_sum, why)) break;
+        edge_value--;
+      end
+      checks++;
+      if (why != $sformatf(" rate%0d", cheap) || blocking_term[cheap] != 3584) begin
+        fail($sformatf("no rate edge of the 1024-point channel: k %0d,%s", blocking_term[cheap], why
+             ));
+      end
+      $display("regs_adm: rate met at PERIOD %0d, missed at %0d", edge_value, edge_value - 1);
+      req_resv(cheap, 1, edge_value - 1, 1);
+      req_resv(cheap, 0, 10, 0);
+      req_resv(cheap, 1, edge_value, 1);
+      req_resv(cheap, 0, 10, 1);
+      req_resv(cheap, 1, edge_value - 1, 0);
+      req_disable(0);
+      req_disable(1);
+      release_channel(0);
+      release_channel(1);
+    end
+
+    // Two channels of the same cost each take the other's as their blocking term
+    $display("regs_adm: blocking term of two 1024-point channels of equal cost");
+    for (int ch = 0; ch < 2; ch++) begin
+      c = blank_channel(ch);
+      c.log2n = 10;
+      c.log2p = 7;
+      c.hop = 1024;
+      c.frames = 10;
+      c.period = 20000;
+      c.fs_base = 16 * ch;
+      setup_channel(ch, c);
+      req_enable(ch, 1);
+    end
+    expect_eq("blocking term of channel 1 beside an equal channel", blocking_term[1], 752);
+    probe = model;
+    edge_value = 20000;
+    while (edge_value > 1) begin
+      probe[1].period = edge_value - 1;
+      if (!spec_admit(probe, a_sum, q_sum, why)) break;
+      edge_value--;
+    end
+    checks++;
+    if (why != " rate1" || blocking_term[1] != 752 || blocking_term[0] != 752) begin
+      fail($sformatf(
+           "no rate edge beside an equal channel: k %0d and %0d,%s",
+           blocking_term[0],
+           blocking_term[1],
+           why
+           ));
+    end
+    $display("regs_adm: rate met at PERIOD %0d, missed at %0d", edge_value, edge_value - 1);
+    req_resv(1, 1, edge_value - 1, 0);
+    req_resv(1, 1, edge_value, 1);
+    req_disable(0);
+    req_disable(1);
+    release_channel(0);
+    release_channel(1);
   endtask
 
   // Random requests on fixed seeds
@@ -1042,7 +1368,14 @@ module tb_regs_adm;
       ch = $urandom_range(NUM_CH - 1);
       op = $urandom_range(9);
       if (model[ch].draining) begin
-        release_channel(ch);
+        if (op < 3) begin
+          req_resv(ch, $urandom_range(2), $urandom_range(3000));
+        end else if (op < 5) begin
+          c = random_channel(ch);
+          req_commit_draining(ch, c, $urandom_range(1) ? 32'h2 : 32'h6);
+        end else begin
+          release_channel(ch);
+        end
       end else if (!model[ch].enabled) begin
         if (op < 2) begin
           req_resv(ch, $urandom_range(2), $urandom_range(3000));
@@ -1085,7 +1418,13 @@ module tb_regs_adm;
     logic  [31:0] value;
     logic         err;
     chan_t        c;
-    $display("regs_adm: reset during a checked access");
+    $display("regs_adm: reset during a checked access, with channel 2 draining");
+    c = blank_channel(2);
+    c.frames = 200;
+    c.period = 400;
+    setup_channel(2, c);
+    req_enable(2, 1);
+    req_disable(2);
     c = blank_channel(3);
     c.log2n = 8;
     c.log2p = 5;
@@ -1162,8 +1501,14 @@ module tb_regs_adm;
 
     directed_edges();
     tight_latency_edge();
+    blocking_term_cases();
     pending_commit();
     draining_rules();
+    drain_end_race();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (model[ch].enabled) req_disable(ch);
+      if (model[ch].draining) release_channel(ch);
+    end
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (model[ch].enabled) req_disable(ch);
       if (model[ch].draining) release_channel(ch);
@@ -1185,6 +1530,9 @@ module tb_regs_adm;
         fail($sformatf("too few admitted or refused %s requests to compare", kind_name[k]));
       end
     end
+    $display("regs_adm: %0d requests refused while draining", drain_refusals);
+    checks++;
+    if (drain_refusals < 20) fail("too few requests refused while draining");
     $display("regs_adm: %0d checks, longest plain access %0d cycles, longest checked access %0d",
              checks, max_plain, max_checked);
     $display("RESULT regs_adm_checked_access_max %0d cycles (target <= 160)", max_checked);
