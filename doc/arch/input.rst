@@ -315,8 +315,9 @@ Verification
        intake's manner, with random lengths from 0 up to twice the
        partition, random first lanes, jobs never stored or no longer stored,
        a DMA ready that is low 30% of the time, eight long captures at once,
-       truncation by sample drops and by a disable, a reset during captures
-       and a job in the first cycle after reset: every payload and header
+       truncation by sample drops and by a disable, jobs taken after their
+       channel was disabled, a reset during captures and a job in the first
+       cycle after reset: every payload and header
        beat against the samples kept in the testbench, every skip, and the
        hold every cycle. The testbench drops a sample that would overwrite a
        held one, so a missing hold shows as wrong samples
@@ -329,7 +330,9 @@ Verification
        and a capture hold: every drop of the pins and of the capture hold.
        The stored count every cycle, busy while enabled, no drop report
        after busy falls, and the last samples of a disabled channel in the
-       store when busy falls
+       store when busy falls. A reset in mid-traffic must clear the count,
+       busy, events, descriptors and writes, and the samples of the first
+       cycle after it must be taken
 
 The wheel check is an exhaustive simulation of the phases, not a formal
 proof. The write pointer alignments are not all covered, because there are
