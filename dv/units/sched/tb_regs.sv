@@ -690,6 +690,36 @@ module tb_regs;
     rd_expect(CH2 + 16'hE8, 32'd0);
     rd_expect(CH2 + 16'hEC, 32'd0);
 
+    $display("regs: reservation writes and commits while draining");
+    wr(CH2 + 16'h08, 32'h7FF);
+    ch_busy[2] <= 1'b1;
+    wr(CH2 + 16'h54, 32'd5);
+    wr(CH2 + 16'h00, 32'h2, 1);  // disable with a commit: the disable holds, the commit is refused
+    rd_expect(CH2 + 16'h04, 32'h2);
+    rd_expect(CH2 + 16'h94, 32'd60000);
+    rd_get(CH2 + 16'h08, v);
+    expect_eq("events after a disable written with a commit", v & 32'h140, 32'h40);
+    wr(CH2 + 16'h08, 32'h7FF);
+    wr(CH2 + 16'h28, 32'd3, 1);
+    wr(CH2 + 16'h2C, 32'd3, 1);
+    wr(CH2 + 16'h30, 32'd3, 1);
+    wr(CH2 + 16'h00, 32'h2, 1);
+    rd_expect(CH2 + 16'h28, 32'h0);
+    rd_expect(CH2 + 16'h2C, 32'h0);
+    rd_expect(CH2 + 16'h30, 32'h0);
+    rd_expect(CH2 + 16'h94, 32'd60000);
+    rd_get(CH2 + 16'h08, v);
+    expect_eq("events after writes refused while draining", v & 32'h140, 32'h40);
+    wr(CH2 + 16'h08, 32'h7FF);
+    ch_busy[2] <= 1'b0;
+    repeat (10) @(posedge clk);
+    rd_expect(CH2 + 16'h04, 32'h0);
+    wr(CH2 + 16'h30, 32'd3);
+    rd_expect(CH2 + 16'h30, 32'd3);
+    wr(CH2 + 16'h00, 32'h2);
+    rd_expect(CH2 + 16'h94, 32'd5);
+    rd_expect(CH2 + 16'h08, 32'h0);
+
     $display("regs: %0d checks, longest access %0d cycles, longest checked access %0d cycles",
              checks, max_access, max_checked);
     $display("RESULT regs_access_max %0d cycles (target <= 32)", max_access);
