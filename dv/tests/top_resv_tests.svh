@@ -1034,6 +1034,8 @@ class test_adm_edges extends tb_resv_base;
     tb_setup x = make_setup(0, 6, 0, 3, 64, 1, 0);
     tb_setup y = make_setup(1, 6, 0, 3, 64, 1, 1);
     bit [31:0] status;
+    bit err;
+    int want;
     int unsigned waited = 0;
     bit ok;
     tb_log::info("adm_edges: a draining channel still counts");
@@ -1048,12 +1050,27 @@ class test_adm_edges extends tb_resv_base;
     env.mem.hold_w  = 1;
     env.stream(0, 64 * 20);
     env.wait_cycles(3000);
-    env.apb.wr(ch_addr(0, C_CTRL), 32'h0);
+    // Clearing ENABLE with COMMIT set disables the channel and refuses the commit
+    env.apb.write(ch_addr(0, C_CTRL), 32'h2, err);
     hth_m_disable(0);
+    want = hth_m_commit_request(
+        0,
+        int'(shadow[0][0]),
+        int'(shadow[0][1]),
+        int'(shadow[0][2]),
+        int'(shadow[0][3]),
+        int'(shadow[0][4]),
+        int'(shadow[0][5])
+    );
+    expect_outcome(0, err, want, "ch0 CTRL write clearing ENABLE with COMMIT set");
+    tb_log::check(want == 1, "draining counted: the model takes a commit on a draining channel");
     env.ch_status(0, status);
     tb_log::check(status[ST_DRAINING], $sformatf(
                   "draining counted: STATUS 0x%0h, ch0 not draining with the memory held", status));
     check_adm_regs("draining counted: ch0 draining");
+    resv_write(0, C_RESERVE, 700, want);
+    tb_log::check(want == 1,
+                  "draining counted: the model takes a reservation write while draining");
     enable(1, 0, ok);
     env.ch_status(0, status);
     tb_log::check(status[ST_DRAINING],
