@@ -239,6 +239,7 @@ module hth_trigger
   assign o_fired      = fired_r;
   assign o_evt        = evt_r;
   assign o_cap_active = cap_active_r;
+
   // A decision behind a waiting job of its channel follows the job, to keep frame order
   logic [NUM_CH-1:0] job_wait_ch;
   logic [NUM_CH-1:0] held_r;
