@@ -47,15 +47,21 @@ of the sums completes in 21 cycles and a checked write in 80, as measured by
 ``make test-regs_adm`` (``regs_adm_sums_read_max`` and
 ``regs_adm_checked_access_max``). Assertions in ``hth_regs`` require every
 access to complete within 160 cycles and every access other than a checked
-write within 32. ``PREADY`` is low while ``i_rst_n`` is
-low, and the engine is reset with the rest of the block, so a check cut by a
-reset changes nothing.
+write within 32. ``PREADY`` is low while ``i_rst_n`` is low, and the engine is
+reset with the rest of the block, so a check cut by a reset changes nothing.
+
+The decision on a write (its configuration refusal, and whether its channel
+drains) is registered in the fourth cycle and used at the execution. A
+drain that ends in between cannot turn an enable refused for draining into
+one that skips the engine.
 
 Enable and commit
 -----------------
 
 A write to ``CTRL`` is checked as a whole. A write refused for its
-configuration changes nothing and sets ``CFG_ERR``. A write that passes the
+configuration changes nothing and sets ``CFG_ERR``, with one exception: a
+write that clears ``ENABLE`` of an enabled channel and sets ``COMMIT`` still
+disables the channel, and only the commit is refused. A write that passes the
 configuration checks and needs admission is then checked by the engine, and a
 refusal changes nothing and sets ``ADM_REFUSED``.
 
@@ -66,13 +72,17 @@ refusal changes nothing and sets ``ADM_REFUSED``.
      - Channel
      - Effect
    * - COMMIT
-     - disabled or draining
+     - disabled
      - The shadow set is copied at once and ``o_rearm`` pulses
+   * - COMMIT
+     - draining
+     - Refused with ``CFG_ERR``
    * - COMMIT
      - enabled
      - ``o_commit_req`` rises and stays high until ``i_commit_ack``, which
        copies the shadow set on the same edge. ``o_rearm`` pulses one cycle
-       later. A change of N, HOP, RAW, P or ARM is checked by admission first
+       later. A change of N, HOP, RAW, P, ARM or PRE is checked by admission
+       first
    * - ENABLE 0 to 1
      - disabled
      - Checked by admission. ``o_ch_reset`` and ``o_rearm`` pulse, the
@@ -88,6 +98,10 @@ refusal changes nothing and sets ``ADM_REFUSED``.
      - enabled
      - ``o_enable`` falls with the access and the channel drains. A pending
        commit is applied at once, as on a disabled channel
+   * - ENABLE 1 to 0 with COMMIT
+     - enabled
+     - The channel is disabled as above, including a pending commit, and the
+       commit written with it is refused with ``CFG_ERR``
    * - RESTART
      - any
      - ``o_restart_req`` pulses
@@ -130,11 +144,13 @@ during a check is still counted.
    * - Sums
      - 12
      - One channel a cycle: cost c, record beats b, the products R c and R b,
-       then A, Q, C, the largest c and the largest b
+       then A, Q, C, the two largest c with the channel of the largest, and
+       the largest b
    * - Bounds
      - 59
      - One channel every seven cycles: R c and R P, then P (A - R c), then
-       B and L, then HOP T and the partition slack times P
+       B, then L and the rate rule, then HOP T and the partition slack
+       times P
    * - Decision
      - 1
      - A and Q against their limits, with the refusals of every reserved
@@ -144,7 +160,12 @@ Two multipliers of 20 by 23 bits are shared by the passes. Each has
 registered operands and a registered product, so a product takes one full
 cycle. A channel's bound pipeline is nine cycles long, and the next channel
 enters it seven cycles later, after the last use of the first channel's
-terms. The cross-multiplied compares need no division. The round-up of
+terms. The blocking term k of a channel is the second largest cost when the
+channel holds the largest, and the largest otherwise. A cost equal to the
+largest moves into second place, so two channels of equal largest cost each
+take the other's. The rate rule ``(R - 1) P >= 65536 + B`` is compared as ``R P
+>= 65536 + B + P``, because R P is still in the second product when B is
+ready. The cross-multiplied compares need no division. The round-up of
 ``P (A - R c) / 65536`` is an add and a shift. When ``A - R c`` exceeds 17
 bits, A is over its limit anyway, so the engine clamps it to keep the
 multiplier narrow. The compare ``512 COUNT P >= (N + a PRE) P + HOP T`` is
@@ -161,9 +182,9 @@ A disable that executes sets the channel's draining bit on the same edge on
 which ``o_enable`` falls. The bit clears after ``i_ch_busy`` of the channel
 has been low for eight cycles in a row, counted from the cycle after the
 disable. While it is set, ``STATUS.DRAINING`` and ``CH_STATE`` bit 8 + ch read
-1, static writes and an enable of the channel get ``PSLVERR`` and
-``CFG_ERR``, the channel's partitions block overlapping enables and its
-reservation counts in admission. A static write to an enabled channel gets
+1, static writes, reservation writes, commits and an enable of the channel
+get ``PSLVERR`` and ``CFG_ERR`` and change nothing, the channel's partitions
+block overlapping enables and its reservation counts in admission. A static write to an enabled channel gets
 ``PSLVERR`` alone, as before.
 
 Table and mask writes
@@ -203,8 +224,8 @@ same cycle. ``o_irq`` is registered.
      - A nonzero ``frame_drop`` from any source
    * - CFG_ERR
      - ``cfg_err`` from any source, a refused enable or commit, a static
-       write or enable while draining, and a refused table write (on every
-       channel that uses the entries)
+       write, reservation write, commit or enable while draining, and a
+       refused table write (on every channel that uses the entries)
    * - ADM_REFUSED
      - A reservation write, enable or commit refused by admission
 
@@ -224,9 +245,10 @@ pending commits and their acknowledge, refused shadow and static writes,
 partition overlap, coefficient and mask writes, writes to read-only
 registers, counters and the interrupt, set-over-clear of event bits, the
 clearing of counters on enable, arming with raw bins, the capture window
-check at enable and commit, the capture events and counters and
-``STATUS.CAPTURE_ACTIVE``. It reports ``regs_access_max`` (target 32 cycles
-or less) and ``regs_checked_access_max`` (target 160 or less).
+check at enable and commit, the capture events and counters,
+``STATUS.CAPTURE_ACTIVE``, and the reservation writes, commits and disable
+with a commit of a draining channel. It reports ``regs_access_max`` (target
+32 cycles or less) and ``regs_checked_access_max`` (target 160 or less).
 
 ``dv/units/regs/tb_regs_adm.sv`` (``make test-regs_adm``, with seeds 2 and 3
 in ``regs_adm_s2`` and ``regs_adm_s3``) compares every admission decision and
@@ -235,27 +257,43 @@ the specification's formulas, written with division and without the
 engine's widths. It runs these cases:
 
 - the engine limit, admitted at A = 117960 and refused one frame later,
-- the latency refusal of a 64-point channel with a 200-cycle period beside
-  two 4096-point raw channels reserving 8 frames each,
+- a 64-point channel with a 200-cycle period beside two 4096-point raw
+  channels reserving 8 frames each, refused,
 - a 4096-point raw channel at 80 MS/s and 50% overlap reserving 32 frames,
+  refused,
 - the largest reachable beats sum (see below),
-- the rate rule at ``R P`` = 65535 and 65536,
+- the rate rule ``(R - 1) P >= 65536 + B`` met with no cycle to spare and
+  missed, on a raw 1024-point channel, a 64-point channel and a 4096-point
+  trace channel, and a period of 0,
+- a 4096-point trace channel with HOP 2048, PERIOD 2048 and RESERVE 34,
+  admitted with 11 granules and refused with 10, and refused by the rate
+  rule with RESERVE 33,
+- the blocking term at the edge of the rate rule: a 4096-point channel
+  blocked by an unreserved 1024-point channel, that channel blocked by the
+  4096-point one, in both channel orders, and two channels of equal cost,
 - the latency bound met with no cycle to spare and missed by one cycle,
-- the queue bound refused alone,
-- the partition bound edged by COUNT, by HOP and by a margin of exactly 0
-  and 1,
+- the queue bound, refused together with the rate rule,
+- the partition bound edged by COUNT, by HOP, by PRE in a commit that
+  changes only PRE, and by a margin of exactly 0 and 1,
 - a commit refused by admission, and commits that change none of N, HOP,
-  RAW, P and ARM, which are not checked,
+  RAW, P, ARM and PRE, which are not checked,
 - the sums while a commit is pending, and a reservation write that fits the
   committed set but not the pending one, which is refused,
-- draining, its refusals, its end after eight quiet cycles and a channel
-  admitted only once another has drained,
-- a reset in the middle of a check, followed by an access that starts in the
-  first cycle after the reset,
-- 700 random reservation writes, enables, commits, disables and reads.
+- draining, its refusals of static writes, reservation writes, commits and
+  enables, a disable written with a commit (also over a pending commit), its
+  end after eight quiet cycles and a channel admitted only once another has
+  drained,
+- an enable and a reservation write started 0 to 15 cycles after the
+  draining channel goes quiet, so that draining ends before, during and after
+  their decision. An accepted enable must have waited for the engine,
+- a reset in the middle of a check while another channel drains, followed by
+  an access that starts in the first cycle after the reset,
+- 700 random reservation writes, enables, commits, disables, reads and
+  requests to draining channels.
 
-It requires at least five admitted and five refused requests of each kind and
-reports ``regs_adm_checked_access_max`` (target 160 cycles or less).
+It requires at least five admitted and five refused requests of each kind
+and 20 requests refused while draining, and reports
+``regs_adm_checked_access_max`` (target 160 cycles or less).
 
 Known limits
 ------------
@@ -264,14 +302,14 @@ Known limits
   record has at most 0.455 beats per engine cycle of its charged cost (raw
   1024-point frames), so ``A <= 117964`` keeps Q below 53,600. The engine
   checks Q, but no test can tell whether it does.
-- A commit that changes only PRE is not checked by admission, as the
-  specification states, although PRE enters the partition bound of an armed
-  channel. Such a commit can leave a state in force that admission would
-  refuse.
-- A reservation write to a draining channel is stored unchecked, because the
-  channel is not enabled, and the new value counts until draining ends. A
-  commit on a draining channel and a commit written together with a disable
-  are applied at once without admission in the same way.
+- The queue bound ``B <= 63 P`` is never the only reason for a refusal
+  either. A state that it refuses and the latency bound admits has
+  ``P <= 65``, and the rate rule then needs ``R >= 1073``. Within the engine
+  limit only a 64-point trace channel (c = 104) can reserve that many frames,
+  and for it the rate rule and the engine limit together leave only PERIOD
+  62 with B from 3,907 to 3,918, which no mix of the block's charged costs
+  gives. The test therefore sees the queue bound only beside a rate refusal,
+  and cannot tell whether the engine checks it.
 - A check of a request sees the pending set of another channel, not both its
   pending and its committed set. A state that mixes the old set of one
   channel with the new set of another is not checked.
