@@ -136,8 +136,8 @@ module hth_regs
   logic                                                         commit_refuse;
   logic                                                         cfg_refuse;
   logic                                                         cfg_refuse_r;
-  logic                                                         keeps_disable;
-  logic                                                         keeps_disable_r;
+  logic                                                         disabling;
+  logic                                                         disabling_r;
   logic                                                         acc_draining_r;
   logic                                                         adm_need;
   adm_kind_e                                                    adm_kind;
@@ -289,18 +289,18 @@ module hth_regs
     commit_refuse = commit_bit && (!cfg_ok_r || draining[acc_ch] ||
                                    (enable_r[acc_ch] && (!en_bit || !fit_ok_r)));
     cfg_refuse = enable_refuse || commit_refuse;
-    keeps_disable = enable_r[acc_ch] && !en_bit;
+    disabling = enable_r[acc_ch] && !en_bit;
   end
 
   // Hold the decision, so that a drain ending before the execute cannot change it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cfg_refuse_r    <= 1'b0;
-      keeps_disable_r <= 1'b0;
+      disabling_r <= 1'b0;
       acc_draining_r  <= 1'b0;
     end else if (state_r == ACC_ADMIT) begin
       cfg_refuse_r    <= cfg_refuse;
-      keeps_disable_r <= keeps_disable;
+      disabling_r <= disabling;
       acc_draining_r  <= draining[acc_ch];
     end
   end
@@ -363,7 +363,7 @@ module hth_regs
   // Start draining on the disable that the access executes
   always_comb begin
     disable_now = '0;
-    if (state_r == ACC_EXEC && ctrl_write && (!cfg_refuse_r || keeps_disable_r) && !adm_refuse &&
+    if (state_r == ACC_EXEC && ctrl_write && (!cfg_refuse_r || disabling_r) && !adm_refuse &&
         !en_bit && enable_r[acc_ch]) begin
       disable_now[acc_ch] = 1'b1;
     end
@@ -496,7 +496,7 @@ module hth_regs
           local_set[acc_ch][EV_CFG_ERR] <= 1'b1;
         end
         // A disable carries out even when the commit written with it is refused
-        if (ctrl_write && (!cfg_refuse_r || keeps_disable_r)) begin
+        if (ctrl_write && (!cfg_refuse_r || disabling_r)) begin
           enable_r[acc_ch] <= en_bit;
           if (en_bit && !enabled) begin
             ch_reset_r[acc_ch] <= 1'b1;
@@ -657,6 +657,16 @@ module hth_regs
   a_admit_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) adm_busy |-> state_r == ACC_WAIT)
   else $error("hth_regs: admission engine busy outside a checked access");
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_drain_check
+    a_drain_resv_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) draining[ch] |=> $stable(resv_r[ch]))
+    else $error("hth_regs: reservation of draining channel %0d changed", ch);
+    a_drain_set_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) draining[ch] |=> $stable(
+        committed_r[ch]
+    ))
+    else $error("hth_regs: committed set of draining channel %0d changed", ch);
+  end
   a_drain_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (draining & enable_r) == '0)
   else $error("hth_regs: channel both enabled and draining");
