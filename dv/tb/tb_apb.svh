@@ -8,6 +8,7 @@ class tb_apb;
 
   int unsigned checked_wait = ADM_CHECK_CYCLES;
   int unsigned longest_checked = 0;
+  int unsigned last_wait = 0;
 
   // Writes that may run the admission check get the longer limit
   static function bit checked_write(bit write, bit [15:0] addr, bit [31:0] wdata);
@@ -58,9 +59,10 @@ class tb_apb;
       if (!vif.cb.rst_n) break;
       if (vif.cb.pready) begin
         if (limit == checked_wait && waited > longest_checked) longest_checked = waited;
-        done  = 1;
+        last_wait = waited;
+        done = 1;
         rdata = vif.cb.prdata;
-        err   = vif.cb.pslverr;
+        err = vif.cb.pslverr;
         break;
       end
       if (waited > limit) begin
