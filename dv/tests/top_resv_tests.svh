@@ -100,8 +100,13 @@ class tb_resv_base extends tb_test;
     bit err;
     bit [31:0] back;
     string what = $sformatf("ch%0d %s write of %0d", ch, reg_name(offset), value);
+    bit checked = hth_m_status(ch) & 1;
     want = hth_m_resv_write(ch, int'(offset), int'(value)) != 0 ? 0 : hth_m_refusal(ch);
     env.apb.write(ch_addr(ch, offset), value, err);
+
+    // Only a write to an enabled channel runs the check and may take more than 32 cycles
+    tb_log::check(checked || env.apb.last_wait <= 32, $sformatf(
+                  "%s: %0d cycles on a channel that is not enabled", what, env.apb.last_wait));
     expect_outcome(ch, err, want, what);
     env.ch_read(ch, offset, back);
     tb_log::check_eq(back, 32'(hth_m_reg_read(ch, int'(offset))), $sformatf("%s: read back", what));
