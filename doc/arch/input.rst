@@ -83,7 +83,7 @@ Outputs to the capture path and the registers
      - The channel's count of stored samples, from a register. It changes
        in the cycle the sample's word write, if any, is offered on
        ``o_fs_wr``, and it restarts at 0 (1 with a sample in the same cycle)
-       one cycle after the enable rises
+       two cycles after ``i_enable`` rises
    * - ``o_busy[ch]``
      - High while the channel's enable, as the intake sees it, is high or
        was high in the previous cycle, while a descriptor of the channel is
