@@ -310,7 +310,7 @@ Verification
        write waits, with no stage-1 input offered and no write taken in
        reset, then a table write and a stream on each engine in the first
        cycle after reset
-   * - ``make test-fs_capture``
+   * - ``make test-fs_capture``, ``make test-fs_capture_s2``
      - Captures on eight channels written at one sample per clock in the
        intake's manner, with random lengths from 0 up to twice the
        partition, random first lanes, jobs never stored or no longer stored,
