@@ -1234,6 +1234,7 @@ class test_resv_64pt extends tb_resv_base;
     for (int ch = 0; ch < 8; ch++) begin
       tb_setup s = make_setup(ch, 6, 0, 3, 16, 1, ch);
       s.table_id = 3;
+      s.slot_log2 = 10;
       set_stream(ch, plan_sp[ch]);
       prepare(ch, s, plan_reserve[ch], 16 * plan_sp[ch]);
       enable(ch, 1, ok);
@@ -1259,6 +1260,12 @@ class test_resv_64pt extends tb_resv_base;
                      want);
       commit_checked(2, '{C_HOP}, '{32'd32}, "HOP 32", want);
       tb_log::check(want == 0, "resv_64pt: commit to HOP 32 refused by the model");
+
+      // Raw bins and a longer trace, decided by the model
+      commit_checked(3, '{C_FFT_CFG}, '{fft_cfg_word(6, 1, 3, 0)}, "raw bins", want);
+      tb_log::check(want != 1, "resv_64pt: raw commit refused by the commit checks");
+      commit_checked(4, '{C_DET_CFG}, '{det_cfg_word(6, 0, 0, 0)}, "P 64", want);
+      tb_log::check(want != 1, "resv_64pt: P 64 commit refused by the commit checks");
     end
 
     // Run 200 frames of the slowest channel and lose nothing
