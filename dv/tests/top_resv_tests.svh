@@ -405,12 +405,14 @@ class test_resv_mixes extends tb_resv_base;
   int reserves[8];
   int frames = 200;
   int period_cap = 12000;
+  int seed_base = 1000;
 
   function new(tb_env env);
     super.new(env, "resv_mixes");
     tb_log::watchdog = 64'd60_000_000;
     void'($value$plusargs("frames=%d", frames));
     void'($value$plusargs("period_cap=%d", period_cap));
+    void'($value$plusargs("seed_base=%d", seed_base));
   endfunction
 
   // Evaluate the drawn mix with the model, sizing reservations and partitions from the bounds
@@ -518,7 +520,7 @@ class test_resv_mixes extends tb_resv_base;
     bit ok;
 
     // Draw until the model admits a mix near the engine limit
-    seed(32'(1000 + 77 * index));
+    seed(32'(seed_base + 77 * index));
     used = draw_mix(top_log2n);
     if (used < 0) begin
       tb_log::error($sformatf("%s: no admissible mix drawn", tag));
@@ -1233,7 +1235,7 @@ class test_resv_64pt extends tb_resv_base;
     // Enable all eight, each checked against the model
     for (int ch = 0; ch < 8; ch++) begin
       tb_setup s = make_setup(ch, 6, 0, 3, 16, 1, ch);
-      s.table_id = 3;
+      s.table_id  = 3;
       s.slot_log2 = 10;
       set_stream(ch, plan_sp[ch]);
       prepare(ch, s, plan_reserve[ch], 16 * plan_sp[ch]);
