@@ -171,6 +171,14 @@ top_capture_many_SEED  := 52
 top_capture_many_DUT   := hth_rtsa
 top_capture_many_ARGS  := +test=capture_many
 
+TESTS += top_capture_rearm
+top_capture_rearm_TOP   := tb_top
+top_capture_rearm_FILES := $(TOP_TB_FILES)
+top_capture_rearm_C     := $(TOP_TB_C)
+top_capture_rearm_SEED  := 53
+top_capture_rearm_DUT   := hth_rtsa
+top_capture_rearm_ARGS  := +test=capture_rearm
+
 TESTS += top_capture_reset
 top_capture_reset_TOP   := tb_top
 top_capture_reset_FILES := $(TOP_TB_FILES)

@@ -510,10 +510,10 @@ class test_capture_rate extends tb_capture_test;
     tb_log::info("capture: an enable with a window one byte short");
     refuse_small_window(ch, s);
 
-    // Reserve a frame every 2048 cycles, as at 80 MS/s and 50% overlap
+    // Reserve a frame every 2048 cycles, as at 80 MS/s and 50% overlap, with the margin of B
     env.ch_write(ch, C_PERIOD, 2048);
     env.ch_write(ch, C_QUANTUM, budget_cost(12));
-    env.ch_write(ch, C_RESERVE, 33);
+    env.ch_write(ch, C_RESERVE, 35);
     env.configure(ch, s);
     env.mem.poison(s.cap_base, s.cap_size);
     first_burst = env.mem.bursts;
@@ -620,7 +620,10 @@ class test_capture_commit extends tb_capture_test;
     tb_log::check_eq(f.seq, 3, {what, ": frame the model fired on"});
     if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, 800, 0, {what, " first"});
     expect_status(ch, ST_COMMIT_PENDING, 0, "COMMIT_PENDING after the next frame start");
-    expect_status(ch, ST_FIRED, 0, "FIRED after the commit was taken");
+    expect_status(ch, ST_FIRED, !pause,
+                  pause ? "FIRED cleared by the commit after the decision" :
+                      "FIRED set again by the decision after the commit took effect");
+    expect_status(ch, ST_ARMED, pause, "ARMED after the commit and the decision");
     env.ch_read(ch, C_COMMITTED + 8'h04, value);
     tb_log::check_eq(value, 128, {what, ": committed HOP after the next frame start"});
     env.ch_read(ch, C_COMMITTED + 8'h10, value);
@@ -628,7 +631,19 @@ class test_capture_commit extends tb_capture_test;
     env.sb.track[ch].advance();
     env.wait_records(ch, env.sb.track[ch].records_expected);
 
-    // Fire again on the new set
+    // Fire again on the new set, re-armed by a second commit where the decision came last
+    if (!pause) begin
+      int unsigned at_commit;
+      int unsigned rearm_start;
+      env.commit_running(ch, '{C_TRIG_CFG}, '{32'd1});
+
+      // Keep the loud samples out of every frame that started before the re-arming frame start
+      at_commit = env.sb.track[ch].stream_len();
+      rearm_start = 1024 + (at_commit - 1024 + 127) / 128 * 128;
+      env.dig.cfg[ch] = quiet(2);
+      env.stream(ch, rearm_start + 128 - at_commit);
+      expect_status(ch, ST_ARMED, 1, "ARMED after the second commit");
+    end
     env.mem.poison(s.cap_base, s.cap_size);
     first_burst = env.mem.bursts;
     clear_events(ch);
@@ -687,7 +702,7 @@ class test_capture_two extends tb_capture_test;
     env.configure(slow, a);
     env.ch_write(fast, C_PERIOD, 2048);
     env.ch_write(fast, C_QUANTUM, budget_cost(10));
-    env.ch_write(fast, C_RESERVE, 33);
+    env.ch_write(fast, C_RESERVE, 35);
     env.configure(fast, b);
     env.mem.poison(a.cap_base, a.cap_size);
     env.mem.poison(b.cap_base, b.cap_size);
@@ -914,10 +929,10 @@ class test_drain extends tb_capture_test;
     a.table_id = 1;
     a.win_base = 4;
 
-    // Reserve a frame every 512 cycles, so that admission counts the channel
+    // Reserve a frame every 512 cycles with the margin of B, so that admission counts the channel
     env.ch_write(a_ch, C_PERIOD, 512);
     env.ch_write(a_ch, C_QUANTUM, budget_cost(10));
-    env.ch_write(a_ch, C_RESERVE, 128);
+    env.ch_write(a_ch, C_RESERVE, 131);
     env.configure(a_ch, a);
     env.apb.rd(R_ADM_USED, adm_used);
     tb_log::check(adm_used != 0, "drain: ADM_USED 0 with ch3 reserved");
@@ -955,6 +970,10 @@ class test_drain extends tb_capture_test;
     env.apb.write(ch_addr(a_ch, C_RING_BASE), a.ring_base + 32'h1000, err);
     tb_log::check(err, "drain: a static write to draining ch3 was taken");
     env.apb.read_check(ch_addr(a_ch, C_RING_BASE), a.ring_base, '1, "ch3 RING_BASE while draining");
+    env.apb.write(ch_addr(a_ch, C_RESERVE), 140, err);
+    tb_log::check(err, "drain: a RESERVE write to draining ch3 was taken");
+    env.apb.read_check(ch_addr(a_ch, C_RESERVE), 131, '1, "ch3 RESERVE while draining");
+    env.apb.read_check(R_ADM_USED, adm_used, '1, "ADM_USED after the refused RESERVE write");
 
     // Enable ch6 on the partitions, trace points and ring of ch3
     b.log2n = 9;
@@ -1683,6 +1702,79 @@ class test_capture_many extends tb_capture_test;
       expect_counter(chans[k], C_CAPTURE_COUNT, 1, "CAPTURES");
     end
     foreach (chans[k]) env.disable_channel(chans[k]);
+  endtask
+endclass
+
+// A frame that started while the trigger was disarmed, decided after a re-arming commit
+class test_capture_rearm extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture_rearm");
+    tb_log::watchdog = 400_000;
+  endfunction
+
+  // Only frames from the re-arming frame start on may fire
+  task automatic body();
+    int ch = 7;
+    tb_setup s = armed(ch, 8, 128, 5, 100, 300);
+    tb_firing f = new();
+    bit seen;
+    longint unsigned at;
+    int unsigned first_burst;
+    int unsigned at_commit;
+    int unsigned rearm_start;
+    bit [31:0] status;
+    s.fs_base   = 56;
+    s.fs_count  = 4;
+    s.tr_base   = 6144;
+    s.slot_log2 = 8;
+    s.cap_size  = 2048;
+    s.table_id  = 3;
+    s.win_base  = 8;
+    env.load_window(3, 8, 8, 1);
+    set_mask(s.tr_base, 32, 6400);
+    env.configure(ch, s);
+    env.sb.active[ch] = 0;
+    clear_events(ch);
+
+    // Fire once and let the capture end, which leaves the trigger disarmed
+    env.dig.cfg[ch] = quiet(2);
+    env.stream(ch, 512);
+    env.dig.cfg[ch] = loud(2);
+    env.stream(ch, 256);
+    env.dig.cfg[ch] = quiet(2);
+    env.stream(ch, 512);
+    wait_capture(ch, s.cap_base, s.cap_size, 50000, seen, at);
+    expect_status(ch, ST_FIRED, 1, "FIRED after the first capture");
+
+    // Re-arm inside a frame; loud samples start half a hop before the next frame start
+    env.stream(ch, 64);
+    env.commit_running(ch, '{C_TRIG_CFG}, '{32'd1});
+    at_commit   = env.sb.track[ch].stream_len();
+    rearm_start = (at_commit + 127) / 128 * 128;
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    clear_events(ch);
+    env.stream(ch, rearm_start - 64 - at_commit);
+    env.dig.cfg[ch] = loud(2);
+    env.stream(ch, 256);
+    env.dig.cfg[ch] = quiet(2);
+    env.stream(ch, 512);
+    wait_capture(ch, s.cap_base, s.cap_size, 50000, seen, at);
+    f.ch = ch;
+    f.seq = rearm_start / 128;
+    f.start = rearm_start;
+    f.stamp = env.dig.stamp[ch][env.sb.track[ch].base+rearm_start];
+    f.log2n = 8;
+    f.hop = 128;
+    f.pre = 100;
+    f.post = 300;
+    if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, 400, 0, "capture_rearm");
+    expect_counter(ch, C_TRIGGERS, 2, "TRIGGERS");
+    env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
+    hth_m_disable(ch);
+    env.wait_cycles(3000);
+    expect_status(ch, ST_DRAINING, 0, "DRAINING 3000 cycles after the disable");
+    hth_m_drained(ch);
   endtask
 endclass
 

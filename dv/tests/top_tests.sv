@@ -2745,6 +2745,10 @@ package tb_tests;
         test_capture_many t = new(env);
         test = t;
       end
+      "capture_rearm": begin
+        test_capture_rearm t = new(env);
+        test = t;
+      end
       "capture_reset": begin
         test_capture_reset t = new(env);
         test = t;
