@@ -164,19 +164,15 @@ module hth_fstore
     end
   end
 
-  // Banks that may take a write in the next cycle: every waiting entry and the new write
-  logic [FS_BANKS-1:0] wr_pending_r;
+  // Banks with a waiting write; each of them takes a write whenever no engine owns it
+  logic [FS_BANKS-1:0] wr_pending;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_pending_r <= '0;
-    end else begin
-      for (int b = 0; b < FS_BANKS; b++) begin
-        wr_pending_r[b] <= i_wr_valid && (i_wr.waddr[BANK_W-1:0] == BANK_W'(b));
-        for (int i = 0; i < WB_DEPTH; i++) begin
-          if (wb_valid_r[i] && (wb_r[i].bank == BANK_W'(b))) begin
-            wr_pending_r[b] <= 1'b1;
-          end
+  always_comb begin
+    for (int b = 0; b < FS_BANKS; b++) begin
+      wr_pending[b] = 1'b0;
+      for (int i = 0; i < WB_DEPTH; i++) begin
+        if (wb_valid_r[i] && (wb_r[i].bank == BANK_W'(b))) begin
+          wr_pending[b] = 1'b1;
         end
       end
     end
@@ -197,7 +193,7 @@ module hth_fstore
       .i_rst_n     (i_rst_n),
       .i_static_cfg(i_static_cfg),
       .i_hand      (hand),
-      .i_wr_pending(wr_pending_r),
+      .i_wr_pending(wr_pending),
       .i_enable    (i_enable),
       .i_wr_cnt    (i_wr_cnt),
       .i_intake_evt(i_intake_evt),

@@ -46,7 +46,6 @@ module hth_fstore_cap
   localparam int unsigned WSIZE_W = FS_WADDR_W + 1;
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned WAIT_W = 6;
-  localparam int unsigned URGENT = 12;
   localparam int unsigned SETTLE = 24;
   localparam int unsigned SETTLE_W = 5;
   localparam logic [LEN_W-1:0] NEED_MAX = '1;
@@ -277,9 +276,9 @@ module hth_fstore_cap
     end
   end
 
-  // Count how long a ready slot has waited; a slot past URGENT goes first
+  // Count how long a ready slot has waited, and serve the longest wait first
   logic [NUM_CH-1:0][WAIT_W-1:0] wait_r;
-  logic [NUM_CH-1:0]             urgent;
+  logic [NUM_CH-1:0][WAIT_W-1:0] wait_key;
   logic [NUM_CH-1:0]             pick;
 
   always_ff @(posedge i_clk) begin
@@ -296,14 +295,27 @@ module hth_fstore_cap
     end
   end
 
+  // Find the longest wait by a tree of pairwise maxima
   always_comb begin
+    logic [NUM_CH/2-1:0][WAIT_W-1:0] level1;
+    logic [NUM_CH/4-1:0][WAIT_W-1:0] level2;
+    logic [WAIT_W-1:0] top;
     for (int c = 0; c < NUM_CH; c++) begin
-      urgent[c] = 32'(wait_r[c]) >= URGENT;
+      wait_key[c] = eligible[c] ? wait_r[c] : '0;
     end
-    pick = ((eligible & urgent) != '0) ? (eligible & urgent) : eligible;
+    for (int k = 0; k < NUM_CH / 2; k++) begin
+      level1[k] = (wait_key[2*k] > wait_key[2*k+1]) ? wait_key[2*k] : wait_key[2*k+1];
+    end
+    for (int k = 0; k < NUM_CH / 4; k++) begin
+      level2[k] = (level1[2*k] > level1[2*k+1]) ? level1[2*k] : level1[2*k+1];
+    end
+    top = (level2[0] > level2[1]) ? level2[0] : level2[1];
+    for (int c = 0; c < NUM_CH; c++) begin
+      pick[c] = eligible[c] && (wait_key[c] == top);
+    end
   end
 
-  // Serve the slots in turn
+  // Serve the picked slots in turn
   always_comb begin
     step_now = '0;
     step_ch  = '0;
