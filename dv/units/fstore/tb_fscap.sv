@@ -67,22 +67,24 @@ module tb_fscap;
   endtask
 
   // Channel writers in the intake's manner: counts, offsets, partial words at frame ends
-  int unsigned                 part_size      [NUM_CH];
-  int unsigned                 part_base      [NUM_CH];
-  int unsigned                 woff           [NUM_CH];
-  int unsigned                 wcnt           [NUM_CH];
-  logic        [          3:0] flushed        [NUM_CH];
-  logic        [FS_WORD_W-1:0] stage          [NUM_CH];
-  int unsigned                 frame_gap      [NUM_CH];
-  logic        [         31:0] hist           [NUM_CH] [$];
-  int unsigned                 rate           [NUM_CH];
-  int unsigned                 drops          [NUM_CH];
+  int unsigned                 part_size          [NUM_CH];
+  int unsigned                 part_base          [NUM_CH];
+  int unsigned                 woff               [NUM_CH];
+  int unsigned                 wcnt               [NUM_CH];
+  logic        [          3:0] flushed            [NUM_CH];
+  logic        [FS_WORD_W-1:0] stage              [NUM_CH];
+  int unsigned                 frame_gap          [NUM_CH];
+  logic        [         31:0] hist               [NUM_CH] [$];
+  int unsigned                 rate               [NUM_CH];
+  int unsigned                 drops              [NUM_CH];
   bit                          writing = 1'b0;
-  bit                          pin_valid      [NUM_CH];
-  int unsigned                 pin_cnt        [NUM_CH];
-  bit                          en_seen        [NUM_CH];
-  int                          flush_delay    [NUM_CH];
+  bit                          pin_valid          [NUM_CH];
+  int unsigned                 pin_cnt            [NUM_CH];
+  bit                          en_seen            [NUM_CH];
+  int                          flush_delay        [NUM_CH];
   int unsigned                 n_flush = 0;
+  bit                          round_robin = 1'b0;
+  int                          rr_ch = 0;
 
   task automatic set_partitions(input int unsigned granules);
     for (int c = 0; c < NUM_CH; c++) begin
@@ -172,7 +174,10 @@ module tb_fscap;
       total = 0;
       for (int k = 0; k < NUM_CH; k++) total += enable[k] ? rate[k] : 0;
       c = -1;
-      if (total != 0) begin
+      if (round_robin) begin
+        if (enable[rr_ch]) c = rr_ch;
+        rr_ch = (rr_ch + 1) % NUM_CH;
+      end else if (total != 0) begin
         pick = $urandom_range(0, total - 1);
         for (int k = 0; k < NUM_CH; k++) begin
           if (c < 0 && enable[k]) begin
@@ -614,11 +619,35 @@ module tb_fscap;
     do_reset();
     enable <= '1;
     offer(3, 0, 0, 1'b1);
+    // The intake stores a channel's first sample two cycles after its enable rises
+    repeat (2) @(negedge clk);
     writing = 1'b1;
     wait_idle(3);
     repeat (PART_GRANULES * FS_GRAN_SAMPLES * NUM_CH) @(posedge clk);
     run_random(20_000, 1000);
     drain_all();
+
+    // Writers in turn with equal offsets, so that every word of the eight channels fills in
+    // eight cycles in a row on one bank, while eight captures read
+    $display("tb_fscap: eight captures beside writes that fill one bank eight times in a row");
+    do_reset();
+    enable <= '1;
+    round_robin = 1'b1;
+    rr_ch = 0;
+    repeat (2) @(negedge clk);
+    writing = 1'b1;
+    repeat (PART_GRANULES * FS_GRAN_SAMPLES * NUM_CH + 64) @(posedge clk);
+    measure = 1'b1;
+    for (int r = 0; r < 10; r++) begin
+      for (int c = 0; c < NUM_CH; c++)
+      offer(c, part_size[c] / 2 + $urandom_range(0, 200), part_size[c] / 2 - 256 + $urandom_range(
+            0, 200), 1'b0);
+      drain_all();
+    end
+    measure = 1'b0;
+    round_robin = 1'b0;
+    $display("tb_fscap:   cycle %0d, records %0d, interval max %0d, errors %0d", cycle, n_done,
+             interval_max, errors);
 
     repeat (20) @(posedge clk);
     $display("captures with first sample in lane 0..3: %p, zero length %0d", n_rot, n_zero);
