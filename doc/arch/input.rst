@@ -207,14 +207,15 @@ takes one step more than it has beats, and its last step reads no word when
 the last sample is already in the carry.
 
 A read uses a bank that no engine owns in the cycle (bank ``h`` modulo 4
-with the wheel hand h) and that has no write waiting in the write buffer or
-offered in the previous cycle. Writes are granted only from the buffer, so
-a capture read never meets a write or an engine read, and it delays
-neither. The reader makes at most one read a cycle. It picks the slots in
-turn, starting after the last one served, from those that have a full word,
-room for its beat and a usable bank. A slot that has waited 12 cycles goes
-before the others. A slot steps at most every other cycle, because its next
-step is decided from registered state.
+with the wheel hand h) and that has no write waiting in the write buffer.
+Writes are granted only from the buffer, and a free bank with a waiting
+write always takes one, so a capture read never meets a write or an engine
+read, and it delays neither. The same rule keeps a read behind the write of
+its own word. The reader makes at most one read a cycle. From the slots that
+have a full word, room for its beat and a usable bank, it picks the one that
+has waited longest, and among equal waits the next in turn after the last
+one served. A slot steps at most every other cycle, because its next step is
+decided from registered state.
 
 Each channel has a beat FIFO of two entries, and a slot steps only while its
 FIFO and the beat in flight leave room. Beats go out one a cycle, in turn
@@ -315,6 +316,8 @@ Verification
        intake's manner, with random lengths from 0 up to twice the
        partition, random first lanes, jobs never stored or no longer stored,
        a DMA ready that is low 30% of the time, eight long captures at once,
+       eight captures beside writers in turn whose words fill one bank eight
+       times in a row,
        truncation by sample drops and by a disable, jobs taken after their
        channel was disabled, a reset during captures and a job in the first
        cycle after reset: every payload and header
@@ -345,7 +348,9 @@ from acceptance to the first read as ``fs_s1_start_max``.
 ``make test-fs_capture`` reports the longest time from a capture's next word
 becoming full in the count, or from its previous read if that is later, to
 its read as ``fs_cap_interval_max``. It is measured while eight captures
-run, the writers are at one sample per clock and the DMA is always ready.
+run, the writers are at one sample per clock and the DMA is always ready,
+once with the writers picked at random and once in turn with equal
+offsets, which gives the longest same-bank write bursts.
 The target is ``CAP_INTERVAL`` = 32 cycles, and an assertion also checks it
 in every simulation that contains the reader, counting the cycles in which a
 slot has a full word and room for its beat. The figure includes the write
