@@ -1065,7 +1065,9 @@ a later enable never counts them. Draining ends within 32,768 cycles after
 the enable falls, plus every cycle in which the AXI port stalls a transfer
 that the block offers (``AWREADY`` or ``WREADY`` low with the valid high). Static
 writes and an enable get ``PSLVERR`` and ``CFG_ERR`` while the channel drains.
-The channel's reservation counts in admission until draining ends.
+The channel's reservation counts in admission until draining ends. A commit
+that is pending when the channel is disabled takes effect at once, as on a
+disabled channel, and its set is the one the next enable checks.
 
 Coefficient tables and masks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
