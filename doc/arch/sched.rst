@@ -280,6 +280,13 @@ Limits
   round robin only orders the heads that pass the rule, so the deficits do
   not help. The longest such wait is reported by the testbench and has no
   bound.
+- The round robin shares engine cycles by charged cost only while ``QUANTUM``
+  is at least the largest charged cost of the round-robin channels. With a
+  smaller quantum every deficit soon turns negative, each head is then taken
+  anyway in channel order, and the share follows frames. In phase 7 with
+  ``QUANTUM`` 512, one raw channel got 16% more than the mean in seeds 4, 5
+  and 7 and the other raw channel less, and with 256 one got 30% more
+  (``test-sched_drr_small_quantum`` shows the first case).
 - An armed frame stays in the armed list until its ``i_decided`` pulse. If a
   decision never comes, the channel stays busy.
 
@@ -312,7 +319,8 @@ frame order. The testbench runs these phases:
      - As phase 5, with channel 1 arriving twice as fast as its reservation
    * - 7
      - Four unreserved channels of 512 points in overload, channels 6 and 7
-       with raw bins, whose charged cost is 1.44 times that of a trace frame
+       with raw bins, whose charged cost is 1.44 times that of a trace frame.
+       ``QUANTUM`` is 1024 unless ``+quantum`` sets it
    * - 8
      - One armed channel with decisions up to 5,000 cycles late, beyond the
        trigger's bound, to fill the armed list
@@ -346,6 +354,8 @@ The testbench checks:
   no frame and keep their bound,
 - the engine cycles served to each round-robin channel in phase 7, within
   10% of their mean,
+- with ``+wrap=1``, phases 5 and 6 run across the wrap of the 24-bit time,
+  and at least one reserved deadline wraps,
 - the hold in every cycle (never missing, never newer than the oldest frame,
   never older than the oldest of the last four cycles or a queued dip,
   released within three cycles of the last frame),
@@ -372,3 +382,9 @@ The testbench checks:
      - seed 3, unloads stall one cycle in four
      - as above, and ``sched_early_finish_max``, the most cycles a frame
        finished before its predecessor's unload ended
+   * - ``test-sched_wrap``
+     - seed 4, reserved phases across the time wrap
+     - as ``test-sched_rand``
+   * - ``test-sched_drr_small_quantum``
+     - seed 4, ``QUANTUM`` 512 in phase 7
+     - fails the share check, see Limits

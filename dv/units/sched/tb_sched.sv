@@ -3,7 +3,7 @@
 module tb_sched;
   import hth_pkg::*;
 
-  localparam int unsigned WATCHDOG = 4_000_000;
+  localparam int unsigned WATCHDOG = 24_000_000;
   localparam int unsigned ARM_DEPTH = 4;
   localparam int unsigned WAIT_W = 20;
   localparam int unsigned WINDOW = 65536;
@@ -84,6 +84,9 @@ module tb_sched;
   int unsigned windows_run = 4;
   int unsigned margin = 2;
   bit          jitter = 1'b1;
+  bit          wrap_mode = 1'b0;
+  int unsigned drr_quantum = 1024;
+  int unsigned wrapped_deadlines = 0;
   bit          stall_mode = 1'b0;
   int unsigned cycle = 0;
   int unsigned errors = 0;
@@ -136,6 +139,7 @@ module tb_sched;
   int unsigned recent_oldest         [ NUM_CH] [4];
   bit          recent_valid          [ NUM_CH] [4];
   bit          dip_floor_valid       [ NUM_CH];
+  int unsigned dip_gone_at           [ NUM_CH];
   int unsigned dip_floor             [ NUM_CH];
   int unsigned last_point            [ NUM_CH];
   int unsigned dips = 0;
@@ -372,7 +376,11 @@ module tb_sched;
               floor_cnt = recent_oldest[ch][k];
             end
           end
-          if (dip_floor_valid[ch] && int'(dip_floor[ch] - floor_cnt) < 0) floor_cnt = dip_floor[ch];
+          // A dip floor counts until four cycles after its last dip frame left
+          if ((dip_floor_valid[ch] || cycle - dip_gone_at[ch] <= 4) &&
+              int'(dip_floor[ch] - floor_cnt) < 0) begin
+            floor_cnt = dip_floor[ch];
+          end
           if (int'(hold_cnt[ch] - floor_cnt) < 0) begin
             fail($sformatf(
                  "channel %0d: hold %0d older than any recent frame (%0d)",
@@ -413,7 +421,10 @@ module tb_sched;
     bit any_dip;
     any_dip = 1'b0;
     for (int i = 0; i < queue_m[ch].size(); i++) if (queue_m[ch][i].dip) any_dip = 1'b1;
-    if (!any_dip) dip_floor_valid[ch] = 1'b0;
+    if (!any_dip && dip_floor_valid[ch]) begin
+      dip_floor_valid[ch] = 1'b0;
+      dip_gone_at[ch] = cycle;
+    end
   endtask
 
   // Check the deadline order of a reserved dispatch against waiting reserved heads
@@ -663,6 +674,7 @@ module tb_sched;
               dl = (last_dl_valid[ch] && int'(((last_dl[ch] - f.ready) & TIME_MASK) << 8) > 0) ?
                   last_dl[ch] : f.ready;
               dl = (dl + resv_cfg[ch].period) & TIME_MASK;
+              if (dl < f.ready) wrapped_deadlines++;
               check_edf(ch, dl, e);
               last_dl[ch] = dl;
               last_dl_valid[ch] = 1'b1;
@@ -1059,6 +1071,8 @@ module tb_sched;
     void'($value$plusargs("windows=%d", windows_run));
     void'($value$plusargs("margin=%d", margin));
     void'($value$plusargs("jitter=%d", jitter));
+    void'($value$plusargs("wrap=%d", wrap_mode));
+    void'($value$plusargs("quantum=%d", drr_quantum));
     void'($value$plusargs("stall=%d", stall_mode));
     enable = '0;
     resv_cfg = '0;
@@ -1140,6 +1154,12 @@ module tb_sched;
     end
     compute_bounds();
 
+    // Let the 24-bit time come close to its wrap first, so that deadlines wrap
+    if (wrap_mode) begin
+      $display("sched: waiting for the time to near its wrap, cycle %0d", cycle);
+      while (dut.now_r < 24'hFD_0000) @(posedge clk);
+    end
+
     // Credits are set only at a window start, so start the reserved traffic there
     while (dut.now_r[15:0] != '0) @(posedge clk);
     @(posedge clk);
@@ -1186,11 +1206,13 @@ module tb_sched;
     if (full_windows == 0) fail("no full window was counted");
     drain("drain before the round robin share");
 
-    // Trace and raw frames of one size on four unreserved channels
+    // Trace and raw frames of one size on four unreserved channels. The share is
+    // expected only with QUANTUM at least the largest charged cost (624 here): below
+    // it, a head taken anyway goes in channel order and the share follows frames.
     start_phase("phase 7, round robin share of backlogged channels");
     for (int ch = 0; ch < NUM_CH; ch++) begin
       resv_cfg[ch] = '0;
-      resv_cfg[ch].quantum = 16'd512;
+      resv_cfg[ch].quantum = QUANTUM_W'(drr_quantum);
       period_push[ch] = 0;
       push_permille[ch] = (ch >= 4) ? 100 : 0;
     end
@@ -1285,6 +1307,7 @@ module tb_sched;
     if (edf_checks == 0) fail("no deadline order was checked");
     if (dips == 0) fail("no frame was pushed with an older hold point than the one before");
     if (armed_blocked == 0) fail("no armed head waited for room in the armed list");
+    if (wrap_mode && wrapped_deadlines == 0) fail("no reserved dispatch had a wrapped deadline");
     if (stall_mode && early_frames == 0) fail("no frame finished before its predecessor unloaded");
 
     $display(
@@ -1292,7 +1315,8 @@ module tb_sched;
         total_push, total_disp, full_drops, flush_drops, disabled_drops);
     $display("sched: %0d hold checks, %0d exact, %0d dips, %0d busy checks", hold_checks,
              hold_exact, dips, busy_checks);
-    $display("sched: %0d cycles of armed heads waiting for room", armed_blocked);
+    $display("sched: %0d cycles of armed heads waiting for room, %0d wrapped deadlines",
+             armed_blocked, wrapped_deadlines);
     $display("sched: %0d reserved dispatches, %0d class checks, %0d deadline order checks",
              resv_dispatches, class_checks, edf_checks);
     $display("RESULT sched_unreserved_head_wait_max %0d cycles (no bound in the specification)",

@@ -21,6 +21,23 @@ sched_stall_SEED  := 3
 sched_stall_DUT   := hth_sched
 sched_stall_ARGS  := +stall=1
 
+TESTS += sched_wrap
+sched_wrap_TOP   := tb_sched
+sched_wrap_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/formal/hth_formal_sched_bound.sv \
+  dv/units/sched/tb_sched.sv
+sched_wrap_SEED  := 4
+sched_wrap_DUT   := hth_sched
+sched_wrap_ARGS  := +wrap=1
+
+# Round robin with QUANTUM below the charged cost, fails: the served share follows frames
+TESTS += sched_drr_small_quantum
+sched_drr_small_quantum_TOP   := tb_sched
+sched_drr_small_quantum_FILES := -f rtl/common.f -f rtl/sched/sched.f \
+  dv/formal/hth_formal_sched_bound.sv dv/units/sched/tb_sched.sv
+sched_drr_small_quantum_SEED  := 4
+sched_drr_small_quantum_DUT   := hth_sched
+sched_drr_small_quantum_ARGS  := +quantum=512
+
 # Register unit test of the commit, enable and error rules
 TESTS += regs_rules
 regs_rules_TOP   := tb_regs
