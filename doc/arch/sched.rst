@@ -284,9 +284,9 @@ Limits
   is at least the largest charged cost of the round-robin channels. With a
   smaller quantum every deficit soon turns negative, each head is then taken
   anyway in channel order, and the share follows frames. In phase 7 with
-  ``QUANTUM`` 512, one raw channel got 16% more than the mean in seeds 4, 5
-  and 7 and the other raw channel less, and with 256 one got 30% more
-  (``test-sched_drr_small_quantum`` shows the first case).
+  ``QUANTUM`` 512, channel 6 got 16% more than the mean in seeds 2, 4, 5 and
+  7 of seeds 1 to 7, and with 256 it got 30% more in seeds 4, 5 and 7
+  (``test-sched_drr_small_quantum`` runs seed 4 with 512).
 - An armed frame stays in the armed list until its ``i_decided`` pulse. If a
   decision never comes, the channel stays busy.
 
