@@ -34,6 +34,7 @@ module hth_dma_cap
   localparam int unsigned BUF_DEPTH = NUM_CH * SEG_DEPTH;
   localparam int unsigned BUF_ADDR_W = CH_W + SEG_W;
   localparam int unsigned HDR_CNT_W = $clog2(HDR_BEATS + 1);
+  localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - 4;
   localparam logic [AXI_ADDR_W:0] ADDR_TOP = (AXI_ADDR_W + 1)'(1) << AXI_ADDR_W;
 
   typedef struct packed {
@@ -56,7 +57,7 @@ module hth_dma_cap
   logic       [    NUM_CH-1:0]                pay_end_r;
   logic       [    NUM_CH-1:0][HDR_CNT_W-1:0] hdr_cnt_r;
   logic       [    NUM_CH-1:0]                open_r;
-  logic       [    NUM_CH-1:0][ AXI_ADDR_W:0] addr_r;
+  logic       [    NUM_CH-1:0][BEAT_ADDR_W:0] addr_r;
   logic       [    NUM_CH-1:0][ AXI_ADDR_W:0] win_end_r;
 
   // Channel pick
@@ -71,7 +72,7 @@ module hth_dma_cap
   logic                                       pick_valid_r;
   logic       [      CH_W-1:0]                pick_ch_r;
   logic       [           4:0]                pick_len_r;
-  logic       [  AXI_ADDR_W:0]                pick_addr_r;
+  logic       [ BEAT_ADDR_W:0]                pick_addr_r;
   logic                                       pick_hdr_r;
 
   // Burst candidate
@@ -154,8 +155,8 @@ module hth_dma_cap
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       hdr_phase[c] = pay_end_r[c] && (pay_avail_r[c] == '0);
-      if (addr_r[c][11:8] == 4'hF) begin
-        need[c] = 5'd16 - 5'(addr_r[c][7:4]);
+      if (addr_r[c][7:4] == 4'hF) begin
+        need[c] = 5'd16 - 5'(addr_r[c][3:0]);
       end else begin
         need[c] = 5'(AXI_MAX_BURST);
       end
@@ -254,26 +255,28 @@ module hth_dma_cap
     end
   end
 
-  // Start each capture's payload 64 bytes into its window. The address is reset because the
-  // burst length of an idle channel is formed from it.
+  // Start each capture's payload 64 bytes into its window. The beat address is reset because
+  // the burst length of an idle channel is formed from it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       addr_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         if (write_ch[c] && !open_r[c]) begin
-          addr_r[c] <= {1'b0, i_static_cfg[c].cap_base} + (AXI_ADDR_W + 1)'(HDR_BYTES);
+          addr_r[c] <= {1'b0, i_static_cfg[c].cap_base[AXI_ADDR_W-1:4]} +
+              (BEAT_ADDR_W + 1)'(HDR_BEATS);
         end else if (pick[c] && !hdr_phase[c]) begin
-          addr_r[c] <= addr_r[c] + {{(AXI_ADDR_W - 8) {1'b0}}, len[c], 4'b0000};
+          addr_r[c] <= addr_r[c] + (BEAT_ADDR_W + 1)'(len[c]);
         end
       end
     end
   end
 
   // Check the burst against the capture window, the header at CAP_BASE
-  assign form_addr = pick_hdr_r ? {1'b0, i_static_cfg[pick_ch_r].cap_base} : pick_addr_r;
+  assign form_addr = pick_hdr_r ? {1'b0, i_static_cfg[pick_ch_r].cap_base} : {pick_addr_r, 4'b0000};
   assign form_end = form_addr + {{(AXI_ADDR_W - 8) {1'b0}}, pick_len_r, 4'b0000};
-  assign form_in_window = (form_addr >= {1'b0, i_static_cfg[pick_ch_r].cap_base}) &&
+  assign form_in_window = !form_addr[AXI_ADDR_W] &&
+      (form_addr >= {1'b0, i_static_cfg[pick_ch_r].cap_base}) &&
       (form_end <= win_end_r[pick_ch_r]) && (form_end <= ADDR_TOP);
   assign cand_load = pick_valid_r && (!cand_valid_r || i_cand_grant);
 
