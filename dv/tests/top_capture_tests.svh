@@ -417,6 +417,15 @@ class tb_capture_test extends tb_test;
     env.mem.remove_regions(ch);
   endtask
 
+  // Stop a channel's stream, disable it and time its drain
+  task automatic retire(int ch);
+    longint unsigned took;
+    bit over;
+    env.dig.stop(ch);
+    env.dig.wait_quiet(ch);
+    disable_timed(ch, took, over);
+  endtask
+
   // Wait until the stream of a channel has been taken
   task automatic wait_stream(int ch, longint unsigned limit = 2_000_000);
     longint unsigned waited = 0;
@@ -553,7 +562,7 @@ class test_capture_rate extends tb_capture_test;
     expect_event(ch, EV_CAP_SKIPPED, 0, "CAP_SKIPPED");
     expect_event(ch, EV_SAMPLE_DROP, 0, "SAMPLE_DROP");
     expect_status(ch, ST_FIRED, 1, "FIRED at the end");
-    env.disable_channel(ch);
+    retire(ch);
   endtask
 endclass
 
@@ -659,7 +668,7 @@ class test_capture_commit extends tb_capture_test;
     expect_counter(ch, C_TRIGGERS, 2, "TRIGGERS");
     expect_counter(ch, C_CAPTURE_COUNT, 2, "CAPTURES");
     expect_counter(ch, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
-    env.disable_channel(ch);
+    retire(ch);
   endtask
 endclass
 
@@ -754,8 +763,8 @@ class test_capture_two extends tb_capture_test;
     expect_counter(slow, C_CAPTURE_COUNT, 1, "CAPTURES");
     expect_counter(slow, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
     expect_counter(fast, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
-    env.disable_channel(fast);
-    env.disable_channel(slow);
+    retire(fast);
+    retire(slow);
   endtask
 endclass
 
@@ -837,7 +846,7 @@ class test_capture_disable extends tb_capture_test;
     if (seen) check_capture(fb, b.cap_base, b.cap_size, b_first, 1456, 0, "capture_disable ch5");
     wait_stream(other);
     expect_lossless(other, "capture_disable ch5");
-    env.disable_channel(other);
+    retire(other);
     disable_streaming(ch, a);
   endtask
 
@@ -1069,7 +1078,7 @@ class test_drain extends tb_capture_test;
     env.stream(b_ch, 512 + 9 * 256);
     expect_lossless(b_ch, "drain ch6");
     expect_counter(b_ch, C_RECORDS, 10, "RECORDS");
-    env.disable_channel(b_ch);
+    retire(b_ch);
     expect_counter(a_ch, C_FRAME_DROPS, value, "FRAME_DROPS after ch6 ran");
   endtask
 endclass
@@ -1155,7 +1164,7 @@ class test_capture_skip extends tb_capture_test;
     if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, 2600, 0, "capture_skip");
     expect_counter(ch, C_CAPTURE_COUNT, 1, "CAPTURES");
     expect_lossless(ch, "capture_skip");
-    env.disable_channel(ch);
+    retire(ch);
   endtask
 endclass
 
@@ -1398,7 +1407,7 @@ class test_capture_edges extends tb_capture_test;
     expect_lossless(ch, "capture_edges");
     expect_counter(ch, C_CAPTURE_COUNT, 4, "CAPTURES");
     expect_counter(ch, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
-    env.disable_channel(ch);
+    retire(ch);
   endtask
 endclass
 
@@ -1478,8 +1487,8 @@ class test_capture_stalls extends tb_capture_test;
     env.mem.w_stall_pct  = 0;
     env.mem.b_delay_max  = 0;
     env.mem.b_stall_pct  = 0;
-    env.disable_channel(ch);
-    env.disable_channel(other);
+    retire(ch);
+    retire(other);
   endtask
 endclass
 
@@ -1528,7 +1537,7 @@ class test_capture_long extends tb_capture_test;
     expect_lossless(ch, "capture_long");
     expect_counter(ch, C_CAPTURE_COUNT, 1, "CAPTURES");
     expect_counter(ch, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
-    env.disable_channel(ch);
+    retire(ch);
   endtask
 endclass
 
@@ -1701,7 +1710,7 @@ class test_capture_many extends tb_capture_test;
       expect_lossless(chans[k], $sformatf("capture_many ch%0d", chans[k]));
       expect_counter(chans[k], C_CAPTURE_COUNT, 1, "CAPTURES");
     end
-    foreach (chans[k]) env.disable_channel(chans[k]);
+    foreach (chans[k]) retire(chans[k]);
   endtask
 endclass
 
@@ -1906,7 +1915,7 @@ class test_capture_reset extends tb_capture_test;
     if (seen) check_capture(f, t.cap_base, t.cap_size, first_burst, 3200, 0, "capture_reset ch1");
     wait_stream(next);
     expect_lossless(next, "capture_reset ch1");
-    env.disable_channel(next);
+    retire(next);
   endtask
 endclass
 
@@ -1976,6 +1985,6 @@ class test_capture_axi_error extends tb_capture_test;
       expect_counter(ch, C_CAPTURE_COUNT, round + 1, "CAPTURES");
     end
     expect_lossless(ch, "capture_axi_error");
-    env.disable_channel(ch);
+    retire(ch);
   endtask
 endclass
