@@ -35,7 +35,6 @@ module hth_dma_cap
   localparam int unsigned BUF_ADDR_W = CH_W + SEG_W;
   localparam int unsigned HDR_CNT_W = $clog2(HDR_BEATS + 1);
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - 4;
-  localparam logic [AXI_ADDR_W:0] ADDR_TOP = (AXI_ADDR_W + 1)'(1) << AXI_ADDR_W;
 
   typedef struct packed {
     logic [CH_W-1:0] ch;
@@ -272,12 +271,13 @@ module hth_dma_cap
     end
   end
 
-  // Check the burst against the capture window, the header at CAP_BASE
+  // Check the burst against the capture window, the header at CAP_BASE. A burst never
+  // straddles 2^32, which is a page boundary, so one that starts below it ends below it.
   assign form_addr = pick_hdr_r ? {1'b0, i_static_cfg[pick_ch_r].cap_base} : {pick_addr_r, 4'b0000};
   assign form_end = form_addr + {{(AXI_ADDR_W - 8) {1'b0}}, pick_len_r, 4'b0000};
   assign form_in_window = !form_addr[AXI_ADDR_W] &&
       (form_addr >= {1'b0, i_static_cfg[pick_ch_r].cap_base}) &&
-      (form_end <= win_end_r[pick_ch_r]) && (form_end <= ADDR_TOP);
+      (form_end <= win_end_r[pick_ch_r]);
   assign cand_load = pick_valid_r && (!cand_valid_r || i_cand_grant);
 
   always_ff @(posedge i_clk) begin

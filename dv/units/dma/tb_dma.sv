@@ -741,13 +741,14 @@ module tb_dma;
     if (u_caps.n_outside == 0) fail("no capture burst fell outside its window");
     if (u_caps.n_page_cuts == 0) fail("no capture burst was cut at a 4 KB boundary");
     if (u_caps.n_empty == 0) fail("no capture without payload was exercised");
+    if (u_caps.n_top == 0) fail("no capture window ran past the top of the address space");
     if (u_caps.n_refused == 0) fail("no capture beat was offered to a full segment");
     if (u_caps.n_overlap == 0) fail("captures of several channels never overlapped");
     errors += u_caps.errors;
     $display(
-        "captures: %0d done, %0d abandoned by the reset, %0d beats, %0d bursts outside the window, %0d cut at 4 KB, %0d without payload, %0d beats refused",
+        "captures: %0d done, %0d abandoned by the reset, %0d beats, %0d bursts outside the window, %0d cut at 4 KB, %0d without payload, %0d past the top of the address space, %0d beats refused",
         u_caps.n_done, n_abandoned_caps, u_caps.n_beats, u_caps.n_outside, u_caps.n_page_cuts,
-        u_caps.n_empty, u_caps.n_refused);
+        u_caps.n_empty, u_caps.n_top, u_caps.n_refused);
     $display(
         "records: %0d published, %0d dropped on a full ring, %0d oversized, %0d error responses, %0d bursts cut at 4 KB, %0d longer than the queue",
         n_published, drops, bigs, axierrs, n_page_splits, n_longer_than_queue);

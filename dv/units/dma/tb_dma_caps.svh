@@ -16,6 +16,8 @@ module tb_dma_caps
 );
 
   localparam logic [31:0] REGION = 32'h2000_0000;
+  localparam logic [31:0] TOP_REGION = 32'hFFF0_0000;
+  localparam longint unsigned ADDR_TOP = 64'h1_0000_0000;
 
   typedef struct {
     int unsigned id;
@@ -48,6 +50,7 @@ module tb_dma_caps
   int unsigned                  n_outside;
   int unsigned                  n_refused;
   int unsigned                  n_empty;
+  int unsigned                  n_top;
   int unsigned                  n_overlap;
   int unsigned                  errors;
   int unsigned                  next_id;
@@ -69,6 +72,7 @@ module tb_dma_caps
 
   function automatic int ch_of_region(logic [31:0] addr);
     if (addr >= REGION && addr < REGION + (NUM_CH << 24)) return int'((addr - REGION) >> 24);
+    if (addr >= TOP_REGION) return NUM_CH - 1;
     return -1;
   endfunction
 
@@ -158,6 +162,13 @@ module tb_dma_caps
     if (kind < 5) size += 16 * ($urandom % 64);
     else if (kind < 9 && p.beats > 0) size = 64 + 16 * ($urandom % p.beats);
     else if (kind == 9) size = 32;
+    // The last channel's window sometimes runs past the top of the address space, with half
+    // of the payload above it
+    if (c == NUM_CH - 1 && ($urandom % 3) == 0) begin
+      p.base = ADDR_TOP - 64 * (1 + ($urandom % 8)) - 16 * (p.beats / 2);
+      size   = 64 + 16 * p.beats + (($urandom % 2) ? 4096 : 0);
+      n_top++;
+    end
     p.wend = p.base + size;
     p.sent = 0;
     cap_base[c] = 32'(p.base);
@@ -171,7 +182,7 @@ module tb_dma_caps
       if (rem < len) len = rem;
       b.addr = a;
       b.len = len;
-      b.in_window = (a + 16 * len <= p.wend);
+      b.in_window = (a + 16 * len <= p.wend) && (a + 16 * len <= ADDR_TOP);
       if (b.in_window) begin
         for (int i = 0; i < int'(len); i++) begin
           logic [31:0] ad;
@@ -188,7 +199,7 @@ module tb_dma_caps
       a += 16 * len;
       rem -= len;
     end
-    p.hdr_in = (p.base + 64 <= p.wend);
+    p.hdr_in = (p.base + 64 <= p.wend) && (p.base + 64 <= ADDR_TOP);
     begin
       burst_t b;
       b.addr = p.base;
