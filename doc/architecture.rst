@@ -106,7 +106,7 @@ Budgets
 
 Admission charges each trace frame ``S * (N/8 + 16) + 32`` engine cycles and
 each raw frame ``3N/8`` more for its longer unload. The 16 is the largest
-stage gap the design allows (the engine's is 9), and the 32 covers the wheel
+stage gap the design allows (the engine's is 8), and the 32 covers the wheel
 wait, the request and the stream latency to the first window product, which
 is 43 cycles at most. Two engines give 131,072 cycles per 65,536-cycle
 window, and admission is to keep the reserved load within 90% of that

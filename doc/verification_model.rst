@@ -131,7 +131,7 @@ prints each group's count of checks and failures.
        rounding of the run
    * - Full-scale square waves
      - Every stage output within 131071, each shift the smallest the rule
-       allows, sh_1 = 17 from the rule for the largest product
+       allows, sh_1 = 3 from the rule for the largest stage-1 input
    * - Trace records
      - Every detector in every mode, recomputed outside the model, with the
        header, flags, payload and peaks

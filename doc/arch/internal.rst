@@ -58,7 +58,7 @@ The scheduler offers a descriptor to an engine with ``o_disp_valid`` and the
 engine takes it with ``o_disp_ready``. The engine then requests its stage-1
 stream from the frame store (``s1_req_t``). Once the request is accepted the
 frame store and window unit deliver ``s1_stream_t`` for exactly N/8
-consecutive cycles, lane ``2q+b`` holding the window product of sample
+consecutive cycles, lane ``2q+b`` holding the rounded 18-bit stage-1 input x of sample
 ``n + b + q*N/4`` for groups n = 0, 2, 4 and so on. The stream never stalls.
 
 ``eng_stat_t`` reports ``accept`` (the same as ``o_disp_ready``),
