@@ -145,7 +145,9 @@ Deficit round robin
 
 Every channel has a 19-bit signed deficit, which saturates at plus and minus
 2^17. The deficit is cleared while the channel has no queued frame or has
-credit. Among the heads outside the reserved class that an engine may take,
+credit. It is kept while the next head is read from the RAM, because the
+queue is not empty then, so a backlogged channel keeps its deficit from one
+frame to the next. Among the heads outside the reserved class that an engine may take,
 the round robin takes the next one after the last channel it served whose
 deficit is not negative. When there is none, it takes the next such head
 anyway and adds ``QUANTUM`` to the deficit of every channel with a queued
@@ -174,8 +176,7 @@ again against that cycle's heads, offers and engines, and one of them is
 offered, alternating between the engines when both have a pick.
 ``o_disp_valid`` stays high until the engine takes the frame. The picks of a
 cycle in which an offer was made are dropped, because they were formed
-before that offer. A frame is offered two cycles after it is picked, and an
-engine takes it in the cycle it is offered.
+before that offer. A frame is offered two cycles after it is picked.
 
 The two engine rules are:
 
