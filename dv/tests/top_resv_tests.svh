@@ -11,6 +11,7 @@ class tb_resv_base extends tb_test;
   int unsigned latency_count[8];
   longint unsigned first_taken[8];
   bit live[8];
+  longint unsigned sweep_max = 0;
   int unsigned requests = 0;
   int unsigned refusals = 0;
   int unsigned rng_state = 1;
@@ -285,6 +286,21 @@ class tb_resv_base extends tb_test;
     end
   endfunction
 
+  // Against the bound L of Admission, with one polling sweep allowed for the PROD_IDX read
+  function void check_latency_bound(int ch, string what);
+    longint unsigned bound = longint'(hth_m_adm_latency(ch)) + sweep_max;
+    tb_log::check(latency_max[ch] <= bound, $sformatf(
+                  "%s: ch%0d latency %0d over L %0d plus a %0d-cycle polling sweep",
+                  what,
+                  ch,
+                  latency_max[ch],
+                  hth_m_adm_latency(
+                      ch
+                  ),
+                  sweep_max
+                  ));
+  endfunction
+
   // Every frame queued, no drop of any kind, every record matched
   task automatic expect_lossless(int ch, string what);
     tb_track t = env.sb.track[ch];
@@ -315,8 +331,10 @@ class tb_resv_base extends tb_test;
     foreach (chans[i]) if (samples[chans[i]] != 0) env.dig.start(chans[i], samples[chans[i]]);
     forever begin
       bit streaming = 0;
+      longint unsigned sweep_start = env.dig.cycle;
       poll_rings(chans);
       env.wait_cycles(16);
+      if (env.dig.cycle - sweep_start > sweep_max) sweep_max = env.dig.cycle - sweep_start;
       foreach (chans[i]) if (env.dig.on[chans[i]] || env.dig.busy(chans[i])) streaming = 1;
       pending = streaming;
       if (!streaming && ended == 0) ended = env.dig.cycle;
@@ -587,6 +605,7 @@ class test_resv_mixes extends tb_resv_base;
       expect_lossless(ch, tag);
       dropped += env.sb.unpublished(ch);
       measure_latency(ch, 1 << log2n[ch]);
+      check_latency_bound(ch, tag);
       tb_log::info($sformatf(
                    "%s: ch%0d %0d records, worst latency %0d cycles, bound L %0d, 2 PERIOD + 4000 = %0d",
                    tag,
@@ -720,8 +739,10 @@ class test_resv_isolation extends tb_resv_base;
     chans.push_back(loose);
     chans.push_back(b);
     while (env.dig.cycle - t0 < RUN_CYCLES) begin
+      longint unsigned sweep_start = env.dig.cycle;
       poll_rings(chans);
       env.wait_cycles(16);
+      if (env.dig.cycle - sweep_start > sweep_max) sweep_max = env.dig.cycle - sweep_start;
     end
     b_running = 0;
     env.dig.stop(a);
@@ -937,6 +958,7 @@ class test_adm_edges extends tb_resv_base;
     run_streams(chans, samples, 200000, "64-point beside 4096-point");
     expect_lossless(0, "64-point beside 4096-point");
     measure_latency(0, 64);
+    check_latency_bound(0, "64-point beside 4096-point");
     tb_log::check(latency_max[0] <= 2 * 512 + 4000, $sformatf(
                   "64-point beside 4096-point: latency %0d over %0d", latency_max[0], 2 * 512 + 4000
                   ));
@@ -1028,6 +1050,7 @@ class test_adm_edges extends tb_resv_base;
     run_streams(chans, samples, 200000, "smallest partition");
     expect_lossless(ch, "smallest partition");
     measure_latency(ch, 4096);
+    check_latency_bound(ch, "smallest partition");
     tb_log::result("adm_edge_smallest_partition_dropped", $sformatf("%0d", env.sb.unpublished(ch)),
                    "frames", "0");
     tb_log::info(
@@ -1279,6 +1302,7 @@ class test_resv_64pt extends tb_resv_base;
       int ch = chans[i];
       expect_lossless(ch, "resv_64pt");
       measure_latency(ch, 64);
+      check_latency_bound(ch, "resv_64pt");
       tb_log::check(
           latency_max[ch] <= 2 * period[ch] + 4000, $sformatf(
           "resv_64pt: ch%0d latency %0d over %0d", ch, latency_max[ch], 2 * period[ch] + 4000));
