@@ -101,7 +101,7 @@ class tb_resv_base extends tb_test;
     bit err;
     bit [31:0] back;
     string what = $sformatf("ch%0d %s write of %0d", ch, reg_name(offset), value);
-    bit checked = hth_m_status(ch) & 1;
+    bit checked = (hth_m_status(ch) & 1) != 0;
     want = hth_m_resv_write(ch, int'(offset), int'(value)) != 0 ? 0 : hth_m_refusal(ch);
     env.apb.write(ch_addr(ch, offset), value, err);
 
@@ -1278,7 +1278,6 @@ class test_resv_64pt extends tb_resv_base;
 
     // A running commit that raises the cost is refused, one that lowers the rate is taken
     begin
-      int want;
       commit_checked(1, '{C_FFT_CFG, C_HOP}, '{fft_cfg_word(7, 0, 3, 0), 32'd32}, "N 128", want);
       tb_log::check(want == 2, "resv_64pt: commit to N 128 not refused by the model");
       commit_checked(1, '{C_FFT_CFG, C_HOP}, '{fft_cfg_word(6, 0, 3, 0), 32'd16}, "N back to 64",
