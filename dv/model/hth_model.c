@@ -941,6 +941,13 @@ void hth_m_disable(int ch) {
   if (!c || !c->enabled) return;
   c->enabled = 0;
   c->draining = 1;
+  c->verdict_count = 0;
+
+  /* A pending commit takes effect at once, as on a disabled channel */
+  if (c->pending) {
+    take_set(c, c->staged);
+    c->pending = 0;
+  }
 }
 
 void hth_m_drained(int ch) {

@@ -736,7 +736,13 @@ static void test_checks(void) {
   CHECK(!hth_m_enable(4), "ring past 2^32 accepted");
   hth_m_reg_write(4, 0x18, 0x1000);
   CHECK(hth_m_enable(4), "valid enable refused");
+
+  /* A commit pending at the disable takes effect at once */
+  set_channel(ch, 8, 128, 5, 0);
+  CHECK(hth_m_commit(ch) && hth_m_commit_pending(ch), "commit not pending on an enabled channel");
   hth_m_disable(ch);
+  CHECK(!hth_m_commit_pending(ch) && hth_m_reg_read(ch, 0x84) == 128 && hth_m_reg_read(ch, 0x88) == 5,
+        "pending commit not taken at the disable");
   CHECK((hth_m_status(ch) & 3) == 2, "disable does not drain");
   CHECK(!hth_m_enable(ch), "enable while draining accepted");
 }
