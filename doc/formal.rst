@@ -358,7 +358,9 @@ arrivals of channel 0, so a queue that stays full for several windows is not
 reached. The second proof cannot reach a wait of 54 cycles within its depth,
 so channel 1's assertion cannot fail there and only channel 0's bound of 34
 is checked. The three scheduler runs were made with ``sby`` directly, not in
-the suite run of the table, with the three running at the same time. The full-size bound is
+the suite run of the table, with the three running at the same time. The
+unbounded engine (abc pdr) was tried on the first scheduler proof for 15
+minutes and did not close. The full-size bound is
 checked in simulation only. The order and conservation proofs are made on the
 queue. That the scheduler offers only heads and pops only an offered head was
 read from the RTL, not proved. The intake has no formal proof.
