@@ -56,7 +56,7 @@ class tb_resv_base extends tb_test;
     endcase
   endfunction
 
-  // Compare ADM_USED and ADM_BEATS with the model
+  // Read ADM_USED and ADM_BEATS
   task automatic read_adm(output int unsigned used, output int unsigned beats);
     bit [31:0] value;
     env.apb.rd(R_ADM_USED, value);
@@ -65,7 +65,8 @@ class tb_resv_base extends tb_test;
     beats = value;
   endtask
 
-  // A commit just accepted may count from its frame start, so either state is allowed then
+  // Compare ADM_USED and ADM_BEATS with the model. A commit just accepted may count from its
+  // frame start, so either state is allowed right after it.
   task automatic check_adm_regs(string what, bit allow_prior = 0);
     bit [31:0] used;
     bit [31:0] beats;
@@ -149,7 +150,7 @@ class tb_resv_base extends tb_test;
     expect_outcome(ch, err, ok != 0 ? 0 : 1, $sformatf("ch%0d commit of %s", ch, s.describe()));
   endtask
 
-  // Enable a prepared channel; the model decides and the block must agree
+  // Enable a prepared channel and check that the block decides as the model does
   task automatic enable(int ch, bit expect_ok, output bit ok);
     bit err;
     bit [31:0] status;
@@ -171,7 +172,7 @@ class tb_resv_base extends tb_test;
     end
     env.apb.write(ch_addr(ch, C_CTRL), 32'h1, err);
 
-    // Follow the ring only once the block has the channel, its PROD_IDX is stale before
+    // Follow the ring only after the block enables the channel, because PROD_IDX is stale before
     if (ok && !err) env.sb.start_channel(ch, s.ring_base, s.slot_log2, s.slot_count);
     expect_outcome(ch, err, want, what);
     env.ch_status(ch, status);
@@ -286,7 +287,7 @@ class tb_resv_base extends tb_test;
     end
   endfunction
 
-  // Against the bound L of Admission, with one polling sweep allowed for the PROD_IDX read
+  // Check the worst latency against the bound L, allowing one polling sweep for the PROD_IDX read
   function void check_latency_bound(int ch, string what);
     longint unsigned bound = longint'(hth_m_adm_latency(ch)) + sweep_max;
     tb_log::check(latency_max[ch] <= bound, $sformatf(
@@ -319,8 +320,8 @@ class tb_resv_base extends tb_test;
     tb_log::check(t.frames_run > 0, $sformatf("%s: ch%0d ran no frame", what, ch));
   endtask
 
-  // Stream a number of samples into each channel and poll the rings until every record is in
-  // The streams run as long as the digitizer needs, the records get tail cycles after that
+  // Stream samples into each channel and poll the rings until every record is in.
+  // The streams take as long as the digitizer needs, and the records get tail cycles after that.
   task automatic run_streams(int chans[$], int unsigned samples[8], longint unsigned tail,
                              string what);
     longint unsigned t0 = env.dig.cycle;
