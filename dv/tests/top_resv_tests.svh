@@ -658,7 +658,7 @@ class test_resv_isolation extends tb_resv_base;
     tb_log::watchdog = 64'd3_000_000;
   endfunction
 
-  // Channel B: stream one frame, then commit the other size, window and P
+  // Stream one frame of channel B, then commit the other size, window and P
   task automatic commit_every_frame(int ch);
     int size = 9;
     int want;
@@ -756,7 +756,7 @@ class test_resv_isolation extends tb_resv_base;
       run_streams(chans, none, 200000, "resv_isolation");
     end
 
-    // Steady reserved channels: no loss, latency within two periods plus 4000 cycles
+    // Check the steady reserved channels for loss and for latency within two periods plus 4000
     foreach (steady[i]) begin
       int ch = steady[i];
       if (!live[ch]) continue;
@@ -790,7 +790,7 @@ class test_resv_isolation extends tb_resv_base;
     end
     tb_log::result("resv_isolation_dropped_frames", $sformatf("%0d", dropped), "frames", "0");
 
-    // The unreserved channel: records match, drops reported only
+    // Check the records of the unreserved channel and report its drops
     if (live[loose])
       tb_log::check_eq(env.sb.mismatched[loose], 0, "resv_isolation: ch7 records that differ");
     env.read_counter(loose, C_FRAME_DROPS, value);
@@ -1189,7 +1189,7 @@ class test_adm_edges extends tb_resv_base;
   endtask
 endclass
 
-// Eight 64-point channels at 75% overlap: admission up to the capacity, then no loss
+// Eight 64-point channels at 75% overlap, admitted up to the capacity and run without loss
 class test_resv_64pt extends tb_resv_base;
   function new(tb_env env);
     super.new(env, "resv_64pt");
@@ -1199,7 +1199,7 @@ class test_resv_64pt extends tb_resv_base;
   int plan_reserve[8];
   int plan_sp[8];
 
-  // Eight channels, fast ones first and the rest slow; RESERVE raised until each covers 65536 + B
+  // Plan eight channels, fast ones first, raising RESERVE until each covers 65536 + B
   function bit plan(int fast, int fast_sp, int slow_sp);
     for (int ch = 0; ch < 8; ch++) begin
       plan_sp[ch] = ch < fast ? fast_sp : slow_sp;
