@@ -386,6 +386,9 @@ The testbench checks:
    * - ``test-sched_wrap``
      - seed 4, reserved phases across the time wrap
      - as ``test-sched_rand``
+   * - ``test-sched_resv_raw``
+     - seed 5, raw frames of 2048 points as the background of phases 5 and 6
+     - as ``test-sched_rand``
    * - ``test-sched_drr_small_quantum``
      - seed 4, ``QUANTUM`` 512 in phase 7
      - fails the share check, see Limits

@@ -86,6 +86,7 @@ module tb_sched;
   bit          jitter = 1'b1;
   bit          wrap_mode = 1'b0;
   int unsigned drr_quantum = 1024;
+  bit          raw_background = 1'b0;
   int unsigned wrapped_deadlines = 0;
   bit          stall_mode = 1'b0;
   int unsigned cycle = 0;
@@ -294,7 +295,7 @@ module tb_sched;
       if (counted[ch] && mix_log2n[ch] < nmin) nmin = mix_log2n[ch];
     end
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      c_of[ch] = charged(mix_log2n[ch], 1'b0, nmin);
+      c_of[ch] = charged(mix_log2n[ch], raw_always[ch], nmin);
       if (!counted[ch]) continue;
       if (c_of[ch] > c_max) c_max = c_of[ch];
       if (resv_cfg[ch].frames != 0) begin
@@ -309,7 +310,7 @@ module tb_sched;
       bound_of_ch[ch] = 0;
       if (!counted[ch] || resv_cfg[ch].frames == 0) continue;
       p = resv_cfg[ch].period;
-      w = c_of[ch] + unload_cycles(mix_log2n[ch], 1'b0) -
+      w = c_of[ch] + unload_cycles(mix_log2n[ch], raw_always[ch]) -
           stages(mix_log2n[ch]) * ((1 << mix_log2n[ch]) / 8);
       share = (p * (a_sum - longint'(resv_cfg[ch].frames) * c_of[ch]) + WINDOW - 1) / WINDOW;
       bound_of_ch[ch] = w + c_max + (c_sum - c_of[ch]) + share;
@@ -1073,6 +1074,7 @@ module tb_sched;
     void'($value$plusargs("jitter=%d", jitter));
     void'($value$plusargs("wrap=%d", wrap_mode));
     void'($value$plusargs("quantum=%d", drr_quantum));
+    void'($value$plusargs("raw_background=%d", raw_background));
     void'($value$plusargs("stall=%d", stall_mode));
     enable = '0;
     resv_cfg = '0;
@@ -1144,10 +1146,12 @@ module tb_sched;
     reserve(3, 6, 1024, margin, 1024);
     arm_now[3] = 1'b1;
     pre_now[3] = 1500;
+    // The background is raw frames of 2048 points with +raw_background=1
     for (int ch = 4; ch < NUM_CH; ch++) begin
-      fixed_log2n[ch] = 9;
-      mix_log2n[ch] = 9;
+      fixed_log2n[ch] = raw_background ? 11 : 9;
+      mix_log2n[ch] = fixed_log2n[ch];
       raw_allowed[ch] = 1'b0;
+      raw_always[ch] = raw_background;
       push_permille[ch] = 20;
       resv_cfg[ch] = '0;
       resv_cfg[ch].quantum = 16'd512;
@@ -1220,6 +1224,7 @@ module tb_sched;
     for (int ch = 4; ch < NUM_CH; ch++) begin
       fixed_log2n[ch] = 9;
       raw_allowed[ch] = 1'b0;
+      raw_always[ch]  = 1'b0;
     end
     // Raw frames on channels 6 and 7 only, a charged cost 1.44 times that of a trace frame
     raw_always[6] = 1'b1;

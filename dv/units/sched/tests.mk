@@ -29,6 +29,14 @@ sched_wrap_SEED  := 4
 sched_wrap_DUT   := hth_sched
 sched_wrap_ARGS  := +wrap=1
 
+TESTS += sched_resv_raw
+sched_resv_raw_TOP   := tb_sched
+sched_resv_raw_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/formal/hth_formal_sched_bound.sv \
+  dv/units/sched/tb_sched.sv
+sched_resv_raw_SEED  := 5
+sched_resv_raw_DUT   := hth_sched
+sched_resv_raw_ARGS  := +raw_background=1
+
 # Round robin with QUANTUM below the charged cost, fails: the served share follows frames
 TESTS += sched_drr_small_quantum
 sched_drr_small_quantum_TOP   := tb_sched
