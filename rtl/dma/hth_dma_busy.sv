@@ -60,7 +60,7 @@ module hth_dma_busy
     end
   end
 
-  // Hold a capture from its first beat to the response to its header
+  // Hold a capture from its first beat until its header burst retires
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rec_held_r <= '0;
