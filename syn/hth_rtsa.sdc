@@ -17,3 +17,9 @@ set_input_delay -clock clk -min 0.5 [get_ports i_rst_n]
 
 set_load 0.02 [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_2 $data_inputs
+
+# The reset input gates the five handshake outputs through one gate each, so
+# that they are low in the first cycle of a reset. The logic on the other side
+# of each port is reset by the same input and takes nothing in that cycle, so
+# this port-to-port path is not timed.
+set_false_path -from [get_ports i_rst_n] -to [get_ports {o_s_tready o_pready o_m_awvalid o_m_wvalid o_m_bready}]
