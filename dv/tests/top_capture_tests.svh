@@ -962,6 +962,10 @@ class test_drain extends tb_capture_test;
                  started,
                  env.axi_vif.awvalid
                  ));
+
+    // Leave a commit pending; the disable takes it at once
+    env.commit_running(a_ch, '{C_DET_CFG}, '{det_cfg_word(8, 1, 0, 0)});
+    expect_status(a_ch, ST_COMMIT_PENDING, 1, "ch3 COMMIT_PENDING before the disable");
     env.apb.wr(ch_addr(a_ch, C_CTRL), 32'h0);
     disabled_at = env.dig.cycle;
     stalls_at   = env.mem.stall_cycles;
@@ -971,6 +975,9 @@ class test_drain extends tb_capture_test;
                   "drain: ch3 STATUS 0x%02h after the disable, DRAINING expected", status));
     env.apb.read_check(R_CH_STATE, 32'h1 << (8 + a_ch), 32'hFFFF, "CH_STATE while ch3 drains");
     env.apb.read_check(R_ADM_USED, adm_used, '1, "ADM_USED while ch3 drains");
+    expect_status(a_ch, ST_COMMIT_PENDING, 0, "ch3 COMMIT_PENDING after the disable");
+    env.apb.read_check(ch_addr(a_ch, C_COMMITTED + 8'h08), det_cfg_word(8, 1, 0, 0), '1,
+                       "ch3 committed DET_CFG after the disable");
 
     // The draining channel takes no enable and no static write
     env.apb.write(ch_addr(a_ch, C_CTRL), 32'h1, err);
