@@ -411,8 +411,9 @@ whose next word is complete is served within ``CAP_INTERVAL`` = 32 cycles.
 
 Every sample that a capture may still need is pinned in the partition, so
 the intake overwrites it only by dropping a sample. An armed channel pins
-each frame's samples from PRE before the frame's first sample until the
-frame's mask decision. At a firing the pin passes to the capture, whose
+each frame's samples from PRE before the frame's first sample (but not
+before the first sample stored after the enable) until the frame's mask
+decision. At a firing the pin passes to the capture, whose
 samples stay pinned until the reader has taken them. The mask decision of a
 frame follows its last unloaded row by at most ``TRIG_LAT`` = 64 cycles.
 
@@ -1015,8 +1016,8 @@ enable is checked and refused with ``PSLVERR`` and ``CFG_ERR`` unless:
 - ``RING_BASE`` and ``CAP_BASE`` are multiples of 64, SLOT_LOG2 is 6 to 20,
   SLOT_COUNT is at least 2 and the ring ends at or below 2^32,
 - the committed set is valid (see Commits) and its record fits one slot,
-- an armed committed set has RAW 0 and its capture fits ``CAP_SIZE`` (see
-  Trigger and capture),
+- an armed committed set has RAW 0, its capture fits ``CAP_SIZE`` (see
+  Trigger and capture) and ``N + PRE <= 512 * COUNT``,
 - neither partition overlaps that of another enabled or draining channel.
 
 A refused enable leaves the channel disabled. An enable that passes these
@@ -1033,7 +1034,8 @@ write ``CTRL.COMMIT``, and refused with ``PSLVERR`` and ``CFG_ERR`` unless LOG2N
 TRACE_MODE is at most 4, AVG_SHIFT is at most 8 in block averaging,
 ``32 * WIN_BASE + N/2 <= 2048``, ARM and RAW are not both 1 and, on an enabled
 channel, the record fits one slot, ``P`` fits ``TR_PART.SIZE`` and an armed
-set's capture fits ``CAP_SIZE``. A commit on an enabled channel that changes
+set's capture fits ``CAP_SIZE`` and has ``N + PRE <= 512 * COUNT``. A commit on an
+enabled channel that changes
 N, HOP, RAW, P, ARM or PRE is then checked by admission. A refused commit leaves
 the committed set and the pending state as they were, with ``CFG_ERR`` or
 ``ADM_REFUSED`` as the cause.
