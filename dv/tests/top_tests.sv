@@ -267,7 +267,7 @@ package tb_tests;
       // Reserve the load the budget gives for this channel
       env.ch_write(ch, C_PERIOD, 2048);
       env.ch_write(ch, C_QUANTUM, budget_cost(12));
-      env.ch_write(ch, C_RESERVE, 33);
+      env.ch_write(ch, C_RESERVE, 34);
       env.configure(ch, s);
       env.dig.cfg[ch].period = 1;
       env.dig.cfg[ch].gap_pct = 0;
@@ -1789,6 +1789,7 @@ package tb_tests;
       s.fs_base = 32;
       s.fs_count = 2;
       s.arm = 1;
+      s.cap_size = 4096;
       for (int j = 0; j < 64; j += 2) begin
         env.apb.wr(MASK_BASE + 16'(2 * (s.tr_base + j)), {16'd6400, 16'd6400});
         hth_m_mask_write(s.tr_base + j, 6400);
