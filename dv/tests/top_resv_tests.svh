@@ -1167,6 +1167,47 @@ class test_adm_edges extends tb_resv_base;
     retire(2);
   endtask
 
+  // A commit pending at the disable takes effect at once, and the next enable checks its set
+  task automatic pending_at_disable();
+    tb_setup s = make_setup(3, 8, 0, 5, 256, 1, 0);
+    bit [31:0] status;
+    bit [31:0] value;
+    int want;
+    bit ok;
+    tb_log::info("adm_edges: a commit pending at the disable");
+    prepare(3, s, 0, 0);
+    enable(3, 1, ok);
+    if (!ok) return;
+    set_stream(3, 4);
+    env.stream(3, 512);
+
+    // N 1024 in a partition of 512 samples passes every commit check of an unreserved channel
+    commit_checked(3, '{C_FFT_CFG, C_HOP, C_DET_CFG},
+                   '{fft_cfg_word(10, 0, 0, 0), 32'd1024, det_cfg_word(5, 0, 0, 0)},
+                   "N 1024 in 512 samples", want);
+    tb_log::check(want == 0, "pending at disable: the model refuses the commit");
+    env.ch_status(3, status);
+    tb_log::check(status[ST_COMMIT_PENDING], $sformatf(
+                  "pending at disable: STATUS 0x%0h, no commit pending", status));
+    env.sb.track[3].advance();
+    env.wait_records(3, env.sb.track[3].records_expected);
+    retire(3);
+
+    // The committed set is the pending one, and the enable refuses it for the partition
+    env.ch_read(3, C_COMMITTED, value);
+    tb_log::check_eq(value, fft_cfg_word(10, 0, 0, 0), "pending at disable: committed FFT_CFG");
+    env.ch_read(3, C_COMMITTED + 8'h04, value);
+    tb_log::check_eq(value, 1024, "pending at disable: committed HOP");
+    tb_log::check_eq(32'(hth_m_reg_read(3, 32'h80)), fft_cfg_word(10, 0, 0, 0),
+                     "pending at disable: model committed FFT_CFG");
+    env.ch_status(3, status);
+    tb_log::check(!status[ST_COMMIT_PENDING], $sformatf(
+                  "pending at disable: STATUS 0x%0h after the drain", status));
+    cfg[3].log2n = 10;
+    cfg[3].hop   = 1024;
+    enable(3, 0, ok);
+  endtask
+
   task automatic body();
     env.load_window(0, 0, 12, 1);
     env.load_window(3, 0, 12, 0);
@@ -1182,6 +1223,7 @@ class test_adm_edges extends tb_resv_base;
     smallest_partition();
     draining_counted();
     arming();
+    pending_at_disable();
     tb_log::info($sformatf(
                  "adm_edges: %0d requests checked, %0d refused by admission", requests, refusals));
     tb_log::result("adm_check_access_max", $sformatf("%0d", env.apb.longest_checked), "cycles",
