@@ -25,6 +25,8 @@ module hth_regs_check
   logic [RING_END_W-1:0] ring_end;
   logic [          17:0] cap_words;
   logic [          31:0] cap_bytes;
+  logic [          16:0] pin_reach;
+  logic [          16:0] part_samples;
 
   // Sizes of the configured frame and trace
   always_comb begin
@@ -45,6 +47,12 @@ module hth_regs_check
     cap_bytes = 32'(HDR_BYTES) + (32'(cap_words) << 4);
   end
 
+  // Frame and its PRE samples against the frame store partition
+  always_comb begin
+    pin_reach    = 17'(n_samples) + 17'(i_cfg.pre);
+    part_samples = 17'(i_static.fs_count) << 9;
+  end
+
   // Shadow or committed set on its own
   always_comb begin
     o_cfg_ok = (i_cfg.log2n >= 4'(LOG2N_MIN)) && (i_cfg.log2n <= 4'(LOG2N_MAX)) &&
@@ -55,9 +63,9 @@ module hth_regs_check
         (win_end <= 13'(WIN_ENTRIES)) && !(i_cfg.arm && i_cfg.out_raw);
   end
 
-  // Record fits a slot, the trace its partition and an armed capture its window
+  // Record fits a slot, the trace its partition, and an armed capture its window and partition
   assign o_fit_ok = (32'(record_bytes) <= slot_bytes) && (i_static.tr_size >= TPSZ_W'(p_points)) &&
-      (!i_cfg.arm || (cap_bytes <= i_static.cap_size));
+      (!i_cfg.arm || ((cap_bytes <= i_static.cap_size) && (pin_reach <= part_samples)));
 
   // Static fields checked on enable
   always_comb begin

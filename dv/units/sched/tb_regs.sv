@@ -720,6 +720,72 @@ module tb_regs;
     rd_expect(CH2 + 16'h94, 32'd5);
     rd_expect(CH2 + 16'h08, 32'h0);
 
+    $display("regs: N + PRE of an armed set against its partition on enable and commit");
+    // Two granules hold 1024 samples, so a 64-point set fits with PRE 960 and not with 961
+    wr(CH2 + 16'h10, (2 << 8) | 16);
+    wr(CH2 + 16'h4C, 32'h1);
+    wr(CH2 + 16'h50, 32'd961);
+    wr(CH2 + 16'h54, 32'd40);
+    wr(CH2 + 16'h00, 32'h2);
+    rd_expect(CH2 + 16'h90, 32'd961);
+    wr(CH2 + 16'h00, 32'h1, 1);
+    rd_expect(CH2 + 16'h04, 32'h0);
+    rd_get(CH2 + 16'h08, v);
+    expect_eq("events after an enable with N + PRE one above the partition", v & 32'h140, 32'h40);
+    wr(CH2 + 16'h08, 32'h7FF);
+    wr(CH2 + 16'h50, 32'd960);
+    wr(CH2 + 16'h00, 32'h2);
+    wr(CH2 + 16'h00, 32'h1);
+    rd_expect(CH2 + 16'h04, 32'h9);
+    rd_expect(CH2 + 16'h08, 32'h0);
+    // Commits on the enabled channel: PRE one past the edge, then N doubled with PRE at its edge
+    wr(CH2 + 16'h50, 32'd961);
+    wr(CH2 + 16'h00, 32'h3, 1);
+    rd_expect(CH2 + 16'h00, 32'h1);
+    rd_expect(CH2 + 16'h90, 32'd960);
+    rd_get(CH2 + 16'h08, v);
+    expect_eq("events after a commit with N + PRE one above the partition", v & 32'h140, 32'h40);
+    wr(CH2 + 16'h08, 32'h7FF);
+    wr(CH2 + 16'h40, 32'h0000_0007);  // 128 points
+    wr(CH2 + 16'h50, 32'd897);
+    wr(CH2 + 16'h00, 32'h3, 1);
+    rd_expect(CH2 + 16'h80, 32'h6);
+    wr(CH2 + 16'h08, 32'h7FF);
+    wr(CH2 + 16'h50, 32'd896);
+    wr(CH2 + 16'h00, 32'h3);
+    rd_expect(CH2 + 16'h00, 32'h3);
+    commit_ack[2] <= 1'b1;
+    @(posedge clk);
+    commit_ack[2] <= 1'b0;
+    rd_expect(CH2 + 16'h80, 32'h7);
+    rd_expect(CH2 + 16'h90, 32'd896);
+    rd_expect(CH2 + 16'h08, 32'h0);
+    // An unarmed set is not bound by the partition
+    wr(CH2 + 16'h4C, 32'h0);
+    wr(CH2 + 16'h50, 32'd30000);
+    wr(CH2 + 16'h00, 32'h3);
+    commit_ack[2] <= 1'b1;
+    @(posedge clk);
+    commit_ack[2] <= 1'b0;
+    rd_expect(CH2 + 16'h90, 32'd30000);
+    // Enable and commit together on a disabled channel check the new set
+    wr(CH2 + 16'h00, 32'h0);
+    repeat (10) @(posedge clk);
+    rd_expect(CH2 + 16'h04, 32'h0);
+    wr(CH2 + 16'h4C, 32'h1);
+    wr(CH2 + 16'h50, 32'd897);
+    wr(CH2 + 16'h00, 32'h3, 1);
+    rd_expect(CH2 + 16'h04, 32'h0);
+    rd_expect(CH2 + 16'h90, 32'd30000);
+    rd_get(CH2 + 16'h08, v);
+    expect_eq("events after enable and commit one above the partition", v & 32'h140, 32'h40);
+    wr(CH2 + 16'h08, 32'h7FF);
+    wr(CH2 + 16'h50, 32'd896);
+    wr(CH2 + 16'h00, 32'h3);
+    rd_expect(CH2 + 16'h04, 32'h9);
+    rd_expect(CH2 + 16'h90, 32'd896);
+    rd_expect(CH2 + 16'h08, 32'h0);
+
     $display("regs: %0d checks, longest access %0d cycles, longest checked access %0d cycles",
              checks, max_access, max_checked);
     $display("RESULT regs_access_max %0d cycles (target <= 32)", max_access);
