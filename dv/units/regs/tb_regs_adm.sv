@@ -128,6 +128,7 @@ module tb_regs_adm;
   int unsigned drain_refusals = 0;
   int unsigned admitted           [     3];
   int unsigned refused            [     3];
+  int unsigned fit_refused        [     3];
   string       kind_name          [     3] = '{"reservation", "enable", "commit"};
 
   always @(posedge clk) begin
@@ -246,6 +247,11 @@ module tb_regs_adm;
       end
     end
     return ok;
+  endfunction
+
+  // An armed set's frame and PRE samples must fit its frame store partition
+  function automatic bit spec_fits(input chan_t c);
+    return !c.arm || ((1 << c.log2n) + c.pre <= 512 * c.fs_count);
   endfunction
 
   function automatic logic [15:0] ch_addr(int ch, int offset);
@@ -426,16 +432,20 @@ module tb_regs_adm;
     longint a_sum;
     longint q_sum;
     string  why;
+    bit     fits;
     bit     admit;
     cand = model;
     cand[ch].enabled = 1;
-    admit = spec_admit(cand, a_sum, q_sum, why);
+    fits = spec_fits(model[ch]);
+    admit = spec_admit(cand, a_sum, q_sum, why) && fits;
+    if (!fits) why = " N + PRE above the partition";
     if (want >= 0)
       expect_eq($sformatf("specification decision on the enable of channel %0d", ch), admit, want);
-    if (admit) admitted[1]++;
+    if (!fits) fit_refused[1]++;
+    else if (admit) admitted[1]++;
     else refused[1]++;
     wr(ch_addr(ch, 'h00), 32'h1, !admit);
-    expect_events(ch, !admit, 0, $sformatf("enable%s", why));
+    expect_events(ch, fits && !admit, !fits, $sformatf("enable%s", why));
     if (admit) model = cand;
     rd_expect(ch_addr(ch, 'h04),
               32'(model[ch].enabled) | (32'(model[ch].enabled && model[ch].arm) << 3),
@@ -448,6 +458,7 @@ module tb_regs_adm;
     longint a_sum;
     longint q_sum;
     string  why;
+    bit     fits;
     bit     admit;
     bit     changes;
     cand = model;
@@ -461,16 +472,21 @@ module tb_regs_adm;
     changes = (c.log2n != model[ch].log2n) || (c.raw != model[ch].raw) ||
         (c.log2p != model[ch].log2p) || (c.hop != model[ch].hop) || (c.arm != model[ch].arm) ||
         (c.pre != model[ch].pre);
-    admit = changes ? spec_admit(cand, a_sum, q_sum, why) : 1'b1;
+    why = "";
+    fits = spec_fits(cand[ch]);
+    admit = (changes ? spec_admit(cand, a_sum, q_sum, why) : 1'b1) && fits;
+    if (!fits) why = " N + PRE above the partition";
     if (want >= 0)
       expect_eq($sformatf("specification decision on the commit of channel %0d", ch), admit, want);
-    if (changes) begin
+    if (!fits) begin
+      fit_refused[2]++;
+    end else if (changes) begin
       if (admit) admitted[2]++;
       else refused[2]++;
     end
     write_shadow(ch, c);
     wr(ch_addr(ch, 'h00), 32'h3, !admit);
-    expect_events(ch, !admit, 0, $sformatf("commit%s", why));
+    expect_events(ch, fits && !admit, !fits, $sformatf("commit%s", why));
     if (admit) begin
       checks++;
       if (!commit_req[ch]) fail($sformatf("no commit request on channel %0d", ch));
@@ -522,7 +538,8 @@ module tb_regs_adm;
     rd_expect(ch_addr(ch, 'h04), 32'h0, "STATUS after draining");
   endtask
 
-  // Random channel configuration that passes every check but admission
+  // Random channel configuration that passes every check but admission and, when armed, the
+  // partition fit of N + PRE
   function automatic chan_t random_channel(int ch);
     chan_t c;
     int    period_log;
@@ -782,6 +799,66 @@ module tb_regs_adm;
     req_disable(0);
     release_channel(1);
     release_channel(0);
+  endtask
+
+  // N + PRE of an armed set at the edge of its partition, on enable and commit
+  task automatic partition_fit_edges();
+    state_t probe;
+    longint a_sum;
+    longint q_sum;
+    string  why;
+    chan_t  c;
+    $display("regs_adm: N + PRE of an unreserved armed channel at its four granules");
+    c = blank_channel(3);
+    c.log2n = 10;
+    c.log2p = 7;
+    c.hop = 1024;
+    c.arm = 1;
+    c.pre = 1025;
+    c.post = 100;
+    c.fs_base = 24;
+    c.fs_count = 4;
+    setup_channel(3, c);
+    req_enable(3, 0);
+    c.pre = 1024;
+    setup_channel(3, c);
+    req_enable(3, 1);
+    c.pre = 1025;
+    req_commit(3, c, 0);
+    c.log2n = 9;
+    c.hop   = 512;
+    c.pre   = 1537;
+    req_commit(3, c, 0);
+    c.pre = 1536;
+    req_commit(3, c, 1);
+    c.log2n = 10;
+    c.hop   = 1024;
+    req_commit(3, c, 0);
+    c.arm = 0;
+    req_commit(3, c, 1);
+    req_disable(3);
+    release_channel(3);
+
+    // Admission would refuse it too, but the configuration check comes first
+    $display("regs_adm: reserved armed channel one sample past its partition, CFG_ERR alone");
+    c = blank_channel(3);
+    c.log2n = 10;
+    c.log2p = 7;
+    c.hop = 1024;
+    c.arm = 1;
+    c.pre = 1025;
+    c.post = 100;
+    c.frames = 10;
+    c.period = 8000;
+    c.fs_base = 24;
+    c.fs_count = 4;
+    probe = model;
+    probe[3] = c;
+    probe[3].enabled = 1;
+    checks++;
+    if (spec_admit(probe, a_sum, q_sum, why)) fail("reserved fit case admitted by admission");
+    setup_channel(3, c);
+    req_enable(3, 0);
   endtask
 
   // Latency bound met with no cycle to spare, and missed by one cycle of a rounded-up term
@@ -1490,8 +1567,9 @@ module tb_regs_adm;
     prod_idx = '0;
     for (int ch = 0; ch < NUM_CH; ch++) model[ch] = blank_channel(ch);
     for (int k = 0; k < 3; k++) begin
-      admitted[k] = 0;
-      refused[k]  = 0;
+      admitted[k]    = 0;
+      refused[k]     = 0;
+      fit_refused[k] = 0;
     end
 
     $display("regs_adm: reset");
@@ -1500,6 +1578,7 @@ module tb_regs_adm;
     check_sums("after reset");
 
     directed_edges();
+    partition_fit_edges();
     tight_latency_edge();
     blocking_term_cases();
     pending_commit();
@@ -1529,6 +1608,13 @@ module tb_regs_adm;
       if (admitted[k] < 5 || refused[k] < 5) begin
         fail($sformatf("too few admitted or refused %s requests to compare", kind_name[k]));
       end
+    end
+    for (int k = 1; k < 3; k++) begin
+      $display("regs_adm: %s requests %0d refused for N + PRE above the partition", kind_name[k],
+               fit_refused[k]);
+      checks++;
+      if (fit_refused[k] < 2)
+        fail($sformatf("too few %s requests refused for the fit", kind_name[k]));
     end
     $display("regs_adm: %0d requests refused while draining", drain_refusals);
     checks++;
