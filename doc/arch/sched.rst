@@ -363,6 +363,10 @@ The testbench checks:
 - ``o_busy`` in every cycle in which the model holds a queued frame, a drop
   still to be reported, a dispatched frame before its stage-1 read or
   decision, or a push, and low after the drain,
+- that no engine stays idle for 12 cycles while a head has been free to go
+  for 12 cycles (enabled, not under offer, its predecessor unloaded, room in
+  the armed list, and for a round-robin head a stage 1 longer than the
+  engine's unload by 12 cycles), outside the 12 cycles after a refill,
 - no offer during the reset, and the push in the first cycle after it.
 
 .. list-table::

@@ -8,6 +8,7 @@ module tb_sched;
   localparam int unsigned WAIT_W = 20;
   localparam int unsigned WINDOW = 65536;
   localparam int unsigned TIME_MASK = 32'h00FF_FFFF;
+  localparam int unsigned IDLE_SLACK = 12;
 
   // Frame record kept by the scoreboard
   typedef struct {
@@ -86,6 +87,10 @@ module tb_sched;
   bit          jitter = 1'b1;
   bit          wrap_mode = 1'b0;
   int unsigned drr_quantum = 1024;
+  int unsigned idle_run              [NUM_ENG];
+  int unsigned idle_fails = 0;
+  int unsigned idle_checks = 0;
+  int unsigned could_run             [ NUM_CH];
   bit          raw_background = 1'b0;
   int unsigned wrapped_deadlines = 0;
   bit          stall_mode = 1'b0;
@@ -401,6 +406,46 @@ module tb_sched;
   endtask
 
   // Check that every channel with state in the scheduler is busy
+  // Check that no engine stays idle while a head could go by both engine rules
+  task automatic check_idle();
+    bit could[NUM_CH];
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      bit claimed;
+      claimed = 1'b0;
+      for (int k = 0; k < NUM_ENG; k++) begin
+        if (disp_valid[k] && int'(disp_desc[k].ch) == ch) claimed = 1'b1;
+      end
+      could[ch] = queue_m[ch].size() != 0 && enable[ch] && !claimed &&
+          unload_mark[ch] == disp_count[ch] &&
+          !(queue_m[ch][0].arm && decide_q[ch].size() + 1 >= ARM_DEPTH);
+      could_run[ch] = could[ch] ? could_run[ch] + 1 : 0;
+    end
+    for (int e = 0; e < NUM_ENG; e++) begin
+      if (phase[e] != ENG_IDLE || disp_valid[e]) begin
+        idle_run[e] = 0;
+        continue;
+      end
+      idle_run[e]++;
+      if (idle_run[e] >= IDLE_SLACK) idle_checks++;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (idle_run[e] < IDLE_SLACK || could_run[ch] < IDLE_SLACK) continue;
+        if (cycle - last_refill_at < IDLE_SLACK) continue;
+        if (credit_m[ch] == 0 && unload_left(e) + IDLE_SLACK >= (1 << queue_m[ch][0].log2n) / 8)
+          continue;
+        idle_fails++;
+        if (idle_fails <= 10) begin
+          fail($sformatf(
+               "engine %0d idle for %0d cycles while channel %0d could go for %0d",
+               e,
+               idle_run[e],
+               ch,
+               could_run[ch]
+               ));
+        end
+      end
+    end
+  endtask
+
   task automatic check_busy();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       bit need;
@@ -468,6 +513,7 @@ module tb_sched;
       cycle++;
       check_holds();
       check_busy();
+      check_idle();
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (dut.armed_full[ch] && queue_m[ch].size() != 0 && queue_m[ch][0].arm) armed_blocked++;
       end
@@ -1312,6 +1358,7 @@ module tb_sched;
     if (edf_checks == 0) fail("no deadline order was checked");
     if (dips == 0) fail("no frame was pushed with an older hold point than the one before");
     if (armed_blocked == 0) fail("no armed head waited for room in the armed list");
+    if (idle_checks == 0) fail("no idle engine was checked");
     if (wrap_mode && wrapped_deadlines == 0) fail("no reserved dispatch had a wrapped deadline");
     if (stall_mode && early_frames == 0) fail("no frame finished before its predecessor unloaded");
 
@@ -1322,6 +1369,7 @@ module tb_sched;
              hold_exact, dips, busy_checks);
     $display("sched: %0d cycles of armed heads waiting for room, %0d wrapped deadlines",
              armed_blocked, wrapped_deadlines);
+    $display("sched: %0d engine-cycles idle checked against waiting heads", idle_checks);
     $display("sched: %0d reserved dispatches, %0d class checks, %0d deadline order checks",
              resv_dispatches, class_checks, edf_checks);
     $display("RESULT sched_unreserved_head_wait_max %0d cycles (no bound in the specification)",
