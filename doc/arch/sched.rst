@@ -378,7 +378,7 @@ The testbench checks:
    * - ``test-sched_rand``
      - seed 1
      - ``sched_resv_wait_chN`` and ``sched_oversend_wait_chN``, the longest
-       wait of each reserved head against B_i, ``sched_drr_share_min``,
+       wait of each reserved head against B_i, ``sched_drr_share``,
        ``sched_unreserved_head_wait_max``
    * - ``test-sched_rand_s2``
      - seed 2

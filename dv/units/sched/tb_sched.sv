@@ -1114,6 +1114,8 @@ module tb_sched;
 
   initial begin
     longint mean;
+    longint share_min;
+    longint share_max;
     void'($value$plusargs("cycles=%d", cycles_run));
     void'($value$plusargs("windows=%d", windows_run));
     void'($value$plusargs("margin=%d", margin));
@@ -1282,6 +1284,12 @@ module tb_sched;
     mean = 0;
     for (int ch = 4; ch < NUM_CH; ch++) mean += served_cost[ch];
     mean = mean / 4;
+    share_min = served_cost[4];
+    share_max = served_cost[4];
+    for (int ch = 5; ch < NUM_CH; ch++) begin
+      if (served_cost[ch] < share_min) share_min = served_cost[ch];
+      if (served_cost[ch] > share_max) share_max = served_cost[ch];
+    end
     for (int ch = 4; ch < NUM_CH; ch++) begin
       $display("sched: channel %0d served %0d engine cycles in %0d frames", ch, served_cost[ch],
                phase_dispatched[ch]);
@@ -1290,9 +1298,8 @@ module tb_sched;
              ));
       end
     end
-    $display(
-        "RESULT sched_drr_share_min %0d permille of the mean",
-        (served_cost[4] < served_cost[5] ? served_cost[4] : served_cost[5]) * 1000 / (mean == 0 ? 1 : mean));
+    $display("RESULT sched_drr_share %0d to %0d permille of the mean (target 900 to 1100)",
+             share_min * 1000 / (mean == 0 ? 1 : mean), share_max * 1000 / (mean == 0 ? 1 : mean));
     enable <= '1;
     drain("drain before late decisions");
 
