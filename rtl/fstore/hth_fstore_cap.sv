@@ -155,6 +155,35 @@ module hth_fstore_cap
     end
   end
 
+  // Stored count at each channel's last sample drop
+  logic [NUM_CH-1:0]             drop_seen_r;
+  logic [NUM_CH-1:0][SCNT_W-1:0] drop_cnt_r;
+
+  // Forget the drop at the enable, and once it is a partition behind so that no distance wraps
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_seen_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (en_d1_r[c] && !en_d2_r[c]) begin
+          drop_seen_r[c] <= 1'b0;
+        end else if (i_intake_evt[c].sample_drop) begin
+          drop_seen_r[c] <= 1'b1;
+        end else if (drop_seen_r[c] && (i_wr_cnt[c] - drop_cnt_r[c] >= SCNT_W'(part_size[c]))) begin
+          drop_seen_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (i_intake_evt[c].sample_drop) begin
+        drop_cnt_r[c] <= i_wr_cnt[c];
+      end
+    end
+  end
+
   // Capture slots, one per channel
   logic [NUM_CH-1:0]                   act_r;
   logic [NUM_CH-1:0][      SCNT_W-1:0] first_r;
@@ -184,12 +213,18 @@ module hth_fstore_cap
   logic [SIZE_W-1:0]                   stage_dist_r;
   logic                                job_take;
   logic [SCNT_W-1:0]                   job_dist;
+  logic [SCNT_W-1:0]                   job_drop_dist;
+  logic                                job_joins;
   logic                                job_keep;
 
   assign o_job_ready = i_rst_n && !stage_valid_r && !act_r[i_job.ch];
-  assign job_take    = i_job_valid && o_job_ready;
-  assign job_dist    = i_wr_cnt[i_job.ch] - i_job.first_cnt;
-  assign job_keep    = !i_job.never_stored && (job_dist <= SCNT_W'(part_size[i_job.ch]));
+  assign job_take = i_job_valid && o_job_ready;
+  assign job_dist = i_wr_cnt[i_job.ch] - i_job.first_cnt;
+
+  // A job that starts after a drop must not reach back before it
+  assign job_drop_dist = i_wr_cnt[i_job.ch] - drop_cnt_r[i_job.ch];
+  assign job_joins = drop_seen_r[i_job.ch] && (job_dist > job_drop_dist);
+  assign job_keep = !i_job.never_stored && !job_joins && (job_dist <= SCNT_W'(part_size[i_job.ch]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -574,7 +609,7 @@ module hth_fstore_cap
     end
   end
 
-  // Skip a capture whose first sample is not stored
+  // Skip a capture whose first sample is not stored or lies before a drop
   ch_evt_t [NUM_CH-1:0] evt_r;
 
   always_ff @(posedge i_clk) begin
@@ -607,6 +642,12 @@ module hth_fstore_cap
     a_fifo_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_cnt_r[c]) <= FIFO_DEPTH)
     else $error("hth_fstore_cap: channel %0d beat FIFO overflow", c);
+    a_one_side :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act_r[c] && drop_seen_r[c] && (drop_cnt_r[c] != first_r[c])
+          && (drop_cnt_r[c] - first_r[c] <= SCNT_W'(part_size[c]))
+          |-> SCNT_W'(len_r[c]) <= drop_cnt_r[c] - first_r[c])
+    else $error("hth_fstore_cap: channel %0d capture reaches across a sample drop", c);
   end
   a_read_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -230,6 +230,10 @@ module tb_fscap;
   int unsigned         interval_max = 0;
   bit                  measure = 1'b0;
   int unsigned         max_active = 0;
+  bit                  drop_seen        [NUM_CH];
+  int unsigned         drop_cnt         [NUM_CH];
+  int unsigned         last_len         [NUM_CH];
+  int unsigned         n_drop_cases = 0;
 
   function automatic void clear_ref(input int unsigned c);
     cref[c].busy = 1'b0;
@@ -301,6 +305,7 @@ module tb_fscap;
       fail($sformatf("ch %0d: header beat 1 %032h want %032h", c, beats[c][nb+1], h1));
     if (beats[c][nb+2] !== '0 || beats[c][nb+3] !== '0)
       fail($sformatf("ch %0d: header beats 2 and 3 not zero", c));
+    last_len[c] = cref[c].len;
     n_done++;
     if (trunc) n_trunc++;
     if (trunc && !enable[c]) n_trunc_dis++;
@@ -323,7 +328,8 @@ module tb_fscap;
         int unsigned c;
         c = job.ch;
         cref[c].accepted = 1'b1;
-        cref[c].skip = job.never_stored || (wr_cnt[c] - job.first_cnt > part_size[c]);
+        cref[c].skip = job.never_stored || (wr_cnt[c] - job.first_cnt > part_size[c]) ||
+            (drop_seen[c] && (job.first_cnt < drop_cnt[c]));
       end
       for (int c = 0; c < NUM_CH; c++) begin
         if (cref[c].accepted && !cref[c].skip) begin
@@ -337,6 +343,13 @@ module tb_fscap;
           cref[c].busy = 1'b0;
           cref[c].accepted = 1'b0;
           n_skipped++;
+        end
+
+        // Record the count at the channel's last drop, forgotten at the enable
+        if (enable[c] && !en_prev[c]) drop_seen[c] = 1'b0;
+        if (intake_evt[c].sample_drop) begin
+          drop_seen[c] = 1'b1;
+          drop_cnt[c]  = wr_cnt[c];
         end
         en_prev[c] = enable[c];
       end
@@ -443,6 +456,65 @@ module tb_fscap;
     while (cref[c].busy) @(negedge clk);
   endtask
 
+  // Pin the oldest stored sample until the channel drops one, as a full partition does
+  task automatic force_drop(input int unsigned c, output int unsigned at);
+    int unsigned drops_before;
+    drops_before = drops[c];
+    pin_cnt[c]   = wcnt[c] - part_size[c];
+    pin_valid[c] = 1'b1;
+    while (drops[c] == drops_before) @(negedge clk);
+    pin_valid[c] = 1'b0;
+    at = wcnt[c];
+  endtask
+
+  task automatic wait_count(input int unsigned c, input int unsigned count);
+    while (wcnt[c] < count) @(negedge clk);
+  endtask
+
+  // Check that the last job of a channel ended as the case intends
+  typedef enum int {
+    OUT_SKIPPED,
+    OUT_WHOLE,
+    OUT_TRUNCATED
+  } outcome_e;
+
+  task automatic expect_outcome(input int unsigned c, input outcome_e want,
+                                input int unsigned done_before, input int unsigned skips_before,
+                                input int unsigned trunc_before, input string what);
+    outcome_e got;
+    wait_idle(c);
+    if (n_skipped != skips_before) got = OUT_SKIPPED;
+    else if (n_trunc != trunc_before) got = OUT_TRUNCATED;
+    else got = OUT_WHOLE;
+    n_drop_cases++;
+    if (got != want || n_done + n_skipped != done_before + skips_before + 1)
+      fail($sformatf("ch %0d, %s: ended %s, expected %s", c, what, got.name(), want.name()));
+  endtask
+
+  // Offer a job that starts at a given count and check how it ends
+  task automatic job_expect(input int unsigned c, input int unsigned first,
+                            input int unsigned samples, input outcome_e want, input string what);
+    int unsigned done_before;
+    int unsigned skips_before;
+    int unsigned trunc_before;
+    done_before  = n_done;
+    skips_before = n_skipped;
+    trunc_before = n_trunc;
+    offer(c, wcnt[c] - first, samples, 1'b0);
+    expect_outcome(c, want, done_before, skips_before, trunc_before, what);
+  endtask
+
+  // Disable a channel and enable it again with a fresh count
+  task automatic reenable(input int unsigned c);
+    enable[c] <= 1'b0;
+    repeat (40) @(negedge clk);
+    rate[c] = 0;
+    enable[c] <= 1'b1;
+    repeat (2) @(negedge clk);
+    restart_channel(c);
+    wr_cnt[c] <= '0;
+  endtask
+
   // Random jobs on every channel for a number of cycles
   int unsigned job_lock = 0;
   task automatic run_random(input longint unsigned cycles, input int unsigned max_samples);
@@ -493,6 +565,7 @@ module tb_fscap;
       clear_ref(c);
       pin_valid[c] = 1'b0;
       en_prev[c]   = 1'b0;
+      drop_seen[c] = 1'b0;
     end
     wr_cnt <= '0;
     enable <= '0;
@@ -520,6 +593,9 @@ module tb_fscap;
       en_seen[c] = 1'b0;
       pin_valid[c] = 1'b0;
       en_prev[c] = 1'b0;
+      drop_seen[c] = 1'b0;
+      drop_cnt[c] = 0;
+      last_len[c] = 0;
       clear_ref(c);
     end
     repeat (4) @(posedge clk);
@@ -574,6 +650,60 @@ module tb_fscap;
       rate[c] = 1;
     end
     $display("tb_fscap:   records %0d, truncated %0d, errors %0d", n_done, n_trunc, errors);
+
+    // Jobs on either side of a sample drop, and a drop while a capture waits for its samples
+    $display("tb_fscap: captures around a sample drop");
+    for (int r = 0; r < 4; r++) begin
+      int unsigned c;
+      int unsigned at;
+      int unsigned first;
+      int unsigned done_before;
+      int unsigned skips_before;
+      int unsigned trunc_before;
+      c = 2 * r + 1;
+      rate[c] = 40;
+      force_drop(c, at);
+      wait_count(c, at + 300);
+      job_expect(c, at, 200, OUT_WHOLE, "first sample right after the drop");
+      job_expect(c, at + 1 + $urandom_range(0, 100), 400, OUT_WHOLE, "first sample after the drop");
+      job_expect(c, at - 1, 300, OUT_SKIPPED, "first sample one before the drop");
+      job_expect(c, at - 2 - $urandom_range(0, 1000), 1500, OUT_SKIPPED,
+                 "drop between the first sample and the firing frame");
+
+      // A drop after the job was taken cuts the capture at the drop
+      done_before = n_done;
+      skips_before = n_skipped;
+      trunc_before = n_trunc;
+      first = wcnt[c] - $urandom_range(0, 200);
+      offer(c, wcnt[c] - first, 2000 + $urandom_range(0, 1000), 1'b0);
+      force_drop(c, at);
+      expect_outcome(c, OUT_TRUNCATED, done_before, skips_before, trunc_before,
+                     "drop while the capture waits");
+      if (last_len[c] != at - first)
+        fail($sformatf(
+             "ch %0d: truncated to %0d samples, the drop left %0d", c, last_len[c], at - first));
+      rate[c] = 1;
+    end
+
+    // After a new enable the counts restart, and the old drop must not skip a job
+    $display("tb_fscap: a drop before a new enable no longer counts");
+    for (int r = 0; r < 2; r++) begin
+      int unsigned c;
+      int unsigned at;
+      c = 2 * r;
+      reenable(c);
+      rate[c] = 40;
+      wait_count(c, part_size[c] + 500 + $urandom_range(0, 500));
+      force_drop(c, at);
+      reenable(c);
+      rate[c] = 40;
+      wait_count(c, at + 300);
+      job_expect(c, at - 100, 300, OUT_WHOLE, "first sample below the old drop's count");
+      job_expect(c, at - 1, 200, OUT_WHOLE, "first sample one below the old drop's count");
+      rate[c] = 1;
+    end
+    $display("tb_fscap:   drop cases %0d, records %0d, skips %0d, truncated %0d, errors %0d",
+             n_drop_cases, n_done, n_skipped, n_trunc, errors);
 
     // A channel disabled while its capture waits, then enabled again
     $display("tb_fscap: disable during a capture");
@@ -663,6 +793,7 @@ module tb_fscap;
     if (n_rot[r] == 0) fail($sformatf("no capture starting in lane %0d", r));
     if (n_zero == 0 || n_skipped == 0 || n_trunc == 0 || n_trunc_dis == 0 || max_active < NUM_CH)
       fail("zero length, skip, truncation, disable or eight active captures not exercised");
+    if (n_drop_cases != 4 * 5 + 2 * 2) fail($sformatf("%0d drop cases run", n_drop_cases));
     if (errors == 0) $display("TEST PASSED tb_fscap: %0d capture records checked", n_done);
     else $display("TEST FAILED tb_fscap: %0d errors", errors);
     $finish;
