@@ -187,8 +187,9 @@ per channel, so it holds up to eight captures.
 A job from the trigger is taken when no other job is being started and the
 channel's slot is free, which it always is when the trigger offers a job.
 In the next cycle the job starts its slot, or it is skipped with
-``cap_skipped`` when it is marked ``never_stored`` or its first sample is more
-than the partition size behind ``i_wr_cnt`` in the cycle it was taken. A
+``cap_skipped`` when it is marked ``never_stored``, when its first sample is
+more than the partition size behind ``i_wr_cnt`` in the cycle it was taken, or
+when its first sample was stored before the channel's last sample drop. A
 skipped job produces no beat and no hold. The reader does not see the
 intake's write offset, so it keeps its own copy for every channel. The copy
 restarts at 0 one cycle after the enable rises and steps with ``i_wr_cnt``,
@@ -230,6 +231,17 @@ A sample drop of the channel (``i_intake_evt[ch].sample_drop``) or a low
 enable cuts a capture that still waits for samples at the channel's count in
 that cycle. The record then has the truncated flag, and its length counts
 the samples taken.
+
+For the skip at a drop, the reader keeps the value of ``i_wr_cnt`` in the
+cycle of each channel's last ``sample_drop``. A job taken in a later cycle is
+skipped when its first sample count is below that value. A drop in the cycle
+the job is taken, or in the cycle after, truncates the capture instead, as it
+does a running one. Either way a capture never holds samples from both sides
+of a drop, and an assertion checks this for every active slot. The record is
+cleared one cycle after the enable rises, and also once ``i_wr_cnt`` has moved
+a partition size past it. From then on a job that reaches back before the drop
+is skipped anyway for being more than a partition behind, and clearing the
+record keeps the distance compare from wrapping with the 32-bit count.
 
 .. list-table::
    :header-rows: 1
@@ -320,7 +332,12 @@ Verification
        times in a row,
        truncation by sample drops and by a disable, jobs taken after their
        channel was disabled, a reset during captures and a job in the first
-       cycle after reset: every payload and header
+       cycle after reset. Around a sample drop that the testbench forces, jobs
+       whose first sample is the first one after the drop or later (taken),
+       one sample before it or further back (skipped), a drop while a
+       capture waits (truncated to exactly the samples before the drop), and
+       a drop followed by a new enable, after which jobs below the old drop's
+       count are taken. Checked are every payload and header
        beat against the samples kept in the testbench, every skip, and the
        hold every cycle. The testbench drops a sample that would overwrite a
        held one, so a missing hold shows as wrong samples
@@ -358,3 +375,9 @@ buffer's wait, because the reader does not read a bank with a write
 waiting. The capture tests do not run engine reads, because the engine
 slots own their banks whether or not an engine reads, and an assertion in
 the frame store checks that a capture read never meets another access.
+
+The capture tests cannot tell the clear of a channel's drop record at the
+enable from its clear a partition later. The restarted count lies below the
+recorded one, so the distance already exceeds the partition size and the
+second clear acts in the next cycle. No test runs a count past 2^32, so the
+wrap that the second clear guards against is not simulated.

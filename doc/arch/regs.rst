@@ -108,12 +108,17 @@ refusal changes nothing and sets ``ADM_REFUSED``.
 
 A commit is checked on the shadow set and a plain enable on the committed set.
 Besides the rules of the specification, the configuration checks refuse an
-armed set with RAW set, and an enable or a commit on an enabled channel whose
-armed set needs a capture window of more than ``CAP_SIZE`` bytes. The window
-needed is ``64 + 16 * ceil((PRE + POST) / 4)`` bytes. The partition overlap
-check compares the frame store and trace store partitions with those of every
-other enabled or draining channel, and a coefficient write is refused when an
-enabled or draining channel uses the entry.
+armed set with RAW set. An enable, or a commit on an enabled channel, is
+refused when its set is armed and either needs a capture window of more than
+``CAP_SIZE`` bytes or has more frame and PRE samples than its frame store
+partition holds (``N + PRE > 512 * COUNT``). The window needed is ``64 + 16 *
+ceil((PRE + POST) / 4)`` bytes. Both compares run in the check stage beside
+the other checks, so they add no cycle to the access. A set that fails the
+partition compare gets ``CFG_ERR`` alone, even when admission would refuse it
+too, because admission runs only after the configuration checks pass. The
+partition overlap check compares the frame store and trace store partitions
+with those of every other enabled or draining channel, and a coefficient
+write is refused when an enabled or draining channel uses the entry.
 
 Admission
 ---------
@@ -246,8 +251,12 @@ partition overlap, coefficient and mask writes, writes to read-only
 registers, counters and the interrupt, set-over-clear of event bits, the
 clearing of counters on enable, arming with raw bins, the capture window
 check at enable and commit, the capture events and counters,
-``STATUS.CAPTURE_ACTIVE``, and the reservation writes, commits and disable
-with a commit of a draining channel. It reports ``regs_access_max`` (target
+``STATUS.CAPTURE_ACTIVE``, the reservation writes, commits and disable
+with a commit of a draining channel, and ``N + PRE`` of an armed set
+against its two-granule partition. That last case takes PRE at the edge and
+one sample past it at an enable, at commits of a 64-point and a 128-point
+set on the enabled channel and at an enable written with a commit, and an
+unarmed set with PRE 30000. It reports ``regs_access_max`` (target
 32 cycles or less) and ``regs_checked_access_max`` (target 160 or less).
 
 ``dv/units/regs/tb_regs_adm.sv`` (``make test-regs_adm``, with seeds 2 and 3
@@ -275,6 +284,10 @@ engine's widths. It runs these cases:
 - the queue bound, refused together with the rate rule,
 - the partition bound edged by COUNT, by HOP, by PRE in a commit that
   changes only PRE, and by a margin of exactly 0 and 1,
+- ``N + PRE`` of an unreserved armed channel at its four-granule partition,
+  at the edge and one sample past it, at enable and at commit, and a
+  reserved channel one sample past it, which admission would also refuse and
+  which gets ``CFG_ERR`` alone,
 - a commit refused by admission, and commits that change none of N, HOP,
   RAW, P, ARM and PRE, which are not checked,
 - the sums while a commit is pending, and a reservation write that fits the
@@ -291,8 +304,11 @@ engine's widths. It runs these cases:
 - 700 random reservation writes, enables, commits, disables, reads and
   requests to draining channels.
 
-It requires at least five admitted and five refused requests of each kind
-and 20 requests refused while draining, and reports
+The testbench's own model refuses an armed set with ``N + PRE > 512 * COUNT``
+for its configuration before it applies the admission formulas. It requires
+at least five admitted and five refused requests of each kind, two enables
+and two commits refused for ``N + PRE``, and 20 requests refused while
+draining, and reports
 ``regs_adm_checked_access_max`` (target 160 cycles or less).
 
 Known limits
