@@ -482,11 +482,13 @@ static int set_fits(const chan_t *c, const uint32_t *set) {
   if (HDR_BYTES + payload_bytes(&cfg) > (1 << slot_log2)) return 0;
   if ((1 << cfg.log2p) > tr_size) return 0;
 
-  /* An armed set's capture must fit the capture window */
+  /* An armed set's capture must fit the capture window, and its PRE the partition */
   if (cfg.arm) {
     uint32_t cap_size = c->stat[(R_CAP_SIZE - R_FS_PART) / 4];
+    uint32_t granules = (c->stat[(R_FS_PART - R_FS_PART) / 4] >> 8) & 0x7F;
     uint32_t words = ((uint32_t)cfg.pre + (uint32_t)cfg.post + 3) / 4;
     if ((uint64_t)HDR_BYTES + 16u * words > cap_size) return 0;
+    if ((1u << cfg.log2n) + (uint32_t)cfg.pre > 512u * granules) return 0;
   }
   return 1;
 }

@@ -838,6 +838,7 @@ static void test_admission(void) {
   CHECK(hth_m_commit(2), "armed 256-point commit refused");
   CHECK(hth_m_resv_write(2, 0x28, 11) && hth_m_resv_write(2, 0x2C, 8192), "write to a disabled channel refused");
   CHECK(hth_m_enable(2), "armed 256-point enable refused, rules 0x%x", hth_m_request_rules());
+  CHECK(hth_m_commit_request(2, 8, 256, 5, 1, 769, 0) == 1, "PRE 769 past the partition not refused by the checks");
   CHECK(hth_m_commit_request(2, 8, 256, 5, 1, 752, 0) == 2, "PRE 752 commit not refused by admission");
   CHECK(hth_m_commit_request(2, 8, 256, 5, 1, 700, 0) == 0, "PRE 700 commit refused");
 }
