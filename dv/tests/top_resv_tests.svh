@@ -1139,7 +1139,7 @@ class test_adm_edges extends tb_resv_base;
     if (!ok) return;
     commit_checked(2, '{C_TRIG_CFG, C_PRE, C_POST}, '{32'd1, 32'd4096, 32'd100},
                    "ARM with PRE 4096", want);
-    tb_log::check(want == 2, "arming: PRE 4096 in two granules not refused by the model");
+    tb_log::check(want == 1, "arming: PRE 4096 past two granules not refused by the commit checks");
     commit_checked(2, '{C_PRE}, '{32'd100}, "ARM with PRE 100", want);
     tb_log::check(want == 0, "arming: PRE 100 refused by the model");
 
