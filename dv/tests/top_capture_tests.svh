@@ -1172,6 +1172,27 @@ class test_capture_skip extends tb_capture_test;
     expect_counter(ch, C_CAPTURE_COUNT, 1, "CAPTURES");
     expect_lossless(ch, "capture_skip");
     retire(ch);
+
+    // After a new enable the count starts again, so the old samples are out of reach
+    tb_log::info("capture_skip: the same channel enabled again fires on frame 1");
+    env.configure(ch, s);
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    clear_events(ch);
+    env.dig.cfg[ch] = quiet(4);
+    env.stream(ch, 256);
+    env.dig.cfg[ch] = loud(4);
+    env.stream(ch, 256);
+    env.dig.cfg[ch] = quiet(4);
+    env.stream(ch, 512);
+    wait_event(ch, EV_CAP_SKIPPED, 20000, seen);
+    tb_log::check(seen, "capture_skip: no CAP_SKIPPED for a range before the new enable");
+    expect_counter(ch, C_CAPTURE_SKIPS, 1, "CAP_SKIPS after the new enable");
+    expect_counter(ch, C_CAPTURE_COUNT, 0, "CAPTURES after the new enable");
+    env.wait_cycles(2000);
+    check_window_empty(s.cap_base, s.cap_size, first_burst, "capture_skip after the new enable");
+    expect_lossless(ch, "capture_skip after the new enable");
+    retire(ch);
   endtask
 endclass
 
