@@ -25,7 +25,9 @@ follows when it fills.
 Frames start on the channel's grid, every HOP stored samples, and the first
 stored sample after an enable starts the first frame. A frame's descriptor is
 written into a descriptor store (eight slots per channel) at its first sample
-and read out when the frame is visible to stage 1. The store is declared 256
+and read out when the frame is visible to stage 1. The read data is
+registered once more before it goes to the scheduler, so that the
+scheduler's hold logic starts at a flip-flop. The store is declared 256
 words deep, the depth of the smallest SRAM macro, and only its lowest 64 words
 are used. The intake checks a
 pending commit only at a grid start. A commit that keeps N and HOP gives that
@@ -42,7 +44,8 @@ A sample is dropped when it would overwrite a held sample, that is when the
 distance from the channel's write count to any holder reaches the partition
 size. The holders are the channel's open frames, the frame that closed
 last (held for 15 cycles after its last sample was handled, which covers the
-descriptor delay and six cycles more), the scheduler's hold, the capture
+descriptor delay, the register in front of the scheduler and the
+scheduler's own hold with two cycles to spare), the scheduler's hold, the capture
 reader's hold (``i_cap_hold_valid``, ``i_cap_hold_cnt``) and each engine's
 ``rd_prog_t``.
 

@@ -458,11 +458,14 @@ module hth_intake
   // It is declared as deep as the smallest SRAM macro (256 words) and only
   // its lowest 64 words are used, because the macro wrapper selects eight
   // address bits even for a shallower array.
-  close_t [ DESC_DELAY-1:0]      close_r;
-  logic                          desc_re;
-  logic   [DESC_ADDR_W-1:0]      desc_raddr;
-  logic   [     NUM_CH-1:0][2:0] killed;
-  logic                          frm_valid_r;
+  close_t      [ DESC_DELAY-1:0]      close_r;
+  logic                               desc_re;
+  logic        [DESC_ADDR_W-1:0]      desc_raddr;
+  logic        [     NUM_CH-1:0][2:0] killed;
+  logic                               frm_valid_r;
+  logic                               frm_out_valid_r;
+  frame_desc_t                        frm_desc_r;
+  frame_desc_t                        desc_rdata;
 
   always_comb begin
     killed = '0;
@@ -508,13 +511,30 @@ module hth_intake
       .i_clk  (i_clk),
       .i_re   (desc_re),
       .i_raddr(DESC_RAM_ADDR_W'(desc_raddr)),
-      .o_rdata(o_frm_desc),
+      .o_rdata(desc_rdata),
       .i_we   (smp_store && opens),
       .i_waddr(DESC_RAM_ADDR_W'({in_ch_r, view.slot_next})),
       .i_wdata(new_desc)
   );
 
-  assign o_frm_valid = frm_valid_r;
+  // Register the descriptor once more, so that the scheduler's hold logic
+  // does not start at the RAM's output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frm_out_valid_r <= 1'b0;
+    end else begin
+      frm_out_valid_r <= frm_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (frm_valid_r) begin
+      frm_desc_r <= desc_rdata;
+    end
+  end
+
+  assign o_frm_valid = frm_out_valid_r;
+  assign o_frm_desc  = frm_desc_r;
 
   // Events
   ch_evt_t [NUM_CH-1:0] evt_r;
@@ -551,6 +571,10 @@ module hth_intake
         if (close_r[k].valid && (close_r[k].ch == CH_W'(c))) begin
           o_busy[c] = 1'b1;
         end
+      end
+      if ((frm_valid_r && desc_rdata.ch == CH_W'(c)) || (frm_out_valid_r && frm_desc_r.ch == CH_W'(c)))
+      begin
+        o_busy[c] = 1'b1;
       end
     end
   end
