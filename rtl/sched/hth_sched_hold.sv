@@ -37,7 +37,9 @@ module hth_sched_hold
   // Hold point of a frame, PRE samples early when it is armed
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SCNT_W-1:0] point_of(input frame_desc_t desc);
-    return desc.cfg.arm ? desc.start_cnt - SCNT_W'(desc.cfg.pre) : desc.start_cnt;
+    if (!desc.cfg.arm) return desc.start_cnt;
+    // Pin no earlier than the first sample stored after the enable
+    return (desc.start_cnt < SCNT_W'(desc.cfg.pre)) ? '0 : desc.start_cnt - SCNT_W'(desc.cfg.pre);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
