@@ -51,21 +51,28 @@ module hth_formal_queue
   logic        [NUM_CH-1:0]      push_taken;
   logic        [NUM_CH-1:0]      evt_queued;
   logic        [NUM_CH-1:0][2:0] evt_drop;
+  logic        [NUM_CH-1:0][23:0] head_ready;
+  logic        [NUM_CH-1:0][$clog2(RQ_DEPTH + 1)-1:0] count;
+  logic        [NUM_CH-1:0]      drop_owed;
 
   hth_sched_queue u_queue (
       .i_clk       (i_clk),
       .i_rst_n     (rst_n),
       .i_enable    (i_enable),
+      .i_now       ('0),
       .i_push_valid(i_push_valid),
       .i_push_desc (push_desc),
       .i_pop       (i_pop),
       .i_head_keep (i_head_keep),
       .o_head_valid(head_valid),
       .o_head_desc (head_desc),
+      .o_head_ready(head_ready),
       .o_pending   (pending),
+      .o_count     (count),
       .o_push_taken(push_taken),
       .o_evt_queued(evt_queued),
-      .o_evt_drop  (evt_drop)
+      .o_evt_drop  (evt_drop),
+      .o_drop_owed (drop_owed)
   );
 
   // Pops of the probed channel and the running counts
