@@ -431,7 +431,10 @@ A ready frame is a frame in its channel's ready queue. Only the oldest ready
 frame of a channel, its head, can be dispatched, so frames of one channel go
 to the engines in order. One free-running counter divides time into windows
 of 65,536 cycles, and at the start of every window each channel's credit is
-set to its ``RESERVE``. Unused credit is not carried over.
+set to its ``RESERVE``. Unused credit is not carried over. Credit is set only
+at window starts, so a channel enabled during a window, or whose ``RESERVE`` is
+raised during it, is served outside the reserved class until the next window
+starts, and its service bound holds from then.
 
 The head of a channel with credit is in the reserved class. Its deadline is
 ``d = max(r, d') + PERIOD``, where r is the cycle in which the frame entered
@@ -450,7 +453,10 @@ channel served whose deficit is at least 0. When there is none, every
 channel with such a head gets ``QUANTUM`` added to its deficit, and the round
 robin takes the next such head anyway. The channel served is charged the
 frame's charged cost (see Admission). Deficits saturate at plus and minus
-2^17.
+2^17. The shares follow the quanta when every ``QUANTUM`` is at least the
+largest charged cost of the channels it serves. With smaller quanta the
+heads taken when no deficit is positive come in channel order, and the
+shares drift towards equal numbers of frames.
 
 Two engine rules limit dispatch:
 
