@@ -221,7 +221,7 @@ module hth_fstore_cap
   assign job_take = i_job_valid && o_job_ready;
   assign job_dist = i_wr_cnt[i_job.ch] - i_job.first_cnt;
 
-  // A job that starts after a drop must not reach back before it
+  // Refuse a job that starts after a drop and reaches back before it
   assign job_drop_dist = i_wr_cnt[i_job.ch] - drop_cnt_r[i_job.ch];
   assign job_joins = drop_seen_r[i_job.ch] && (job_dist > job_drop_dist);
   assign job_keep = !i_job.never_stored && !job_joins && (job_dist <= SCNT_W'(part_size[i_job.ch]));

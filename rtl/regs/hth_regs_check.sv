@@ -47,7 +47,7 @@ module hth_regs_check
     cap_bytes = 32'(HDR_BYTES) + (32'(cap_words) << 4);
   end
 
-  // Frame and its PRE samples against the frame store partition
+  // Compare the frame and its PRE samples with the frame store partition
   always_comb begin
     pin_reach    = 17'(n_samples) + 17'(i_cfg.pre);
     part_samples = 17'(i_static.fs_count) << 9;

@@ -651,7 +651,7 @@ module tb_fscap;
     end
     $display("tb_fscap:   records %0d, truncated %0d, errors %0d", n_done, n_trunc, errors);
 
-    // Jobs on either side of a sample drop, and a drop while a capture waits for its samples
+    // Run jobs on either side of a sample drop, and a drop while a capture waits for samples
     $display("tb_fscap: captures around a sample drop");
     for (int r = 0; r < 4; r++) begin
       int unsigned c;
@@ -670,7 +670,7 @@ module tb_fscap;
       job_expect(c, at - 2 - $urandom_range(0, 1000), 1500, OUT_SKIPPED,
                  "drop between the first sample and the firing frame");
 
-      // A drop after the job was taken cuts the capture at the drop
+      // Drop a sample after the job was taken, which cuts the capture there
       done_before = n_done;
       skips_before = n_skipped;
       trunc_before = n_trunc;
@@ -685,7 +685,7 @@ module tb_fscap;
       rate[c] = 1;
     end
 
-    // After a new enable the counts restart, and the old drop must not skip a job
+    // Enable again after a drop, whose count must then skip no job
     $display("tb_fscap: a drop before a new enable no longer counts");
     for (int r = 0; r < 2; r++) begin
       int unsigned c;

@@ -738,7 +738,7 @@ module tb_regs;
     wr(CH2 + 16'h00, 32'h1);
     rd_expect(CH2 + 16'h04, 32'h9);
     rd_expect(CH2 + 16'h08, 32'h0);
-    // Commits on the enabled channel: PRE one past the edge, then N doubled with PRE at its edge
+    // Commit PRE one past the edge, then N doubled with PRE one past and at its edge
     wr(CH2 + 16'h50, 32'd961);
     wr(CH2 + 16'h00, 32'h3, 1);
     rd_expect(CH2 + 16'h00, 32'h1);
@@ -760,7 +760,7 @@ module tb_regs;
     rd_expect(CH2 + 16'h80, 32'h7);
     rd_expect(CH2 + 16'h90, 32'd896);
     rd_expect(CH2 + 16'h08, 32'h0);
-    // An unarmed set is not bound by the partition
+    // Commit an unarmed set with PRE far beyond the partition
     wr(CH2 + 16'h4C, 32'h0);
     wr(CH2 + 16'h50, 32'd30000);
     wr(CH2 + 16'h00, 32'h3);
@@ -768,7 +768,7 @@ module tb_regs;
     @(posedge clk);
     commit_ack[2] <= 1'b0;
     rd_expect(CH2 + 16'h90, 32'd30000);
-    // Enable and commit together on a disabled channel check the new set
+    // Enable and commit together, checked on the new set
     wr(CH2 + 16'h00, 32'h0);
     repeat (10) @(posedge clk);
     rd_expect(CH2 + 16'h04, 32'h0);
