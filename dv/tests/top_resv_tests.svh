@@ -12,6 +12,7 @@ class tb_resv_base extends tb_test;
   longint unsigned first_taken[8];
   bit live[8];
   longint unsigned sweep_max = 0;
+  longint unsigned last_admit = 0;
   int unsigned requests = 0;
   int unsigned refusals = 0;
   int unsigned rng_state = 1;
@@ -55,6 +56,13 @@ class tb_resv_base extends tb_test;
       default: return "unknown";
     endcase
   endfunction
+
+  // Wait for a window start after the last enable or reservation change. Credit is set only at
+  // window starts, so reserved service and its bounds hold from there on.
+  task automatic wait_window();
+    while (env.dig.cycle < last_admit + 65536 + 16) env.wait_cycles(64);
+    tb_log::info($sformatf("window start passed, streams begin at cycle %0d", env.dig.cycle));
+  endtask
 
   // Read ADM_USED and ADM_BEATS
   task automatic read_adm(output int unsigned used, output int unsigned beats);
@@ -117,6 +125,7 @@ class tb_resv_base extends tb_test;
     if (err != (want != 0)) hth_m_reg_write(ch, int'(offset), int'(back));
     if (offset == C_RESERVE) reserve[ch] = back;
     if (offset == C_PERIOD) period[ch] = back;
+    if (checked && !err) last_admit = env.dig.cycle;
     tb_log::info($sformatf("%s: %s, ADM_USED %0d", what, cause_name(want), hth_m_adm_used()));
   endtask
 
@@ -171,6 +180,8 @@ class tb_resv_base extends tb_test;
       latency_count[ch] = 0;
     end
     env.apb.write(ch_addr(ch, C_CTRL), 32'h1, err);
+
+    if (!err) last_admit = env.dig.cycle;
 
     // Follow the ring only after the block enables the channel, because PROD_IDX is stale before
     if (ok && !err) env.sb.start_channel(ch, s.ring_base, s.slot_log2, s.slot_count);
@@ -598,6 +609,7 @@ class test_resv_mixes extends tb_resv_base;
                    count
                    ));
     end
+    wait_window();
     run_streams(chans, samples, 400000, tag);
 
     // No reserved channel may lose a frame
@@ -725,6 +737,7 @@ class test_resv_isolation extends tb_resv_base;
 
     env.sb.auto_poll = 0;
     env.sb.active[a] = 0;
+    wait_window();
     env.dig.start(a);
     env.dig.start(loose);
     foreach (steady[i]) env.dig.start(steady[i]);
@@ -956,6 +969,7 @@ class test_adm_edges extends tb_resv_base;
       end
       chans.push_back(0);
     end
+    wait_window();
     run_streams(chans, samples, 200000, "64-point beside 4096-point");
     expect_lossless(0, "64-point beside 4096-point");
     measure_latency(0, 64);
@@ -1032,6 +1046,7 @@ class test_adm_edges extends tb_resv_base;
       end
       ok = 1;
       live[ch] = 1;
+      last_admit = env.dig.cycle;
       granules = g;
       first_taken[ch] = env.dig.accepted(ch);
       env.mem.add_region(s.ring_base, longint'(s.slot_count) << s.slot_log2, ch, "ring");
@@ -1048,6 +1063,7 @@ class test_adm_edges extends tb_resv_base;
 
     // Run 200 frames at a sample a cycle
     samples[ch] = 4096 + (FRAMES - 1) * 2048;
+    wait_window();
     run_streams(chans, samples, 200000, "smallest partition");
     expect_lossless(ch, "smallest partition");
     measure_latency(ch, 4096);
@@ -1339,6 +1355,7 @@ class test_resv_64pt extends tb_resv_base;
     foreach (chans[i]) if (period[chans[i]] > span) span = period[chans[i]];
     span = span * FRAMES;
     foreach (chans[i]) samples[chans[i]] = 64 + (int'(span / period[chans[i]]) - 1) * 16;
+    wait_window();
     run_streams(chans, samples, 200000, "resv_64pt");
     foreach (chans[i]) begin
       int ch = chans[i];
