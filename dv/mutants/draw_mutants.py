@@ -53,6 +53,13 @@ UNITS = {
 }
 
 
+# Files whose faults a more specific test of their unit catches
+FILE_TESTS = {
+    "rtl/fstore/hth_fstore_cap.sv": "fs_capture",
+    "rtl/regs/hth_regs_adm.sv": "regs_adm",
+}
+
+
 def in_assertion_section(lines, index):
     """Lines after the first assertion guard are checks, not design."""
     for text in lines[:index]:
@@ -151,7 +158,7 @@ def main():
             continue
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": str(line),
                      "kind": kind, "operator": operator, "old": text.strip(),
-                     "new": new.strip(), "test": UNITS[unit]})
+                     "new": new.strip(), "test": FILE_TESTS.get(file, UNITS[unit])})
         next_id += 1
 
     with TABLE.open("w", newline="") as handle:
