@@ -1,0 +1,14 @@
+# Latency term: the constant 3 fits either cast width, and the product takes its width from the sum
+
+[gold]
+read_slang gold/rtl/pkg/hth_pkg.sv gold/rtl/regs/hth_regs_pkg.sv gold/rtl/regs/hth_regs_adm.sv --top hth_regs_adm
+prep -top hth_regs_adm
+
+[gate]
+read_slang gate/rtl/pkg/hth_pkg.sv gate/rtl/regs/hth_regs_pkg.sv gate/rtl/regs/hth_regs_adm.sv --top hth_regs_adm
+prep -top hth_regs_adm
+
+[strategy sat]
+use sat
+depth 5
+timeout 600
