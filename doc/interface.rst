@@ -483,7 +483,9 @@ smallest N of all counted channels, the charged cost of a frame is
 
 in engine cycles. The last term is the stage-2 wait that the frame's unload
 can cause the next frame on its engine. The ``COST`` registers show c for
-``N_min = N``. A record has ``b_j`` beats of 16 bytes, ``4 + P/8`` for a trace
+``N_min = N``. ``ADM_USED`` and ``ADM_BEATS`` show the sums for the committed
+sets in force, so a running commit counts from the frame start that takes
+it. A record has ``b_j`` beats of 16 bytes, ``4 + P/8`` for a trace
 and ``4 + N/2`` for raw bins. With the sums over the reserved channels
 
 - ``A = sum R_j * c_j``, the reserved engine cycles, shown in ``ADM_USED``,
