@@ -481,6 +481,8 @@ module tb_intake;
           fail($sformatf("channel %0d: stored count %0d want %0d", c, wr_cnt[c], m_cnt[c]));
         if (quiet[c] && (evt[c].frame_drop != '0 || evt[c].sample_drop))
           fail($sformatf("channel %0d: drop reported after busy fell", c));
+        if ((evt[c].frame_drop != '0 || evt[c].sample_drop) && !busy[c])
+          fail($sformatf("channel %0d: drop report out while not busy", c));
         if ((rec_prev.en[c] || en_prev[c]) && !busy[c])
           fail($sformatf("channel %0d: not busy while enabled", c));
       end
