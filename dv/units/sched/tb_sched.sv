@@ -9,6 +9,7 @@ module tb_sched;
   localparam int unsigned WINDOW = 65536;
   localparam int unsigned TIME_MASK = 32'h00FF_FFFF;
   localparam int unsigned IDLE_SLACK = 12;
+  localparam int unsigned DIP_ROUNDS = 6;
 
   // Frame record kept by the scoreboard
   typedef struct {
@@ -94,6 +95,7 @@ module tb_sched;
   bit          raw_background = 1'b0;
   int unsigned wrapped_deadlines = 0;
   bit          stall_mode = 1'b0;
+  bit          dip_mode = 1'b0;
   int unsigned cycle = 0;
   int unsigned errors = 0;
   string       phase_name = "reset";
@@ -113,6 +115,13 @@ module tb_sched;
   int unsigned due_at                [ NUM_CH];
   bit          pushing = 1'b0;
   bit          flipping = 1'b0;
+
+  // Directed dip stimulus on channel 0
+  int unsigned dip_backlog = 0;
+  bit          dip_wait = 1'b0;
+  bit          dip_now = 1'b0;
+  int unsigned dip_pre = 0;
+  int unsigned dip_refills = 0;
 
   // Scoreboard per channel
   frame_t      queue_m               [ NUM_CH] [$];
@@ -565,6 +574,7 @@ module tb_sched;
           end else if (int'(f.point - last_point[ch]) < 0) begin
             f.dip = 1'b1;
             dips++;
+            if (dut.u_queue.fill_busy[ch] && dut.u_queue.ram_cnt_r[ch] != '0) dip_refills++;
             if (!dip_floor_valid[ch] || int'(f.point - dip_floor[ch]) < 0) dip_floor[ch] = f.point;
             dip_floor_valid[ch] = 1'b1;
           end
@@ -940,6 +950,13 @@ module tb_sched;
         ch = 0;
         first_push = 1'b0;
         first_seq = next_seq[0];
+      end else if (dip_now) begin
+        ch = 0;
+        dip_now = 1'b0;
+        pre_now[0] = dip_pre;
+      end else if (dip_backlog != 0) begin
+        ch = 0;
+        dip_backlog--;
       end else if (pushing) begin
         for (int c = NUM_CH - 1; c >= 0; c--) begin
           if (period_push[c] != 0 && cycle >= due_at[c]) ch = c;
@@ -972,6 +989,16 @@ module tb_sched;
         frm_desc  <= d;
         next_seq[ch] = next_seq[ch] + 1;
         next_cnt[ch] = next_cnt[ch] + hop[ch];
+      end
+
+      // Push the dip frame one edge after an accept, in the cycle the next head is read
+      if (dip_wait) begin
+        for (int e = 0; e < NUM_ENG; e++) begin
+          if (disp_valid[e] && disp_ready[e] && disp_desc[e].ch == '0) begin
+            dip_wait = 1'b0;
+            dip_now  = 1'b1;
+          end
+        end
       end
     end
   end
@@ -1112,6 +1139,31 @@ module tb_sched;
     queued_last = 1'b0;
   endtask
 
+  // Raise PRE on an armed channel with a backlog, the dip frame meeting a head refill
+  task automatic dip_phase();
+    start_phase("dip phase, PRE raised on an armed channel with a backlog");
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      push_permille[ch] = 0;
+      arm_toggles[ch]   = 1'b0;
+    end
+    hop[0] = 64;
+    fixed_log2n[0] = 6;
+    raw_allowed[0] = 1'b0;
+    arm_now[0] = 1'b1;
+    for (int round = 0; round < DIP_ROUNDS; round++) begin
+      // Make the dip point older than every frame queued or dispatched before it
+      pre_now[0] = 128 + 64 * round;
+      dip_pre = pre_now[0] + (RQ_DEPTH + 8) * hop[0];
+      $display("sched: round %0d, %0d frames with PRE %0d, then PRE %0d", round, 8 + 4 * round,
+               pre_now[0], dip_pre);
+      dip_backlog = 8 + 4 * round;
+      while (dip_backlog != 0) @(posedge clk);
+      dip_wait = 1'b1;
+      while (dip_wait || dip_now) @(posedge clk);
+      drain("dip phase drain");
+    end
+  endtask
+
   initial begin
     longint mean;
     longint share_min;
@@ -1124,6 +1176,7 @@ module tb_sched;
     void'($value$plusargs("quantum=%d", drr_quantum));
     void'($value$plusargs("raw_background=%d", raw_background));
     void'($value$plusargs("stall=%d", stall_mode));
+    void'($value$plusargs("dip=%d", dip_mode));
     enable = '0;
     resv_cfg = '0;
     bound_check = '0;
@@ -1159,6 +1212,27 @@ module tb_sched;
     repeat (5) @(posedge clk);
     rst_n  <= 1'b1;
     enable <= '1;
+
+    // Directed dip test alone with +dip=1
+    if (dip_mode) begin
+      dip_phase();
+      check_conservation();
+      if (dip_refills != DIP_ROUNDS) begin
+        fail($sformatf(
+             "%0d of %0d dip frames pushed while a head was read with frames behind it",
+             dip_refills,
+             DIP_ROUNDS
+             ));
+      end
+      $display("sched: %0d dips, %0d met a head refill, %0d hold checks, %0d exact", dips,
+               dip_refills, hold_checks, hold_exact);
+      if (errors == 0) begin
+        $display("TEST PASSED sched: %0d frames, %0d cycles", total_push, cycle);
+      end else begin
+        $display("TEST FAILED sched: %0d errors", errors);
+      end
+      $finish;
+    end
 
     start_phase("phase 1, moderate load without reservations");
     for (int ch = 0; ch < NUM_CH; ch++) push_permille[ch] = 2;

@@ -37,6 +37,15 @@ sched_resv_raw_SEED  := 5
 sched_resv_raw_DUT   := hth_sched
 sched_resv_raw_ARGS  := +raw_background=1
 
+# Armed channel whose PRE rises with a backlog, the dip frame pushed during a head refill
+TESTS += sched_dip
+sched_dip_TOP   := tb_sched
+sched_dip_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/formal/hth_formal_sched_bound.sv \
+  dv/units/sched/tb_sched.sv
+sched_dip_SEED  := 6
+sched_dip_DUT   := hth_sched
+sched_dip_ARGS  := +dip=1
+
 # Round robin with QUANTUM below the charged cost, fails: the served share follows frames
 TESTS += sched_drr_small_quantum
 sched_drr_small_quantum_TOP   := tb_sched
