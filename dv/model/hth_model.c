@@ -642,25 +642,23 @@ static int adm_state_eval(void) {
   return adm_eval(mix, &adm_last);
 }
 
-/* The state with each channel's last accepted running commit not yet taken */
-static void prior_eval(adm_result_t *r) {
+/* The state with channel ch's last accepted running commit not yet taken */
+static void prior_eval(int ch, adm_result_t *r) {
   adm_chan_t mix[CHANNELS];
-  int ch;
   gather(mix);
-  for (ch = 0; ch < CHANNELS; ch++)
-    if (chan[ch].prior_valid) load_set(&mix[ch], chan[ch].adm_prior);
+  if (ch >= 0 && ch < CHANNELS && chan[ch].prior_valid) load_set(&mix[ch], chan[ch].adm_prior);
   adm_eval(mix, r);
 }
 
-int hth_m_adm_used_prior(void) {
+int hth_m_adm_used_prior(int ch) {
   adm_result_t r;
-  prior_eval(&r);
+  prior_eval(ch, &r);
   return (int)r.used;
 }
 
-int hth_m_adm_beats_prior(void) {
+int hth_m_adm_beats_prior(int ch) {
   adm_result_t r;
-  prior_eval(&r);
+  prior_eval(ch, &r);
   return (int)r.beats;
 }
 
@@ -944,6 +942,7 @@ void hth_m_disable(int ch) {
   c->enabled = 0;
   c->draining = 1;
   c->verdict_count = 0;
+  c->prior_valid = 0;
 
   /* A pending commit takes effect at once, as on a disabled channel */
   if (c->pending) {

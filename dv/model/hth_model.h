@@ -104,8 +104,8 @@ int hth_m_adm_admitted(void); /* 1 when the current state passes admission */
 int hth_m_adm_used(void);     /* ADM_USED, engine cycles reserved per window */
 int hth_m_adm_beats(void);    /* ADM_BEATS, output beats reserved per window */
 int hth_m_adm_reasons(void);  /* rules the current state breaks: bit 0 A, 1 Q, 2 RESERVE * PERIOD, 3 L, 4 B, 5 partition */
-int hth_m_adm_used_prior(void);  /* ADM_USED with each channel's last accepted running commit not yet taken */
-int hth_m_adm_beats_prior(void); /* ADM_BEATS the same way */
+int hth_m_adm_used_prior(int ch);  /* ADM_USED with channel ch's last accepted running commit not yet taken */
+int hth_m_adm_beats_prior(int ch); /* ADM_BEATS the same way */
 int hth_m_adm_cost(int ch);   /* charged cost c of a counted channel */
 int hth_m_adm_bound(int ch);  /* service bound B of a reserved channel */
 int hth_m_adm_latency(int ch); /* latency bound L of a reserved channel */
