@@ -73,21 +73,20 @@ class tb_resv_base extends tb_test;
     beats = value;
   endtask
 
-  // Compare ADM_USED and ADM_BEATS with the model. A commit just accepted may count from its
-  // frame start, so either state is allowed right after it.
-  task automatic check_adm_regs(string what, bit allow_prior = 0);
+  // Compare ADM_USED and ADM_BEATS with the model. They show the committed sets in force, so
+  // right after a running commit of channel pending_ch they show that channel's previous set.
+  task automatic check_adm_regs(string what, int pending_ch = -1);
     bit [31:0] used;
     bit [31:0] beats;
     env.apb.rd(R_ADM_USED, used);
     env.apb.rd(R_ADM_BEATS, beats);
-    if (allow_prior && used == 32'(hth_m_adm_used_prior()) && beats == 32'(hth_m_adm_beats_prior()))
-      return;
-    tb_log::check_eq(used, 32'(hth_m_adm_used()), $sformatf("%s: ADM_USED", what));
-    tb_log::check_eq(beats, 32'(hth_m_adm_beats()), $sformatf("%s: ADM_BEATS", what));
+    tb_log::check_eq(used, 32'(hth_m_adm_used_prior(pending_ch)), $sformatf("%s: ADM_USED", what));
+    tb_log::check_eq(beats, 32'(hth_m_adm_beats_prior(pending_ch)), $sformatf("%s: ADM_BEATS", what
+                     ));
   endtask
 
   // Check PSLVERR, the cause event and the admission registers after one request
-  task automatic expect_outcome(int ch, bit err, int want, string what, bit allow_prior = 0);
+  task automatic expect_outcome(int ch, bit err, int want, string what, int pending_ch = -1);
     bit [31:0] events;
     requests++;
     if (want == 2) refusals++;
@@ -102,7 +101,7 @@ class tb_resv_base extends tb_test;
                   ));
     if (events[EV_ADM_REFUSED] || events[EV_CFG_ERR])
       env.apb.wr(ch_addr(ch, C_EVENTS), (32'd1 << EV_ADM_REFUSED) | (32'd1 << EV_CFG_ERR));
-    check_adm_regs(what, allow_prior);
+    check_adm_regs(what, pending_ch);
   endtask
 
   // Reservation write, checked by admission on an enabled channel
@@ -256,7 +255,8 @@ class tb_resv_base extends tb_test;
         int'(shadow[ch][5])
     );
     env.apb.write(ch_addr(ch, C_CTRL), 32'h3, err);
-    expect_outcome(ch, err, want, $sformatf("ch%0d running commit (%s)", ch, what), want == 0);
+    expect_outcome(ch, err, want, $sformatf("ch%0d running commit (%s)", ch, what),
+                   want == 0 ? ch : -1);
     e.commit = 1;
     e.dut_refused = err;
     env.sb.track[ch].events.push_back(e);
