@@ -35,8 +35,9 @@ so.
      - Another channel disturbed
      - A channel's next frame is dispatched only when it cannot finish before
        its predecessor's unload ends. The free engine serves other channels
-     - ``sched_rand`` and ``sched_stall`` (dispatch rule check). The isolation test at the top
-       level is not yet written
+     - ``sched_rand`` and ``sched_stall`` (a frame finishes early by at most
+       its predecessor's stalled unload cycles, checked), and
+       ``top_resv_isolation``
    * - DR-3
      - A commit from 4096 points and hop 1024 to 256 points and hop 64 opens
        seven frames at once, and new frames complete before old ones
@@ -49,10 +50,12 @@ so.
        the writer reaches a frame's first sample before stage 1 has released
        it, so every frame drops
      - Real-time target missed
-     - Stage 1 releases first-quarter samples as it reads them. Admission is
-       to require the partition to cover N plus the samples arriving within
-       the service bound, N/8 and a margin (admission not yet built)
-     - ``top_rate_80msps`` (200 frames at 80 MS/s), ``in_frames_full_rate``
+     - Stage 1 releases first-quarter samples as it reads them. Admission
+       requires the partition to cover N plus the samples arriving within
+       the service bound, N/8 and a margin
+     - ``top_rate_80msps`` (200 frames at 80 MS/s), ``in_frames_full_rate``,
+       ``top_adm_edges`` (the smallest partition admitted at 80 MS/s runs
+       without loss), ``regs_adm``
    * - DR-5
      - An armed channel at 80 MS/s gets its mask decision about 7,800 samples
        after the frame's first sample, long after the pre-trigger samples are
@@ -61,7 +64,8 @@ so.
      - An armed channel pins each frame's samples back to PRE until its
        decision, arming requires a partition that covers PRE and the decision
        latency, and an unavailable range skips the capture with a flag
-     - Not yet written (IQ capture not built)
+     - ``top_capture`` (capture at 80 MS/s with PRE and POST), ``fs_capture``,
+       ``top_capture_skip`` and ``top_capture_overflow`` (skipped captures)
    * - DR-6
      - Channel A is disabled with a frame on an engine and channel B is
        enabled at once on A's resources, so A's late frame lands in B's trace
@@ -70,7 +74,8 @@ so.
      - Disabling drains the channel, which keeps its resources until its
        frames and responses retire. Enabling a channel that overlaps a
        draining one is refused
-     - Not yet written (draining not built)
+     - ``top_drain`` (B refused while A drains, accepted after, no byte
+       outside B's ring), ``regs_rules``
    * - DR-7
      - Rounding the inputs after the shift and three guard bits give 66 to
        74 dB at 4096 points
@@ -88,14 +93,16 @@ so.
      - Lost frames in an admitted mix
      - Reserved frames are served earliest deadline first, and ready queues
        hold 64 descriptors per channel
-     - Queue depth in ``sched_rand``. Earliest-deadline-first service is not
-       built yet
+     - ``sched_rand`` (earliest-deadline order, service bound) and
+       ``top_adm_edges`` (a reserved 64-point channel beside four 4096-point
+       channels, admitted and lossless)
    * - DR-9
      - At 64 points and 75% overlap, 40 MS/s needs 137% of the engines
      - Capacity of small frames
      - Not adopted. The rate targets are at 4096 points and for admitted
        mixes. Admission is to refuse what exceeds the capacity
-     - Not yet written (admission not built)
+     - ``top_resv_64pt`` (admission refuses what exceeds the capacity, the
+       admitted channels lose nothing)
    * - R2-1
      - A channel disabled during its capture stops writing, so its capture
        never reaches POST, the channel drains for ever and the single capture
@@ -104,8 +111,9 @@ so.
      - Disabling ends an active capture at the last stored sample with the
        truncated flag and drops open as well as queued frames (specification,
        Disabling a channel)
-     - Open frames dropped on disable in ``in_frames``. Capture part not
-       yet written (IQ capture not built)
+     - ``in_frames`` (open frames dropped on disable),
+       ``top_capture_disable`` (capture ends truncated, draining ends within
+       its bound)
    * - R2-2
      - A channel's long post-trigger capture holds the one capture reader, so
        a reserved channel that triggers meanwhile fills its partition and
@@ -114,7 +122,9 @@ so.
      - The capture reader serves all active captures word by word in turn,
        with a bounded service time per channel, and admission adds the
        samples arriving during that time to an armed channel's partition
-     - Not yet written (IQ capture not built)
+     - ``top_capture_two`` (the reserved channel's capture completes within
+       its bound while another waits for post-trigger samples),
+       ``fs_capture`` (service interval)
    * - R2-3
      - One raw-bin channel at 80 MS/s and 4096 points is charged 3,184 cycles
        a frame but occupies an engine about 4,700, and its records exceed the
@@ -123,7 +133,8 @@ so.
      - Every raw frame is charged its longer unload (the raw column of the
        COST registers, 3N/8 more), and admission is to keep a second sum of
        output beats per window
-     - COST read-back in ``top_registers``. Admission not built yet
+     - COST read-back in ``top_registers``, the raw refusal in
+       ``top_adm_edges`` and ``regs_adm``
    * - R2-4
      - A 64-point channel with a 200-cycle period waits for an engine behind
        two raw 4096-point frames and then for a 2,048-cycle unload, 5,280
@@ -132,7 +143,7 @@ so.
      - Admission is to compute each reserved channel's latency bound,
        including engine blocking, the unload wait and the output queue, and
        to refuse a mix that exceeds two frame periods plus 4,000 cycles
-     - Not yet written (admission not built)
+     - The latency refusal in ``top_adm_edges`` and ``regs_adm``
    * - R2-5
      - Queued frames carry only a tag of their configuration, and later
        commits overwrite the single committed set before the frames run
@@ -149,3 +160,60 @@ so.
        entries in use
      - ``win_products``, ``top_one_channel`` and ``top_tables`` (several
        bases), ``top_registers`` (table write in use)
+
+Faults found while building
+---------------------------
+
+The following faults of the specification were found by the unit and
+top-level tests and by working cases through the rules while the
+reservation, admission and capture logic was built, not by a separate
+review. Each was fixed in the specification and the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B-1
+     - A 64-point channel with credit for exactly the frames of its period
+       gets a frame pushed out of its window's credit when a dispatch slips
+       across the window start, and that frame waits in the round robin
+       behind 4096-point frames (6,486 cycles against a 5,024-cycle bound)
+     - Latency target missed
+     - A reserved channel must have ``(R - 1) * PERIOD >= 65536 + B``
+     - ``top_adm_edges``, ``regs_adm``
+   * - B-2
+     - The blocking term of the service bound counted the channel's own
+       cost, so a single channel at 80 MS/s, 4096 points and 50% overlap was
+       refused
+     - Real-time target missed
+     - The blocking term is the largest cost of the other channels
+     - ``top_rate_80msps``, ``top_adm_edges``, ``regs_adm``
+   * - B-3
+     - A commit that changes only PRE on an armed channel, or a reservation
+       write or commit to a draining channel, put in force a state that
+       admission would refuse
+     - Lost frames in an admitted mix
+     - Such commits are checked by admission, and draining channels refuse
+       reservation writes and commits
+     - ``regs_adm``, ``regs_rules``
+   * - B-4
+     - A capture whose PRE range reached back across a sample drop joined
+       samples thousands of sample periods apart with no flag
+     - Wrong capture
+     - The samples before a drop count as no longer stored, so the capture
+       is skipped
+     - ``top_capture_overflow``, ``fs_capture``
+   * - B-5
+     - An armed channel with PRE larger than its partition's room pinned
+       samples that were never stored or could not fit, and dropped every
+       sample
+     - Lost samples
+     - Pins start no earlier than the first stored sample, and an armed set
+       needs ``N + PRE <= 512 * COUNT``
+     - ``regs_rules``, ``in_frames``
+

@@ -14,26 +14,9 @@ Features not built
 
    * - Feature
      - State
-   * - Reservations, earliest-deadline-first service, deficit round robin and
-       admission
-     - The scheduler serves channels round robin with the dispatch rules of
-       the design review. ``RESERVE``, ``PERIOD`` and ``QUANTUM`` are stored
-       but unused, ``ADM_USED`` reads 0 and ``ADM_REFUSED`` is never set. The
-       real-time target for admitted eight-channel mixes, the isolation target
-       and the service bound are therefore not measured
-   * - Draining
-     - Clearing ``CTRL.ENABLE`` drops the channel's open and queued frames at
-       once, but ``STATUS.DRAINING`` and ``CH_STATE[15:8]`` read 0 and the
-       channel accepts static writes and a new enable at once, while its
-       frames on an engine and its records may still be in flight. Test
-       ``top_drain`` fails on this
-   * - IQ capture
-     - The trigger fires, flags the record and raises its event, but no
-       samples are pinned or captured and ``CAP_DONE``, ``CAP_SKIPPED`` and
-       ``STATUS.CAPTURE_ACTIVE`` are never set. Test ``top_capture`` fails on
-       this
    * - Place and route
-     - ``make pnr`` is not written. It is a release step
+     - ``make pnr`` is not written, and no routed netlist is checked for
+       equivalence. It is a release step
 
 Failing tests
 -------------
@@ -43,10 +26,18 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_drain``
-     - Draining is not built (see above)
-   * - ``top_capture``
-     - IQ capture is not built (see above)
+   * - ``top_capture_rearm``
+     - The test expects that a commit clears the firing of the frame it was
+       pending on, whatever the order in time. The specification (Trigger and
+       capture) lets a frame that started before the commit fire after it
+       and set ``STATUS.FIRED`` again, which the block does. The test was not
+       changed to the specification's reading
+   * - ``sched_drr_small_quantum``
+     - With quanta below the largest charged cost, the heads taken when no
+       deficit is positive come in channel order, so the round-robin share
+       follows frames rather than engine cycles (up to 16% off with a
+       quantum of 512 and 30% with 256). The specification now states this
+       limit, and the test still checks the share against the quanta
 
 Targets and figures
 -------------------
@@ -59,36 +50,88 @@ Targets and figures
      - Best measured
    * - Clock at the slow corner
      - 80 MHz (12.5 ns) after place and route
-     - Met only by the synthesis tool's estimate of the layout, +0.90 ns
-       worst slack (``make synth``). With a fixed 12.5 ns goal instead of a
-       floating period the same estimate missed by 1.35 to 2.6 ns, because
-       the tool then builds every path just fast enough before wires are
-       added. Place and route were not run
+     - Met only by the synthesis tool's estimate of the layout, +0.24 ns
+       worst slack (``make synth``). Place and route were not run
    * - Stage-1 start after the engine's request (``make test-fs_wheel``)
      - Wheel wait of at most 15 cycles
      - 17 cycles from the request, of which 2 are the request's own
        registration and at most 15 the wheel wait
    * - Service bound of a backlogged reserved channel
      - Proved formally at a reduced size
-     - Not proved, because reservations are not built (see ``doc/formal.rst``)
+     - Proved by bounded model checking to depth 48 with two and three
+       channels, not unbounded (``doc/formal.rst``). In the run with two
+       reserved channels only the first channel's bound is reached within
+       the depth. The proofs have no armed frames
+   * - Reserved sum near the 90% limit in drawn eight-channel mixes
+     - Mixes near 117,964 engine cycles
+     - Reached only by mixes of small frames. Mixes with 4096-point frames
+       stay between 82,008 and 86,624 (``make test-top_resv_mixes``),
+       because the blocking term, the sum C and the latency rule of
+       admission refuse more
 
 Weaknesses
 ----------
 
-- The scheduler's predecessor rule (design review DR-2) works from an
-  estimate of the predecessor's remaining time. When the detectors stall an
-  unload, a frame can finish before its predecessor's unload ends (22 frames
-  in ``make test-sched_stall``).
-- A channel whose frame has waited 4,096 cycles gets priority in the
-  scheduler, so that small frames are not starved behind large ones. While
-  such a channel waits, an engine can stay idle.
+Scheduling and admission:
+
+- An unreserved frame goes to an engine only when its stage 1 outlasts that
+  engine's unload, and the round robin orders only heads that pass this
+  rule. Small unreserved frames therefore wait while large frames keep both
+  engines in long unloads. The scheduler testbench measured waits of 92,000
+  to 120,000 cycles, and the specification gives unreserved heads no bound.
+- The service bound and latency bound of the specification are sufficient
+  bounds of the admitted mix, not tight ones. Their soundness rests on the
+  argument written with them and on simulation, and the formal proof covers
+  the scheduler at a reduced size only.
+- A channel's credit is set only at window starts, so a channel enabled in a
+  window is served outside the reserved class until the next window.
+- The scheduler takes ``N_min`` from the last frames of the channels that are
+  enabled or still have frames in the scheduler, so a draining channel whose
+  frames have left the scheduler no longer counts, while admission still
+  counts it.
+- A channel stays busy, and so draining never ends, if a mask decision never
+  arrives for one of its dispatched armed frames. No such case is known.
+- The beats limit and the ready-queue bound of admission never refuse a
+  request on their own with this block's charged costs, so no test can show
+  that either check works.
+- Admission checks another channel with its pending set where it has one, so
+  a mix of one channel's old set with another's new set is never checked.
+  A read of ``ADM_USED`` in the cycle the intake takes a commit can mix that
+  channel's old and new sets.
+- A running commit of an unreserved channel to an N larger than its
+  partition passes the commit checks, because the partition size is an
+  enable check. Its frames then drop.
+
+Capture and draining:
+
+- A capture's last word is read only when it is complete, so a capture whose
+  stream stops right after its last sample waits for up to three more
+  samples of that channel.
+- After a sample drop, the first frame of the new grid still pins PRE samples
+  from before the drop, which no capture can use any more.
+- The capture reader's service interval is measured (21 cycles in
+  ``make test-fs_capture``) and asserted, not proved. The trigger's decision
+  latency (``TRIG_LAT``) is not asserted, because no unit sees both the last
+  unloaded row and the decision.
+- The capture reader relies on the intake writing a disabled channel's last
+  partial word within 24 cycles, which the intake asserts.
+- No simulation runs a channel's sample count past 2^32, so the wrap
+  handling of the capture reader's drop record is not exercised.
+- Detector busy for a block-average frame that produces no record is
+  checked against a 64-cycle limit, not measured.
+
+Timing and structure:
+
+- The reset input gates the five handshake outputs through one gate each.
+  That port-to-port path is declared false in the constraints, with its
+  reason.
+- ``o_cap_valid`` of the frame store depends combinationally on
+  ``i_cap_ready``, and the engine's ``o_busy`` on ``i_disp_valid``.
+- ``hth_regs.sv``, ``hth_det_pipe.sv`` and ``hth_dma.sv`` are between 600
+  and 680 lines including declarations and assertions.
 - The intake decides overflow from holder positions two cycles old, and the
   scheduler's hold can stay up to three cycles on a frame that has left the
   queue. Both err only towards dropping.
-- The drops of a disable are reported over up to 11 cycles. A channel enabled
-  again within that time counts them after its counters were cleared. A frame
-  already offered to an engine when its channel is disabled is still
-  processed.
 - The frame store's write check cannot name the channel of a write, because
   a write carries no channel. The intake checks that each write falls in its
   own channel's partition.
@@ -97,26 +140,23 @@ Weaknesses
   channels, and not formally.
 - A detector pipeline takes a frame only after the previous record has left
   it, which costs 20 to 23 cycles per frame.
-- A burst that fails the DMA's ring check (reachable only with a
-  configuration that the registers refuse) is dropped with ``CFG_ERR``, and
-  its record is still published.
-- The butterfly takes the full-precision window products of stage 1, so its
-  multiplier array is 48 multipliers of 18 x 18 bits and about 1.1 mm2.
 - The log conversion constant 49321/256 exceeds 640 log10(2) by about 0.001,
   so L can be up to about 1.2 units (1/64 dB) above 640 log10 of the true
   power at the largest exponents. This is the specified arithmetic.
-- ``o_s_tready`` and ``o_pready`` are gated by ``i_rst_n`` without a
-  register, so that they are low in the first cycle of a reset. This leaves
-  a path from the reset input to two outputs.
 - The case in which both DMA sources start records of one channel in the
   same cycle is not reached by any simulation test.
+
+Verification:
+
 - The formal proofs are bounded, not unbounded. The sequencer is proved at
-  N = 64 only, the DMA burst proof only for small rings and short records,
-  and the ready-queue proofs never reach a full queue (``doc/formal.rst``).
-- Mutant M24 is waived, with its reason in ``dv/mutants/waived.txt``.
+  N = 64 only, the DMA burst proof only for small rings and short records
+  with free capture addresses, and the ready-queue proofs never reach a full
+  queue (``doc/formal.rst``).
+- Mutant M24 and M47 are waived, with their reasons in
+  ``dv/mutants/waived.txt``.
 - The port covergroups may sample state a cycle late in Verilator, so a few
   of their bins may be missed by the collector rather than by the tests
   (``doc/coverage.rst``).
-- The top-level scoreboard's frame grid and commit timing follow the test
-  writer's reading of the specification. A misreading shared with the
-  reference model's author would go unseen.
+- The top-level scoreboard's frame grid, commit timing and capture reference
+  follow the test writers' reading of the specification. A misreading shared
+  with the designers would go unseen.
