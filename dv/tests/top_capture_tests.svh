@@ -158,10 +158,6 @@ class tb_capture_test extends tb_test;
     env.dig.start(ch, total);
   endfunction
 
-  task automatic read_reg(int ch, bit [7:0] offset, output bit [31:0] value);
-    env.ch_read(ch, offset, value);
-  endtask
-
   task automatic clear_events(int ch);
     env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
   endtask
