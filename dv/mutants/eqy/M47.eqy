@@ -1,0 +1,24 @@
+# Rate flag reset value: phase 6 of every channel loads the flag before phase 8 reads it
+
+[gold]
+read_slang gold/rtl/pkg/hth_pkg.sv gold/rtl/regs/hth_regs_pkg.sv gold/rtl/regs/hth_regs_adm.sv --top hth_regs_adm
+prep -top hth_regs_adm
+
+[gate]
+read_slang gate/rtl/pkg/hth_pkg.sv gate/rtl/regs/hth_regs_pkg.sv gate/rtl/regs/hth_regs_adm.sv --top hth_regs_adm
+prep -top hth_regs_adm
+
+# Keep the flag and the phase tokens inside the partition that reads the flag, so
+# that the proof sees the load in phase 6 ahead of the read in phase 8
+[match hth_regs_adm]
+gold-nomatch fail_rate_r
+gate-nomatch fail_rate_r
+gold-nomatch bound_tok_r
+gate-nomatch bound_tok_r
+
+# The sat strategy reports registers whose next state differs as equivalent, so use sby
+[strategy sby]
+use sby
+depth 12
+engine smtbmc
+timeout 600
