@@ -152,7 +152,7 @@ Verification:
   N = 64 only, the DMA burst proof only for small rings and short records
   with free capture addresses, and the ready-queue proofs never reach a full
   queue (``doc/formal.rst``).
-- Mutant M24 and M47 are waived, with their reasons in
+- Mutants M24 and M37 are waived, with their reasons in
   ``dv/mutants/waived.txt``.
 - The port covergroups may sample state a cycle late in Verilator, so a few
   of their bins may be missed by the collector rather than by the tests

@@ -162,9 +162,72 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        a commit
      - Trigger and capture, Commits
    * - ``top_capture``
-     - The same run as ``top_trigger``, and also waits for ``CAP_DONE`` and
-       compares each capture record in the capture window with the model
+     - A capture at 80 MS/s and 4096 points with PRE and POST. The capture
+       record in the capture window is compared byte for byte with the
+       samples the digitizer sent, no sample may drop, and ``CAP_DONE`` and
+       ``CAPTURES`` are checked
+     - Trigger and capture, Capture reading, Records
+   * - ``top_capture_commit``, ``top_capture_rearm``
+     - A commit pending on the frame that fires: the firing record and its
+       capture use the old set and the next frame the new one. The re-arming
+       test fires again after the commit, with the firing frame's decision
+       before and after the commit's frame start
+     - Trigger and capture, Commits, Where requests meet
+   * - ``top_capture_two``, ``top_capture_many``
+     - Two channels capturing at once, one at 1 MS/s waiting for 2,048
+       post-trigger samples and one reserved at 20 MS/s with N = 1024 and
+       PRE 512, whose capture must complete within its bound with no frame
+       lost, and captures on many channels at once
+     - Capture reading, Reservations and admission
+   * - ``top_capture_disable``, ``top_capture_truncate``
+     - A disable during a capture that waits for post-trigger samples: the
+       capture ends truncated, draining ends within its bound, and another
+       channel's capture goes on
+     - Disabling a channel, Trigger and capture
+   * - ``top_drain``
+     - Channel A disabled with a frame on an engine and a record queued, then
+       channel B enabled on A's partitions, trace points and ring: refused
+       with ``PSLVERR`` and ``CFG_ERR`` while A drains, accepted after
+       ``STATUS.DRAINING`` clears, with B's records correct and no byte
+       outside B's ring
+     - Disabling a channel, Enabling a channel
+   * - ``top_capture_skip``, ``top_capture_overflow``
+     - Captures whose range is no longer stored, after a partition overflow
+       and after a sample drop inside PRE: skipped with ``CAP_SKIPPED`` and
+       ``CAP_SKIPS`` and nothing written to the window
+     - Trigger and capture
+   * - ``top_capture_reset``, ``top_capture_axi_error``
+     - A reset during a capture, and SLVERR or DECERR on a capture burst
+       (``AXI_ERRORS``, ``AXI_ERR``, the capture still completes)
+     - Reset, AXI4 writes, Trigger and capture
+   * - ``top_capture_edges``, ``top_capture_stalls``, ``top_capture_long``
+     - Short captures with no PRE or no POST, a capture window one byte
+       short, captures behind AXI stalls, and a long post-trigger capture
      - Trigger and capture, Records
+   * - ``top_resv_mixes``
+     - Five eight-channel mixes drawn on fixed seeds over N 64 to 4096, hops
+       N/4 to N, trace and raw output, admitted as the model computes and
+       run with no dropped frame on any reserved channel
+     - Reservations and admission
+   * - ``top_resv_isolation``
+     - One channel's ring held full and another committing a new N, window
+       and P every frame, with every other reserved channel losing no frame
+       and its worst frame-to-record latency against two frame periods plus
+       4,000 cycles
+     - Reservations and admission, Rings, Commits
+   * - ``top_adm_edges``
+     - Admission at the engine limit and one frame past it, the beats limit,
+       the latency and raw refusals, a reserved 64-point channel beside four
+       4096-point channels run without loss, and the smallest partition
+       admitted at 80 MS/s run without loss. ``PSLVERR``, ``ADM_REFUSED``,
+       ``ADM_USED`` and ``ADM_BEATS`` are compared with the model after every
+       checked request
+     - Reservations and admission
+   * - ``top_resv_64pt``
+     - Eight channels at 64 points and 75% overlap: admission refuses what
+       exceeds the capacity, the admitted channels lose nothing, and the
+       admitted aggregate rate is printed
+     - Reservations and admission
    * - ``top_corners``
      - Back-to-back frames of odd and even stage counts on one channel, with a
        commit after every frame between 4096 and 64 points (raw) and between
@@ -185,8 +248,8 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        64 points) with a frame period of 2,048 cycles. The steady channels
        must lose no frame and match the model, and each record is timed from
        the acceptance of the frame's last sample to the ``PROD_IDX`` read that
-       shows it. Reservations and admission are not built, so every channel
-       runs unreserved. Prints ``RESULT isolation_latency_max`` against two
+       shows it. Every channel runs unreserved (``top_resv_isolation`` is the
+       reserved run). Prints ``RESULT isolation_latency_max`` against two
        frame periods plus 4,000 cycles, and ``RESULT isolation_dropped_frames``
      - Rings, Commits, Where requests meet
    * - ``top_drops``
