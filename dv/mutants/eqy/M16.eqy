@@ -8,7 +8,9 @@ prep -top hth_det_decim
 read_slang gate/rtl/pkg/hth_pkg.sv gate/rtl/detect/hth_det_decim.sv --top hth_det_decim
 prep -top hth_det_decim
 
-[strategy sat]
-use sat
-depth 5
+# The sat strategy can pass registers whose next state differs, so use sby
+[strategy sby]
+use sby
+depth 12
+engine smtbmc
 timeout 600

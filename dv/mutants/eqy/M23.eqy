@@ -8,7 +8,9 @@ prep -top hth_intake_space
 read_slang gate/rtl/pkg/hth_pkg.sv gate/rtl/intake/hth_intake_space.sv --top hth_intake_space
 prep -top hth_intake_space
 
-[strategy sat]
-use sat
-depth 5
+# The sat strategy can pass registers whose next state differs, so use sby
+[strategy sby]
+use sby
+depth 12
+engine smtbmc
 timeout 600

@@ -8,7 +8,9 @@ prep -top hth_fft_stage_cfg
 read_slang gate/rtl/pkg/hth_pkg.sv gate/rtl/engine/hth_engine_pkg.sv gate/rtl/engine/hth_fft_stage_cfg.sv --top hth_fft_stage_cfg
 prep -top hth_fft_stage_cfg
 
-[strategy sat]
-use sat
-depth 5
+# The sat strategy can pass registers whose next state differs, so use sby
+[strategy sby]
+use sby
+depth 12
+engine smtbmc
 timeout 600

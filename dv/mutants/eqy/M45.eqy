@@ -8,7 +8,9 @@ prep -top hth_regs_adm
 read_slang gate/rtl/pkg/hth_pkg.sv gate/rtl/regs/hth_regs_pkg.sv gate/rtl/regs/hth_regs_adm.sv --top hth_regs_adm
 prep -top hth_regs_adm
 
-[strategy sat]
-use sat
-depth 5
+# The sat strategy can pass registers whose next state differs, so use sby
+[strategy sby]
+use sby
+depth 12
+engine smtbmc
 timeout 600
