@@ -175,8 +175,10 @@ contract (first and last flags, channel and length held, a beat held while
 stalled), responses only for outstanding bursts, and channel set-ups that the
 registers accept, held from reset. To keep the depth reachable the set-ups
 have at most 4 slots of at most 4 KB and records have at most 40 beats. The
-payload RAM's read data is cut. The outstanding proof cuts every output of
-both sources, so it holds for any burst requests.
+payload RAM's read data is cut. Capture beats are free inputs, and the
+capture buffer's burst addresses are cut, so the window property holds for
+any capture burst the buffer could request. The outstanding proof cuts every
+output of both record sources, so it holds for any burst requests.
 
 .. list-table::
    :header-rows: 1
@@ -188,7 +190,9 @@ both sources, so it holds for any burst requests.
    * - ``a_dma_page``
      - A burst does not cross a 4 KB boundary
    * - ``a_dma_ring``
-     - A burst lies inside the ring window of its channel
+     - A record burst lies inside the ring window of its channel
+   * - ``a_dma_window``
+     - A capture burst lies inside the capture window of its channel
    * - ``a_dma_outstanding``
      - Address handshakes less responses never exceed 8
 
@@ -196,8 +200,8 @@ Results
 -------
 
 All proofs are bounded (BMC). The table gives the results of one run of
-``dv/formal/run_formal.sh`` with ``JOBS=6`` on 8 cores, which took 2.2
-minutes in all. Times are wall clock with the other proofs running alongside.
+``dv/formal/run_formal.sh`` (``make formal``) with its default number of
+jobs on 8 cores, in which the longest proof took 194 s. Times are wall clock with the other proofs running alongside.
 
 .. list-table::
    :header-rows: 1
@@ -215,14 +219,14 @@ minutes in all. Times are wall clock with the other proofs running alongside.
      - smtbmc yices
      - 6, whole stage
      - pass
-     - 3 s
+     - 2 s
    * - ``agen_n32``
      - Generators
      - N = 32, 6-bit addresses
      - smtbmc yices
      - 10, whole stage
      - pass
-     - 4 s
+     - 3 s
    * - ``agen_n16w12``, ``agen_n32w12``
      - Generators
      - N = 16 and 32, 12-bit addresses
@@ -236,77 +240,77 @@ minutes in all. Times are wall clock with the other proofs running alongside.
      - smtbmc yices
      - 14, whole stage
      - pass
-     - 8 s
+     - 7 s
    * - ``agen_n128``
      - Generators
      - N = 128
      - smtbmc yices
      - 22, whole stage
      - pass
-     - 31 s
+     - 33 s
    * - ``agen_n256``
      - Generators
      - N = 256
      - smtbmc yices
      - 38, whole stage
      - pass
-     - 126 s
+     - 141 s
    * - ``seq_n64``
      - ``hth_fft_seq``
      - N = 64
      - abc bmc3
      - 70
      - pass
-     - 125 s
+     - 155 s
    * - ``queue_order``
      - ``hth_sched_queue``
      - 8 channels of 64
      - smtbmc yices
      - 12
      - pass
-     - 58 s
+     - 69 s
    * - ``queue_kept``
      - ``hth_sched_queue``
      - 8 channels of 64
      - smtbmc yices
      - 14
      - pass
-     - 51 s
+     - 55 s
    * - ``queue_conserve``
      - ``hth_sched_queue``
      - 8 channels of 64
      - abc bmc3
      - 16
      - pass
-     - 28 s
+     - 29 s
    * - ``sched_bound_one``
      - ``hth_sched``
      - 1 reserved and 1 unreserved channel, queues of 2, window of 32
      - abc bmc3
      - 48
      - pass
-     - 197 s
+     - 194 s
    * - ``sched_bound_two``
      - ``hth_sched``
      - 2 reserved and 1 unreserved channel, queues of 2, window of 32
      - abc bmc3
      - 48
      - pass
-     - 29 s
+     - 36 s
    * - ``dma_burst``
      - ``hth_dma``
      - 2 sources, reduced set-ups
      - smtbmc bitwuzla
      - 14
      - pass
-     - 51 s
+     - 91 s
    * - ``dma_outstanding``
      - ``hth_dma``, sources cut
      - 2 sources
      - abc bmc3
      - 18
      - pass
-     - 10 s
+     - 9 s
 
 Each harness also has a cover run, which must reach its cover statement for
 the suite to pass. It shows how far into the behaviour a depth reaches:
@@ -325,8 +329,9 @@ the suite to pass. It shows how far into the behaviour a depth reaches:
    * - A reserved head within 4 cycles of its bound of 14
        (``sched_bound_cover``)
      - 22
-   * - First burst, eight bursts outstanding (``dma_cover``)
-     - 11, 20
+   * - First burst, first capture burst, eight bursts outstanding
+       (``dma_cover``)
+     - 7, 7, 15
    * - Eight bursts outstanding with the sources cut
        (``dma_outstanding_cover``)
      - 11
