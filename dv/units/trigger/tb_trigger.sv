@@ -342,7 +342,9 @@ module tb_trigger;
     end
   endtask
 
-  // Capture reader model: ready low for at most two cycles, captures end later
+  // Capture reader model: ready low for at most two cycles, captures end later.
+  // Its controls, and the reset, change with nonblocking assignments at the falling edge,
+  // so the reader sees them one edge later whichever process runs first.
   int unsigned ready_low;
   bit          ready_hold = 1'b0;
   int unsigned both_jobs = 0;
@@ -385,7 +387,9 @@ module tb_trigger;
     end else begin
       ready_low = 0;
     end
-    for (int c = 0; c < NUM_CH; c++) cap_end[c] <= rst_n && (end_at[c] == cycle + 1);
+    // The end is driven a cycle ahead, so a capture drawn one cycle long lasts two
+    for (int c = 0; c < NUM_CH; c++)
+    cap_end[c] <= rst_n && active_ref[c] && (end_at[c] <= cycle + 1);
   end
 
   // Rearm channels now and then
@@ -397,6 +401,29 @@ module tb_trigger;
       if (($urandom % 30) == 0) rearm[$urandom%NUM_CH] = 1'b1;
     end
     rearm = '0;
+  endtask
+
+  // Wait for every job to be taken and every capture to end, then rearm the fired channels
+  // so that a directed case does not depend on what the random frames left behind.
+  int unsigned wait_cycles;
+  int unsigned skip_waiting0;
+  int unsigned held0;
+  task automatic settle();
+    wait_cycles = 0;
+    while ((job_valid || cap_active != '0) && wait_cycles < 400) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (job_valid || cap_active != '0) fail("jobs or captures still open before a directed case");
+    // Checked here too, since the reset case clears the expected jobs
+    for (int c = 0; c < NUM_CH; c++)
+    if (job_q[c].size() != 0) fail($sformatf("ch %0d: capture job never offered", c));
+    @(negedge clk);
+    rearm = fired;
+    @(negedge clk);
+    rearm = '0;
+    @(negedge clk);
+    if (fired != '0) fail("fired status not cleared by a rearm");
   endtask
 
   initial begin
@@ -420,7 +447,7 @@ module tb_trigger;
     end
     repeat (4) @(posedge clk);
     @(negedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     $display("running %0d frames on two pipelines", FRAMES);
     fork
       run_rearm();
@@ -445,37 +472,56 @@ module tb_trigger;
     if (n_dead_above == 0) fail("no armed frame with only a lane that is not live above its mask");
     // A firing after a rearm while the channel's first job still waits is skipped
     $display("firing while the channel's job waits");
-    ready_hold = 1'b1;
-    @(negedge clk);
-    @(negedge clk);
-    set_hit(0, 4);
-    @(negedge clk);
-    trig_pt[0].valid = 1'b0;
-    @(negedge clk);
+    settle();
+    skip_waiting0 = n_skip_waiting;
+    held0 = n_held;
+    ready_hold <= 1'b1;
+    send_hit(0, 4);
+    wait_cycles = 0;
+    while (!(job_valid && job.ch == 4) && wait_cycles < 4) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (!(job_valid && job.ch == 4)) fail("ch 4: no capture job for the first firing");
     set_hit(1, 4);
     rearm[4] = 1'b1;
     @(negedge clk);
     trig_pt[1].valid = 1'b0;
     rearm[4] = 1'b0;
-    @(negedge clk);
-    ready_hold = 1'b0;
-    repeat (400) @(negedge clk);
-    if (n_skip_waiting == 0 || n_held == 0)
+    wait_cycles = 0;
+    while (!trig_res[1].valid && wait_cycles < 8) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (!trig_res[1].valid || !trig_res[1].fired) fail("ch 4: no firing after the rearm");
+    if (!evt[4].cap_skipped) fail("ch 4: firing behind a waiting job not skipped");
+    if (decided[4]) fail("ch 4: decision did not wait behind the job");
+    if (!(job_valid && job.ch == 4)) fail("ch 4: first job no longer waiting");
+    // Release the job and its held decision
+    ready_hold <= 1'b0;
+    repeat (8) @(negedge clk);
+    if (job_valid) fail("ch 4: job not taken after the reader became ready");
+    if (n_skip_waiting == skip_waiting0 || n_held == held0)
       fail("no firing met a waiting job of its channel, or no decision waited behind one");
 
     // Reset with a job waiting, then a firing frame in the first cycle after reset
     $display("reset with a capture job waiting");
-    ready_hold = 1'b1;
+    settle();
+    ready_hold <= 1'b1;
     send_hit(0, 2);
     send_hit(1, 5);
     repeat (3) @(negedge clk);
     if (!job_valid) fail("no job waiting before the reset");
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    ready_hold = 1'b0;
+    rst_n <= 1'b1;
+    ready_hold <= 1'b0;
     send_hit(0, 2);
-    repeat (10) @(negedge clk);
+    wait_cycles = 0;
+    while (!cap_active[2] && wait_cycles < 10) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
     if (!cap_active[2]) fail("capture after reset not active");
     if (both_jobs == 0) fail("both pipelines never held a job at once");
     if (n_jobs == 0 || n_cap_skips == 0 || n_never == 0 || n_job_wait == 0)
