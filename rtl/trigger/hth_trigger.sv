@@ -142,8 +142,21 @@ module hth_trigger
     end
   end
 
-  // Offer the jobs in turn, pipeline 0 first
-  assign job_sel         = !job_valid_r[0];
+  // Offer the jobs in turn, pipeline 0 first, and keep an offer until it is taken
+  logic offer_wait_r;
+  logic offer_sel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_wait_r <= 1'b0;
+      offer_sel_r  <= 1'b0;
+    end else begin
+      offer_wait_r <= o_cap_job_valid && !i_cap_job_ready;
+      offer_sel_r  <= job_sel;
+    end
+  end
+
+  assign job_sel         = offer_wait_r ? offer_sel_r : !job_valid_r[0];
   assign o_cap_job_valid = i_rst_n && (job_valid_r != '0);
   assign o_cap_job       = job_r[job_sel];
   assign job_accept      = o_cap_job_valid && i_cap_job_ready;
@@ -308,6 +321,12 @@ module hth_trigger
     ))
     else $error("hth_trigger: job of pipeline %0d changed before it was taken", p);
   end
+  a_offer_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cap_job_valid && !i_cap_job_ready |=> o_cap_job_valid && $stable(
+      o_cap_job
+  ))
+  else $error("hth_trigger: capture job offer changed before it was taken");
 `endif
 
 endmodule
