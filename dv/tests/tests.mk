@@ -243,13 +243,45 @@ top_commit_refused_SEED  := 34
 top_commit_refused_DUT   := hth_rtsa
 top_commit_refused_ARGS  := +test=commit_refused
 
-TESTS += top_resv_mixes
-top_resv_mixes_TOP   := tb_top
-top_resv_mixes_FILES := $(TOP_TB_FILES)
-top_resv_mixes_C     := $(TOP_TB_C)
-top_resv_mixes_SEED  := 41
-top_resv_mixes_DUT   := hth_rtsa
-top_resv_mixes_ARGS  := +test=resv_mixes
+TESTS += top_resv_mix0
+top_resv_mix0_TOP   := tb_top
+top_resv_mix0_FILES := $(TOP_TB_FILES)
+top_resv_mix0_C     := $(TOP_TB_C)
+top_resv_mix0_SEED  := 41
+top_resv_mix0_DUT   := hth_rtsa
+top_resv_mix0_ARGS  := +test=resv_mixes +first_mix=0 +mixes=1
+
+TESTS += top_resv_mix1
+top_resv_mix1_TOP   := tb_top
+top_resv_mix1_FILES := $(TOP_TB_FILES)
+top_resv_mix1_C     := $(TOP_TB_C)
+top_resv_mix1_SEED  := 41
+top_resv_mix1_DUT   := hth_rtsa
+top_resv_mix1_ARGS  := +test=resv_mixes +first_mix=1 +mixes=1
+
+TESTS += top_resv_mix2
+top_resv_mix2_TOP   := tb_top
+top_resv_mix2_FILES := $(TOP_TB_FILES)
+top_resv_mix2_C     := $(TOP_TB_C)
+top_resv_mix2_SEED  := 41
+top_resv_mix2_DUT   := hth_rtsa
+top_resv_mix2_ARGS  := +test=resv_mixes +first_mix=2 +mixes=1
+
+TESTS += top_resv_mix3
+top_resv_mix3_TOP   := tb_top
+top_resv_mix3_FILES := $(TOP_TB_FILES)
+top_resv_mix3_C     := $(TOP_TB_C)
+top_resv_mix3_SEED  := 41
+top_resv_mix3_DUT   := hth_rtsa
+top_resv_mix3_ARGS  := +test=resv_mixes +first_mix=3 +mixes=1
+
+TESTS += top_resv_mix4
+top_resv_mix4_TOP   := tb_top
+top_resv_mix4_FILES := $(TOP_TB_FILES)
+top_resv_mix4_C     := $(TOP_TB_C)
+top_resv_mix4_SEED  := 41
+top_resv_mix4_DUT   := hth_rtsa
+top_resv_mix4_ARGS  := +test=resv_mixes +first_mix=4 +mixes=1
 
 TESTS += top_resv_isolation
 top_resv_isolation_TOP   := tb_top

@@ -648,11 +648,13 @@ class test_resv_mixes extends tb_resv_base;
   task automatic body();
     int tops[5] = '{9, 10, 11, 12, 10};
     int count = 5;
+    int first = 0;
     void'($value$plusargs("mixes=%d", count));
+    void'($value$plusargs("first_mix=%d", first));
     tb_log::info("resv_mixes: loading windows");
     env.load_window(0, 0, 12, 1);
     env.load_window(3, 0, 12, 0);
-    for (int m = 0; m < count && m < 5; m++) run_mix(m, tops[m]);
+    for (int m = first; m < first + count && m < 5; m++) run_mix(m, tops[m]);
     if (frames < 200)
       tb_log::info($sformatf(
                    "resv_mixes: shortened run of %0d frames of the slowest channel", frames));
