@@ -65,7 +65,7 @@ Targets and figures
    * - Reserved sum near the 90% limit in drawn eight-channel mixes
      - Mixes near 117,964 engine cycles
      - Reached only by mixes of small frames. Mixes with 4096-point frames
-       stay between 82,008 and 86,624 (``make test-top_resv_mixes``),
+       stay between 82,008 and 86,624 (``make test-top_resv_mix0`` to ``top_resv_mix4``),
        because the blocking term, the sum C and the latency rule of
        admission refuse more
 
@@ -115,6 +115,13 @@ Capture and draining:
   unloaded row and the decision.
 - The capture reader relies on the intake writing a disabled channel's last
   partial word within 24 cycles, which the intake asserts.
+- The trigger holds one capture job per detector pipeline. A second firing
+  on the same pipeline while its job still waits would overwrite it, which
+  an assertion reports. In the block the capture reader takes a job within
+  two cycles and the frames of one pipeline reach the trigger tens of cycles
+  apart, so this cannot happen, but the trigger's own testbench, whose
+  frames can be one beat apart, hits the assertion at seeds 4 and 6 (the
+  test runs seed 1).
 - No simulation runs a channel's sample count past 2^32, so the wrap
   handling of the capture reader's drop record is not exercised.
 - Detector busy for a block-average frame that produces no record is

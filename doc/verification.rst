@@ -204,7 +204,7 @@ Run a test with ``make test-NAME``. The log is in the build folder under
      - Short captures with no PRE or no POST, a capture window one byte
        short, captures behind AXI stalls, and a long post-trigger capture
      - Trigger and capture, Records
-   * - ``top_resv_mixes``
+   * - ``top_resv_mix0`` to ``top_resv_mix4``
      - Five eight-channel mixes drawn on fixed seeds over N 64 to 4096, hops
        N/4 to N, trace and raw output, admitted as the model computes and
        run with no dropped frame on any reserved channel

@@ -195,17 +195,15 @@ Model result
      - Measured by
    * - ``model_sqnr_4096``
      - >= 78 dB
-     - 77.34 dB
+     - 80.10 dB
      - ``make test-model_sqnr``
 
-The model does not reach the target, so ``test-model_sqnr`` fails. The
-figure is set by the numeric definition itself, not by the model.
 ``dv/scripts/bfp_check.py`` is a second implementation of the stage
 recursion in numpy. It checks that the model's bins are identical to its own
 and prints the SQNR of the same recursion with exact twiddles and with no
 rounding at all, which shows that the loss comes from rounding every stage
 output to 18 bits with the shifts that the block floating-point rule chooses
-(17, 0, 1, 1, 2, 1 on this frame).
+(3, 0, 1, 1, 2, 1 on this frame).
 
 .. code-block:: sh
 
