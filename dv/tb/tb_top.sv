@@ -4,6 +4,7 @@
 
 module tb_top;
   import tb_pkg::*;
+  import hth_pkg::NUM_CH;
 
   logic clk = 1'b0;
 
@@ -66,6 +67,42 @@ module tb_top;
   );
 
   tb_env env;
+
+  // Service bound of the reserved channels, checked inside the block
+  logic [NUM_CH-1:0]       bound_check;
+  logic [NUM_CH-1:0][19:0] bound_value;
+  logic [NUM_CH-1:0][19:0] bound_wait;
+
+  // Take each channel's bound from the model, which follows the admitted state
+  always @(posedge clk) begin
+    if (ctl.cycle % 64 == 0) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        int value;
+        value = (dut.resv_cfg[ch].frames != 0) ? hth_m_adm_bound(ch) : 0;
+        bound_value[ch] <= (value > 0) ? 20'(value) : '0;
+      end
+    end
+  end
+
+  // Check a head only while its channel is enabled, reserved and has credit
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      bound_check[ch] = ctl.rst_n && dut.enable[ch] && (bound_value[ch] != '0) &&
+          (dut.u_sched.u_resv.credit_r[ch] != '0);
+    end
+  end
+
+  hth_formal_sched_bound u_bound (
+      .i_clk       (clk),
+      .i_rst_n     (ctl.rst_n),
+      .i_check     (bound_check),
+      .i_bound     (bound_value),
+      .i_disp_valid(dut.disp_valid),
+      .i_disp_ready(dut.disp_ready),
+      .i_disp_desc (dut.disp_desc),
+      .i_evt       (dut.sched_evt),
+      .o_wait      (bound_wait)
+  );
 
   // Build the environment and run the chosen test
   initial begin
