@@ -69,6 +69,12 @@ enabled or draining channel. Data may arrive ahead of its address. While
 ``i_rst_n`` is low, from the first clock edge of the reset on, no valid or
 ready output may be high.
 
+Every top-level test also runs the scheduler's service-bound checker
+(``a_sched_bound``) on the block's dispatch port, with each reserved
+channel's bound B taken from the model. A head is checked while its channel
+is enabled and has credit, so a head that waits longer than its bound fails
+the test.
+
 The testbench files carry a time scale of 1 ns / 1 ps and the RTL carries
 none, so a lint of the whole testbench needs that default time scale (for
 slang, ``--timescale 1ns/1ps``).
