@@ -386,7 +386,7 @@ capture is written as one capture record at ``CAP_BASE`` (see Records), and
 its ``CAP_DONE`` event and the ``CAPTURES`` counter follow the record's last
 write response. ``STATUS.CAPTURE_ACTIVE`` is set from the firing until then.
 The capture window holds one capture, and software reads it after
-``CAP_DONE``. The window must hold ``64 + 16 * ceil((PRE + POST) / 4)`` bytes,
+``CAP_DONE``. A capture with PRE and POST both 0 writes the header alone. The window must hold ``64 + 16 * ceil((PRE + POST) / 4)`` bytes,
 which the enable and every commit of an armed channel check (``CFG_ERR``).
 
 A capture is skipped, with ``CAP_SKIPPED`` and the ``CAP_SKIPS`` counter and
@@ -408,6 +408,9 @@ captures in turn, one frame store word (four samples) each, and it passes
 over a capture whose next word is not yet complete. So a capture that waits
 for post-trigger samples never holds another channel's capture. A capture
 whose next word is complete is served within ``CAP_INTERVAL`` = 32 cycles.
+The reader can take a word in every cycle, four times the largest aggregate
+sample rate, so the interval bounds the wait of one word and the captures
+keep pace with their streams.
 
 Every sample that a capture may still need is pinned in the partition, so
 the intake overwrites it only by dropping a sample. An armed channel pins

@@ -171,7 +171,8 @@ Run a test with ``make test-NAME``. The log is in the build folder under
      - A capture at 80 MS/s and 4096 points with PRE and POST. The capture
        record in the capture window is compared byte for byte with the
        samples the digitizer sent, no sample may drop, and ``CAP_DONE`` and
-       ``CAPTURES`` are checked
+       ``CAPTURES`` are checked. An enable whose capture window is one byte
+       short is refused
      - Trigger and capture, Capture reading, Records
    * - ``top_capture_commit``, ``top_capture_rearm``
      - A commit pending on the frame that fires: the firing record and its
@@ -207,8 +208,8 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        (``AXI_ERRORS``, ``AXI_ERR``, the capture still completes)
      - Reset, AXI4 writes, Trigger and capture
    * - ``top_capture_edges``, ``top_capture_stalls``, ``top_capture_long``
-     - Short captures with no PRE or no POST, a capture window one byte
-       short, captures behind AXI stalls, and a long post-trigger capture
+     - Short captures with no PRE or no POST and a header-only capture,
+       captures behind AXI stalls, and a long post-trigger capture
      - Trigger and capture, Records
    * - ``top_resv_mix0`` to ``top_resv_mix4``
      - Five eight-channel mixes drawn on fixed seeds over N 64 to 4096, hops
