@@ -46,8 +46,8 @@ passes one name and sets the other after the call. Nothing else differs.
 Figures
 -------
 
-Measured by ``make coverage`` (run as ``dv/coverage/run_coverage.sh``) on 30
-tests in about 7 minutes on 8 shared cores.
+Measured by ``make coverage`` (run as ``dv/coverage/run_coverage.sh``) on 64
+tests in about 15 minutes on 8 shared cores.
 
 .. list-table::
    :header-rows: 1
@@ -63,72 +63,77 @@ tests in about 7 minutes on 8 shared cores.
      - 24 / 25
      - 96.0
    * - detect
-     - 1552 / 1555
+     - 1555 / 1558
      - 99.8
-     - 1226 / 1229
-     - 99.8
-   * - dma
-     - 230 / 232
-     - 99.1
-     - 112 / 113
-     - 99.1
-   * - engine
-     - 1016 / 1019
+     - 1231 / 1235
      - 99.7
-     - 650 / 652
+   * - dma
+     - 416 / 419
+     - 99.3
+     - 196 / 199
+     - 98.5
+   * - engine
+     - 1021 / 1024
+     - 99.7
+     - 658 / 660
      - 99.7
    * - fstore
-     - 214 / 214
-     - 100.0
-     - 68 / 68
-     - 100.0
+     - 521 / 523
+     - 99.6
+     - 182 / 184
+     - 98.9
    * - intake
-     - 229 / 229
-     - 100.0
-     - 83 / 84
-     - 98.8
-   * - regs
-     - 535 / 545
+     - 297 / 298
+     - 99.7
+     - 108 / 110
      - 98.2
-     - 270 / 283
-     - 95.4
-   * - sched
-     - 263 / 265
+   * - regs
+     - 660 / 662
+     - 99.7
+     - 240 / 242
      - 99.2
-     - 82 / 85
-     - 96.5
-   * - trigger
-     - 54 / 54
+   * - sched
+     - 507 / 518
+     - 97.9
+     - 171 / 179
+     - 95.5
+   * - top
+     - 7 / 7
      - 100.0
-     - 11 / 11
+     - 0 / 0
+     - 100.0
+   * - trigger
+     - 123 / 123
+     - 100.0
+     - 34 / 34
      - 100.0
    * - window
-     - 167 / 167
+     - 178 / 178
      - 100.0
      - 55 / 56
      - 98.2
    * - total
-     - 4295 / 4316
+     - 5320 / 5346
      - 99.5
-     - 2581 / 2606
-     - 99.0
+     - 2899 / 2924
+     - 99.1
 
 The two generated tables (the twiddle octant table and the fractional log
 table) hold about 1,500 of the lines and branches, one case item each, so the
 detect and engine figures lean on them. The top level and the package hold no
 procedural code and have no points.
 
-The run ended with exit status 1, because ``in_frames_full_rate``, a new
-unit test not listed as a known failure, failed. Its coverage is counted.
+The register merge functions moved into the register package, whose
+functions Verilator does not instrument, so they have no points. The known
+failures ``top_capture_rearm`` and ``sched_drr_small_quantum`` failed in the
+run, and their coverage is counted.
 
 Waivers
 -------
 
 The waivers are in ``dv/coverage/waivers.txt``, one a line with its reason.
 They cover the assertion checkers under ```ifndef SYNTHESIS``, the default
-items of the two full-case generated tables, the default items of the register
-merge functions, which are called only for the offsets they decode, and the
-zero arm of the FIFO read for a pointer past the end, which the pointer wrap
+items of the two full-case generated tables, and the zero arm of the FIFO read for a pointer past the end, which the pointer wrap
 prevents. A waiver that matches no point stops the report.
 
 Uncovered areas
@@ -146,27 +151,36 @@ The full list is written to ``build/cov/uncovered.txt``.
      - Read of the address written in the same cycle in ``hth_ram_tp``
      - A unit test of the RAM wrapper, or a proof that no user collides
    * - detect
-     - Peak and average arms of the decimation function in ``hth_det_decim``
+     - Peak and average arms of the decimation function in ``hth_det_decim``,
+       a record offer held by the DMA in ``hth_det_pipe``
      - Peak and average detectors with a decimation step in the unit test
    * - dma
-     - A burst outside its ring (CFG_ERR on issue)
-     - A ring whose end cuts a record, in ``tb_dma``
+     - The last slot of a ring of one, and two sources taking slots of one
+       channel in the same cycle
+     - A ring whose end cuts a record, two pipelines starting records of one
+       channel in one cycle
    * - engine
      - The largest block-exponent shift in ``hth_fft_seq``, and the fourth
        twiddle quadrant in ``hth_twiddle``
      - Full-scale input that grows by more than two bits in a stage. The
        fourth quadrant may be unreachable for radix-4 twiddles and needs a
        proof before it can be waived
+   * - fstore
+     - Captures of zero length inside the realignment helpers
+     - A capture with PRE and POST both 0 in the capture reader's testbench
    * - intake
-     - One arm of the descriptor delay loop
-     - None found yet
+     - A pin with no room in the partition, one arm of the descriptor delay
+       loop
+     - An armed channel whose PRE exceeds its room, which the registers
+       refuse
    * - regs
-     - POST and the reservation registers read back, writes without byte 0
-       strobe
-     - Read-back of every register and partial-strobe writes in ``tb_regs``
+     - Clamping of LOG2N and LOG2P above 12 in the admission engine
+     - Out-of-range fields reaching admission, which the commit checks refuse
    * - sched
-     - Clamping of LOG2N outside 6 to 12, a queue head not kept
-     - Out-of-range LOG2N driven at the unit's ports
+     - Clamping of LOG2N, deficit saturation, deadlines beyond the horizon,
+       parts of the hold's compare helpers, a queue head not kept
+     - Long runs of one channel far past its quantum, out-of-range LOG2N at
+       the unit's ports
    * - window
      - One arm of the granule count in ``hth_window_coef``
      - A frame that uses all 64 granules
