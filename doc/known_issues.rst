@@ -155,6 +155,11 @@ Timing and structure:
 
 Verification:
 
+- ``make ci`` took 31 minutes on a clean clone with 8 cores, against an aim
+  of ten. The mutants (46 rows, each a full test run, and five equivalence
+  proofs) and the coverage run, in which Verilator runs the reserved mixes
+  four to eight times slower than the simulator, take most of it.
+
 - The formal proofs are bounded, not unbounded. The sequencer is proved at
   N = 64 only, the DMA burst proof only for small rings and short records
   with free capture addresses, and the ready-queue proofs never reach a full
