@@ -371,10 +371,13 @@ trigger was armed fires the trigger. The channel's ``TRIGGER`` event is set,
 ``STATUS.FIRED`` is set, ``TRIGGERS`` counts, the record gets the fired flag,
 and a capture starts. While ``STATUS.FIRED`` is set the trigger does not fire
 again. It is cleared, and the trigger armed again, by any commit (at the
-frame start where the commit takes effect) and by enabling the channel. A
-frame that started before that frame start keeps its decision, so when it
-fires after the commit has taken effect, ``STATUS.FIRED`` is set again and
-the trigger stays disarmed until the next commit. Arming needs trace output, so a commit or an enable
+frame start where the commit takes effect) and by enabling the channel. That
+frame start is the channel's re-arm point. A frame can fire only if the
+trigger was armed and not fired at the frame's own start and still is at its
+decision, with no re-arm point between the two. So a frame that started
+before a re-arm point never fires after it, whatever the order of its
+decision and the commit, and only samples of frames that start after the
+re-arm can trigger. Arming needs trace output, so a commit or an enable
 with both ``ARM`` and ``RAW`` set is refused with ``CFG_ERR``.
 
 A capture takes the channel's stored samples by their count since the
@@ -433,11 +436,14 @@ Scheduling
 A ready frame is a frame in its channel's ready queue. Only the oldest ready
 frame of a channel, its head, can be dispatched, so frames of one channel go
 to the engines in order. One free-running counter divides time into windows
-of 65,536 cycles, and at the start of every window each channel's credit is
-set to its ``RESERVE``. Unused credit is not carried over. Credit is set only
-at window starts, so a channel enabled during a window, or whose ``RESERVE`` is
-raised during it, is served outside the reserved class until the next window
-starts, and its service bound holds from then.
+of 65,536 cycles. At the start of every window each channel's credit is set
+to its ``RESERVE``, and unused credit is not carried over. A channel also gets
+credit when its enable takes effect and when its ``RESERVE`` changes while it
+is enabled: the credit is then ``RESERVE`` less the frames that the channel
+has already taken from credit in the current window (0 if that is more). So
+no channel takes more than ``RESERVE`` frames from credit in one window, and
+the reserved work of a window never exceeds ``A``, wherever the enable falls
+in it. The guarantee of a reserved channel starts at its enable.
 
 The head of a channel with credit is in the reserved class. Its deadline is
 ``d = max(r, d') + PERIOD``, where r is the cycle in which the frame entered
@@ -453,13 +459,16 @@ is served by deficit round robin. Each channel has a signed deficit in
 engine cycles, which is 0 while the channel has no head outside the reserved
 class. Among these heads the round robin takes the next one after the last
 channel served whose deficit is at least 0. When there is none, every
-channel with such a head gets ``QUANTUM`` added to its deficit, and the round
-robin takes the next such head anyway. The channel served is charged the
-frame's charged cost (see Admission). Deficits saturate at plus and minus
-2^17. The shares follow the quanta when every ``QUANTUM`` is at least the
-largest charged cost of the channels it serves. With smaller quanta the
-heads taken when no deficit is positive come in channel order, and the
-shares drift towards equal numbers of frames.
+channel with such a head gets ``2^k * QUANTUM`` added to its deficit, with k
+the smallest value that brings at least one of these deficits to 0 or
+above, and the round robin then takes the next head whose deficit is at
+least 0. Adding ``2^k`` quanta at once stands for rounds in which no channel
+could have been served, so every backlogged channel receives the same
+number of quanta, no channel is served out of turn, and the engine cycles
+served follow the ratio of the quanta for any ``QUANTUM`` of at least 1. The
+channel served is charged the frame's charged cost (see Admission), plus
+the cycles that its stage 2 waited for the engine's unload. Deficits
+saturate at plus and minus 2^17.
 
 Two engine rules limit dispatch:
 
@@ -468,9 +477,10 @@ Two engine rules limit dispatch:
   results of one channel never wait for each other in the detectors. When
   the detector stalls that unload, the frame can finish early by at most the
   number of cycles for which the unload was stalled.
-- A frame outside the reserved class goes to an engine only if its stage 1
-  lasts longer than what is left of that engine's unload, so it never makes
-  the engine wait.
+- A reserved head takes a free engine at once, also while that engine still
+  unloads its previous frame, in which case its stage 2 waits for the end of
+  the unload. A head outside the reserved class takes such an engine when no
+  reserved head is eligible for it, and its stage 2 waits in the same way.
 
 Apart from these rules, no engine is left idle while a head is waiting.
 
@@ -1044,8 +1054,11 @@ write ``CTRL.COMMIT``, and refused with ``PSLVERR`` and ``CFG_ERR`` unless LOG2N
 6 to 12, HOP is N/4 to N, LOG2P is 3 to LOG2N, DETECTOR is at most 2,
 TRACE_MODE is at most 4, AVG_SHIFT is at most 8 in block averaging,
 ``32 * WIN_BASE + N/2 <= 2048``, ARM and RAW are not both 1 and, on an enabled
-channel, the record fits one slot, ``P`` fits ``TR_PART.SIZE`` and an armed
-set's capture fits ``CAP_SIZE`` and has ``N + PRE <= 512 * COUNT``. A commit on an
+channel, the record fits one slot, ``P`` fits ``TR_PART.SIZE``, the partition holds at
+least N samples (``N <= 512 * COUNT``) and an armed set's capture fits
+``CAP_SIZE`` and has ``N + PRE <= 512 * COUNT``. These are the enable's checks,
+so a running commit never leaves the channel in a state that its enable
+would refuse. A commit on an
 enabled channel that changes
 N, HOP, RAW, P, ARM or PRE is then checked by admission. A refused commit leaves
 the committed set and the pending state as they were, with ``CFG_ERR`` or
