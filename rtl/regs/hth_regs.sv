@@ -670,6 +670,13 @@ module hth_regs
   a_drain_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (draining & enable_r) == '0)
   else $error("hth_regs: channel both enabled and draining");
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_part_check
+    a_part_holds_frame :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      enable_r[ch] |-> (17'd1 << committed_r[ch].log2n) <= (17'(static_r[ch].fs_count) << 9) &&
+          (!pending_r[ch] || (17'd1 << shadow_r[ch].log2n) <= (17'(static_r[ch].fs_count) << 9)))
+    else $error("hth_regs: set of enabled channel %0d larger than its partition", ch);
+  end
 `endif
 
 endmodule

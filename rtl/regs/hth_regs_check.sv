@@ -63,8 +63,9 @@ module hth_regs_check
         (win_end <= 13'(WIN_ENTRIES)) && !(i_cfg.arm && i_cfg.out_raw);
   end
 
-  // Record fits a slot, the trace its partition, and an armed capture its window and partition
+  // Record fits a slot, the trace and the frame their partitions, and an armed capture its window
   assign o_fit_ok = (32'(record_bytes) <= slot_bytes) && (i_static.tr_size >= TPSZ_W'(p_points)) &&
+      (17'(n_samples) <= part_samples) &&
       (!i_cfg.arm || ((cap_bytes <= i_static.cap_size) && (pin_reach <= part_samples)));
 
   // Static fields checked on enable

@@ -126,6 +126,7 @@ module tb_regs_adm;
   int unsigned max_checked = 0;
   int unsigned max_sums = 0;
   int unsigned drain_refusals = 0;
+  int unsigned frame_refusals = 0;
   int unsigned admitted           [     3];
   int unsigned refused            [     3];
   int unsigned fit_refused        [     3];
@@ -249,9 +250,10 @@ module tb_regs_adm;
     return ok;
   endfunction
 
-  // An armed set's frame and PRE samples must fit its frame store partition
+  // The frame, and an armed set's frame and PRE samples, must fit the frame store partition
   function automatic bit spec_fits(input chan_t c);
-    return !c.arm || ((1 << c.log2n) + c.pre <= 512 * c.fs_count);
+    return ((1 << c.log2n) <= 512 * c.fs_count) &&
+        (!c.arm || ((1 << c.log2n) + c.pre <= 512 * c.fs_count));
   endfunction
 
   function automatic logic [15:0] ch_addr(int ch, int offset);
@@ -438,7 +440,7 @@ module tb_regs_adm;
     cand[ch].enabled = 1;
     fits = spec_fits(model[ch]);
     admit = spec_admit(cand, a_sum, q_sum, why) && fits;
-    if (!fits) why = " N + PRE above the partition";
+    if (!fits) why = " frame or N + PRE above the partition";
     if (want >= 0)
       expect_eq($sformatf("specification decision on the enable of channel %0d", ch), admit, want);
     if (!fits) fit_refused[1]++;
@@ -475,9 +477,10 @@ module tb_regs_adm;
     why = "";
     fits = spec_fits(cand[ch]);
     admit = (changes ? spec_admit(cand, a_sum, q_sum, why) : 1'b1) && fits;
-    if (!fits) why = " N + PRE above the partition";
+    if (!fits) why = " frame or N + PRE above the partition";
     if (want >= 0)
       expect_eq($sformatf("specification decision on the commit of channel %0d", ch), admit, want);
+    if ((1 << c.log2n) > 512 * model[ch].fs_count) frame_refusals++;
     if (!fits) begin
       fit_refused[2]++;
     end else if (changes) begin
@@ -1477,7 +1480,10 @@ module tb_regs_adm;
           c.period = model[ch].period;
           c.quantum = model[ch].quantum;
           c.fs_count = model[ch].fs_count;
-          while ((1 << c.log2n) > 512 * c.fs_count) c.log2n--;
+          // Keep one commit in four that may not fit the partition
+          if ($urandom_range(3) != 0) begin
+            while ((1 << c.log2n) > 512 * c.fs_count) c.log2n--;
+          end
           if (c.log2p > c.log2n) c.log2p = c.log2n;
           c.hop = (1 << c.log2n) / 4 + $urandom_range((1 << c.log2n) * 3 / 4);
           req_commit(ch, c);
@@ -1610,12 +1616,15 @@ module tb_regs_adm;
       end
     end
     for (int k = 1; k < 3; k++) begin
-      $display("regs_adm: %s requests %0d refused for N + PRE above the partition", kind_name[k],
-               fit_refused[k]);
+      $display("regs_adm: %s requests %0d refused for N or N + PRE above the partition",
+               kind_name[k], fit_refused[k]);
       checks++;
       if (fit_refused[k] < 2)
         fail($sformatf("too few %s requests refused for the fit", kind_name[k]));
     end
+    $display("regs_adm: %0d commits refused for N above the partition", frame_refusals);
+    checks++;
+    if (frame_refusals < 5) fail("too few commits refused for N above the partition");
     $display("regs_adm: %0d requests refused while draining", drain_refusals);
     checks++;
     if (drain_refusals < 20) fail("too few requests refused while draining");

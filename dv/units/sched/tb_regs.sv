@@ -7,6 +7,7 @@ module tb_regs;
   localparam logic [15:0] CH0 = 16'h1000;
   localparam logic [15:0] CH1 = 16'h1100;
   localparam logic [15:0] CH2 = 16'h1200;
+  localparam logic [15:0] CH3 = 16'h1300;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -785,6 +786,86 @@ module tb_regs;
     rd_expect(CH2 + 16'h04, 32'h9);
     rd_expect(CH2 + 16'h90, 32'd896);
     rd_expect(CH2 + 16'h08, 32'h0);
+
+    $display("regs: running commits checked against the frame store partition");
+    // One granule holds 512 samples, so an unreserved channel may commit 512 points and not 1024
+    set_static(CH3, 24, 6144);
+    wr(CH3 + 16'h10, (1 << 8) | 24);
+    wr(CH3 + 16'h40, 32'h0000_0008);
+    wr(CH3 + 16'h44, 32'd256);
+    wr(CH3 + 16'h48, 32'h0000_0006);
+    wr(CH3 + 16'h00, 32'h2);
+    wr(CH3 + 16'h00, 32'h1);
+    rd_expect(CH3 + 16'h04, 32'h1);
+    wr(CH3 + 16'h40, 32'h0000_000A);
+    wr(CH3 + 16'h44, 32'd1024);
+    wr(CH3 + 16'h00, 32'h3, 1);
+    checks++;
+    if (commit_req[3] !== 1'b0) fail("o_commit_req raised by a commit larger than the partition");
+    rd_expect(CH3 + 16'h00, 32'h1);
+    rd_expect(CH3 + 16'h04, 32'h1);
+    rd_expect(CH3 + 16'h80, 32'h8);
+    rd_expect(CH3 + 16'h84, 32'd256);
+    rd_get(CH3 + 16'h08, v);
+    expect_eq("events after a commit of N above the partition", v & 32'h140, 32'h40);
+    wr(CH3 + 16'h08, 32'h7FF);
+    // Nothing is pending, so the shadow set can still be written
+    wr(CH3 + 16'h40, 32'h0000_000B);
+    wr(CH3 + 16'h44, 32'd2048);
+    wr(CH3 + 16'h48, 32'h0000_0008);
+    wr(CH3 + 16'h00, 32'h3, 1);
+    rd_expect(CH3 + 16'h00, 32'h1);
+    rd_expect(CH3 + 16'h80, 32'h8);
+    rd_expect(CH3 + 16'h88, 32'h6);
+    wr(CH3 + 16'h08, 32'h7FF);
+    // Accept N at the edge of 512 * COUNT
+    wr(CH3 + 16'h40, 32'h0000_0009);
+    wr(CH3 + 16'h44, 32'd512);
+    wr(CH3 + 16'h48, 32'h0000_0006);
+    wr(CH3 + 16'h00, 32'h3);
+    rd_expect(CH3 + 16'h00, 32'h3);
+    rd_expect(CH3 + 16'h04, 32'h5);
+    checks++;
+    if (commit_req[3] !== 1'b1) fail("o_commit_req missing for a commit at the partition edge");
+    commit_ack[3] <= 1'b1;
+    @(posedge clk);
+    commit_ack[3] <= 1'b0;
+    rd_expect(CH3 + 16'h80, 32'h9);
+    rd_expect(CH3 + 16'h84, 32'd512);
+    rd_expect(CH3 + 16'h08, 32'h0);
+    // Armed at the edge with PRE 0, then refused at 1024 points
+    wr(CH3 + 16'h4C, 32'h1);
+    wr(CH3 + 16'h50, 32'd0);
+    wr(CH3 + 16'h54, 32'd40);
+    wr(CH3 + 16'h00, 32'h3);
+    commit_ack[3] <= 1'b1;
+    @(posedge clk);
+    commit_ack[3] <= 1'b0;
+    rd_expect(CH3 + 16'h8C, 32'h1);
+    rd_expect(CH3 + 16'h04, 32'h9);
+    wr(CH3 + 16'h40, 32'h0000_000A);
+    wr(CH3 + 16'h44, 32'd1024);
+    wr(CH3 + 16'h00, 32'h3, 1);
+    rd_expect(CH3 + 16'h00, 32'h1);
+    rd_expect(CH3 + 16'h04, 32'h9);
+    rd_expect(CH3 + 16'h80, 32'h9);
+    rd_expect(CH3 + 16'h84, 32'd512);
+    rd_expect(CH3 + 16'h8C, 32'h1);
+    rd_get(CH3 + 16'h08, v);
+    expect_eq("events after an armed commit of N above the partition", v & 32'h140, 32'h40);
+    wr(CH3 + 16'h08, 32'h7FF);
+    // Two granules take the 1024-point armed set
+    wr(CH3 + 16'h00, 32'h0);
+    repeat (10) @(posedge clk);
+    wr(CH3 + 16'h10, (2 << 8) | 24);
+    wr(CH3 + 16'h00, 32'h1);
+    wr(CH3 + 16'h00, 32'h3);
+    commit_ack[3] <= 1'b1;
+    @(posedge clk);
+    commit_ack[3] <= 1'b0;
+    rd_expect(CH3 + 16'h80, 32'hA);
+    rd_expect(CH3 + 16'h04, 32'h9);
+    rd_expect(CH3 + 16'h08, 32'h0);
 
     $display("regs: %0d checks, longest access %0d cycles, longest checked access %0d cycles",
              checks, max_access, max_checked);
