@@ -53,6 +53,7 @@ enum { KIND_TRACE = 1, KIND_RAW = 2, KIND_CAPTURE = 3 };
 #define TRIG_LAT 64
 #define CAP_INTERVAL 32
 #define ADM_VERDICTS 16
+#define LATE_MAX 32
 #define CAP_MAX (0x7FFF + 0xFFFF)
 
 enum {
@@ -97,6 +98,8 @@ typedef struct {
   int verdict_count;
   int refusal;
   int fired;
+  int late_seq[LATE_MAX];
+  int late_count;
   int restart_pending;
   uint32_t block_count;
   int carried_flags;
@@ -477,15 +480,18 @@ static int set_fits(const chan_t *c, const uint32_t *set) {
   cfg_t cfg;
   int slot_log2 = c->stat[(R_RING_CFG - R_FS_PART) / 4] & 0x1F;
   int tr_size = (c->stat[(R_TR_PART - R_FS_PART) / 4] >> 16) & 0x3FFF;
+  uint32_t granules = (c->stat[(R_FS_PART - R_FS_PART) / 4] >> 8) & 0x7F;
   decode(set, &cfg);
   if (slot_log2 > 20) return 0;
   if (HDR_BYTES + payload_bytes(&cfg) > (1 << slot_log2)) return 0;
   if ((1 << cfg.log2p) > tr_size) return 0;
 
+  /* Check that the partition holds a whole frame, armed or not */
+  if ((1u << cfg.log2n) > 512u * granules) return 0;
+
   /* An armed set's capture must fit the capture window, and its PRE the partition */
   if (cfg.arm) {
     uint32_t cap_size = c->stat[(R_CAP_SIZE - R_FS_PART) / 4];
-    uint32_t granules = (c->stat[(R_FS_PART - R_FS_PART) / 4] >> 8) & 0x7F;
     uint32_t words = ((uint32_t)cfg.pre + (uint32_t)cfg.post + 3) / 4;
     if ((uint64_t)HDR_BYTES + 16u * words > cap_size) return 0;
     if ((1u << cfg.log2n) + (uint32_t)cfg.pre > 512u * granules) return 0;
@@ -926,6 +932,7 @@ int hth_m_enable(int ch) {
   memcpy(c->adm_set, c->committed, sizeof(c->adm_set));
   c->enabled = 1;
   c->fired = 0;
+  c->late_count = 0;
   c->restart_pending = 1;
   c->block_count = 0;
   c->carried_flags = 0;
@@ -1047,15 +1054,32 @@ static int detect(const chan_t *c, const cfg_t *cfg, int j) {
   return cfg->detector == 0 ? (int)best : (int)(sum >> log2d);
 }
 
+void hth_m_frame_late(int ch, int seq) {
+  chan_t *c = chan_at(ch);
+  if (c && c->late_count < LATE_MAX) c->late_seq[c->late_count++] = seq;
+}
+
+/* Take the mark of a frame decided after a re-arm point */
+static int take_late(chan_t *c, int seq) {
+  int i;
+  for (i = 0; i < c->late_count; i++) {
+    if (c->late_seq[i] != seq) continue;
+    c->late_seq[i] = c->late_seq[--c->late_count];
+    return 1;
+  }
+  return 0;
+}
+
 int hth_m_frame_run(int ch, int seq, long long stamp, int discont) {
   chan_t *c = chan_at(ch);
   cfg_t cfg;
   int n_points, points, tr_base;
   int n, k, j;
-  int restart, record, flags;
+  int restart, record, flags, late;
   uint32_t block_len = 1;
 
   if (!c) return 0;
+  late = take_late(c, seq);
 
   /* Take a pending commit at this frame start */
   if (c->pending) {
@@ -1102,7 +1126,11 @@ int hth_m_frame_run(int ch, int seq, long long stamp, int discont) {
     c->live[j] = (uint16_t)v;
     if (cfg.arm && v > mask_mem[(tr_base + j) % MASK_POINTS]) c->hit = 1;
   }
-  if (c->hit && !c->fired) {
+  /*
+   * A frame fires only when the trigger was armed and not fired from its
+   * start to its decision with no re-arm point between the two.
+   */
+  if (c->hit && !c->fired && !late) {
     c->fire = 1;
     c->fired = 1;
     memcpy(c->fire_set, c->committed, sizeof(c->fire_set));
@@ -1224,8 +1252,14 @@ int hth_m_capture_run(int ch, int count, int truncated) {
   if (count < 0) count = 0;
   if (count > CAP_MAX) count = CAP_MAX;
   build_header(c->cap_rec, c, ch, &cfg, KIND_CAPTURE, c->fire_seq, c->fire_stamp,
-               truncated ? FLAG_TRUNCATED : 0);
+               FLAG_FIRED | (truncated ? FLAG_TRUNCATED : 0));
   put32(c->cap_rec + 20, (uint32_t)(4 * count));
+
+  /* Replace the trace fields with PRE, POST and HOP, and clear the peaks */
+  memset(c->cap_rec + 24, 0, HDR_BYTES - 24);
+  put16(c->cap_rec + 24, (uint32_t)cfg.pre);
+  put16(c->cap_rec + 26, (uint32_t)cfg.post);
+  put16(c->cap_rec + 28, (uint32_t)cfg.hop);
   for (i = 0; i < count; i++) put32(c->cap_rec + HDR_BYTES + 4 * i, c->cap_sample[i]);
   c->cap_len = HDR_BYTES + 4 * count;
   return c->cap_len;

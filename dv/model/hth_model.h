@@ -138,6 +138,14 @@ void hth_m_frame_sample(int ch, int n, int tdata); /* sample n of the channel's 
  */
 int hth_m_frame_run(int ch, int seq, long long stamp, int discont);
 
+/*
+ * Mark frame seq of channel ch as decided after a re-arm point, that is after
+ * a later frame start that took a commit. Such a frame never fires. The model
+ * has no time, so the caller decides this from the stream and marks the frame
+ * before passing it to hth_m_frame_run. An enable clears the marks.
+ */
+void hth_m_frame_late(int ch, int seq);
+
 int hth_m_rec_len(int ch);           /* bytes of the channel's last record, header and payload */
 int hth_m_rec_byte(int ch, int i);   /* byte i of that record */
 
@@ -157,8 +165,9 @@ int hth_m_frame_fired(int ch);          /* 1 when the last frame fired the trigg
  * samples in order, sample 0 being PRE samples before the firing frame's
  * first sample, then build the record with the number of samples actually
  * written (PRE + POST, or fewer when truncated). The header takes the firing
- * frame's sequence number, time stamp and configuration, E = 0 and only the
- * truncated flag.
+ * frame's sequence number, time stamp, log2 N, PRE, POST and HOP, with E = 0,
+ * the fired flag, and the truncated flag when truncated is 1. hth_m_cap_byte
+ * gives 0 past the record, as in the rest of its last beat.
  */
 void hth_m_capture_sample(int ch, int i, int tdata);
 int hth_m_capture_run(int ch, int count, int truncated); /* returns the record length */

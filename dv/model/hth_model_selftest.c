@@ -637,8 +637,14 @@ static void test_trigger(void) {
   CHECK(hth_m_cap_byte(ch, 0) == 3 && hth_m_cap_byte(ch, 1) == ch && hth_m_cap_byte(ch, 2) == 6 &&
             hth_m_cap_byte(ch, 3) == 0 && hth_m_cap_byte(ch, 4) == 1,
         "capture kind, channel, sizes or sequence");
-  CHECK(hth_m_cap_byte(ch, 16) == 0 && hth_m_cap_byte(ch, 17) == 0 && hth_m_cap_byte(ch, 18) == 0x10,
+  CHECK(hth_m_cap_byte(ch, 16) == 0 && hth_m_cap_byte(ch, 17) == 0 && hth_m_cap_byte(ch, 18) == 0x18,
         "capture exponent or flags");
+  CHECK(hth_m_cap_byte(ch, 24) == 0 && hth_m_cap_byte(ch, 26) == 0 && hth_m_cap_byte(ch, 28) == 64 &&
+            hth_m_cap_byte(ch, 29) == 0,
+        "capture PRE, POST or HOP");
+  for (j = 30; j < 64; j++) CHECK(hth_m_cap_byte(ch, j) == 0, "capture header byte %d not 0", j);
+  CHECK(hth_m_capture_run(ch, 10, 0) == 104 && hth_m_cap_byte(ch, 18) == 0x08 && hth_m_cap_byte(ch, 104) == 0,
+        "untruncated capture flags or padding");
   CHECK(hth_m_cap_byte(ch, 20) == 40 && hth_m_cap_byte(ch, 64) == 0x01 && hth_m_cap_byte(ch, 67) == 0x80 &&
             hth_m_cap_byte(ch, 100) == 0x0A && hth_m_cap_byte(ch, 103) == 0x89,
         "capture payload");
@@ -657,6 +663,32 @@ static void test_trigger(void) {
   hth_m_frame_run(ch, 5, 0, 0);
   CHECK(hth_m_frame_fired(ch) && !hth_m_commit_pending(ch), "no firing after a commit");
   CHECK((rec16(ch, 18) & 4) == 0, "commit without a change restarted the trace");
+
+  /* A frame decided after a later re-arm point never fires, the re-arming frame does */
+  CHECK(hth_m_commit(ch), "commit refused");
+  hth_m_frame_late(ch, 40);
+  hth_m_frame_late(ch, 20);
+  feed_tone(ch, 64, 8, 20000);
+  hth_m_frame_run(ch, 20, 0, 0);
+  CHECK(hth_m_frame_hit(ch) && !hth_m_frame_fired(ch) && (rec16(ch, 18) & 0xA) == 0x2,
+        "late frame: hit %d fired %d flags 0x%x", hth_m_frame_hit(ch), hth_m_frame_fired(ch), rec16(ch, 18));
+  CHECK((hth_m_status(ch) & 0x18) == 0x08, "status after a late frame 0x%x", hth_m_status(ch));
+  CHECK(hth_m_commit(ch), "commit refused");
+  feed_tone(ch, 64, 8, 20000);
+  hth_m_frame_run(ch, 21, 0, 0);
+  CHECK(hth_m_frame_fired(ch) && (rec16(ch, 18) & 8), "re-arming frame did not fire");
+  CHECK(hth_m_capture_run(ch, 0, 0) == 64 && rec32(ch, 4) == 21 && hth_m_cap_byte(ch, 4) == 21,
+        "capture of the re-arming frame");
+
+  /* A mark taken by one frame leaves the next one free to fire */
+  CHECK(hth_m_commit(ch), "commit refused");
+  hth_m_frame_late(ch, 22);
+  feed_tone(ch, 64, 8, 20000);
+  hth_m_frame_run(ch, 22, 0, 0);
+  CHECK(!hth_m_frame_fired(ch), "marked frame fired");
+  feed_tone(ch, 64, 8, 20000);
+  hth_m_frame_run(ch, 22, 0, 0);
+  CHECK(hth_m_frame_fired(ch), "a frame with a used mark did not fire");
 
   /* A disarmed channel never hits */
   hth_m_reg_write(ch, 0x4C, 0);
@@ -736,6 +768,20 @@ static void test_checks(void) {
   CHECK(!hth_m_enable(4), "ring past 2^32 accepted");
   hth_m_reg_write(4, 0x18, 0x1000);
   CHECK(hth_m_enable(4), "valid enable refused");
+
+  /* A running commit needs a partition of N samples, armed or not */
+  set_channel(ch, 10, 1024, 6, 0);
+  CHECK(hth_m_commit_request(ch, 10, 1024, 6, 0, 0, 0) == 1 && !hth_m_commit(ch),
+        "running commit of N = 1024 into 512 samples accepted");
+  CHECK(!hth_m_commit_pending(ch) && hth_m_reg_read(ch, 0x80) == 8, "refused commit changed the set");
+  hth_m_reg_write(ch, 0x24, 64);
+  set_channel(ch, 10, 1024, 6, 1);
+  CHECK(!hth_m_commit(ch), "armed running commit of N = 1024 into 512 samples accepted");
+  set_channel(ch, 9, 512, 6, 1);
+  CHECK(hth_m_commit_request(ch, 9, 512, 6, 1, 0, 0) == 0 && hth_m_commit(ch) && hth_m_commit_pending(ch),
+        "running commit of N = 512 into 512 samples refused");
+  hth_m_frame_run(ch, 0, 0, 0);
+  CHECK(hth_m_reg_read(ch, 0x80) == 9 && !hth_m_commit_pending(ch), "N = 512 not taken at the frame start");
 
   /* A commit pending at the disable takes effect at once */
   set_channel(ch, 8, 128, 5, 0);
