@@ -436,14 +436,24 @@ Scheduling
 A ready frame is a frame in its channel's ready queue. Only the oldest ready
 frame of a channel, its head, can be dispatched, so frames of one channel go
 to the engines in order. One free-running counter divides time into windows
-of 65,536 cycles. At the start of every window each channel's credit is set
-to its ``RESERVE``, and unused credit is not carried over. A channel also gets
-credit when its enable takes effect and when its ``RESERVE`` changes while it
-is enabled: the credit is then ``RESERVE`` less the frames that the channel
-has already taken from credit in the current window (0 if that is more). So
-no channel takes more than ``RESERVE`` frames from credit in one window, and
-the reserved work of a window never exceeds ``A``, wherever the enable falls
-in it. The guarantee of a reserved channel starts at its enable.
+of 65,536 cycles. At the start of every window each enabled channel's credit
+is set to its ``RESERVE``, and unused credit is not carried over. A channel
+also gets credit when its enable takes effect and when its ``RESERVE`` is
+raised while it is enabled. The credit is then ``RESERVE`` less the frames
+that the channel has already taken from credit in the current window (0 if
+that is more), and it is in force two cycles after the enable or the write
+reaches the scheduler. A lowered ``RESERVE`` lowers the credit in the same
+way. The guarantee of a reserved channel therefore starts at its enable.
+
+One case waits for the next window. When, earlier in the same window, a
+channel that had taken frames from credit was disabled, or a ``RESERVE`` was
+lowered below the frames that its channel had already taken, an enable or a
+raised ``RESERVE`` gets its credit only at the next window start. Otherwise
+every frame taken from credit in a window belongs to a channel that is still
+counted by admission, and no channel has taken more than the ``RESERVE`` in
+force, so the reserved frames of the window are within the ``R_j`` that
+admission summed in ``A`` when it admitted the enable or the write. The
+excepted case would add frames that admission no longer counts.
 
 The head of a channel with credit is in the reserved class. Its deadline is
 ``d = max(r, d') + PERIOD``, where r is the cycle in which the frame entered
@@ -455,20 +465,36 @@ class is served first, earliest deadline first, with ties going to the lower
 channel number, and the frame takes one credit.
 
 Every other head (unreserved channels and reserved channels out of credit)
-is served by deficit round robin. Each channel has a signed deficit in
-engine cycles, which is 0 while the channel has no head outside the reserved
-class. Among these heads the round robin takes the next one after the last
-channel served whose deficit is at least 0. When there is none, every
-channel with such a head gets ``2^k * QUANTUM`` added to its deficit, with k
-the smallest value that brings at least one of these deficits to 0 or
-above, and the round robin then takes the next head whose deficit is at
-least 0. Adding ``2^k`` quanta at once stands for rounds in which no channel
-could have been served, so every backlogged channel receives the same
-number of quanta, no channel is served out of turn, and the engine cycles
-served follow the ratio of the quanta for any ``QUANTUM`` of at least 1. The
-channel served is charged the frame's charged cost (see Admission), plus
-the cycles that its stage 2 waited for the engine's unload. Deficits
-saturate at plus and minus 2^17.
+is served by deficit round robin. Each channel has a signed deficit in engine
+cycles. Among the eligible heads outside the reserved class, the round robin
+takes the next one after the last channel served whose deficit is at least
+0. When there is none, every channel with a head outside the reserved class
+and a negative deficit gets ``2^k * QUANTUM`` added to its deficit, with k
+the smallest value from 0 to 17 that brings at least one eligible head's
+deficit to 0 or above, and the round robin then takes the next eligible head
+whose deficit is at least 0. Adding ``2^k`` quanta at once stands for rounds
+in which no eligible channel could have been served, so every channel that
+is short receives the same number of quanta and no channel is served out of
+turn. A ``QUANTUM`` of 0 counts as 1. A channel whose deficit is already 0
+or more gets nothing added, because it can be served in its turn without
+it.
+
+The channel served is charged, when the engine takes the frame, the frame's
+charged cost (see Admission) plus its unload wait, the part of the engine's
+unload still to come at that time that exceeds ``N/8`` (0 if none). The
+unload still to come is the larger of the rows left (four cycles a row for
+raw bins) and the unload time less the cycles since the engine's
+``frame_done``. When a channel has no head outside the reserved class, a
+positive deficit is set to 0 and a negative one is kept, so a channel whose
+queue empties between frames does not lose its debt. A disabled channel's
+deficit is 0.
+
+Deficits saturate at plus and minus 2^17. With that limit the engine cycles
+charged to backlogged round-robin channels follow the ratio of their quanta
+for any quanta at least 1 whose ratio ``QUANTUM_j / QUANTUM_m`` is at most
+``2^16 / g_m`` for every pair of them (g is defined under Admission). A
+larger ratio lets one addition reach the limit, and the channel with the
+larger quantum then gets less than its share.
 
 Two engine rules limit dispatch:
 
@@ -480,9 +506,26 @@ Two engine rules limit dispatch:
 - A reserved head takes a free engine at once, also while that engine still
   unloads its previous frame, in which case its stage 2 waits for the end of
   the unload. A head outside the reserved class takes such an engine when no
-  reserved head is eligible for it, and its stage 2 waits in the same way.
+  reserved head is eligible, and its stage 2 waits in the same way. When
+  both engines are free for such a head, it takes the one with less of its
+  unload left.
 
-Apart from these rules, no engine is left idle while a head is waiting.
+Apart from these rules, no engine is left idle while a head is waiting. A
+head is eligible when its channel is enabled, it passes the first engine
+rule and, for an armed frame, the channel has fewer than four dispatched
+frames without a mask decision.
+
+A backlogged unreserved channel u (``RESERVE`` 0, not armed) waits from its
+frame becoming the head of its queue to its dispatch at most
+
+``V_u = W_u + max(0, U_max - N_u/8) + ceil((2 * G + 2 * A + sum over j != u of (4 * rho * QUANTUM_j + g_j)) / (2 - A / 65536))``
+
+cycles, with the terms of the Admission formulas for the counted channels,
+``G`` the largest g_j, ``rho`` the largest ``g_j / QUANTUM_j`` and the sum over
+the counted channels other than u. The bound holds while the mix and every
+``QUANTUM`` stay unchanged, and it grows without limit as A approaches two
+engines' worth of cycles, because the round robin gets only what the
+reserved class leaves.
 
 Admission
 ~~~~~~~~~
@@ -505,15 +548,20 @@ and ``4 + N/2`` for raw bins. With the sums over the reserved channels
 - ``Q = sum R_j * b_j``, the reserved output beats, shown in ``ADM_BEATS``,
 - ``C = sum c_j``,
 
-the largest charged cost ``k_i`` of the counted channels other than i (0 when
-there is none) and the largest record ``b_max`` of all counted channels, the
+the largest unload ``U_max`` of the counted channels, the cost with unload
+wait ``g_j = c_j + max(0, U_max - N_j/8)`` of every counted channel, the
+largest ``k_i`` of the g_j of the counted channels other than i (0 when there
+is none) and the largest record ``b_max`` of all counted channels, the
 service bound of a reserved channel i, the longest time from its frame
 becoming the head of its queue to its dispatch, is
 
 ``B_i = W_i + k_i + (C - c_i) + ceil(P_i * (A - R_i * c_i) / 65536)``
 
 where ``W_i = c_i + U_i - S_i * N_i / 8`` is the wait for the channel's own
-previous frame. Its frame-to-record latency bound is
+previous frame. The blocking term k_i is the longest that one engine can stay
+busy with a frame that took it before i's head became eligible, including
+the stage-2 wait of a frame that took the engine during an unload. Its
+frame-to-record latency bound is
 
 ``L_i = B_i + c_i + U_i + 64 + 3 * (b_max + b_i)``
 

@@ -264,6 +264,85 @@ frame is held for its stage-1 read and while the armed list holds a frame or a
 decision is being applied. A dispatched frame is handed to its engine in the
 cycle it is accepted, and the engine reports its own busy state from then on.
 
+Why the bounds hold
+-------------------
+
+The arguments below use two facts of the cost model. The unload of a frame
+never lasts longer than its stages (``U_j <= S_j * (N_j/8 + 16) + 32``), and
+every cycle in which an engine holds a frame, from the accept to its
+``frame_done``, is either a cycle of that frame's own work or a cycle in
+which its stage 2 waits for the unload of the frame before it. A frame that
+takes an engine with ``l`` unload cycles still to come waits at most
+``l - N/8`` cycles, and ``l <= U_max``, so its time on the engine is at most
+its stages plus ``max(0, U_max - N/8)``. Its own unload can then hold the
+next frame on the engine for at most ``max(0, U - N_min/8)``, the last term
+of its c. Both together are g.
+
+Blocking term of the service bound. Let F be a head of reserved channel i
+with credit, eligible from cycle t1 on and dispatched at D. From t1 no head
+outside the reserved class takes an engine, because F is eligible, and every
+frame dispatched before D is a reserved frame whose deadline is not later
+than F's. Each engine holds at t1 at most one frame x that took it earlier,
+and x holds it for at most ``g_x <= k_i`` more cycles, its stage-2 wait
+included. Because heads outside the reserved class take engines during an
+unload, x can be an unreserved frame that waits up to ``U_max - N_x/8``
+cycles, which c_x does not contain and which C does not cover. Two raw 4096-point
+unreserved channels show the difference. Each engine takes one of their
+frames into the other's 2,048-cycle unload, so each stays busy 4,736 cycles
+before its ``frame_done``, and two other reserved 64-point channels with
+earlier deadlines then take both engines and wait another 2,040 cycles for
+the raw unloads. F of a third 64-point channel is dispatched 6,880 cycles
+after t1, while ``k_i = c`` gave a bound near 5,640. With ``k_i`` the largest
+g the bound is 7,176.
+
+With the frames dispatched between t1 and D in the set Y, whose c sum to at
+most ``I = (C - c_i) + ceil(P_i * (A - R_i * c_i) / 65536)`` as in the
+earliest-deadline argument of the service bound, three cases remain. When no
+frame of Y goes to an engine, F takes the first engine that x releases, at
+most ``g_x - max(0, U_x - N_min/8) <= k_i`` after t1. When Y uses one
+engine only, F takes the other one, again within ``k_i``. When Y uses both,
+both engines are busy from t1 to D, so ``2 * (D - t1)`` is at most the two
+x terms plus the c of Y, and ``D - t1 <= k_i + I / 2``. In every case
+``D - t1 <= k_i + I``, and with ``t1 - t0 <= W_i`` the bound B_i holds. A
+frame of Y waits at most the unload term of the frame before it on its
+engine, which that frame's g or c contains, so Y adds no waits of its own.
+
+Wait bound of an unreserved channel. Let u be backlogged, unarmed and
+without reservation, with its head from t0 on. Its predecessor can itself
+have waited ``max(0, U_max - N_u/8)`` in an unload, so the head is eligible
+from at most ``W_u + max(0, U_max - N_u/8)`` after t0, at t1. From t1 to
+the dispatch D, no engine stays free, so the two engines do ``2 * (D - t1)``
+cycles of work, which is at most the sum of
+
+- the frames that hold the engines at t1, at most ``2 * G``,
+- the reserved frames dispatched from t1 to D. Credit allows at most A of
+  them per window, and ``D - t1`` touches at most ``(D - t1) / 65536 + 2``
+  windows,
+- the charges of every other round-robin channel j, because each frame's
+  engine time, with its wait, is at most its charge.
+
+A deficit becomes positive only by an addition of 2^k quanta. At every
+addition an eligible head m is negative with ``-d_m <= g_m``, and k is the
+smallest value that brings one of them to 0 or above, so ``2^(k-1) *
+QUANTUM_m < g_m`` for each of them. Every deficit after an addition is
+therefore below ``2 * rho * QUANTUM_j``. From t1 on u is eligible and
+negative at every addition, and its deficit is not charged before D, so the
+additions before D sum to fewer than ``2 * g_u / QUANTUM_u`` quanta. Channel
+j is then charged at most its positive deficit at t1, plus its additions,
+plus the charge of one frame served at a deficit of 0 or more, together
+below ``4 * rho * QUANTUM_j + g_j``. Because a channel keeps its negative
+deficit when its queue empties, a channel that sends one frame at a time
+cannot come back at 0 before every addition and keep u from its quanta.
+Solving ``2 * (D - t1) <= 2 * G + A * ((D - t1) / 65536 + 2) + sum (4 * rho
+* QUANTUM_j + g_j)`` for ``D - t1`` gives V_u.
+
+The few cycles between an engine's ``frame_done`` and its next accept, and
+the cycle in which an addition of quanta is made, lie within the setup term
+of c, which the engine model of the testbench leaves partly unused (its
+wheel wait is at most 14 cycles and its stage gaps at most 16). The
+arguments were written for this design and checked by the assertions of the
+testbench, not proved.
+
 Limits
 ------
 
