@@ -179,6 +179,22 @@ top_capture_rearm_SEED  := 53
 top_capture_rearm_DUT   := hth_rtsa
 top_capture_rearm_ARGS  := +test=capture_rearm
 
+TESTS += top_capture_rearm_busy
+top_capture_rearm_busy_TOP   := tb_top
+top_capture_rearm_busy_FILES := $(TOP_TB_FILES)
+top_capture_rearm_busy_C     := $(TOP_TB_C)
+top_capture_rearm_busy_SEED  := 54
+top_capture_rearm_busy_DUT   := hth_rtsa
+top_capture_rearm_busy_ARGS  := +test=capture_rearm_busy
+
+TESTS += top_capture_jobs
+top_capture_jobs_TOP   := tb_top
+top_capture_jobs_FILES := $(TOP_TB_FILES)
+top_capture_jobs_C     := $(TOP_TB_C)
+top_capture_jobs_SEED  := 55
+top_capture_jobs_DUT   := hth_rtsa
+top_capture_jobs_ARGS  := +test=capture_jobs
+
 TESTS += top_capture_reset
 top_capture_reset_TOP   := tb_top
 top_capture_reset_FILES := $(TOP_TB_FILES)

@@ -1,5 +1,10 @@
 // IQ capture and draining tests
 
+import "DPI-C" function void hth_m_frame_late(
+  int ch,
+  int seq
+);
+
 localparam bit [7:0] C_CAPTURE_COUNT = 8'hE8;
 localparam bit [7:0] C_CAPTURE_SKIPS = 8'hEC;
 localparam int CAP_INTERVAL = 32;
@@ -326,6 +331,39 @@ class tb_capture_test extends tb_test;
                  ));
   endfunction
 
+  // Compare the capture window, padding included, with the model's capture record
+  function void compare_model_capture(tb_firing f, bit [31:0] cap_base, int unsigned count,
+                                      bit truncated, string what);
+    tb_track t = env.sb.track[f.ch];
+    int unsigned bad = 0;
+    int unsigned bytes = tb_capture_ref::window_bytes(count);
+    int length;
+    for (int unsigned k = 0; k < count; k++)
+    hth_m_capture_sample(f.ch, k, int'(env.dig.data[f.ch][t.base+f.start-f.pre+k]));
+    length = hth_m_capture_run(f.ch, count, truncated);
+    tb_log::check_eq(length, 64 + 4 * count, {what, ": model capture record length"});
+    for (int unsigned i = 0; i < bytes; i++) begin
+      bit [7:0] seen = env.mem.read_byte(cap_base + i);
+      bit [7:0] expected = 8'(hth_m_cap_byte(f.ch, i));
+      if (seen != expected) begin
+        bad++;
+        if (bad <= 8)
+          tb_log::info($sformatf(
+                       "  %s byte %0d (%s): 0x%02h, model 0x%02h",
+                       what,
+                       i,
+                       tb_capture_ref::field_of(
+                           i
+                       ),
+                       seen,
+                       expected
+                       ));
+      end
+    end
+    tb_log::check(bad == 0, $sformatf(
+                  "%s: %0d of %0d capture bytes differ from the model", what, bad, bytes));
+  endfunction
+
   // Print the bursts of a capture window to locate a mismatch
   function void show_bursts(int unsigned found[$], bit [31:0] cap_base);
     foreach (found[i]) begin
@@ -562,7 +600,8 @@ class test_capture_rate extends tb_capture_test;
   endtask
 endclass
 
-// A commit pending on the frame that fires: old set for its record and capture, new set after
+// A commit pending on a loud frame: it fires with the old set when decided before the next
+// frame start, and not at all when decided after it
 class test_capture_commit extends tb_capture_test;
   function new(tb_env env);
     super.new(env, "capture_commit");
@@ -572,11 +611,11 @@ class test_capture_commit extends tb_capture_test;
   task automatic body();
     tb_log::info("capture_commit: the firing frame's decision comes before the next frame start");
     commit_on_firing(2, 32, 2048, 1);
-    tb_log::info("capture_commit: the next frame start comes before the firing frame's decision");
+    tb_log::info("capture_commit: the next frame start comes before the loud frame's decision");
     commit_on_firing(6, 40, 4096, 0);
   endtask
 
-  // Commit PRE, POST, HOP and DET_CFG inside the frame that fires, then fire on the new set
+  // Commit PRE, POST, HOP and DET_CFG inside a loud frame, then fire on the new set
   task automatic commit_on_firing(int ch, int fs_base, int tr_base, bit pause);
     tb_setup s = armed(ch, 8, 256, 5, 300, 500);
     tb_firing f;
@@ -608,7 +647,10 @@ class test_capture_commit extends tb_capture_test;
     env.stream(ch, 100);
     env.commit_running(ch, '{C_PRE, C_POST, C_HOP, C_DET_CFG},
                        '{32'd200, 32'd700, 32'd128, det_cfg_word(6, 1, 0, 0)});
-    expect_status(ch, ST_COMMIT_PENDING, 1, "COMMIT_PENDING inside the firing frame");
+    expect_status(ch, ST_COMMIT_PENDING, 1, "COMMIT_PENDING inside the loud frame");
+
+    // Without the pause, frame 4 takes the commit a few cycles after frame 3 ends, before its decision
+    if (!pause) hth_m_frame_late(ch, 3);
     env.stream(ch, 156);
 
     // Either wait for the decision or start the next frame at once
@@ -620,15 +662,27 @@ class test_capture_commit extends tb_capture_test;
     end
     env.dig.cfg[ch] = quiet(2);
     env.stream(ch, 700);
-    wait_capture(ch, s.cap_base, s.cap_size, 100000, seen, at);
-    f = firing(ch, 8, 256, 300, 500);
-    tb_log::check_eq(f.seq, 3, {what, ": frame the model fired on"});
-    if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, 800, 0, {what, " first"});
+    if (pause) begin
+      wait_capture(ch, s.cap_base, s.cap_size, 100000, seen, at);
+      f = firing(ch, 8, 256, 300, 500);
+      tb_log::check_eq(f.seq, 3, {what, ": frame the model fired on"});
+      if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, 800, 0, {what, " first"});
+    end else begin
+      // A re-arm point lies between frame 3's start and its decision, so nothing fires
+      env.sb.track[ch].advance();
+      env.wait_records(ch, env.sb.track[ch].records_expected);
+      env.wait_cycles(2000);
+      tb_log::check_eq(env.sb.track[ch].firings, 0, {what, ": model firings"});
+      expect_counter(ch, C_TRIGGERS, 0, "TRIGGERS after a loud frame decided after the re-arm point");
+      expect_event(ch, EV_TRIGGER, 0, "TRIGGER after a loud frame decided after the re-arm point");
+      expect_event(ch, EV_CAP_DONE, 0, "CAP_DONE after a loud frame decided after the re-arm point");
+      check_window_empty(s.cap_base, s.cap_size, first_burst, {what, " first"});
+    end
     expect_status(ch, ST_COMMIT_PENDING, 0, "COMMIT_PENDING after the next frame start");
-    expect_status(ch, ST_FIRED, !pause,
+    expect_status(ch, ST_FIRED, 0,
                   pause ? "FIRED cleared by the commit after the decision" :
-                      "FIRED set again by the decision after the commit took effect");
-    expect_status(ch, ST_ARMED, pause, "ARMED after the commit and the decision");
+                      "FIRED after a frame decided after the re-arm point");
+    expect_status(ch, ST_ARMED, 1, "ARMED after the commit and the decision");
     env.ch_read(ch, C_COMMITTED + 8'h04, value);
     tb_log::check_eq(value, 128, {what, ": committed HOP after the next frame start"});
     env.ch_read(ch, C_COMMITTED + 8'h10, value);
@@ -636,19 +690,7 @@ class test_capture_commit extends tb_capture_test;
     env.sb.track[ch].advance();
     env.wait_records(ch, env.sb.track[ch].records_expected);
 
-    // Fire again on the new set, re-armed by a second commit where the decision came last
-    if (!pause) begin
-      int unsigned at_commit;
-      int unsigned rearm_start;
-      env.commit_running(ch, '{C_TRIG_CFG}, '{32'd1});
-
-      // Keep the loud samples out of every frame that started before the re-arming frame start
-      at_commit = env.sb.track[ch].stream_len();
-      rearm_start = 1024 + (at_commit - 1024 + 127) / 128 * 128;
-      env.dig.cfg[ch] = quiet(2);
-      env.stream(ch, rearm_start + 128 - at_commit);
-      expect_status(ch, ST_ARMED, 1, "ARMED after the second commit");
-    end
+    // Fire again on the new set, which the trigger is armed for in both cases
     env.mem.poison(s.cap_base, s.cap_size);
     first_burst = env.mem.bursts;
     clear_events(ch);
@@ -658,11 +700,11 @@ class test_capture_commit extends tb_capture_test;
     env.stream(ch, 900);
     wait_capture(ch, s.cap_base, s.cap_size, 100000, seen, at);
     f = firing(ch, 8, 128, 200, 700);
-    tb_log::check_eq(env.sb.track[ch].firings, 2, {what, ": model firings"});
+    tb_log::check_eq(env.sb.track[ch].firings, pause ? 2 : 1, {what, ": model firings"});
     if (seen) check_capture(f, s.cap_base, s.cap_size, first_burst, 900, 0, {what, " second"});
     expect_lossless(ch, what);
-    expect_counter(ch, C_TRIGGERS, 2, "TRIGGERS");
-    expect_counter(ch, C_CAPTURE_COUNT, 2, "CAPTURES");
+    expect_counter(ch, C_TRIGGERS, pause ? 2 : 1, "TRIGGERS");
+    expect_counter(ch, C_CAPTURE_COUNT, pause ? 2 : 1, "CAPTURES");
     expect_counter(ch, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
     retire(ch);
   endtask
@@ -1808,6 +1850,257 @@ class test_capture_rearm extends tb_capture_test;
     env.wait_cycles(3000);
     expect_status(ch, ST_DRAINING, 0, "DRAINING 3000 cycles after the disable");
     hth_m_drained(ch);
+  endtask
+endclass
+
+// A re-arming commit that lands while two loud frames of the channel are on the engines
+class test_capture_rearm_busy extends tb_capture_test;
+  localparam int LOG2N = 10;
+  localparam int HOP = 512;
+  localparam int PRE = 256;
+  localparam int POST = 768;
+
+  function new(tb_env env);
+    super.new(env, "capture_rearm_busy");
+    tb_log::watchdog = 400_000;
+  endfunction
+
+  task automatic body();
+    int ch = 3;
+    tb_setup s = armed(ch, LOG2N, HOP, 6, PRE, POST);
+    s.fs_base = 16;
+    s.fs_count = 16;
+    s.tr_base = 3072;
+    s.slot_count = 32;
+    s.table_id = 2;
+    s.win_base = 0;
+    env.load_window(2, 0, LOG2N, 1);
+    set_mask(s.tr_base, 64, 6400);
+    env.configure(ch, s);
+    expect_status(ch, ST_ARMED, 1, "ARMED after the enable");
+
+    tb_log::info("capture_rearm_busy: armed and not fired when the re-arm point lands");
+    rearm_phase(ch, s, 4, 0);
+    tb_log::info("capture_rearm_busy: fired when the re-arm point lands");
+    rearm_phase(ch, s, 10, 1);
+
+    wait_stream(ch);
+    expect_lossless(ch, "capture_rearm_busy");
+    tb_log::check_eq(env.sb.track[ch].firings, 2, "capture_rearm_busy: model firings");
+    expect_counter(ch, C_TRIGGERS, 2, "TRIGGERS");
+    expect_counter(ch, C_CAPTURE_COUNT, 2, "CAPTURES");
+    expect_counter(ch, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
+    retire(ch);
+  endtask
+
+  // Loud samples from the start of frame m + 1 to the middle of frame m + 3, a commit in
+  // frame m + 2, and the re-arm point at the start of frame m + 1 at 80 MS/s
+  task automatic rearm_phase(int ch, tb_setup s, int m, bit fired_before);
+    int unsigned loud_from = HOP * (m - 1);
+    int unsigned commit_at = HOP * m + HOP / 2;
+    int unsigned rearm_at = HOP * (m + 1);
+    int unsigned loud_until = HOP * (m + 2);
+    int unsigned fire_seq = m + 1;
+    int unsigned firings = env.sb.track[ch].firings;
+    int unsigned triggers = firings;
+    string what = $sformatf("capture_rearm_busy frame %0d", fire_seq);
+    tb_firing f;
+    bit seen;
+    longint unsigned done_at;
+    int unsigned first_burst;
+
+    // Run quiet frames up to the loud span and let every record out
+    env.dig.cfg[ch] = quiet(1);
+    env.stream(ch, loud_from - env.sb.track[ch].stream_len());
+    env.sb.track[ch].advance();
+    env.wait_records(ch, env.sb.track[ch].records_expected);
+    expect_status(ch, ST_FIRED, fired_before, {what, ": FIRED before the loud span"});
+    expect_status(ch, ST_ARMED, !fired_before, {what, ": ARMED before the loud span"});
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    clear_events(ch);
+
+    // Frame m - 2 ends 257 cycles before the commit and its processing takes over 800 more,
+    // frame m - 1 ends at the re-arm point and frame m spans it, so all three are decided after it
+    for (int k = m - 2; k <= m; k++) hth_m_frame_late(ch, k);
+    env.sb.auto_poll = 0;
+    env.dig.cfg[ch] = loud(1);
+    env.stream(ch, commit_at - loud_from);
+    env.commit_running(ch, '{C_TRIG_CFG}, '{32'd1});
+    env.stream(ch, loud_until - commit_at);
+    env.dig.cfg[ch] = quiet(1);
+    env.stream(ch, 3 * HOP);
+    tb_log::info($sformatf(
+                 "%s: commit at sample %0d, re-arm point at sample %0d, frames %0d to %0d loud",
+                 what,
+                 commit_at,
+                 rearm_at,
+                 m - 2,
+                 m + 1
+                 ));
+
+    // Check the mask-hit and fired flags the model gives before the records are compared
+    env.sb.track[ch].advance();
+    for (int k = m - 2; k <= m + 1; k++) begin
+      if (!env.sb.track[ch].expected.exists(k)) begin
+        tb_log::error($sformatf("%s: no expected record of frame %0d", what, k));
+        continue;
+      end
+      tb_log::check(
+          env.sb.track[ch].expected[k][18][1] == 1 &&
+                        env.sb.track[ch].expected[k][18][3] == (k == m + 1),
+          $sformatf(
+          "%s: model flags 0x%02h for frame %0d, mask hit and fired %0d expected",
+          what,
+          env.sb.track[ch].expected[k][18],
+          k,
+          k == m + 1
+          ));
+    end
+    env.sb.auto_poll = 1;
+
+    // Compare the capture of the re-arming frame and its events
+    wait_capture(ch, s.cap_base, s.cap_size, 100000, seen, done_at);
+    f = firing(ch, LOG2N, HOP, PRE, POST);
+    tb_log::check_eq(f.seq, fire_seq, {what, ": frame the model fired on"});
+    tb_log::check_eq(env.sb.track[ch].firings, firings + 1, {what, ": model firings"});
+    if (seen) begin
+      check_capture(f, s.cap_base, s.cap_size, first_burst, PRE + POST, 0, what);
+      compare_model_capture(f, s.cap_base, PRE + POST, 0, what);
+    end
+    expect_event(ch, EV_TRIGGER, 1, {what, ": TRIGGER"});
+    expect_event(ch, EV_CAP_SKIPPED, 0, {what, ": CAP_SKIPPED"});
+    expect_counter(ch, C_TRIGGERS, triggers + 1, {what, ": TRIGGERS"});
+    expect_status(ch, ST_FIRED, 1, {what, ": FIRED after the firing"});
+    expect_status(ch, ST_CAPTURE_ACTIVE, 0, {what, ": CAPTURE_ACTIVE after CAP_DONE"});
+    env.sb.track[ch].advance();
+    env.wait_records(ch, env.sb.track[ch].records_expected);
+  endtask
+endclass
+
+// Captures of two channels fired on both pipelines at once, each channel every other frame
+class test_capture_jobs extends tb_capture_test;
+  localparam int ROUNDS = 4;
+  localparam int FRAME = 256;
+
+  int chans[2] = '{1, 6};
+  int pres[2] = '{64, 100};
+  int posts[2] = '{192, 300};
+  tb_setup s[2];
+
+  function new(tb_env env);
+    super.new(env, "capture_jobs");
+    tb_log::watchdog = 400_000;
+  endfunction
+
+  // Stream both channels side by side, so that their frames end a cycle apart
+  task automatic stream_both(int unsigned count);
+    foreach (chans[k]) env.dig.start(chans[k], count);
+    foreach (chans[k]) env.dig.wait_quiet(chans[k]);
+  endtask
+
+  // Poll EVENTS of both channels until an event is set on each
+  task automatic wait_both(int event_bit, longint unsigned limit, output bit [1:0] seen,
+                           output longint unsigned at[2]);
+    bit [31:0] events;
+    longint unsigned start = env.dig.cycle;
+    seen = 0;
+    while (seen != 2'b11 && env.dig.cycle - start < limit) begin
+      foreach (chans[k]) begin
+        if (seen[k]) continue;
+        env.ch_read(chans[k], C_EVENTS, events);
+        if (events[event_bit]) begin
+          seen[k] = 1;
+          at[k] = env.dig.cycle;
+        end
+      end
+    end
+  endtask
+
+  task automatic body();
+    int unsigned first_burst;
+    bit [1:0] seen;
+    longint unsigned fired_at[2];
+    longint unsigned done_at[2];
+    env.load_window(1, 0, 8, 1);
+    foreach (chans[k]) begin
+      s[k] = armed(chans[k], 8, FRAME, 5, pres[k], posts[k]);
+      s[k].fs_base = 40 + 4 * k;
+      s[k].fs_count = 2;
+      s[k].tr_base = 4096 + 512 * k;
+      s[k].table_id = 1;
+      s[k].win_base = 0;
+      set_mask(s[k].tr_base, 32, 6400);
+      env.configure(chans[k], s[k]);
+      env.mem.poison(s[k].cap_base, s[k].cap_size);
+      clear_events(chans[k]);
+    end
+    first_burst = env.mem.bursts;
+
+    // Start with two quiet frames so that the first firing finds its PRE samples stored
+    foreach (chans[k]) env.dig.cfg[chans[k]] = quiet(4);
+    stream_both(2 * FRAME);
+    foreach (chans[k]) begin
+      env.dig.cfg[chans[k]] = loud(4);
+      env.dig.cfg[chans[k]].tone_milli = 203 + 114 * k;
+    end
+
+    // Fire on frame 2 r + 2 of both channels, re-armed in frame 2 r + 3 for frame 2 r + 4
+    for (int r = 0; r < ROUNDS; r++) begin
+      int unsigned fire_seq = 2 * r + 2;
+      int unsigned pause_at = FRAME * (fire_seq + 1) + 3 * FRAME / 4;
+      string what = $sformatf("capture_jobs round %0d", r);
+      stream_both(pause_at - env.sb.track[chans[0]].stream_len());
+      wait_both(EV_TRIGGER, 20000, seen, fired_at);
+      tb_log::check_eq(seen, 2'b11, {what, ": channels with TRIGGER"});
+      wait_both(EV_CAP_DONE, 20000, seen, done_at);
+      tb_log::check_eq(seen, 2'b11, {what, ": channels with CAP_DONE"});
+      tb_log::info($sformatf(
+                   "%s: TRIGGER seen at cycles %0d and %0d, CAP_DONE at %0d and %0d",
+                   what,
+                   fired_at[0],
+                   fired_at[1],
+                   done_at[0],
+                   done_at[1]
+                   ));
+      foreach (chans[k]) begin
+        tb_firing f = firing(chans[k], 8, FRAME, pres[k], posts[k]);
+        string who = $sformatf("%s ch%0d", what, chans[k]);
+        tb_log::check_eq(f.seq, fire_seq, {who, ": frame the model fired on"});
+        tb_log::check_eq(env.sb.track[chans[k]].firings, r + 1, {who, ": model firings"});
+        tb_log::check_eq(env.mem.pending_in(s[k].cap_base, s[k].cap_size), 0, {
+                         who, ": capture bursts without a response at CAP_DONE"});
+        check_capture(f, s[k].cap_base, s[k].cap_size, first_burst, pres[k] + posts[k], 0, who);
+        compare_model_capture(f, s[k].cap_base, pres[k] + posts[k], 0, who);
+        expect_event(chans[k], EV_CAP_SKIPPED, 0, {who, ": CAP_SKIPPED"});
+        expect_counter(chans[k], C_TRIGGERS, r + 1, {who, ": TRIGGERS"});
+        expect_counter(chans[k], C_CAPTURE_COUNT, r + 1, {who, ": CAPTURES"});
+        expect_status(chans[k], ST_FIRED, 1, {who, ": FIRED"});
+        expect_status(chans[k], ST_CAPTURE_ACTIVE, 0, {who, ": CAPTURE_ACTIVE after CAP_DONE"});
+      end
+      if (r == ROUNDS - 1) break;
+
+      // Re-arm at the start of frame 2 r + 4, which the loud frame 2 r + 3 is decided after
+      foreach (chans[k]) begin
+        env.mem.poison(s[k].cap_base, s[k].cap_size);
+        env.apb.wr(ch_addr(chans[k], C_EVENTS), (32'h1 << EV_TRIGGER) | (32'h1 << EV_CAP_DONE));
+        env.commit_running(chans[k], '{C_TRIG_CFG}, '{32'd1});
+        hth_m_frame_late(chans[k], fire_seq + 1);
+      end
+      first_burst = env.mem.bursts;
+    end
+
+    // End quietly and check every record and counter
+    foreach (chans[k]) env.dig.cfg[chans[k]] = quiet(4);
+    stream_both(FRAME / 4 + 2 * FRAME);
+    foreach (chans[k]) begin
+      string who = $sformatf("capture_jobs ch%0d", chans[k]);
+      expect_lossless(chans[k], who);
+      expect_counter(chans[k], C_TRIGGERS, ROUNDS, {who, " TRIGGERS"});
+      expect_counter(chans[k], C_CAPTURE_COUNT, ROUNDS, {who, " CAPTURES"});
+      expect_counter(chans[k], C_CAPTURE_SKIPS, 0, {who, " CAP_SKIPS"});
+    end
+    foreach (chans[k]) retire(chans[k]);
   endtask
 endclass
 

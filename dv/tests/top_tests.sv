@@ -2750,6 +2750,14 @@ package tb_tests;
         test_capture_rearm t = new(env);
         test = t;
       end
+      "capture_rearm_busy": begin
+        test_capture_rearm_busy t = new(env);
+        test = t;
+      end
+      "capture_jobs": begin
+        test_capture_jobs t = new(env);
+        test = t;
+      end
       "capture_reset": begin
         test_capture_reset t = new(env);
         test = t;
