@@ -804,6 +804,7 @@ package tb_tests;
       check_bad_enables();
       check_bad_commits();
       check_running_errors();
+      check_partition_commits();
     endtask
 
     task automatic restore_shadow(int ch);
@@ -1129,6 +1130,105 @@ package tb_tests;
         env.apb.write_check(ch_addr(ch, C_FS_PART), fs_part_word(40, 4), 0,
                             "FS_PART after the drain");
       end
+    endtask
+
+    // Running commits to an N larger than the frame store partition, plain and armed
+    task automatic check_partition_commits();
+      int plain = 0;
+      int armed_ch = 7;
+      tb_setup p = good_setup(plain);
+      tb_setup a = good_setup(armed_ch);
+      int unsigned want;
+      tb_log::info("registers: running commits to an N larger than the frame store partition");
+      p.log2n = 8;
+      p.hop = 256;
+      p.log2p = 5;
+      p.fs_base = 48;
+      p.fs_count = 1;
+      p.tr_base = 6144;
+      p.tr_size = 64;
+      p.slot_count = 16;
+      a.log2n = 8;
+      a.hop = 256;
+      a.log2p = 5;
+      a.fs_base = 49;
+      a.fs_count = 1;
+      a.tr_base = 6208;
+      a.tr_size = 64;
+      a.slot_count = 16;
+      a.arm = 1;
+      a.pre = 128;
+      a.post = 64;
+      a.cap_size = 64 + 16 * ((a.pre + a.post + 3) / 4);
+      for (int j = 0; j < 32; j += 2) begin
+        env.apb.wr(MASK_BASE + 16'(2 * (a.tr_base + j)), {16'hFFFF, 16'hFFFF});
+        hth_m_mask_write(a.tr_base + j, 16'hFFFF);
+        hth_m_mask_write(a.tr_base + j + 1, 16'hFFFF);
+      end
+      env.configure(plain, p);
+      env.configure(armed_ch, a);
+      env.dig.cfg[plain].period = 4;
+      env.dig.cfg[armed_ch].period = 4;
+      env.stream(plain, 512);
+      env.stream(armed_ch, 512);
+
+      // Refuse N = 1024 in a partition of 512 samples and keep the old set
+      for (int k = 0; k < 2; k++) begin
+        int ch = k == 0 ? plain : armed_ch;
+        string what = ch == plain ? "plain channel" : "armed channel";
+        bit [31:0] value;
+        env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
+        env.commit_running(ch, '{C_FFT_CFG, C_HOP}, '{fft_cfg_word(10, 0, 0, 0), 32'd1024}, 1);
+        expect_event(ch, EV_CFG_ERR, 1, {"CFG_ERR after N = 1024 on the ", what});
+        expect_event(ch, EV_ADM_REFUSED, 0, {"ADM_REFUSED after N = 1024 on the ", what});
+        env.ch_status(ch, value);
+        tb_log::check(!value[ST_COMMIT_PENDING] && value[ST_ENABLED], $sformatf(
+                      "STATUS 0x%0h after N = 1024 on the %s", value, what));
+        env.apb.read_check(ch_addr(ch, 8'h80), fft_cfg_word(8, 0, 0, 0), '1, {
+                           "committed FFT_CFG after N = 1024 on the ", what});
+        env.apb.read_check(ch_addr(ch, 8'h84), 256, '1, {
+                           "committed HOP after N = 1024 on the ", what});
+      end
+
+      // Check that the old sets keep giving records with no drop
+      env.stream(plain, 1024);
+      env.stream(armed_ch, 1024);
+      for (int k = 0; k < 2; k++) begin
+        int ch = k == 0 ? plain : armed_ch;
+        env.sb.track[ch].advance();
+        want = env.sb.track[ch].records_expected;
+        env.wait_records(ch, want);
+        tb_log::check(env.sb.matched[ch] == want && env.sb.missing[ch] == 0, $sformatf(
+                      "ch%0d: %0d of %0d records matched after the refused commit, %0d missing",
+                      ch,
+                      env.sb.matched[ch],
+                      want,
+                      env.sb.missing[ch]
+                      ));
+        expect_counter(ch, C_FRAMES, 6, "FRAMES after the refused commit");
+        expect_counter(ch, C_FRAME_DROPS, 0, "FRAME_DROPS after the refused commit");
+        expect_counter(ch, C_SAMPLE_DROPS, 0, "SAMPLE_DROPS after the refused commit");
+      end
+
+      // Accept N = 512 * COUNT, one frame at a time because the frame fills the partition
+      env.apb.wr(ch_addr(plain, C_EVENTS), 32'h7FF);
+      env.commit_running(plain, '{C_FFT_CFG, C_HOP}, '{fft_cfg_word(9, 0, 0, 0), 32'd512});
+      expect_event(plain, EV_CFG_ERR, 0, "CFG_ERR after N = 512 in 512 samples");
+      for (int frame = 0; frame < 2; frame++) begin
+        env.stream(plain, 512);
+        env.sb.track[plain].advance();
+        env.wait_records(plain, env.sb.track[plain].records_expected);
+      end
+      env.apb.read_check(ch_addr(plain, 8'h80), fft_cfg_word(9, 0, 0, 0), '1,
+                         "committed FFT_CFG after N = 512 in 512 samples");
+      tb_log::check_eq(env.sb.track[plain].commits_applied, 1, "commits taken on the plain channel");
+      tb_log::check_eq(env.sb.matched[plain], env.sb.track[plain].records_expected,
+                       "records matched on the plain channel");
+      expect_counter(plain, C_FRAMES, 8, "FRAMES after N = 512");
+      expect_counter(plain, C_SAMPLE_DROPS, 0, "SAMPLE_DROPS after N = 512");
+      expect_counter(plain, C_FRAME_DROPS, 0, "FRAME_DROPS after N = 512");
+      env.disable_channel(plain);
+      env.disable_channel(armed_ch);
     endtask
 
     // Check errors while a channel drains with its records held back
