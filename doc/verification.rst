@@ -140,7 +140,10 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        refused enables and commits, static writes while enabled, shadow
        writes while a commit is pending, table writes to entries in use, and
        static writes and enables while a channel drains with its records
-       held back by the memory
+       held back by the memory. Running commits to N = 1024 in a partition
+       of 512 samples, on a plain and on an armed channel, must get
+       ``PSLVERR`` and ``CFG_ERR`` and leave the old set giving records with
+       no drop, and a commit to N = 512 in that partition must be taken
      - Registers, Enabling a channel, Commits, Coefficient tables and masks
    * - ``top_commit``
      - Six commits on a running channel (detector and trace mode, window
@@ -175,11 +178,31 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        short is refused
      - Trigger and capture, Capture reading, Records
    * - ``top_capture_commit``, ``top_capture_rearm``
-     - A commit pending on the frame that fires: the firing record and its
-       capture use the old set and the next frame the new one. The re-arming
-       test fires again after the commit, with the firing frame's decision
-       before and after the commit's frame start
+     - A commit pending on a loud frame. When the stream pauses until the
+       frame's decision, the frame fires and its record and capture use the
+       old set. When the next frame start takes the commit a few cycles after
+       the loud frame ends, that frame is decided after the re-arm point and
+       must not fire. The re-arming test sets ``FIRED``, commits inside a
+       frame and sends loud samples from half a hop before the re-arm point,
+       and only the frame that starts at the re-arm point may fire
      - Trigger and capture, Commits, Where requests meet
+   * - ``top_capture_rearm_busy``
+     - A channel at 80 MS/s with N = 1024 and HOP 512 whose re-arming commit
+       takes effect while the two loud frames before it are on the engines
+       and a third spans the re-arm point, once with the trigger armed and
+       once with ``FIRED`` set. None of the three may fire and the frame that
+       starts at the re-arm point must. The mask-hit and fired flags of every
+       record, ``FIRED``, ``TRIGGER``, ``CAP_DONE``, ``TRIGGERS`` and the
+       capture are compared with the model
+     - Trigger and capture, Commits
+   * - ``top_capture_jobs``
+     - Two channels streamed side by side so that their frames end a cycle
+       apart and fire on both detector pipelines together, each re-armed in
+       the frame after every firing so that it fires every other frame, the
+       fastest the re-arm rule allows. Four rounds, with every capture
+       compared with the model and the digitizer's samples, and ``TRIGGER``,
+       ``CAP_DONE``, ``CAP_SKIPPED`` and the counters checked in each round
+     - Trigger and capture, Capture reading
    * - ``top_capture_two``, ``top_capture_many``
      - Two channels capturing at once, one at 1 MS/s waiting for 2,048
        post-trigger samples and one reserved at 20 MS/s with N = 1024 and
@@ -311,6 +334,12 @@ the ports (see :doc:`coverage`).
      - ``top_registers``
    * - Trigger fired, not fired again while ``FIRED``, re-armed by a commit
      - ``top_trigger``
+   * - Loud frames decided after a re-arm point, with the trigger armed and
+       with ``FIRED`` set
+     - ``top_capture_commit``, ``top_capture_rearm``,
+       ``top_capture_rearm_busy``
+   * - Capture jobs of both detector pipelines at once
+     - ``top_capture_jobs``
 
 Reading of the specification
 ----------------------------
@@ -334,6 +363,17 @@ reading below.
 - After a dropped sample, the discontinuity flag is carried by the first
   frame of the restarted grid only, and a frame whose samples are all
   stored is never dropped by a later sample drop.
+- The testbench cannot see a frame's mask decision, so a test that commits
+  on an armed channel tells the model which frames are decided after the
+  re-arm point (``hth_m_frame_late``). A frame counts as decided after it
+  when it has not ended when the commit is written, when it ends within a
+  few cycles of the re-arm point, or when it ends fewer cycles before the
+  re-arm point than its charged cost. The tests wait for the record of any
+  other loud frame before they commit, so that its decision comes first.
+  The scoreboard itself marks no frame.
+- A frame that starts at the re-arm point is taken as armed at its start,
+  so it can fire. The specification says that only frames that start after
+  the re-arm can trigger, which the tests read as at or after it.
 - In the isolation test the frame period of a steady channel is its HOP
   times its nominal sample period, and a record counts as visible at the
   first ``PROD_IDX`` read that covers it.

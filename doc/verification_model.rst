@@ -16,7 +16,8 @@ The model works at the level of frames and records. It does not model time,
 so it has no notion of admission, deficit round robin, frame store occupancy,
 ring occupancy, ``PROD_IDX``, AXI bursts, events or counters. You decide in
 the testbench which frame a commit or a restart applies to, which frames are
-dropped, and whether a record finds a free slot. Every channel keeps its
+dropped, which frames make their mask decision after a re-arm point, and
+whether a record finds a free slot. Every channel keeps its
 register words, including the reservation fields, so that admission
 accounting can be added to the same state later.
 
@@ -58,9 +59,10 @@ description of every call.
      - Mirror the register writes of a channel. Commit and enable return 0
        when the specification's checks refuse them
    * - Frames
-     - ``hth_m_frame_sample``, ``hth_m_frame_run``
+     - ``hth_m_frame_sample``, ``hth_m_frame_run``, ``hth_m_frame_late``
      - Pass the N samples of a frame, then process it with its sequence
-       number, time stamp and discontinuity flag
+       number, time stamp and discontinuity flag. Mark beforehand a frame
+       that is decided after a re-arm point, which never fires
    * - Records
      - ``hth_m_rec_len``, ``hth_m_rec_byte``
      - Read the expected trace or raw record of the channel's last frame
@@ -80,6 +82,17 @@ call of ``hth_m_frame_run`` on that channel. Call ``hth_m_frame_run`` in
 frame start order, and place ``hth_m_commit`` before the first frame that
 starts after the commit was written.
 
+The model decides the mask of each frame in that order, so a frame's
+decision always comes after the decisions of the frames before it. Whether
+it also comes after a later frame start that takes a commit (a re-arm point)
+depends on time, so you mark such a frame with ``hth_m_frame_late`` before
+you run it. A marked frame never fires. An unmarked frame fires when it hits
+its mask and the trigger is armed and not fired. The marks are cleared by an
+enable.
+
+A running commit is refused when N exceeds ``512 * COUNT`` of the channel's
+partition, whether the set is armed or not, as the enable is.
+
 Readings of the specification
 -----------------------------
 
@@ -98,9 +111,12 @@ leaves a choice.
 - Raw frames are not compared with the mask and never fire the trigger.
 - A raw record has every peak entry unused and carries the committed
   detector, trace mode, AVG_SHIFT and window table in bytes 24 to 27.
-- A capture record takes the header of its firing frame (log2 N, sequence
-  number, time stamp, bytes 24 to 29), with log2 P = 0, E = 0, the truncated
-  flag only and no peaks.
+- A capture record takes the channel, log2 N, sequence number and time
+  stamp of its firing frame, with log2 P = 0, E = 0, the fired flag and,
+  when it was truncated, the truncated flag. Bytes 24 to 29 hold PRE, POST
+  and HOP of the firing frame's configuration and bytes 30 to 63 are 0.
+  ``hth_m_cap_byte`` returns 0 past the record, as the rest of its last
+  beat must be.
 - ``STATUS.ARMED`` is read as an enabled channel with ``TRIG_CFG.ARM`` set
   that has not fired.
 
@@ -136,8 +152,10 @@ prints each group's count of checks and failures.
      - Every detector in every mode, recomputed outside the model, with the
        header, flags, payload and peaks
    * - Mask and trigger, raw records, checks
-     - Hit and fire once, re-arm on commit, capture record, raw payload,
-       refused commits and enables
+     - Hit and fire once, re-arm on commit, no firing of a frame marked as
+       decided after a re-arm point, capture record, raw payload, refused
+       commits and enables, and running commits refused for an N larger
+       than the partition
 
 The log check allows 1 unit plus ``(e + 2E) * (49321/256 - 640*log10(2))``
 against the log of the truncated power, because the specification's constant
