@@ -196,12 +196,13 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        capture are compared with the model
      - Trigger and capture, Commits
    * - ``top_capture_jobs``
-     - Two channels streamed side by side so that their frames end a cycle
-       apart and fire on both detector pipelines together, each re-armed in
-       the frame after every firing so that it fires every other frame, the
-       fastest the re-arm rule allows. Four rounds, with every capture
-       compared with the model and the digitizer's samples, and ``TRIGGER``,
-       ``CAP_DONE``, ``CAP_SKIPPED`` and the counters checked in each round
+     - Four channels streamed side by side so that their frames end within
+       four cycles, two firing on both detector pipelines at once and two
+       right behind them, each re-armed in the frame after every firing so
+       that it fires every other frame, the fastest the re-arm rule allows.
+       Four rounds, with every capture compared with the model and the
+       digitizer's samples, and ``TRIGGER``, ``CAP_DONE``, ``CAP_SKIPPED``
+       and the counters checked in each round
      - Trigger and capture, Capture reading
    * - ``top_capture_two``, ``top_capture_many``
      - Two channels capturing at once, one at 1 MS/s waiting for 2,048

@@ -1978,34 +1978,35 @@ class test_capture_rearm_busy extends tb_capture_test;
   endtask
 endclass
 
-// Captures of two channels fired on both pipelines at once, each channel every other frame
+// Captures of four channels fired on both pipelines at once, each channel every other frame
 class test_capture_jobs extends tb_capture_test;
   localparam int ROUNDS = 4;
   localparam int FRAME = 256;
+  localparam int COUNT = 4;
 
-  int chans[2] = '{1, 6};
-  int pres[2] = '{64, 100};
-  int posts[2] = '{192, 300};
-  tb_setup s[2];
+  int chans[COUNT] = '{1, 6, 2, 5};
+  int pres[COUNT] = '{64, 100, 32, 128};
+  int posts[COUNT] = '{192, 300, 96, 400};
+  tb_setup s[COUNT];
 
   function new(tb_env env);
     super.new(env, "capture_jobs");
     tb_log::watchdog = 400_000;
   endfunction
 
-  // Stream both channels side by side, so that their frames end a cycle apart
-  task automatic stream_both(int unsigned count);
+  // Stream the channels side by side, so that their frames end within a few cycles
+  task automatic stream_all(int unsigned count);
     foreach (chans[k]) env.dig.start(chans[k], count);
     foreach (chans[k]) env.dig.wait_quiet(chans[k]);
   endtask
 
-  // Poll EVENTS of both channels until an event is set on each
-  task automatic wait_both(int event_bit, longint unsigned limit, output bit [1:0] seen,
-                           output longint unsigned at[2]);
+  // Poll EVENTS of every channel until an event is set on each
+  task automatic wait_all(int event_bit, longint unsigned limit, output bit [COUNT-1:0] seen,
+                          output longint unsigned at[COUNT]);
     bit [31:0] events;
     longint unsigned start = env.dig.cycle;
     seen = 0;
-    while (seen != 2'b11 && env.dig.cycle - start < limit) begin
+    while (seen != '1 && env.dig.cycle - start < limit) begin
       foreach (chans[k]) begin
         if (seen[k]) continue;
         env.ch_read(chans[k], C_EVENTS, events);
@@ -2019,9 +2020,9 @@ class test_capture_jobs extends tb_capture_test;
 
   task automatic body();
     int unsigned first_burst;
-    bit [1:0] seen;
-    longint unsigned fired_at[2];
-    longint unsigned done_at[2];
+    bit [COUNT-1:0] seen;
+    longint unsigned fired_at[COUNT];
+    longint unsigned done_at[COUNT];
     env.load_window(1, 0, 8, 1);
     foreach (chans[k]) begin
       s[k] = armed(chans[k], 8, FRAME, 5, pres[k], posts[k]);
@@ -2039,29 +2040,29 @@ class test_capture_jobs extends tb_capture_test;
 
     // Start with two quiet frames so that the first firing finds its PRE samples stored
     foreach (chans[k]) env.dig.cfg[chans[k]] = quiet(4);
-    stream_both(2 * FRAME);
+    stream_all(2 * FRAME);
     foreach (chans[k]) begin
       env.dig.cfg[chans[k]] = loud(4);
-      env.dig.cfg[chans[k]].tone_milli = 203 + 114 * k;
+      env.dig.cfg[chans[k]].tone_milli = 203 + 57 * k;
     end
 
-    // Fire on frame 2 r + 2 of both channels, re-armed in frame 2 r + 3 for frame 2 r + 4
+    // Fire on frame 2 r + 2 of every channel, re-armed in frame 2 r + 3 for frame 2 r + 4
     for (int r = 0; r < ROUNDS; r++) begin
       int unsigned fire_seq = 2 * r + 2;
       int unsigned pause_at = FRAME * (fire_seq + 1) + 3 * FRAME / 4;
       string what = $sformatf("capture_jobs round %0d", r);
-      stream_both(pause_at - env.sb.track[chans[0]].stream_len());
-      wait_both(EV_TRIGGER, 20000, seen, fired_at);
-      tb_log::check_eq(seen, 2'b11, {what, ": channels with TRIGGER"});
-      wait_both(EV_CAP_DONE, 20000, seen, done_at);
-      tb_log::check_eq(seen, 2'b11, {what, ": channels with CAP_DONE"});
+      stream_all(pause_at - env.sb.track[chans[0]].stream_len());
+      wait_all(EV_TRIGGER, 20000, seen, fired_at);
+      tb_log::check_eq(seen, {COUNT{1'b1}}, {what, ": channels with TRIGGER"});
+      wait_all(EV_CAP_DONE, 20000, seen, done_at);
+      tb_log::check_eq(seen, {COUNT{1'b1}}, {what, ": channels with CAP_DONE"});
+      foreach (chans[k])
       tb_log::info($sformatf(
-                   "%s: TRIGGER seen at cycles %0d and %0d, CAP_DONE at %0d and %0d",
+                   "%s ch%0d: TRIGGER seen at cycle %0d, CAP_DONE at %0d",
                    what,
-                   fired_at[0],
-                   fired_at[1],
-                   done_at[0],
-                   done_at[1]
+                   chans[k],
+                   fired_at[k],
+                   done_at[k]
                    ));
       foreach (chans[k]) begin
         tb_firing f = firing(chans[k], 8, FRAME, pres[k], posts[k]);
@@ -2092,7 +2093,7 @@ class test_capture_jobs extends tb_capture_test;
 
     // End quietly and check every record and counter
     foreach (chans[k]) env.dig.cfg[chans[k]] = quiet(4);
-    stream_both(FRAME / 4 + 2 * FRAME);
+    stream_all(FRAME / 4 + 2 * FRAME);
     foreach (chans[k]) begin
       string who = $sformatf("capture_jobs ch%0d", chans[k]);
       expect_lossless(chans[k], who);
