@@ -322,3 +322,51 @@ top_resv_64pt_C     := $(TOP_TB_C)
 top_resv_64pt_SEED  := 44
 top_resv_64pt_DUT   := hth_rtsa
 top_resv_64pt_ARGS  := +test=resv_64pt
+
+TESTS += top_resv_drr_shares
+top_resv_drr_shares_TOP   := tb_top
+top_resv_drr_shares_FILES := $(TOP_TB_FILES)
+top_resv_drr_shares_C     := $(TOP_TB_C)
+top_resv_drr_shares_SEED  := 45
+top_resv_drr_shares_DUT   := hth_rtsa
+top_resv_drr_shares_ARGS  := +test=resv_drr_shares
+
+TESTS += top_resv_leftover
+top_resv_leftover_TOP   := tb_top
+top_resv_leftover_FILES := $(TOP_TB_FILES)
+top_resv_leftover_C     := $(TOP_TB_C)
+top_resv_leftover_SEED  := 46
+top_resv_leftover_DUT   := hth_rtsa
+top_resv_leftover_ARGS  := +test=resv_leftover
+
+TESTS += top_resv_enable_credit
+top_resv_enable_credit_TOP   := tb_top
+top_resv_enable_credit_FILES := $(TOP_TB_FILES)
+top_resv_enable_credit_C     := $(TOP_TB_C)
+top_resv_enable_credit_SEED  := 47
+top_resv_enable_credit_DUT   := hth_rtsa
+top_resv_enable_credit_ARGS  := +test=resv_enable_credit
+
+TESTS += top_resv_mix1_unaligned
+top_resv_mix1_unaligned_TOP   := tb_top
+top_resv_mix1_unaligned_FILES := $(TOP_TB_FILES)
+top_resv_mix1_unaligned_C     := $(TOP_TB_C)
+top_resv_mix1_unaligned_SEED  := 41
+top_resv_mix1_unaligned_DUT   := hth_rtsa
+top_resv_mix1_unaligned_ARGS  := +test=resv_mixes +first_mix=1 +mixes=1 +unaligned=21011
+
+TESTS += top_resv_mix3_unaligned
+top_resv_mix3_unaligned_TOP   := tb_top
+top_resv_mix3_unaligned_FILES := $(TOP_TB_FILES)
+top_resv_mix3_unaligned_C     := $(TOP_TB_C)
+top_resv_mix3_unaligned_SEED  := 41
+top_resv_mix3_unaligned_DUT   := hth_rtsa
+top_resv_mix3_unaligned_ARGS  := +test=resv_mixes +first_mix=3 +mixes=1 +unaligned=47123
+
+TESTS += top_resv_isolation_limit
+top_resv_isolation_limit_TOP   := tb_top
+top_resv_isolation_limit_FILES := $(TOP_TB_FILES)
+top_resv_isolation_limit_C     := $(TOP_TB_C)
+top_resv_isolation_limit_SEED  := 48
+top_resv_isolation_limit_DUT   := hth_rtsa
+top_resv_isolation_limit_ARGS  := +test=resv_isolation_limit

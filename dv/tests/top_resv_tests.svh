@@ -422,6 +422,154 @@ class tb_resv_base extends tb_test;
     env.dig.cfg[ch].stamp_base = 64'(ch) << 40;
     env.dig.cfg[ch].stamp_step = 1;
   endfunction
+
+  // A trial mix for the model, sized before any register is written
+  int trial_log2n[8];
+  bit trial_raw[8];
+  int trial_log2p[8];
+  int trial_hop[8];
+  int trial_granules[8];
+  int trial_reserve[8];
+  int trial_period[8];
+  bit trial_on[8];
+
+  // Backlog control of unreserved channels, and what it saw
+  int unsigned hold_high[8];
+  int unsigned outstanding_min[8];
+  longint unsigned wait_max[8];
+
+  function void trial_set(int ch, int log2n, bit raw, int log2p, int hop, int granules,
+                          int period_cycles);
+    trial_on[ch] = 1;
+    trial_log2n[ch] = log2n;
+    trial_raw[ch] = raw;
+    trial_log2p[ch] = log2p;
+    trial_hop[ch] = hop;
+    trial_granules[ch] = granules;
+    trial_reserve[ch] = 0;
+    trial_period[ch] = period_cycles;
+  endfunction
+
+  function bit trial_eval();
+    hth_m_mix_clear();
+    foreach (trial_on[ch])
+    if (trial_on[ch])
+      hth_m_mix_set(ch, trial_log2n[ch], trial_raw[ch], trial_log2p[ch], trial_hop[ch], 0, 0,
+                    trial_granules[ch], trial_reserve[ch], trial_period[ch]);
+    return hth_m_mix_eval() != 0;
+  endfunction
+
+  // Give every channel with a period the smallest RESERVE that covers 65536 + B and the smallest
+  // partition of the partition rule. Returns 1 when the model admits the mix and it fits the store.
+  function bit trial_fit();
+    int total = 0;
+    foreach (trial_on[ch])
+    if (trial_on[ch] && trial_period[ch] != 0) begin
+      trial_reserve[ch]  = int'(ceil_div(65536, trial_period[ch])) + 1;
+      trial_granules[ch] = 64;
+    end
+    for (int round = 0; round < 6; round++) begin
+      void'(trial_eval());
+      foreach (trial_on[ch])
+      if (trial_on[ch] && trial_period[ch] != 0)
+        trial_reserve[ch] = int'(ceil_div(65536 + hth_m_mix_bound(ch), trial_period[ch])) + 1;
+    end
+    void'(trial_eval());
+    foreach (trial_on[ch]) begin
+      if (!trial_on[ch]) continue;
+      if (trial_period[ch] != 0) begin
+        longint n_points = longint'(1) << trial_log2n[ch];
+        longint per = trial_period[ch];
+        trial_granules[ch] = int'(ceil_div(
+            n_points * per + longint'(trial_hop[ch]) * (hth_m_mix_bound(
+                ch
+            ) + n_points / 8 + 32),
+            512 * per
+        ));
+        if (trial_reserve[ch] > 2047) return 0;
+      end
+      total += trial_granules[ch];
+    end
+    if (total > 64) return 0;
+    return trial_eval();
+  endfunction
+
+  // Frames whose last sample has been taken and whose record has not been read yet
+  function int unsigned outstanding(int ch);
+    tb_track t = env.sb.track[ch];
+    int unsigned len = t.stream_len();
+    int unsigned n_points = 1 << t.log2n;
+    int unsigned complete = len < n_points ? 0 : (len - n_points) / t.hop + 1;
+    return complete > env.sb.published[ch] ? complete - env.sb.published[ch] : 0;
+  endfunction
+
+  // Keep a channel backlogged without overflowing its ready queue or partition
+  function void hold_backlog(int ch, int unsigned high);
+    hold_high[ch] = high;
+    outstanding_min[ch] = '1;
+    wait_max[ch] = 0;
+    env.dig.start(ch);
+  endfunction
+
+  // Poll the rings for a number of cycles. A backlogged stream pauses while hold_high of its
+  // frames are unread, and resumes below that, so its queue never runs dry and never fills.
+  task automatic poll_for(int chans[$], longint unsigned cycles, longint unsigned warm = 0);
+    longint unsigned t0 = env.dig.cycle;
+    env.sb.auto_poll = 0;
+    while (env.dig.cycle - t0 < cycles) begin
+      longint unsigned sweep_start = env.dig.cycle;
+      poll_rings(chans);
+      foreach (chans[i]) begin
+        int ch = chans[i];
+        int unsigned count;
+        if (hold_high[ch] == 0) continue;
+        count = outstanding(ch);
+        if (env.dig.cycle - t0 >= warm && count < outstanding_min[ch]) outstanding_min[ch] = count;
+        if (count >= hold_high[ch]) env.dig.stop(ch);
+        else if (!env.dig.on[ch]) env.dig.start(ch);
+      end
+      env.wait_cycles(16);
+      if (env.dig.cycle - sweep_start > sweep_max) sweep_max = env.dig.cycle - sweep_start;
+    end
+  endtask
+
+  // Stop every stream and collect the records still to come
+  task automatic settle(int chans[$], string what);
+    int unsigned none[8] = '{default: 0};
+    foreach (chans[i]) begin
+      hold_high[chans[i]] = 0;
+      env.dig.stop(chans[i]);
+    end
+    foreach (chans[i]) env.dig.wait_quiet(chans[i]);
+    run_streams(chans, none, 200000, what);
+  endtask
+
+  // Records of a channel whose PROD_IDX read fell between two cycles
+  function int unsigned records_between(int ch, longint unsigned first, longint unsigned last);
+    longint unsigned seen[int unsigned] = env.sb.seen_at[ch];
+    int unsigned count = 0;
+    foreach (seen[seq]) if (seen[seq] >= first && seen[seq] < last) count++;
+    return count;
+  endfunction
+
+  // Worst wait of a channel's frames, from the later of the frame's last sample and the read that
+  // showed the previous record, to the read that shows its own record
+  function void measure_wait(int ch, int n_points);
+    tb_track t = env.sb.track[ch];
+    longint unsigned seen[int unsigned] = env.sb.seen_at[ch];
+    longint unsigned previous = 0;
+    foreach (seen[seq]) begin
+      longint unsigned ready;
+      int unsigned last;
+      if (!t.frame_start.exists(seq)) continue;
+      last = t.frame_start[seq] + n_points - 1;
+      if (last >= env.dig.taken_at[ch].size()) continue;
+      ready = env.dig.taken_at[ch][last];
+      if (previous > ready) ready = previous;
+      if (seen[seq] > ready && seen[seq] - ready > wait_max[ch]) wait_max[ch] = seen[seq] - ready;
+      previous = seen[seq];
+    end
+  endfunction
 endclass
 
 // Eight-channel mixes drawn near the engine limit, each admitted and run without loss
@@ -436,6 +584,7 @@ class test_resv_mixes extends tb_resv_base;
   int frames = 200;
   int period_cap = 12000;
   int seed_base = 1000;
+  int unaligned = 0;
 
   function new(tb_env env);
     super.new(env, "resv_mixes");
@@ -443,6 +592,7 @@ class test_resv_mixes extends tb_resv_base;
     void'($value$plusargs("frames=%d", frames));
     void'($value$plusargs("period_cap=%d", period_cap));
     void'($value$plusargs("seed_base=%d", seed_base));
+    void'($value$plusargs("unaligned=%d", unaligned));
   endfunction
 
   // Evaluate the drawn mix with the model, sizing reservations and partitions from the bounds
@@ -609,7 +759,18 @@ class test_resv_mixes extends tb_resv_base;
                    count
                    ));
     end
-    wait_window();
+    // Start the streams at a window start, or a set number of cycles after the last admitted request
+    if (unaligned > 0) begin
+      while (env.dig.cycle < last_admit + unaligned) env.wait_cycles(1);
+      tb_log::info($sformatf(
+                   "%s: streams start at cycle %0d, %0d cycles after the last admitted request",
+                   tag,
+                   env.dig.cycle,
+                   unaligned
+                   ));
+    end else begin
+      wait_window();
+    end
     run_streams(chans, samples, 400000, tag);
 
     // No reserved channel may lose a frame
@@ -1415,5 +1576,661 @@ class test_resv_64pt extends tb_resv_base;
       enable(ch, 1, ok);
     end
     for (int ch = 0; ch < 2; ch++) if (live[ch]) retire(ch);
+  endtask
+endclass
+
+// Round-robin shares of three backlogged unreserved channels beside a reserved channel
+class test_resv_drr_shares extends tb_resv_base;
+  function new(tb_env env);
+    super.new(env, "resv_drr_shares");
+    tb_log::watchdog = 64'd2_000_000;
+  endfunction
+
+  // Engine cycles served are counted from the ports: every record read is one frame that went
+  // through an engine, charged its cost c from Admission. The stage-2 waits that the round robin
+  // also charges are not visible outside the block and are left out.
+  task automatic body();
+    localparam int WARM = 65536;
+    localparam int MEASURE = 3 * 65536;
+    localparam int HOLD = 40;
+    int resv = 0;
+    int drr[3] = '{1, 2, 3};
+    int sizes[4] = '{6, 8, 7, 6};
+    int hops[4] = '{50, 64, 32, 16};
+    int sps[4] = '{8, 6, 4, 3};
+    int quanta[4] = '{0, 64, 128, 256};
+    int parts[4] = '{0, 7, 4, 3};
+    int chans[$];
+    int fs = 0;
+    int quantum_sum = 0;
+    longint unsigned served[4];
+    longint unsigned served_sum = 0;
+    int unsigned frames_min = '1;
+    longint unsigned t0, t1, t2;
+    int smallest_cost = 0;
+    bit ok;
+
+    env.load_window(0, 0, 12, 1);
+
+    // Size the reserved channel beside the three unreserved ones
+    foreach (sizes[ch])
+      trial_set(ch, sizes[ch], 0, 3, hops[ch], parts[ch], ch == resv ? hops[ch] * sps[ch] : 0);
+    tb_log::check(trial_fit(), "resv_drr_shares: the model refuses the planned mix");
+
+    foreach (sizes[ch]) begin
+      tb_setup s = make_setup(ch, sizes[ch], 0, 3, hops[ch], trial_granules[ch], fs);
+      s.slot_count = 64;
+      s.trace_mode = 0;
+      fs += trial_granules[ch];
+      set_stream(ch, sps[ch]);
+      prepare(ch, s, trial_reserve[ch], trial_period[ch], quanta[ch]);
+      enable(ch, 1, ok);
+      if (ok) chans.push_back(ch);
+    end
+    if (chans.size() != 4) begin
+      tb_log::error("resv_drr_shares: not every channel was enabled");
+      return;
+    end
+
+    // The smallest quantum is below the smallest charged cost
+    foreach (sizes[ch])
+      if (smallest_cost == 0 || hth_m_adm_cost(ch) < smallest_cost)
+        smallest_cost = hth_m_adm_cost(ch);
+    foreach (drr[i]) begin
+      quantum_sum += quanta[drr[i]];
+      tb_log::info($sformatf(
+                   "resv_drr_shares: ch%0d unreserved, N %0d, charged cost %0d, QUANTUM %0d",
+                   drr[i],
+                   1 << sizes[drr[i]],
+                   hth_m_adm_cost(
+                       drr[i]
+                   ),
+                   quanta[drr[i]]
+                   ));
+    end
+    tb_log::check(quanta[1] < smallest_cost, $sformatf(
+                  "resv_drr_shares: QUANTUM %0d is not below the smallest charged cost %0d",
+                  quanta[1],
+                  smallest_cost
+                  ));
+
+    // Run the reserved stream and keep the others backlogged
+    t0 = env.dig.cycle;
+    env.dig.start(resv);
+    foreach (drr[i]) hold_backlog(drr[i], HOLD);
+    poll_for(chans, WARM + MEASURE, WARM);
+    t1 = t0 + WARM;
+    t2 = t0 + WARM + MEASURE;
+    settle(chans, "resv_drr_shares");
+
+    // The reserved channel loses nothing and meets its bounds
+    expect_lossless(resv, "resv_drr_shares");
+    measure_latency(resv, 1 << sizes[resv]);
+    check_latency_bound(resv, "resv_drr_shares");
+    tb_log::check(
+        latency_max[resv] <= 2 * period[resv] + 4000, $sformatf(
+        "resv_drr_shares: ch0 latency %0d over %0d", latency_max[resv], 2 * period[resv] + 4000));
+    tb_log::result("resv_drr_shares_reserved_latency", $sformatf("%0d", latency_max[resv]),
+                   "cycles", $sformatf("<= %0d", hth_m_adm_latency(resv)));
+
+    // Engine cycles served in the measured windows
+    foreach (drr[i]) begin
+      int ch = drr[i];
+      int unsigned frames = records_between(ch, t1, t2);
+      expect_lossless(ch, "resv_drr_shares");
+      served[ch] = longint'(frames) * hth_m_adm_cost(ch);
+      served_sum += served[ch];
+      if (frames < frames_min) frames_min = frames;
+      tb_log::info($sformatf(
+                   "resv_drr_shares: ch%0d %0d frames in cycles %0d to %0d, %0d engine cycles, fewest unread frames %0d",
+                   ch,
+                   frames,
+                   t1,
+                   t2,
+                   served[ch],
+                   outstanding_min[ch]
+                   ));
+      tb_log::check(outstanding_min[ch] >= HOLD / 2, $sformatf(
+                    "resv_drr_shares: ch%0d fell to %0d unread frames, so it may not have stayed backlogged",
+                    ch,
+                    outstanding_min[ch]
+                    ));
+    end
+    tb_log::check(
+        frames_min >= 100, $sformatf(
+        "resv_drr_shares: %0d frames of the slowest channel measured, fewer than 100", frames_min));
+
+    // Each share against its quantum, within 5%
+    foreach (drr[i]) begin
+      int  ch = drr[i];
+      real share = served_sum == 0 ? 0.0 : real'(served[ch]) / real'(served_sum);
+      real target = real'(quanta[ch]) / real'(quantum_sum);
+      real ratio = share / target;
+      tb_log::result($sformatf("resv_drr_cycles_ch%0d", ch), $sformatf("%0d", served[ch]),
+                     "engine cycles", $sformatf("QUANTUM %0d", quanta[ch]));
+      tb_log::result($sformatf("resv_drr_share_ch%0d", ch), $sformatf("%0.4f", share),
+                     "of the unreserved cycles", $sformatf("%0.4f +- 5%%", target));
+      tb_log::check(ratio >= 0.95 && ratio <= 1.05, $sformatf(
+                    "resv_drr_shares: ch%0d share %0.4f, %0.1f%% off its quantum's %0.4f",
+                    ch,
+                    share,
+                    100.0 * (ratio - 1.0),
+                    target
+                    ));
+    end
+    foreach (chans[i]) retire(chans[i]);
+  endtask
+endclass
+
+// Leftover capacity: four reserved 4096-point channels at the largest reserved sum that admission
+// takes for them, beside two backlogged unreserved 64-point channels
+class test_resv_leftover extends tb_resv_base;
+  function new(tb_env env);
+    super.new(env, "resv_leftover");
+    tb_log::watchdog = 64'd3_000_000;
+  endfunction
+
+  // Largest A over hops and sample periods of four equal channels, each with its smallest
+  // RESERVE, then RESERVE raised one frame at a time while the model still admits the mix
+  function longint search(int resv[4], int drr[2], int small_parts, output int best_hop,
+                          output int best_sp);
+    int hops[3] = '{1024, 2048, 4096};
+    longint best = -1;
+    foreach (drr[i]) trial_set(drr[i], 6, 0, 3, 16, small_parts, 0);
+    foreach (hops[h])
+    for (int sp = 1; sp <= 64; sp++) begin
+      foreach (resv[i]) trial_set(resv[i], 12, 0, 8, hops[h], 0, hops[h] * sp);
+      if (trial_fit() && hth_m_mix_used() > best) begin
+        best = hth_m_mix_used();
+        best_hop = hops[h];
+        best_sp = sp;
+      end
+    end
+    if (best < 0) return best;
+    foreach (resv[i]) trial_set(resv[i], 12, 0, 8, best_hop, 0, best_hop * best_sp);
+    void'(trial_fit());
+    for (bit raised = 1; raised;) begin
+      raised = 0;
+      foreach (resv[i]) begin
+        trial_reserve[resv[i]]++;
+        if (trial_reserve[resv[i]] <= 2047 && trial_eval()) raised = 1;
+        else trial_reserve[resv[i]]--;
+      end
+    end
+    void'(trial_eval());
+    return hth_m_mix_used();
+  endfunction
+
+  task automatic body();
+    localparam int FRAMES = 40;
+    localparam int HOLD = 40;
+    int resv[4] = '{0, 1, 2, 3};
+    int drr[2] = '{4, 5};
+    int quanta[2] = '{128, 256};
+    int small_parts = 2;
+    int chans[$];
+    int fs = 0;
+    int best_hop, best_sp;
+    int want;
+    longint used;
+    longint unsigned t0, t1, t2;
+    longint unsigned served[2];
+    longint unsigned span;
+    int unsigned samples[8] = '{default: 0};
+    int unsigned dropped = 0;
+    bit ok;
+
+    env.load_window(0, 0, 12, 1);
+    env.load_window(3, 0, 12, 0);
+
+    used = search(resv, drr, small_parts, best_hop, best_sp);
+    if (used < 0) begin
+      tb_log::error("resv_leftover: the model admits no mix of four 4096-point channels");
+      return;
+    end
+    tb_log::info($sformatf(
+                 "resv_leftover: HOP %0d, a sample every %0d cycles, A %0d of %0d",
+                 best_hop,
+                 best_sp,
+                 used,
+                 ADM_LIMIT_VALUE
+                 ));
+
+    // Enable the mix, each request checked against the model
+    foreach (trial_on[ch]) begin
+      tb_setup s;
+      if (!trial_on[ch]) continue;
+      s = make_setup(ch, trial_log2n[ch], 0, trial_log2p[ch], trial_hop[ch], trial_granules[ch],
+                     fs);
+      s.slot_count = 64;
+      s.trace_mode = 0;
+      s.table_id = ch < 4 ? 0 : 3;
+      fs += trial_granules[ch];
+      set_stream(ch, ch < 4 ? best_sp : 4);
+      prepare(ch, s, trial_reserve[ch], trial_period[ch], ch < 4 ? 0 : quanta[ch-4]);
+      enable(ch, 1, ok);
+      if (ok) chans.push_back(ch);
+    end
+    if (chans.size() != 6) begin
+      tb_log::error("resv_leftover: not every channel was enabled");
+      return;
+    end
+    check_adm_regs("resv_leftover: all enabled");
+    begin
+      int unsigned adm_used, adm_beats;
+      read_adm(adm_used, adm_beats);
+      tb_log::result("resv_leftover_used", $sformatf("%0d", adm_used), "cycles", $sformatf(
+                     "the largest A admitted, <= %0d", ADM_LIMIT_VALUE));
+    end
+
+    // One more reserved frame on any of the four is refused
+    resv_write(0, C_RESERVE, reserve[0] + 1, want);
+    tb_log::check(want == 2, "resv_leftover: one more frame not refused by the model");
+    if (want == 0) resv_write(0, C_RESERVE, reserve[0] - 1, want);
+
+    // Run the reserved streams for FRAMES frames and keep the small channels backlogged
+    span = longint'(FRAMES) * period[0];
+    foreach (resv[i]) samples[resv[i]] = 4096 + (FRAMES - 1) * best_hop;
+    foreach (resv[i]) env.dig.start(resv[i], samples[resv[i]]);
+    foreach (drr[i]) hold_backlog(drr[i], HOLD);
+    t0 = env.dig.cycle;
+    poll_for(chans, span, 65536);
+    t1 = t0 + 65536;
+    t2 = t0 + span;
+    settle(chans, "resv_leftover");
+
+    // Reserved channels lose nothing and meet their bounds
+    foreach (resv[i]) begin
+      int ch = resv[i];
+      expect_lossless(ch, "resv_leftover");
+      dropped += env.sb.unpublished(ch);
+      measure_latency(ch, 4096);
+      check_latency_bound(ch, "resv_leftover");
+      tb_log::check(
+          latency_max[ch] <= 2 * period[ch] + 4000, $sformatf(
+          "resv_leftover: ch%0d latency %0d over %0d", ch, latency_max[ch], 2 * period[ch] + 4000));
+      tb_log::result($sformatf("resv_leftover_latency_ch%0d", ch), $sformatf("%0d", latency_max[ch]
+                     ), "cycles", $sformatf("<= L %0d", hth_m_adm_latency(ch)));
+    end
+    tb_log::result("resv_leftover_dropped_frames", $sformatf("%0d", dropped), "frames", "0");
+
+    // Unreserved waits, and the shares of the leftover against the quanta
+    foreach (drr[i]) begin
+      int ch = drr[i];
+      int unsigned frames = records_between(ch, t1, t2);
+      expect_lossless(ch, "resv_leftover");
+      measure_wait(ch, 64);
+      served[i] = longint'(frames) * hth_m_adm_cost(ch);
+      tb_log::info($sformatf(
+                   "resv_leftover: ch%0d %0d frames in cycles %0d to %0d, %0d engine cycles, fewest unread frames %0d",
+                   ch,
+                   frames,
+                   t1,
+                   t2,
+                   served[i],
+                   outstanding_min[ch]
+                   ));
+      tb_log::check(outstanding_min[ch] >= HOLD / 2, $sformatf(
+                    "resv_leftover: ch%0d fell to %0d unread frames, so it may not have stayed backlogged",
+                    ch,
+                    outstanding_min[ch]
+                    ));
+      tb_log::result($sformatf("resv_leftover_wait_ch%0d", ch), $sformatf("%0d", wait_max[ch]),
+                     "cycles", "no bound stated");
+    end
+    begin
+      real share = served[0] + served[1] == 0 ? 0.0 : real'(served[0]) / real'(served[0] + served[1]);
+      real target = real'(quanta[0]) / real'(quanta[0] + quanta[1]);
+      tb_log::result("resv_leftover_share_ch4", $sformatf("%0.4f", share),
+                     "of the unreserved cycles", $sformatf("%0.4f +- 5%%", target));
+      tb_log::check(share >= 0.95 * target && share <= 1.05 * target, $sformatf(
+                    "resv_leftover: ch4 share %0.4f against %0.4f from the quanta", share, target));
+    end
+    foreach (chans[i]) retire(chans[i]);
+  endtask
+endclass
+
+// Credit from the enable: a reserved 4096-point channel enabled at several points of a window
+// beside a running reserved mix and two backlogged unreserved channels. The new channel has a
+// QUANTUM of 0, so the round robin never serves it and every frame it keeps is served on credit.
+class test_resv_enable_credit extends tb_resv_base;
+  function new(tb_env env);
+    super.new(env, "resv_enable_credit");
+    tb_log::watchdog = 64'd3_000_000;
+  endfunction
+
+  // Poll until a channel's stream has ended and its records are in
+  task automatic run_channel(int chans[$], int ch, string what);
+    longint unsigned t0 = env.dig.cycle;
+    forever begin
+      poll_for(chans, 256);
+      if (env.dig.on[ch] || env.dig.busy(ch)) continue;
+      env.sb.track[ch].advance();
+      if (env.sb.published[ch] >= env.sb.track[ch].records_expected) break;
+      if (env.dig.cycle - t0 > 2_000_000) begin
+        tb_log::error($sformatf("%s: records of ch%0d still missing", what, ch));
+        break;
+      end
+    end
+  endtask
+
+  task automatic body();
+    localparam int FRAMES = 20;
+    localparam int X_HOP = 2048;
+    localparam int HOLD = 40;
+    int x = 7;
+    int drr[2] = '{3, 4};
+    int others[3] = '{0, 1, 2};
+    int sizes[3] = '{6, 8, 10};
+    int hops[3] = '{32, 128, 512};
+    int points[3] = '{3, 6, 8};
+    int phases[5] = '{3001, 17011, 33013, 47017, 61019};
+    int chans[$];
+    int fs = 0;
+    int other_period = 0;
+    int sp_x = 2;
+    longint unsigned origin = env.dig.cycle;
+    int unsigned dropped = 0;
+    bit ok;
+
+    env.load_window(0, 0, 12, 1);
+    env.load_window(3, 0, 12, 0);
+
+    // The shortest common frame period of the mix beside the new channel at 40 MS/s
+    foreach (drr[i]) trial_set(drr[i], 6, 0, 3, 16, 2, 0);
+    for (int per = 512; per <= 65536 && other_period == 0; per += 512) begin
+      foreach (others[i]) trial_set(others[i], sizes[i], 0, points[i], hops[i], 0, per);
+      trial_set(x, 12, 0, 8, X_HOP, 0, X_HOP * sp_x);
+      if (trial_fit()) other_period = per;
+    end
+    if (other_period == 0) begin
+      tb_log::error("resv_enable_credit: the model admits no mix beside the new channel");
+      return;
+    end
+
+    // The highest sample rate that admission takes for the new channel beside that mix
+    for (int sp = 1; sp <= sp_x; sp++) begin
+      foreach (others[i]) trial_set(others[i], sizes[i], 0, points[i], hops[i], 0, other_period);
+      trial_set(x, 12, 0, 8, X_HOP, 0, X_HOP * sp);
+      if (trial_fit()) begin
+        sp_x = sp;
+        break;
+      end
+    end
+    tb_log::info($sformatf(
+                 "resv_enable_credit: mix period %0d, new channel a sample every %0d cycles, A %0d of %0d",
+                 other_period,
+                 sp_x,
+                 hth_m_mix_used(),
+                 ADM_LIMIT_VALUE
+                 ));
+    tb_log::result("resv_enable_credit_used", $sformatf("%0d", hth_m_mix_used()), "cycles",
+                   $sformatf("<= %0d", ADM_LIMIT_VALUE));
+    tb_log::result("resv_enable_credit_rate", $sformatf("%0.2f", 80.0 / sp_x), "MS/s",
+                   "the highest rate admission takes");
+
+    // Start the mix
+    foreach (others[i]) begin
+      int ch = others[i];
+      tb_setup s = make_setup(ch, sizes[i], 0, points[i], hops[i], trial_granules[ch], fs);
+      s.slot_count = 64;
+      s.table_id   = 3;
+      fs += trial_granules[ch];
+      set_stream(ch, other_period / hops[i]);
+      prepare(ch, s, trial_reserve[ch], trial_period[ch]);
+      enable(ch, 1, ok);
+      if (ok) begin
+        chans.push_back(ch);
+        env.dig.start(ch);
+      end
+    end
+    foreach (drr[i]) begin
+      int ch = drr[i];
+      tb_setup s = make_setup(ch, 6, 0, 3, 16, trial_granules[ch], fs);
+      s.slot_count = 64;
+      s.table_id   = 3;
+      fs += trial_granules[ch];
+      set_stream(ch, 6);
+      prepare(ch, s, 0, 0, 256);
+      enable(ch, 1, ok);
+      if (ok) begin
+        chans.push_back(ch);
+        hold_backlog(ch, HOLD);
+      end
+    end
+    begin
+      tb_setup s = make_setup(x, 12, 0, 8, X_HOP, trial_granules[x], fs);
+      s.slot_count = 64;
+      set_stream(x, sp_x);
+      prepare(x, s, trial_reserve[x], trial_period[x]);
+    end
+
+    // Enable the new channel at each phase, counted from the reset, and stream from the enable on
+    foreach (phases[k]) begin
+      if (k == 0) poll_for(chans, 65536);
+      if (k == 0) foreach (drr[i]) outstanding_min[drr[i]] = '1;
+      string what = $sformatf("resv_enable_credit: enable %0d", k);
+      longint unsigned at;
+      int watched[$] = chans;
+      while (((env.dig.cycle - origin) % 65536) < phases[k] ||
+             ((env.dig.cycle - origin) % 65536) >= phases[k] + 512)
+      poll_for(chans, 64);
+      at = env.dig.cycle;
+      enable(x, 1, ok);
+      if (!ok) continue;
+      env.dig.start(x, 4096 + (FRAMES - 1) * X_HOP);
+      tb_log::info($sformatf(
+                   "%s at cycle %0d, %0d cycles into a window counted from the reset",
+                   what,
+                   at,
+                   (at - origin) % 65536
+                   ));
+      watched.push_back(x);
+      run_channel(watched, x, what);
+      expect_lossless(x, what);
+      dropped += env.sb.unpublished(x);
+      measure_latency(x, 4096);
+      check_latency_bound(x, what);
+      tb_log::check(latency_max[x] <= 2 * period[x] + 4000, $sformatf(
+                    "%s: ch%0d latency %0d over %0d", what, x, latency_max[x], 2 * period[x] + 4000
+                    ));
+      tb_log::result($sformatf("resv_enable_credit_latency_%0d", k), $sformatf("%0d", latency_max[x]
+                     ), "cycles", $sformatf("<= L %0d", hth_m_adm_latency(x)));
+      // Pause the backlogged streams while the channel drains, the next poll resumes them
+      foreach (drr[i]) env.dig.stop(drr[i]);
+      env.sb.auto_poll = 1;
+      retire(x);
+    end
+    tb_log::result("resv_enable_credit_dropped_frames", $sformatf("%0d", dropped), "frames", "0");
+
+    // The unreserved channels took every engine cycle left, so the new channel had only its credit
+    foreach (drr[i])
+      tb_log::check(outstanding_min[drr[i]] >= HOLD / 2, $sformatf(
+                    "resv_enable_credit: ch%0d fell to %0d unread frames, so it may not have stayed backlogged",
+                    drr[i],
+                    outstanding_min[drr[i]]
+                    ));
+
+    // The mix kept every frame throughout
+    settle(chans, "resv_enable_credit");
+    foreach (chans[i]) begin
+      int ch = chans[i];
+      expect_lossless(ch, "resv_enable_credit");
+      if (ch < 3) begin
+        measure_latency(ch, 1 << sizes[ch]);
+        check_latency_bound(ch, "resv_enable_credit");
+      end
+    end
+    foreach (chans[i]) retire(chans[i]);
+  endtask
+endclass
+
+// Reserved channels near the admission limit beside a full ring and a channel that commits
+// every frame
+class test_resv_isolation_limit extends test_resv_isolation;
+  function new(tb_env env);
+    super.new(env);
+    name = "resv_isolation_limit";
+    tb_log::watchdog = 64'd3_000_000;
+  endfunction
+
+  task automatic body();
+    localparam int RUN_CYCLES = 400000;
+    int a = 0;
+    int b = 1;
+    int steady[5] = '{2, 3, 4, 5, 6};
+    int sizes[7] = '{10, 9, 11, 10, 8, 7, 6};
+    int hops[7] = '{512, 512, 1024, 512, 256, 64, 32};
+    int raws[7] = '{0, 0, 0, 1, 0, 0, 0};
+    int points[7] = '{8, 7, 8, 10, 6, 5, 4};
+    int fs = 0;
+    int chans[$];
+    longint best = 0;
+    int best_period = 0;
+    int frame_period = 0;
+    longint used = 0;
+    longint unsigned t0;
+    bit [31:0] value;
+    bit ok;
+    int unsigned limit;
+    int unsigned dropped = 0;
+
+    env.load_window(0, 0, 12, 1);
+    env.load_window(1, 0, 9, 2);
+    env.load_window(2, 16, 8, 1);
+
+    // The largest reserved sum of this mix over common frame periods, and the one run here,
+    // whose period every hop divides
+    for (int per = 1024; per <= 16384; per += 4) begin
+      foreach (sizes[ch]) trial_set(ch, sizes[ch], raws[ch], points[ch], hops[ch], 0, per);
+      if (trial_fit() && hth_m_mix_used() > best) begin
+        best = hth_m_mix_used();
+        best_period = per;
+      end
+    end
+    for (int per = 1024; per <= 16384 && frame_period == 0; per += 1024) begin
+      foreach (sizes[ch]) trial_set(ch, sizes[ch], raws[ch], points[ch], hops[ch], 0, per);
+      if (trial_fit()) begin
+        frame_period = per;
+        used = hth_m_mix_used();
+      end
+    end
+    if (frame_period == 0) begin
+      tb_log::error("resv_isolation_limit: the model admits no period of the mix");
+      return;
+    end
+    limit = 2 * frame_period + 4000;
+    tb_log::info($sformatf(
+                 "resv_isolation_limit: largest A %0d at PERIOD %0d, run at PERIOD %0d with A %0d",
+                 best,
+                 best_period,
+                 frame_period,
+                 used
+                 ));
+    tb_log::result("resv_isolation_limit_used", $sformatf("%0d", used), "cycles", $sformatf(
+                   ">= 85%% of %0d", best));
+    tb_log::result("resv_isolation_limit_largest", $sformatf("%0d", best), "cycles", $sformatf(
+                   "<= %0d", ADM_LIMIT_VALUE));
+    tb_log::check(used * 100 >= best * 85, $sformatf(
+                  "resv_isolation_limit: A %0d is below 85%% of the largest, %0d", used, best));
+
+    for (int ch = 0; ch < 7; ch++) begin
+      tb_setup s = make_setup(
+          ch, sizes[ch], raws[ch], points[ch], hops[ch], trial_granules[ch], fs
+      );
+      fs += trial_granules[ch];
+      if (ch == a) s.slot_count = 2;
+      else s.slot_count = 64;
+      if (ch == b) begin
+        s.table_id   = 1;
+        s.detector   = 0;
+        s.trace_mode = 0;
+        s.avg_shift  = 0;
+      end
+      set_stream(ch, ch == b ? frame_period / 256 : frame_period / hops[ch]);
+      prepare(ch, s, trial_reserve[ch], trial_period[ch]);
+      enable(ch, 1, ok);
+    end
+    check_adm_regs("resv_isolation_limit: all enabled");
+    tb_log::info(
+        "resv_isolation_limit: ch0 ring never consumed, ch1 commits every frame, ch2 to ch6 steady");
+
+    // Run, with every stream starting right after the enables
+    env.sb.auto_poll = 0;
+    env.sb.active[a] = 0;
+    env.dig.start(a);
+    foreach (steady[i]) env.dig.start(steady[i]);
+    b_running = live[b];
+    b_done = !live[b];
+    fork
+      if (live[b]) commit_every_frame(b);
+    join_none
+    t0 = env.dig.cycle;
+    foreach (steady[i]) chans.push_back(steady[i]);
+    chans.push_back(b);
+    while (env.dig.cycle - t0 < RUN_CYCLES) begin
+      longint unsigned sweep_start = env.dig.cycle;
+      poll_rings(chans);
+      env.wait_cycles(16);
+      if (env.dig.cycle - sweep_start > sweep_max) sweep_max = env.dig.cycle - sweep_start;
+    end
+    b_running = 0;
+    env.dig.stop(a);
+    foreach (steady[i]) env.dig.stop(steady[i]);
+    while (!b_done) env.wait_cycles(1);
+    foreach (chans[i]) env.dig.wait_quiet(chans[i]);
+    begin
+      int unsigned none[8] = '{default: 0};
+      run_streams(chans, none, 200000, "resv_isolation_limit");
+    end
+
+    // Every steady channel keeps its frames, within two frame periods plus 4000
+    foreach (steady[i]) begin
+      int ch = steady[i];
+      if (!live[ch]) continue;
+      expect_lossless(ch, "resv_isolation_limit");
+      dropped += env.sb.unpublished(ch);
+      measure_latency(ch, 1 << sizes[ch]);
+      check_latency_bound(ch, "resv_isolation_limit");
+      tb_log::check(
+          latency_max[ch] <= limit, $sformatf(
+          "resv_isolation_limit: ch%0d latency %0d cycles over %0d", ch, latency_max[ch], limit));
+      tb_log::result($sformatf("resv_isolation_limit_latency_ch%0d", ch), $sformatf(
+                     "%0d", latency_max[ch]), "cycles", $sformatf("<= %0d", limit));
+    end
+
+    // So does the committing channel, with every commit taken
+    if (live[b]) begin
+      expect_lossless(b, "resv_isolation_limit");
+      dropped += env.sb.unpublished(b);
+      measure_latency(b, 0, 1);
+      tb_log::check_eq(env.sb.track[b].commits_applied, b_frames,
+                       "resv_isolation_limit: ch1 commits taken");
+      tb_log::check(latency_max[b] <= limit, $sformatf(
+                    "resv_isolation_limit: ch1 latency %0d cycles over %0d", latency_max[b], limit
+                    ));
+      tb_log::result("resv_isolation_limit_latency_ch1", $sformatf("%0d", latency_max[b]), "cycles",
+                     $sformatf("<= %0d", limit));
+    end
+    tb_log::result("resv_isolation_limit_dropped_frames", $sformatf("%0d", dropped), "frames", "0");
+
+    // The full ring
+    if (!live[a]) return;
+    env.ch_read(a, C_PROD_IDX, value);
+    tb_log::check_eq(value, cfg[a].slot_count - 1,
+                     "resv_isolation_limit: ch0 PROD_IDX of its full ring");
+    env.read_counter(a, C_RECORD_DROPS, value);
+    tb_log::check(value > 0,
+                  "resv_isolation_limit: ch0 dropped no record, so its ring was never full");
+    env.read_counter(a, C_FRAME_DROPS, value);
+    tb_log::check_eq(value, 0, "resv_isolation_limit: ch0 FRAME_DROPS");
+    for (int ch = 1; ch < 7; ch++) if (live[ch]) retire(ch);
+    env.apb.wr(ch_addr(a, C_CTRL), 32'h0);
+    hth_m_disable(a);
+    env.wait_cycles(40000);
+    env.ch_status(a, value);
+    tb_log::check(!value[ST_DRAINING], "resv_isolation_limit: ch0 still draining");
+    hth_m_drained(a);
+    check_adm_regs("resv_isolation_limit: all drained");
   endtask
 endclass

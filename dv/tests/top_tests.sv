@@ -2898,6 +2898,22 @@ package tb_tests;
         test_resv_64pt t = new(env);
         test = t;
       end
+      "resv_drr_shares": begin
+        test_resv_drr_shares t = new(env);
+        test = t;
+      end
+      "resv_leftover": begin
+        test_resv_leftover t = new(env);
+        test = t;
+      end
+      "resv_enable_credit": begin
+        test_resv_enable_credit t = new(env);
+        test = t;
+      end
+      "resv_isolation_limit": begin
+        test_resv_isolation_limit t = new(env);
+        test = t;
+      end
       default: begin
         tb_log::test_name = name;
         tb_log::error($sformatf("no test named '%s' (+test=NAME)", name));
