@@ -529,12 +529,13 @@ typedef struct {
   int counted;
   int log2n, raw, log2p, hop, arm, pre;
   int granules;
-  int64_t reserve, period;
+  int64_t reserve, period, quantum;
 } adm_chan_t;
 
 typedef struct {
   int64_t used, beats;
   int64_t cost[CHANNELS], bound[CHANNELS], latency[CHANNELS];
+  int64_t gcost[CHANNELS], wait[CHANNELS];
   int reasons;
   int first_channel;
 } adm_result_t;
@@ -566,10 +567,42 @@ static void gather(adm_chan_t *mix) {
     a->granules = (int)((c->stat[(R_FS_PART - R_FS_PART) / 4] >> 8) & 0x7F);
     a->reserve = c->stat[(R_RESERVE - R_FS_PART) / 4];
     a->period = c->stat[(R_PERIOD - R_FS_PART) / 4];
+    a->quantum = c->stat[(R_QUANTUM - R_FS_PART) / 4];
   }
 }
 
 static int64_t ceil_div(int64_t num, int64_t den) { return num <= 0 ? 0 : (num + den - 1) / den; }
+
+/*
+ * Wait bound V_u of a backlogged unreserved channel u (Scheduling). rho is the largest g_j /
+ * QUANTUM_j, kept as the fraction rho_num / rho_den, so the sum of 4 * rho * QUANTUM_j is
+ * 4 * rho_num * (sum of QUANTUM_j) / rho_den and the whole quotient is taken in one ceiling.
+ */
+static int64_t wait_bound(const adm_chan_t *mix, const adm_result_t *r, const int64_t *stages,
+                          const int64_t *unload, int64_t u_max, int u) {
+  int64_t g_max = 0, rho_num = 0, rho_den = 1, sum_g = 0, sum_q = 0, own, num, den;
+  int64_t eighth = ((int64_t)1 << mix[u].log2n) / 8;
+  int j;
+  if (r->used >= 2 * ADM_WINDOW) return -1;
+  for (j = 0; j < CHANNELS; j++) {
+    int64_t q = mix[j].quantum < 1 ? 1 : mix[j].quantum;
+    if (!mix[j].counted) continue;
+    if (r->gcost[j] > g_max) g_max = r->gcost[j];
+    if (r->gcost[j] * rho_den > rho_num * q) {
+      rho_num = r->gcost[j];
+      rho_den = q;
+    }
+    if (j == u) continue;
+    sum_g += r->gcost[j];
+    sum_q += q;
+  }
+  own = r->cost[u] + unload[u] - stages[u] * eighth + (u_max > eighth ? u_max - eighth : 0);
+
+  /* ceil(X / (2 - A/65536)) = ceil(65536 * X / (131072 - A)), X with the denominator rho_den */
+  num = ADM_WINDOW * (rho_den * (2 * g_max + 2 * r->used + sum_g) + 4 * rho_num * sum_q);
+  den = rho_den * (2 * ADM_WINDOW - r->used);
+  return own + ceil_div(num, den);
+}
 
 /*
  * The rules of Admission in the interface specification, evaluated on a
@@ -577,7 +610,7 @@ static int64_t ceil_div(int64_t num, int64_t den) { return num <= 0 ? 0 : (num +
  */
 static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
   int64_t stages[CHANNELS], unload[CHANNELS], beats[CHANNELS];
-  int64_t n_min = 0, sum_cost = 0, b_max = 0;
+  int64_t n_min = 0, sum_cost = 0, b_max = 0, u_max = 0;
   int i, j;
 
   memset(r, 0, sizeof(*r));
@@ -605,8 +638,22 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
     }
   }
 
+  /* Cost with unload wait: the stage-2 wait that the longest unload can add to a frame */
+  for (j = 0; j < CHANNELS; j++)
+    if (mix[j].counted && unload[j] > u_max) u_max = unload[j];
+  for (j = 0; j < CHANNELS; j++) {
+    int64_t extra;
+    if (!mix[j].counted) continue;
+    extra = u_max - (((int64_t)1 << mix[j].log2n) / 8);
+    r->gcost[j] = r->cost[j] + (extra > 0 ? extra : 0);
+  }
+
   if (r->used > ADM_LIMIT) r->reasons |= ADM_OVER_ENGINES;
   if (r->beats > ADM_BEAT_LIMIT) r->reasons |= ADM_OVER_BEATS;
+
+  /* Wait bound of every unreserved channel, no reason to refuse */
+  for (j = 0; j < CHANNELS; j++)
+    if (mix[j].counted && mix[j].reserve < 1) r->wait[j] = wait_bound(mix, r, stages, unload, u_max, j);
 
   /* Each reserved channel */
   for (i = 0; i < CHANNELS; i++) {
@@ -617,7 +664,7 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
     if (!a->counted || a->reserve < 1) continue;
 
     for (j = 0; j < CHANNELS; j++)
-      if (j != i && mix[j].counted && r->cost[j] > other_max) other_max = r->cost[j];
+      if (j != i && mix[j].counted && r->gcost[j] > other_max) other_max = r->gcost[j];
     own_wait = r->cost[i] + unload[i] - stages[i] * n_points / 8;
     spread = ceil_div(a->period * (r->used - a->reserve * r->cost[i]), ADM_WINDOW);
     bound = own_wait + other_max + (sum_cost - r->cost[i]) + spread;
@@ -797,6 +844,16 @@ int hth_m_adm_latency(int ch) {
   return (ch >= 0 && ch < CHANNELS) ? (int)adm_last.latency[ch] : 0;
 }
 
+int hth_m_adm_gcost(int ch) {
+  adm_state_eval();
+  return (ch >= 0 && ch < CHANNELS) ? (int)adm_last.gcost[ch] : 0;
+}
+
+long long hth_m_adm_wait(int ch) {
+  adm_state_eval();
+  return (ch >= 0 && ch < CHANNELS) ? (long long)adm_last.wait[ch] : 0;
+}
+
 /* A mix outside the model state, for drawing configurations */
 void hth_m_mix_clear(void) { memset(mix_chan, 0, sizeof(mix_chan)); }
 
@@ -817,6 +874,10 @@ void hth_m_mix_set(int ch, int log2n, int raw, int log2p, int hop, int arm, int 
   a->period = period;
 }
 
+void hth_m_mix_quantum(int ch, int quantum) {
+  if (ch >= 0 && ch < CHANNELS) mix_chan[ch].quantum = quantum;
+}
+
 void hth_m_mix_drop(int ch) {
   if (ch >= 0 && ch < CHANNELS) mix_chan[ch].counted = 0;
 }
@@ -829,6 +890,10 @@ int hth_m_mix_beats(void) { return (int)mix_last.beats; }
 int hth_m_mix_cost(int ch) { return (ch >= 0 && ch < CHANNELS) ? (int)mix_last.cost[ch] : 0; }
 int hth_m_mix_bound(int ch) { return (ch >= 0 && ch < CHANNELS) ? (int)mix_last.bound[ch] : 0; }
 int hth_m_mix_latency(int ch) { return (ch >= 0 && ch < CHANNELS) ? (int)mix_last.latency[ch] : 0; }
+int hth_m_mix_gcost(int ch) { return (ch >= 0 && ch < CHANNELS) ? (int)mix_last.gcost[ch] : 0; }
+long long hth_m_mix_wait(int ch) {
+  return (ch >= 0 && ch < CHANNELS) ? (long long)mix_last.wait[ch] : 0;
+}
 
 /*
  * A running commit is decided when CTRL.COMMIT is written, but the frame

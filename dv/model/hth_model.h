@@ -109,11 +109,14 @@ int hth_m_adm_beats_prior(int ch); /* ADM_BEATS the same way */
 int hth_m_adm_cost(int ch);   /* charged cost c of a counted channel */
 int hth_m_adm_bound(int ch);  /* service bound B of a reserved channel */
 int hth_m_adm_latency(int ch); /* latency bound L of a reserved channel */
+int hth_m_adm_gcost(int ch);   /* cost with unload wait g of a counted channel */
+long long hth_m_adm_wait(int ch); /* wait bound V of an unreserved channel, -1 when unbounded */
 
 /* A trial mix outside the model state, to draw admissible configurations */
 void hth_m_mix_clear(void);
 void hth_m_mix_set(int ch, int log2n, int raw, int log2p, int hop, int arm, int pre, int granules,
                    int reserve, int period);
+void hth_m_mix_quantum(int ch, int quantum); /* QUANTUM of a trial channel, 0 after hth_m_mix_clear */
 void hth_m_mix_drop(int ch);
 int hth_m_mix_eval(void);     /* 1 when admitted */
 int hth_m_mix_reasons(void);
@@ -123,6 +126,8 @@ int hth_m_mix_beats(void);
 int hth_m_mix_cost(int ch);
 int hth_m_mix_bound(int ch);
 int hth_m_mix_latency(int ch);
+int hth_m_mix_gcost(int ch);
+long long hth_m_mix_wait(int ch);
 
 /* Frames and records */
 

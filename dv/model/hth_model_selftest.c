@@ -840,6 +840,29 @@ static void test_admission(void) {
   CHECK(hth_m_mix_eval() && hth_m_mix_used() == 0 && hth_m_mix_beats() == 0, "unreserved mix: rules 0x%x",
         hth_m_mix_reasons());
 
+  /* Blocking term from the cost with unload wait: the 4096-point unload adds 504 to the 64-point g */
+  hth_m_mix_clear();
+  hth_m_mix_set(0, 12, 0, 8, 2048, 0, 0, 64, 4, 20000);
+  hth_m_mix_set(1, 6, 0, 3, 64, 0, 0, 1, 10, 8000);
+  hth_m_mix_eval();
+  CHECK(hth_m_mix_used() == 15856 && hth_m_mix_gcost(0) == 3704 && hth_m_mix_gcost(1) == 608,
+        "A %d g %d and %d, expected 15856, 3704 and 608", hth_m_mix_used(), hth_m_mix_gcost(0),
+        hth_m_mix_gcost(1));
+  CHECK(hth_m_mix_bound(0) == 2174 && hth_m_mix_bound(1) == 9305, "B %d and %d, expected 2174 and 9305",
+        hth_m_mix_bound(0), hth_m_mix_bound(1));
+
+  /* Wait bound of an unreserved 256-point channel, with quanta of 0 counted as 1 and then with quanta */
+  hth_m_mix_set(2, 8, 0, 5, 256, 0, 0, 2, 0, 0);
+  hth_m_mix_quantum(2, 300);
+  hth_m_mix_eval();
+  CHECK(hth_m_mix_gcost(2) == 728 && hth_m_mix_bound(0) == 2294, "g %d B %d, expected 728 and 2294",
+        hth_m_mix_gcost(2), hth_m_mix_bound(0));
+  CHECK(hth_m_mix_wait(2) == 42192, "V %lld, expected 42192", hth_m_mix_wait(2));
+  hth_m_mix_quantum(0, 3704);
+  hth_m_mix_quantum(1, 608);
+  hth_m_mix_eval();
+  CHECK(hth_m_mix_wait(2) == 49145, "V %lld with quanta, expected 49145", hth_m_mix_wait(2));
+
   /* Model state: a refused reservation keeps the old value */
   hth_m_reset();
   hth_m_reg_write(1, 0x10, 0x0B00);

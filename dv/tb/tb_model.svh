@@ -64,6 +64,8 @@ import "DPI-C" function int hth_m_adm_reasons();
 import "DPI-C" function int hth_m_adm_cost(int ch);
 import "DPI-C" function int hth_m_adm_bound(int ch);
 import "DPI-C" function int hth_m_adm_latency(int ch);
+import "DPI-C" function int hth_m_adm_gcost(int ch);
+import "DPI-C" function longint hth_m_adm_wait(int ch);
 import "DPI-C" function void hth_m_mix_clear();
 import "DPI-C" function void hth_m_mix_set(
   int ch,
@@ -77,6 +79,10 @@ import "DPI-C" function void hth_m_mix_set(
   int reserve,
   int period
 );
+import "DPI-C" function void hth_m_mix_quantum(
+  int ch,
+  int quantum
+);
 import "DPI-C" function void hth_m_mix_drop(int ch);
 import "DPI-C" function int hth_m_mix_eval();
 import "DPI-C" function int hth_m_mix_reasons();
@@ -86,6 +92,8 @@ import "DPI-C" function int hth_m_mix_beats();
 import "DPI-C" function int hth_m_mix_cost(int ch);
 import "DPI-C" function int hth_m_mix_bound(int ch);
 import "DPI-C" function int hth_m_mix_latency(int ch);
+import "DPI-C" function int hth_m_mix_gcost(int ch);
+import "DPI-C" function longint hth_m_mix_wait(int ch);
 
 import "DPI-C" function void hth_m_frame_sample(
   int ch,
