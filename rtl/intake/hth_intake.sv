@@ -12,13 +12,14 @@ module hth_intake
     input  logic [CH_W-1:0] i_s_tdest,
     input  logic [TS_W-1:0] i_s_tuser,
 
-    input  logic        [NUM_CH-1:0] i_enable,
-    input  static_cfg_t [NUM_CH-1:0] i_static_cfg,
-    input  shadow_cfg_t [NUM_CH-1:0] i_shadow_cfg,
-    input  shadow_cfg_t [NUM_CH-1:0] i_committed_cfg,
-    input  logic        [NUM_CH-1:0] i_commit_req,
-    output logic        [NUM_CH-1:0] o_commit_ack,
-    input  logic        [NUM_CH-1:0] i_restart_req,
+    input  logic        [NUM_CH-1:0]            i_enable,
+    input  static_cfg_t [NUM_CH-1:0]            i_static_cfg,
+    input  shadow_cfg_t [NUM_CH-1:0]            i_shadow_cfg,
+    input  shadow_cfg_t [NUM_CH-1:0]            i_committed_cfg,
+    input  logic        [NUM_CH-1:0]            i_commit_req,
+    output logic        [NUM_CH-1:0]            o_commit_ack,
+    output logic        [NUM_CH-1:0][SEQ_W-1:0] o_arm_seq,
+    input  logic        [NUM_CH-1:0]            i_restart_req,
 
     output logic   o_fs_wr_valid,
     output fs_wr_t o_fs_wr,
@@ -392,6 +393,38 @@ module hth_intake
     o_commit_ack = '0;
     if (smp_store && commit) begin
       o_commit_ack[in_ch_r] = 1'b1;
+    end
+  end
+
+  // Keep the sequence number of the frame that took a commit for the rearm a cycle later.
+  // An enable restarts the numbering, and a rearm of a disabled channel covers every frame
+  // opened so far.
+  logic [NUM_CH-1:0] ack_r;
+  logic [ SEQ_W-1:0] ack_seq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_r <= '0;
+    end else begin
+      ack_r <= o_commit_ack;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (smp_store && commit) begin
+      ack_seq_r <= view.seq;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (ack_r[c]) begin
+        o_arm_seq[c] = ack_seq_r;
+      end else if (i_enable[c] && !en_r[c]) begin
+        o_arm_seq[c] = '0;
+      end else begin
+        o_arm_seq[c] = st_r[c].seq;
+      end
     end
   end
 

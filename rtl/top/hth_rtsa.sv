@@ -61,6 +61,7 @@ module hth_rtsa
   logic        [ NUM_CH-1:0]                 restart_req;
   logic        [ NUM_CH-1:0]                 ch_reset;
   logic        [ NUM_CH-1:0]                 rearm;
+  logic        [ NUM_CH-1:0][     SEQ_W-1:0] arm_seq;
   logic        [ NUM_CH-1:0]                 fired;
   logic        [ NUM_CH-1:0][RING_IDX_W-1:0] cons_idx;
   logic        [ NUM_CH-1:0][RING_IDX_W-1:0] prod_idx;
@@ -167,6 +168,7 @@ module hth_rtsa
       .i_committed_cfg (committed_cfg),
       .i_commit_req    (commit_req),
       .o_commit_ack    (commit_ack),
+      .o_arm_seq       (arm_seq),
       .i_restart_req   (restart_req),
       .o_fs_wr_valid   (fs_wr_valid),
       .o_fs_wr         (fs_wr),
@@ -293,6 +295,7 @@ module hth_rtsa
       .i_trig_pt      (trig_pt),
       .o_trig_res     (trig_res),
       .i_rearm        (rearm),
+      .i_arm_seq      (arm_seq),
       .o_fired        (fired),
       .o_cap_job_valid(cap_job_valid),
       .i_cap_job_ready(cap_job_ready),

@@ -9,8 +9,9 @@ module hth_trigger
     input  trig_pt_t  [NUM_ENG-1:0] i_trig_pt,
     output trig_res_t [NUM_ENG-1:0] o_trig_res,
 
-    input  logic [NUM_CH-1:0] i_rearm,
-    output logic [NUM_CH-1:0] o_fired,
+    input  logic [NUM_CH-1:0]            i_rearm,
+    input  logic [NUM_CH-1:0][SEQ_W-1:0] i_arm_seq,
+    output logic [NUM_CH-1:0]            o_fired,
 
     output logic                  o_cap_job_valid,
     input  logic                  i_cap_job_ready,
@@ -22,8 +23,10 @@ module hth_trigger
     output ch_evt_t [NUM_CH-1:0] o_evt
 );
 
-  localparam int unsigned DECIDE_MAX = 8;
-  localparam int unsigned WAIT_W = 4;
+  // Held decisions per channel, and the longest wait of a job that the checks allow
+  localparam int unsigned HELD_W = 3;
+  localparam int unsigned JOB_WAIT_MAX = 32;
+  localparam int unsigned WAIT_W = 6;
 
   // Fields of the frame descriptor that a capture needs
   typedef struct packed {
@@ -51,20 +54,35 @@ module hth_trigger
   logic        [NUM_ENG-1:0]            frame_end;
   logic        [NUM_ENG-1:0]            frame_hit;
   logic        [NUM_ENG-1:0]            frame_fire;
+  logic        [NUM_ENG-1:0]            job_start;
 
   // Per-channel state
   logic        [ NUM_CH-1:0]            fired_r;
   logic        [ NUM_CH-1:0]            fired_nxt;
   logic        [ NUM_CH-1:0]            fire_set;
+  logic        [ NUM_CH-1:0]            blocked;
   logic        [ NUM_CH-1:0]            cap_active_r;
   logic        [ NUM_CH-1:0]            cap_busy;
 
-  // Capture jobs, one register per pipeline
-  logic        [NUM_ENG-1:0]            job_valid_r;
-  cap_job_t    [NUM_ENG-1:0]            job_r;
-  logic        [NUM_ENG-1:0]            job_start;
-  logic        [NUM_ENG-1:0]            job_take;
-  logic                                 job_sel;
+  // Re-arm points not yet passed by a decided frame
+  logic        [ NUM_CH-1:0]            pend_r;
+  logic        [ NUM_CH-1:0]            pend_nxt;
+  logic        [ NUM_CH-1:0][SEQ_W-1:0] pend_seq_r;
+  logic        [ NUM_CH-1:0]            fresh_end;
+  logic        [NUM_ENG-1:0]            cmp_stale_r;
+
+  // Capture jobs, one place per channel, and the offer register
+  logic        [ NUM_CH-1:0]            slot_valid_r;
+  frame_info_t [ NUM_CH-1:0]            slot_info_r;
+  logic        [ NUM_CH-1:0]            slot_start;
+  logic        [ NUM_CH-1:0]            slot_take;
+  logic        [ NUM_CH-1:0]            slot_ready;
+  logic        [ NUM_CH-1:0]            offer_ch_hot;
+  logic                                 offer_valid_r;
+  cap_job_t                             offer_r;
+  logic                                 offer_load;
+  logic        [   CH_W-1:0]            offer_pick;
+  logic        [   CH_W-1:0]            offer_last_r;
   logic                                 job_accept;
   logic        [ NUM_CH-1:0]            accept_ch;
 
@@ -74,6 +92,12 @@ module hth_trigger
   ch_evt_t     [ NUM_CH-1:0]            evt_nxt;
   logic        [ NUM_CH-1:0]            decided_r;
   logic        [ NUM_CH-1:0]            decided_nxt;
+
+  function automatic logic seq_before(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] diff;
+    diff = a - b;
+    return diff[SEQ_W-1];
+  endfunction
 
   // Compare every live point of a beat with its mask
   always_comb begin
@@ -101,6 +125,18 @@ module hth_trigger
     end
   end
 
+  // Mark a frame older than its channel's last re-arm point. A rearm pulse in the cycle of a
+  // beat marks it too, because the pending point is only written at the next edge.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_ENG; p++) begin
+      if (i_trig_pt[p].valid) begin
+        cmp_stale_r[p] <= i_rearm[i_trig_pt[p].ch] ||
+            (pend_r[i_trig_pt[p].ch] &&
+             seq_before(i_trig_pt[p].desc.seq, pend_seq_r[i_trig_pt[p].ch]));
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_ENG; p++) begin
       if (i_trig_pt[p].valid) begin
@@ -116,13 +152,17 @@ module hth_trigger
     end
   end
 
+  // A frame decided in the cycle of a rearm started before it
+  assign blocked = fired_r | i_rearm;
+
   // Accumulate the hit over the frame and decide at its last point
   always_comb begin
     for (int p = 0; p < NUM_ENG; p++) begin
-      frame_end[p]   = cmp_valid_r[p] && cmp_last_r[p];
-      frame_hit[p]   = hit_acc_r[p] || cmp_above_r[p];
-      frame_fire[p]  = frame_end[p] && frame_hit[p] && cmp_armed_r[p] && !fired_r[cmp_ch_r[p]];
-      job_start[p]   = frame_fire[p] && !cap_busy[cmp_ch_r[p]];
+      frame_end[p] = cmp_valid_r[p] && cmp_last_r[p];
+      frame_hit[p] = hit_acc_r[p] || cmp_above_r[p];
+      frame_fire[p] = frame_end[p] && frame_hit[p] && cmp_armed_r[p] && !cmp_stale_r[p]
+          && !blocked[cmp_ch_r[p]];
+      job_start[p] = frame_fire[p] && !cap_busy[cmp_ch_r[p]];
       hit_acc_nxt[p] = hit_acc_r[p];
       if (frame_end[p]) begin
         hit_acc_nxt[p] = 1'b0;
@@ -132,73 +172,109 @@ module hth_trigger
     end
   end
 
-  // A capture is busy from its firing until its record or skip
+  // Pass a re-arm point at the first frame decided from it on, so that a dropped frame cannot
+  // leave it pending
   always_comb begin
-    cap_busy = cap_active_r;
+    fresh_end = '0;
     for (int p = 0; p < NUM_ENG; p++) begin
-      if (job_valid_r[p]) begin
-        cap_busy[job_r[p].ch] = 1'b1;
+      if (frame_end[p] && !cmp_stale_r[p]) begin
+        fresh_end[cmp_ch_r[p]] = 1'b1;
+      end
+    end
+    pend_nxt = i_rearm | (pend_r & ~fresh_end);
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (i_rearm[c]) begin
+        pend_seq_r[c] <= i_arm_seq[c];
       end
     end
   end
 
-  // Offer the jobs in turn, pipeline 0 first, and keep an offer until it is taken
-  logic offer_wait_r;
-  logic offer_sel_r;
+  // A capture is busy from its firing until its record or skip
+  assign cap_busy = cap_active_r | slot_valid_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      offer_wait_r <= 1'b0;
-      offer_sel_r  <= 1'b0;
-    end else begin
-      offer_wait_r <= o_cap_job_valid && !i_cap_job_ready;
-      offer_sel_r  <= job_sel;
-    end
-  end
-
-  assign job_sel         = offer_wait_r ? offer_sel_r : !job_valid_r[0];
-  assign o_cap_job_valid = i_rst_n && (job_valid_r != '0);
-  assign o_cap_job       = job_r[job_sel];
-  assign job_accept      = o_cap_job_valid && i_cap_job_ready;
-
+  // Fill an empty place from the pipeline that ends a frame of its channel
   always_comb begin
-    job_take  = '0;
-    accept_ch = '0;
-    if (job_accept) begin
-      job_take[job_sel]            = 1'b1;
-      accept_ch[job_r[job_sel].ch] = 1'b1;
+    slot_start = '0;
+    for (int p = 0; p < NUM_ENG; p++) begin
+      if (job_start[p]) begin
+        slot_start[cmp_ch_r[p]] = 1'b1;
+      end
     end
   end
 
-  // Build the job from the firing frame's own descriptor
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      job_valid_r <= '0;
-    end else begin
-      for (int p = 0; p < NUM_ENG; p++) begin
-        if (job_start[p]) begin
-          job_valid_r[p] <= 1'b1;
-        end else if (job_take[p]) begin
-          job_valid_r[p] <= 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (!slot_valid_r[c]) begin
+        if (frame_end[1] && (cmp_ch_r[1] == CH_W'(c))) begin
+          slot_info_r[c] <= cmp_info_r[1];
+        end else if (frame_end[0] && (cmp_ch_r[0] == CH_W'(c))) begin
+          slot_info_r[c] <= cmp_info_r[0];
         end
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_ENG; p++) begin
-      if (job_start[p]) begin
-        job_r[p].ch           <= cmp_ch_r[p];
-        job_r[p].never_stored <= cmp_info_r[p].start_cnt < SCNT_W'(cmp_info_r[p].pre);
-        job_r[p].first_cnt    <= cmp_info_r[p].start_cnt - SCNT_W'(cmp_info_r[p].pre);
-        job_r[p].samples      <= 17'(cmp_info_r[p].pre) + 17'(cmp_info_r[p].post);
-        job_r[p].seq          <= cmp_info_r[p].seq;
-        job_r[p].ts           <= cmp_info_r[p].ts;
-        job_r[p].log2n        <= cmp_info_r[p].log2n;
-        job_r[p].hop          <= cmp_info_r[p].hop;
-        job_r[p].pre          <= cmp_info_r[p].pre;
-        job_r[p].post         <= cmp_info_r[p].post;
+  // Offer the waiting jobs round robin. A job is offered only when no older decision of its
+  // channel is still to go out, which keeps the channel's decisions in frame order.
+  logic [NUM_CH-1:0][HELD_W-1:0] behind_r;
+  logic [NUM_CH-1:0][HELD_W-1:0] behind_nxt;
+  logic [NUM_CH-1:0][HELD_W-1:0] ahead_r;
+  logic [NUM_CH-1:0][HELD_W-1:0] ahead_nxt;
+  logic [NUM_CH-1:0]             dec_out;
+
+  always_comb begin
+    offer_ch_hot = '0;
+    if (offer_valid_r) begin
+      offer_ch_hot[offer_r.ch] = 1'b1;
+    end
+    job_accept = o_cap_job_valid && i_cap_job_ready;
+    accept_ch  = job_accept ? offer_ch_hot : '0;
+    slot_take  = accept_ch;
+    for (int c = 0; c < NUM_CH; c++) begin
+      slot_ready[c] = slot_valid_r[c] && !offer_ch_hot[c] && (ahead_r[c] == '0);
+    end
+    offer_pick = offer_last_r;
+    for (int k = NUM_CH - 1; k >= 1; k--) begin
+      if (slot_ready[CH_W'(offer_last_r+CH_W'(k))]) begin
+        offer_pick = offer_last_r + CH_W'(k);
       end
+    end
+    offer_load = (!offer_valid_r || job_accept) && (slot_ready != '0);
+  end
+
+  assign o_cap_job_valid = i_rst_n && offer_valid_r;
+  assign o_cap_job       = offer_r;
+
+  // Build the job from the firing frame's own descriptor
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r  <= '0;
+      offer_valid_r <= 1'b0;
+      offer_last_r  <= '0;
+    end else begin
+      slot_valid_r  <= (slot_valid_r & ~slot_take) | slot_start;
+      offer_valid_r <= offer_load || (offer_valid_r && !job_accept);
+      if (offer_load) begin
+        offer_last_r <= offer_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (offer_load) begin
+      offer_r.ch <= offer_pick;
+      offer_r.never_stored <= slot_info_r[offer_pick].start_cnt < SCNT_W'(slot_info_r[offer_pick].pre);
+      offer_r.first_cnt <= slot_info_r[offer_pick].start_cnt - SCNT_W'(slot_info_r[offer_pick].pre);
+      offer_r.samples <= 17'(slot_info_r[offer_pick].pre) + 17'(slot_info_r[offer_pick].post);
+      offer_r.seq <= slot_info_r[offer_pick].seq;
+      offer_r.ts <= slot_info_r[offer_pick].ts;
+      offer_r.log2n <= slot_info_r[offer_pick].log2n;
+      offer_r.hop <= slot_info_r[offer_pick].hop;
+      offer_r.pre <= slot_info_r[offer_pick].pre;
+      offer_r.post <= slot_info_r[offer_pick].post;
     end
   end
 
@@ -230,21 +306,45 @@ module hth_trigger
     end
   end
 
+  // Hold the decisions that come while a job of their channel waits, release them when it is
+  // taken and send the released ones one a cycle
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      dec_out[c] = (ahead_r[c] != '0) || (decided_r[c] && !slot_valid_r[c]);
+      if (slot_take[c]) begin
+        ahead_nxt[c]  = behind_r[c] + HELD_W'(decided_r[c]);
+        behind_nxt[c] = '0;
+      end else if (slot_valid_r[c]) begin
+        ahead_nxt[c]  = ahead_r[c] - HELD_W'(dec_out[c]);
+        behind_nxt[c] = behind_r[c] + HELD_W'(decided_r[c]);
+      end else begin
+        ahead_nxt[c]  = ahead_r[c] + HELD_W'(decided_r[c]) - HELD_W'(dec_out[c]);
+        behind_nxt[c] = behind_r[c];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hit_acc_r    <= '0;
       fired_r      <= '0;
+      pend_r       <= '0;
       cap_active_r <= '0;
       res_r        <= '0;
       evt_r        <= '0;
       decided_r    <= '0;
+      behind_r     <= '0;
+      ahead_r      <= '0;
     end else begin
       hit_acc_r    <= hit_acc_nxt;
       fired_r      <= fired_nxt;
+      pend_r       <= pend_nxt;
       cap_active_r <= (cap_active_r & ~i_cap_end) | accept_ch;
       res_r        <= res_nxt;
       evt_r        <= evt_nxt;
       decided_r    <= decided_nxt;
+      behind_r     <= behind_nxt;
+      ahead_r      <= ahead_nxt;
     end
   end
 
@@ -252,31 +352,7 @@ module hth_trigger
   assign o_fired      = fired_r;
   assign o_evt        = evt_r;
   assign o_cap_active = cap_active_r;
-
-  // A decision behind a waiting job of its channel follows the job, to keep frame order
-  logic [NUM_CH-1:0] job_wait_ch;
-  logic [NUM_CH-1:0] held_r;
-  logic [NUM_CH-1:0] held_free;
-
-  always_comb begin
-    job_wait_ch = '0;
-    for (int p = 0; p < NUM_ENG; p++) begin
-      if (job_valid_r[p]) begin
-        job_wait_ch[job_r[p].ch] = 1'b1;
-      end
-    end
-    held_free = held_r & ~job_wait_ch;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r <= '0;
-    end else begin
-      held_r <= (held_r & job_wait_ch) | (decided_r & job_wait_ch);
-    end
-  end
-
-  assign o_decided = (decided_r & ~job_wait_ch) | accept_ch | held_free;
+  assign o_decided    = accept_ch | dec_out;
 
 `ifndef SYNTHESIS
   // Two pipelines never finish frames of one channel in the same cycle
@@ -284,21 +360,36 @@ module hth_trigger
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     frame_end[0] && frame_end[1] |-> cmp_ch_r[0] != cmp_ch_r[1])
   else $error("hth_trigger: both pipelines end a frame of channel %0d", cmp_ch_r[0]);
-
-  // A job waits briefly, and a decision never meets a decision of its channel
-  logic [NUM_ENG-1:0][WAIT_W-1:0] job_wait_r;
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_ENG; p++) begin
-      job_wait_r[p] <= (job_valid_r[p] && !job_take[p]) ? job_wait_r[p] + 1'b1 : '0;
-    end
-  end
-  a_decided_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((decided_r & held_r) == '0) && ((decided_r & ~job_wait_ch & held_free) == '0))
-  else $error("hth_trigger: two decisions of one channel wait at once");
   a_end_not_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_cap_end & ~cap_active_r) == '0)
   else $error("hth_trigger: capture end without an active capture");
+
+  // Frames of one channel arrive in sequence order, which the re-arm points rely on. An enable
+  // restarts the numbering at 0.
+  logic [NUM_CH-1:0]            seen_r;
+  logic [NUM_CH-1:0][SEQ_W-1:0] seen_seq_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (i_rearm[c] && (i_arm_seq[c] == '0)) begin
+          seen_r[c] <= 1'b0;
+        end
+      end
+      for (int p = 0; p < NUM_ENG; p++) begin
+        if (frame_end[p]) begin
+          seen_r[cmp_ch_r[p]]     <= 1'b1;
+          seen_seq_r[cmp_ch_r[p]] <= cmp_info_r[p].seq;
+        end
+      end
+    end
+  end
+
+  // A rearm never meets a firing of its channel
+  a_rearm_no_fire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fire_set & i_rearm) == '0)
+  else $error("hth_trigger: a channel fired in the cycle of its rearm");
 
   for (genvar p = 0; p < NUM_ENG; p++) begin : g_chk
     // The channel of a frame holds from its first to its last point
@@ -306,27 +397,62 @@ module hth_trigger
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmp_valid_r[p] && !cmp_last_r[p] && i_trig_pt[p].valid |-> i_trig_pt[p].ch == cmp_ch_r[p])
     else $error("hth_trigger: channel changed inside a frame on pipeline %0d", p);
-    a_job_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) job_start[p] |-> !job_valid_r[p])
-    else $error("hth_trigger: job of pipeline %0d overwritten", p);
-    // The decision of a firing frame waits only for its job to be taken
-    a_decide_latency :
+    a_seq_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_valid_r[p] |-> 32'(job_wait_r[p]) + 3 < DECIDE_MAX)
-    else $error("hth_trigger: job of pipeline %0d waited %0d cycles", p, job_wait_r[p]);
+      frame_end[p] && seen_r[cmp_ch_r[p]] |-> seq_before(
+        seen_seq_r[cmp_ch_r[p]], cmp_info_r[p].seq
+    ))
+    else
+      $error(
+          "hth_trigger: frame %0d of channel %0d after frame %0d",
+          cmp_info_r[p].seq,
+          cmp_ch_r[p],
+          seen_seq_r[cmp_ch_r[p]]
+      );
+  end
+
+  // A job is never written over, waits a bounded time and stays unchanged until it is taken
+  logic [NUM_CH-1:0][WAIT_W-1:0] job_wait_r;
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      job_wait_r[c] <= (slot_valid_r[c] && !slot_take[c]) ? job_wait_r[c] + 1'b1 : '0;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_job_chk
+    a_job_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_start[c] |-> !slot_valid_r[c])
+    else $error("hth_trigger: job of channel %0d written over", c);
+    a_job_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_valid_r[c] |-> 32'(job_wait_r[c]) < JOB_WAIT_MAX)
+    else $error("hth_trigger: job of channel %0d waited %0d cycles", c, job_wait_r[c]);
     a_job_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_valid_r[p] && !job_take[p] |=> job_valid_r[p] && $stable(
-        job_r[p]
+      slot_valid_r[c] && !slot_take[c] |=> slot_valid_r[c] && $stable(
+        slot_info_r[c]
     ))
-    else $error("hth_trigger: job of pipeline %0d changed before it was taken", p);
+    else $error("hth_trigger: job of channel %0d changed before it was taken", c);
+    // The held decisions fit their counters, and none is ahead of a job that is taken
+    a_held_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (behind_r[c] != '1) && (ahead_r[c] != '1))
+    else $error("hth_trigger: channel %0d holds too many decisions", c);
+    a_take_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_take[c] |-> ahead_r[c] == '0)
+    else $error("hth_trigger: job of channel %0d taken before older decisions", c);
   end
+
   a_offer_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cap_job_valid && !i_cap_job_ready |=> o_cap_job_valid && $stable(
       o_cap_job
   ))
   else $error("hth_trigger: capture job offer changed before it was taken");
+  a_offer_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    offer_valid_r |-> slot_valid_r[offer_r.ch])
+  else $error("hth_trigger: offer of channel %0d has no waiting job", offer_r.ch);
 `endif
 
 endmodule
