@@ -164,10 +164,10 @@ so.
 Faults found while building
 ---------------------------
 
-The following faults of the specification were found by the unit and
-top-level tests and by working cases through the rules while the
-reservation, admission and capture logic was built, not by a separate
-review. Each was fixed in the specification and the design.
+The following faults of the specification and of the design were found by
+the unit and top-level tests and by working cases through the rules while
+the reservation, admission, trigger and capture logic was built, not by a
+separate review. Each was fixed in the specification, the design or both.
 
 .. list-table::
    :header-rows: 1
@@ -216,4 +216,28 @@ review. Each was fixed in the specification and the design.
      - Pins start no earlier than the first stored sample, and an armed set
        needs ``N + PRE <= 512 * COUNT``
      - ``regs_rules``, ``in_frames``
+   * - B-6
+     - A channel fires and its capture ends, and software re-arms it with a
+       commit. A frame that started before the commit took effect is decided
+       after it, fires again, sets ``STATUS.FIRED`` and captures samples from
+       before the re-arm
+     - Wrong capture
+     - A frame fires only if no re-arm point lies between its start and its
+       decision. The intake gives the trigger the sequence number of the
+       frame at each re-arm point, and the trigger does not fire a frame
+       numbered before it (wrapped), nor one decided with a rearm pulse
+     - ``top_capture_rearm``, ``trig_mask`` (re-arm points with older frames
+       still to come, across the wrap, with the re-arm frame dropped)
+   * - B-7
+     - With the capture reader not ready, a firing of another channel on
+       the same detector pipeline wrote over the job that still waited
+       there, and that capture would have been lost. An assertion reported
+       it at seeds 4 and 6 of the trigger testbench, whose frames can be one
+       beat apart
+     - Lost capture
+     - One job place per channel, and a firing builds a job only when its
+       channel has no waiting job and no active capture, so a job can never
+       be written over. The places are offered round robin
+     - ``trig_mask`` at seeds 1 to 8 (``trig_mask_s2`` to ``trig_mask_s8``),
+       with all eight channels firing while the reader takes nothing
 

@@ -26,12 +26,12 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_capture_rearm``
-     - The test expects that a commit clears the firing of the frame it was
-       pending on, whatever the order in time. The specification (Trigger and
-       capture) lets a frame that started before the commit fire after it
-       and set ``STATUS.FIRED`` again, which the block does. The test was not
-       changed to the specification's reading
+   * - ``det_records``
+     - The detector testbench instantiates the trigger and leaves its
+       re-arm point input (``i_arm_seq``) unconnected, so every rearm of the
+       bench loads an unknown value and later frames do not fire (49 header
+       errors at seed 1). The bench must drive each channel's next sequence
+       number there, which is an edit of the detector's testbench
    * - ``sched_drr_small_quantum``
      - With quanta below the largest charged cost, the heads taken when no
        deficit is positive come in channel order, so the round-robin share
@@ -115,13 +115,28 @@ Capture and draining:
   unloaded row and the decision.
 - The capture reader relies on the intake writing a disabled channel's last
   partial word within 24 cycles, which the intake asserts.
-- The trigger holds one capture job per detector pipeline. A second firing
-  on the same pipeline while its job still waits would overwrite it, which
-  an assertion reports. In the block the capture reader takes a job within
-  two cycles and the frames of one pipeline reach the trigger tens of cycles
-  apart, so this cannot happen, but the trigger's own testbench, whose
-  frames can be one beat apart, hits the assertion at seeds 4 and 6 (the
-  test runs seed 1).
+- The trigger clears a channel's pending re-arm point only when a frame
+  from that point on is decided. If more than 2^31 frames of an armed
+  channel were dropped one after another after a re-arm point, the frames
+  after them would compare as older in wrapped 32-bit order and could not
+  fire until the next rearm. No test reaches this.
+- A decision in the cycle in which the intake takes a commit, one cycle
+  before the registers pulse the rearm, counts as before the re-arm point,
+  so such a frame can still fire and set ``STATUS.FIRED`` for one cycle
+  before the rearm clears it.
+- Capture jobs wait in one place per channel and are offered round robin,
+  so a decision held behind a job can come later than the 8 cycles after
+  the last point that the trigger's other decisions meet. The trigger
+  testbench measured up to 17 cycles in a directed case with six decisions
+  held behind one job (``trig_held_latency``), and up to 19 cycles from a
+  firing to the take of its job with eight jobs waiting
+  (``trig_job_wait``). In the block the capture reader takes a job at most
+  every second cycle, so with all eight channels firing at once the last
+  job waits about 16 cycles. That wait counts against ``TRIG_LAT``, and no
+  top-level test measures it.
+- The round-robin order of the capture jobs is checked only as a bound (at
+  most seven jobs taken ahead of a waiting one), and a fault that always
+  restarts the search at channel 0 passed the trigger testbench.
 - No simulation runs a channel's sample count past 2^32, so the wrap
   handling of the capture reader's drop record is not exercised.
 - Detector busy for a block-average frame that produces no record is

@@ -37,6 +37,15 @@ after the last of them. The acknowledgement ``o_commit_ack`` is driven
 combinationally in the cycle the intake handles the sample, so the registers
 copy the shadow set on the same edge.
 
+The intake registers the acknowledgement and the sequence number of the frame
+that took the commit (the next number when a grid change opens no frame
+there), and gives it on ``o_arm_seq[ch]`` in the next cycle, which is the
+cycle of the registers' rearm pulse. Outside that cycle ``o_arm_seq[ch]`` is
+the channel's next sequence number, or 0 in the cycle an enable reaches the
+intake's input while its registered enable is still low, because the
+numbering restarts there. A rearm of a disabled or draining channel therefore
+makes every frame already opened older than the re-arm point.
+
 Holds and overflow
 ~~~~~~~~~~~~~~~~~~
 

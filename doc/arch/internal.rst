@@ -16,7 +16,9 @@ frame start that takes the commit, and the registers copy the shadow set into
 the committed set on the same clock edge. That frame's descriptor carries the
 shadow set. ``o_restart_req`` is a one-cycle pulse for a trace restart.
 ``o_ch_reset`` pulses in the cycle a channel is enabled, and ``o_rearm``
-pulses when a commit takes effect and when a channel is enabled.
+pulses when a commit takes effect and when a channel is enabled. In the
+cycle of each rearm pulse the intake's ``o_arm_seq[ch]`` gives the trigger
+the sequence number of the channel's first frame that may fire after it.
 
 Frame store writes
 ------------------
