@@ -372,12 +372,15 @@ trigger was armed fires the trigger. The channel's ``TRIGGER`` event is set,
 and a capture starts. While ``STATUS.FIRED`` is set the trigger does not fire
 again. It is cleared, and the trigger armed again, by any commit (at the
 frame start where the commit takes effect) and by enabling the channel. That
-frame start is the channel's re-arm point. A frame can fire only if the
+frame start, or the enable, is the channel's re-arm point. A commit on a
+disabled channel, and a pending commit applied at the disable, take effect
+at once, and their re-arm point comes after every frame the channel has
+started. A frame can fire only if the
 trigger was armed and not fired at the frame's own start and still is at its
 decision, with no re-arm point between the two. So a frame that started
 before a re-arm point never fires after it, whatever the order of its
-decision and the commit, and only samples of frames that start after the
-re-arm can trigger. Arming needs trace output, so a commit or an enable
+decision and the commit, and only frames that start at or after the re-arm
+point can trigger. Arming needs trace output, so a commit or an enable
 with both ``ARM`` and ``RAW`` set is refused with ``CFG_ERR``.
 
 A capture takes the channel's stored samples by their count since the
