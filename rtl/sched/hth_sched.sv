@@ -113,7 +113,12 @@ module hth_sched
   logic        [ NUM_CH-1:0]              settled;
   logic        [ NUM_CH-1:0]              take;
   logic        [ NUM_CH-1:0]              charge;
+  logic        [ NUM_CH-1:0][  REM_W-1:0] charge_cost;
   logic        [ NUM_CH-1:0][  REM_W-1:0] charge_r;
+  logic        [NUM_ENG-1:0][  REM_W-1:0] accept_cost;
+  logic        [NUM_ENG-1:0]              bill_valid_r;
+  logic        [NUM_ENG-1:0][   CH_W-1:0] bill_ch_r;
+  logic        [NUM_ENG-1:0][  REM_W-1:0] bill_cost_r;
   logic        [ NUM_CH-1:0][LOG2N_W-1:0] last_log2n_r;
   logic        [ NUM_CH-1:0]              seen_r;
   logic        [LOG2N_W-1:0]              nmin_r;
@@ -130,13 +135,12 @@ module hth_sched
   logic        [   CH_W-1:0]              win_ch;
   logic        [NUM_ENG-1:0]              drr_valid;
   logic        [NUM_ENG-1:0][   CH_W-1:0] drr_ch;
-  logic        [NUM_ENG-1:0]              drr_refill;
   logic        [NUM_ENG-1:0]              pick_valid_r;
   logic        [NUM_ENG-1:0][   CH_W-1:0] pick_ch_r;
   logic        [NUM_ENG-1:0]              pick_resv_r;
-  logic        [NUM_ENG-1:0]              pick_refill_r;
   logic        [NUM_ENG-1:0]              gate;
   logic        [  ENG_W-1:0]              eng_ptr_r;
+  logic        [  ENG_W-1:0]              eng_lighter_r;
   logic                                   offer_go;
   logic        [  ENG_W-1:0]              offer_eng;
 
@@ -177,10 +181,10 @@ module hth_sched
     claimed = '0;
     pop     = '0;
     take    = '0;
-    charge  = '0;
     for (int unsigned e = 0; e < NUM_ENG; e++) begin
       accepted[e]    = offer_valid_r[e] && i_disp_ready[e];
       accept_desc[e] = head_desc[offer_ch_r[e]];
+      accept_cost[e] = charge_r[offer_ch_r[e]];
       if (offer_valid_r[e]) begin
         claimed[offer_ch_r[e]] = 1'b1;
       end
@@ -188,8 +192,6 @@ module hth_sched
         pop[offer_ch_r[e]] = 1'b1;
         if (offer_resv_r[e]) begin
           take[offer_ch_r[e]] = 1'b1;
-        end else begin
-          charge[offer_ch_r[e]] = 1'b1;
         end
       end
     end
@@ -296,13 +298,41 @@ module hth_sched
     end
   end
 
-  // Sort heads into the reserved class and the round robin
+  // Sort heads into the reserved class and the round robin, which waits while a reserved head can go
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       resv_req[ch] = ready_head[ch] && order_ok[ch] && credit[ch] && (|eng_free);
+    end
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       for (int unsigned e = 0; e < NUM_ENG; e++) begin
         drr_req[e][ch] = ready_head[ch] && order_ok[ch] && !credit[ch] && eng_free[e] &&
-            (stage1_of(head_desc[ch].cfg.log2n) > unload_left[e]);
+            !(|resv_req);
+      end
+    end
+  end
+
+  // Bill a round-robin frame its charged cost, which already holds the unload wait it can cause
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bill_valid_r <= '0;
+      bill_ch_r    <= '0;
+      bill_cost_r  <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NUM_ENG; e++) begin
+        bill_valid_r[e] <= accepted[e] && !offer_resv_r[e];
+        bill_ch_r[e]    <= offer_ch_r[e];
+        bill_cost_r[e]  <= accept_cost[e];
+      end
+    end
+  end
+
+  always_comb begin
+    charge      = '0;
+    charge_cost = '0;
+    for (int unsigned e = 0; e < NUM_ENG; e++) begin
+      if (bill_valid_r[e]) begin
+        charge[bill_ch_r[e]]      = 1'b1;
+        charge_cost[bill_ch_r[e]] = bill_cost_r[e];
       end
     end
   end
@@ -310,19 +340,18 @@ module hth_sched
   hth_sched_drr #(
       .CHARGE_W(REM_W)
   ) u_drr (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_resv_cfg    (i_resv_cfg),
-      .i_drr_head    (drr_head),
-      .i_req         (drr_req),
-      .o_pick_valid  (drr_valid),
-      .o_pick_ch     (drr_ch),
-      .o_pick_refill (drr_refill),
-      .i_grant       (offer_go && !pick_resv_r[offer_eng]),
-      .i_grant_ch    (pick_ch_r[offer_eng]),
-      .i_grant_refill(pick_refill_r[offer_eng]),
-      .i_charge      (charge),
-      .i_charge_cost (charge_r)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_enable     (i_enable),
+      .i_resv_cfg   (i_resv_cfg),
+      .i_drr_head   (drr_head),
+      .i_req        (drr_req),
+      .o_pick_valid (drr_valid),
+      .o_pick_ch    (drr_ch),
+      .i_grant      (offer_go && !pick_resv_r[offer_eng]),
+      .i_grant_ch   (pick_ch_r[offer_eng]),
+      .i_charge     (charge),
+      .i_charge_cost(charge_cost)
   );
 
   // Register one pick per engine, the reserved class first
@@ -331,15 +360,15 @@ module hth_sched
       pick_valid_r  <= '0;
       pick_ch_r     <= '0;
       pick_resv_r   <= '0;
-      pick_refill_r <= '0;
+      eng_lighter_r <= '0;
     end else begin
       for (int unsigned e = 0; e < NUM_ENG; e++) begin
         // A pick made in an offer cycle saw the old state and is dropped
-        pick_valid_r[e]  <= eng_free[e] && (win_valid || drr_valid[e]) && !offer_go;
-        pick_resv_r[e]   <= win_valid;
-        pick_ch_r[e]     <= win_valid ? win_ch : drr_ch[e];
-        pick_refill_r[e] <= !win_valid && drr_refill[e];
+        pick_valid_r[e] <= eng_free[e] && (win_valid || drr_valid[e]) && !offer_go;
+        pick_resv_r[e]  <= win_valid;
+        pick_ch_r[e]    <= win_valid ? win_ch : drr_ch[e];
       end
+      eng_lighter_r <= (unload_left[NUM_ENG-1] < unload_left[0]) ? ENG_W'(NUM_ENG - 1) : '0;
     end
   end
 
@@ -353,6 +382,11 @@ module hth_sched
     offer_eng = eng_ptr_r;
     if (!gate[eng_ptr_r]) begin
       offer_eng = ~eng_ptr_r;
+    end
+
+    // Give a round-robin head the engine with less unload left when both are free
+    if (&gate && !pick_resv_r[eng_lighter_r]) begin
+      offer_eng = eng_lighter_r;
     end
   end
 
@@ -530,13 +564,12 @@ module hth_sched
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       TAG_W'(accept_tag_r[e] - unload_tag_r[e]) <= TAG_W'(2))
     else $error("hth_sched: more than two frames in flight on engine %0d", e);
-    a_rule_unload :
+    a_bill_cost :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      offer_go && offer_eng == ENG_W'(e) && !pick_resv_r[e] |->
-        stage1_of(
-        head_desc[pick_ch_r[e]].cfg.log2n
-    ) > unload_left[e])
-    else $error("hth_sched: round-robin frame offered into the unload of engine %0d", e);
+      accepted[e] && !offer_resv_r[e] |=> bill_valid_r[e] && bill_cost_r[e] == $past(
+        accept_cost[e]
+    ) && bill_cost_r[e] != '0)
+    else $error("hth_sched: round-robin frame on engine %0d billed a wrong cost", e);
   end
   a_offer_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,40 +7,53 @@ module hth_sched_drr
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
+    input  logic      [ NUM_CH-1:0]               i_enable,
     input  resv_cfg_t [ NUM_CH-1:0]               i_resv_cfg,
     input  logic      [ NUM_CH-1:0]               i_drr_head,
     input  logic      [NUM_ENG-1:0][  NUM_CH-1:0] i_req,
     output logic      [NUM_ENG-1:0]               o_pick_valid,
     output logic      [NUM_ENG-1:0][    CH_W-1:0] o_pick_ch,
-    output logic      [NUM_ENG-1:0]               o_pick_refill,
     input  logic                                  i_grant,
     input  logic      [   CH_W-1:0]               i_grant_ch,
-    input  logic                                  i_grant_refill,
     input  logic      [ NUM_CH-1:0]               i_charge,
     input  logic      [ NUM_CH-1:0][CHARGE_W-1:0] i_charge_cost
 );
 
   localparam int unsigned DEF_W = 19;
-  localparam int unsigned SUM_W = DEF_W + 1;
-  localparam int signed DEF_LIMIT = 1 << 17;
+  localparam int unsigned SUM_W = DEF_W + 2;
+  localparam int unsigned LIMIT_LOG2 = 17;
+  localparam int signed DEF_LIMIT = 1 << LIMIT_LOG2;
+  localparam int unsigned SHIFT_MAX = LIMIT_LOG2;
+  localparam int unsigned SHIFT_W = $clog2(SHIFT_MAX + 1);
+  localparam int unsigned ADD_W = LIMIT_LOG2 + 2;
+  localparam int unsigned WIDE_W = QUANTUM_W + SHIFT_MAX;
 
-  logic [ NUM_CH-1:0][ DEF_W-1:0] deficit_r;
-  logic [ NUM_CH-1:0][ DEF_W-1:0] deficit_nxt;
-  logic [   CH_W-1:0]             ptr_r;
-  logic [ NUM_CH-1:0]             positive;
-  logic [NUM_ENG-1:0][NUM_CH-1:0] cand;
-  logic [NUM_ENG-1:0]             cand_valid;
-  logic [NUM_ENG-1:0][  CH_W-1:0] cand_ch;
-  logic [NUM_ENG-1:0]             any_valid;
-  logic [NUM_ENG-1:0][  CH_W-1:0] any_ch;
+  logic [ NUM_CH-1:0][    DEF_W-1:0] deficit_r;
+  logic [ NUM_CH-1:0][    DEF_W-1:0] deficit_nxt;
+  logic [   CH_W-1:0]                ptr_r;
+  logic [ NUM_CH-1:0]                short;
+  logic [ NUM_CH-1:0][QUANTUM_W-1:0] quantum;
+  logic [NUM_ENG-1:0][   NUM_CH-1:0] cand;
+  logic [ NUM_CH-1:0]                req_any;
+  logic [ NUM_CH-1:0][  SHIFT_MAX:0] covers_r;
+  logic [SHIFT_MAX:0]                covered;
+  logic                              changed_r;
+  logic                              jump_go;
+  logic [SHIFT_W-1:0]                jump_shift;
+  logic                              jump_r;
+  logic [SHIFT_W-1:0]                jump_shift_r;
+  logic [ NUM_CH-1:0]                jump_set_r;
 
-  // Prefer heads whose deficit is not negative
+  // Serve only heads whose deficit is not negative, a zero quantum counting as one
   always_comb begin
+    req_any = '0;
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      positive[ch] = !deficit_r[ch][DEF_W-1];
+      short[ch]   = deficit_r[ch][DEF_W-1];
+      quantum[ch] = (i_resv_cfg[ch].quantum == '0) ? QUANTUM_W'(1) : i_resv_cfg[ch].quantum;
     end
     for (int unsigned e = 0; e < NUM_ENG; e++) begin
-      cand[e] = i_req[e] & positive;
+      cand[e] = i_req[e] & ~short;
+      req_any = req_any | i_req[e];
     end
   end
 
@@ -50,32 +63,84 @@ module hth_sched_drr
     ) u_cand_arb (
         .i_req  (cand[e]),
         .i_ptr  (ptr_r),
-        .o_valid(cand_valid[e]),
-        .o_idx  (cand_ch[e])
+        .o_valid(o_pick_valid[e]),
+        .o_idx  (o_pick_ch[e])
     );
-
-    hth_sched_arb #(
-        .WIDTH(NUM_CH)
-    ) u_any_arb (
-        .i_req  (i_req[e]),
-        .i_ptr  (ptr_r),
-        .o_valid(any_valid[e]),
-        .o_idx  (any_ch[e])
-    );
-
-    // Take the next head anyway when every deficit is negative
-    assign o_pick_valid[e]  = any_valid[e];
-    assign o_pick_ch[e]     = cand_valid[e] ? cand_ch[e] : any_ch[e];
-    assign o_pick_refill[e] = !cand_valid[e];
   end
 
-  // Add the quantum on a refill, charge the served frame and saturate
+  // Doublings of a quantum that would cover a debt, one compare each
+  function automatic logic [SHIFT_MAX:0] covers_of(input logic [QUANTUM_W-1:0] quant,
+                                                   input logic [DEF_W-1:0] deficit);
+    logic [DEF_W-1:0] owed;
+    owed = -deficit;
+    for (int unsigned k = 0; k <= SHIFT_MAX; k++) begin
+      covers_of[k] = (WIDE_W'(quant) << k) >= WIDE_W'(owed);
+    end
+  endfunction
+
+  // Register the marks of every channel
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      covers_r <= '0;
+    end else begin
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        covers_r[ch] <= covers_of(quantum[ch], deficit_r[ch]);
+      end
+    end
+  end
+
+  // Add quanta when every requesting head is short, once the marks reflect the deficits
+  always_comb begin
+    jump_go = 1'b0;
+    for (int unsigned e = 0; e < NUM_ENG; e++) begin
+      if (i_req[e] != '0 && cand[e] == '0) begin
+        jump_go = 1'b1;
+      end
+    end
+    if (changed_r || jump_r) begin
+      jump_go = 1'b0;
+    end
+    for (int unsigned k = 0; k <= SHIFT_MAX; k++) begin
+      covered[k] = 1'b0;
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        covered[k] = covered[k] || (req_any[ch] && covers_r[ch][k]);
+      end
+    end
+    jump_shift = SHIFT_W'(SHIFT_MAX);
+    for (int k = SHIFT_MAX; k >= 0; k--) begin
+      if (covered[k]) begin
+        jump_shift = SHIFT_W'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jump_r       <= 1'b0;
+      jump_shift_r <= '0;
+      jump_set_r   <= '0;
+      changed_r    <= 1'b0;
+    end else begin
+      jump_r    <= jump_go;
+      changed_r <= jump_r || (i_charge != '0);
+      if (jump_go) begin
+        jump_shift_r <= jump_shift;
+        jump_set_r   <= req_any;
+      end
+    end
+  end
+
+  // Add the quanta to short channels, charge the served frame and saturate
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      logic signed [SUM_W-1:0] sum;
-      sum = SUM_W'($signed(deficit_r[ch]));
-      if (i_grant && i_grant_refill && i_drr_head[ch]) begin
-        sum = sum + $signed(SUM_W'(i_resv_cfg[ch].quantum));
+      logic        [WIDE_W-1:0] wide;
+      logic        [ ADD_W-1:0] add;
+      logic signed [ SUM_W-1:0] sum;
+      wide = WIDE_W'(quantum[ch]) << jump_shift_r;
+      add  = (wide >= WIDE_W'(1 << (ADD_W - 1))) ? ADD_W'(1 << (ADD_W - 1)) : ADD_W'(wide);
+      sum  = SUM_W'($signed(deficit_r[ch]));
+      if (jump_r && i_drr_head[ch] && short[ch]) begin
+        sum = sum + $signed(SUM_W'(add));
       end
       if (i_charge[ch]) begin
         sum = sum - $signed(SUM_W'(i_charge_cost[ch]));
@@ -85,12 +150,15 @@ module hth_sched_drr
       end else if (sum < -SUM_W'(DEF_LIMIT)) begin
         sum = -SUM_W'(DEF_LIMIT);
       end
-      deficit_nxt[ch] = DEF_W'(sum);
 
-      // Clear the deficit of a channel with no head outside the reserved class
-      if (!i_drr_head[ch] && !i_charge[ch]) begin
-        deficit_nxt[ch] = '0;
+      // Drop a credit balance without a head, keep a debt until the channel is disabled
+      if (!i_drr_head[ch] && !i_charge[ch] && sum > 0) begin
+        sum = '0;
       end
+      if (!i_enable[ch]) begin
+        sum = '0;
+      end
+      deficit_nxt[ch] = DEF_W'(sum);
     end
   end
 
@@ -115,17 +183,41 @@ module hth_sched_drr
         deficit_r[ch]
     )) >= -DEF_LIMIT)
     else $error("hth_sched_drr: deficit of channel %0d out of range", ch);
-    a_idle_zero :
+    a_idle_debt :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_drr_head[ch] && !i_charge[ch] |=> deficit_r[ch] == '0)
-    else $error("hth_sched_drr: deficit of channel %0d kept without a head", ch);
+      !i_drr_head[ch] && !i_charge[ch] |=> !($signed(
+        deficit_r[ch]
+    ) > 0))
+    else $error("hth_sched_drr: channel %0d kept a credit balance without a head", ch);
+    a_disabled_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable[ch] |=> deficit_r[ch] == '0)
+    else $error("hth_sched_drr: deficit of disabled channel %0d not cleared", ch);
+    a_covers_fresh :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !changed_r && !jump_r && short[ch] && $stable(
+        quantum[ch]
+    ) |-> covers_r[ch] == covers_of(
+        quantum[ch], deficit_r[ch]
+    ))
+    else $error("hth_sched_drr: doubling marks of channel %0d stale at an addition", ch);
   end
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_check_pick
     a_pick_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pick_valid[e] |-> i_req[e][o_pick_ch[e]])
-    else $error("hth_sched_drr: pick without a request on engine %0d", e);
+      o_pick_valid[e] |-> i_req[e][o_pick_ch[e]] && !short[o_pick_ch[e]])
+    else $error("hth_sched_drr: pick without a request or with a debt on engine %0d", e);
   end
+  a_jump_reaches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    jump_r && (jump_set_r & i_drr_head & i_enable) == jump_set_r |=> (jump_set_r & ~short) != '0)
+  else $error("hth_sched_drr: an addition of quanta left every requesting head short");
+  a_jump_smallest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    jump_go |-> covered[jump_shift] && (jump_shift == '0 || !covered[jump_shift-1'b1]))
+  else $error("hth_sched_drr: addition not the smallest that covers a requesting head");
+  a_jump_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_go |-> (req_any & ~short) == '0)
+  else $error("hth_sched_drr: quanta added while a requesting head could be served");
 `endif
 
 endmodule

@@ -27,7 +27,13 @@ module hth_sched_resv
   localparam int unsigned AGE_W = 2;
 
   logic                          window_start;
-  logic [NUM_CH-1:0][RESV_W-1:0] credit_r;
+  logic [NUM_CH-1:0]             enable_r;
+  logic [NUM_CH-1:0][RESV_W-1:0] grant_r;
+  logic [NUM_CH-1:0][RESV_W-1:0] taken_r;
+  logic [NUM_CH-1:0][RESV_W-1:0] taken_nxt;
+  logic [NUM_CH-1:0]             credit_r;
+  logic                          spent_r;
+  logic                          spent_set;
   logic [NUM_CH-1:0]             last_valid_r;
   logic [NUM_CH-1:0][TIME_W-1:0] last_dl_r;
   logic [NUM_CH-1:0][TIME_W-1:0] dl_r;
@@ -40,17 +46,48 @@ module hth_sched_resv
   // Start a window when the low time bits wrap
   assign window_start = (i_now[WINDOW_W-1:0] == '0);
 
-  // Refill credits at every window start and take one per reserved dispatch
+  // Count the frames each channel took from credit in this window
+  always_comb begin
+    spent_set = 1'b0;
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      taken_nxt[ch] = taken_r[ch];
+      if (window_start) begin
+        // A take in the refill cycle was offered in the old window and is charged to it
+        taken_nxt[ch] = '0;
+      end else if (i_take[ch] && taken_r[ch] != '1) begin
+        taken_nxt[ch] = taken_r[ch] + 1'b1;
+      end
+
+      // Note frames taken that admission no longer counts, by a disable or a lowered RESERVE
+      if (taken_r[ch] != '0 && ((enable_r[ch] && !i_enable[ch]) ||
+                                (i_enable[ch] && i_resv_cfg[ch].frames < taken_r[ch]))) begin
+        spent_set = 1'b1;
+      end
+    end
+  end
+
+  // Grant RESERVE at window starts, at an enable and at a raise, unless spent frames must age out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      enable_r <= '0;
+      grant_r  <= '0;
+      taken_r  <= '0;
       credit_r <= '0;
+      spent_r  <= 1'b0;
     end else begin
+      enable_r <= i_enable;
+      taken_r  <= taken_nxt;
+      spent_r  <= !window_start && (spent_r || spent_set);
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        if (!i_enable[ch]) begin
+          grant_r[ch] <= '0;
+        end else if (window_start || i_resv_cfg[ch].frames <= grant_r[ch] || !spent_r) begin
+          grant_r[ch] <= i_resv_cfg[ch].frames;
+        end
         if (window_start) begin
-          credit_r[ch] <= i_resv_cfg[ch].frames;
-        end else if (i_take[ch] && credit_r[ch] != '0) begin
-          // A take in the refill cycle was offered in the old window and is charged to it
-          credit_r[ch] <= credit_r[ch] - 1'b1;
+          credit_r[ch] <= i_enable[ch] && (i_resv_cfg[ch].frames != '0);
+        end else begin
+          credit_r[ch] <= grant_r[ch] > taken_nxt[ch];
         end
       end
     end
@@ -159,7 +196,7 @@ module hth_sched_resv
 
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      o_credit[ch]  = (credit_r[ch] != '0);
+      o_credit[ch]  = credit_r[ch];
       o_settled[ch] = i_head_valid[ch] && (age_r[ch] == AGE_W'(SETTLE));
     end
   end
@@ -176,6 +213,20 @@ module hth_sched_resv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_req |-> |win)
   else $error("hth_sched_resv: requested deadlines out of wrapped order");
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check
+    a_take_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req[ch] |-> taken_r[ch] < $past(
+        grant_r[ch]
+    ) || $past(
+        window_start
+    ))
+    else $error("hth_sched_resv: reserved request of channel %0d without credit", ch);
+    a_taken_within :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !spent_r && i_enable[ch] && $past(
+        i_enable[ch]
+    ) && $stable(
+        i_resv_cfg[ch].frames
+    ) |-> taken_r[ch] <= i_resv_cfg[ch].frames)
+    else $error("hth_sched_resv: channel %0d took more frames than its RESERVE", ch);
     a_take_settled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req[ch] |-> o_settled[ch])
     else $error("hth_sched_resv: request of channel %0d before its deadline settled", ch);

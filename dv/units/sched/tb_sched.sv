@@ -45,6 +45,9 @@ module tb_sched;
   logic        [ NUM_CH-1:0]             bound_check;
   logic        [ NUM_CH-1:0][WAIT_W-1:0] bound_cycles;
   logic        [ NUM_CH-1:0][WAIT_W-1:0] bound_wait;
+  logic        [ NUM_CH-1:0]             free_check;
+  logic        [ NUM_CH-1:0][WAIT_W-1:0] free_cycles;
+  logic        [ NUM_CH-1:0][WAIT_W-1:0] free_wait;
 
   hth_sched #(
       .ARM_DEPTH(ARM_DEPTH)
@@ -79,6 +82,21 @@ module tb_sched;
       .i_disp_desc (disp_desc),
       .i_evt       (evt),
       .o_wait      (bound_wait)
+  );
+
+  // Wait bound of unreserved heads as a concurrent assertion, the same checker with V_u
+  hth_formal_sched_bound #(
+      .WAIT_W(WAIT_W)
+  ) u_free_bound (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_check     (free_check),
+      .i_bound     (free_cycles),
+      .i_disp_valid(disp_valid),
+      .i_disp_ready(disp_ready),
+      .i_disp_desc (disp_desc),
+      .i_evt       (evt),
+      .o_wait      (free_wait)
   );
 
   // Test settings
@@ -142,6 +160,8 @@ module tb_sched;
   int unsigned done_at               [ NUM_CH] [int unsigned];
   int unsigned front_since           [ NUM_CH];
   int unsigned free_wait_max = 0;
+  int unsigned free_phase_max        [ NUM_CH];
+  int unsigned unload_takes = 0;
   int unsigned dr2_violations = 0;
   int unsigned early_frames = 0;
   int unsigned early_max = 0;
@@ -166,6 +186,16 @@ module tb_sched;
   bit          counted               [ NUM_CH];
   int unsigned mix_log2n             [ NUM_CH];
   int unsigned credit_m              [ NUM_CH];
+  int unsigned grant_m               [ NUM_CH];
+  int unsigned taken_m               [ NUM_CH];
+  bit          spent_m = 1'b0;
+  bit          enable_m              [ NUM_CH];
+  int unsigned frames_m              [ NUM_CH];
+  int unsigned credit_event_at       [ NUM_CH];
+  bit          mid_check             [ NUM_CH];
+  int unsigned mid_resv = 0;
+  longint      free_bound_of_ch      [ NUM_CH];
+  bit          free_checked          [ NUM_CH];
   bit          last_dl_valid         [ NUM_CH];
   int unsigned last_dl               [ NUM_CH];
   bit          resv_checked          [ NUM_CH];
@@ -255,6 +285,11 @@ module tb_sched;
     return cost(log2n) + ((u > overlap) ? u - overlap : 0);
   endfunction
 
+  // Quantum of a channel, 0 counting as 1
+  function automatic int unsigned quantum_of(int unsigned ch);
+    return (resv_cfg[ch].quantum == '0) ? 1 : int'(resv_cfg[ch].quantum);
+  endfunction
+
   // Exact cycles left of an engine's unload when it does not stall
   function automatic int unsigned unload_left(int unsigned e);
     if (!held[e]) return 0;
@@ -294,24 +329,36 @@ module tb_sched;
     $display("ERROR cycle %0d (%s): %s", cycle, phase_name, msg);
   endtask
 
-  // Service bound of the Admission section for the configured mix
+  // Service bound of the Admission section and wait bound of the Scheduling section for the mix
   task automatic compute_bounds();
     int unsigned nmin;
+    int unsigned u_max;
     longint      a_sum;
     longint      c_sum;
-    longint      c_max;
+    longint      g_max;
+    real         rho;
     longint      c_of  [NUM_CH];
+    longint      g_of  [NUM_CH];
     nmin  = LOG2N_MAX;
+    u_max = 0;
     a_sum = 0;
     c_sum = 0;
-    c_max = 0;
+    g_max = 0;
+    rho   = 0.0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (counted[ch] && mix_log2n[ch] < nmin) nmin = mix_log2n[ch];
+      if (!counted[ch]) continue;
+      if (mix_log2n[ch] < nmin) nmin = mix_log2n[ch];
+      if (unload_cycles(mix_log2n[ch], raw_always[ch]) > u_max)
+        u_max = unload_cycles(mix_log2n[ch], raw_always[ch]);
     end
     for (int ch = 0; ch < NUM_CH; ch++) begin
+      int unsigned stage1;
       c_of[ch] = charged(mix_log2n[ch], raw_always[ch], nmin);
+      stage1   = (1 << mix_log2n[ch]) / 8;
+      g_of[ch] = c_of[ch] + ((u_max > stage1) ? u_max - stage1 : 0);
       if (!counted[ch]) continue;
-      if (c_of[ch] > c_max) c_max = c_of[ch];
+      if (g_of[ch] > g_max) g_max = g_of[ch];
+      if (real'(g_of[ch]) / quantum_of(ch) > rho) rho = real'(g_of[ch]) / quantum_of(ch);
       if (resv_cfg[ch].frames != 0) begin
         a_sum += longint'(resv_cfg[ch].frames) * c_of[ch];
         c_sum += c_of[ch];
@@ -321,19 +368,39 @@ module tb_sched;
       longint w;
       longint p;
       longint share;
+      longint k;
+      real    others;
       bound_of_ch[ch] = 0;
-      if (!counted[ch] || resv_cfg[ch].frames == 0) continue;
-      p = resv_cfg[ch].period;
+      free_bound_of_ch[ch] = 0;
+      if (!counted[ch]) continue;
       w = c_of[ch] + unload_cycles(mix_log2n[ch], raw_always[ch]) -
           stages(mix_log2n[ch]) * ((1 << mix_log2n[ch]) / 8);
+      k = 0;
+      others = 0.0;
+      for (int j = 0; j < NUM_CH; j++) begin
+        if (j == ch || !counted[j]) continue;
+        if (g_of[j] > k) k = g_of[j];
+        others += 4.0 * rho * quantum_of(j) + real'(g_of[j]);
+      end
+      if (resv_cfg[ch].frames == 0) begin
+        longint delay;
+        delay = (u_max > (1 << mix_log2n[ch]) / 8) ? u_max - (1 << mix_log2n[ch]) / 8 : 0;
+        free_bound_of_ch[ch] = w + delay +
+            longint'($ceil((2.0 * g_max + 2.0 * a_sum + others) / (2.0 - real'(a_sum) / WINDOW)));
+        $display("sched: channel %0d N %0d QUANTUM %0d unreserved, g %0d V %0d", ch,
+                 1 << mix_log2n[ch], quantum_of(ch), g_of[ch], free_bound_of_ch[ch]);
+        continue;
+      end
+      p = resv_cfg[ch].period;
       share = (p * (a_sum - longint'(resv_cfg[ch].frames) * c_of[ch]) + WINDOW - 1) / WINDOW;
-      bound_of_ch[ch] = w + c_max + (c_sum - c_of[ch]) + share;
-      $display("sched: channel %0d N %0d RESERVE %0d PERIOD %0d c %0d B %0d", ch,
-               1 << mix_log2n[ch], resv_cfg[ch].frames, p, c_of[ch], bound_of_ch[ch]);
+      bound_of_ch[ch] = w + k + (c_sum - c_of[ch]) + share;
+      $display("sched: channel %0d N %0d RESERVE %0d PERIOD %0d c %0d g %0d B %0d", ch,
+               1 << mix_log2n[ch], resv_cfg[ch].frames, p, c_of[ch], g_of[ch], bound_of_ch[ch]);
       if (bound_of_ch[ch] > 63 * p) fail($sformatf("mix: B of channel %0d above 63 PERIOD", ch));
       if (longint'(resv_cfg[ch].frames) * p < WINDOW) fail("mix: reservation below its period");
     end
-    $display("sched: mix A %0d, C %0d, c_max %0d, N_min %0d", a_sum, c_sum, c_max, 1 << nmin);
+    $display("sched: mix A %0d, C %0d, largest g %0d, U_max %0d, N_min %0d", a_sum, c_sum, g_max,
+             u_max, 1 << nmin);
     if (a_sum > ADMIT_LIMIT) fail("mix: A above the admission limit");
   endtask
 
@@ -414,8 +481,7 @@ module tb_sched;
     end
   endtask
 
-  // Check that every channel with state in the scheduler is busy
-  // Check that no engine stays idle while a head could go by both engine rules
+  // Check that no engine stays idle while a head could go by the first engine rule
   task automatic check_idle();
     bit could[NUM_CH];
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -439,8 +505,6 @@ module tb_sched;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (idle_run[e] < IDLE_SLACK || could_run[ch] < IDLE_SLACK) continue;
         if (cycle - last_refill_at < IDLE_SLACK) continue;
-        if (credit_m[ch] == 0 && unload_left(e) + IDLE_SLACK >= (1 << queue_m[ch][0].log2n) / 8)
-          continue;
         idle_fails++;
         if (idle_fails <= 10) begin
           fail($sformatf(
@@ -482,6 +546,25 @@ module tb_sched;
     end
   endtask
 
+  // A reserved head other than ch that has been free to go for eight cycles
+  function automatic int resv_waiting(int unsigned ch, int unsigned e);
+    for (int other = 0; other < NUM_CH; other++) begin
+      bit claimed;
+      if (other == ch || queue_m[other].size() == 0 || credit_m[other] == 0) continue;
+      if (!enable[other] || cycle - front_since[other] < 8) continue;
+      if (cycle - credit_event_at[other] < 8 || cycle - last_refill_at < 8) continue;
+      if (unload_mark[other] != disp_count[other]) continue;
+      if (disp_count[other] != 0 && cycle - unload_end_at[other] < 8) continue;
+      if (queue_m[other][0].arm && decide_q[other].size() + 1 >= ARM_DEPTH) continue;
+      claimed = 1'b0;
+      for (int k = 0; k < NUM_ENG; k++) begin
+        if (k != e && disp_valid[k] && int'(disp_desc[k].ch) == other) claimed = 1'b1;
+      end
+      if (!claimed) return other;
+    end
+    return -1;
+  endfunction
+
   // Check the deadline order of a reserved dispatch against waiting reserved heads
   task automatic check_edf(int unsigned ch, int unsigned dl, int unsigned e);
     for (int other = 0; other < NUM_CH; other++) begin
@@ -514,12 +597,37 @@ module tb_sched;
     end
   endtask
 
+  // Follow enables and RESERVE changes in the credit model of the Scheduling section
+  task automatic follow_credit();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      int unsigned frames;
+      frames = int'(resv_cfg[ch].frames);
+      if (enable_m[ch] && !enable[ch]) begin
+        if (taken_m[ch] != 0) spent_m = 1'b1;
+        grant_m[ch] = 0;
+        credit_event_at[ch] = cycle;
+      end else if (!enable_m[ch] && enable[ch]) begin
+        grant_m[ch] = spent_m ? 0 : frames;
+        credit_event_at[ch] = cycle;
+      end else if (enable[ch] && frames != frames_m[ch]) begin
+        if (frames < taken_m[ch]) spent_m = 1'b1;
+        if (frames <= grant_m[ch] || !spent_m) grant_m[ch] = frames;
+        credit_event_at[ch] = cycle;
+      end
+      enable_m[ch] = enable[ch];
+      frames_m[ch] = frames;
+      credit_m[ch] = (grant_m[ch] > taken_m[ch]) ? grant_m[ch] - taken_m[ch] : 0;
+      if (credit_m[ch] != 0 && cycle == credit_event_at[ch]) resv_since[ch] = cycle;
+    end
+  endtask
+
   // Clocked model: check outputs of the previous cycle, then apply this edge's events
   always @(posedge clk) begin
     if (rst_n) begin
       int unsigned now;
       now = int'(dut.now_r);
       cycle++;
+      follow_credit();
       check_holds();
       check_busy();
       check_idle();
@@ -720,8 +828,9 @@ module tb_sched;
             end
 
             // Class against the credit model, and EDF order among reserved heads
-            if (cycle - last_refill_at >= 4) class_checks++;
-            if (cycle - last_refill_at >= 4 && resv != (credit_m[ch] != 0)) begin
+            if (cycle - last_refill_at >= 4 && cycle - credit_event_at[ch] >= 4) class_checks++;
+            if (cycle - last_refill_at >= 4 && cycle - credit_event_at[ch] >= 4 &&
+                resv != (credit_m[ch] != 0)) begin
               fail($sformatf(
                    "channel %0d: dispatched in class %0d with %0d credits", ch, resv, credit_m[ch]
                    ));
@@ -735,7 +844,8 @@ module tb_sched;
               check_edf(ch, dl, e);
               last_dl[ch] = dl;
               last_dl_valid[ch] = 1'b1;
-              if (credit_m[ch] != 0) credit_m[ch]--;
+              taken_m[ch]++;
+              credit_m[ch] = (grant_m[ch] > taken_m[ch]) ? grant_m[ch] - taken_m[ch] : 0;
               window_takes[ch]++;
               resv_dispatches++;
             end
@@ -756,21 +866,46 @@ module tb_sched;
                      bound_of_ch[ch]
                      ));
               end
-            end else if (!resv && waited > free_wait_max) begin
-              free_wait_max = waited;
+            end else if (!resv) begin
+              if (waited > free_wait_max) free_wait_max = waited;
+              if (free_checked[ch]) begin
+                if (waited > free_phase_max[ch]) free_phase_max[ch] = waited;
+                if (longint'(waited) > free_bound_of_ch[ch] + (stall_total - front_stalls[ch])) begin
+                  fail($sformatf(
+                       "channel %0d: unreserved head waited %0d cycles, V %0d",
+                       ch,
+                       waited,
+                       free_bound_of_ch[ch]
+                       ));
+                end
+              end
+            end
+            if (mid_check[ch]) begin
+              mid_check[ch] = 1'b0;
+              if (resv) mid_resv++;
+              else
+                fail($sformatf("channel %0d: first frame after a mid-window enable unreserved", ch
+                     ));
             end
             front_since[ch]  = cycle;
             front_stalls[ch] = stall_total;
-            if (!resv && unload_left(e) >= (1 << f.log2n) / 8) begin
-              rule_violations++;
-              fail($sformatf(
-                   "engine %0d: %0d-point frame dispatched with %0d unload cycles left",
-                   e,
-                   1 << f.log2n,
-                   unload_left(
-                       e
-                   )
-                   ));
+            // A round-robin frame meets an unload only when no reserved head could go
+            if (!resv && unload_left(e) > (1 << f.log2n) / 8) begin
+              int other;
+              unload_takes++;
+              other = resv_waiting(ch, e);
+              if (other >= 0) begin
+                rule_violations++;
+                fail($sformatf(
+                     "engine %0d: round-robin channel %0d taken into an unload of %0d cycles while reserved channel %0d waited",
+                     e,
+                     ch,
+                     unload_left(
+                         e
+                     ),
+                     other
+                     ));
+              end
             end
             f.disp_idx = disp_count[ch]++;
 
@@ -823,9 +958,12 @@ module tb_sched;
         end
         window_started_at = cycle;
         last_refill_at = cycle;
+        spent_m = 1'b0;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           if (credit_m[ch] == 0 && resv_cfg[ch].frames != 0) resv_since[ch] = cycle;
-          credit_m[ch] = resv_cfg[ch].frames;
+          grant_m[ch] = enable[ch] ? int'(resv_cfg[ch].frames) : 0;
+          taken_m[ch] = 0;
+          credit_m[ch] = grant_m[ch];
           window_takes[ch] = 0;
         end
       end
@@ -1126,6 +1264,11 @@ module tb_sched;
       disp_count[ch] = 0;
       unload_mark[ch] = 0;
       credit_m[ch] = 0;
+      grant_m[ch] = 0;
+      taken_m[ch] = 0;
+      enable_m[ch] = 1'b0;
+      frames_m[ch] = 0;
+      credit_event_at[ch] = 0;
       last_dl_valid[ch] = 1'b0;
       dip_floor_valid[ch] = 1'b0;
       empty_run[ch] = 0;
@@ -1137,6 +1280,7 @@ module tb_sched;
     end
     pushed_last = 1'b0;
     queued_last = 1'b0;
+    spent_m = 1'b0;
   endtask
 
   // Raise PRE on an armed channel with a backlog, the dip frame meeting a head refill
@@ -1181,6 +1325,8 @@ module tb_sched;
     resv_cfg = '0;
     bound_check = '0;
     bound_cycles = '0;
+    free_check = '0;
+    free_cycles = '0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       next_seq[ch] = 0;
       // Start near the wrap of the running count
@@ -1197,6 +1343,11 @@ module tb_sched;
       period_push[ch] = 0;
       due_at[ch] = 0;
       credit_m[ch] = 0;
+      grant_m[ch] = 0;
+      taken_m[ch] = 0;
+      enable_m[ch] = 1'b0;
+      frames_m[ch] = 0;
+      credit_event_at[ch] = 0;
       last_dl_valid[ch] = 1'b0;
       resv_checked[ch] = 1'b0;
       resv_since[ch] = 0;
@@ -1262,6 +1413,16 @@ module tb_sched;
       arm_toggles[ch] = 1'b0;
       arm_now[ch] = 1'b0;
     end
+
+    // Let the 24-bit time come close to its wrap first, so that deadlines wrap
+    if (wrap_mode) begin
+      $display("sched: waiting for the time to near its wrap, cycle %0d", cycle);
+      while (dut.now_r < 24'hFD_0000) @(posedge clk);
+    end
+
+    // Write the reservations of disabled channels inside a window and enable them in it
+    enable <= 8'hF0;
+    while (dut.now_r[15:0] != 16'h3000 + 16'($urandom % 4096)) @(posedge clk);
     reserve(0, 10, 4096, margin, 4096);
     reserve(1, 8, 2048, margin, 2048);
     reserve(2, 12, 16384, margin, 16384);
@@ -1279,22 +1440,23 @@ module tb_sched;
       resv_cfg[ch].quantum = 16'd512;
     end
     compute_bounds();
-
-    // Let the 24-bit time come close to its wrap first, so that deadlines wrap
-    if (wrap_mode) begin
-      $display("sched: waiting for the time to near its wrap, cycle %0d", cycle);
-      while (dut.now_r < 24'hFD_0000) @(posedge clk);
-    end
-
-    // Credits are set only at a window start, so start the reserved traffic there
-    while (dut.now_r[15:0] != '0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    enable <= '1;
     @(posedge clk);
-    $display("sched: reserved traffic starts at the window start, cycle %0d", cycle);
+    $display("sched: reserved channels enabled at time %0d of their window, cycle %0d",
+             dut.now_r[15:0], cycle);
     for (int ch = 0; ch < 4; ch++) due_at[ch] = cycle + $urandom % resv_cfg[ch].period;
     for (int ch = 0; ch < 4; ch++) begin
       resv_checked[ch] = 1'b1;
+      mid_check[ch] = 1'b1;
       bound_cycles[ch] = WAIT_W'(bound_of_ch[ch]);
     end
+    for (int ch = 4; ch < NUM_CH; ch++) begin
+      free_cycles[ch] = WAIT_W'(free_bound_of_ch[ch]);
+      free_phase_max[ch] = 0;
+    end
+    free_check <= stall_mode ? '0 : 8'hF0;
+    for (int ch = 0; ch < NUM_CH; ch++) free_checked[ch] = (ch >= 4);
     bound_check <= stall_mode ? '0 : 8'h0F;
     pushing = 1'b1;
     repeat (windows_run * WINDOW) @(posedge clk);
@@ -1319,7 +1481,14 @@ module tb_sched;
     repeat (windows_run * WINDOW) @(posedge clk);
     count_windows = 1'b0;
     bound_check <= '0;
+    free_check  <= '0;
+    for (int ch = 0; ch < NUM_CH; ch++) free_checked[ch] = 1'b0;
     for (int ch = 0; ch < 4; ch++) resv_checked[ch] = 1'b0;
+    for (int ch = 4; ch < NUM_CH; ch++) begin
+      $display("RESULT sched_free_wait_ch%0d %0d cycles in phases 5 and 6 (target <= %0d)", ch,
+               free_phase_max[ch], free_bound_of_ch[ch]);
+    end
+    if (mid_resv != 4) fail($sformatf("%0d of 4 channels enabled mid-window checked", mid_resv));
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (ch != 1 && ch < 4) begin
         $display("RESULT sched_oversend_wait_ch%0d %0d cycles (target <= %0d)", ch,
@@ -1332,29 +1501,42 @@ module tb_sched;
     if (full_windows == 0) fail("no full window was counted");
     drain("drain before the round robin share");
 
-    // Trace and raw frames of one size on four unreserved channels. The share is
-    // expected only with QUANTUM at least the largest charged cost (624 here): below
-    // it, a head taken anyway goes in channel order and the share follows frames.
+    // Trace and raw frames of one size on four unreserved channels, shared by their quanta
     start_phase("phase 7, round robin share of backlogged channels");
     for (int ch = 0; ch < NUM_CH; ch++) begin
       resv_cfg[ch] = '0;
       resv_cfg[ch].quantum = QUANTUM_W'(drr_quantum);
       period_push[ch] = 0;
       push_permille[ch] = (ch >= 4) ? 100 : 0;
+      counted[ch] = (ch >= 4);
     end
     enable <= 8'hF0;
     for (int ch = 4; ch < NUM_CH; ch++) begin
       fixed_log2n[ch] = 9;
+      mix_log2n[ch]   = 9;
       raw_allowed[ch] = 1'b0;
       raw_always[ch]  = 1'b0;
     end
     // Raw frames on channels 6 and 7 only, a charged cost 1.44 times that of a trace frame
     raw_always[6] = 1'b1;
     raw_always[7] = 1'b1;
+    compute_bounds();
     repeat (100) @(posedge clk);
     start_phase("phase 7, round robin share of backlogged channels");
+    for (int ch = 4; ch < NUM_CH; ch++) begin
+      free_cycles[ch] = WAIT_W'(free_bound_of_ch[ch]);
+      free_phase_max[ch] = 0;
+    end
+    free_check <= stall_mode ? '0 : 8'hF0;
+    for (int ch = 0; ch < NUM_CH; ch++) free_checked[ch] = (ch >= 4);
     pushing = 1'b1;
     repeat (cycles_run) @(posedge clk);
+    free_check <= '0;
+    for (int ch = 0; ch < NUM_CH; ch++) free_checked[ch] = 1'b0;
+    for (int ch = 4; ch < NUM_CH; ch++) begin
+      $display("RESULT sched_free_wait_ch%0d %0d cycles in phase 7 (target <= %0d)", ch,
+               free_phase_max[ch], free_bound_of_ch[ch]);
+    end
     mean = 0;
     for (int ch = 4; ch < NUM_CH; ch++) mean += served_cost[ch];
     mean = mean / 4;
@@ -1440,6 +1622,7 @@ module tb_sched;
     if (dips == 0) fail("no frame was pushed with an older hold point than the one before");
     if (armed_blocked == 0) fail("no armed head waited for room in the armed list");
     if (idle_checks == 0) fail("no idle engine was checked");
+    if (unload_takes == 0) fail("no round-robin frame was taken into an unload");
     if (wrap_mode && wrapped_deadlines == 0) fail("no reserved dispatch had a wrapped deadline");
     if (stall_mode && early_frames == 0) fail("no frame finished before its predecessor unloaded");
 
@@ -1453,8 +1636,8 @@ module tb_sched;
     $display("sched: %0d engine-cycles idle checked against waiting heads", idle_checks);
     $display("sched: %0d reserved dispatches, %0d class checks, %0d deadline order checks",
              resv_dispatches, class_checks, edf_checks);
-    $display("RESULT sched_unreserved_head_wait_max %0d cycles (no bound in the specification)",
-             free_wait_max);
+    $display("sched: %0d round-robin frames taken into an unload", unload_takes);
+    $display("sched: longest unreserved head wait of all phases %0d cycles", free_wait_max);
     if (stall_mode) begin
       $display(
           "RESULT sched_early_finish_max %0d cycles over %0d frames (target <= stalls of the predecessor's unload, excess %0d)",

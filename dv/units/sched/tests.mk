@@ -46,7 +46,7 @@ sched_dip_SEED  := 6
 sched_dip_DUT   := hth_sched
 sched_dip_ARGS  := +dip=1
 
-# Round robin with QUANTUM below the charged cost, fails: the served share follows frames
+# Round robin with QUANTUM below the largest charged cost, shared by 2^k additions of quanta
 TESTS += sched_drr_small_quantum
 sched_drr_small_quantum_TOP   := tb_sched
 sched_drr_small_quantum_FILES := -f rtl/common.f -f rtl/sched/sched.f \
