@@ -482,12 +482,13 @@ turn. A ``QUANTUM`` of 0 counts as 1. A channel whose deficit is already 0
 or more gets nothing added, because it can be served in its turn without
 it.
 
-The channel served is charged, when the engine takes the frame, the frame's
-charged cost (see Admission) plus its unload wait, the part of the engine's
-unload still to come at that time that exceeds ``N/8`` (0 if none). The
-unload still to come is the larger of the rows left (four cycles a row for
-raw bins) and the unload time less the cycles since the engine's
-``frame_done``. When a channel has no head outside the reserved class, a
+The channel served is charged the frame's charged cost c (see Admission)
+when the engine takes the frame. The last term of c is the stage-2 wait that
+the frame's unload can cause the next frame on its engine, so the wait of a
+frame that takes an engine during an unload is paid by the frame before it
+and is not charged to it again. Charging it to both would make a channel's
+share depend on which channels happen to follow large unloads. The wait
+counts in the bounds below through g. When a channel has no head outside the reserved class, a
 positive deficit is set to 0 and a negative one is kept, so a channel whose
 queue empties between frames does not lose its debt. A disabled channel's
 deficit is 0.

@@ -117,12 +117,22 @@ Credits and deadlines
 ---------------------
 
 A 24-bit counter runs from reset. A window starts whenever its low 16 bits
-are zero, and then every channel's credit is set to its ``RESERVE``. The
-counter is 0 in the first cycle after reset, so the credits are set in that
-cycle. A head whose channel has credit is in the reserved class, and a
-reserved dispatch takes one credit when the engine accepts the frame. A take
-in the cycle of a refill was offered in the old window, so the refill wins.
-The class of a frame is fixed when it is offered.
+are zero. The counter is 0 in the first cycle after reset, so a window starts
+in that cycle.
+
+Each channel has a grant, the frames it may take from credit in the current
+window, and a count of the frames it has taken. Credit is a registered
+compare of the two, and a reserved dispatch adds one to the count when the
+engine accepts the frame. At a window start the counts are cleared and every
+enabled channel's grant is set to its ``RESERVE``. A take in that cycle was
+offered in the old window, so the clear wins. Between window starts the
+grant of a disabled channel is 0, a lowered ``RESERVE`` is copied at once,
+and a raised ``RESERVE`` or an enable is copied unless the window is marked
+spent. The mark is set when a channel with frames taken is disabled or its
+``RESERVE`` falls below the frames taken, and it is cleared at the next
+window start. The grant is registered in the cycle after the change and the
+credit in the cycle after that. The class of a frame is fixed when it is
+offered.
 
 The deadline of a head is ``max(r, d') + PERIOD`` in wrapped 24-bit time,
 where d' is the deadline of the channel's last reserved dispatch. d' is
@@ -144,15 +154,31 @@ Deficit round robin
 -------------------
 
 Every channel has a 19-bit signed deficit, which saturates at plus and minus
-2^17. The deficit is cleared while the channel has no queued frame or has
-credit. It is kept while the next head is read from the RAM, because the
-queue is not empty then, so a backlogged channel keeps its deficit from one
-frame to the next. Among the heads outside the reserved class that an engine may take,
-the round robin takes the next one after the last channel it served whose
-deficit is not negative. When there is none, it takes the next such head
-anyway and adds ``QUANTUM`` to the deficit of every channel with a queued
-frame outside the reserved class, in the cycle of the offer. The served
-channel is charged the frame's charged cost when the engine accepts it.
+2^17. A channel has a round-robin head while its queue holds frames and it
+has no credit, and the deficit is kept while the next head is read from the
+RAM, because the queue is not empty then. A positive deficit is cleared when
+the channel has no round-robin head, a negative one is kept, and a disabled
+channel's deficit is 0.
+
+Among the eligible round-robin heads for a free engine, the round robin
+takes the next one after the last channel it served whose deficit is not
+negative. The served channel is charged the frame's charged cost one cycle
+after the engine accepts it, from a register that holds the engine, channel
+and cost of the accept.
+
+When every eligible head is short, quanta are added in two steps. Every
+cycle, each channel registers which of the 18 values ``QUANTUM << k``
+(k = 0 to 17) cover its debt, one compare each. In a cycle in which every
+eligible head is short, no deficit changed in the cycle before and no
+addition is under way, the smallest k marked by any eligible head is found
+by an OR per k and a priority encoder and registered. In the next cycle
+``QUANTUM << k`` is added to every channel with a round-robin head and a
+negative deficit, the sum limited to 2^18 before the add. The marks are
+taken from the deficits of the previous cycle, which is why a changed
+deficit holds the addition back by a cycle. An eligible head is never
+charged in the cycle of the addition, because it is not under offer, so
+the addition brings at least one of them to 0 or above. A ``QUANTUM`` of 0
+is used as 1.
 
 The charged cost is registered for every head from its size and format and
 from N_min, following the Admission formula with the stage gap and setup of
@@ -169,28 +195,22 @@ Every cycle the scheduler forms one pick for each free engine. An engine is
 free from its ``frame_done`` until it accepts a new frame. A head may be
 picked when its channel is enabled, its deadline has settled, it passes the
 first engine rule and, for an armed frame, the channel's armed list has room.
-The reserved class goes first, earliest deadline first. Otherwise the round
-robin picks among the heads that also pass the second engine rule for that
-engine. The picks are registered. In the next cycle the picks are checked
-again against that cycle's heads, offers and engines, and one of them is
-offered, alternating between the engines when both have a pick.
-``o_disp_valid`` stays high until the engine takes the frame. The picks of a
-cycle in which an offer was made are dropped, because they were formed
-before that offer. A frame is offered two cycles after it is picked.
+The reserved class goes first, earliest deadline first. The round robin
+picks only when no reserved head may be picked, and then for any free
+engine, also one that still unloads. The picks are registered. In the next
+cycle the picks are checked again against that cycle's heads, offers and
+engines, and one of them is offered. A reserved pick alternates between the
+engines when both have one, and a round-robin pick goes to the engine with
+less unload left, compared a cycle earlier. ``o_disp_valid`` stays high until
+the engine takes the frame. The picks of a cycle in which an offer was made
+are dropped, because they were formed before that offer. A frame is offered
+two cycles after it is picked, and an addition of quanta delays the pick by
+two cycles.
 
-The two engine rules are:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Rule
-     - Check
-   * - A frame cannot finish before its predecessor's unload ends
-     - The frame's shortest compute time, S x N/8, is at least the
-       predecessor's remaining time
-   * - A frame outside the reserved class outlasts the engine's unload with
-       its stage 1
-     - N/8 is larger than what is left of the engine's unload
+The first engine rule checks that the frame's shortest compute time, S x N/8,
+is at least the predecessor's remaining time. A frame that takes an engine
+during an unload needs no check of its own, because the engine holds its
+stage 2 until the unload ends.
 
 The predecessor is the channel's last dispatched frame. Its remaining time
 starts at S x (N/8 + 16) + 32 plus its unload time when the engine takes it,
@@ -318,8 +338,9 @@ cycles of work, which is at most the sum of
 - the reserved frames dispatched from t1 to D. Credit allows at most A of
   them per window, and ``D - t1`` touches at most ``(D - t1) / 65536 + 2``
   windows,
-- the charges of every other round-robin channel j, because each frame's
-  engine time, with its wait, is at most its charge.
+- the charges of every other round-robin channel j. A frame's engine time is
+  its stages plus its wait, and the wait is covered by the c of the frame
+  before it on the engine, which is counted in one of these terms.
 
 A deficit becomes positive only by an addition of 2^k quanta. At every
 addition an eligible head m is negative with ``-d_m <= g_m``, and k is the
@@ -346,27 +367,23 @@ testbench, not proved.
 Limits
 ------
 
-- Credits follow ``RESERVE`` only at a window start. A ``RESERVE`` written in
-  the current window takes effect at the next one, up to 65,535 cycles later,
-  so a channel whose reservation is written and enabled within one window
-  has the old credit (usually none) until then. Its heads are served by the
-  round robin meanwhile, with no bound.
 - ``R x PERIOD >= 65536`` alone does not keep a channel in the reserved class.
   Frames that arrive at exactly ``PERIOD`` but are dispatched late can place
   ``RESERVE`` + 1 dispatches in one window, and the last of them waits in the
   round robin. The testbench reserves two frames more than the period needs.
-- The second engine rule can hold small frames outside the reserved class
-  back for as long as larger frames keep both engines in long unloads. The
-  round robin only orders the heads that pass the rule, so the deficits do
-  not help. The longest such wait is reported by the testbench and has no
-  bound.
-- The round robin shares engine cycles by charged cost only while ``QUANTUM``
-  is at least the largest charged cost of the round-robin channels. With a
-  smaller quantum every deficit soon turns negative, each head is then taken
-  anyway in channel order, and the share follows frames. In phase 7 with
-  ``QUANTUM`` 512, channel 6 got 16% more than the mean in seeds 2, 4, 5 and
-  7 of seeds 1 to 7, and with 256 it got 30% more in seeds 4, 5 and 7
-  (``test-sched_drr_small_quantum`` runs seed 4 with 512).
+- A round-robin frame that takes an engine during an unload holds the engine
+  for the rest of the unload beyond its stage 1, and a reserved head that
+  becomes eligible meanwhile waits for it. The blocking term of the service
+  bound counts this wait through g, so admission takes less reserved work in
+  mixes with long unloads than before this rule.
+- The unreserved wait bound V_u is far above the waits seen. The testbench
+  measured at most 3,135 cycles in phases 5 and 6 against 191,470, and at
+  most 2,116 in phase 7 against 7,496 (``test-sched_rand``). It holds for a
+  mix that does not change, and the testbench checks it only in phases 5 to
+  7, where the frame sizes are fixed.
+- A channel enabled or raised in a window after a channel with frames taken
+  was disabled, or a ``RESERVE`` was lowered below the frames taken, gets its
+  credit only at the next window start, up to 65,535 cycles later.
 - An armed frame stays in the armed list until its ``i_decided`` pulse. If a
   decision never comes, the channel stays busy.
 
@@ -394,7 +411,8 @@ frame order. The testbench runs these phases:
      - Four reserved channels (1024, 256, 4096 and 64 points, the last one
        armed) arriving no faster than their period, with two frames of
        margin in ``RESERVE``, and four unreserved channels of 512 points in
-       overload. The reserved traffic starts at a window start
+       overload. The reserved channels are disabled, get their reservations
+       and are enabled between 12,288 and 16,383 cycles into a window
    * - 6
      - As phase 5, with channel 1 arriving twice as fast as its reservation
    * - 7
@@ -417,11 +435,16 @@ The testbench checks:
   finishes before its predecessor's unload ends must do so by at most the
   stall cycles of that unload, counted in the engine model, and by at most
   the stall cycles from three cycles before its own accept on,
-- the second engine rule at every accept of a frame outside the reserved
-  class,
-- the class of every dispatch against a credit model that refills at each
-  window start, except within 4 cycles after a refill, where the class was
-  fixed at the offer,
+- at every accept of a round-robin frame into an unload longer than its
+  stage 1, that no reserved head had been free to go for 8 cycles, and that
+  at least one such accept happened,
+- the class of every dispatch against a credit model of the Scheduling
+  section (grants at window starts, enables and ``RESERVE`` changes, the
+  spent mark), except within 4 cycles after a window start or a change of
+  the channel's enable or ``RESERVE``, where the class was fixed at the
+  offer,
+- that the first dispatch of each of the four channels enabled inside a
+  window in phase 5 is reserved,
 - the deadline order of every reserved dispatch against each reserved head
   that has waited 8 cycles with its predecessor unloaded,
 - the longest head-to-dispatch wait of each reserved channel against B_i,
@@ -432,8 +455,12 @@ The testbench checks:
 - that the channel arriving too fast takes exactly ``RESERVE`` reserved
   dispatches in every full window and that the other reserved channels lose
   no frame and keep their bound,
-- the engine cycles served to each round-robin channel in phase 7, within
-  10% of their mean,
+- the longest head-to-dispatch wait of each unreserved channel in phases 5
+  to 7 against V_u of the Scheduling section for the phase's mix, in the
+  testbench (with the stall cycles added in the stall test) and by a second
+  instance of ``hth_formal_sched_bound`` (off in the stall test),
+- the engine cycles served to each round-robin channel in phase 7, counted
+  in charged costs, within 10% of their mean,
 - with ``+wrap=1``, phases 5 and 6 run across the wrap of the 24-bit time,
   and at least one reserved deadline wraps,
 - the hold in every cycle (never missing, never newer than the oldest frame,
@@ -444,8 +471,7 @@ The testbench checks:
   decision, or a push, and low after the drain,
 - that no engine stays idle for 12 cycles while a head has been free to go
   for 12 cycles (enabled, not under offer, its predecessor unloaded, room in
-  the armed list, and for a round-robin head a stage 1 longer than the
-  engine's unload by 12 cycles), outside the 12 cycles after a refill,
+  the armed list), outside the 12 cycles after a window start,
 - no offer during the reset, and the push in the first cycle after it.
 
 .. list-table::
@@ -457,8 +483,9 @@ The testbench checks:
    * - ``test-sched_rand``
      - seed 1
      - ``sched_resv_wait_chN`` and ``sched_oversend_wait_chN``, the longest
-       wait of each reserved head against B_i, ``sched_drr_share``,
-       ``sched_unreserved_head_wait_max``
+       wait of each reserved head against B_i, ``sched_free_wait_chN``, the
+       longest wait of each unreserved head against V_u, and
+       ``sched_drr_share``
    * - ``test-sched_rand_s2``
      - seed 2
      - as above
@@ -473,5 +500,6 @@ The testbench checks:
      - seed 5, raw frames of 2048 points as the background of phases 5 and 6
      - as ``test-sched_rand``
    * - ``test-sched_drr_small_quantum``
-     - seed 4, ``QUANTUM`` 512 in phase 7
-     - fails the share check, see Limits
+     - seed 4, ``QUANTUM`` 512 in phase 7, below the largest charged cost
+       (624)
+     - as ``test-sched_rand``
