@@ -82,6 +82,7 @@ module hth_trigger
   cap_job_t                             offer_r;
   logic                                 offer_load;
   logic        [   CH_W-1:0]            offer_pick;
+  frame_info_t                          pick_info;
   logic        [   CH_W-1:0]            offer_last_r;
   logic                                 job_accept;
   logic        [ NUM_CH-1:0]            accept_ch;
@@ -263,18 +264,20 @@ module hth_trigger
     end
   end
 
+  assign pick_info = slot_info_r[offer_pick];
+
   always_ff @(posedge i_clk) begin
     if (offer_load) begin
-      offer_r.ch <= offer_pick;
-      offer_r.never_stored <= slot_info_r[offer_pick].start_cnt < SCNT_W'(slot_info_r[offer_pick].pre);
-      offer_r.first_cnt <= slot_info_r[offer_pick].start_cnt - SCNT_W'(slot_info_r[offer_pick].pre);
-      offer_r.samples <= 17'(slot_info_r[offer_pick].pre) + 17'(slot_info_r[offer_pick].post);
-      offer_r.seq <= slot_info_r[offer_pick].seq;
-      offer_r.ts <= slot_info_r[offer_pick].ts;
-      offer_r.log2n <= slot_info_r[offer_pick].log2n;
-      offer_r.hop <= slot_info_r[offer_pick].hop;
-      offer_r.pre <= slot_info_r[offer_pick].pre;
-      offer_r.post <= slot_info_r[offer_pick].post;
+      offer_r.ch           <= offer_pick;
+      offer_r.never_stored <= pick_info.start_cnt < SCNT_W'(pick_info.pre);
+      offer_r.first_cnt    <= pick_info.start_cnt - SCNT_W'(pick_info.pre);
+      offer_r.samples      <= 17'(pick_info.pre) + 17'(pick_info.post);
+      offer_r.seq          <= pick_info.seq;
+      offer_r.ts           <= pick_info.ts;
+      offer_r.log2n        <= pick_info.log2n;
+      offer_r.hop          <= pick_info.hop;
+      offer_r.pre          <= pick_info.pre;
+      offer_r.post         <= pick_info.post;
     end
   end
 
