@@ -259,6 +259,46 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        exceeds the capacity, the admitted channels lose nothing, and the
        admitted aggregate rate is printed
      - Reservations and admission
+   * - ``top_resv_drr_shares``
+     - A reserved 64-point channel beside three unreserved channels of 256,
+       128 and 64 points with quanta 64, 128 and 256 (the smallest below the
+       smallest charged cost, 104), each kept backlogged. The engine cycles
+       served over three windows after a one-window warm-up must be within 5%
+       of the ratio of the quanta, with at least 100 frames of the slowest
+       channel. Prints ``RESULT resv_drr_cycles_chN`` and
+       ``RESULT resv_drr_share_chN``. The reserved channel must lose no frame
+       and stay within L
+     - Scheduling
+   * - ``top_resv_leftover``
+     - Four reserved 4096-point channels at the largest A that admission takes
+       for them (the best hop and sample period with the smallest
+       reservations, then each ``RESERVE`` raised while the model admits it)
+       beside two backlogged unreserved 64-point channels whose quanta are 1:2.
+       The reserved channels must lose no frame and stay within L. Each
+       unreserved channel's worst wait is checked against its V and its share
+       of the leftover against its quantum, within 5%
+     - Scheduling, Admission
+   * - ``top_resv_enable_credit``
+     - A reserved mix and two backlogged unreserved channels run while a
+       reserved 4096-point channel at 50% overlap and ``QUANTUM`` 0 is
+       enabled five times, 3,000 to 61,000 cycles into a window counted from
+       the reset, at the highest sample rate admission takes beside the mix.
+       Its stream starts at the enable, and from its first frame it must lose
+       nothing and stay within L
+     - Scheduling, Admission
+   * - ``top_resv_mix1_unaligned``, ``top_resv_mix3_unaligned``
+     - Mixes 1 and 3 of ``top_resv_mix0`` to ``top_resv_mix4`` with the
+       streams started 21,011 and 47,123 cycles after the last admitted
+       request instead of after a window start
+     - Scheduling, Reservations and admission
+   * - ``top_resv_isolation_limit``
+     - ``top_resv_isolation`` without the unreserved channel, at the shortest
+       common frame period that every hop divides. Its A must be at least 85%
+       of the largest A that the model admits for the mix over all common
+       periods, and both are printed. The channels other than the full ring
+       must lose no frame and stay within L and within two frame periods plus
+       4,000 cycles
+     - Reservations and admission, Rings, Commits
    * - ``top_corners``
      - Back-to-back frames of odd and even stage counts on one channel, with a
        commit after every frame between 4096 and 64 points (raw) and between
@@ -372,12 +412,26 @@ reading below.
   re-arm point than its charged cost. The tests wait for the record of any
   other loud frame before they commit, so that its decision comes first.
   The scoreboard itself marks no frame.
-- A frame that starts at the re-arm point is taken as armed at its start,
-  so it can fire. The specification says that only frames that start after
-  the re-arm can trigger, which the tests read as at or after it.
 - In the isolation test the frame period of a steady channel is its HOP
   times its nominal sample period, and a record counts as visible at the
   first ``PROD_IDX`` read that covers it.
+- The engine cycles that the round robin serves a channel are counted at the
+  ports as the records read in the measured interval times the channel's
+  charged cost c (from the model). The unload wait that the round robin also
+  charges cannot be seen outside the block and is left out, so a channel
+  whose frames often follow a longer unload shows a slightly smaller share
+  than it was charged. In ``top_resv_drr_shares`` this can take at most 24
+  cycles off a 64-point frame.
+- The wait of an unreserved frame is taken from the later of its last sample
+  and the ``PROD_IDX`` read that showed the channel's previous record, to the
+  read that shows its own record. It therefore holds the frame's own
+  processing and one polling sweep, which the check adds to V as
+  ``c + U + 64 + 3 * (b_max + b)`` and the longest sweep.
+- A backlogged channel is kept backlogged by pausing its stream while 40 of
+  its frames are unread and resuming it below that, which keeps its ready
+  queue under 64 frames and its partition from filling. A test fails when
+  such a channel falls below 20 unread frames after its warm-up, because its
+  queue may then have run dry.
 
 Unit tests and other checks
 ---------------------------
