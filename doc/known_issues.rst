@@ -98,9 +98,6 @@ Scheduling and admission:
   a mix of one channel's old set with another's new set is never checked.
   A read of ``ADM_USED`` in the cycle the intake takes a commit can mix that
   channel's old and new sets.
-- A running commit of an unreserved channel to an N larger than its
-  partition passes the commit checks, because the partition size is an
-  enable check. Its frames then drop.
 
 Capture and draining:
 
@@ -187,3 +184,23 @@ Verification:
 - The top-level scoreboard's frame grid, commit timing and capture reference
   follow the test writers' reading of the specification. A misreading shared
   with the designers would go unseen.
+- The scoreboard does not know which frames make their mask decision after a
+  re-arm point. The tests that commit on an armed channel tell the model
+  (``hth_m_frame_late``) from the stream's timing, as Top-level verification
+  describes under Reading of the specification. A new test that commits on an armed channel while a loud frame
+  is undecided, and marks nothing, will expect a firing that the
+  specification forbids.
+- ``top_capture_rearm_busy`` places the re-arm point while two loud frames
+  are on the engines by timing alone (the earlier one ended about 530
+  cycles before the re-arm point and is charged 752 engine cycles). The
+  ports do not show that the frames are on the engines, and the test passes
+  just the same if they have already left.
+- ``top_capture_jobs`` makes four channels' frames end within four cycles so
+  that their captures start together on both detector pipelines, but it
+  sees ``TRIGGER`` only by polling, so how close the firings came is not
+  measured.
+- The model takes a commit pending at the disable in ``hth_m_disable`` and
+  re-arms there, so frames that the scoreboard runs after that call would
+  use the new set and could fire. No test meets this, because the
+  scoreboard hands a running commit to the model only at the frame start
+  that takes it, which never comes once the channel is disabled.
