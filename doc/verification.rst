@@ -193,8 +193,12 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        once with ``FIRED`` set. None of the three may fire and the frame that
        starts at the re-arm point must. The mask-hit and fired flags of every
        record, ``FIRED``, ``TRIGGER``, ``CAP_DONE``, ``TRIGGERS`` and the
-       capture are compared with the model
-     - Trigger and capture, Commits
+       capture are compared with the model. Last, the channel is re-armed and
+       disabled with a commit pending while two loud frames are on the
+       engines. Both must publish their records with the mask hit and
+       without firing, nothing may be written into the capture window, and
+       the open frame must be dropped
+     - Trigger and capture, Commits, Disabling a channel
    * - ``top_capture_jobs``
      - Four channels streamed side by side so that their frames end within
        four cycles, two firing on both detector pipelines at once and two

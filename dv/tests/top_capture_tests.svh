@@ -1890,11 +1890,69 @@ class test_capture_rearm_busy extends tb_capture_test;
     expect_counter(ch, C_TRIGGERS, 2, "TRIGGERS");
     expect_counter(ch, C_CAPTURE_COUNT, 2, "CAPTURES");
     expect_counter(ch, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
-    retire(ch);
+    tb_log::info("capture_rearm_busy: a commit pending at the disable with two loud frames on the engines");
+    disable_phase(ch, s);
   endtask
 
-  // Loud samples from the start of frame m + 1 to the middle of frame m + 3, a commit in
-  // frame m + 2, and the re-arm point at the start of frame m + 1 at 80 MS/s
+  // Re-arm, send two loud frames and disable with a commit pending while both are on the engines
+  task automatic disable_phase(int ch, tb_setup s);
+    string what = "capture_rearm_busy disable";
+    int unsigned first_burst;
+    int unsigned loud_seq;
+    int unsigned published;
+    longint unsigned took;
+    bit over;
+    bit [31:0] value;
+
+    // Re-arm on a frame start and let every frame before the loud ones out
+    env.commit_running(ch, '{C_TRIG_CFG}, '{32'd1});
+    env.dig.cfg[ch] = quiet(1);
+    env.stream(ch, 2 * HOP);
+    env.sb.track[ch].advance();
+    env.wait_records(ch, env.sb.track[ch].records_expected);
+    expect_status(ch, ST_ARMED, 1, {what, ": ARMED after the re-arming commit"});
+    expect_status(ch, ST_FIRED, 0, {what, ": FIRED after the re-arming commit"});
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    clear_events(ch);
+
+    // The first loud frame ends about 630 cycles before the disable and is charged 752 engine
+    // cycles, the second ends about 100 cycles before it, so both are decided after its re-arm point
+    loud_seq = env.sb.track[ch].stream_len() / HOP - 1;
+    hth_m_frame_late(ch, loud_seq);
+    hth_m_frame_late(ch, loud_seq + 1);
+    env.sb.auto_poll = 0;
+    env.dig.cfg[ch] = loud(1);
+    env.stream(ch, 2 * HOP);
+    env.sb.track[ch].advance();
+    for (int k = loud_seq; k <= loud_seq + 1; k++)
+    tb_log::check(
+        env.sb.track[ch].expected.exists(k) && env.sb.track[ch].expected[k][18][1] == 1 &&
+                      env.sb.track[ch].expected[k][18][3] == 0,
+        $sformatf("%s: model record of frame %0d missing, without a mask hit, or fired", what, k));
+    env.wait_cycles(100);
+    env.commit_running(ch, '{C_POST}, '{32'd512});
+    published = env.sb.published[ch];
+    disable_timed(ch, took, over);
+    env.sb.auto_poll = 1;
+
+    // Check the two records and that nothing fired
+    tb_log::check_eq(env.sb.published[ch] - published, 2, {what, ": records published while draining"});
+    tb_log::check_eq(env.sb.mismatched[ch], 0, {what, ": records that differ"});
+    tb_log::check_eq(env.sb.track[ch].firings, 2, {what, ": model firings"});
+    expect_counter(ch, C_TRIGGERS, 2, {what, ": TRIGGERS"});
+    expect_counter(ch, C_CAPTURE_COUNT, 2, {what, ": CAPTURES"});
+    expect_counter(ch, C_FRAME_DROPS, 1, {what, ": FRAME_DROPS of the open frame"});
+    expect_event(ch, EV_TRIGGER, 0, {what, ": TRIGGER"});
+    expect_event(ch, EV_CAP_DONE, 0, {what, ": CAP_DONE"});
+    expect_status(ch, ST_FIRED, 0, {what, ": FIRED after the drain"});
+    check_window_empty(s.cap_base, s.cap_size, first_burst, what);
+    env.ch_read(ch, C_COMMITTED + 8'h14, value);
+    tb_log::check_eq(value, 512, {what, ": committed POST after the disable"});
+  endtask
+
+  // Loud samples from the start of frame m - 1 to the start of frame m + 2 at 80 MS/s, with a
+  // commit half a hop into frame m, so that frame m + 1 starts at the re-arm point
   task automatic rearm_phase(int ch, tb_setup s, int m, bit fired_before);
     int unsigned loud_from = HOP * (m - 1);
     int unsigned commit_at = HOP * m + HOP / 2;
