@@ -26,12 +26,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``det_records``
-     - The detector testbench instantiates the trigger and leaves its
-       re-arm point input (``i_arm_seq``) unconnected, so every rearm of the
-       bench loads an unknown value and later frames do not fire (49 header
-       errors at seed 1). The bench must drive each channel's next sequence
-       number there, which is an edit of the detector's testbench
    * - ``sched_drr_small_quantum``
      - With quanta below the largest charged cost, the heads taken when no
        deficit is positive come in channel order, so the round-robin share

@@ -26,6 +26,7 @@ module tb_detect;
   logic                                     mask_wr_ready;
   mask_wr_t                                 mask_wr;
   logic        [ NUM_CH-1:0]                rearm;
+  logic        [ NUM_CH-1:0][  SEQ_W-1:0]   arm_seq;
   logic        [ NUM_CH-1:0]                fired;
   ch_evt_t     [ NUM_CH-1:0]                trig_evt;
   logic        [ NUM_CH-1:0]                busy;
@@ -63,6 +64,7 @@ module tb_detect;
       .i_trig_pt      (trig_pt),
       .o_trig_res     (trig_res),
       .i_rearm        (rearm),
+      .i_arm_seq      (arm_seq),
       .o_fired        (fired),
       .o_cap_job_valid(cap_job_valid),
       .i_cap_job_ready(1'b1),
@@ -147,6 +149,9 @@ module tb_detect;
   int unsigned model_state  [      NUM_CH] [4096];
   int unsigned mask_ref     [TRACE_POINTS];
   int unsigned seq_next     [      NUM_CH];
+
+  // Place each re-arm point at the channel's next frame
+  always_comb for (int c = 0; c < NUM_CH; c++) arm_seq[c] = SEQ_W'(seq_next[c]);
   int unsigned seq_started  [      NUM_CH];
   int unsigned seq_offered  [      NUM_CH];
   bit          early_offers;
