@@ -111,9 +111,6 @@ Capture and draining:
   channel were dropped one after another after a re-arm point, the frames
   after them would compare as older in wrapped 32-bit order and could not
   fire until the next rearm. No test reaches this.
-- The intake's re-arm point for a commit on a disabled channel and for a
-  pending commit applied at the disable (the channel's next sequence
-  number) is not checked by any test with an armed frame still in flight.
 - A decision in the cycle in which the intake takes a commit, one cycle
   before the registers pulse the rearm, counts as before the re-arm point,
   so such a frame can still fire and set ``STATUS.FIRED`` for one cycle
