@@ -226,8 +226,10 @@ separate review. Each was fixed in the specification, the design or both.
        decision. The intake gives the trigger the sequence number of the
        frame at each re-arm point, and the trigger does not fire a frame
        numbered before it (wrapped), nor one decided with a rearm pulse
-     - ``top_capture_rearm``, ``trig_mask`` (re-arm points with older frames
-       still to come, across the wrap, with the re-arm frame dropped)
+     - ``top_capture_rearm``, ``top_capture_rearm_busy`` (also a commit
+       applied at the disable with two loud frames on the engines),
+       ``trig_mask`` (re-arm points with older frames still to come, across
+       the wrap, with the re-arm frame dropped)
    * - B-7
      - With the capture reader not ready, a firing of another channel on
        the same detector pipeline wrote over the job that still waited
