@@ -130,7 +130,7 @@ module hth_sched_drr
     end
   end
 
-  // Add the quanta to short channels, charge the served frame and saturate
+  // Add the quanta, charge the served frame and saturate
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       logic        [WIDE_W-1:0] wide;
@@ -141,6 +141,11 @@ module hth_sched_drr
       sum  = SUM_W'($signed(deficit_r[ch]));
       if (jump_r && i_drr_head[ch] && short[ch]) begin
         sum = sum + $signed(SUM_W'(add));
+      end
+
+      // Raise a channel that is not short to the addition at most, so that it banks no more
+      if (jump_r && i_drr_head[ch] && !short[ch] && sum < $signed(SUM_W'(add))) begin
+        sum = $signed(SUM_W'(add));
       end
       if (i_charge[ch]) begin
         sum = sum - $signed(SUM_W'(i_charge_cost[ch]));
