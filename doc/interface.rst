@@ -471,16 +471,17 @@ Every other head (unreserved channels and reserved channels out of credit)
 is served by deficit round robin. Each channel has a signed deficit in engine
 cycles. Among the eligible heads outside the reserved class, the round robin
 takes the next one after the last channel served whose deficit is at least
-0. When there is none, every channel with a head outside the reserved class
-and a negative deficit gets ``2^k * QUANTUM`` added to its deficit, with k
-the smallest value from 0 to 17 that brings at least one eligible head's
-deficit to 0 or above, and the round robin then takes the next eligible head
-whose deficit is at least 0. Adding ``2^k`` quanta at once stands for rounds
-in which no eligible channel could have been served, so every channel that
-is short receives the same number of quanta and no channel is served out of
-turn. A ``QUANTUM`` of 0 counts as 1. A channel whose deficit is already 0
-or more gets nothing added, because it can be served in its turn without
-it.
+0. When there is none, quanta are added to every channel with a head outside
+the reserved class: a channel whose deficit is negative gets ``2^k *
+QUANTUM`` added, and a channel whose deficit is 0 or more is raised to ``2^k
+* QUANTUM`` if it is below. k is the smallest value from 0 to 17 that brings
+at least one eligible head's deficit to 0 or above, and the round robin then
+takes the next eligible head whose deficit is at least 0. Adding ``2^k``
+quanta at once stands for rounds in which no eligible channel could have
+been served, so every channel receives the same number of quanta and no
+channel is served out of turn. A channel that is not short keeps at most
+one addition, so a channel that its first engine rule holds back does not
+bank quanta for a later burst. A ``QUANTUM`` of 0 counts as 1.
 
 The channel served is charged the frame's charged cost c (see Admission)
 when the engine takes the frame. The last term of c is the stage-2 wait that
@@ -488,17 +489,25 @@ the frame's unload can cause the next frame on its engine, so the wait of a
 frame that takes an engine during an unload is paid by the frame before it
 and is not charged to it again. Charging it to both would make a channel's
 share depend on which channels happen to follow large unloads. The wait
-counts in the bounds below through g. When a channel has no head outside the reserved class, a
-positive deficit is set to 0 and a negative one is kept, so a channel whose
-queue empties between frames does not lose its debt. A disabled channel's
-deficit is 0.
+counts in the bounds below through g. When a channel has no head outside the
+reserved class, a positive deficit is set to 0 and a negative one is kept,
+so a channel whose queue empties between frames does not lose its debt. A
+disabled channel's deficit is 0.
 
-Deficits saturate at plus and minus 2^17. With that limit the engine cycles
-charged to backlogged round-robin channels follow the ratio of their quanta
-for any quanta at least 1 whose ratio ``QUANTUM_j / QUANTUM_m`` is at most
-``2^16 / g_m`` for every pair of them (g is defined under Admission). A
-larger ratio lets one addition reach the limit, and the channel with the
-larger quantum then gets less than its share.
+Deficits saturate at plus and minus 2^17. The engine cycles charged to
+backlogged round-robin channels follow the ratio of their quanta, for any
+quanta of at least 1, over an interval in which every one of these channels
+has an eligible head whenever the round robin takes a head. A channel whose
+head is held by the first engine rule when its turn comes is passed over,
+because no engine is left idle while another head can go, so it gets less
+than its share and the others get more. This happens when the engines are
+not kept busy by round-robin heads, and with small frames, whose wait for
+their own previous frame (``W`` under Admission, 88 cycles at 64 points) is
+longer than their time on an engine. The ratio also needs
+``QUANTUM_j / QUANTUM_m <= 2^16 / g_m`` for every pair of these channels (g
+is defined under Admission). A larger ratio lets one addition reach the
+limit, and the channel with the larger quantum then gets less than its
+share.
 
 Two engine rules limit dispatch:
 

@@ -172,8 +172,9 @@ cycle, each channel registers which of the 18 values ``QUANTUM << k``
 eligible head is short, no deficit changed in the cycle before and no
 addition is under way, the smallest k marked by any eligible head is found
 by an OR per k and a priority encoder and registered. In the next cycle
-``QUANTUM << k`` is added to every channel with a round-robin head and a
-negative deficit, the sum limited to 2^18 before the add. The marks are
+``QUANTUM << k``, limited to 2^18, is added to every channel with a
+round-robin head and a negative deficit, and a channel with a round-robin
+head and a smaller deficit of 0 or more is raised to it. The marks are
 taken from the deficits of the previous cycle, which is why a changed
 deficit holds the addition back by a cycle. An eligible head is never
 charged in the cycle of the addition, because it is not under offer, so
@@ -343,10 +344,12 @@ cycles of work, which is at most the sum of
   before it on the engine, which is counted in one of these terms.
 
 A deficit becomes positive only by an addition of 2^k quanta. At every
-addition an eligible head m is negative with ``-d_m <= g_m``, and k is the
+addition each eligible head m is negative with ``-d_m <= g_m``, and k is the
 smallest value that brings one of them to 0 or above, so ``2^(k-1) *
-QUANTUM_m < g_m`` for each of them. Every deficit after an addition is
-therefore below ``2 * rho * QUANTUM_j``. From t1 on u is eligible and
+QUANTUM_m < g_m`` for each of them. An addition leaves a negative deficit
+below ``2^k * QUANTUM_j`` and a deficit of 0 or more at the larger of its old
+value and ``2^k * QUANTUM_j``, so every deficit stays below ``2 * rho *
+QUANTUM_j``. From t1 on u is eligible and
 negative at every addition, and its deficit is not charged before D, so the
 additions before D sum to fewer than ``2 * g_u / QUANTUM_u`` quanta. Channel
 j is then charged at most its positive deficit at t1, plus its additions,
@@ -377,13 +380,18 @@ Limits
   bound counts this wait through g, so admission takes less reserved work in
   mixes with long unloads than before this rule.
 - The unreserved wait bound V_u is far above the waits seen. The testbench
-  measured at most 3,135 cycles in phases 5 and 6 against 191,470, and at
-  most 2,116 in phase 7 against 7,496 (``test-sched_rand``). It holds for a
+  measured at most 3,817 cycles in phases 5 and 6 against 191,470, and at
+  most 2,115 in phase 7 against 7,496 (``test-sched_rand``). It holds for a
   mix that does not change, and the testbench checks it only in phases 5 to
   7, where the frame sizes are fixed.
 - A channel enabled or raised in a window after a channel with frames taken
   was disabled, or a ``RESERVE`` was lowered below the frames taken, gets its
   credit only at the next window start, up to 65,535 cycles later.
+- The shares follow the quanta only while the round-robin heads keep the
+  engines busy. A channel whose head waits for its own previous frame when
+  its turn comes is passed over, and small frames wait for their previous
+  frame longer than they take on an engine, so two backlogged 64-point
+  channels are served alternately whatever their quanta.
 - An armed frame stays in the armed list until its ``i_decided`` pulse. If a
   decision never comes, the channel stays busy.
 
