@@ -125,9 +125,6 @@ Capture and draining:
   every second cycle, so with all eight channels firing at once the last
   job waits about 16 cycles. That wait counts against ``TRIG_LAT``, and no
   top-level test measures it.
-- The round-robin order of the capture jobs is checked only as a bound (at
-  most seven jobs taken ahead of a waiting one), and a fault that always
-  restarts the search at channel 0 passed the trigger testbench.
 - No simulation runs a channel's sample count past 2^32, so the wrap
   handling of the capture reader's drop record is not exercised.
 - Detector busy for a block-average frame that produces no record is

@@ -76,43 +76,43 @@ module tb_trigger;
     frame_desc_t desc;
   } pend_t;
 
-  pend_t                        pend            [NUM_ENG] [$];
-  int unsigned                  last_at         [NUM_ENG] [$];
-  bit                           last_rearm      [NUM_ENG] [$];
-  bit                           fired_ref       [ NUM_CH];
-  bit                           arm_valid_ref   [ NUM_CH];
-  longint unsigned              arm_number_ref  [ NUM_CH];
-  int unsigned                  fires_ref       [ NUM_CH];
-  int unsigned                  fires_seen      [ NUM_CH];
+  pend_t                        pend             [NUM_ENG] [$];
+  int unsigned                  last_at          [NUM_ENG] [$];
+  bit                           last_rearm       [NUM_ENG] [$];
+  bit                           fired_ref        [ NUM_CH];
+  bit                           arm_valid_ref    [ NUM_CH];
+  longint unsigned              arm_number_ref   [ NUM_CH];
+  int unsigned                  fires_ref        [ NUM_CH];
+  int unsigned                  fires_seen       [ NUM_CH];
   int unsigned                  n_hits;
   int unsigned                  n_fires;
   int unsigned                  n_stale_seq;
   int unsigned                  n_stale_cycle;
   int unsigned                  n_wrap;
   int unsigned                  max_latency;
-  int                           busy_ch         [NUM_ENG];
+  int                           busy_ch          [NUM_ENG];
   logic            [NUM_CH-1:0] rearm_prev;
   bit                           in_reset = 1'b0;
 
   // Sequence numbers of each channel, with gaps for frames dropped before the trigger
-  longint unsigned              next_number     [ NUM_CH];
-  longint unsigned              arm_number      [ NUM_CH];
-  int unsigned                  undecided       [ NUM_CH];
+  longint unsigned              next_number      [ NUM_CH];
+  longint unsigned              arm_number       [ NUM_CH];
+  int unsigned                  undecided        [ NUM_CH];
 
   // Capture side: expected jobs, decisions in frame order (1 for a frame with a job),
   // active captures
-  cap_job_t                     job_q           [ NUM_CH] [$];
-  int unsigned                  job_push_at     [ NUM_CH] [$];
-  bit                           dec_tok         [ NUM_CH] [$];
-  int unsigned                  dec_last_at     [ NUM_CH] [$];
-  bit                           dec_held        [ NUM_CH] [$];
-  bit                           busy_prev       [ NUM_CH];
-  bit                           active_ref      [ NUM_CH];
-  bit                           active_prev     [ NUM_CH];
-  bit                           ready_prev      [ NUM_CH];
-  bit                           ready_prev2     [ NUM_CH];
-  int unsigned                  passed          [ NUM_CH];
-  longint unsigned              end_at          [ NUM_CH];
+  cap_job_t                     job_q            [ NUM_CH] [$];
+  int unsigned                  job_push_at      [ NUM_CH] [$];
+  bit                           dec_tok          [ NUM_CH] [$];
+  int unsigned                  dec_last_at      [ NUM_CH] [$];
+  bit                           dec_held         [ NUM_CH] [$];
+  bit                           busy_prev        [ NUM_CH];
+  bit                           active_ref       [ NUM_CH];
+  bit                           active_prev      [ NUM_CH];
+  bit                           ready_prev       [ NUM_CH];
+  bit                           ready_prev2      [ NUM_CH];
+  int unsigned                  passed           [ NUM_CH];
+  longint unsigned              end_at           [ NUM_CH];
   int unsigned                  n_jobs;
   int unsigned                  n_cap_skips;
   int unsigned                  n_never;
@@ -125,6 +125,9 @@ module tb_trigger;
   int unsigned                  max_queued;
   int unsigned                  max_passed;
   cap_job_t                     job_prev;
+  bit                           offer_prev_valid;
+  int unsigned                  offer_last_ch;
+  int unsigned                  n_offers;
   bit                           job_wait_prev;
 
   function automatic cap_job_t job_of(input int unsigned ch, input frame_desc_t d);
@@ -153,6 +156,8 @@ module tb_trigger;
     if (!rst_n) begin
       rearm_prev <= '0;
       job_wait_prev = 1'b0;
+      offer_prev_valid = 1'b0;
+      offer_last_ch = 0;
       for (int e = 0; e < NUM_ENG; e++) begin
         pend[e].delete();
         last_at[e].delete();
@@ -279,6 +284,20 @@ module tb_trigger;
         accepted[c] = 1'b1;
         end_at[c]   = cycle + (end_fast ? 1 : $urandom_range(1, 300));
       end
+      // A new offer is the first job after the last one offered that could be offered then
+      if (job_valid && !job_wait_prev) begin
+        int unsigned gap_new;
+        gap_new = (job.ch - offer_last_ch - 1) % NUM_CH;
+        for (int d = 0; d < NUM_CH; d++) begin
+          if (ready_prev2[d] && d != int'(job.ch) && !(offer_prev_valid && d == int'(job_prev.ch))
+              && ((d - offer_last_ch - 1) % NUM_CH) < gap_new)
+            fail($sformatf("ch %0d offered ahead of ch %0d after ch %0d", job.ch, d, offer_last_ch
+                 ));
+        end
+        offer_last_ch = job.ch;
+        n_offers++;
+      end
+      offer_prev_valid = job_valid;
       if (job_valid && !job_ready) n_job_wait++;
       job_wait_prev = job_valid && !job_ready;
       job_prev = job;
@@ -696,6 +715,23 @@ module tb_trigger;
     end
     if (queued() != 0) fail("jobs still waiting after the reader became ready");
 
+    // With channel 3 offered and channels 2 and 5 waiting, channel 5 comes next
+    $display("round robin after channel 3");
+    settle();
+    ready_hold <= 1'b1;
+    send_hit(0, 3);
+    send_hit(1, 2);
+    send_hit(0, 5);
+    repeat (3) @(negedge clk);
+    if (!(job_valid && job.ch == 3)) fail("ch 3: job not offered first");
+    ready_hold <= 1'b0;
+    wait_cycles = 0;
+    while (job_valid && job.ch == 3 && wait_cycles < 8) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (!(job_valid && job.ch == 5)) fail("ch 5: not offered next after ch 3");
+
     // Frames older than the re-arm point do not fire, across the wrap of the sequence
     // numbers and with the re-arm frame itself dropped
     $display("rearm with older frames still to come");
@@ -812,6 +848,7 @@ module tb_trigger;
     $display(
         "most jobs waiting at once %0d (%0d in the random frames), most passed over while ready %0d",
         max_queued, queued_random, max_passed);
+    $display("offers checked for round-robin order %0d", n_offers);
     $display("armed frames with a beat every 1, 2, 4 cycles and with gaps: %0d %0d %0d %0d",
              n_spacing[0], n_spacing[1], n_spacing[2], n_spacing[3]);
     $display("armed frames hit in one lane alone: %p", n_lane_only);
