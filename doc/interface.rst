@@ -533,12 +533,17 @@ frame becoming the head of its queue to its dispatch at most
 
 ``V_u = W_u + max(0, U_max - N_u/8) + ceil((2 * G + 2 * A + sum over j != u of (4 * rho * QUANTUM_j + g_j)) / (2 - A / 65536))``
 
-cycles, with the terms of the Admission formulas for the counted channels,
-``G`` the largest g_j, ``rho`` the largest ``g_j / QUANTUM_j`` and the sum over
-the counted channels other than u. The bound holds while the mix and every
-``QUANTUM`` stay unchanged, and it grows without limit as A approaches two
-engines' worth of cycles, because the round robin gets only what the
-reserved class leaves.
+cycles, with the terms of the Admission formulas for the counted channels
+and ``G`` the largest g_j. ``rho`` (the largest ``g_j / QUANTUM_j``) and the sum
+run over the channels that can have heads outside the reserved class: every
+unreserved channel, and a reserved channel only if its frames arrive faster
+than its ``PERIOD`` or it was enabled in a window in which its credit waits
+for the next window start. A reserved channel whose frames arrive no faster
+than ``PERIOD`` always has credit for its head (see the rate rule under
+Admission), so it takes part only through A. The sum leaves u out. The bound
+holds while the mix and every ``QUANTUM`` stay unchanged, and it grows without
+limit as A approaches two engines' worth of cycles, because the round robin
+gets only what the reserved class leaves.
 
 Admission
 ~~~~~~~~~

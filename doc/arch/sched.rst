@@ -339,7 +339,9 @@ cycles of work, which is at most the sum of
 - the reserved frames dispatched from t1 to D. Credit allows at most A of
   them per window, and ``D - t1`` touches at most ``(D - t1) / 65536 + 2``
   windows,
-- the charges of every other round-robin channel j. A frame's engine time is
+- the charges of every other channel j that takes part in the round robin. A
+  reserved channel whose frames keep to its ``PERIOD`` has credit for every
+  head, so it adds nothing here. A frame's engine time is
   its stages plus its wait, and the wait is covered by the c of the frame
   before it on the engine, which is counted in one of these terms.
 
@@ -380,8 +382,9 @@ Limits
   bound counts this wait through g, so admission takes less reserved work in
   mixes with long unloads than before this rule.
 - The unreserved wait bound V_u is far above the waits seen. The testbench
-  measured at most 3,817 cycles in phases 5 and 6 against 191,470, and at
-  most 2,115 in phase 7 against 7,496 (``test-sched_rand``). It holds for a
+  measured at most 3,817 cycles in phases 5 and 6 against 108,325 (112,089
+  while channel 1 sends too fast), and at most 2,115 in phase 7 against 7,496
+  (``test-sched_rand``). It holds for a
   mix that does not change, and the testbench checks it only in phases 5 to
   7, where the frame sizes are fixed.
 - A channel enabled or raised in a window after a channel with frames taken

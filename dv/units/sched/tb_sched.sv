@@ -196,6 +196,8 @@ module tb_sched;
   int unsigned mid_resv = 0;
   longint      free_bound_of_ch      [ NUM_CH];
   bit          free_checked          [ NUM_CH];
+  bit          oversend              [ NUM_CH];
+  longint      free_phase5_bound     [ NUM_CH];
   bit          last_dl_valid         [ NUM_CH];
   int unsigned last_dl               [ NUM_CH];
   bit          resv_checked          [ NUM_CH];
@@ -290,6 +292,11 @@ module tb_sched;
     return (resv_cfg[ch].quantum == '0) ? 1 : int'(resv_cfg[ch].quantum);
   endfunction
 
+  // A channel that can have heads outside the reserved class
+  function automatic bit in_drr(int unsigned ch);
+    return resv_cfg[ch].frames == '0 || oversend[ch];
+  endfunction
+
   // Exact cycles left of an engine's unload when it does not stall
   function automatic int unsigned unload_left(int unsigned e);
     if (!held[e]) return 0;
@@ -358,7 +365,8 @@ module tb_sched;
       g_of[ch] = c_of[ch] + ((u_max > stage1) ? u_max - stage1 : 0);
       if (!counted[ch]) continue;
       if (g_of[ch] > g_max) g_max = g_of[ch];
-      if (real'(g_of[ch]) / quantum_of(ch) > rho) rho = real'(g_of[ch]) / quantum_of(ch);
+      if (in_drr(ch) && real'(g_of[ch]) / quantum_of(ch) > rho)
+        rho = real'(g_of[ch]) / quantum_of(ch);
       if (resv_cfg[ch].frames != 0) begin
         a_sum += longint'(resv_cfg[ch].frames) * c_of[ch];
         c_sum += c_of[ch];
@@ -380,7 +388,7 @@ module tb_sched;
       for (int j = 0; j < NUM_CH; j++) begin
         if (j == ch || !counted[j]) continue;
         if (g_of[j] > k) k = g_of[j];
-        others += 4.0 * rho * quantum_of(j) + real'(g_of[j]);
+        if (in_drr(j)) others += 4.0 * rho * quantum_of(j) + real'(g_of[j]);
       end
       if (resv_cfg[ch].frames == 0) begin
         longint delay;
@@ -1476,6 +1484,10 @@ module tb_sched;
     bound_check <= stall_mode ? '0 : 8'h0D;
     resv_checked[1] = 1'b0;
     period_push[1] = resv_cfg[1].period / 2;
+    oversend[1] = 1'b1;
+    for (int ch = 0; ch < NUM_CH; ch++) free_phase5_bound[ch] = free_bound_of_ch[ch];
+    compute_bounds();
+    for (int ch = 4; ch < NUM_CH; ch++) free_cycles[ch] = WAIT_W'(free_bound_of_ch[ch]);
     count_windows = 1'b1;
     window_started_at = cycle + WINDOW;
     repeat (windows_run * WINDOW) @(posedge clk);
@@ -1484,9 +1496,11 @@ module tb_sched;
     free_check  <= '0;
     for (int ch = 0; ch < NUM_CH; ch++) free_checked[ch] = 1'b0;
     for (int ch = 0; ch < 4; ch++) resv_checked[ch] = 1'b0;
+    oversend[1] = 1'b0;
     for (int ch = 4; ch < NUM_CH; ch++) begin
-      $display("RESULT sched_free_wait_ch%0d %0d cycles in phases 5 and 6 (target <= %0d)", ch,
-               free_phase_max[ch], free_bound_of_ch[ch]);
+      $display(
+          "RESULT sched_free_wait_ch%0d %0d cycles in phases 5 and 6 (target <= %0d, %0d in phase 5)",
+          ch, free_phase_max[ch], free_bound_of_ch[ch], free_phase5_bound[ch]);
     end
     if (mid_resv != 4) fail($sformatf("%0d of 4 channels enabled mid-window checked", mid_resv));
     for (int ch = 0; ch < NUM_CH; ch++) begin
