@@ -100,6 +100,10 @@ typedef struct {
   int fired;
   int late_seq[LATE_MAX];
   int late_count;
+
+  /* set of the frames still draining after a disable took a pending commit */
+  uint32_t drain_set[SHADOW_REGS];
+  int drain_frames;
   int restart_pending;
   uint32_t block_count;
   int carried_flags;
@@ -998,6 +1002,7 @@ int hth_m_enable(int ch) {
   c->enabled = 1;
   c->fired = 0;
   c->late_count = 0;
+  c->drain_frames = 0;
   c->restart_pending = 1;
   c->block_count = 0;
   c->carried_flags = 0;
@@ -1016,16 +1021,26 @@ void hth_m_disable(int ch) {
   c->verdict_count = 0;
   c->prior_valid = 0;
 
-  /* A pending commit takes effect at once, as on a disabled channel */
+  /*
+   * A pending commit takes effect at once, as on a disabled channel. Its
+   * re-arm point comes after every frame already started, so keep the old
+   * set and the trace restart for those frames.
+   */
   if (c->pending) {
+    int restart = c->restart_pending;
+    memcpy(c->drain_set, c->committed, sizeof(c->drain_set));
+    c->drain_frames = 1;
     take_set(c, c->staged);
+    c->restart_pending = restart;
     c->pending = 0;
   }
 }
 
 void hth_m_drained(int ch) {
   chan_t *c = chan_at(ch);
-  if (c) c->draining = 0;
+  if (!c) return;
+  c->draining = 0;
+  c->drain_frames = 0;
 }
 
 void hth_m_restart(int ch) {
@@ -1141,17 +1156,19 @@ int hth_m_frame_run(int ch, int seq, long long stamp, int discont) {
   int n_points, points, tr_base;
   int n, k, j;
   int restart, record, flags, late;
+  const uint32_t *set;
   uint32_t block_len = 1;
 
   if (!c) return 0;
-  late = take_late(c, seq);
+  late = take_late(c, seq) || c->drain_frames;
 
   /* Take a pending commit at this frame start */
   if (c->pending) {
     take_set(c, c->staged);
     c->pending = 0;
   }
-  decode(c->committed, &cfg);
+  set = c->drain_frames ? c->drain_set : c->committed;
+  decode(set, &cfg);
   n_points = 1 << cfg.log2n;
 
   /* Window and transform */
@@ -1198,7 +1215,7 @@ int hth_m_frame_run(int ch, int seq, long long stamp, int discont) {
   if (c->hit && !c->fired && !late) {
     c->fire = 1;
     c->fired = 1;
-    memcpy(c->fire_set, c->committed, sizeof(c->fire_set));
+    memcpy(c->fire_set, set, sizeof(c->fire_set));
     c->fire_seq = seq;
     c->fire_stamp = stamp;
   }

@@ -67,7 +67,13 @@ int hth_m_commit(int ch);
 int hth_m_commit_pending(int ch);         /* 1 while an accepted commit waits for a frame */
 
 int hth_m_enable(int ch);                 /* 1 accepted, 0 refused by the enable checks or admission */
-void hth_m_disable(int ch);               /* channel goes to draining, a pending commit takes effect */
+/*
+ * Disable: the channel goes to draining and a pending commit takes effect at
+ * once. Its re-arm point comes after every frame already started, so the
+ * frames passed to hth_m_frame_run until hth_m_drained keep the old set and
+ * never fire. Run the frames decided before the disable first.
+ */
+void hth_m_disable(int ch);
 void hth_m_drained(int ch);               /* draining has ended, partitions released */
 void hth_m_restart(int ch);               /* CTRL.RESTART, taken by the next trace frame */
 int hth_m_status(int ch);                 /* STATUS bits 0 ENABLED .. 4 FIRED as the model sees them */

@@ -731,6 +731,7 @@ static void test_raw(void) {
 /* Commit and enable checks */
 static void test_checks(void) {
   const int ch = 2;
+  int j;
   hth_m_reset();
   set_channel(ch, 5, 64, 3, 0);
   CHECK(!hth_m_commit(ch), "LOG2N 5 accepted");
@@ -790,6 +791,15 @@ static void test_checks(void) {
   CHECK(!hth_m_commit_pending(ch) && hth_m_reg_read(ch, 0x84) == 128 && hth_m_reg_read(ch, 0x88) == 5,
         "pending commit not taken at the disable");
   CHECK((hth_m_status(ch) & 3) == 2, "disable does not drain");
+
+  /* Frames still draining keep the old set and never fire after the disable's re-arm point */
+  for (j = 0; j < 64; j++) hth_m_mask_write(j, 0);
+  feed_tone(ch, 512, 8, 20000);
+  hth_m_frame_run(ch, 1, 0, 0);
+  CHECK(hth_m_rec_byte(ch, 2) == 9 && rec16(ch, 28) == 512, "draining frame with log2 N %d and HOP %d",
+        hth_m_rec_byte(ch, 2), rec16(ch, 28));
+  CHECK(hth_m_frame_hit(ch) && !hth_m_frame_fired(ch), "draining frame: hit %d fired %d", hth_m_frame_hit(ch),
+        hth_m_frame_fired(ch));
   CHECK(!hth_m_enable(ch), "enable while draining accepted");
 }
 
