@@ -109,11 +109,16 @@ refusal changes nothing and sets ``ADM_REFUSED``.
 A commit is checked on the shadow set and a plain enable on the committed set.
 Besides the rules of the specification, the configuration checks refuse an
 armed set with RAW set. An enable, or a commit on an enabled channel, is
-refused when its set is armed and either needs a capture window of more than
-``CAP_SIZE`` bytes or has more frame and PRE samples than its frame store
-partition holds (``N + PRE > 512 * COUNT``). The window needed is ``64 + 16 *
-ceil((PRE + POST) / 4)`` bytes. Both compares run in the check stage beside
-the other checks, so they add no cycle to the access. A set that fails the
+refused when its frame is larger than its frame store partition (``N > 512 *
+COUNT``), and when its set is armed and either needs a capture window of more
+than ``CAP_SIZE`` bytes or has more frame and PRE samples than the partition
+holds (``N + PRE > 512 * COUNT``). The window needed is ``64 + 16 *
+ceil((PRE + POST) / 4)`` bytes. These compares run in the check stage beside
+the other checks, so they add no cycle to the access. A commit thus never
+puts in force a set that the enable would refuse, and an assertion in
+``hth_regs`` requires that the committed set of every enabled channel, and a
+pending set, fit its partition. For an armed set the frame compare is implied
+by the ``N + PRE`` compare. A set that fails the
 partition compare gets ``CFG_ERR`` alone, even when admission would refuse it
 too, because admission runs only after the configuration checks pass. The
 partition overlap check compares the frame store and trace store partitions
@@ -179,6 +184,13 @@ refuses the channel.
 
 ``ADM_USED`` and ``ADM_BEATS`` saturate at 2^17 - 1. A check writes neither,
 because an admitted commit is not in force until the intake takes it.
+
+The engine limit is the parameter ``ENGINE_LIMIT`` of ``hth_regs_adm``, whose
+default is the specification's 117,964. The clamp of ``A - R c`` and the
+widths of the bound and the second multiplier operand follow it, so at the
+default the engine is the one described above. The block never sets the
+parameter. The admission testbench runs a second engine with a raised limit
+(see Testbenches).
 
 Draining
 --------
@@ -256,8 +268,14 @@ with a commit of a draining channel, and ``N + PRE`` of an armed set
 against its two-granule partition. That last case takes PRE at the edge and
 one sample past it at an enable, at commits of a 64-point and a 128-point
 set on the enabled channel and at an enable written with a commit, and an
-unarmed set with PRE 30000. It reports ``regs_access_max`` (target
-32 cycles or less) and ``regs_checked_access_max`` (target 160 or less).
+unarmed set with PRE 30000. It then checks running commits against the frame
+store partition on an unreserved channel of one granule: commits of 1024 and
+2048 points are refused with ``CFG_ERR`` alone, leaving the committed set in
+force, nothing pending and the shadow set writable, and a commit of 512
+points is accepted. The same channel armed with PRE 0 is refused at 1024
+points with its armed set kept, and accepted once it has two granules. It
+reports ``regs_access_max`` (target 32 cycles or less) and
+``regs_checked_access_max`` (target 160 or less).
 
 ``dv/units/regs/tb_regs_adm.sv`` (``make test-regs_adm``, with seeds 2 and 3
 in ``regs_adm_s2`` and ``regs_adm_s3``) compares every admission decision and
@@ -288,6 +306,7 @@ engine's widths. It runs these cases:
   at the edge and one sample past it, at enable and at commit, and a
   reserved channel one sample past it, which admission would also refuse and
   which gets ``CFG_ERR`` alone,
+- the beats limit and the queue bound on the second engine (below),
 - a commit refused by admission, and commits that change none of N, HOP,
   RAW, P, ARM and PRE, which are not checked,
 - the sums while a commit is pending, and a reservation write that fits the
@@ -302,30 +321,91 @@ engine's widths. It runs these cases:
 - a reset in the middle of a check while another channel drains, followed by
   an access that starts in the first cycle after the reset,
 - 700 random reservation writes, enables, commits, disables, reads and
-  requests to draining channels.
+  requests to draining channels. One random commit in four keeps an N that
+  may exceed the channel's partition.
 
-The testbench's own model refuses an armed set with ``N + PRE > 512 * COUNT``
-for its configuration before it applies the admission formulas. It requires
-at least five admitted and five refused requests of each kind, two enables
-and two commits refused for ``N + PRE``, and 20 requests refused while
-draining, and reports
-``regs_adm_checked_access_max`` (target 160 cycles or less).
+The testbench's own model refuses a set with ``N > 512 * COUNT``, and an
+armed set with ``N + PRE > 512 * COUNT``, for its configuration before it
+applies the admission formulas. It requires at least five admitted and five
+refused requests of each kind, two enables and two commits refused for the
+partition, five commits refused for N alone, and 20 requests refused while
+draining, and reports ``regs_adm_checked_access_max`` (target 160 cycles or
+less).
+
+Within the engine limit of the specification, the beats limit and the queue
+bound never refuse a request on their own (see Known limits). The testbench
+therefore instantiates a second ``hth_regs_adm`` with ``ENGINE_LIMIT`` set to
+262,143 and drives its inputs with whole states. Every state that a request
+of the run makes is checked on it against the testbench's formulas at that
+limit, including ``ADM_USED`` and ``ADM_BEATS``, and these cases are checked
+at the edges of the two terms:
+
+.. list-table:: Edges on the second engine
+   :header-rows: 1
+
+   * - State
+     - Admitted
+     - Refused
+   * - Raw 1024-point channel alone
+     - RESERVE 114, Q = 58,824
+     - RESERVE 115, Q = 59,340, beats alone
+   * - Raw 1024-point channel with RESERVE 113 beside a 1024-point trace
+       channel of 5-beat records
+     - RESERVE 134, Q = 58,978
+     - RESERVE 135, Q = 58,983, beats alone
+   * - Raw 1024-point channel with RESERVE 114 beside a 1024-point trace
+       channel of 6-beat records
+     - RESERVE 26, Q = 58,980
+     - RESERVE 27, Q = 58,986, beats alone
+   * - 64-point channel with RESERVE 1140 and PERIOD 62, a second 64-point
+       channel with PERIOD 100,000 and an unreserved 4096-point channel
+     - RESERVE 101 of the second channel, ``B = 63 P`` exactly
+     - RESERVE 102, ``B = 63 P + 1``, queue bound alone
+   * - The same with RESERVE 101
+     - PERIOD 62 of the first channel
+     - PERIOD 61, queue bound alone
+
+The channels of the beats cases have PERIOD 1,000,000, so that the latency
+rule admits a share of the other channels' work close to two windows. The
+acceptance edge of the beats limit is two beats below it. Every record size
+other than 5 and 6 beats is a multiple of 4 and 58,982 is not, and a search
+over two-channel mixes with PERIOD 1,000,000, run while the cases were
+chosen, found no admitted state with Q of 58,981 or 58,982. The run requires
+three states refused by the beats limit alone and two by the queue bound
+alone, and reports how many states the second engine checked.
 
 Known limits
 ------------
 
-- The beats limit ``Q <= 58982`` cannot be the reason for a refusal. A
-  record has at most 0.455 beats per engine cycle of its charged cost (raw
-  1024-point frames), so ``A <= 117964`` keeps Q below 53,600. The engine
-  checks Q, but no test can tell whether it does.
-- The queue bound ``B <= 63 P`` is never the only reason for a refusal
-  either. A state that it refuses and the latency bound admits has
-  ``P <= 65``, and the rate rule then needs ``R >= 1073``. Within the engine
-  limit only a 64-point trace channel (c = 104) can reserve that many frames,
-  and for it the rate rule and the engine limit together leave only PERIOD
-  62 with B from 3,907 to 3,918, which no mix of the block's charged costs
-  gives. The test therefore sees the queue bound only beside a rate refusal,
-  and cannot tell whether the engine checks it.
+- The beats limit ``Q <= 58982`` never refuses a request that the engine
+  limit admits. A raw record of N points has ``4 + N/2`` beats and a charged
+  cost of at least ``S (N/8 + 16) + 32 + 3N/8``, because ``N_min <= N``. Over
+  the seven sizes the ratio is largest at 1024 points, 516 beats for 1,136
+  cycles. A trace record has at most ``4 + N/8`` beats for at least
+  ``S (N/8 + 16) + 32`` cycles, less than a third. So ``Q <= 516 A / 1136``,
+  and ``A <= 117964`` keeps Q at or below 53,582. The check is kept for the
+  AXI port's own limit, and the second engine of the admission testbench
+  shows that it works.
+- The queue bound ``B <= 63 P`` never refuses a request on its own either.
+  Suppose it refuses reserved channel i of a state that meets every other
+  rule. The latency rule gives ``B <= 2 P + 3794``, because c is at least
+  104, U at least 8 and b at least 5, and with ``B > 63 P`` this leaves
+  ``P <= 62``. The rate rule then needs ``R - 1 > 65536 / P + 63``, so
+  ``R >= 1122``, and ``R c <= 117964`` leaves only c = 104, a 64-point trace
+  channel (W = 88, U = 8), with ``R <= 1134``, which in the rate rule
+  gives ``P = 62``. So B lies from 3,907 to 3,918. The other reserved
+  channels hold ``X = A - R c <= 1276`` engine cycles, and each has
+  ``R >= 2`` by its own rate rule, so their costs add up to at most 638 and
+  the rounded-up term is at most 2. ``B = 88 + k + (C - c) + ceil(62 X /
+  65536)`` then needs ``k >= 3179``, which with ``N_min = 64`` only a
+  4096-point channel has (3,704 as a trace, 5,240 raw). Raw makes B too
+  large. A 4096-point trace channel cannot be reserved within X, so C - c
+  plus the rounded-up term must be 115 to 126. It is 0 with no other
+  reserved channel, at most 106 with one 64-point trace channel, at least
+  129 with one channel of any other kind and at least 208 with two, so no
+  state meets it. The argument holds for the service and latency bounds of
+  the specification as written here, and the second engine of the admission
+  testbench shows that the check works.
 - A check of a request sees the pending set of another channel, not both its
   pending and its committed set. A state that mixes the old set of one
   channel with the new set of another is not checked.

@@ -3,7 +3,9 @@
 module hth_regs_adm
   import hth_pkg::*;
   import hth_regs_pkg::*;
-(
+#(
+    parameter int unsigned ENGINE_LIMIT = ADMIT_LIMIT
+) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
     input  logic                                    i_start,
@@ -27,13 +29,14 @@ module hth_regs_adm
   localparam int unsigned N_W = LOG2N_MAX + 1;
   localparam int unsigned UNLOAD_W = LOG2N_MAX;
   localparam int unsigned BEAT_W = 12;
+  localparam int unsigned OTHERS_W = $clog2(ENGINE_LIMIT + 1);
+  localparam int unsigned B_W = OTHERS_W + PERIOD_W - 15;
   localparam int unsigned OP_A_W = PERIOD_W;
-  localparam int unsigned OP_B_W = 23;
+  localparam int unsigned OP_B_W = B_W + 1;
   localparam int unsigned PROD_W = OP_A_W + OP_B_W;
   localparam int unsigned A_W = 27;
   localparam int unsigned Q_W = 25;
   localparam int unsigned C_W = 16;
-  localparam int unsigned B_W = 22;
   localparam int unsigned SLACK_W = 18;
   localparam int unsigned LCONST_W = 15;
   localparam int unsigned TCONST_W = 13;
@@ -133,7 +136,7 @@ module hth_regs_adm
   logic       [      BEAT_W-1:0] beats_max_r;
 
   // Bounds of the channel in flight
-  logic       [   ADM_SUM_W-1:0] others;
+  logic       [    OTHERS_W-1:0] others;
   logic       [      COST_W-1:0] blocking;
   logic       [         B_W-1:0] bound_r;
   logic       [         B_W-1:0] ceil_term;
@@ -345,8 +348,8 @@ module hth_regs_adm
 
   // Load the multiplier operands
   always_comb begin
-    others = (sum_a_r - A_W'(prod0_r) > A_W'({ADM_SUM_W{1'b1}})) ? '1 :
-        ADM_SUM_W'(sum_a_r - A_W'(prod0_r));
+    others = (sum_a_r - A_W'(prod0_r) > A_W'({OTHERS_W{1'b1}})) ? '1 :
+        OTHERS_W'(sum_a_r - A_W'(prod0_r));
   end
 
   always_ff @(posedge i_clk) begin
@@ -491,7 +494,7 @@ module hth_regs_adm
       used_r  <= '0;
       beats_r <= '0;
     end else if (state_r == ADM_END) begin
-      admit_r <= !refuse_r && (sum_a_r <= A_W'(ADMIT_LIMIT)) && (sum_q_r <= Q_W'(BEATS_LIMIT));
+      admit_r <= !refuse_r && (sum_a_r <= A_W'(ENGINE_LIMIT)) && (sum_q_r <= Q_W'(BEATS_LIMIT));
       used_r  <= (sum_a_r > A_W'({ADM_SUM_W{1'b1}})) ? '1 : ADM_SUM_W'(sum_a_r);
       beats_r <= (sum_q_r > Q_W'({ADM_SUM_W{1'b1}})) ? '1 : ADM_SUM_W'(sum_q_r);
     end

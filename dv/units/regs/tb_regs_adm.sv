@@ -2,12 +2,14 @@
 
 module tb_regs_adm;
   import hth_pkg::*;
+  import hth_regs_pkg::*;
 
   localparam int unsigned WATCHDOG = 3000000;
   localparam int unsigned CHECKED_MAX = 160;
   localparam int unsigned PLAIN_MAX = 32;
   localparam longint SPEC_ADM_LIMIT = 117964;
   localparam longint SPEC_BEATS_LIMIT = 58982;
+  localparam longint WIDE_ENGINE_LIMIT = 262143;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -92,6 +94,44 @@ module tb_regs_adm;
       .o_irq          (irq)
   );
 
+  // Second engine with the engine limit raised, so that the beats limit and the queue bound can
+  // be the only reason for a refusal. The testbench drives its inputs with whole states.
+  logic                                    wide_start;
+  logic        [     CH_W-1:0]             wide_target;
+  resv_cfg_t                               wide_resv_new;
+  logic        [   NUM_CH-1:0]             wide_counted;
+  shadow_cfg_t [   NUM_CH-1:0]             wide_cfg;
+  resv_cfg_t   [   NUM_CH-1:0]             wide_resv;
+  logic        [   NUM_CH-1:0][GCNT_W-1:0] wide_fs_count;
+  logic                                    wide_busy;
+  logic                                    wide_done;
+  logic                                    wide_admit;
+  logic        [ADM_SUM_W-1:0]             wide_used;
+  logic        [ADM_SUM_W-1:0]             wide_beats;
+
+  hth_regs_adm #(
+      .ENGINE_LIMIT(WIDE_ENGINE_LIMIT)
+  ) u_wide (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_start        (wide_start),
+      .i_kind         (ADM_RESV),
+      .i_target       (wide_target),
+      .i_target_shadow(1'b0),
+      .i_resv_new     (wide_resv_new),
+      .i_counted      (wide_counted),
+      .i_pending      ('0),
+      .i_committed    (wide_cfg),
+      .i_shadow       (wide_cfg),
+      .i_resv         (wide_resv),
+      .i_fs_count     (wide_fs_count),
+      .o_busy         (wide_busy),
+      .o_done         (wide_done),
+      .o_admit        (wide_admit),
+      .o_used         (wide_used),
+      .o_beats        (wide_beats)
+  );
+
   // Testbench view of one channel
   typedef struct {
     bit enabled;
@@ -113,12 +153,13 @@ module tb_regs_adm;
   typedef chan_t state_t[NUM_CH];
 
   state_t      model;
-  longint      lat_margin         [NUM_CH];
-  longint      rate_margin        [NUM_CH];
-  longint      blocking_term      [NUM_CH];
-  longint      part_margin        [NUM_CH];
-  longint      hold_time          [NUM_CH];
-  bit          ceil_inexact       [NUM_CH];
+  longint      lat_margin          [NUM_CH];
+  longint      rate_margin         [NUM_CH];
+  longint      blocking_term       [NUM_CH];
+  longint      part_margin         [NUM_CH];
+  longint      hold_time           [NUM_CH];
+  longint      queue_margin        [NUM_CH];
+  bit          ceil_inexact        [NUM_CH];
   int unsigned errors = 0;
   int unsigned checks = 0;
   int unsigned cycle = 0;
@@ -127,10 +168,14 @@ module tb_regs_adm;
   int unsigned max_sums = 0;
   int unsigned drain_refusals = 0;
   int unsigned frame_refusals = 0;
-  int unsigned admitted           [     3];
-  int unsigned refused            [     3];
-  int unsigned fit_refused        [     3];
-  string       kind_name          [     3] = '{"reservation", "enable", "commit"};
+  int unsigned wide_checks = 0;
+  int unsigned wide_refusals = 0;
+  int unsigned wide_beats_only = 0;
+  int unsigned wide_queue_only = 0;
+  int unsigned admitted            [     3];
+  int unsigned refused             [     3];
+  int unsigned fit_refused         [     3];
+  string       kind_name           [     3] = '{"reservation", "enable", "commit"};
 
   always @(posedge clk) begin
     cycle++;
@@ -157,7 +202,7 @@ module tb_regs_adm;
 
   // Admission written from the formulas of the specification
   function automatic bit spec_admit(input state_t st, output longint a_sum, output longint q_sum,
-                                    output string why);
+                                    output string why, input longint engine_limit = SPEC_ADM_LIMIT);
     longint n     [NUM_CH];
     longint s     [NUM_CH];
     longint u     [NUM_CH];
@@ -197,7 +242,7 @@ module tb_regs_adm;
         c_sum += c[j];
       end
     end
-    if (a_sum > SPEC_ADM_LIMIT) begin
+    if (a_sum > engine_limit) begin
       ok  = 0;
       why = {why, " engine"};
     end
@@ -232,6 +277,7 @@ module tb_regs_adm;
         ok  = 0;
         why = {why, $sformatf(" latency%0d", i)};
       end
+      queue_margin[i] = bound - 63 * p;
       if (bound > 63 * p) begin
         ok  = 0;
         why = {why, $sformatf(" queue%0d", i)};
@@ -255,6 +301,59 @@ module tb_regs_adm;
     return ((1 << c.log2n) <= 512 * c.fs_count) &&
         (!c.arm || ((1 << c.log2n) + c.pre <= 512 * c.fs_count));
   endfunction
+
+  // Run a whole state through the second engine and compare it with the formulas at its limit
+  task automatic wide_check(input state_t st, input int target, input int want = -1,
+                            input string want_why = "");
+    longint      a_sum;
+    longint      q_sum;
+    string       why;
+    bit          admit;
+    int unsigned waited;
+    admit = spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      wide_counted[ch]      = st[ch].enabled || st[ch].draining;
+      wide_cfg[ch]          = shadow_reset();
+      wide_cfg[ch].log2n    = LOG2N_W'(st[ch].log2n);
+      wide_cfg[ch].out_raw  = st[ch].raw;
+      wide_cfg[ch].log2p    = LOG2P_W'(st[ch].log2p);
+      wide_cfg[ch].hop      = HOP_W'(st[ch].hop);
+      wide_cfg[ch].arm      = st[ch].arm;
+      wide_cfg[ch].pre      = 15'(st[ch].pre);
+      wide_cfg[ch].post     = 16'(st[ch].post);
+      wide_resv[ch].frames  = RESV_W'(st[ch].frames);
+      wide_resv[ch].period  = PERIOD_W'(st[ch].period);
+      wide_resv[ch].quantum = QUANTUM_W'(st[ch].quantum);
+      wide_fs_count[ch]     = GCNT_W'(st[ch].fs_count);
+    end
+    wide_target   = CH_W'(target);
+    wide_resv_new = wide_resv[target];
+    @(posedge clk);
+    wide_start <= 1'b1;
+    @(posedge clk);
+    wide_start <= 1'b0;
+    waited = 0;
+    while (!wide_done && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    #1;
+    wide_checks++;
+    expect_eq($sformatf("decision of the raised-limit engine on channel %0d,%s", target, why),
+              wide_admit, admit);
+    expect_eq("A of the raised-limit engine", wide_used, a_sum > 131071 ? 131071 : a_sum);
+    expect_eq("Q of the raised-limit engine", wide_beats, q_sum > 131071 ? 131071 : q_sum);
+    if (!admit) wide_refusals++;
+    if (why == " beats") wide_beats_only++;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (why == $sformatf(" queue%0d", ch)) wide_queue_only++;
+    end
+    if (want >= 0) begin
+      expect_eq($sformatf("specification decision at the raised limit,%s", why), admit, want);
+      checks++;
+      if (why != want_why) fail($sformatf("refused for%s, expected%s", why, want_why));
+    end
+  endtask
 
   function automatic logic [15:0] ch_addr(int ch, int offset);
     return 16'h1000 + 16'(ch * 16'h100) + 16'(offset);
@@ -407,6 +506,7 @@ module tb_regs_adm;
     offset = 'h28 + 4 * field;
     why    = "";
     admit  = model[ch].enabled ? spec_admit(cand, a_sum, q_sum, why) : !model[ch].draining;
+    wide_check(cand, ch);
     if (want >= 0)
       expect_eq($sformatf(
                 "specification decision on %0d to 0x%02h of channel %0d", value, offset, ch), admit,
@@ -440,6 +540,7 @@ module tb_regs_adm;
     cand[ch].enabled = 1;
     fits = spec_fits(model[ch]);
     admit = spec_admit(cand, a_sum, q_sum, why) && fits;
+    wide_check(cand, ch);
     if (!fits) why = " frame or N + PRE above the partition";
     if (want >= 0)
       expect_eq($sformatf("specification decision on the enable of channel %0d", ch), admit, want);
@@ -477,6 +578,7 @@ module tb_regs_adm;
     why = "";
     fits = spec_fits(cand[ch]);
     admit = (changes ? spec_admit(cand, a_sum, q_sum, why) : 1'b1) && fits;
+    wide_check(cand, ch);
     if (!fits) why = " frame or N + PRE above the partition";
     if (want >= 0)
       expect_eq($sformatf("specification decision on the commit of channel %0d", ch), admit, want);
@@ -862,6 +964,84 @@ module tb_regs_adm;
     if (spec_admit(probe, a_sum, q_sum, why)) fail("reserved fit case admitted by admission");
     setup_channel(3, c);
     req_enable(3, 0);
+  endtask
+
+  // The beats limit and the queue bound at their edges, on the engine with the raised limit
+  task automatic wide_limit_edges();
+    state_t st;
+    longint a_sum;
+    longint q_sum;
+    string  why;
+    $display("regs_adm: beats limit with the engine limit raised to %0d", WIDE_ENGINE_LIMIT);
+    for (int ch = 0; ch < NUM_CH; ch++) st[ch] = blank_channel(ch);
+    // A raw 1024-point channel has the most beats per engine cycle
+    st[0].enabled = 1;
+    st[0].log2n = 10;
+    st[0].raw = 1;
+    st[0].hop = 1024;
+    st[0].frames = 114;
+    st[0].period = 1000000;
+    st[0].fs_count = 16;
+    void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
+    expect_eq("Q of 114 raw 1024-point frames", q_sum, 58824);
+    wide_check(st, 0, 1, "");
+    st[0].frames = 115;
+    wide_check(st, 0, 0, " beats");
+    // Two channels put Q one beat above the limit, and one frame less four below it
+    st[0].frames = 113;
+    st[1].enabled = 1;
+    st[1].log2n = 10;
+    st[1].hop = 256;
+    st[1].frames = 134;
+    st[1].period = 1000000;
+    st[1].fs_base = 16;
+    st[1].fs_count = 16;
+    void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
+    expect_eq("Q below the beats limit", q_sum, 58978);
+    wide_check(st, 1, 1, "");
+    st[1].frames = 135;
+    void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
+    expect_eq("Q above the beats limit", q_sum, 58983);
+    wide_check(st, 1, 0, " beats");
+    // Six-beat records bring Q to two below the limit
+    st[0].frames = 114;
+    st[1].log2p  = 4;
+    st[1].frames = 26;
+    void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
+    expect_eq("Q two beats below the beats limit", q_sum, 58980);
+    wide_check(st, 1, 1, "");
+    st[1].frames = 27;
+    wide_check(st, 1, 0, " beats");
+
+    $display("regs_adm: queue bound with the engine limit raised to %0d", WIDE_ENGINE_LIMIT);
+    for (int ch = 0; ch < NUM_CH; ch++) st[ch] = blank_channel(ch);
+    // A 64-point channel at PERIOD 62 whose bound comes from an unreserved 4096-point channel
+    st[0].enabled = 1;
+    st[0].hop = 16;
+    st[0].frames = 1140;
+    st[0].period = 62;
+    st[1].enabled = 1;
+    st[1].hop = 16;
+    st[1].frames = 101;
+    st[1].period = 100000;
+    st[2].enabled = 1;
+    st[2].log2n = 12;
+    st[2].hop = 4096;
+    st[2].fs_base = 16;
+    st[2].fs_count = 16;
+    void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
+    expect_eq("queue margin of channel 0 at RESERVE 101 of channel 1", queue_margin[0], 0);
+    wide_check(st, 1, 1, "");
+    st[1].frames = 102;
+    void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
+    expect_eq("queue margin of channel 0 at RESERVE 102 of channel 1", queue_margin[0], 1);
+    wide_check(st, 1, 0, " queue0");
+    // The same state refused through the period of channel 0
+    st[1].frames = 101;
+    st[0].period = 61;
+    wide_check(st, 0, 0, " queue0");
+    st[0].period = 62;
+    wide_check(st, 0, 1, "");
   endtask
 
   // Latency bound met with no cycle to spare, and missed by one cycle of a rounded-up term
@@ -1571,6 +1751,13 @@ module tb_regs_adm;
     ch_busy = '0;
     cap_active = '0;
     prod_idx = '0;
+    wide_start = 1'b0;
+    wide_target = '0;
+    wide_resv_new = '0;
+    wide_counted = '0;
+    wide_cfg = '0;
+    wide_resv = '0;
+    wide_fs_count = '0;
     for (int ch = 0; ch < NUM_CH; ch++) model[ch] = blank_channel(ch);
     for (int k = 0; k < 3; k++) begin
       admitted[k]    = 0;
@@ -1585,6 +1772,7 @@ module tb_regs_adm;
 
     directed_edges();
     partition_fit_edges();
+    wide_limit_edges();
     tight_latency_edge();
     blocking_term_cases();
     pending_commit();
@@ -1625,6 +1813,13 @@ module tb_regs_adm;
     $display("regs_adm: %0d commits refused for N above the partition", frame_refusals);
     checks++;
     if (frame_refusals < 5) fail("too few commits refused for N above the partition");
+    $display(
+        "regs_adm: raised-limit engine %0d states, %0d refused, %0d for beats alone, %0d for the queue alone",
+        wide_checks, wide_refusals, wide_beats_only, wide_queue_only);
+    checks++;
+    if (wide_beats_only < 3 || wide_queue_only < 2) begin
+      fail("too few states refused by the beats limit or the queue bound alone");
+    end
     $display("regs_adm: %0d requests refused while draining", drain_refusals);
     checks++;
     if (drain_refusals < 20) fail("too few requests refused while draining");
