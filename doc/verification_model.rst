@@ -88,7 +88,10 @@ it also comes after a later frame start that takes a commit (a re-arm point)
 depends on time, so you mark such a frame with ``hth_m_frame_late`` before
 you run it. A marked frame never fires. An unmarked frame fires when it hits
 its mask and the trigger is armed and not fired. The marks are cleared by an
-enable.
+enable. A commit pending at ``hth_m_disable`` takes effect there, and its
+re-arm point comes after every frame already started, so the frames you run
+after that call until ``hth_m_drained`` keep the old set and never fire. Run
+the frames decided before the disable first.
 
 A running commit is refused when N exceeds ``512 * COUNT`` of the channel's
 partition, whether the set is armed or not, as the enable is.
