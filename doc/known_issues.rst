@@ -190,8 +190,8 @@ Verification:
   that their captures start together on both detector pipelines, but it
   sees ``TRIGGER`` only by polling, so how close the firings came is not
   measured.
-- The model takes a commit pending at the disable in ``hth_m_disable`` and
-  re-arms there, so frames that the scoreboard runs after that call would
-  use the new set and could fire. No test meets this, because the
-  scoreboard hands a running commit to the model only at the frame start
-  that takes it, which never comes once the channel is disabled.
+- The scoreboard hands a running commit to the model only at the frame
+  start that takes it, which never comes once the channel is disabled. For
+  a commit pending at the disable the model therefore keeps the old
+  committed set, and a test must read the committed set from the block, as
+  ``top_drain`` does.
