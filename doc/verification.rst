@@ -252,7 +252,9 @@ Run a test with ``make test-NAME``. The log is in the build folder under
      - Reservations and admission, Rings, Commits
    * - ``top_adm_edges``
      - Admission at the engine limit and one frame past it, the beats limit,
-       the latency and raw refusals, a reserved 64-point channel beside four
+       the latency and raw refusals, a second raw 4096-point channel refused
+       for the unload wait in its neighbour's blocking term, a commit pending
+       at the disable whose set the next enable refuses, a reserved 64-point channel beside four
        4096-point channels run without loss, and the smallest partition
        admitted at 80 MS/s run without loss. ``PSLVERR``, ``ADM_REFUSED``,
        ``ADM_USED`` and ``ADM_BEATS`` are compared with the model after every
@@ -277,7 +279,9 @@ Run a test with ``make test-NAME``. The log is in the build folder under
      - Four reserved 4096-point channels at the largest A that admission takes
        for them (the best hop and sample period with the smallest
        reservations, then each ``RESERVE`` raised while the model admits it)
-       beside two backlogged unreserved 64-point channels whose quanta are 1:2.
+       beside two backlogged unreserved 64-point channels. Every ``QUANTUM``
+       is the channel's g, doubled for the second small channel, which keeps
+       V smallest and the small channels' quanta 1:2.
        The reserved channels must lose no frame and stay within L. Each
        unreserved channel's worst wait is checked against its V and its share
        of the leftover against its quantum, within 5%
@@ -421,11 +425,9 @@ reading below.
   first ``PROD_IDX`` read that covers it.
 - The engine cycles that the round robin serves a channel are counted at the
   ports as the records read in the measured interval times the channel's
-  charged cost c (from the model). The unload wait that the round robin also
-  charges cannot be seen outside the block and is left out, so a channel
-  whose frames often follow a longer unload shows a slightly smaller share
-  than it was charged. In ``top_resv_drr_shares`` this can take at most 24
-  cycles off a 64-point frame.
+  charged cost c (from the model), which is what the round robin charges a
+  frame. Each record is one frame that went through an engine. Records still
+  in flight at the two ends of the interval shift a count by a few frames.
 - The wait of an unreserved frame is taken from the later of its last sample
   and the ``PROD_IDX`` read that showed the channel's previous record, to the
   read that shows its own record. It therefore holds the frame's own
@@ -433,9 +435,11 @@ reading below.
   ``c + U + 64 + 3 * (b_max + b)`` and the longest sweep.
 - A backlogged channel is kept backlogged by pausing its stream while 40 of
   its frames are unread and resuming it below that, which keeps its ready
-  queue under 64 frames and its partition from filling. A test fails when
-  such a channel falls below 20 unread frames after its warm-up, because its
-  queue may then have run dry.
+  queue under 64 frames and its partition from filling. Of the unread
+  frames at most two are on the engines, one is in a detector and a few
+  were published during the last polling sweep, so a test fails when such a
+  channel falls below 12 unread frames after its warm-up, because its queue
+  may then have run dry.
 
 Unit tests and other checks
 ---------------------------

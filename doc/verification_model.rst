@@ -13,13 +13,15 @@ peaks, the mask comparison and trigger firing, and the header and payload of
 trace, raw and capture records.
 
 The model works at the level of frames and records. It does not model time,
-so it has no notion of admission, deficit round robin, frame store occupancy,
-ring occupancy, ``PROD_IDX``, AXI bursts, events or counters. You decide in
-the testbench which frame a commit or a restart applies to, which frames are
+so it has no notion of deficit round robin, frame store occupancy, ring
+occupancy, ``PROD_IDX``, AXI bursts, events or counters. You decide in the
+testbench which frame a commit or a restart applies to, which frames are
 dropped, which frames make their mask decision after a re-arm point, and
-whether a record finds a free slot. Every channel keeps its
-register words, including the reservation fields, so that admission
-accounting can be added to the same state later.
+whether a record finds a free slot. Admission is modelled at the level of
+requests. Every reservation write, enable and commit is decided on the
+channels' register words with the rules of Admission, and the model gives
+the charged costs, the bounds B and L of every reserved channel and the wait
+bound V of every unreserved one (Scheduling) for the state it admitted.
 
 Interface
 ---------
@@ -71,6 +73,19 @@ description of every call.
        ``hth_m_frame_bin_log``, ``hth_m_frame_point``, ``hth_m_frame_trace``,
        ``hth_m_frame_hit``, ``hth_m_frame_fired``
      - Locate a mismatch inside the last frame
+   * - Admission
+     - ``hth_m_resv_write``, ``hth_m_commit_request``, ``hth_m_follow_enable``,
+       ``hth_m_refusal``, ``hth_m_request_rules``, ``hth_m_adm_admitted``,
+       ``hth_m_adm_used``, ``hth_m_adm_beats``, ``hth_m_adm_reasons``,
+       ``hth_m_adm_cost``, ``hth_m_adm_gcost``, ``hth_m_adm_bound``,
+       ``hth_m_adm_latency``, ``hth_m_adm_wait``
+     - Decide a request as the block must, and read ``ADM_USED``,
+       ``ADM_BEATS``, c, g, B, L and V of the admitted state
+   * - Trial mixes
+     - ``hth_m_mix_clear``, ``hth_m_mix_set``, ``hth_m_mix_quantum``,
+       ``hth_m_mix_drop``, ``hth_m_mix_eval`` and the ``hth_m_mix_`` readers
+     - Evaluate a mix outside the model state, to size reservations and
+       partitions before any register is written
    * - Captures
      - ``hth_m_capture_sample``, ``hth_m_capture_run``, ``hth_m_cap_len``,
        ``hth_m_cap_byte``, ``hth_m_capture_pre``, ``hth_m_capture_post``
@@ -159,6 +174,12 @@ prints each group's count of checks and failures.
        decided after a re-arm point, capture record, raw payload, refused
        commits and enables, and running commits refused for an N larger
        than the partition
+   * - Admission
+     - Costs, sums, bounds and refusal reasons of mixes worked out by hand,
+       the blocking term from the cost with unload wait (B of 2,174 and 9,305
+       for a 4096-point and a 64-point channel), and the wait bound V of an
+       unreserved channel with quanta of 0 counted as 1 (42,192) and with
+       quanta (49,145)
 
 The log check allows 1 unit plus ``(e + 2E) * (49321/256 - 640*log10(2))``
 against the log of the truncated power, because the specification's constant

@@ -431,9 +431,13 @@ class tb_resv_base extends tb_test;
   int trial_granules[8];
   int trial_reserve[8];
   int trial_period[8];
+  int trial_quantum[8];
   bit trial_on[8];
 
-  // Backlog control of unreserved channels, and what it saw
+  // Backlog control of unreserved channels, and what it saw. Of a channel's unread frames at most
+  // two are on the engines, one is in a detector and a few were published during the last polling
+  // sweep, so a channel with BACKLOG_MIN unread frames still has a head in its ready queue.
+  localparam int unsigned BACKLOG_MIN = 12;
   int unsigned hold_high[8];
   int unsigned outstanding_min[8];
   longint unsigned wait_max[8];
@@ -448,14 +452,17 @@ class tb_resv_base extends tb_test;
     trial_granules[ch] = granules;
     trial_reserve[ch] = 0;
     trial_period[ch] = period_cycles;
+    trial_quantum[ch] = 0;
   endfunction
 
   function bit trial_eval();
     hth_m_mix_clear();
-    foreach (trial_on[ch])
-    if (trial_on[ch])
+    foreach (trial_on[ch]) begin
+      if (!trial_on[ch]) continue;
       hth_m_mix_set(ch, trial_log2n[ch], trial_raw[ch], trial_log2p[ch], trial_hop[ch], 0, 0,
                     trial_granules[ch], trial_reserve[ch], trial_period[ch]);
+      hth_m_mix_quantum(ch, trial_quantum[ch]);
+    end
     return hth_m_mix_eval() != 0;
   endfunction
 
@@ -1074,14 +1081,25 @@ class test_adm_edges extends tb_resv_base;
 
   // A 64-point channel with a 200-cycle period beside two raw 4096-point channels
   task automatic short_period_beside_raw();
-    tb_setup raw0 = make_setup(0, 12, 1, 10, 4096, 18, 0);
-    tb_setup raw1 = make_setup(1, 12, 1, 10, 4096, 18, 18);
-    tb_setup short_ch = make_setup(2, 6, 0, 3, 32, 1, 36);
+    tb_setup raw0 = make_setup(0, 12, 1, 10, 4096, 20, 0);
+    tb_setup raw1 = make_setup(1, 12, 1, 10, 4096, 20, 20);
+    tb_setup short_ch = make_setup(2, 6, 0, 3, 32, 1, 40);
+    int want;
     bit ok;
     tb_log::info("adm_edges: 64-point channel with a 200-cycle period beside two raw channels");
     prepare(0, raw0, 8, 20480);
     prepare(1, raw1, 8, 20480);
     enable(0, 1, ok);
+
+    // The other raw channel's unload wait in the blocking term puts L past 2 PERIOD + 4000
+    enable(1, 0, ok);
+    tb_log::check(
+        hth_m_request_rules() == 8, $sformatf(
+        "two raw channels: rules 0x%0h, the latency rule alone expected", hth_m_request_rules()));
+
+    // With 22,000 cycles both fit, and the short period beside them does not
+    resv_write(0, C_PERIOD, 22000, want);
+    prepare(1, raw1, 8, 22000);
     enable(1, 1, ok);
     prepare(2, short_ch, 328, 200);
     enable(2, 0, ok);
@@ -1360,11 +1378,16 @@ class test_adm_edges extends tb_resv_base;
     set_stream(3, 4);
     env.stream(3, 512);
 
-    // N 1024 in a partition of 512 samples passes every commit check of an unreserved channel
+    // N 1024 does not fit a partition of 512 samples, so the commit checks refuse it
     commit_checked(3, '{C_FFT_CFG, C_HOP, C_DET_CFG},
                    '{fft_cfg_word(10, 0, 0, 0), 32'd1024, det_cfg_word(5, 0, 0, 0)},
                    "N 1024 in 512 samples", want);
-    tb_log::check(want == 0, "pending at disable: the model refuses the commit");
+    tb_log::check(want == 1, "pending at disable: N 1024 in 512 samples not refused by the model");
+
+    // N 512 fits and stays pending while the stream is quiet
+    commit_checked(3, '{C_FFT_CFG, C_HOP, C_DET_CFG},
+                   '{fft_cfg_word(9, 0, 0, 0), 32'd512, det_cfg_word(5, 0, 0, 0)}, "N 512", want);
+    tb_log::check(want == 0, "pending at disable: the model refuses the commit to N 512");
     env.ch_status(3, status);
     tb_log::check(status[ST_COMMIT_PENDING], $sformatf(
                   "pending at disable: STATUS 0x%0h, no commit pending", status));
@@ -1372,19 +1395,30 @@ class test_adm_edges extends tb_resv_base;
     env.wait_records(3, env.sb.track[3].records_expected);
     retire(3);
 
-    // The committed set is the pending one, and the enable refuses it for the partition
+    // The committed set is the pending one
     env.ch_read(3, C_COMMITTED, value);
-    tb_log::check_eq(value, fft_cfg_word(10, 0, 0, 0), "pending at disable: committed FFT_CFG");
+    tb_log::check_eq(value, fft_cfg_word(9, 0, 0, 0), "pending at disable: committed FFT_CFG");
     env.ch_read(3, C_COMMITTED + 8'h04, value);
-    tb_log::check_eq(value, 1024, "pending at disable: committed HOP");
-    tb_log::check_eq(32'(hth_m_reg_read(3, 32'h80)), fft_cfg_word(10, 0, 0, 0),
+    tb_log::check_eq(value, 512, "pending at disable: committed HOP");
+    tb_log::check_eq(32'(hth_m_reg_read(3, 32'h80)), fft_cfg_word(9, 0, 0, 0),
                      "pending at disable: model committed FFT_CFG");
     env.ch_status(3, status);
     tb_log::check(!status[ST_COMMIT_PENDING], $sformatf(
                   "pending at disable: STATUS 0x%0h after the drain", status));
-    cfg[3].log2n = 10;
-    cfg[3].hop   = 1024;
+
+    // With 300 frames of 240 cycles the old set is admitted and the new one is over the engine
+    // limit, so the enable must check the set that the disable committed
+    hth_m_mix_clear();
+    hth_m_mix_set(3, 8, 0, 5, 256, 0, 0, 1, 300, 240);
+    tb_log::check(hth_m_mix_eval() != 0, "pending at disable: the model refuses the old set");
+    resv_write(3, C_RESERVE, 300, want);
+    resv_write(3, C_PERIOD, 240, want);
+    cfg[3].log2n = 9;
+    cfg[3].hop   = 512;
     enable(3, 0, ok);
+    tb_log::check(
+        (hth_m_request_rules() & 1) != 0, $sformatf(
+        "pending at disable: rules 0x%0h, the engine limit expected", hth_m_request_rules()));
   endtask
 
   task automatic body();
@@ -1587,8 +1621,7 @@ class test_resv_drr_shares extends tb_resv_base;
   endfunction
 
   // Engine cycles served are counted from the ports: every record read is one frame that went
-  // through an engine, charged its cost c from Admission. The stage-2 waits that the round robin
-  // also charges are not visible outside the block and are left out.
+  // through an engine, and the round robin charges it its cost c from Admission.
   task automatic body();
     localparam int WARM = 65536;
     localparam int MEASURE = 3 * 65536;
@@ -1690,7 +1723,7 @@ class test_resv_drr_shares extends tb_resv_base;
                    served[ch],
                    outstanding_min[ch]
                    ));
-      tb_log::check(outstanding_min[ch] >= HOLD / 2, $sformatf(
+      tb_log::check(outstanding_min[ch] >= BACKLOG_MIN, $sformatf(
                     "resv_drr_shares: ch%0d fell to %0d unread frames, so it may not have stayed backlogged",
                     ch,
                     outstanding_min[ch]
@@ -1766,7 +1799,7 @@ class test_resv_leftover extends tb_resv_base;
     localparam int HOLD = 40;
     int resv[4] = '{0, 1, 2, 3};
     int drr[2] = '{4, 5};
-    int quanta[2] = '{128, 256};
+    int quanta[2];
     int small_parts = 2;
     int chans[$];
     int fs = 0;
@@ -1788,6 +1821,13 @@ class test_resv_leftover extends tb_resv_base;
       tb_log::error("resv_leftover: the model admits no mix of four 4096-point channels");
       return;
     end
+
+    // Quanta in proportion to the costs with unload wait, which keeps the wait bound V smallest,
+    // and the second small channel with twice the quantum of the first
+    foreach (resv[i]) trial_quantum[resv[i]] = hth_m_mix_gcost(resv[i]);
+    quanta[0] = hth_m_mix_gcost(drr[0]);
+    quanta[1] = 2 * quanta[0];
+    foreach (drr[i]) trial_quantum[drr[i]] = quanta[i];
     tb_log::info($sformatf(
                  "resv_leftover: HOP %0d, a sample every %0d cycles, A %0d of %0d",
                  best_hop,
@@ -1807,7 +1847,7 @@ class test_resv_leftover extends tb_resv_base;
       s.table_id = ch < 4 ? 0 : 3;
       fs += trial_granules[ch];
       set_stream(ch, ch < 4 ? best_sp : 4);
-      prepare(ch, s, trial_reserve[ch], trial_period[ch], ch < 4 ? 0 : quanta[ch-4]);
+      prepare(ch, s, trial_reserve[ch], trial_period[ch], trial_quantum[ch]);
       enable(ch, 1, ok);
       if (ok) chans.push_back(ch);
     end
@@ -1870,13 +1910,34 @@ class test_resv_leftover extends tb_resv_base;
                    served[i],
                    outstanding_min[ch]
                    ));
-      tb_log::check(outstanding_min[ch] >= HOLD / 2, $sformatf(
+      tb_log::check(outstanding_min[ch] >= BACKLOG_MIN, $sformatf(
                     "resv_leftover: ch%0d fell to %0d unread frames, so it may not have stayed backlogged",
                     ch,
                     outstanding_min[ch]
                     ));
-      tb_log::result($sformatf("resv_leftover_wait_ch%0d", ch), $sformatf("%0d", wait_max[ch]),
-                     "cycles", "no bound stated");
+
+      // The wait is read at the ports, so it also holds the frame's own processing (the terms of
+      // L with b_max 36 and b 5) and a polling sweep
+      begin
+        longint bound = hth_m_adm_wait(ch);
+        longint allowance = hth_m_adm_cost(ch) + 8 + 64 + 3 * (36 + 5) + longint'(sweep_max);
+        tb_log::info($sformatf(
+                     "resv_leftover: ch%0d worst wait %0d cycles, V %0d plus %0d for processing and polling",
+                     ch,
+                     wait_max[ch],
+                     bound,
+                     allowance
+                     ));
+        tb_log::check(bound >= 0 && wait_max[ch] <= bound + allowance, $sformatf(
+                      "resv_leftover: ch%0d waited %0d cycles, over V %0d plus %0d",
+                      ch,
+                      wait_max[ch],
+                      bound,
+                      allowance
+                      ));
+        tb_log::result($sformatf("resv_leftover_wait_ch%0d", ch), $sformatf("%0d", wait_max[ch]),
+                       "cycles", $sformatf("<= V %0d + %0d", bound, allowance));
+      end
     end
     begin
       real share = served[0] + served[1] == 0 ? 0.0 : real'(served[0]) / real'(served[0] + served[1]);
@@ -1902,6 +1963,7 @@ class test_resv_enable_credit extends tb_resv_base;
   // Poll until a channel's stream has ended and its records are in
   task automatic run_channel(int chans[$], int ch, string what);
     longint unsigned t0 = env.dig.cycle;
+    poll_for(chans, 16384, 16384);
     forever begin
       poll_for(chans, 256);
       if (env.dig.on[ch] || env.dig.busy(ch)) continue;
@@ -1920,6 +1982,7 @@ class test_resv_enable_credit extends tb_resv_base;
     localparam int HOLD = 40;
     int x = 7;
     int drr[2] = '{3, 4};
+    int unsigned run_min[2] = '{default: '1};
     int others[3] = '{0, 1, 2};
     int sizes[3] = '{6, 8, 10};
     int hops[3] = '{32, 128, 512};
@@ -2007,11 +2070,14 @@ class test_resv_enable_credit extends tb_resv_base;
 
     // Enable the new channel at each phase, counted from the reset, and stream from the enable on
     foreach (phases[k]) begin
-      if (k == 0) poll_for(chans, 65536);
-      if (k == 0) foreach (drr[i]) outstanding_min[drr[i]] = '1;
       string what = $sformatf("resv_enable_credit: enable %0d", k);
       longint unsigned at;
       int watched[$] = chans;
+
+      // Let a window start pass after the last disable, because a channel that took credit and was
+      // disabled earlier in the same window defers the credit of a new enable to the next window.
+      // The backlogged streams refill in the first 16384 cycles, which are not counted.
+      poll_for(chans, 65536, 16384);
       while (((env.dig.cycle - origin) % 65536) < phases[k] ||
              ((env.dig.cycle - origin) % 65536) >= phases[k] + 512)
       poll_for(chans, 64);
@@ -2026,7 +2092,10 @@ class test_resv_enable_credit extends tb_resv_base;
                    (at - origin) % 65536
                    ));
       watched.push_back(x);
+      foreach (drr[i]) outstanding_min[drr[i]] = '1;
       run_channel(watched, x, what);
+      foreach (drr[i])
+      if (outstanding_min[drr[i]] < run_min[i]) run_min[i] = outstanding_min[drr[i]];
       expect_lossless(x, what);
       dropped += env.sb.unpublished(x);
       measure_latency(x, 4096);
@@ -2043,12 +2112,13 @@ class test_resv_enable_credit extends tb_resv_base;
     end
     tb_log::result("resv_enable_credit_dropped_frames", $sformatf("%0d", dropped), "frames", "0");
 
-    // The unreserved channels took every engine cycle left, so the new channel had only its credit
+    // The unreserved channels took every engine cycle left while the new channel ran, after the
+    // first 16384 cycles of each run, so the new channel had only its credit
     foreach (drr[i])
-      tb_log::check(outstanding_min[drr[i]] >= HOLD / 2, $sformatf(
+      tb_log::check(run_min[i] >= BACKLOG_MIN, $sformatf(
                     "resv_enable_credit: ch%0d fell to %0d unread frames, so it may not have stayed backlogged",
                     drr[i],
-                    outstanding_min[drr[i]]
+                    run_min[i]
                     ));
 
     // The mix kept every frame throughout
