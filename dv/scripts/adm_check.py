@@ -30,6 +30,8 @@ def admit(mix):
         unload[ch] = n // 2 if m["raw"] else n // 8
         cost[ch] = stages[ch] * (n // 8 + 16) + 32 + max(0, unload[ch] - n_min // 8)
         beats[ch] = 4 + (n // 2 if m["raw"] else (1 << m["log2p"]) // 8)
+    u_max = max(unload.values())
+    busy = {ch: cost[ch] + max(0, u_max - (1 << m["log2n"]) // 8) for ch, m in mix.items()}
     reserved = [ch for ch, m in mix.items() if m["reserve"] >= 1]
     used = sum(mix[ch]["reserve"] * cost[ch] for ch in reserved)
     out_beats = sum(mix[ch]["reserve"] * beats[ch] for ch in reserved)
@@ -40,7 +42,7 @@ def admit(mix):
     for i in reserved:
         m = mix[i]
         n = 1 << m["log2n"]
-        others = [cost[j] for j in mix if j != i]
+        others = [busy[j] for j in mix if j != i]
         k = max(others) if others else 0
         own = cost[i] + unload[i] - stages[i] * n // 8
         bound = own + k + (total - cost[i]) + ceil_div(m["period"] * (used - m["reserve"] * cost[i]), WINDOW)

@@ -76,6 +76,7 @@ module hth_regs_adm
     logic                      counted;
     logic                      reserved;
     logic [COST_W-1:0]         cost;
+    logic [COST_W-1:0]         busy;
     logic [BEAT_W-1:0]         beats;
     logic [COST_W-1:0]         own_wait;
     logic [LCONST_W-1:0]       lat_const;
@@ -103,7 +104,9 @@ module hth_regs_adm
 
   adm_ch_t    [      NUM_CH-1:0] cand;
   logic       [     LOG2N_W-1:0] nmin;
+  logic       [     LOG2N_W-1:0] umax_log;
   logic       [    UNLOAD_W-1:0] nmin8_r;
+  logic       [    UNLOAD_W-1:0] umax_r;
   adm_ch_t                       sel_r;
   adm_term_t                     term_nxt;
   adm_term_t                     term_r;
@@ -121,18 +124,20 @@ module hth_regs_adm
   logic                          ops_reserved_r;
   logic       [        CH_W-1:0] ops_chan_r;
   logic       [      COST_W-1:0] ops_cost_r;
+  logic       [      COST_W-1:0] ops_busy_r;
   logic       [      BEAT_W-1:0] ops_beats_r;
   logic                          prod_counted_r;
   logic                          prod_reserved_r;
   logic       [        CH_W-1:0] prod_chan_r;
   logic       [      COST_W-1:0] prod_cost_r;
+  logic       [      COST_W-1:0] prod_busy_r;
   logic       [      BEAT_W-1:0] prod_beats_r;
   logic       [         A_W-1:0] sum_a_r;
   logic       [         Q_W-1:0] sum_q_r;
   logic       [         C_W-1:0] sum_c_r;
-  logic       [      COST_W-1:0] cost_max_r;
-  logic       [        CH_W-1:0] cost_max_ch_r;
-  logic       [      COST_W-1:0] cost_next_r;
+  logic       [      COST_W-1:0] busy_max_r;
+  logic       [        CH_W-1:0] busy_max_ch_r;
+  logic       [      COST_W-1:0] busy_next_r;
   logic       [      BEAT_W-1:0] beats_max_r;
 
   // Bounds of the channel in flight
@@ -189,12 +194,18 @@ module hth_regs_adm
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Find the smallest counted frame size
+  // Find the smallest counted frame size and the largest counted unload, both as powers of two
   always_comb begin
     nmin = LOG2N_W'(LOG2N_MAX);
+    umax_log = '0;
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      logic [LOG2N_W-1:0] unload_log;
+      unload_log = cand[ch].out_raw ? cand[ch].log2n - LOG2N_W'(1) : cand[ch].log2n - LOG2N_W'(3);
       if (cand[ch].counted && cand[ch].log2n < nmin) begin
         nmin = cand[ch].log2n;
+      end
+      if (cand[ch].counted && unload_log > umax_log) begin
+        umax_log = unload_log;
       end
     end
   end
@@ -290,6 +301,7 @@ module hth_regs_adm
   always_ff @(posedge i_clk) begin
     if (state_r == ADM_MIN) begin
       nmin8_r <= UNLOAD_W'((N_W'(1) << nmin) >> 3);
+      umax_r  <= UNLOAD_W'(N_W'(1) << umax_log);
     end
     if (sel_go) begin
       sel_r    <= cand[sel_ch];
@@ -318,6 +330,8 @@ module hth_regs_adm
     term_nxt.counted  = sel_r.counted;
     term_nxt.reserved = sel_r.counted && (sel_r.frames != '0);
     term_nxt.cost     = cost_of(sel_r.log2n) + COST_W'(extra);
+    // A frame that holds an engine can also wait in stage 2 for the longest unload of the mix
+    term_nxt.busy     = term_nxt.cost + ((umax_r > n8) ? COST_W'(umax_r - n8) : '0);
     if (sel_r.out_raw) begin
       term_nxt.beats = BEAT_W'(HDR_BEATS) + BEAT_W'(n_samples >> 1);
     end else begin
@@ -400,29 +414,31 @@ module hth_regs_adm
   always_ff @(posedge i_clk) begin
     ops_chan_r   <= term_r.chan;
     ops_cost_r   <= term_r.cost;
+    ops_busy_r   <= term_r.busy;
     ops_beats_r  <= term_r.beats;
     prod_chan_r  <= ops_chan_r;
     prod_cost_r  <= ops_cost_r;
+    prod_busy_r  <= ops_busy_r;
     prod_beats_r <= ops_beats_r;
   end
 
-  // Add up the reserved work, the two largest costs and the largest record
+  // Add up the reserved work, the two longest engine holds and the largest record
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sum_a_r       <= '0;
       sum_q_r       <= '0;
       sum_c_r       <= '0;
-      cost_max_r    <= '0;
-      cost_max_ch_r <= '0;
-      cost_next_r   <= '0;
+      busy_max_r    <= '0;
+      busy_max_ch_r <= '0;
+      busy_next_r   <= '0;
       beats_max_r   <= '0;
     end else if (state_r == ADM_MIN) begin
       sum_a_r       <= '0;
       sum_q_r       <= '0;
       sum_c_r       <= '0;
-      cost_max_r    <= '0;
-      cost_max_ch_r <= '0;
-      cost_next_r   <= '0;
+      busy_max_r    <= '0;
+      busy_max_ch_r <= '0;
+      busy_next_r   <= '0;
       beats_max_r   <= '0;
     end else if (sum_tok_r[3]) begin
       if (prod_reserved_r) begin
@@ -430,13 +446,13 @@ module hth_regs_adm
         sum_q_r <= sum_q_r + Q_W'(prod1_r);
         sum_c_r <= sum_c_r + C_W'(prod_cost_r);
       end
-      // A tie with the largest moves into the second place, so both places hold that cost
-      if (prod_counted_r && prod_cost_r > cost_max_r) begin
-        cost_max_r    <= prod_cost_r;
-        cost_max_ch_r <= prod_chan_r;
-        cost_next_r   <= cost_max_r;
-      end else if (prod_counted_r && prod_cost_r > cost_next_r) begin
-        cost_next_r <= prod_cost_r;
+      // A tie with the largest moves into the second place, so both places hold that value
+      if (prod_counted_r && prod_busy_r > busy_max_r) begin
+        busy_max_r    <= prod_busy_r;
+        busy_max_ch_r <= prod_chan_r;
+        busy_next_r   <= busy_max_r;
+      end else if (prod_counted_r && prod_busy_r > busy_next_r) begin
+        busy_next_r <= prod_busy_r;
       end
       if (prod_counted_r && prod_beats_r > beats_max_r) begin
         beats_max_r <= prod_beats_r;
@@ -446,7 +462,7 @@ module hth_regs_adm
 
   // Service bound, latency and hold time of the channel in flight
   always_comb begin
-    blocking = (term_r.chan == cost_max_ch_r) ? cost_next_r : cost_max_r;
+    blocking = (term_r.chan == busy_max_ch_r) ? busy_next_r : busy_max_r;
     ceil_term = B_W'((prod0_r + PROD_W'(WINDOW_CYCLES - 1)) >> 16);
     rate_need = PROD_W'(WINDOW_CYCLES) + PROD_W'(bound_r) + PROD_W'(term_r.period);
     latency   = (B_W + 1)'(bound_r) + (B_W + 1)'(term_r.lat_const) +
@@ -518,9 +534,9 @@ module hth_regs_adm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bound_tok_r[6] |-> prod1_r == PROD_W'(term_r.frames) * PROD_W'(term_r.period))
   else $error("hth_regs_adm: rate check without R P in the second product");
-  a_cost_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cost_next_r <= cost_max_r)
-  else $error("hth_regs_adm: second largest cost above the largest");
+  a_busy_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_next_r <= busy_max_r)
+  else $error("hth_regs_adm: second longest engine hold above the longest");
   a_two_channels_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(bound_tok_r) <= 2)
   else $error("hth_regs_adm: more than two channels in the bounds pipeline");

@@ -207,8 +207,10 @@ module tb_regs_adm;
     longint s     [NUM_CH];
     longint u     [NUM_CH];
     longint c     [NUM_CH];
+    longint g     [NUM_CH];
     longint b     [NUM_CH];
     longint nmin;
+    longint umax;
     longint c_sum;
     longint b_max;
     bit     any;
@@ -220,11 +222,14 @@ module tb_regs_adm;
     c_sum = 0;
     b_max = 0;
     nmin  = 4096;
+    umax  = 0;
     any   = 0;
     for (int j = 0; j < NUM_CH; j++) begin
       if (st[j].enabled || st[j].draining) begin
         any = 1;
         if ((64'd1 << st[j].log2n) < nmin) nmin = 64'd1 << st[j].log2n;
+        if (st[j].raw && (64'd1 << st[j].log2n) / 2 > umax) umax = (64'd1 << st[j].log2n) / 2;
+        if (!st[j].raw && (64'd1 << st[j].log2n) / 8 > umax) umax = (64'd1 << st[j].log2n) / 8;
       end
     end
     if (!any) return 1;
@@ -234,6 +239,7 @@ module tb_regs_adm;
       s[j] = (st[j].log2n + 1) / 2;
       u[j] = st[j].raw ? n[j] / 2 : n[j] / 8;
       c[j] = s[j] * (n[j] / 8 + 16) + 32 + ((u[j] > nmin / 8) ? u[j] - nmin / 8 : 0);
+      g[j] = c[j] + ((umax > n[j] / 8) ? umax - n[j] / 8 : 0);
       b[j] = st[j].raw ? 4 + n[j] / 2 : 4 + (64'd1 << st[j].log2p) / 8;
       if (b[j] > b_max) b_max = b[j];
       if (st[j].frames >= 1) begin
@@ -262,7 +268,7 @@ module tb_regs_adm;
       p = st[i].period;
       k = 0;
       for (int j = 0; j < NUM_CH; j++) begin
-        if (j != i && (st[j].enabled || st[j].draining) && c[j] > k) k = c[j];
+        if (j != i && (st[j].enabled || st[j].draining) && g[j] > k) k = g[j];
       end
       blocking_term[i] = k;
       w = c[i] + u[i] - s[i] * n[i] / 8;
@@ -1534,7 +1540,7 @@ module tb_regs_adm;
       c.log2p = 10;
       c.hop = 4096;
       c.frames = 17;
-      c.period = 4206;
+      c.period = 4230;
       c.fs_base = 0;
       c.fs_count = 16;
       setup_channel(costly, c);
@@ -1542,14 +1548,15 @@ module tb_regs_adm;
       probe[costly].enabled = 1;
       checks++;
       if (spec_admit(probe, a_sum, q_sum, why) || why != $sformatf(" rate%0d", costly)) begin
-        fail($sformatf("PERIOD 4206 not refused by the rate alone:%s", why));
+        fail($sformatf("PERIOD 4230 not refused by the rate alone:%s", why));
       end
       req_enable(costly, 0);
-      c.period = 4207;
+      c.period = 4231;
       setup_channel(costly, c);
       req_enable(costly, 1);
-      expect_eq("blocking term of the 4096-point channel", blocking_term[costly], 752);
-      expect_eq("rate margin at PERIOD 4207", rate_margin[costly], 0);
+      // The 1024-point frame holds an engine for its cost of 752 and 384 cycles of unload wait
+      expect_eq("blocking term of the 4096-point channel", blocking_term[costly], 1136);
+      expect_eq("rate margin at PERIOD 4231", rate_margin[costly], 0);
 
       $display("regs_adm: blocking term of the 1024-point channel from the 4096-point channel");
       req_resv(costly, 1, 8000, 1);
@@ -1616,6 +1623,35 @@ module tb_regs_adm;
     req_disable(1);
     release_channel(0);
     release_channel(1);
+
+    // Each raw frame can hold an engine for its cost and 1536 cycles of unload wait (g = 6272),
+    // which puts the latency of both channels 760 cycles over their bound
+    $display("regs_adm: two raw 4096-point channels blocked by each other's unload wait");
+    for (int ch = 0; ch < 2; ch++) begin
+      c = blank_channel(ch);
+      c.log2n = 12;
+      c.raw = 1;
+      c.hop = 4096;
+      c.frames = 8;
+      c.period = 20480;
+      c.fs_base = 20 * ch;
+      c.fs_count = 20;
+      setup_channel(ch, c);
+    end
+    req_enable(0, 1);
+    probe = model;
+    probe[1].enabled = 1;
+    checks++;
+    if (spec_admit(
+            probe, a_sum, q_sum, why
+        ) || why != " latency0 latency1" || blocking_term[1] != 6272 || lat_margin[1] != 760) begin
+      fail($sformatf("raw pair not refused by the latency of both: k %0d,%s", blocking_term[1], why
+           ));
+    end
+    req_enable(1, 0);
+    rd_expect(16'h0010, 32'd37888, "ADM_USED after the refused raw channel");
+    req_disable(0);
+    release_channel(0);
   endtask
 
   // Random requests on fixed seeds
