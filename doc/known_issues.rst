@@ -85,9 +85,14 @@ Scheduling and admission:
   counts it.
 - A channel stays busy, and so draining never ends, if a mask decision never
   arrives for one of its dispatched armed frames. No such case is known.
-- The beats limit and the ready-queue bound of admission never refuse a
-  request on their own with this block's charged costs, so no test can show
-  that either check works.
+- At the specification's engine limit the beats limit and the ready-queue
+  bound of admission never refuse a request on their own (the argument is in
+  the register notes, Known limits, and holds only for the bounds as they
+  stand). The admission testbench shows both checks refusing alone at their
+  edges on a second admission engine with its engine limit raised to
+  262,143, driven directly rather than through the register block. No
+  admitted state with Q of 58,981 or 58,982 was found, so the beats limit is
+  shown accepting two beats below the limit, not at it.
 - Admission checks another channel with its pending set where it has one, so
   a mix of one channel's old set with another's new set is never checked.
   A read of ``ADM_USED`` in the cycle the intake takes a commit can mix that
