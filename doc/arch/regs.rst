@@ -150,12 +150,13 @@ during a check is still counted.
      - Work
    * - Smallest N
      - 1
-     - The smallest counted N, from a tree of compares
+     - The smallest counted N and the largest counted unload ``U_max``, from
+       trees of compares on their powers of two
    * - Sums
      - 12
-     - One channel a cycle: cost c, record beats b, the products R c and R b,
-       then A, Q, C, the two largest c with the channel of the largest, and
-       the largest b
+     - One channel a cycle: cost c, cost with unload wait g, record beats b,
+       the products R c and R b, then A, Q, C, the two largest g with the
+       channel of the largest, and the largest b
    * - Bounds
      - 59
      - One channel every seven cycles: R c and R P, then P (A - R c), then
@@ -170,15 +171,16 @@ Two multipliers of 20 by 23 bits are shared by the passes. Each has
 registered operands and a registered product, so a product takes one full
 cycle. A channel's bound pipeline is nine cycles long, and the next channel
 enters it seven cycles later, after the last use of the first channel's
-terms. The blocking term k of a channel is the second largest cost when the
-channel holds the largest, and the largest otherwise. A cost equal to the
-largest moves into second place, so two channels of equal largest cost each
-take the other's. The rate rule ``(R - 1) P >= 65536 + B`` is compared as ``R P
+terms. The blocking term k of a channel is the second largest g when the
+channel holds the largest, and the largest otherwise, with ``g = c +
+max(0, U_max - N/8)``. A value equal to the largest moves into second place,
+so two channels of equal largest g each take the other's. The rate rule ``(R - 1) P >= 65536 + B`` is compared as ``R P
 >= 65536 + B + P``, because R P is still in the second product when B is
 ready. The cross-multiplied compares need no division. The round-up of
 ``P (A - R c) / 65536`` is an add and a shift. When ``A - R c`` exceeds 17
 bits, A is over its limit anyway, so the engine clamps it to keep the
-multiplier narrow. The compare ``512 COUNT P >= (N + a PRE) P + HOP T`` is
+multiplier narrow. The longest checked access stays at 80 cycles with the
+unload-wait term, which adds no cycle to any pass. The compare ``512 COUNT P >= (N + a PRE) P + HOP T`` is
 formed as ``(512 COUNT - N - a PRE) P >= HOP T``, and a negative left factor
 refuses the channel.
 
@@ -296,8 +298,12 @@ engine's widths. It runs these cases:
   admitted with 11 granules and refused with 10, and refused by the rate
   rule with RESERVE 33,
 - the blocking term at the edge of the rate rule: a 4096-point channel
-  blocked by an unreserved 1024-point channel, that channel blocked by the
+  blocked by an unreserved 1024-point channel (g = 1136, its cost of 752
+  and 384 cycles of the 4096-point unload), that channel blocked by the
   4096-point one, in both channel orders, and two channels of equal cost,
+- two raw 4096-point channels with RESERVE 8 and PERIOD 20480, where the
+  second enable is refused because g = 6272 puts both latencies 760 cycles
+  over their bound, and ``ADM_USED`` stays 37,888,
 - the latency bound met with no cycle to spare and missed by one cycle,
 - the queue bound, refused together with the rate rule,
 - the partition bound edged by COUNT, by HOP, by PRE in a commit that
@@ -388,24 +394,29 @@ Known limits
   shows that it works.
 - The queue bound ``B <= 63 P`` never refuses a request on its own either.
   Suppose it refuses reserved channel i of a state that meets every other
-  rule. The latency rule gives ``B <= 2 P + 3794``, because c is at least
-  104, U at least 8 and b at least 5, and with ``B > 63 P`` this leaves
-  ``P <= 62``. The rate rule then needs ``R - 1 > 65536 / P + 63``, so
-  ``R >= 1122``, and ``R c <= 117964`` leaves only c = 104, a 64-point trace
-  channel (W = 88, U = 8), with ``R <= 1134``, which in the rate rule
-  gives ``P = 62``. So B lies from 3,907 to 3,918. The other reserved
-  channels hold ``X = A - R c <= 1276`` engine cycles, and each has
-  ``R >= 2`` by its own rate rule, so their costs add up to at most 638 and
-  the rounded-up term is at most 2. ``B = 88 + k + (C - c) + ceil(62 X /
-  65536)`` then needs ``k >= 3179``, which with ``N_min = 64`` only a
-  4096-point channel has (3,704 as a trace, 5,240 raw). Raw makes B too
-  large. A 4096-point trace channel cannot be reserved within X, so C - c
-  plus the rounded-up term must be 115 to 126. It is 0 with no other
-  reserved channel, at most 106 with one 64-point trace channel, at least
-  129 with one channel of any other kind and at least 208 with two, so no
-  state meets it. The argument holds for the service and latency bounds of
-  the specification as written here, and the second engine of the admission
-  testbench shows that the check works.
+  rule. The latency rule gives ``B <= 2 P + 3824 - 3 (b_max + b)``, because
+  c is at least 104 and U at least 8, so ``B <= 2 P + 3794``, and with
+  ``B > 63 P`` this leaves ``P <= 62``. The rate rule then needs ``R - 1 >
+  65536 / P + 63``, so ``R >= 1122``, and ``R c <= 117964`` leaves only c =
+  104, a 64-point trace channel (W = 88, U = 8), with ``R <= 1134``, which
+  in the rate rule gives ``P = 62``. So B lies from 3,907 to 3,918. The
+  other reserved channels hold ``X = A - R c <= 1276`` engine cycles, and
+  each has ``R >= 2`` by its own rate rule, so their costs add up to at most
+  638 and the rounded-up term is at most 2. ``B = 88 + k + (C - c) +
+  ceil(62 X / 65536)`` then needs k from 3,179 to 3,830. With ``N_min = 64``
+  three kinds of channel have a g in that range. A raw 2048-point channel
+  (g = 3448) has 1,028-beat records, which bring the latency rule's bound
+  on B below 900. A 2048-point trace channel reaches 3,704 only beside a
+  raw 4096-point channel, whose own g of 6,776 is then k. That leaves a
+  4096-point trace channel (g = 3704) with no raw channel of 2048 points or
+  more counted. It cannot be reserved within X, so C - c plus the
+  rounded-up term must be 115 to 126. It is 0 with no other reserved
+  channel, at most 106 with one 64-point trace channel, at least 129 with
+  one channel of any other kind and at least 208 with two, so no state
+  meets it. The g of each of the fourteen frame kinds at each possible
+  ``U_max`` was listed by a short script while this was written, and the
+  argument holds only for the bounds of the specification as they stand.
+  The second engine of the admission testbench shows that the check works.
 - A check of a request sees the pending set of another channel, not both its
   pending and its committed set. A state that mixes the old set of one
   channel with the new set of another is not checked.
