@@ -242,4 +242,46 @@ separate review. Each was fixed in the specification, the design or both.
        be written over. The places are offered round robin
      - ``trig_mask`` at seeds 1 to 8 (``trig_mask_s2`` to ``trig_mask_s8``),
        with all eight channels firing while the reader takes nothing
+   * - B-8
+     - With ``QUANTUM`` 512 below the largest charged cost (624), the round
+       robin took a head in channel order whenever no deficit was positive,
+       so four backlogged 512-point channels were served by frames, not by
+       engine cycles (16% off the mean at seeds 2, 4, 5 and 7 of the
+       scheduler testbench, 30% with 256)
+     - Unfair shares
+     - When every eligible head is short, every round-robin channel gets
+       ``2^k`` quanta at once, k the smallest value found by parallel
+       compares that brings one of them to 0 or above. Channels at 0 or more
+       are raised to that addition at most, and a debt is kept when a queue
+       empties
+     - ``sched_drr_small_quantum`` (seed 4, 997 to 1006 permille of the mean),
+       ``sched_rand`` and the other scheduler tests
+   * - B-9
+     - A round-robin frame went to an engine only when its stage 1 outlasted
+       that engine's unload. While 4096-point frames kept both engines in
+       unloads, 64-point unreserved heads waited 92,000 to 120,000 cycles in
+       the scheduler testbench, and the specification gave them no bound
+     - Starved channel
+     - A round-robin head takes a free engine during an unload when no
+       reserved head is eligible, and its stage 2 waits for the unload. The
+       specification gives the wait bound V_u, and the blocking term of the
+       service bound takes that stage-2 wait in through g
+     - ``sched_rand`` and the other scheduler tests (V_u asserted in phases 5
+       to 7, longest wait 3,817 cycles against 108,325 at seed 1), and the
+       wait and latency checks of ``top_resv_leftover``, whose share check
+       fails (see the known issues)
+   * - B-10
+     - Credit was set only at window starts, so a reserved channel enabled
+       inside a window was served as unreserved for up to 65,536 cycles
+     - Guarantee late
+     - Credit is granted at the enable and at a raised ``RESERVE``, less the
+       frames already taken in the window. Where a channel with frames taken
+       was disabled or lowered earlier in the window, the grant waits for the
+       next window start, so the window's reserved frames stay within what
+       admission summed
+     - ``sched_rand`` (phase 5 enables four reserved channels inside a
+       window and checks that their first frames are reserved; the same
+       testbench with the earlier credit logic fails this check), and the
+       latency and loss checks of ``top_resv_enable_credit`` at five enable
+       points in the window
 

@@ -26,12 +26,22 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``sched_drr_small_quantum``
-     - With quanta below the largest charged cost, the heads taken when no
-       deficit is positive come in channel order, so the round-robin share
-       follows frames rather than engine cycles (up to 16% off with a
-       quantum of 512 and 30% with 256). The specification now states this
-       limit, and the test still checks the share against the quanta
+   * - ``top_resv_drr_shares``
+     - The test expects the round-robin shares of three small unreserved
+       channels (64, 128 and 256 points) to follow their quanta 1:2:4, and
+       sees 0.19, 0.38 and 0.42 of the unreserved cycles. These channels do
+       not keep the engines busy, and each waits for its own previous frame
+       (88 to 152 cycles) longer than that frame takes on an engine, so a
+       channel whose head is held when its turn comes is passed over. The
+       specification (Scheduling) states that the ratio holds only while
+       every round-robin channel has an eligible head at each turn. The test
+       was not changed to that condition
+   * - ``top_resv_leftover``
+     - As ``top_resv_drr_shares``, with two 64-point channels whose quanta
+       are 1:2. They are served alternately (share 0.50 against 0.33),
+       because each channel's next frame waits 88 cycles for its previous
+       one, which takes about 55 on the engine. Its latency, loss and wait
+       checks pass
 
 Targets and figures
 -------------------
@@ -68,17 +78,29 @@ Weaknesses
 
 Scheduling and admission:
 
-- An unreserved frame goes to an engine only when its stage 1 outlasts that
-  engine's unload, and the round robin orders only heads that pass this
-  rule. Small unreserved frames therefore wait while large frames keep both
-  engines in long unloads. The scheduler testbench measured waits of 92,000
-  to 120,000 cycles, and the specification gives unreserved heads no bound.
+- The wait bound V_u of an unreserved channel is sufficient, not tight, and
+  far above the waits seen (3,817 cycles against 108,325 in the scheduler
+  testbench at seed 1). Its argument is written in the scheduler notes and
+  checked by simulation only. The scheduler testbench asserts it in phases 5
+  to 7 only, where the frame sizes are fixed, and not in the stall test,
+  where the testbench checks it with the stall cycles added.
+- Heads outside the reserved class take engines during an unload, so the
+  blocking term of the service bound takes their stage-2 wait in through g,
+  and admission takes less reserved work in mixes with long unloads than it
+  would with c.
+- The round-robin shares follow the quanta only while every round-robin
+  channel has an eligible head at each turn. Small frames wait for their own
+  previous frame longer than they take on an engine, so backlogged 64-point
+  channels are served alternately whatever their quanta.
 - The service bound and latency bound of the specification are sufficient
   bounds of the admitted mix, not tight ones. Their soundness rests on the
   argument written with them and on simulation, and the formal proof covers
   the scheduler at a reduced size only.
-- A channel's credit is set only at window starts, so a channel enabled in a
-  window is served outside the reserved class until the next window.
+- A channel enabled, or whose ``RESERVE`` is raised, in a window in which a
+  channel with frames taken from credit was disabled or had its
+  ``RESERVE`` lowered below them, gets its credit only at the next window
+  start, up to 65,535 cycles later. Otherwise credit starts two cycles after
+  the enable.
 - The scheduler takes ``N_min`` from the last frames of the channels that are
   enabled or still have frames in the scheduler, so a draining channel whose
   frames have left the scheduler no longer counts, while admission still
