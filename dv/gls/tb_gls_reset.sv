@@ -56,6 +56,7 @@ module tb_gls_reset;
   longint              cycle = 0;
   bit                  in_reset_seen = 1'b0;
   bit                  idle_phase = 1'b0;
+  bit                  payload_when_valid;
 
   // Run at 80 MHz
   always #6.25 clk = ~clk;
@@ -120,43 +121,34 @@ module tb_gls_reset;
     end
     if (rst_n) begin
       checks++;
-      if ($isunknown(
-              {
-                s_tready,
-                pready,
-                prdata,
-                pslverr,
-                m_awvalid,
-                m_awid,
-                m_awaddr,
-                m_awlen,
-                m_awsize,
-                m_awburst,
-                m_awlock,
-                m_awcache,
-                m_awprot,
-                m_awqos,
-                m_wvalid,
-                m_wdata,
-                m_wstrb,
-                m_wlast,
-                m_bready,
-                irq
-              }
-          )) begin
+      if ($isunknown({s_tready, pready, m_awvalid, m_wvalid, m_bready, irq})) begin
         fail($sformatf(
-             "output unknown: tready %b pready %b prdata %h pslverr %b awvalid %b awaddr %h wvalid %b wdata %h wlast %b bready %b irq %b",
+             "handshake unknown: tready %b pready %b awvalid %b wvalid %b bready %b irq %b",
              s_tready,
              pready,
-             prdata,
-             pslverr,
              m_awvalid,
-             m_awaddr,
              m_wvalid,
-             m_wdata,
-             m_wlast,
              m_bready,
              irq
+             ));
+      end
+      if ((!payload_when_valid || pready) && $isunknown({prdata, pslverr})) begin
+        fail($sformatf(
+             "APB read data unknown: pready %b prdata %h pslverr %b", pready, prdata, pslverr));
+      end
+      if ((!payload_when_valid || m_awvalid) && $isunknown(
+              {m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awlock, m_awcache, m_awprot, m_awqos}
+          )) begin
+        fail($sformatf(
+             "AXI address unknown: awvalid %b awaddr %h awlen %h", m_awvalid, m_awaddr, m_awlen));
+      end
+      if ((!payload_when_valid || m_wvalid) && $isunknown({m_wdata, m_wstrb, m_wlast})) begin
+        fail($sformatf(
+             "AXI write data unknown: wvalid %b wdata %h wstrb %h wlast %b",
+             m_wvalid,
+             m_wdata,
+             m_wstrb,
+             m_wlast
              ));
       end
       if (s_tready !== 1'b1) fail("o_s_tready low out of reset");
@@ -251,7 +243,11 @@ module tb_gls_reset;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("gls reset: random start state, seed %0d", seed);
+
+    // With unknown RAM contents, check the payload only while it is offered
+    payload_when_valid = $test$plusargs("payload_when_valid");
+    $display("gls reset: random start state, seed %0d, payload checked %s", seed,
+             payload_when_valid ? "while valid" : "in every cycle");
 
     // Hold reset with random traffic on the inputs
     rst_n = 1'b0;
