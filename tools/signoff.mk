@@ -1,0 +1,26 @@
+# Sign-off bindings: equivalence checker and gate-level simulation
+
+SIGNOFF_REV    ?= HEAD
+SIGNOFF_DIR    ?= $(BUILD)/signoff
+ROUTED_NETLIST ?=
+GLS_NETLIST    ?= $(SIGNOFF_DIR)/synth/hth_rtsa.v
+GLS_TESTS      ?= top_one_channel top_capture
+GLS_RESET_SEEDS ?= 1 2 3
+EQ_SUMMARY     := syn/eq/eqcheck_summary.txt
+GLS_SUMMARY    := dv/gls/gls_summary.txt
+
+# Export the revision and synthesize it with the stages kept
+SIGNOFF_SYNTH = tools/signoff_synth.sh $(SIGNOFF_REV) $(SIGNOFF_DIR)
+
+# Prove the synthesized netlist, and the routed one when given
+EQ_RUN = tools/eq_run.sh $(SIGNOFF_DIR) $(EQ_SUMMARY) $(ROUTED_NETLIST)
+
+# Run the reset check and the chosen top-level tests on the netlist
+GLS_RUN = tools/gls_run.sh $(SIGNOFF_DIR)/src $(GLS_NETLIST) $(SIGNOFF_DIR)/gls $(GLS_SUMMARY) \
+  "$(GLS_RESET_SEEDS)" $(foreach t,$(GLS_TESTS),"$(t) $($(t)_SEED) $($(t)_ARGS)")
+
+.PHONY: signoff-tools-check
+signoff-tools-check:
+	@for t in gatesyn eqcheck poppy; do \
+	  command -v $$t > /dev/null || { echo "missing tool: $$t"; exit 1; }; \
+	  echo "found $$t: $$($$t --version 2>&1 | head -n 1)"; done

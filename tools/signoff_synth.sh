@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+# Sign-off netlist of one revision
+# Usage: signoff_synth.sh REVISION OUT_DIR
+#
+# Exports rtl/, dv/ and syn/ of the revision into OUT_DIR/src, then synthesizes
+# it with the flow of make synth, keeping the inner stages for the
+# equivalence checker. A netlist already built from the same commit is reused.
+
+set -euo pipefail
+
+rev=${1:?revision}
+out=${2:?output folder}
+repo=$(git rev-parse --show-toplevel)
+tools=$repo/tools
+commit=$(git -C "$repo" rev-parse "$rev^{commit}")
+
+mkdir -p "$out"
+out=$(cd "$out" && pwd -P)
+
+# Reuse the netlist of the same commit
+if [ -f "$out/commit" ] && [ "$(cat "$out/commit")" = "$commit" ] && [ -f "$out/synth/hth_rtsa.v" ]; then
+  echo "signoff synth: netlist of $commit already built"
+  exit 0
+fi
+rm -rf "$out/src" "$out/synth" "$out/commit"
+
+# Export the sources of the revision
+echo "signoff synth: exporting $commit"
+mkdir -p "$out/src"
+git -C "$repo" archive "$commit" rtl dv syn | tar -x -C "$out/src"
+git -C "$repo" log -1 --format='%H %cI' "$commit" -- rtl > "$out/rtl_commit"
+
+# Synthesize with the stages kept
+echo "signoff synth: synthesizing hth_rtsa (about 3 minutes on 6 threads)"
+mkdir -p "$out/synth"
+start=$(date +%s)
+(
+  cd "$out/src"
+  PDK_ROOT=${PDK_ROOT:-/opt/pdk} SYNTH_THREADS=${SYNTH_THREADS:-6} \
+    gatesyn "$tools/signoff_synth.tcl" hth_rtsa rtl/hth_rtsa.f syn/hth_rtsa.sdc \
+    "$out/synth" "$out/synth/stages"
+) > "$out/synth/synth.log" 2>&1 || {
+  tail -n 20 "$out/synth/synth.log"
+  echo "signoff synth: synthesis failed, log $out/synth/synth.log"
+  exit 1
+}
+if [ ! -s "$out/synth/hth_rtsa.v" ] || [ ! -d "$out/synth/stages" ]; then
+  echo "signoff synth: no netlist or no stages in $out/synth"
+  exit 1
+fi
+echo "$(($(date +%s) - start))" > "$out/synth/seconds"
+echo "$commit" > "$out/commit"
+echo "signoff synth: done in $(cat "$out/synth/seconds") s, $(awk '/cells$/ { print $1 }' "$out/synth/cells.txt") cells"
