@@ -165,7 +165,7 @@ Timing and structure:
 - ``o_cap_valid`` of the frame store depends combinationally on
   ``i_cap_ready``, and the engine's ``o_busy`` on ``i_disp_valid``.
 - ``hth_regs.sv``, ``hth_det_pipe.sv`` and ``hth_dma.sv`` are between 600
-  and 680 lines including declarations and assertions.
+  and 690 lines including declarations and assertions.
 - The intake decides overflow from holder positions two cycles old, and the
   scheduler's hold can stay up to three cycles on a frame that has left the
   queue. Both err only towards dropping.
