@@ -10,6 +10,7 @@ include tools/flow.mk
 TESTS :=
 include $(sort $(wildcard dv/units/*/tests.mk))
 include $(wildcard dv/tests/tests.mk)
+include tools/signoff.mk
 
 KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
@@ -90,6 +91,19 @@ formal:
 
 mutants:
 	@python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+# Equivalence of the netlist with the RTL, outside CI (tools/README.rst)
+eqcheck:
+	@mkdir -p $(dir $(EQ_SUMMARY))
+	@$(SIGNOFF_SYNTH)
+	@$(EQ_RUN)
+
+# Gate-level runs of the netlist, outside CI
+gls:
+	@$(SIGNOFF_SYNTH)
+	@$(GLS_RUN)
+
+.PHONY: eqcheck gls
 
 clean:
 	rm -rf $(BUILD)
