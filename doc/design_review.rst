@@ -284,4 +284,38 @@ separate review. Each was fixed in the specification, the design or both.
        testbench with the earlier credit logic fails this check), and the
        latency and loss checks of ``top_resv_enable_credit`` at five enable
        points in the window
-
+   * - B-11
+     - A running commit of an unreserved channel to an N larger than its
+       frame store partition passed the commit checks, because the
+       partition size was checked only at the enable, and every frame of
+       the new set then dropped
+     - Lost frames
+     - Every commit on an enabled channel checks ``N <= 512 * COUNT`` as the
+       enable does, and an assertion requires the committed and pending sets
+       of every enabled channel to fit the partition
+     - ``regs_rules`` (one-granule channel, unreserved and armed, refused at
+       1024 and 2048 points and accepted at 512, which the earlier check
+       fails), ``regs_adm`` (random commits beyond the partition)
+   * - B-12
+     - The beats limit and the ready-queue bound of admission never refuse a
+       request on their own at the engine limit, so no test could tell
+       whether the engine checks them
+     - Unchecked rule
+     - The engine limit became a parameter of the admission engine, default
+       117,964. The admission testbench runs a second engine with it raised
+       to 262,143, where each term refuses alone at its edge, and the
+       register notes give the argument that neither refuses alone at the
+       specification's limit
+     - ``regs_adm``, ``regs_adm_s2`` and ``regs_adm_s3`` (the engine with
+       either compare removed, or the queue compare made strict, fails them)
+   * - B-13
+     - After the blocking term became the largest cost with unload wait g of
+       the other channels, the block still took it from c, and admitted a
+       second raw 4096-point channel with RESERVE 8 and PERIOD 20480 whose
+       latency is 760 cycles over its bound
+     - Latency target missed
+     - The engine finds ``U_max`` beside ``N_min`` and keeps the two largest g
+       in its sums pass, with no added cycle
+     - ``top_adm_edges`` (seed 43), ``regs_adm`` (the same pair, and the
+       blocking term of a 4096-point channel beside a 1024-point one), and
+       ``model_adm_check``
