@@ -306,8 +306,9 @@ separate review. Each was fixed in the specification, the design or both.
        to 262,143, where each term refuses alone at its edge, and the
        register notes give the argument that neither refuses alone at the
        specification's limit
-     - ``regs_adm``, ``regs_adm_s2`` and ``regs_adm_s3`` (the engine with
-       either compare removed, or the queue compare made strict, fails them)
+     - ``regs_adm``, ``regs_adm_s2`` and ``regs_adm_s3`` (with either
+       compare removed, or the queue compare made strict, the engine fails
+       ``regs_adm``)
    * - B-13
      - After the blocking term became the largest cost with unload wait g of
        the other channels, the block still took it from c, and admitted a
