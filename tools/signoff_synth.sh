@@ -4,7 +4,8 @@
 #
 # Exports rtl/, dv/ and syn/ of the revision into OUT_DIR/src, then synthesizes
 # it with the flow of make synth, keeping the inner stages for the
-# equivalence checker. A netlist already built from the same commit is reused.
+# equivalence checker. A netlist built from the same rtl/, dv/ and syn/ is
+# reused.
 
 set -euo pipefail
 
@@ -13,16 +14,17 @@ out=${2:?output folder}
 repo=$(git rev-parse --show-toplevel)
 tools=$repo/tools
 commit=$(git -C "$repo" rev-parse "$rev^{commit}")
+sources=$(git -C "$repo" rev-parse "$commit:rtl" "$commit:dv" "$commit:syn" | tr '\n' ' ')
 
 mkdir -p "$out"
 out=$(cd "$out" && pwd -P)
 
-# Reuse the netlist of the same commit
-if [ -f "$out/commit" ] && [ "$(cat "$out/commit")" = "$commit" ] && [ -f "$out/synth/hth_rtsa.v" ]; then
-  echo "signoff synth: netlist of $commit already built"
+# Reuse the netlist of the same sources
+if [ -f "$out/sources" ] && [ "$(cat "$out/sources")" = "$sources" ] && [ -f "$out/synth/hth_rtsa.v" ]; then
+  echo "signoff synth: netlist of the sources of $commit already built at $(cat "$out/commit")"
   exit 0
 fi
-rm -rf "$out/src" "$out/synth" "$out/commit"
+rm -rf "$out/src" "$out/synth" "$out/commit" "$out/sources"
 
 # Export the sources of the revision
 echo "signoff synth: exporting $commit"
@@ -50,4 +52,5 @@ if [ ! -s "$out/synth/hth_rtsa.v" ] || [ ! -d "$out/synth/stages" ]; then
 fi
 echo "$(($(date +%s) - start))" > "$out/synth/seconds"
 echo "$commit" > "$out/commit"
+echo "$sources" > "$out/sources"
 echo "signoff synth: done in $(cat "$out/synth/seconds") s, $(awk '/cells$/ { print $1 }' "$out/synth/cells.txt") cells"
