@@ -266,10 +266,15 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        admitted aggregate rate is printed
      - Reservations and admission
    * - ``top_resv_drr_shares``
-     - A reserved 64-point channel beside three unreserved channels of 256,
-       128 and 64 points with quanta 64, 128 and 256 (the smallest below the
-       smallest charged cost, 104), each kept backlogged. The engine cycles
-       served over three windows after a one-window warm-up must be within 5%
+     - A reserved 64-point channel at HOP 16 and a frame every 96 cycles,
+       which takes about half of the engines, beside three unreserved
+       channels of 256, 128 and 64 points with quanta 64, 128 and 256 (the
+       smallest below the smallest charged cost, 104), each kept backlogged.
+       The reserved load keeps every share below what its channel can take
+       alone. Beside the reserved channel alone, the 64-point channel took
+       all 2,731 frames that its stream offered in the four windows, against
+       1,892 in the test. The engine cycles
+       served over four windows after a one-window warm-up must be within 5%
        of the ratio of the quanta, with at least 100 frames of the slowest
        channel. Prints ``RESULT resv_drr_cycles_chN`` and
        ``RESULT resv_drr_share_chN``. The reserved channel must lose no frame
