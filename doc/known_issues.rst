@@ -202,6 +202,28 @@ Verification:
 - The top-level scoreboard's frame grid, commit timing and capture reference
   follow the test writers' reading of the specification. A misreading shared
   with the designers would go unseen.
+- The reservation tests see the round robin only through the ports. Engine
+  cycles served are counted as records read in an interval times c, which
+  is off by the few records in flight at either end, and
+  ``top_resv_drr_shares`` measured shares 3 to 4% from the quanta against a
+  5% tolerance. Backlog is inferred from unread frames, not from the ready
+  queue.
+- The wait check of ``top_resv_leftover`` cannot catch a slow round robin,
+  because V is about 412,000 cycles there against a worst wait of 6,904.
+  With the reserved channels at ``QUANTUM`` 0 (counted as 1), as in every
+  other reservation test, V grows to millions of cycles. The same test
+  checks only the direction of the split between its two unreserved
+  channels, because neither can take a 2/3 share beside the 4096-point
+  frames.
+- ``top_resv_enable_credit`` places its enables at phases counted from the
+  reset. The specification does not tie the window counter to the reset, so
+  the phases are nominal, and the test cannot show that credit, rather than
+  an idle engine, served a frame, except that the new channel's ``QUANTUM``
+  of 0 leaves the round robin almost nothing for it.
+- The service-bound checker of the top-level testbench checks a head only
+  while the block's own credit register for the channel is non-zero, so a
+  fault that clears credit also turns the check off. Loss and latency at
+  the ports still show such a fault.
 - The scoreboard does not know which frames make their mask decision after a
   re-arm point. The tests that commit on an armed channel tell the model
   (``hth_m_frame_late``) from the stream's timing, as Top-level verification
