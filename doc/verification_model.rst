@@ -21,7 +21,11 @@ whether a record finds a free slot. Admission is modelled at the level of
 requests. Every reservation write, enable and commit is decided on the
 channels' register words with the rules of Admission, and the model gives
 the charged costs, the bounds B and L of every reserved channel and the wait
-bound V of every unreserved one (Scheduling) for the state it admitted.
+bound V of every unreserved one (Scheduling) for the state it admitted. For V
+the model takes the unreserved channels as the ones that can have heads
+outside the reserved class, which assumes that every reserved channel keeps
+to its ``PERIOD`` and was not enabled in a window whose credit waits for the
+next window start.
 
 Interface
 ---------
@@ -178,8 +182,8 @@ prints each group's count of checks and failures.
      - Costs, sums, bounds and refusal reasons of mixes worked out by hand,
        the blocking term from the cost with unload wait (B of 2,174 and 9,305
        for a 4096-point and a 64-point channel), and the wait bound V of an
-       unreserved channel with quanta of 0 counted as 1 (42,192) and with
-       quanta (49,145)
+       unreserved channel beside reserved channels (22,884, whatever their
+       quanta) and beside a second unreserved channel (24,614)
 
 The log check allows 1 unit plus ``(e + 2E) * (49321/256 - 640*log10(2))``
 against the log of the truncated power, because the specification's constant

@@ -578,9 +578,12 @@ static void gather(adm_chan_t *mix) {
 static int64_t ceil_div(int64_t num, int64_t den) { return num <= 0 ? 0 : (num + den - 1) / den; }
 
 /*
- * Wait bound V_u of a backlogged unreserved channel u (Scheduling). rho is the largest g_j /
- * QUANTUM_j, kept as the fraction rho_num / rho_den, so the sum of 4 * rho * QUANTUM_j is
- * 4 * rho_num * (sum of QUANTUM_j) / rho_den and the whole quotient is taken in one ceiling.
+ * Wait bound V_u of a backlogged unreserved channel u (Scheduling). rho and the sum run over the
+ * channels that can have heads outside the reserved class, taken here as the unreserved ones:
+ * the model assumes that every reserved channel keeps to its PERIOD and was not enabled in a
+ * window whose credit waits for the next one. rho, the largest g_j / QUANTUM_j, is kept as the
+ * fraction rho_num / rho_den, so the sum of 4 * rho * QUANTUM_j is 4 * rho_num * (sum of
+ * QUANTUM_j) / rho_den and the whole quotient is taken in one ceiling.
  */
 static int64_t wait_bound(const adm_chan_t *mix, const adm_result_t *r, const int64_t *stages,
                           const int64_t *unload, int64_t u_max, int u) {
@@ -592,6 +595,7 @@ static int64_t wait_bound(const adm_chan_t *mix, const adm_result_t *r, const in
     int64_t q = mix[j].quantum < 1 ? 1 : mix[j].quantum;
     if (!mix[j].counted) continue;
     if (r->gcost[j] > g_max) g_max = r->gcost[j];
+    if (mix[j].reserve >= 1) continue;
     if (r->gcost[j] * rho_den > rho_num * q) {
       rho_num = r->gcost[j];
       rho_den = q;

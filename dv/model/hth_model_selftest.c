@@ -861,17 +861,23 @@ static void test_admission(void) {
   CHECK(hth_m_mix_bound(0) == 2174 && hth_m_mix_bound(1) == 9305, "B %d and %d, expected 2174 and 9305",
         hth_m_mix_bound(0), hth_m_mix_bound(1));
 
-  /* Wait bound of an unreserved 256-point channel, with quanta of 0 counted as 1 and then with quanta */
+  /* Wait bound of an unreserved 256-point channel: reserved channels count through A and G only */
   hth_m_mix_set(2, 8, 0, 5, 256, 0, 0, 2, 0, 0);
   hth_m_mix_quantum(2, 300);
   hth_m_mix_eval();
   CHECK(hth_m_mix_gcost(2) == 728 && hth_m_mix_bound(0) == 2294, "g %d B %d, expected 728 and 2294",
         hth_m_mix_gcost(2), hth_m_mix_bound(0));
-  CHECK(hth_m_mix_wait(2) == 42192, "V %lld, expected 42192", hth_m_mix_wait(2));
+  CHECK(hth_m_mix_wait(2) == 22884, "V %lld, expected 22884", hth_m_mix_wait(2));
   hth_m_mix_quantum(0, 3704);
-  hth_m_mix_quantum(1, 608);
   hth_m_mix_eval();
-  CHECK(hth_m_mix_wait(2) == 49145, "V %lld with quanta, expected 49145", hth_m_mix_wait(2));
+  CHECK(hth_m_mix_wait(2) == 22884, "V %lld with a reserved quantum, expected 22884", hth_m_mix_wait(2));
+
+  /* A second unreserved channel with the larger g / QUANTUM sets rho and enters the sum */
+  hth_m_mix_set(3, 6, 0, 3, 16, 0, 0, 1, 0, 0);
+  hth_m_mix_quantum(3, 100);
+  hth_m_mix_eval();
+  CHECK(hth_m_mix_gcost(3) == 608 && hth_m_mix_wait(2) == 24614, "g %d V %lld, expected 608 and 24614",
+        hth_m_mix_gcost(3), hth_m_mix_wait(2));
 
   /* Model state: a refused reservation keeps the old value */
   hth_m_reset();
