@@ -209,12 +209,10 @@ Verification:
   5% tolerance. Backlog is inferred from unread frames, not from the ready
   queue.
 - The wait check of ``top_resv_leftover`` cannot catch a slow round robin,
-  because V is about 412,000 cycles there against a worst wait of 6,904.
-  With the reserved channels at ``QUANTUM`` 0 (counted as 1), as in every
-  other reservation test, V grows to millions of cycles. The same test
-  checks only the direction of the split between its two unreserved
-  channels, because neither can take a 2/3 share beside the 4096-point
-  frames.
+  because V is about 297,000 cycles there, mostly the term of A at 88,896
+  reserved cycles, against a worst wait of 6,904. The same test checks only
+  the direction of the split between its two unreserved channels, because
+  neither can take a 2/3 share beside the 4096-point frames.
 - ``top_resv_enable_credit`` places its enables at phases counted from the
   reset. The specification does not tie the window counter to the reset, so
   the phases are nominal, and the test cannot show that credit, rather than

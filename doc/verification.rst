@@ -284,9 +284,8 @@ Run a test with ``make test-NAME``. The log is in the build folder under
      - Four reserved 4096-point channels at the largest A that admission takes
        for them (the best hop and sample period with the smallest
        reservations, then each ``RESERVE`` raised while the model admits it)
-       beside two backlogged unreserved 64-point channels. Every ``QUANTUM``
-       is the channel's g, doubled for the second small channel, which keeps
-       V smallest and the small channels' quanta 1:2.
+       beside two backlogged unreserved 64-point channels with quanta of g
+       and 2g (608 and 1,216).
        The reserved channels must lose no frame and stay within L. Each
        unreserved channel's worst wait is checked against its V. The split of
        the leftover is printed against the quanta, and only its direction is

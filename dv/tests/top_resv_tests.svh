@@ -1822,9 +1822,7 @@ class test_resv_leftover extends tb_resv_base;
       return;
     end
 
-    // Quanta in proportion to the costs with unload wait, which keeps the wait bound V smallest,
-    // and the second small channel with twice the quantum of the first
-    foreach (resv[i]) trial_quantum[resv[i]] = hth_m_mix_gcost(resv[i]);
+    // Quanta of g and 2g for the small channels, so rho in the wait bound V is 1
     quanta[0] = hth_m_mix_gcost(drr[0]);
     quanta[1] = 2 * quanta[0];
     foreach (drr[i]) trial_quantum[drr[i]] = quanta[i];
