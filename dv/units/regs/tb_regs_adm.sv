@@ -343,6 +343,7 @@ module tb_regs_adm;
       @(posedge clk);
       waited++;
     end
+    if (!wide_done) fail("raised-limit engine gave no decision within 200 cycles");
     #1;
     wide_checks++;
     expect_eq($sformatf("decision of the raised-limit engine on channel %0d,%s", target, why),
