@@ -11,7 +11,7 @@ cov: mode cover
 cov: depth 40
 
 [engines]
-bmc: abc bmc3
+bmc: abc scorr; dc2; scorr -F 2; dc2; bmc3
 cov: smtbmc yices
 
 [script]
