@@ -19,6 +19,10 @@ sources=$(git -C "$repo" rev-parse "$commit:rtl" "$commit:dv" "$commit:syn" | tr
 mkdir -p "$out"
 out=$(cd "$out" && pwd -P)
 
+# Let one run at a time build the netlist of these sources
+exec 9> "$out.lock"
+flock 9
+
 # Reuse the netlist of the same sources
 if [ -f "$out/sources" ] && [ "$(cat "$out/sources")" = "$sources" ] && [ -f "$out/synth/hth_rtsa.v" ]; then
   echo "signoff synth: netlist of the sources of $commit already built at $(cat "$out/commit")"
@@ -33,7 +37,7 @@ git -C "$repo" archive "$commit" rtl dv syn | tar -x -C "$out/src"
 git -C "$repo" log -1 --format='%H %cI' "$commit" -- rtl > "$out/rtl_commit"
 
 # Synthesize with the stages kept
-echo "signoff synth: synthesizing hth_rtsa (about 3 minutes on 6 threads)"
+echo "signoff synth: synthesizing hth_rtsa, log $out/synth/synth.log"
 mkdir -p "$out/synth"
 start=$(date +%s)
 (
