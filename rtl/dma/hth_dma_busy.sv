@@ -97,7 +97,8 @@ module hth_dma_busy
   else $error("hth_dma_busy: capture of channel %0d starts as the last one retires", i_cap_ch);
   a_held_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rec_held_r[i_rec[0].ch] != '1 && rec_held_r[i_rec[1].ch] != '1)
+    (!i_rec_take[0] || rec_held_r[i_rec[0].ch] != '1) &&
+    (!i_rec_take[1] || rec_held_r[i_rec[1].ch] != '1))
   else $error("hth_dma_busy: record count overflow");
 `endif
 
