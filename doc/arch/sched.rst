@@ -481,8 +481,9 @@ The testbench checks:
   still to be reported, a dispatched frame before its stage-1 read or
   decision, or a push, and low after the drain,
 - that no engine stays idle for 12 cycles while a head has been free to go
-  for 12 cycles (enabled, not under offer, its predecessor unloaded, room in
-  the armed list), outside the 12 cycles after a window start,
+  for 12 cycles (enabled, not under offer, room in the armed list, and its
+  predecessor unloaded or unloading for at least 12 cycles less than the
+  head's shortest compute time), outside the 12 cycles after a window start,
 - no offer during the reset, and the push in the first cycle after it.
 
 .. list-table::

@@ -494,12 +494,25 @@ module tb_sched;
     bit could[NUM_CH];
     for (int ch = 0; ch < NUM_CH; ch++) begin
       bit claimed;
+      bit pred_clear;
       claimed = 1'b0;
       for (int k = 0; k < NUM_ENG; k++) begin
         if (disp_valid[k] && int'(disp_desc[k].ch) == ch) claimed = 1'b1;
       end
-      could[ch] = queue_m[ch].size() != 0 && enable[ch] && !claimed &&
-          unload_mark[ch] == disp_count[ch] &&
+
+      // The predecessor has unloaded, or unloads for less than the head's shortest compute
+      pred_clear = unload_mark[ch] == disp_count[ch];
+      if (queue_m[ch].size() != 0 && unload_mark[ch] + 1 == disp_count[ch]) begin
+        for (int k = 0; k < NUM_ENG; k++) begin
+          if (held[k] && held_ch[k] == ch && held_frm[k].disp_idx + 1 == disp_count[ch] && stages(
+                  queue_m[ch][0].log2n
+              ) * ((1 << queue_m[ch][0].log2n) / 8) >= unload_left(
+                  k
+              ) + IDLE_SLACK)
+            pred_clear = 1'b1;
+        end
+      end
+      could[ch] = queue_m[ch].size() != 0 && enable[ch] && !claimed && pred_clear &&
           !(queue_m[ch][0].arm && decide_q[ch].size() + 1 >= ARM_DEPTH);
       could_run[ch] = could[ch] ? could_run[ch] + 1 : 0;
     end
