@@ -256,9 +256,9 @@ module hth_formal_sched
   );
 
 `ifdef FORMAL
-  // A reserved head that waits most of its bound
+  // Cover a reserved head that waits 8 cycles, the longest wait within the cover depth
   c_long_wait :
-  cover property (@(posedge i_clk) rst_n && 32'(waited[0]) + 4 >= BOUND0);
+  cover property (@(posedge i_clk) rst_n && 32'(waited[0]) + 6 >= BOUND0);
 `endif
 
 endmodule
