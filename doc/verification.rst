@@ -296,7 +296,8 @@ Run a test with ``make test-NAME``. The log is in the build folder under
      - A reserved mix and two backlogged unreserved channels run while a
        reserved 4096-point channel at 50% overlap and ``QUANTUM`` 0 is
        enabled five times, 3,000 to 61,000 cycles into a window counted from
-       the reset, at the highest sample rate admission takes beside the mix.
+       the reset, at the highest sample rate admission takes beside the mix
+       (an enable at the next faster rate is refused first).
        Its stream starts at the enable, and from its first frame it must lose
        nothing and stay within L
      - Scheduling, Admission

@@ -1999,6 +1999,8 @@ class test_resv_enable_credit extends tb_resv_base;
     int fs = 0;
     int other_period = 0;
     int sp_x = 2;
+    int faster_reserve = 0;
+    bit faster_admitted = 0;
     longint unsigned origin = env.dig.cycle;
     int unsigned dropped = 0;
     bit ok;
@@ -2026,6 +2028,22 @@ class test_resv_enable_credit extends tb_resv_base;
         sp_x = sp;
         break;
       end
+    end
+
+    // The next faster rate, with the smallest RESERVE for it, beside the mix as it is
+    if (sp_x > 1) begin
+      int keep_reserve = trial_reserve[x];
+      trial_period[x]  = X_HOP * (sp_x - 1);
+      trial_reserve[x] = int'(ceil_div(65536, trial_period[x])) + 1;
+      for (int round = 0; round < 6; round++) begin
+        void'(trial_eval());
+        trial_reserve[x] = int'(ceil_div(65536 + hth_m_mix_bound(x), trial_period[x])) + 1;
+      end
+      faster_reserve   = trial_reserve[x];
+      faster_admitted  = trial_eval();
+      trial_reserve[x] = keep_reserve;
+      trial_period[x]  = X_HOP * sp_x;
+      void'(trial_eval());
     end
     tb_log::info($sformatf(
                  "resv_enable_credit: mix period %0d, new channel a sample every %0d cycles, A %0d of %0d",
@@ -2072,6 +2090,14 @@ class test_resv_enable_credit extends tb_resv_base;
       tb_setup s = make_setup(x, 12, 0, 8, X_HOP, trial_granules[x], fs);
       s.slot_count = 64;
       set_stream(x, sp_x);
+
+      // The block must refuse the next faster rate as the model does
+      if (sp_x > 1) begin
+        tb_log::check(!faster_admitted, "resv_enable_credit: the model admits a faster rate");
+        prepare(x, s, faster_reserve, X_HOP * (sp_x - 1));
+        enable(x, 0, ok);
+        if (ok) retire(x);
+      end
       prepare(x, s, trial_reserve[x], trial_period[x]);
     end
 
