@@ -25,7 +25,8 @@ rss=${EQ_RSS_GB:-18}
 for tool in gatesyn eqcheck; do
   command -v $tool > /dev/null || { echo "eqcheck: $tool not found"; exit 1; }
 done
-for f in "$dir/synth/hth_rtsa.v" "$dir/synth/stages/ladder.txt" "$dir/src/rtl/hth_rtsa.f" "$std_lib"; do
+for f in "$dir/synth/hth_rtsa.v" "$dir/synth/stages/ladder.txt" "$dir/synth/cells.txt" "$dir/synth/seconds" \
+  "$dir/commit" "$dir/rtl_commit" "$dir/src/rtl/hth_rtsa.f" "$std_lib"; do
   [ -f "$f" ] || { echo "eqcheck: missing $f"; exit 1; }
 done
 [ ${#sram_libs[@]} -gt 0 ] || { echo "eqcheck: no SRAM libraries in $ref/sg13g2_sram/lib"; exit 1; }
