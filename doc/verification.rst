@@ -277,8 +277,9 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        served over four windows after a one-window warm-up must be within 5%
        of the ratio of the quanta, with at least 100 frames of the slowest
        channel. Prints ``RESULT resv_drr_cycles_chN`` and
-       ``RESULT resv_drr_share_chN``. The reserved channel must lose no frame
-       and stay within L
+       ``RESULT resv_drr_share_chN``. Each unreserved channel's worst wait
+       must be within its V, and the reserved channel must lose no frame and
+       stay within L
      - Scheduling
    * - ``top_resv_leftover``
      - Four reserved 4096-point channels at the largest A that admission takes

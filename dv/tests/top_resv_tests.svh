@@ -577,6 +577,35 @@ class tb_resv_base extends tb_test;
       previous = seen[seq];
     end
   endfunction
+
+  function int record_beats(int ch);
+    return cfg[ch].raw ? 4 + (1 << cfg[ch].log2n) / 2 : 4 + (1 << cfg[ch].log2p) / 8;
+  endfunction
+
+  // Check an unreserved channel's worst wait against V. The wait is read at the ports, so it also
+  // holds the frame's own processing, the terms that L adds to B, and one polling sweep.
+  task automatic check_wait_bound(int ch, string what);
+    longint bound = hth_m_adm_wait(ch);
+    longint allowance;
+    int b_max = 0;
+    foreach (live[j]) if (live[j] && record_beats(j) > b_max) b_max = record_beats(j);
+    allowance = hth_m_adm_cost(ch) + (cfg[ch].raw ? 4 : 1) * (1 << cfg[ch].log2n) / 8 + 64 +
+        3 * (b_max + record_beats(ch)) + longint'(sweep_max);
+    tb_log::info($sformatf(
+                 "%s: ch%0d worst wait %0d cycles, V %0d plus %0d for processing and polling",
+                 what,
+                 ch,
+                 wait_max[ch],
+                 bound,
+                 allowance
+                 ));
+    tb_log::check(
+        bound >= 0 && wait_max[ch] <= bound + allowance, $sformatf(
+        "%s: ch%0d waited %0d cycles, over V %0d plus %0d", what, ch, wait_max[ch], bound, allowance
+        ));
+    tb_log::result($sformatf("%s_wait_ch%0d", what, ch), $sformatf("%0d", wait_max[ch]), "cycles",
+                   $sformatf("<= V %0d + %0d", bound, allowance));
+  endtask
 endclass
 
 // Eight-channel mixes drawn near the engine limit, each admitted and run without loss
@@ -1711,6 +1740,8 @@ class test_resv_drr_shares extends tb_resv_base;
       int ch = drr[i];
       int unsigned frames = records_between(ch, t1, t2);
       expect_lossless(ch, "resv_drr_shares");
+      measure_wait(ch, 1 << sizes[ch]);
+      check_wait_bound(ch, "resv_drr_shares");
       served[ch] = longint'(frames) * hth_m_adm_cost(ch);
       served_sum += served[ch];
       if (frames < frames_min) frames_min = frames;
@@ -1914,28 +1945,7 @@ class test_resv_leftover extends tb_resv_base;
                     outstanding_min[ch]
                     ));
 
-      // The wait is read at the ports, so it also holds the frame's own processing (the terms of
-      // L with b_max 36 and b 5) and a polling sweep
-      begin
-        longint bound = hth_m_adm_wait(ch);
-        longint allowance = hth_m_adm_cost(ch) + 8 + 64 + 3 * (36 + 5) + longint'(sweep_max);
-        tb_log::info($sformatf(
-                     "resv_leftover: ch%0d worst wait %0d cycles, V %0d plus %0d for processing and polling",
-                     ch,
-                     wait_max[ch],
-                     bound,
-                     allowance
-                     ));
-        tb_log::check(bound >= 0 && wait_max[ch] <= bound + allowance, $sformatf(
-                      "resv_leftover: ch%0d waited %0d cycles, over V %0d plus %0d",
-                      ch,
-                      wait_max[ch],
-                      bound,
-                      allowance
-                      ));
-        tb_log::result($sformatf("resv_leftover_wait_ch%0d", ch), $sformatf("%0d", wait_max[ch]),
-                       "cycles", $sformatf("<= V %0d + %0d", bound, allowance));
-      end
+      check_wait_bound(ch, "resv_leftover");
     end
 
     // Report the split against the quanta. While a 4096-point frame holds one engine, a 64-point
