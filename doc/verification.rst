@@ -270,37 +270,37 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        which takes about half of the engines, beside three unreserved
        channels of 256, 128 and 64 points with quanta 64, 128 and 256 (the
        smallest below the smallest charged cost, 104), each kept backlogged.
-       The reserved load keeps every share below what its channel can take
-       alone. Beside the reserved channel alone, the 64-point channel took
-       all 2,731 frames that its stream offered in the four windows, against
-       1,892 in the test. The engine cycles
-       served over four windows after a one-window warm-up must be within 5%
-       of the ratio of the quanta, with at least 100 frames of the slowest
-       channel. Prints ``RESULT resv_drr_cycles_chN`` and
+       The engine cycles served over four windows after a one-window warm-up
+       must be within 5% of the ratio of the quanta, with at least 100 frames
+       of the slowest channel. Prints ``RESULT resv_drr_cycles_chN`` and
        ``RESULT resv_drr_share_chN``. Each unreserved channel's worst wait
        must be within its V, and the reserved channel must lose no frame and
-       stay within L
+       stay within L. The reserved load keeps every share below what its
+       channel can take alone. In one run with the other two unreserved
+       channels left idle, the 64-point channel took all 2,731 frames that
+       its stream offered in the four windows, against 1,892 in the test
      - Scheduling
    * - ``top_resv_leftover``
      - Four reserved 4096-point channels at the largest A that admission takes
        for them (the best hop and sample period with the smallest
        reservations, then each ``RESERVE`` raised while the model admits it)
        beside two backlogged unreserved 64-point channels with quanta of g
-       and 2g (608 and 1,216).
-       The reserved channels must lose no frame and stay within L. Each
-       unreserved channel's worst wait is checked against its V. The split of
-       the leftover is printed against the quanta, and only its direction is
-       checked, because each 64-point channel alone takes at most 6,397 frames
-       of the 11,590 that the two take together, short of a 2/3 share
+       and 2g (608 and 1,216). The reserved channels must lose no frame and
+       stay within L, and each unreserved channel's worst wait must be within
+       its V. The split of the leftover is printed against the quanta and
+       only its direction is checked. In one run with the first small
+       channel left idle, the second took 6,397 frames in the measured
+       interval, and the two together take 11,590, so neither can reach a
+       2/3 share
      - Scheduling, Admission
    * - ``top_resv_enable_credit``
      - A reserved mix and two backlogged unreserved channels run while a
        reserved 4096-point channel at 50% overlap and ``QUANTUM`` 0 is
        enabled five times, 3,000 to 61,000 cycles into a window counted from
        the reset, at the highest sample rate admission takes beside the mix
-       (an enable at the next faster rate is refused first).
-       Its stream starts at the enable, and from its first frame it must lose
-       nothing and stay within L
+       (an enable at the next faster rate is refused first). Its stream
+       starts at the enable, and from its first frame it must lose nothing
+       and stay within L
      - Scheduling, Admission
    * - ``top_resv_mix1_unaligned``, ``top_resv_mix3_unaligned``
      - Mixes 1 and 3 of ``top_resv_mix0`` to ``top_resv_mix4`` with the
@@ -309,7 +309,8 @@ Run a test with ``make test-NAME``. The log is in the build folder under
      - Scheduling, Reservations and admission
    * - ``top_resv_isolation_limit``
      - ``top_resv_isolation`` without the unreserved channel, at the shortest
-       common frame period that every hop divides. Its A must be at least 85%
+       common frame period (a multiple of 1,024 cycles, so that every sample
+       period is whole) that the model admits. Its A must be at least 85%
        of the largest A that the model admits for the mix over all common
        periods, and both are printed. The channels other than the full ring
        must lose no frame and stay within L and within two frame periods plus
