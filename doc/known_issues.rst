@@ -209,8 +209,8 @@ Verification:
   5% tolerance. Backlog is inferred from unread frames, not from the ready
   queue.
 - The wait check of ``top_resv_leftover`` cannot catch a slow round robin,
-  because V is about 297,000 cycles there, mostly the term of A at 88,896
-  reserved cycles, against a worst wait of 6,904. The same test checks only
+  because V is about 770,000 cycles there, mostly the term of A at 111,120
+  reserved cycles, against a worst wait of 6,976. The same test checks only
   the direction of the split between its two unreserved channels, because
   neither can take a 2/3 share beside the 4096-point frames.
 - ``top_resv_enable_credit`` places its enables at phases counted from the

@@ -282,15 +282,15 @@ Run a test with ``make test-NAME``. The log is in the build folder under
      - Scheduling
    * - ``top_resv_leftover``
      - Four reserved 4096-point channels at the largest A that admission takes
-       for them (the best hop and sample period with the smallest
-       reservations, then each ``RESERVE`` raised while the model admits it)
+       for them (over hops and sample periods, each ``RESERVE`` raised from
+       the smallest while the model admits it, 111,120 cycles)
        beside two backlogged unreserved 64-point channels with quanta of g
        and 2g (608 and 1,216). The reserved channels must lose no frame and
        stay within L, and each unreserved channel's worst wait must be within
        its V. The split of the leftover is printed against the quanta and
        only its direction is checked. In one run with the first small
-       channel left idle, the second took 6,397 frames in the measured
-       interval, and the two together take 11,590, so neither can reach a
+       channel left idle, the second took 8,437 frames in the measured
+       interval, and the two together take 15,314, so neither can reach a
        2/3 share
      - Scheduling, Admission
    * - ``top_resv_enable_credit``

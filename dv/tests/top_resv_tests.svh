@@ -1794,25 +1794,8 @@ class test_resv_leftover extends tb_resv_base;
     tb_log::watchdog = 64'd3_000_000;
   endfunction
 
-  // Largest A over hops and sample periods of four equal channels, each with its smallest
-  // RESERVE, then RESERVE raised one frame at a time while the model still admits the mix
-  function longint search(int resv[4], int drr[2], int small_parts, output int best_hop,
-                          output int best_sp);
-    int hops[3] = '{1024, 2048, 4096};
-    longint best = -1;
-    foreach (drr[i]) trial_set(drr[i], 6, 0, 3, 16, small_parts, 0);
-    foreach (hops[h])
-    for (int sp = 1; sp <= 64; sp++) begin
-      foreach (resv[i]) trial_set(resv[i], 12, 0, 8, hops[h], 0, hops[h] * sp);
-      if (trial_fit() && hth_m_mix_used() > best) begin
-        best = hth_m_mix_used();
-        best_hop = hops[h];
-        best_sp = sp;
-      end
-    end
-    if (best < 0) return best;
-    foreach (resv[i]) trial_set(resv[i], 12, 0, 8, best_hop, 0, best_hop * best_sp);
-    void'(trial_fit());
+  // Raise each RESERVE one frame at a time while the model still admits the mix
+  function longint raise_reserves(int resv[4]);
     for (bit raised = 1; raised;) begin
       raised = 0;
       foreach (resv[i]) begin
@@ -1823,6 +1806,31 @@ class test_resv_leftover extends tb_resv_base;
     end
     void'(trial_eval());
     return hth_m_mix_used();
+  endfunction
+
+  // Largest A over hops and sample periods of four equal channels, each starting from its smallest
+  // RESERVE and raised as far as the model admits
+  function longint search(int resv[4], int drr[2], int small_parts, output int best_hop,
+                          output int best_sp);
+    int hops[3] = '{1024, 2048, 4096};
+    longint best = -1;
+    foreach (drr[i]) trial_set(drr[i], 6, 0, 3, 16, small_parts, 0);
+    foreach (hops[h])
+    for (int sp = 1; sp <= 64; sp++) begin
+      longint used;
+      foreach (resv[i]) trial_set(resv[i], 12, 0, 8, hops[h], 0, hops[h] * sp);
+      if (!trial_fit()) continue;
+      used = raise_reserves(resv);
+      if (used > best) begin
+        best = used;
+        best_hop = hops[h];
+        best_sp = sp;
+      end
+    end
+    if (best < 0) return best;
+    foreach (resv[i]) trial_set(resv[i], 12, 0, 8, best_hop, 0, best_hop * best_sp);
+    void'(trial_fit());
+    return raise_reserves(resv);
   endfunction
 
   task automatic body();
