@@ -168,18 +168,16 @@ and cost of the accept.
 
 When every eligible head is short, quanta are added in two steps. Every
 cycle, each channel registers which of the 18 values ``QUANTUM << k``
-(k = 0 to 17) cover its debt, one compare each. In a cycle in which every
-eligible head is short, no deficit changed in the cycle before and no
-addition is under way, the smallest k marked by any eligible head is found
-by an OR per k and a priority encoder and registered. In the next cycle
-``QUANTUM << k``, limited to 2^18, is added to every channel with a
-round-robin head and a negative deficit, and a channel with a round-robin
-head and a smaller deficit of 0 or more is raised to it. The marks are
-taken from the deficits of the previous cycle, which is why a changed
-deficit holds the addition back by a cycle. An eligible head is never
-charged in the cycle of the addition, because it is not under offer, so
-the addition brings at least one of them to 0 or above. A ``QUANTUM`` of 0
-is used as 1.
+(k = 0 to 17) cover the debt of its next deficit, one compare each, so the
+marks always match the deficits. In a cycle in which every eligible head is
+short and no addition is under way, the smallest k marked by any eligible
+head is found by an OR per k and a priority encoder and registered. In the
+next cycle ``QUANTUM << k``, limited to 2^18, is added to every channel with
+a round-robin head and a negative deficit, and a channel with a round-robin
+head and a smaller deficit of 0 or more is raised to it. An eligible head is
+never charged in the cycle of the addition, because it is not under offer,
+so the addition brings at least one of them to 0 or above. A ``QUANTUM`` of
+0 is used as 1.
 
 The charged cost is registered for every head from its size and format and
 from N_min, following the Admission formula with the stage gap and setup of

@@ -37,7 +37,6 @@ module hth_sched_drr
   logic [ NUM_CH-1:0]                req_any;
   logic [ NUM_CH-1:0][  SHIFT_MAX:0] covers_r;
   logic [SHIFT_MAX:0]                covered;
-  logic                              changed_r;
   logic                              jump_go;
   logic [SHIFT_W-1:0]                jump_shift;
   logic                              jump_r;
@@ -78,18 +77,18 @@ module hth_sched_drr
     end
   endfunction
 
-  // Register the marks of every channel
+  // Register the marks from the next deficits, so that they match the deficits in every cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      covers_r <= '0;
+      covers_r <= '1;
     end else begin
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        covers_r[ch] <= covers_of(quantum[ch], deficit_r[ch]);
+        covers_r[ch] <= covers_of(quantum[ch], deficit_nxt[ch]);
       end
     end
   end
 
-  // Add quanta when every requesting head is short, once the marks reflect the deficits
+  // Add quanta when every requesting head is short and no addition is under way
   always_comb begin
     jump_go = 1'b0;
     for (int unsigned e = 0; e < NUM_ENG; e++) begin
@@ -97,7 +96,7 @@ module hth_sched_drr
         jump_go = 1'b1;
       end
     end
-    if (changed_r || jump_r) begin
+    if (jump_r) begin
       jump_go = 1'b0;
     end
     for (int unsigned k = 0; k <= SHIFT_MAX; k++) begin
@@ -119,10 +118,8 @@ module hth_sched_drr
       jump_r       <= 1'b0;
       jump_shift_r <= '0;
       jump_set_r   <= '0;
-      changed_r    <= 1'b0;
     end else begin
-      jump_r    <= jump_go;
-      changed_r <= jump_r || (i_charge != '0);
+      jump_r <= jump_go;
       if (jump_go) begin
         jump_shift_r <= jump_shift;
         jump_set_r   <= req_any;
@@ -198,8 +195,7 @@ module hth_sched_drr
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable[ch] |=> deficit_r[ch] == '0)
     else $error("hth_sched_drr: deficit of disabled channel %0d not cleared", ch);
     a_covers_fresh :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !changed_r && !jump_r && short[ch] && $stable(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
         quantum[ch]
     ) |-> covers_r[ch] == covers_of(
         quantum[ch], deficit_r[ch]
