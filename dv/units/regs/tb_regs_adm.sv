@@ -172,6 +172,12 @@ module tb_regs_adm;
   int unsigned wide_refusals = 0;
   int unsigned wide_beats_only = 0;
   int unsigned wide_queue_only = 0;
+  state_t      last_cand;
+  int          last_target = -1;
+  state_t      edge_states         [     $];
+  int          edge_targets        [     $];
+  int          edge_wants          [     $];
+  string       edge_reasons        [     $];
   int unsigned admitted            [     3];
   int unsigned refused             [     3];
   int unsigned fit_refused         [     3];
@@ -513,7 +519,8 @@ module tb_regs_adm;
     offset = 'h28 + 4 * field;
     why    = "";
     admit  = model[ch].enabled ? spec_admit(cand, a_sum, q_sum, why) : !model[ch].draining;
-    wide_check(cand, ch);
+    last_cand   = cand;
+    last_target = ch;
     if (want >= 0)
       expect_eq($sformatf(
                 "specification decision on %0d to 0x%02h of channel %0d", value, offset, ch), admit,
@@ -547,7 +554,8 @@ module tb_regs_adm;
     cand[ch].enabled = 1;
     fits = spec_fits(model[ch]);
     admit = spec_admit(cand, a_sum, q_sum, why) && fits;
-    wide_check(cand, ch);
+    last_cand = cand;
+    last_target = ch;
     if (!fits) why = " frame or N + PRE above the partition";
     if (want >= 0)
       expect_eq($sformatf("specification decision on the enable of channel %0d", ch), admit, want);
@@ -585,7 +593,8 @@ module tb_regs_adm;
     why = "";
     fits = spec_fits(cand[ch]);
     admit = (changes ? spec_admit(cand, a_sum, q_sum, why) : 1'b1) && fits;
-    wide_check(cand, ch);
+    last_cand = cand;
+    last_target = ch;
     if (!fits) why = " frame or N + PRE above the partition";
     if (want >= 0)
       expect_eq($sformatf("specification decision on the commit of channel %0d", ch), admit, want);
@@ -991,9 +1000,9 @@ module tb_regs_adm;
     st[0].fs_count = 16;
     void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
     expect_eq("Q of 114 raw 1024-point frames", q_sum, 58824);
-    wide_check(st, 0, 1, "");
+    add_case(st, 0, 1, "");
     st[0].frames = 115;
-    wide_check(st, 0, 0, " beats");
+    add_case(st, 0, 0, " beats");
     // Two channels put Q one beat above the limit, and one frame less four below it
     st[0].frames = 113;
     st[1].enabled = 1;
@@ -1005,20 +1014,20 @@ module tb_regs_adm;
     st[1].fs_count = 16;
     void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
     expect_eq("Q below the beats limit", q_sum, 58978);
-    wide_check(st, 1, 1, "");
+    add_case(st, 1, 1, "");
     st[1].frames = 135;
     void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
     expect_eq("Q above the beats limit", q_sum, 58983);
-    wide_check(st, 1, 0, " beats");
+    add_case(st, 1, 0, " beats");
     // Six-beat records bring Q to two below the limit
     st[0].frames = 114;
     st[1].log2p  = 4;
     st[1].frames = 26;
     void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
     expect_eq("Q two beats below the beats limit", q_sum, 58980);
-    wide_check(st, 1, 1, "");
+    add_case(st, 1, 1, "");
     st[1].frames = 27;
-    wide_check(st, 1, 0, " beats");
+    add_case(st, 1, 0, " beats");
 
     $display("regs_adm: queue bound with the engine limit raised to %0d", WIDE_ENGINE_LIMIT);
     for (int ch = 0; ch < NUM_CH; ch++) st[ch] = blank_channel(ch);
@@ -1038,17 +1047,27 @@ module tb_regs_adm;
     st[2].fs_count = 16;
     void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
     expect_eq("queue margin of channel 0 at RESERVE 101 of channel 1", queue_margin[0], 0);
-    wide_check(st, 1, 1, "");
+    add_case(st, 1, 1, "");
     st[1].frames = 102;
     void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
     expect_eq("queue margin of channel 0 at RESERVE 102 of channel 1", queue_margin[0], 1);
-    wide_check(st, 1, 0, " queue0");
+    add_case(st, 1, 0, " queue0");
     // The same state refused through the period of channel 0
     st[1].frames = 101;
     st[0].period = 61;
-    wide_check(st, 0, 0, " queue0");
+    add_case(st, 0, 0, " queue0");
     st[0].period = 62;
-    wide_check(st, 0, 1, "");
+    add_case(st, 0, 1, "");
+    // Run the cases from one call, which keeps the simulator's build small
+    foreach (edge_states[k])
+      wide_check(edge_states[k], edge_targets[k], edge_wants[k], edge_reasons[k]);
+  endtask
+
+  task automatic add_case(input state_t st, input int target, input int want, input string reason);
+    edge_states.push_back(st);
+    edge_targets.push_back(target);
+    edge_wants.push_back(want);
+    edge_reasons.push_back(reason);
   endtask
 
   // Latency bound met with no cycle to spare, and missed by one cycle of a rounded-up term
@@ -1655,7 +1674,7 @@ module tb_regs_adm;
     release_channel(0);
   endtask
 
-  // Random requests on fixed seeds
+  // Random requests on fixed seeds, each state also run on the second engine
   task automatic random_mix(int count);
     $display("regs_adm: %0d random requests", count);
     for (int k = 0; k < count; k++) begin
@@ -1709,6 +1728,10 @@ module tb_regs_adm;
         end else begin
           req_disable(ch);
         end
+      end
+      if (last_target >= 0) begin
+        wide_check(last_cand, last_target);
+        last_target = -1;
       end
     end
   endtask
