@@ -341,10 +341,10 @@ less).
 Within the engine limit of the specification, the beats limit and the queue
 bound never refuse a request on their own (see Known limits). The testbench
 therefore instantiates a second ``hth_regs_adm`` with ``ENGINE_LIMIT`` set to
-262,143 and drives its inputs with whole states. Every state that a request
-of the run makes is checked on it against the testbench's formulas at that
-limit, including ``ADM_USED`` and ``ADM_BEATS``, and these cases are checked
-at the edges of the two terms:
+262,143 and drives its inputs with whole states. The state that each random
+request makes is checked on it against the testbench's formulas at that
+limit, including ``ADM_USED`` and ``ADM_BEATS``, and so are these cases at
+the edges of the two terms:
 
 .. list-table:: Edges on the second engine
    :header-rows: 1
