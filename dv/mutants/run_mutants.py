@@ -2,11 +2,14 @@
 """Apply each mutant to a copy of the design and run the test that must catch it."""
 
 import argparse
+import concurrent.futures
 import csv
+import os
 import pathlib
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -29,9 +32,54 @@ def run(cmd, cwd, log):
         return subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT).returncode
 
 
+def apply_row(row, build):
+    """Copy the design, apply one row and run its test."""
+    work = build / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    for item in COPY:
+        src = ROOT / item
+        if src.is_dir():
+            shutil.copytree(src, work / item, ignore=shutil.ignore_patterns("build"))
+        elif src.exists():
+            shutil.copy2(src, work / item)
+
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    notes = []
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # Follow a line that edits above it have moved, if its text is still unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            notes.append(f"mutant {row['id']}: FAIL, the old text of "
+                         f"{row['file']}:{row['line']} is gone")
+            return "stale", notes, False, 0.0
+        index = matches[0]
+        notes.append(f"mutant {row['id']}: line moved from {row['line']} to {index + 1}")
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    log = build / f"{row['id']}.log"
+    start = time.monotonic()
+    run(["make", "--no-print-directory", f"test-{row['test']}", "BUILD=build"], work, log)
+    seconds = time.monotonic() - start
+    result = work / "build" / "test" / f"{row['test']}.result"
+    test_log = work / "build" / "test" / f"{row['test']}.log"
+    text = test_log.read_text(errors="replace") if test_log.exists() else ""
+    started = "TEST " in text or "RESULT " in text or "progress" in text.lower()
+    status = result.read_text().strip() if result.exists() else "missing"
+    return status, notes, started, seconds
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--only", help="comma-separated row ids to run, such as M05,M48")
+    parser.add_argument("--jobs", type=int,
+                        default=int(os.environ.get("JOBS") or os.cpu_count() or 1),
+                        help="rows run at once (default JOBS, else the core count)")
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -46,73 +94,66 @@ def main():
         return 1
     selected = [row for row in rows if row["unit"] in enabled]
     print(f"mutants: {len(selected)} of {len(rows)} rows belong to units whose tests pass")
+    if args.only:
+        wanted = [name.strip() for name in args.only.split(",") if name.strip()]
+        unknown = [name for name in wanted if name not in {row["id"] for row in rows}]
+        if unknown:
+            print(f"mutants: FAIL, no rows {', '.join(unknown)} in the table")
+            return 1
+        selected = [row for row in selected if row["id"] in wanted]
+        print(f"mutants: running only {len(selected)} rows ({args.only}), not the whole table")
+    print(f"mutants: {max(1, args.jobs)} rows at a time")
 
-    killed = survived = proved = excused = broken = stale = 0
+    counts = {"killed": 0, "proved": 0, "excused": 0, "survived": 0, "broken": 0, "stale": 0}
     survivors = []
-    for row in selected:
-        work = build / row["id"]
-        shutil.rmtree(work, ignore_errors=True)
-        work.mkdir(parents=True)
-        for item in COPY:
-            src = ROOT / item
-            if src.is_dir():
-                shutil.copytree(src, work / item, ignore=shutil.ignore_patterns("build"))
-            elif src.exists():
-                shutil.copy2(src, work / item)
+    begin = time.monotonic()
 
-        target = work / row["file"]
-        lines = target.read_text().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            # Follow a line that edits above it have moved, if its text is still unique
-            matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-            if len(matches) != 1:
-                print(f"mutant {row['id']}: FAIL, the old text of {row['file']}:{row['line']} is gone")
-                stale += 1
+    # Run the tests in parallel and judge each row as it ends
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(apply_row, row, build): row for row in selected}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            status, notes, started, seconds = future.result()
+            for note in notes:
+                print(note, flush=True)
+            if status == "stale":
+                counts["stale"] += 1
                 continue
-            index = matches[0]
-            print(f"mutant {row['id']}: line moved from {row['line']} to {index + 1}")
-        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"] + "\n"
-        target.write_text("".join(lines))
-
-        log = build / f"{row['id']}.log"
-        rc = run(["make", "--no-print-directory", f"test-{row['test']}", "BUILD=build"], work, log)
-        result = (work / "build" / "test" / f"{row['test']}.result")
-        test_log = work / "build" / "test" / f"{row['test']}.log"
-        text = test_log.read_text(errors="replace") if test_log.exists() else ""
-        started = "TEST " in text or "RESULT " in text or "progress" in text.lower()
-        status = result.read_text().strip() if result.exists() else "missing"
-        if status == "fail" and started:
-            killed += 1
-            verdict = "killed"
-        elif status != "pass":
-            broken += 1
-            verdict = "no build (not a kill)"
-        elif row["id"] in equivalent:
-            eqy_log = build / f"{row['id']}.eqy.log"
-            rc = run([str(PROVE), row["id"], str(build / "eqy")], ROOT, eqy_log)
-            if rc == 0:
-                proved += 1
-                verdict = "survived, proved equivalent"
+            if status == "fail" and started:
+                counts["killed"] += 1
+                verdict = "killed"
+            elif status != "pass":
+                counts["broken"] += 1
+                verdict = "no build (not a kill)"
+            elif row["id"] in equivalent:
+                eqy_log = build / f"{row['id']}.eqy.log"
+                rc = run([str(PROVE), row["id"], str(build / "eqy")], ROOT, eqy_log)
+                if rc == 0:
+                    counts["proved"] += 1
+                    verdict = "survived, proved equivalent"
+                else:
+                    counts["survived"] += 1
+                    survivors.append(row["id"])
+                    verdict = f"SURVIVED, equivalence not proved (log {eqy_log})"
+            elif row["id"] in waived:
+                counts["excused"] += 1
+                verdict = "survived, waived"
             else:
-                survived += 1
+                counts["survived"] += 1
                 survivors.append(row["id"])
-                verdict = f"SURVIVED, equivalence not proved (log {eqy_log})"
-        elif row["id"] in waived:
-            excused += 1
-            verdict = "survived, waived"
-        else:
-            survived += 1
-            survivors.append(row["id"])
-            verdict = "SURVIVED"
-        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} by {row['test']}: {verdict}")
+                verdict = "SURVIVED"
+            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} by {row['test']}: "
+                  f"{verdict} ({seconds:.0f} s)", flush=True)
 
-    print(f"mutants: {killed} killed, {proved} proved equivalent, {excused} waived, "
-          f"{survived} survived, {broken} did not build, {stale} stale rows")
-    if broken:
+    print(f"mutants: {counts['killed']} killed, {counts['proved']} proved equivalent, "
+          f"{counts['excused']} waived, {counts['survived']} survived, "
+          f"{counts['broken']} did not build, {counts['stale']} stale rows")
+    print(f"mutants: {time.monotonic() - begin:.0f} s in all")
+    if survivors:
+        print(f"mutants: survivors {', '.join(sorted(survivors))}")
+    if counts["broken"]:
         print("mutants: a mutant that does not build must leave the table")
-    return 1 if survivors or broken or stale else 0
+    return 1 if survivors or counts["broken"] or counts["stale"] else 0
 
 
 if __name__ == "__main__":
