@@ -255,7 +255,8 @@ separate review. Each was fixed in the specification, the design or both.
        are raised to that addition at most, and a debt is kept when a queue
        empties
      - ``sched_drr_small_quantum`` (seed 4, 997 to 1006 permille of the mean),
-       ``sched_rand`` and the other scheduler tests
+       ``sched_rand`` and the other scheduler tests, ``top_resv_drr_shares``
+       (quanta 1:2:4 below the charged costs, shares 0.148, 0.297 and 0.555)
    * - B-9
      - A round-robin frame went to an engine only when its stage 1 outlasted
        that engine's unload. While 4096-point frames kept both engines in
@@ -268,8 +269,8 @@ separate review. Each was fixed in the specification, the design or both.
        service bound takes that stage-2 wait in through g
      - ``sched_rand`` and the other scheduler tests (V_u asserted in phases 5
        to 7, longest wait 3,817 cycles against 108,325 at seed 1), and the
-       wait and latency checks of ``top_resv_leftover``, whose share check
-       fails (see the known issues)
+       wait and latency checks of ``top_resv_leftover``, which reports its
+       share without checking it (see the known issues)
    * - B-10
      - Credit was set only at window starts, so a reserved channel enabled
        inside a window was served as unreserved for up to 65,536 cycles

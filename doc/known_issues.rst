@@ -26,22 +26,8 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_resv_drr_shares``
-     - The test expects the round-robin shares of three small unreserved
-       channels (64, 128 and 256 points) to follow their quanta 1:2:4, and
-       sees 0.19, 0.38 and 0.42 of the unreserved cycles. These channels do
-       not keep the engines busy, and each waits for its own previous frame
-       (88 to 152 cycles) longer than that frame takes on an engine, so a
-       channel whose head is held when its turn comes is passed over. The
-       specification (Scheduling) states that the ratio holds only while
-       every round-robin channel has an eligible head at each turn. The test
-       was not changed to that condition
-   * - ``top_resv_leftover``
-     - As ``top_resv_drr_shares``, with two 64-point channels whose quanta
-       are 1:2. They are served alternately (share 0.50 against 0.33),
-       because each channel's next frame waits 88 cycles for its previous
-       one, which takes about 55 on the engine. Its latency, loss and wait
-       checks pass
+   * - (none)
+     - No test is listed in ``dv/known_failures.txt``
 
 Targets and figures
 -------------------
@@ -91,7 +77,8 @@ Scheduling and admission:
 - The round-robin shares follow the quanta only while every round-robin
   channel has an eligible head at each turn. Small frames wait for their own
   previous frame longer than they take on an engine, so backlogged 64-point
-  channels are served alternately whatever their quanta.
+  channels are served alternately whatever their quanta (``top_resv_leftover``
+  reports a share of 0.50 against 0.33 from the quanta).
 - The service bound and latency bound of the specification are sufficient
   bounds of the admitted mix, not tight ones. Their soundness rests on the
   argument written with them and on simulation, and the formal proof covers
