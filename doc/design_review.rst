@@ -268,7 +268,7 @@ separate review. Each was fixed in the specification, the design or both.
        specification gives the wait bound V_u, and the blocking term of the
        service bound takes that stage-2 wait in through g
      - ``sched_rand`` and the other scheduler tests (V_u asserted in phases 5
-       to 7, longest wait 3,817 cycles against 108,325 at seed 1), and the
+       to 7, longest wait 3,952 cycles against 108,325 at seed 1), and the
        wait and latency checks of ``top_resv_leftover``, which reports its
        share without checking it (see the known issues)
    * - B-10

@@ -65,7 +65,7 @@ Weaknesses
 Scheduling and admission:
 
 - The wait bound V_u of an unreserved channel is sufficient, not tight, and
-  far above the waits seen (3,817 cycles against 108,325 in the scheduler
+  far above the waits seen (3,952 cycles against 108,325 in the scheduler
   testbench at seed 1). Its argument is written in the scheduler notes and
   checked by simulation only. The scheduler testbench asserts it in phases 5
   to 7 only, where the frame sizes are fixed, and not in the stall test,

@@ -380,8 +380,8 @@ Limits
   bound counts this wait through g, so admission takes less reserved work in
   mixes with long unloads than before this rule.
 - The unreserved wait bound V_u is far above the waits seen. The testbench
-  measured at most 3,817 cycles in phases 5 and 6 against 108,325 (112,089
-  while channel 1 sends too fast), and at most 2,115 in phase 7 against 7,496
+  measured at most 3,952 cycles in phases 5 and 6 against 108,325 (112,089
+  while channel 1 sends too fast), and at most 2,022 in phase 7 against 7,496
   (``test-sched_rand``). It holds for a
   mix that does not change, and the testbench checks it only in phases 5 to
   7, where the frame sizes are fixed.
