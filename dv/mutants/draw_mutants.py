@@ -164,7 +164,7 @@ def main():
     with TABLE.open("w", newline="") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the\n")
         handle.write("# design and run against its test. Drawn by dv/mutants/draw_mutants.py.\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"draw: table has {len(rows)} rows")
