@@ -26,8 +26,17 @@ Failing tests
 
    * - Test
      - Reason
-   * - (none)
-     - No test is listed in ``dv/known_failures.txt``
+   * - ``sched_drr_weighted``
+     - Phase 7 of the scheduler testbench with ``QUANTUM`` 1024 on channels
+       4 and 6 and 2048 on 5 and 7, four backlogged 512-point channels (6
+       and 7 raw). The raw pair shares 1:2, but channel 5 gets 78,624 engine
+       cycles against 49,680 for channel 4, 0.84 of its share per quantum
+       against a 10% tolerance. The round robin serves one frame per channel
+       and turn, and when every other channel is short, channel 5's next head
+       still waits for its own previous frame, so quanta are added and the
+       others are served before it can use its deficit. The specification
+       promises the ratio only while every round-robin channel has an
+       eligible head at each turn, which this traffic does not keep
 
 Targets and figures
 -------------------

@@ -392,7 +392,11 @@ Limits
   engines busy. A channel whose head waits for its own previous frame when
   its turn comes is passed over, and small frames wait for their previous
   frame longer than they take on an engine, so two backlogged 64-point
-  channels are served alternately whatever their quanta.
+  channels are served alternately whatever their quanta. The round robin
+  also serves one frame per channel and turn, so with quanta 1:2 on
+  512-point trace channels the larger quantum got 0.84 of its share
+  (``test-sched_drr_weighted``): when the others are short, its next head
+  still waits for its own previous frame, and quanta are added instead.
 - An armed frame stays in the armed list until its ``i_decided`` pulse. If a
   decision never comes, the channel stays busy.
 
@@ -427,7 +431,8 @@ frame order. The testbench runs these phases:
    * - 7
      - Four unreserved channels of 512 points in overload, channels 6 and 7
        with raw bins, whose charged cost is 1.44 times that of a trace frame.
-       ``QUANTUM`` is 1024 unless ``+quantum`` sets it
+       ``QUANTUM`` is 1024 unless ``+quantum`` sets it, and twice that on
+       channels 5 and 7 with ``+weighted=1``
    * - 8
      - One armed channel with decisions up to 5,000 cycles late, beyond the
        trigger's bound, to fill the armed list
@@ -469,7 +474,8 @@ The testbench checks:
   testbench (with the stall cycles added in the stall test) and by a second
   instance of ``hth_formal_sched_bound`` (off in the stall test),
 - the engine cycles served to each round-robin channel in phase 7, counted
-  in charged costs, within 10% of their mean,
+  in charged costs and divided by the channel's quantum, within 10% of their
+  mean,
 - with ``+wrap=1``, phases 5 and 6 run across the wrap of the 24-bit time,
   and at least one reserved deadline wraps,
 - the hold in every cycle (never missing, never newer than the oldest frame,
@@ -513,3 +519,7 @@ The testbench checks:
      - seed 4, ``QUANTUM`` 512 in phase 7, below the largest charged cost
        (624)
      - as ``test-sched_rand``
+   * - ``test-sched_drr_weighted``
+     - seed 2, ``QUANTUM`` 1024 and 2048 in phase 7
+     - as ``test-sched_rand``. Fails, channel 5 gets 0.84 of its share (see
+       Limits)

@@ -106,6 +106,9 @@ module tb_sched;
   bit          jitter = 1'b1;
   bit          wrap_mode = 1'b0;
   int unsigned drr_quantum = 1024;
+  bit          weighted = 1'b0;
+  int unsigned weight                [ NUM_CH];
+  longint      served_norm           [ NUM_CH];
   int unsigned idle_run              [NUM_ENG];
   int unsigned idle_fails = 0;
   int unsigned idle_checks = 0;
@@ -1339,6 +1342,7 @@ module tb_sched;
     void'($value$plusargs("jitter=%d", jitter));
     void'($value$plusargs("wrap=%d", wrap_mode));
     void'($value$plusargs("quantum=%d", drr_quantum));
+    void'($value$plusargs("weighted=%d", weighted));
     void'($value$plusargs("raw_background=%d", raw_background));
     void'($value$plusargs("stall=%d", stall_mode));
     void'($value$plusargs("dip=%d", dip_mode));
@@ -1532,7 +1536,9 @@ module tb_sched;
     start_phase("phase 7, round robin share of backlogged channels");
     for (int ch = 0; ch < NUM_CH; ch++) begin
       resv_cfg[ch] = '0;
-      resv_cfg[ch].quantum = QUANTUM_W'(drr_quantum);
+      // Channels 5 and 7 get twice the quantum with +weighted=1
+      weight[ch] = (weighted && ch % 2 == 1) ? 2 : 1;
+      resv_cfg[ch].quantum = QUANTUM_W'(drr_quantum * weight[ch]);
       period_push[ch] = 0;
       push_permille[ch] = (ch >= 4) ? 100 : 0;
       counted[ch] = (ch >= 4);
@@ -1564,25 +1570,34 @@ module tb_sched;
       $display("RESULT sched_free_wait_ch%0d %0d cycles in phase 7 (target <= %0d)", ch,
                free_phase_max[ch], free_bound_of_ch[ch]);
     end
+    // Compare the engine cycles served per quantum
     mean = 0;
-    for (int ch = 4; ch < NUM_CH; ch++) mean += served_cost[ch];
+    for (int ch = 4; ch < NUM_CH; ch++) begin
+      served_norm[ch] = served_cost[ch] * 2 / weight[ch];
+      mean += served_norm[ch];
+    end
     mean = mean / 4;
-    share_min = served_cost[4];
-    share_max = served_cost[4];
+    share_min = served_norm[4];
+    share_max = served_norm[4];
     for (int ch = 5; ch < NUM_CH; ch++) begin
-      if (served_cost[ch] < share_min) share_min = served_cost[ch];
-      if (served_cost[ch] > share_max) share_max = served_cost[ch];
+      if (served_norm[ch] < share_min) share_min = served_norm[ch];
+      if (served_norm[ch] > share_max) share_max = served_norm[ch];
     end
     for (int ch = 4; ch < NUM_CH; ch++) begin
-      $display("sched: channel %0d served %0d engine cycles in %0d frames", ch, served_cost[ch],
-               phase_dispatched[ch]);
-      if (served_cost[ch] * 10 < mean * 9 || served_cost[ch] * 10 > mean * 11) begin
-        fail($sformatf("channel %0d served %0d engine cycles, mean %0d", ch, served_cost[ch], mean
+      $display("sched: channel %0d served %0d engine cycles in %0d frames, QUANTUM %0d", ch,
+               served_cost[ch], phase_dispatched[ch], resv_cfg[ch].quantum);
+      if (served_norm[ch] * 10 < mean * 9 || served_norm[ch] * 10 > mean * 11) begin
+        fail($sformatf(
+             "channel %0d served %0d engine cycles per two quanta, mean %0d",
+             ch,
+             served_norm[ch],
+             mean
              ));
       end
     end
-    $display("RESULT sched_drr_share %0d to %0d permille of the mean (target 900 to 1100)",
-             share_min * 1000 / (mean == 0 ? 1 : mean), share_max * 1000 / (mean == 0 ? 1 : mean));
+    $display(
+        "RESULT sched_drr_share %0d to %0d permille of the mean per quantum (target 900 to 1100)",
+        share_min * 1000 / (mean == 0 ? 1 : mean), share_max * 1000 / (mean == 0 ? 1 : mean));
     enable <= '1;
     drain("drain before late decisions");
 

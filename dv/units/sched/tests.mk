@@ -55,6 +55,15 @@ sched_drr_small_quantum_SEED  := 4
 sched_drr_small_quantum_DUT   := hth_sched
 sched_drr_small_quantum_ARGS  := +quantum=512
 
+# Round robin with QUANTUM 1024 on channels 4 and 6 and 2048 on 5 and 7, checked per quantum
+TESTS += sched_drr_weighted
+sched_drr_weighted_TOP   := tb_sched
+sched_drr_weighted_FILES := -f rtl/common.f -f rtl/sched/sched.f \
+  dv/formal/hth_formal_sched_bound.sv dv/units/sched/tb_sched.sv
+sched_drr_weighted_SEED  := 2
+sched_drr_weighted_DUT   := hth_sched
+sched_drr_weighted_ARGS  := +weighted=1
+
 # Register unit test of the commit, enable and error rules
 TESTS += regs_rules
 regs_rules_TOP   := tb_regs
