@@ -6,6 +6,7 @@ import concurrent.futures
 import csv
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -19,6 +20,15 @@ EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 PROVE = ROOT / "dv" / "mutants" / "prove_equivalent.sh"
 COPY = ["rtl", "dv", "tools", "Makefile", "sw"]
 
+# A mutant can make a testbench print an error every cycle until its watchdog, so
+# the test log is capped and only its two ends are read
+LOG_LIMIT_KIB = 262144
+EXCERPT_BYTES = 65536
+
+# Lines that only a simulation that ran can print: the closing line, a measured
+# figure, a failed assertion's time and scope, or a testbench error at a cycle
+RAN = re.compile(r"^TEST |^RESULT |^\s*Time: \d+\s+Scope:|^ERROR (at )?cycle \d+", re.MULTILINE)
+
 
 def read_list(path):
     if not path.exists():
@@ -30,6 +40,21 @@ def read_list(path):
 def run(cmd, cwd, log):
     with open(log, "w") as handle:
         return subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT).returncode
+
+
+def excerpt(path):
+    """First and last EXCERPT_BYTES of a log, however large it grew."""
+    if not path.exists():
+        return ""
+    size = path.stat().st_size
+    with path.open("rb") as handle:
+        head = handle.read(EXCERPT_BYTES)
+        if size > 2 * EXCERPT_BYTES:
+            handle.seek(size - EXCERPT_BYTES)
+            head += b"\n[...]\n" + handle.read()
+        elif size > EXCERPT_BYTES:
+            head += handle.read()
+    return head.decode(errors="replace")
 
 
 def apply_row(row, build):
@@ -63,13 +88,20 @@ def apply_row(row, build):
 
     log = build / f"{row['id']}.log"
     start = time.monotonic()
-    run(["make", "--no-print-directory", f"test-{row['test']}", "BUILD=build"], work, log)
+    make = f"ulimit -f {LOG_LIMIT_KIB}; exec make --no-print-directory test-{row['test']} BUILD=build"
+    run(["bash", "-c", make], work, log)
     seconds = time.monotonic() - start
     result = work / "build" / "test" / f"{row['test']}.result"
     test_log = work / "build" / "test" / f"{row['test']}.log"
-    text = test_log.read_text(errors="replace") if test_log.exists() else ""
-    started = "TEST " in text or "RESULT " in text or "progress" in text.lower()
+    text = excerpt(test_log)
+    started = RAN.search(text) is not None
+    if test_log.exists() and test_log.stat().st_size >= LOG_LIMIT_KIB * 1024:
+        notes.append(f"mutant {row['id']}: test log stopped at its limit of {LOG_LIMIT_KIB} KiB")
     status = result.read_text().strip() if result.exists() else "missing"
+
+    # Keep the two ends of the test log and drop the copy
+    (build / f"{row['id']}.test.log").write_text(text)
+    shutil.rmtree(work, ignore_errors=True)
     return status, notes, started, seconds
 
 
