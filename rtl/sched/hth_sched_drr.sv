@@ -34,6 +34,11 @@ module hth_sched_drr
   logic [ NUM_CH-1:0]                short;
   logic [ NUM_CH-1:0][QUANTUM_W-1:0] quantum;
   logic [NUM_ENG-1:0][   NUM_CH-1:0] cand;
+  logic [NUM_ENG-1:0]                cand_valid;
+  logic [NUM_ENG-1:0][     CH_W-1:0] cand_ch;
+  logic [NUM_ENG-1:0]                debt_valid;
+  logic [NUM_ENG-1:0][     CH_W-1:0] debt_ch;
+  logic                              held;
   logic [ NUM_CH-1:0]                req_any;
   logic [ NUM_CH-1:0][  SHIFT_MAX:0] covers_r;
   logic [SHIFT_MAX:0]                covered;
@@ -43,7 +48,7 @@ module hth_sched_drr
   logic [SHIFT_W-1:0]                jump_shift_r;
   logic [ NUM_CH-1:0]                jump_set_r;
 
-  // Serve only heads whose deficit is not negative, a zero quantum counting as one
+  // Find heads whose deficit is not negative, a zero quantum counting as one
   always_comb begin
     req_any = '0;
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -54,17 +59,31 @@ module hth_sched_drr
       cand[e] = i_req[e] & ~short;
       req_any = req_any | i_req[e];
     end
+    held = |(i_drr_head & ~short);
   end
 
+  // Pick by deficit first, else any head in turn while a backlogged channel still has its deficit
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_pick
     hth_sched_arb #(
         .WIDTH(NUM_CH)
     ) u_cand_arb (
         .i_req  (cand[e]),
         .i_ptr  (ptr_r),
-        .o_valid(o_pick_valid[e]),
-        .o_idx  (o_pick_ch[e])
+        .o_valid(cand_valid[e]),
+        .o_idx  (cand_ch[e])
     );
+
+    hth_sched_arb #(
+        .WIDTH(NUM_CH)
+    ) u_debt_arb (
+        .i_req  (i_req[e]),
+        .i_ptr  (ptr_r),
+        .o_valid(debt_valid[e]),
+        .o_idx  (debt_ch[e])
+    );
+
+    assign o_pick_valid[e] = cand_valid[e] || (held && debt_valid[e]);
+    assign o_pick_ch[e]    = cand_valid[e] ? cand_ch[e] : debt_ch[e];
   end
 
   // Doublings of a quantum that would cover a debt, one compare each
@@ -88,21 +107,13 @@ module hth_sched_drr
     end
   end
 
-  // Add quanta when every requesting head is short and no addition is under way
+  // Add quanta when a head waits and every backlogged channel is short, eligible or not
   always_comb begin
-    jump_go = 1'b0;
-    for (int unsigned e = 0; e < NUM_ENG; e++) begin
-      if (i_req[e] != '0 && cand[e] == '0) begin
-        jump_go = 1'b1;
-      end
-    end
-    if (jump_r) begin
-      jump_go = 1'b0;
-    end
+    jump_go = (req_any != '0) && !held && !jump_r;
     for (int unsigned k = 0; k <= SHIFT_MAX; k++) begin
       covered[k] = 1'b0;
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        covered[k] = covered[k] || (req_any[ch] && covers_r[ch][k]);
+        covered[k] = covered[k] || (i_drr_head[ch] && covers_r[ch][k]);
       end
     end
     jump_shift = SHIFT_W'(SHIFT_MAX);
@@ -122,7 +133,7 @@ module hth_sched_drr
       jump_r <= jump_go;
       if (jump_go) begin
         jump_shift_r <= jump_shift;
-        jump_set_r   <= req_any;
+        jump_set_r   <= i_drr_head;
       end
     end
   end
@@ -205,20 +216,30 @@ module hth_sched_drr
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_check_pick
     a_pick_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pick_valid[e] |-> i_req[e][o_pick_ch[e]] && !short[o_pick_ch[e]])
+      o_pick_valid[e] |-> i_req[e][o_pick_ch[e]] && (!short[o_pick_ch[e]] || held))
     else $error("hth_sched_drr: pick without a request or with a debt on engine %0d", e);
+    a_pick_deficit_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_req[e] & ~short) != '0 |-> o_pick_valid[e] && !short[o_pick_ch[e]])
+    else $error("hth_sched_drr: head with a deficit passed over on engine %0d", e);
+    a_no_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req[e] != '0 && held |-> o_pick_valid[e])
+    else $error("hth_sched_drr: engine %0d left without a pick while a channel is held", e);
   end
+  // Leave out additions met by the charge of a frame served while short
   a_jump_reaches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    jump_r && (jump_set_r & i_drr_head & i_enable) == jump_set_r |=> (jump_set_r & ~short) != '0)
-  else $error("hth_sched_drr: an addition of quanta left every requesting head short");
+    jump_r && (jump_set_r & i_drr_head & i_enable) == jump_set_r && (jump_set_r & i_charge) == '0
+    |=> (jump_set_r & ~short) != '0)
+  else $error("hth_sched_drr: an addition of quanta left every backlogged channel short");
   a_jump_smallest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     jump_go |-> covered[jump_shift] && (jump_shift == '0 || !covered[jump_shift-1'b1]))
   else $error("hth_sched_drr: addition not the smallest that covers a requesting head");
   a_jump_short :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_go |-> (req_any & ~short) == '0)
-  else $error("hth_sched_drr: quanta added while a requesting head could be served");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_go |-> (i_drr_head & ~short) == '0)
+  else $error("hth_sched_drr: quanta added while a backlogged channel had a deficit");
 `endif
 
 endmodule
