@@ -5,8 +5,9 @@ module tb_sched;
 
   localparam int unsigned WATCHDOG = 24_000_000;
   localparam int unsigned ARM_DEPTH = 4;
-  localparam int unsigned WAIT_W = 20;
+  localparam int unsigned WAIT_W = 28;
   localparam int unsigned WINDOW = 65536;
+  localparam int unsigned DEF_LOG2 = 17;
   localparam int unsigned TIME_MASK = 32'h00FF_FFFF;
   localparam int unsigned IDLE_SLACK = 12;
   localparam int unsigned DIP_ROUNDS = 6;
@@ -346,7 +347,6 @@ module tb_sched;
     longint      a_sum;
     longint      c_sum;
     longint      g_max;
-    real         rho;
     longint      c_of  [NUM_CH];
     longint      g_of  [NUM_CH];
     nmin  = LOG2N_MAX;
@@ -354,7 +354,6 @@ module tb_sched;
     a_sum = 0;
     c_sum = 0;
     g_max = 0;
-    rho   = 0.0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (!counted[ch]) continue;
       if (mix_log2n[ch] < nmin) nmin = mix_log2n[ch];
@@ -368,8 +367,6 @@ module tb_sched;
       g_of[ch] = c_of[ch] + ((u_max > stage1) ? u_max - stage1 : 0);
       if (!counted[ch]) continue;
       if (g_of[ch] > g_max) g_max = g_of[ch];
-      if (in_drr(ch) && real'(g_of[ch]) / quantum_of(ch) > rho)
-        rho = real'(g_of[ch]) / quantum_of(ch);
       if (resv_cfg[ch].frames != 0) begin
         a_sum += longint'(resv_cfg[ch].frames) * c_of[ch];
         c_sum += c_of[ch];
@@ -381,6 +378,10 @@ module tb_sched;
       longint share;
       longint k;
       real    others;
+      longint added;
+      longint by_deficit;
+      longint turns;
+      longint g_sum;
       bound_of_ch[ch] = 0;
       free_bound_of_ch[ch] = 0;
       if (!counted[ch]) continue;
@@ -388,11 +389,20 @@ module tb_sched;
           stages(mix_log2n[ch]) * ((1 << mix_log2n[ch]) / 8);
       k = 0;
       others = 0.0;
+      added = (longint'(1) << (DEF_LOG2 + 1)) / quantum_of(ch) + 1;
+      turns = 1;
+      g_sum = 0;
       for (int j = 0; j < NUM_CH; j++) begin
         if (j == ch || !counted[j]) continue;
         if (g_of[j] > k) k = g_of[j];
-        if (in_drr(j)) others += 4.0 * rho * quantum_of(j) + real'(g_of[j]);
+        if (!in_drr(j)) continue;
+        // Bound the service by deficit and the turns taken in debt ahead of the channel
+        by_deficit = (longint'(1) << DEF_LOG2) + added * quantum_of(j) + g_of[j];
+        others += real'(by_deficit);
+        turns += (by_deficit + c_of[j] - 1) / c_of[j];
+        g_sum += g_of[j];
       end
+      others += real'(turns) * real'(g_sum);
       if (resv_cfg[ch].frames == 0) begin
         longint delay;
         delay = (u_max > (1 << mix_log2n[ch]) / 8) ? u_max - (1 << mix_log2n[ch]) / 8 : 0;
