@@ -321,3 +321,17 @@ separate review. Each was fixed in the specification, the design or both.
      - ``top_adm_edges`` (seed 43), ``regs_adm`` (the same pair, and the
        blocking term of a 4096-point channel beside a 1024-point one), and
        ``model_adm_check``
+   * - B-14
+     - With quanta 1:2 on four backlogged 512-point channels, the channel of
+       the larger quantum got 0.84 of its share, because quanta were added
+       while its head waited for its own previous frame and the others were
+       then served before it could use its deficit
+     - Share target missed
+     - Quanta are added only when every backlogged round-robin channel is
+       short, eligible or not. While a channel with a deficit is held, the
+       other eligible heads are served in turn and charged into debt, so no
+       engine idles, and the held channel goes first once it is eligible.
+       The wait bound V_u was restated for the debt
+     - ``sched_drr_weighted`` (0.84 of the share before, 988 to 1015
+       permille of the mean per quantum after), ``sched_rand``,
+       ``sched_drr_small_quantum`` and ``top_resv_drr_shares``

@@ -469,19 +469,25 @@ channel number, and the frame takes one credit.
 
 Every other head (unreserved channels and reserved channels out of credit)
 is served by deficit round robin. Each channel has a signed deficit in engine
-cycles. Among the eligible heads outside the reserved class, the round robin
-takes the next one after the last channel served whose deficit is at least
-0. When there is none, quanta are added to every channel with a head outside
-the reserved class: a channel whose deficit is negative gets ``2^k *
-QUANTUM`` added, and a channel whose deficit is 0 or more is raised to ``2^k
-* QUANTUM`` if it is below. k is the smallest value from 0 to 17 that brings
-at least one eligible head's deficit to 0 or above, and the round robin then
-takes the next eligible head whose deficit is at least 0. Adding ``2^k``
-quanta at once stands for rounds in which no eligible channel could have
-been served, so every channel receives the same number of quanta and no
-channel is served out of turn. A channel that is not short keeps at most
-one addition, so a channel that its first engine rule holds back does not
-bank quanta for a later burst. A ``QUANTUM`` of 0 counts as 1.
+cycles, and a channel is backlogged in the round robin while its queue holds
+frames and it has no credit. Among the eligible heads outside the reserved
+class, the round robin takes the next one after the last channel served
+whose deficit is at least 0. When there is none but a backlogged channel
+still has a deficit of 0 or more, because its head is held by an engine rule
+or a full armed list or is under offer, the round robin takes the next
+eligible head after the last channel served whatever its deficit, so no
+engine waits for the held channel. The frame is charged as usual and the
+deficit goes further below 0. The held channel keeps its deficit and is
+served first once its head is eligible.
+
+Quanta are added only when every backlogged channel, eligible or not, has a
+negative deficit. Each of them then gets ``2^k * QUANTUM`` added, where k is
+the smallest value from 0 to 17 that brings at least one backlogged
+channel's deficit to 0 or above, and a channel that has just become
+backlogged at a deficit of 0 is raised to ``2^k * QUANTUM``. Adding ``2^k``
+quanta at once stands for rounds in which no backlogged channel could have
+been served, so every backlogged channel receives the same number of quanta.
+A ``QUANTUM`` of 0 counts as 1.
 
 The channel served is charged the frame's charged cost c (see Admission)
 when the engine takes the frame. The last term of c is the stage-2 wait that
@@ -494,20 +500,19 @@ reserved class, a positive deficit is set to 0 and a negative one is kept,
 so a channel whose queue empties between frames does not lose its debt. A
 disabled channel's deficit is 0.
 
-Deficits saturate at plus and minus 2^17. The engine cycles charged to
-backlogged round-robin channels follow the ratio of their quanta, for any
-quanta of at least 1, over an interval in which every one of these channels
-has an eligible head whenever the round robin takes a head. A channel whose
-head is held by the first engine rule when its turn comes is passed over,
-because no engine is left idle while another head can go, so it gets less
-than its share and the others get more. This happens when the engines are
-not kept busy by round-robin heads, and with small frames, whose wait for
-their own previous frame (``W`` under Admission, 88 cycles at 64 points) is
-longer than their time on an engine. The ratio also needs
-``QUANTUM_j / QUANTUM_m <= 2^16 / g_m`` for every pair of these channels (g
-is defined under Admission). A larger ratio lets one addition reach the
-limit, and the channel with the larger quantum then gets less than its
-share.
+Deficits saturate at plus and minus 2^17. While no deficit reaches either
+limit, the deficit of a backlogged channel is the quanta it has received
+less the engine cycles charged to it. Over an interval in which channels
+stay backlogged in the round robin, the engine cycles charged to each of
+them therefore differ from n * ``QUANTUM`` by less than 2^18, where n is the
+number of quanta added in the interval, and in the long run they follow the
+ratio of the quanta, for any quanta of at least 1. A deficit reaches the
+lower limit when the other channels are served in debt for long, because a
+channel holds a deficit of 0 or more that it cannot use. Small frames, whose
+wait for their own previous frame (``W`` under Admission, 88 cycles at 64
+points) is longer than their time on an engine, and an armed list that
+stays full do this. The channels at the limit are then served one frame
+each in turn, whatever their quanta.
 
 Two engine rules limit dispatch:
 
@@ -531,19 +536,27 @@ frames without a mask decision.
 A backlogged unreserved channel u (``RESERVE`` 0, not armed) waits from its
 frame becoming the head of its queue to its dispatch at most
 
-``V_u = W_u + max(0, U_max - N_u/8) + ceil((2 * G + 2 * A + sum over j != u of (4 * rho * QUANTUM_j + g_j)) / (2 - A / 65536))``
+``V_u = W_u + max(0, U_max - N_u/8) + ceil((2 * G + 2 * A + sum over j != u of S_j + F_u * sum over j != u of g_j) / (2 - A / 65536))``
 
-cycles, with the terms of the Admission formulas for the counted channels
-and ``G`` the largest g_j. ``rho`` (the largest ``g_j / QUANTUM_j``) and the sum
-run over the channels that can have heads outside the reserved class: every
+cycles, with ``S_j = 2^17 + n_u * QUANTUM_j + g_j``, ``n_u = floor(2^18 /
+QUANTUM_u) + 1`` and ``F_u = 1 + sum over j != u of ceil(S_j / c_j)``, the
+terms of the Admission formulas for the counted channels and ``G`` the
+largest g_j. n_u bounds the quanta added before u's deficit reaches 0, S_j
+the engine cycles that channel j is served by deficit meanwhile, and F_u the
+rounds in which the others are served in debt ahead of u. The sums run over
+the channels that can have heads outside the reserved class: every
 unreserved channel, and a reserved channel only if its frames arrive faster
 than its ``PERIOD`` or it was enabled in a window in which its credit waits
 for the next window start. A reserved channel whose frames arrive no faster
 than ``PERIOD`` always has credit for its head (see the rate rule under
-Admission), so it takes part only through A. The sum leaves u out. The bound
+Admission), so it takes part only through A. The sums leave u out. The bound
 holds while the mix and every ``QUANTUM`` stay unchanged, and it grows without
 limit as A approaches two engines' worth of cycles, because the round robin
-gets only what the reserved class leaves.
+gets only what the reserved class leaves. It allows for u entering its wait
+with a debt at the lower limit, so it lies far above the waits seen (see the
+Limits section of Frame scheduler). The
+round robin's order does not change the service bound B_i, because no head
+outside the reserved class is picked while a reserved head is eligible.
 
 Admission
 ~~~~~~~~~

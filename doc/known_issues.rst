@@ -21,22 +21,7 @@ Features not built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``sched_drr_weighted``
-     - Phase 7 of the scheduler testbench with ``QUANTUM`` 1024 on channels
-       4 and 6 and 2048 on 5 and 7, four backlogged 512-point channels (6
-       and 7 raw). The raw pair shares 1:2, but channel 5 gets 78,624 engine
-       cycles against 49,680 for channel 4, 0.84 of its share per quantum
-       against a 10% tolerance. The round robin serves one frame per channel
-       and turn, and when every other channel is short, channel 5's next head
-       still waits for its own previous frame, so quanta are added and the
-       others are served before it can use its deficit. The specification
-       promises the ratio only while every round-robin channel has an
-       eligible head at each turn, which this traffic does not keep
+No test is known to fail.
 
 Targets and figures
 -------------------
@@ -74,20 +59,34 @@ Weaknesses
 Scheduling and admission:
 
 - The wait bound V_u of an unreserved channel is sufficient, not tight, and
-  far above the waits seen (3,952 cycles against 108,325 in the scheduler
-  testbench at seed 1). Its argument is written in the scheduler notes and
-  checked by simulation only. The scheduler testbench asserts it in phases 5
-  to 7 only, where the frame sizes are fixed, and not in the stall test,
-  where the testbench checks it with the stall cycles added.
+  since frames are served in debt it is three orders of magnitude above the
+  waits seen (3,862 cycles against 6,832,108 in phases 5 and 6, and 1,741
+  against 3,057,224 in phase 7, ``test-sched_rand``), because it allows for
+  a channel that starts its wait with a debt at the lower limit. The
+  scheduler testbench's check of it can hardly fail. Its argument is written
+  in the scheduler notes and checked by simulation only. The scheduler
+  testbench asserts it in phases 5 to 7 only, where the frame sizes are
+  fixed, and not in the stall test, where the testbench checks it with the
+  stall cycles added. The reference model used by the top-level tests still
+  computes V_u by the earlier formula, which is smaller, so those tests
+  check a tighter figure than the specification now gives.
+- A separate pointer for the frames served in debt would bound them to one
+  per channel ahead of u and take the F_u term out of V_u. It was tried and
+  passed the share tests, but ``sched_stall`` then saw no frame finish
+  before its predecessor's unload, which that test requires, so it was not
+  kept.
 - Heads outside the reserved class take engines during an unload, so the
   blocking term of the service bound takes their stage-2 wait in through g,
   and admission takes less reserved work in mixes with long unloads than it
   would with c.
-- The round-robin shares follow the quanta only while every round-robin
-  channel has an eligible head at each turn. Small frames wait for their own
-  previous frame longer than they take on an engine, so backlogged 64-point
-  channels are served alternately whatever their quanta (``top_resv_leftover``
-  reports a share of 0.50 against 0.33 from the quanta).
+- The round-robin shares follow the quanta only while no deficit reaches
+  plus or minus 2^17. Small frames wait for their own previous frame longer
+  than they take on an engine, so a 64-point channel cannot use its share,
+  the others are served in debt until they reach the lower limit, and from
+  then on they are served one frame each in turn. Backlogged 64-point
+  channels are still served alternately whatever their quanta
+  (``top_resv_leftover`` reports a share of 0.50 against 0.33 from the
+  quanta).
 - The service bound and latency bound of the specification are sufficient
   bounds of the admitted mix, not tight ones. Their soundness rests on the
   argument written with them and on simulation, and the formal proof covers

@@ -162,22 +162,28 @@ channel's deficit is 0.
 
 Among the eligible round-robin heads for a free engine, the round robin
 takes the next one after the last channel it served whose deficit is not
-negative. The served channel is charged the frame's charged cost one cycle
-after the engine accepts it, from a register that holds the engine, channel
-and cost of the accept.
+negative. When every eligible head is short but some channel with a
+round-robin head has a deficit of 0 or more (its head is held by the first
+engine rule, a full armed list or an offer), a second arbiter on the same
+pointer takes the next eligible head whatever its deficit. Both arbiters run
+in parallel and a multiplexer after them chooses, so the pick path grows by
+one gate. The held channel keeps its deficit and wins the first pick after
+its head becomes eligible. The served channel is charged the frame's charged
+cost one cycle after the engine accepts it, from a register that holds the
+engine, channel and cost of the accept.
 
-When every eligible head is short, quanta are added in two steps. Every
-cycle, each channel registers which of the 18 values ``QUANTUM << k``
-(k = 0 to 17) cover the debt of its next deficit, one compare each, so the
-marks always match the deficits. In a cycle in which every eligible head is
-short and no addition is under way, the smallest k marked by any eligible
-head is found by an OR per k and a priority encoder and registered. In the
-next cycle ``QUANTUM << k``, limited to 2^18, is added to every channel with
-a round-robin head and a negative deficit, and a channel with a round-robin
-head and a smaller deficit of 0 or more is raised to it. An eligible head is
-never charged in the cycle of the addition, because it is not under offer,
-so the addition brings at least one of them to 0 or above. A ``QUANTUM`` of
-0 is used as 1.
+When every channel with a round-robin head is short, eligible or not, and at
+least one head is eligible, quanta are added in two steps. Every cycle, each
+channel registers which of the 18 values ``QUANTUM << k`` (k = 0 to 17)
+cover the debt of its next deficit, one compare each, so the marks always
+match the deficits. In a cycle in which the condition holds and no addition
+is under way, the smallest k marked by any channel with a round-robin head is
+found by an OR per k and a priority encoder and registered. In the next cycle
+``QUANTUM << k``, limited to 2^18, is added to every channel with a
+round-robin head and a negative deficit, and a channel that has just got a
+round-robin head at a deficit of 0 is raised to it. A frame served while
+short can be charged in that cycle, and the next addition then follows at
+once. A ``QUANTUM`` of 0 is used as 1.
 
 The charged cost is registered for every head from its size and format and
 from N_min, following the Admission formula with the stage gap and setup of
@@ -343,22 +349,24 @@ cycles of work, which is at most the sum of
   its stages plus its wait, and the wait is covered by the c of the frame
   before it on the engine, which is counted in one of these terms.
 
-A deficit becomes positive only by an addition of 2^k quanta. At every
-addition each eligible head m is negative with ``-d_m <= g_m``, and k is the
-smallest value that brings one of them to 0 or above, so ``2^(k-1) *
-QUANTUM_m < g_m`` for each of them. An addition leaves a negative deficit
-below ``2^k * QUANTUM_j`` and a deficit of 0 or more at the larger of its old
-value and ``2^k * QUANTUM_j``, so every deficit stays below ``2 * rho *
-QUANTUM_j``. From t1 on u is eligible and
-negative at every addition, and its deficit is not charged before D, so the
-additions before D sum to fewer than ``2 * g_u / QUANTUM_u`` quanta. Channel
-j is then charged at most its positive deficit at t1, plus its additions,
-plus the charge of one frame served at a deficit of 0 or more, together
-below ``4 * rho * QUANTUM_j + g_j``. Because a channel keeps its negative
-deficit when its queue empties, a channel that sends one frame at a time
-cannot come back at 0 before every addition and keep u from its quanta.
-Solving ``2 * (D - t1) <= 2 * G + A * ((D - t1) / 65536 + 2) + sum (4 * rho
-* QUANTUM_j + g_j)`` for ``D - t1`` gives V_u.
+Every deficit lies within plus and minus 2^17. From t1 on, u has a
+round-robin head and is not charged before D, so no quanta are added once
+its deficit is 0 or more. Before that, every addition that leaves u short
+adds less than its remaining debt, and the last one, with k the smallest
+value that brings some channel to 0, adds less than twice the debt (or one
+quantum for k = 0). The additions before D therefore sum to at most
+``n_u = floor(2^18 / QUANTUM_u) + 1`` quanta. Channel j is served by deficit
+only from a deficit of 0 or more, so the charges of these frames are at most
+its positive deficit at t1, plus its additions, plus one frame, together at
+most ``S_j = 2^17 + n_u * QUANTUM_j + g_j``, in at most ``ceil(S_j / c_j)``
+frames. A frame served in debt is the next eligible head after the pointer,
+and u is eligible at every such pick, so between two frames served by
+deficit every other channel is served in debt at most once before u. With
+``F_u = 1 + sum ceil(S_j / c_j)``, the frames served in debt add at most
+``F_u * sum g_j``. A charge that the lower limit cuts short is one served in
+debt, so the limit never lets a channel be served by deficit beyond S_j.
+Solving ``2 * (D - t1) <= 2 * G + A * ((D - t1) / 65536 + 2) + sum S_j +
+F_u * sum g_j`` for ``D - t1`` gives V_u.
 
 The few cycles between an engine's ``frame_done`` and its next accept, and
 the cycle in which an addition of quanta is made, lie within the setup term
@@ -379,24 +387,25 @@ Limits
   becomes eligible meanwhile waits for it. The blocking term of the service
   bound counts this wait through g, so admission takes less reserved work in
   mixes with long unloads than before this rule.
-- The unreserved wait bound V_u is far above the waits seen. The testbench
-  measured at most 3,952 cycles in phases 5 and 6 against 108,325 (112,089
-  while channel 1 sends too fast), and at most 2,022 in phase 7 against 7,496
-  (``test-sched_rand``). It holds for a
-  mix that does not change, and the testbench checks it only in phases 5 to
-  7, where the frame sizes are fixed.
+- The unreserved wait bound V_u is three orders of magnitude above the waits
+  seen, because it allows for a channel that enters its wait with a debt at
+  the limit and for the others being served in debt between its additions.
+  The testbench measured at most 3,862 cycles in phases 5 and 6 against
+  6,832,108 (13,387,573 while channel 1 sends too fast), and at most 1,741
+  in phase 7 against 3,057,224 (``test-sched_rand``), so its check of V_u
+  can hardly fail. Before frames were served in debt the bound was 7,496 in
+  phase 7. It holds for a mix that does not change, and the testbench checks
+  it only in phases 5 to 7, where the frame sizes are fixed.
 - A channel enabled or raised in a window after a channel with frames taken
   was disabled, or a ``RESERVE`` was lowered below the frames taken, gets its
   credit only at the next window start, up to 65,535 cycles later.
-- The shares follow the quanta only while the round-robin heads keep the
-  engines busy. A channel whose head waits for its own previous frame when
-  its turn comes is passed over, and small frames wait for their previous
-  frame longer than they take on an engine, so two backlogged 64-point
-  channels are served alternately whatever their quanta. The round robin
-  also serves one frame per channel and turn, so with quanta 1:2 on
-  512-point trace channels the larger quantum got 0.84 of its share
-  (``test-sched_drr_weighted``): when the others are short, its next head
-  still waits for its own previous frame, and quanta are added instead.
+- The shares follow the quanta only while no deficit reaches plus or minus
+  2^17. Small frames wait for their own previous frame longer than they take
+  on an engine, so a channel of 64-point frames cannot use its share. While
+  it holds a deficit of 0 or more, the others are served in debt, their
+  deficits fall to the lower limit and from then on they are served one
+  frame each in turn whatever their quanta. A channel whose armed list stays
+  full has the same effect.
 - An armed frame stays in the armed list until its ``i_decided`` pulse. If a
   decision never comes, the channel stays busy.
 
@@ -521,5 +530,4 @@ The testbench checks:
      - as ``test-sched_rand``
    * - ``test-sched_drr_weighted``
      - seed 2, ``QUANTUM`` 1024 and 2048 in phase 7
-     - as ``test-sched_rand``. Fails, channel 5 gets 0.84 of its share (see
-       Limits)
+     - as ``test-sched_rand``
