@@ -9,8 +9,9 @@ out=${FORMAL_OUT:-$root/build/formal}
 limit=${FORMAL_LIMIT:-300}
 jobs=${JOBS:-4}
 
-# Proofs: name, sby file, task
+# Proofs: name, sby file, task and an optional limit in seconds; the long ones go first
 proofs=(
+  "sched_bound_induct sched_bound.sby induct 900"
   "agen_n16 agen.sby n16"
   "agen_n32 agen.sby n32"
   "agen_n16w12 agen.sby n16w12"
@@ -52,12 +53,12 @@ rm -f "$out"/*.result "$out"/*.summary
 
 # Run one proof and classify it; anything but a clean PASS is a failure
 run_one() {
-  local name=$1 file=$2 task=$3
+  local name=$1 file=$2 task=$3 own_limit=${4:-$limit}
   local dir=$out/$name
   local start rc verdict status
   start=$(date +%s)
-  echo "formal $name: running ($file $task)"
-  (cd "$here" && timeout "$limit" sby -f -d "$dir" "$file" "$task") > "$out/$name.log" 2>&1
+  echo "formal $name: running ($file $task, limit $own_limit s)"
+  (cd "$here" && timeout "$own_limit" sby -f -d "$dir" "$file" "$task") > "$out/$name.log" 2>&1
   rc=$?
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null)
   if [ $rc -eq 0 ] && [ "$status" = PASS ]; then

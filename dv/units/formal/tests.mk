@@ -20,3 +20,9 @@ frm_dma_sva_TOP   := tb_dma
 frm_dma_sva_FILES := -f rtl/common.f -f rtl/dma/dma.f dv/units/dma/tb_dma.sv dv/formal/hth_dma_sva.sv
 frm_dma_sva_SEED  := 5
 frm_dma_sva_DUT   := hth_dma
+
+TESTS += frm_sched_harness
+frm_sched_harness_TOP   := tb_formal_sched
+frm_sched_harness_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/formal/hth_formal_sched_bound.sv \
+  dv/formal/hth_formal_sched.sv dv/formal/tb_formal_sched.sv
+frm_sched_harness_SEED  := 5
