@@ -554,9 +554,9 @@ holds while the mix and every ``QUANTUM`` stay unchanged, and it grows without
 limit as A approaches two engines' worth of cycles, because the round robin
 gets only what the reserved class leaves. It allows for u entering its wait
 with a debt at the lower limit, so it lies far above the waits seen (see the
-Limits section of Frame scheduler). The
-round robin's order does not change the service bound B_i, because no head
-outside the reserved class is picked while a reserved head is eligible.
+Limits section of Frame scheduler). The round robin's order does not change
+the service bound B_i, because no head outside the reserved class is picked
+while a reserved head is eligible.
 
 Admission
 ~~~~~~~~~
