@@ -6,6 +6,7 @@ TOP   := hth_rtsa
 RTL_F := rtl/hth_rtsa.f
 
 include tools/flow.mk
+include tools/pnr.mk
 
 TESTS :=
 include $(sort $(wildcard dv/units/*/tests.mk))
@@ -16,7 +17,7 @@ KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
 ci: lint test elab mutants coverage formal
 
-.PHONY: all ci lint elab synth test coverage formal mutants clean $(addprefix test-,$(TESTS))
+.PHONY: all ci lint elab synth pnr test coverage formal mutants clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -79,6 +80,27 @@ synth:
 	  2>&1 | tee $(BUILD)/synth/synth.log; test $${PIPESTATUS[0]} -eq 0
 	@$(call SYNTH_CHECK,$(BUILD)/synth/synth.log)
 	@echo "synth: passed"
+
+# Synthesize, lay out at both corners and report the figures of the layout,
+# of the block or with PNR_TOP of one unit alone
+PNR_TOP ?= $(TOP)
+PNR_OUT  = $(BUILD)/pnr/$(PNR_TOP)
+PNR_SDC  = $(if $(filter $(TOP),$(PNR_TOP)),syn/hth_rtsa.sdc,syn/pnr/hth_unit.sdc)
+
+pnr:
+	@mkdir -p $(PNR_OUT)/synth
+	@echo "pnr: synthesizing $(PNR_TOP)"
+	@$(call SYNTH_RUN,$(PNR_TOP),$(RTL_F),$(PNR_SDC),$(PNR_OUT)/synth) \
+	  2>&1 | tee $(PNR_OUT)/synth/synth.log; test $${PIPESTATUS[0]} -eq 0
+	@echo "pnr: laying out $(PNR_TOP), log $(PNR_OUT)/flow.log"
+	@rm -rf $(PNR_OUT)/flow
+	@$(call PNR_RUN,$(PNR_OUT)/flow,$(PNR_OUT)/synth/$(PNR_TOP).v,DESIGN_NAME=$(PNR_TOP) finish) \
+	  > $(PNR_OUT)/flow.log 2>&1 || { tail -n 30 $(PNR_OUT)/flow.log; exit 1; }
+	@python3 syn/pnr/report.py $(PNR_OUT)/flow $(PNR_TOP) > $(PNR_OUT)/report.txt || \
+	  { cat $(PNR_OUT)/report.txt; exit 1; }
+	@cp $(PNR_OUT)/report.txt syn/pnr/report_$(PNR_TOP).txt
+	@cat syn/pnr/report_$(PNR_TOP).txt
+	@echo "pnr: passed"
 
 # Line and branch coverage of the RTL in Verilator
 coverage:

@@ -1,0 +1,58 @@
+# Heath-RTSA layout on IHP SG13G2
+
+PNR_DIR := $(patsubst %/,%,$(dir $(DESIGN_CONFIG)))
+
+export DESIGN_NAME     ?= hth_rtsa
+export DESIGN_NICKNAME  = $(DESIGN_NAME)
+export PLATFORM         = ihp-sg13g2
+
+# Start from the synthesized netlist
+export SYNTH_NETLIST_FILES ?= $(PNR_DIR)/../../build/synth/hth_rtsa.v
+export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
+
+# Take the block's constraints, or those of a unit laid out alone
+ifeq ($(DESIGN_NAME),hth_rtsa)
+  export SDC_FILE = $(PNR_DIR)/hth_rtsa.sdc
+else
+  export SDC_FILE = $(PNR_DIR)/hth_unit.sdc
+endif
+
+# Take the SRAM macros that the netlist instantiates from the kit
+SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_CELLS := $(sort $(shell grep -oh '^ *RM_IHPSG13_[0-9A-Za-z_]*' $(SYNTH_NETLIST_FILES)))
+
+export ADDITIONAL_LEFS      = $(foreach cell,$(SRAM_CELLS),$(SRAM_DIR)/lef/$(cell).lef)
+export ADDITIONAL_GDS       = $(foreach cell,$(SRAM_CELLS),$(SRAM_DIR)/gds/$(cell).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach cell,$(SRAM_CELLS),$(SRAM_DIR)/lib/$(cell)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach cell,$(SRAM_CELLS),$(SRAM_DIR)/lib/$(cell)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach cell,$(SRAM_CELLS),$(SRAM_DIR)/lib/$(cell)_fast_1p32V_m55C.lib)
+
+# Time setup at the slow corner and hold at the fast one
+export CORNERS = slow fast
+
+# Floorplan
+export CORE_UTILIZATION = 55
+export CORE_ASPECT_RATIO = 1
+export MACRO_PLACE_HALO = 20 20
+export PDN_TCL = $(PNR_DIR)/pdn.tcl
+
+# Route signals on TopMetal1 too, because it is the only vertical layer
+# that crosses the macros, whose obstructions cover Metal1 to Metal4
+export MAX_ROUTING_LAYER = TopMetal1
+
+# Placement
+export PLACE_DENSITY = 0.60
+
+# Time the reset once placement has buffered it
+export PRE_CTS_TCL = $(PNR_DIR)/time_reset.tcl
+
+# Repair
+export HOLD_SLACK_MARGIN = 0.2
+
+# Fill with filler cells only, because the decap cells break rule M1.b of
+# the kit's layout rules
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+export USE_FILL = 1
+
+# Record the figures of the finished layout
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/figures.tcl
