@@ -42,10 +42,12 @@ Targets and figures
        registration and at most 15 the wheel wait
    * - Service bound of a backlogged reserved channel
      - Proved formally at a reduced size
-     - Proved by bounded model checking to depth 48 with two and three
-       channels, not unbounded (``doc/formal.rst``). In the run with two
-       reserved channels only the first channel's bound is reached within
-       the depth. The proofs have no armed frames
+     - Proved for every depth by k-induction with one reserved and one
+       unreserved channel, and by bounded model checking to depth 48 with
+       two reserved channels, whose mix admission would refuse at the
+       reduced size. In that run only the first channel's bound is reached
+       within the depth. The proofs have no armed frames and one frame size
+       (``doc/formal.rst``)
    * - Reserved sum near the 90% limit in drawn eight-channel mixes
      - Mixes near 117,964 engine cycles
      - Reached only by mixes of small frames. Mixes with 4096-point frames
@@ -185,10 +187,15 @@ Verification:
   proofs) and the coverage run, in which Verilator runs the reserved mixes
   four to eight times slower than the simulator, take most of it.
 
-- The formal proofs are bounded, not unbounded. The sequencer is proved at
-  N = 64 only, the DMA burst proof only for small rings and short records
-  with free capture addresses, and the ready-queue proofs never reach a full
-  queue (``doc/formal.rst``).
+- The formal proofs are bounded, except the scheduler's service bound with
+  one reserved channel. That proof took 8.5 minutes on a loaded machine,
+  which makes the formal stage longer, and its invariants read the
+  scheduler's registers by hierarchical names, so renaming one of them
+  breaks it. Its invariants run in simulation only in the harness's own test
+  (``make test-frm_sched_harness``), not in the scheduler's testbench. The
+  sequencer is proved at N = 64 only, the DMA burst proof only for small
+  rings and short records with free capture addresses, and the ready-queue
+  proofs never reach a full queue (``doc/formal.rst``).
 - Mutants M24 and M37 are waived, with their reasons in
   ``dv/mutants/waived.txt``.
 - The port covergroups may sample state a cycle late in Verilator, so a few
