@@ -10,6 +10,9 @@ proofs.
 
 Every property is also written as a concurrent assertion in a checker module
 that is bound into the unit and runs with the unit's simulation testbench.
+The invariants of the unbounded scheduler proof are the exception. They need
+the harness's abstract engines, so they run in simulation inside the
+harness, which its own testbench drives.
 
 Running the proofs
 ------------------
@@ -31,7 +34,9 @@ missing. You can set these variables:
      - Proofs run at the same time
    * - ``FORMAL_LIMIT``
      - 300
-     - Wall-clock limit of one proof in seconds
+     - Wall-clock limit of one proof in seconds, except
+       ``sched_bound_induct``, which has a limit of 900 s of its own and
+       starts first
    * - ``FORMAL_OUT``
      - ``build/formal``
      - Work folders, logs, ``NAME.result`` and ``NAME.summary``
@@ -153,10 +158,24 @@ and channel 1 unreserved. The proof with two has channel 1 reserved too
 (``PERIOD`` 32, ``RESERVE`` 3) and channel 2 unreserved. The harness computes
 B_i from the Admission formula with the window of 32 cycles in place of
 65,536, which gives 14 cycles for channel 0 in the first proof, and 34 and
-54 cycles for channels 0 and 1 in the second. ``hth_formal_sched_bound``
-counts the frames taken into each queue from the ``frame_queued`` events,
-which trail the push by one cycle, and the dispatches, and keeps the age of
-each head.
+54 cycles for channels 0 and 1 in the second. Every frame has the same N, so
+the cost with unload wait g of every channel equals its charged cost c.
+``hth_formal_sched_bound`` counts the frames taken into each queue from the
+``frame_queued`` events, which trail the push by one cycle, and the
+dispatches, and keeps the age of each head.
+
+The mix of the first proof passes the rate rule of admission,
+``(R_i - 1) * P_i >= 32 + B_i`` at this window (48 against 46). The mix of the
+second proof does not (48 against 66 for channel 0 and 64 against 86 for
+channel 1), and its B_i exceed one ``PERIOD``, while the queue rule of
+admission scaled to queues of 2 frames needs ``B_i <= P_i``. Admission would
+refuse that mix, so it is checked only as far as the depth reaches, and no
+invariants were written for it.
+
+The bounded runs first reduce the model by signal correspondence (ABC's
+``scorr``), which merges registers that are constant or equal in every
+reachable state. Without it the first proof took over 380 s to reach depth
+45 once quanta were added in 2^k jumps.
 
 .. list-table::
    :header-rows: 1
@@ -199,9 +218,13 @@ output of both record sources, so it holds for any burst requests.
 Results
 -------
 
-All proofs are bounded (BMC). The table gives the results of one run of
-``dv/formal/run_formal.sh`` (``make formal``) with its default number of
-jobs on 8 cores, in which the longest proof took 194 s. Times are wall clock with the other proofs running alongside.
+All proofs but ``sched_bound_induct`` are bounded (BMC). The table gives the
+results of one run of ``dv/formal/run_formal.sh`` (``make formal``) with its
+default number of jobs on 8 cores, in which the longest proof took 194 s,
+except the four scheduler runs, which were repeated on the current scheduler
+with ``sby`` (see the limits below). Times are wall clock with other proofs
+running alongside. With ``sched_bound_induct`` the suite takes at least as
+long as that proof, about 8.5 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -286,17 +309,24 @@ jobs on 8 cores, in which the longest proof took 194 s. Times are wall clock wit
    * - ``sched_bound_one``
      - ``hth_sched``
      - 1 reserved and 1 unreserved channel, queues of 2, window of 32
-     - abc bmc3
+     - abc scorr, bmc3
      - 48
      - pass
-     - 194 s
+     - 154 s
    * - ``sched_bound_two``
      - ``hth_sched``
      - 2 reserved and 1 unreserved channel, queues of 2, window of 32
-     - abc bmc3
+     - abc scorr, bmc3
      - 48
      - pass
-     - 36 s
+     - 56 s
+   * - ``sched_bound_induct``
+     - ``hth_sched`` with invariants
+     - 1 reserved and 1 unreserved channel, queues of 2, window of 32
+     - smtbmc yices, k-induction
+     - 20, every depth
+     - pass
+     - 516 s
    * - ``dma_burst``
      - ``hth_dma``
      - 2 sources, reduced set-ups
@@ -326,9 +356,9 @@ the suite to pass. It shows how far into the behaviour a depth reaches:
      - 61
    * - A second pop of the probe channel (``queue_cover``)
      - 8
-   * - A reserved head within 4 cycles of its bound of 14
+   * - A reserved head that waits 8 cycles, 6 short of its bound of 14
        (``sched_bound_cover``)
-     - 22
+     - 11
    * - First burst, first capture burst, eight bursts outstanding
        (``dma_cover``)
      - 7, 7, 15
@@ -357,18 +387,78 @@ Read the bounded results with these limits in mind:
   outstanding count for 5 minutes each and on the queue conservation for
   about 4 minutes, and none of them closed.
 
-The scheduler's service bound is proved only up to its depth and only at the
-reduced size. A depth of 48 cycles holds one window refill and at most three
-arrivals of channel 0, so a queue that stays full for several windows is not
-reached. The second proof cannot reach a wait of 54 cycles within its depth,
-so channel 1's assertion cannot fail there and only channel 0's bound of 34
-is checked. The three scheduler runs were made with ``sby`` directly, not in
-the suite run of the table, with the three running at the same time. The
-unbounded engine (abc pdr) was tried on the first scheduler proof for 15
-minutes and did not close. The full-size bound is
-checked in simulation only. The order and conservation proofs are made on the
+The scheduler's service bound is proved at the reduced size only. The first
+mix is proved for every depth (see below). The second is proved to depth 48
+only. That depth holds one window refill and at most three arrivals of
+channel 0, so a queue that stays full for several windows is not reached,
+and a wait of 54 cycles cannot be reached, so only channel 0's bound of 34
+is checked. The four scheduler runs of the table were made with ``sby``
+directly on the current scheduler, not in the suite run, two at a time on a
+loaded machine. In the first mix the longest wait of channel 0 is 8 cycles,
+both within 40 cycles of reset (a bounded run outside the suite found no
+wait of 9 cycles to depth 40) and in the 200,000 cycles of
+``make test-frm_sched_harness``, against a bound of 14. The proofs show that
+the bound holds, not how tight it is. The full-size bound is checked in
+simulation only. The order and conservation proofs are made on the
 queue. That the scheduler offers only heads and pops only an offered head was
 read from the RTL, not proved. The intake has no formal proof.
+
+Unbounded proof of the scheduler bound
+--------------------------------------
+
+The first scheduler proof (one reserved channel) is also proved for every
+depth, by k-induction. With ``INVARIANTS`` set, ``hth_formal_sched`` adds
+the invariants that the induction needs, each an assertion proved together
+with the bound. They read the scheduler's registers and the queue RAM by
+hierarchical names, so a renamed register breaks the build of this proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Invariant
+   * - ``a_inv_queue``, ``a_inv_ram``, ``a_inv_fill``, ``a_inv_head``,
+       ``a_inv_idle``
+     - Queue pointers and counts agree and no drop is owed, every live RAM
+       entry, refill and head holds the descriptor that the harness pushes
+       for its channel, and the channels that get no pushes hold nothing
+   * - ``a_inv_credit``, ``a_inv_window``
+     - Grants, credit and the frames taken in the window agree with the
+       reservations, and the frames that channel 0 took in the window plus
+       those it holds are at most one more than its pushes in the window,
+       of which there are at most two, at least ``PERIOD`` apart
+   * - ``a_inv_engine``, ``a_inv_owner``, ``a_inv_pick``
+     - The abstract engines agree with the scheduler's busy flags, tags and
+       unload estimates, a busy engine holds the last or second-to-last
+       frame of an active channel, and a reserved pick or offer is of a
+       reserved channel
+   * - ``a_inv_pred``, ``a_inv_estimate``
+     - The record of each channel's last frame agrees with its engine, and
+       its remaining-time estimate is at least what the engine's phase
+       leaves
+   * - ``a_inv_count``, ``a_inv_wait``, ``a_inv_dispatch``
+     - The checker's count agrees with the queue, channel 0 holds at most
+       one frame, its wait equals the time since its push, and its previous
+       frame was dispatched at least two cycles before that push
+
+The invariants were found from the induction step's counterexamples at
+depth 12, each of which started in an unreachable state that the next
+invariant excludes. The last of them started with a stale reserved pick of
+an unreserved channel (``a_inv_pick``). The proof then closed at depth 20,
+which exceeds the bound of 14, so that a whole wait lies inside the
+induction trace. Depth 12 with the full set was not run. smtbmc with yices
+runs the base case and the induction step side by side.
+
+Two other routes were tried first and did not close. The unbounded engine
+(abc pdr) on the model after signal correspondence (843 to 378 registers)
+stopped undecided at frame 15 after 880 s, on the scheduler before the
+quanta additions in 2^k jumps. With an early set of ten of the invariants
+added it reached frame 30 in 1,200 s and stopped undecided. Earlier, 15 minutes of
+the same engine on the unreduced model had not closed either.
+
+The unbounded proof covers the first mix only. The second mix fails the
+rate rule of admission (see above), so its channel 0 can run out of credit,
+and no invariants were written for it.
 
 Simulation checkers
 -------------------
@@ -394,6 +484,10 @@ testbench's file list binds the checker into every instance of the unit.
    * - ``hth_formal_sched_bound``
      - Instantiated by ``tb_sched`` with B_i of the phase's mix
      - ``test-sched_rand``, ``test-sched_rand_s2``, ``test-frm_sched_sva``
+   * - ``hth_formal_sched`` with ``INVARIANTS``, bound and invariants
+     - Run as a whole by ``tb_formal_sched`` with random pushes that keep its
+       assumptions, for 200,000 cycles
+     - ``test-frm_sched_harness``
 
 The checkers hold the same properties for every address and every channel at
 once, rather than for a probe. ``hth_fft_seq_sva`` checks the generators in
