@@ -262,7 +262,8 @@ module hth_formal_sched
   cover property (@(posedge i_clk) rst_n && 32'(waited[0]) + 6 >= BOUND0);
 `endif
 
-  // Invariants of the proof with one reserved channel, which make the bound inductive
+  // Add the invariants that make the bound inductive with one reserved channel. They read the
+  // scheduler's registers by hierarchical name, so renaming one of them breaks this block.
   if (INVARIANTS) begin : g_inv
     localparam int unsigned DESC_W = $bits(frame_desc_t);
     localparam int unsigned TIME_W = 24;
