@@ -394,8 +394,8 @@ channel 0, so a queue that stays full for several windows is not reached,
 and a wait of 54 cycles cannot be reached, so only channel 0's bound of 34
 is checked. The four scheduler runs of the table were made with ``sby``
 directly on the current scheduler, not in the suite run, two at a time on a
-loaded machine. In the first mix the longest wait of channel 0 is 8 cycles,
-both within 40 cycles of reset (a bounded run outside the suite found no
+loaded machine. In the first mix the longest wait of channel 0 seen is 8
+cycles, both within 40 cycles of reset (a bounded run outside the suite found no
 wait of 9 cycles to depth 40) and in the 200,000 cycles of
 ``make test-frm_sched_harness``, against a bound of 14. The proofs show that
 the bound holds, not how tight it is. The full-size bound is checked in
