@@ -206,10 +206,9 @@ Verification:
   with the designers would go unseen.
 - The reservation tests see the round robin only through the ports. Engine
   cycles served are counted as records read in an interval times c, which
-  is off by the few records in flight at either end, and
-  ``top_resv_drr_shares`` measured shares 3 to 4% from the quanta against a
-  5% tolerance. Backlog is inferred from unread frames, not from the ready
-  queue.
+  is off by the few records in flight at either end (``top_resv_drr_shares``
+  measured shares within 0.6% of the quanta against a 5% tolerance). Backlog
+  is inferred from unread frames, not from the ready queue.
 - The wait check of ``top_resv_leftover`` cannot catch a slow round robin,
   because V is about 770,000 cycles there, mostly the term of A at 111,120
   reserved cycles, against a worst wait of 6,976. The same test checks only
