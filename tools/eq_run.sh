@@ -56,7 +56,7 @@ run_job() {
   echo "eqcheck $label: exit $rc after $(($(date +%s) - start)) s: $(cat "$work/verdict")"
 
   # Take the compared points and resources from the report, which a pass must have
-  python3 - "$work/report.json" > "$work/figures" << 'PY' || { echo "  report unreadable or not a pass" >> "$work/figures"; [ $rc -ne 0 ] || rc=5; }
+  python3 - "$work/report.json" > "$work/figures" << 'PY' || { echo "  not a pass, or the report could not be read" >> "$work/figures"; [ $rc -ne 0 ] || rc=5; }
 import json, sys
 report = json.load(open(sys.argv[1]))
 comparison = report["comparison"]
