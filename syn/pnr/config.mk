@@ -31,7 +31,11 @@ export ADDITIONAL_FAST_LIBS = $(foreach cell,$(SRAM_CELLS),$(SRAM_DIR)/lib/$(cel
 export CORNERS = slow fast
 
 # Floorplan
-export CORE_UTILIZATION = 55
+# The frame store's read crossbar routes only on a sparser die
+ifeq ($(DESIGN_NAME),hth_fstore)
+  export CORE_UTILIZATION ?= 35
+endif
+export CORE_UTILIZATION ?= 55
 export CORE_ASPECT_RATIO = 1
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
