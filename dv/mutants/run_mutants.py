@@ -57,8 +57,8 @@ def excerpt(path):
     return head.decode(errors="replace")
 
 
-def apply_row(row, build):
-    """Copy the design, apply one row and run its test."""
+def apply_row(row, build, equivalent):
+    """Copy the design, apply one row, run its test and prove a listed survivor."""
     work = build / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
@@ -79,7 +79,7 @@ def apply_row(row, build):
         if len(matches) != 1:
             notes.append(f"mutant {row['id']}: FAIL, the old text of "
                          f"{row['file']}:{row['line']} is gone")
-            return "stale", notes, False, 0.0
+            return "stale", notes, False, 0.0, None
         index = matches[0]
         notes.append(f"mutant {row['id']}: line moved from {row['line']} to {index + 1}")
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
@@ -102,7 +102,12 @@ def apply_row(row, build):
     # Keep the two ends of the test log and drop the copy
     (build / f"{row['id']}.test.log").write_text(text)
     shutil.rmtree(work, ignore_errors=True)
-    return status, notes, started, seconds
+
+    # Prove a survivor listed as equivalent in the same worker
+    proof = None
+    if status == "pass" and row["id"] in equivalent:
+        proof = run([str(PROVE), row["id"], str(build / "eqy")], ROOT, build / f"{row['id']}.eqy.log")
+    return status, notes, started, seconds, proof
 
 
 def main():
@@ -142,10 +147,10 @@ def main():
 
     # Run the tests in parallel and judge each row as it ends
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(apply_row, row, build): row for row in selected}
+        futures = {pool.submit(apply_row, row, build, equivalent): row for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            status, notes, started, seconds = future.result()
+            status, notes, started, seconds, proof = future.result()
             for note in notes:
                 print(note, flush=True)
             if status == "stale":
@@ -159,8 +164,7 @@ def main():
                 verdict = "no build (not a kill)"
             elif row["id"] in equivalent:
                 eqy_log = build / f"{row['id']}.eqy.log"
-                rc = run([str(PROVE), row["id"], str(build / "eqy")], ROOT, eqy_log)
-                if rc == 0:
+                if proof == 0:
                     counts["proved"] += 1
                     verdict = "survived, proved equivalent"
                 else:
