@@ -100,6 +100,9 @@ pnr:
 	  { cat $(PNR_OUT)/report.txt; exit 1; }
 	@cp $(PNR_OUT)/report.txt syn/pnr/report_$(PNR_TOP).txt
 	@cat syn/pnr/report_$(PNR_TOP).txt
+	@awk '/violating endpoints|DRC violations|Antenna violations/ { if ($$NF != 0) bad = 1 } \
+	  END { exit bad }' syn/pnr/report_$(PNR_TOP).txt || \
+	  { echo "pnr: failed, with the violations counted above"; exit 1; }
 	@echo "pnr: passed"
 
 # Line and branch coverage of the RTL in Verilator
