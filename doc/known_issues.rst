@@ -14,9 +14,16 @@ Features not built
 
    * - Feature
      - State
-   * - Place and route
-     - ``make pnr`` is not written, and no routed netlist is checked for
-       equivalence. It is a release step
+   * - Place and route of the whole block
+     - The block does not route at 65% and 55% utilization. Both layouts
+       (``make pnr``) stopped in global routing with 13,497 and 23,636
+       overflowing tracks around the frame-store and engine macros. The four
+       largest units are therefore laid out alone to a routed, filled GDS,
+       because they hold 106 of the 129 macros, about two thirds of the
+       cells and both places of congestion: the frame store, one FFT engine,
+       the detectors and the DMA (``make pnr PNR_TOP=hth_fstore`` and so on,
+       figures in ``syn/pnr/report_hth_*.txt``). The scheduler, registers,
+       trigger, intake, window and the top level are not laid out alone
 
 Failing tests
 -------------
@@ -34,8 +41,17 @@ Targets and figures
      - Best measured
    * - Clock at the slow corner
      - 80 MHz (12.5 ns) after place and route
-     - Met only by the synthesis tool's estimate of the layout, +0.24 ns
-       worst slack (``make synth``). Place and route were not run
+     - Not measured on the whole block, which does not route. Laid out
+       alone, the detectors meet it by 0.90 ns and the engine by 0.57 ns.
+       The frame store misses it by 0.18 ns at one register and the DMA by
+       0.39 ns on four paths from its ports (``make pnr PNR_TOP=...``, see
+       Layout under Weaknesses)
+   * - Hold at the fast corner
+     - No violation after place and route
+     - Met by the detectors (+0.11 ns), the engine (+0.09 ns) and the frame
+       store (+0.05 ns) laid out alone. The DMA misses by 0.02 ns at one
+       macro data pin. At the slow corner the frame store misses hold by
+       0.008 ns at one register (``make pnr PNR_TOP=...``)
    * - Stage-1 start after the engine's request (``make test-fs_wheel``)
      - Wheel wait of at most 15 cycles
      - 17 cycles from the request, of which 2 are the request's own
@@ -179,6 +195,39 @@ Timing and structure:
   power at the largest exponents. This is the specified arithmetic.
 - The case in which both DMA sources start records of one channel in the
   same cycle is not reached by any simulation test.
+
+Layout:
+
+- The whole block was laid out twice and did not route. At 65%
+  utilization (a 6.6 mm die, 10 um macro halos, signals on Metal2 to
+  Metal5) global routing ended with 13,497 overflowing tracks. At 55% (a
+  7.2 mm die, 20 um halos, TopMetal1 added) it ended with 23,636, of which
+  17,361 on TopMetal1, which has about a fifth of the tracks of Metal4.
+  Both times
+  the worst places lay by the frame-store macros, and the frame store alone
+  routes only at 35% utilization, which the configuration sets for it. A
+  whole-block layout at 35% (a die of about 82 mm2) was started with the
+  RTL of this session's last change to ``rtl/`` and had not finished when
+  this list was written.
+- The frame store's one failing path runs from an SRAM macro (6.37 ns from
+  clock to data at the slow corner) through the bank selection into
+  ``win_hi_r`` of a reader, and a hold delay cell on the same path takes
+  0.62 ns. A register on the bank outputs would mend it, at one cycle of
+  read latency, and was not made.
+- The DMA's four failing paths start at ``i_static_cfg``. The unit
+  constraints give every port of a unit the block's port budget (4.0 ns
+  in, 4.0 ns out), which is pessimistic for ports that a register of the
+  neighbouring unit drives. Between registers the DMA meets the clock by
+  0.65 ns.
+- The flow repairs hold before and after global routing, not after
+  detailed routing, so the extracted wires leave the DMA 0.02 ns short at
+  one macro data pin.
+- The clock trees of the whole-block layouts reached 1.17 to 1.19 ns of
+  skew (latency 2.4 to 3.9 ns), and hold repair with the 0.2 ns margin then
+  inserted 110,000 to 115,000 buffers (5.5 to 5.9% more cell area). The
+  units alone have 0.61 to 1.55 ns of skew.
+- Every tied macro input (BIST pins, masks) and every register's unused
+  reset pin gets its own tie cell, about 97,000 in the whole block.
 
 Verification:
 
