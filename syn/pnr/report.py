@@ -118,7 +118,7 @@ def run_time(logs):
         text = read(path)
         match = re.search(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec", text)
         if not match:
-            continue
+            raise Missing(f"no elapsed time in {path}")
         hours, minutes, secs = match.groups()
         seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
         stages += 1
