@@ -511,3 +511,10 @@ holds deliberate test bugs, one-line faults drawn once by
 ``dv/mutants/draw_mutants.py`` and applied to a copy of the design. Each
 survivor is either proved equivalent with eqy (``dv/mutants/equivalent.txt``)
 or waived with its reason (``dv/mutants/waived.txt``, at most two).
+The table has 61 rows, M02 to M64. The missing numbers are rows whose line
+was removed from the design. ``make mutants`` runs ``JOBS`` rows at once
+(the core count by default) and caps each test log at 256 MiB. A row counts
+as killed only when its test fails after the simulation has printed a
+check's error or its closing line, so a build error is never a kill. You can
+run some rows alone, for example
+``python3 dv/mutants/run_mutants.py --only M50,M55``.
