@@ -232,9 +232,13 @@ Layout:
 Verification:
 
 - ``make ci`` took 31 minutes on a clean clone with 8 cores, against an aim
-  of ten. The mutants (46 rows, each a full test run, and five equivalence
-  proofs) and the coverage run, in which Verilator runs the reserved mixes
-  four to eight times slower than the simulator, take most of it.
+  of ten. The mutants (then 46 rows run one at a time, each a full test
+  run, and five equivalence proofs) and the coverage run, in which Verilator
+  runs the reserved mixes four to eight times slower than the simulator, take
+  most of it. The mutant stage now has 61 rows and runs ``JOBS`` of them at
+  once (the core count by default). It took 571 s with ``JOBS=2`` on a
+  shared, loaded machine (``make mutants``). ``make ci`` was not timed again
+  after that change.
 
 - The formal proofs are bounded, except the scheduler's service bound with
   one reserved channel. That proof took 8.5 minutes on a loaded machine,
@@ -247,6 +251,18 @@ Verification:
   proofs never reach a full queue (``doc/formal.rst``).
 - Mutants M24 and M37 are waived, with their reasons in
   ``dv/mutants/waived.txt``.
+- Mutants M50, M55 and M61 survive their tests, so ``make mutants`` fails.
+  M50 (the intake's re-arm sequence loaded on every stored sample) and M55
+  (a compare of the stage-2 wait term made inclusive where the difference
+  is 0) look equivalent by reading, but no eqy proof of either had finished
+  when the run ended. M61 lets the round-robin pointer follow the pick of the
+  offered engine when nothing is offered, and ``sched_rand`` does not see
+  it, and no test was added for it.
+- Under some mutants (M34 and M42) the scheduler testbench prints an error
+  every cycle until its watchdog at 24,000,000 cycles, a log of about 12 GB.
+  The mutant run caps each test log at 256 MiB. Six rows (M09, M15, M34, M35,
+  M40 and M42) stopped at the cap and count as killed, because checks had
+  printed errors before it.
 - The port covergroups may sample state a cycle late in Verilator, so a few
   of their bins may be missed by the collector rather than by the tests
   (``doc/coverage.rst``).
