@@ -1,19 +1,22 @@
 # Sign-off bindings: equivalence checker and gate-level simulation
 
 SIGNOFF_REV    ?= HEAD
+SIGNOFF_TOP    ?= hth_rtsa
+SIGNOFF_SDC    ?= $(if $(filter hth_rtsa,$(SIGNOFF_TOP)),syn/hth_rtsa.sdc,syn/pnr/hth_unit.sdc)
 SIGNOFF_COMMIT := $(shell git rev-parse --verify -q '$(SIGNOFF_REV)^{commit}')
 SIGNOFF_KEY    := $(shell git rev-parse $(SIGNOFF_COMMIT):rtl $(SIGNOFF_COMMIT):dv $(SIGNOFF_COMMIT):syn \
-  2> /dev/null | sha1sum | cut -c1-12)
+  2> /dev/null | cat - <(echo $(SIGNOFF_TOP) $(SIGNOFF_SDC)) | sha1sum | cut -c1-12)
 SIGNOFF_DIR    ?= $(BUILD)/signoff/$(SIGNOFF_KEY)
 ROUTED_NETLIST ?=
 GLS_NETLIST    ?= $(SIGNOFF_DIR)/synth/hth_rtsa.v
 GLS_TESTS      ?= top_one_channel top_capture
 GLS_RESET_SEEDS ?= 1 2 3
-EQ_SUMMARY     := syn/eq/eqcheck_summary.txt
+EQ_SUMMARY     := syn/eq/eqcheck_summary$(if $(filter hth_rtsa,$(SIGNOFF_TOP)),,_$(SIGNOFF_TOP)).txt
 GLS_SUMMARY    := dv/gls/gls_summary.txt
 
 # Export the revision and synthesize it with the stages kept
-SIGNOFF_SYNTH = tools/signoff_synth.sh $(or $(SIGNOFF_COMMIT),$(SIGNOFF_REV)) $(SIGNOFF_DIR)
+SIGNOFF_SYNTH = tools/signoff_synth.sh $(or $(SIGNOFF_COMMIT),$(SIGNOFF_REV)) $(SIGNOFF_DIR) $(SIGNOFF_TOP) \
+  $(SIGNOFF_SDC)
 
 # Prove the synthesized netlist, and the routed one when given
 EQ_RUN = tools/eq_run.sh $(SIGNOFF_DIR) $(EQ_SUMMARY) $(ROUTED_NETLIST)
