@@ -251,13 +251,15 @@ Verification:
   proofs never reach a full queue (``doc/formal.rst``).
 - Mutants M24 and M37 are waived, with their reasons in
   ``dv/mutants/waived.txt``.
-- Mutants M50, M55 and M61 survive their tests, so ``make mutants`` fails.
-  M50 (the intake's re-arm sequence loaded on every stored sample) and M55
-  (a compare of the stage-2 wait term made inclusive where the difference
-  is 0) look equivalent by reading, but no eqy proof of either had finished
-  when the run ended. M61 lets the round-robin pointer follow the pick of the
-  offered engine when nothing is offered, and ``sched_rand`` does not see
-  it, and no test was added for it.
+- Mutants M50 and M61 survive their tests, so ``make mutants`` fails.
+  M50 loads the intake's re-arm sequence on every stored sample. It looks
+  equivalent by reading, because the sequence is read only in the cycle
+  after an acknowledge, which loads it in both forms. Its eqy run on the
+  whole intake splits into 21,336 partitions and stopped at its 600 s limit
+  after about 280 of them, so it is not proved. M61 lets the round-robin
+  pointer follow the pick of the offered engine when nothing is offered.
+  ``sched_rand`` does not see it, and no test was added for it. M55 was
+  proved equivalent after the run.
 - Under some mutants (M34 and M42) the scheduler testbench prints an error
   every cycle until its watchdog at 24,000,000 cycles, a log of about 12 GB.
   The mutant run caps each test log at 256 MiB. Six rows (M09, M15, M34, M35,
