@@ -256,7 +256,7 @@ Verification:
   equivalent by reading, because the sequence is read only in the cycle
   after an acknowledge, which loads it in both forms. Its eqy run on the
   whole intake splits into 21,336 partitions and stopped at its 600 s limit
-  after about 280 of them, so it is not proved. M61 lets the round-robin
+  after 403 of them, so it is not proved. M61 lets the round-robin
   pointer follow the pick of the offered engine when nothing is offered.
   ``sched_rand`` does not see it, and no test was added for it. M55 was
   proved equivalent after the run.
