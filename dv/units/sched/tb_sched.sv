@@ -1004,6 +1004,99 @@ module tb_sched;
     end
   end
 
+  // Turn order of the round robin by the Scheduling rule
+  typedef struct packed {
+    logic [NUM_CH-1:0] eligible;
+    logic [NUM_CH-1:0] backlog;
+    logic [NUM_CH-1:0] covered;
+    logic [NUM_CH-1:0] credit;
+  } turn_view_t;
+
+  turn_view_t                turn_view              [2];
+  logic        [NUM_ENG-1:0] turn_offer_seen = '0;
+  int unsigned               turn_history = 0;
+  bit                        turn_last_valid = 1'b0;
+  int unsigned               turn_last = 0;
+  int unsigned               turn_checks = 0;
+  int unsigned               turn_debt_checks = 0;
+  int unsigned               turn_skips = 0;
+
+  // First channel of a set after the given one, in cyclic order
+  function automatic int next_after(logic [NUM_CH-1:0] set, int unsigned last);
+    for (int step = 1; step <= NUM_CH; step++) begin
+      int unsigned ch;
+      ch = (last + step) % NUM_CH;
+      if (set[ch]) return ch;
+    end
+    return -1;
+  endfunction
+
+  // Judge each new round-robin offer against the view of the cycle in which it was picked
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_offer_seen = '0;
+      turn_history    = 0;
+      turn_last_valid = 1'b0;
+    end else begin
+      turn_view_t now_view;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        now_view.eligible[ch] = dut.ready_head[ch] && dut.order_ok[ch] && !dut.credit[ch];
+        now_view.backlog[ch]  = (dut.head_valid[ch] || dut.pending[ch]) && !dut.credit[ch];
+        // Read the registered deficit, which takes a charge one cycle after the accept
+        now_view.covered[ch]  = ($signed(dut.u_drr.deficit_r[ch]) >= 0);
+        now_view.credit[ch]   = dut.credit[ch];
+      end
+
+      // An offer seen now was made at the last edge from a pick of the cycle before it
+      for (int e = 0; e < NUM_ENG; e++) begin
+        if (disp_valid[e] && !turn_offer_seen[e] && turn_history >= 2) begin
+          int unsigned ch;
+          turn_view_t  view;
+          int          expect_ch;
+          ch   = int'(disp_desc[e].ch);
+          view = turn_view[1];
+          if (!view.credit[ch]) begin
+            expect_ch = -1;
+            if ((view.eligible & view.covered) != '0) begin
+              expect_ch = next_after(view.eligible & view.covered, turn_last);
+            end else if ((view.backlog & view.covered) != '0) begin
+              expect_ch = next_after(view.eligible, turn_last);
+              turn_debt_checks++;
+            end
+            if (expect_ch < 0) begin
+              fail($sformatf(
+                   "engine %0d: round-robin offer of channel %0d when the rule allowed none", e, ch
+                   ));
+            end else if (!turn_last_valid) begin
+              // Skip the first turn after a reset, because no channel has been served yet
+              turn_skips++;
+            end else begin
+              turn_checks++;
+              if (expect_ch != ch) begin
+                fail($sformatf(
+                     "engine %0d: round-robin offer of channel %0d after channel %0d, expected %0d (eligible %b, deficit not negative %b)",
+                     e,
+                     ch,
+                     turn_last,
+                     expect_ch,
+                     view.eligible,
+                     view.covered
+                     ));
+              end
+            end
+            turn_last       = ch;
+            turn_last_valid = 1'b1;
+          end
+        end
+      end
+
+      turn_offer_seen = disp_valid;
+      turn_view[1] = turn_view[0];
+      turn_view[0] = now_view;
+      if (turn_history < 2) turn_history++;
+    end
+  end
+
   // Decisions of armed frames, one a cycle per channel at most
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1675,6 +1768,7 @@ module tb_sched;
     if (armed_blocked == 0) fail("no armed head waited for room in the armed list");
     if (idle_checks == 0) fail("no idle engine was checked");
     if (unload_takes == 0) fail("no round-robin frame was taken into an unload");
+    if (turn_checks == 0) fail("no round-robin turn was checked");
     if (wrap_mode && wrapped_deadlines == 0) fail("no reserved dispatch had a wrapped deadline");
     if (stall_mode && early_frames == 0) fail("no frame finished before its predecessor unloaded");
 
@@ -1689,6 +1783,9 @@ module tb_sched;
     $display("sched: %0d reserved dispatches, %0d class checks, %0d deadline order checks",
              resv_dispatches, class_checks, edf_checks);
     $display("sched: %0d round-robin frames taken into an unload", unload_takes);
+    $display(
+        "sched: %0d round-robin turns checked, %0d of them in debt, %0d after a reset unchecked",
+        turn_checks, turn_debt_checks, turn_skips);
     $display("sched: longest unreserved head wait of all phases %0d cycles", free_wait_max);
     if (stall_mode) begin
       $display(
