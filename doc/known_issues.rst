@@ -310,3 +310,30 @@ Verification:
   a commit pending at the disable the model therefore keeps the old
   committed set, and a test must read the committed set from the block, as
   ``top_drain`` does.
+- The gate-level runs (``make gls``) have no timing. No delays are
+  annotated and no timing checks run, so they show the function and the
+  reset behaviour of the netlist only. Only ``top_one_channel``,
+  ``top_capture`` and the reset check run on the netlist, and the
+  gate-level testbench has no service-bound checker.
+- The equivalence proof (``make eqcheck``) takes the three x values of the
+  RTL as don't care, lets each power-up state of the netlist stand for one
+  of the RTL, and compares the SRAM macros at their pins only, so the
+  macros' own function rests on the kit's models.
+- With the SRAM contents unknown, ``o_m_wdata`` of the netlist was unknown
+  after reset at seed 2 (netlist of commit e5c329d) while ``o_m_wvalid`` was
+  low, because the write-data FIFO shows a RAM word that was never written.
+  The reset check with unknown RAM contents therefore checks a payload only
+  while it is offered. In a four-state simulation of the RTL from unknown
+  values, ``o_m_awaddr``, ``o_m_wdata`` and ``o_m_wlast`` stay unknown after
+  reset while their valid is low, for the same kind of reason.
+- The whole block has no routed netlist, because its global routing failed,
+  so ``make eqcheck`` proves its synthesized netlist only. Of the units laid
+  out alone, the routed netlists of the DMA, frame store, detectors and
+  engine are proved equal to their RTL through their synthesized netlists
+  (``make eqcheck SIGNOFF_TOP=UNIT ROUTED_NETLIST=...``). The intake,
+  window, scheduler, trigger, registers and the top-level wiring have no
+  routed netlist. Earlier, the block's netlist after clock tree synthesis
+  from the synthesized netlist of commit cabc2f9 was proved equal to that
+  synthesized netlist register by register, by hand with the same job, and
+  that synthesized netlist is byte for byte the one that ``make eqcheck
+  SIGNOFF_REV=cabc2f9`` proved equal to the RTL.

@@ -518,3 +518,74 @@ as killed only when its test fails after the simulation has printed a
 check's error or its closing line, so a build error is never a kill. You can
 run some rows alone, for example
 ``python3 dv/mutants/run_mutants.py --only M50,M55``.
+
+Netlist sign-off
+----------------
+
+Two checks of the netlist run outside ``make ci``, because each takes
+twenty minutes or more with its synthesis. Both work on the commit named by
+``SIGNOFF_REV`` (default ``HEAD``), which they export from git and synthesize
+with the flow of ``make synth``, so edits that are not committed take no
+part. The bindings are described in ``tools/README.rst``.
+
+``make eqcheck`` proves the synthesized netlist of the whole block equal to
+the RTL in one flat run, with the SRAM macros compared at their pins and the
+synthesis stages as hints. The three x values of the RTL (a constant, a read
+past the end of a memory and an index out of range) are taken as don't care.
+Every answer other than a proof fails. When you set ``ROUTED_NETLIST``, the
+routed netlist is then proved against the synthesized one, register by
+register, with the fill, decap and antenna cells left out. The results are in
+``syn/eq/eqcheck_summary.txt``. With ``SIGNOFF_TOP`` set to a unit, the unit
+is synthesized alone with the unit constraints of the layout and proved the
+same way, for a unit that was laid out alone, and the results go to
+``syn/eq/eqcheck_summary_UNIT.txt``.
+
+Adding the stages leaves the netlist unchanged. This was confirmed once, at
+commit e5c329d, by comparing the netlist byte for byte with that of the
+synthesis script alone. As a deliberate test fault, a copy of the netlist of
+commit 9850714 in which the AND-OR-invert gate before the interrupt register
+was changed to an OR-AND-invert gate was refused, with the difference found
+at ``o_irq`` (exit 1 after 31 minutes).
+
+``make gls`` runs the same netlist in the simulator with the kit's cell
+models and SRAM models, in four states and without timing, with every
+flip-flop starting from a random value drawn from the run's seed. The SRAM
+contents start unknown unless a run fills them. The results are in
+``dv/gls/gls_summary.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Testbench
+     - What it checks
+   * - ``reset_seedN``
+     - ``dv/gls/tb_gls_reset.sv`` with ``dv/gls/gls_sram_fill.sv``
+     - The SRAM models filled with random words. Eight cycles of reset with
+       random traffic on every input, the five handshake outputs low in
+       reset, every output known in every cycle after it, ``o_s_tready`` high,
+       no AXI request and no interrupt for 2,000 idle cycles, then a read of
+       every global and channel register with identification, admission
+       limit, state, status, events and counters at their reset values
+   * - ``reset_ram_x_seedN``
+     - ``dv/gls/tb_gls_reset.sv``
+     - The same with the SRAM contents unknown. A payload (address, write
+       data, read data) is checked only while it is offered
+   * - ``top_one_channel``, ``top_capture``
+     - ``dv/gls/tb_gls.sv``
+     - The top-level tests as they stand, with their seeds and scoreboards
+
+The gate-level testbench is ``tb_top`` without the service-bound checker,
+which reads nets inside the RTL hierarchy that a flat netlist does not keep.
+Only the two tests above run on the netlist, because each top-level test takes
+minutes at gate level where it takes seconds on the RTL. ``GLS_TESTS``
+chooses others.
+
+At commit 3fc7921, whose RTL last changed in 664c403, the synthesized netlist
+of the block (643,260 cells) was proved equal to the RTL in 571 s with 6
+threads and 13.7 GB, after 170 s of synthesis (``make eqcheck``). The routed
+netlists of the DMA, frame store, detectors and engine, laid out alone, were
+proved equal to their RTL in 42 to 83 s each (``make eqcheck
+SIGNOFF_TOP=UNIT``). On the same netlist of the block, the six reset checks
+(seeds 1 to 3), ``top_one_channel`` (358,115 cycles in 935 s) and
+``top_capture`` (49,736 cycles in 200 s) passed (``make gls``).
