@@ -522,8 +522,9 @@ run some rows alone, for example
 Netlist sign-off
 ----------------
 
-Two checks of the netlist run outside ``make ci``, because each takes
-twenty minutes or more with its synthesis. Both work on the commit named by
+Two checks of the netlist run outside ``make ci``, because each takes ten to
+twenty minutes with its synthesis (see the results below). Both work on the
+commit named by
 ``SIGNOFF_REV`` (default ``HEAD``), which they export from git and synthesize
 with the flow of ``make synth``, so edits that are not committed take no
 part. The bindings are described in ``tools/README.rst``.
