@@ -524,10 +524,9 @@ Netlist sign-off
 
 Two checks of the netlist run outside ``make ci``, because each takes ten to
 twenty minutes with its synthesis (see the results below). Both work on the
-commit named by
-``SIGNOFF_REV`` (default ``HEAD``), which they export from git and synthesize
-with the flow of ``make synth``, so edits that are not committed take no
-part. The bindings are described in ``tools/README.rst``.
+commit named by ``SIGNOFF_REV`` (default ``HEAD``), which they export from git
+and synthesize with the flow of ``make synth``, so edits that are not
+committed take no part. The bindings are described in ``tools/README.rst``.
 
 ``make eqcheck`` proves the synthesized netlist of the whole block equal to
 the RTL in one flat run, with the SRAM macros compared at their pins and the
