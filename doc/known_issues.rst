@@ -15,9 +15,11 @@ Features not built
    * - Feature
      - State
    * - Place and route of the whole block
-     - The block does not route at 65% and 55% utilization. Both layouts
-       (``make pnr``) stopped in global routing with 13,497 and 23,636
-       overflowing tracks around the frame-store and engine macros. The four
+     - The block does not route at 65% and 55% utilization, and a third
+       layout at 35% had not finished (see Layout under Weaknesses). The
+       first two layouts (``make pnr``) stopped in global routing with
+       13,497 and 23,636 overflowing tracks around the frame-store and
+       engine macros. The four
        largest units are therefore laid out alone to a routed, filled GDS,
        because they hold 106 of the 129 macros, about two thirds of the
        cells and both places of congestion: the frame store, one FFT engine,
@@ -198,17 +200,17 @@ Timing and structure:
 
 Layout:
 
-- The whole block was laid out twice and did not route. At 65%
-  utilization (a 6.6 mm die, 10 um macro halos, signals on Metal2 to
-  Metal5) global routing ended with 13,497 overflowing tracks. At 55% (a
-  7.2 mm die, 20 um halos, TopMetal1 added) it ended with 23,636, of which
-  17,361 on TopMetal1, which has about a fifth of the tracks of Metal4.
-  Both times
-  the worst places lay by the frame-store macros, and the frame store alone
-  routes only at 35% utilization, which the configuration sets for it. A
-  whole-block layout at 35% (a die of about 82 mm2) was started with the
-  RTL of this session's last change to ``rtl/`` and had not finished when
-  this list was written.
+- The whole block was laid out three times. At 65% utilization (a 6.6 mm
+  die, 10 um macro halos, signals on Metal2 to Metal5) global routing ended
+  with 13,497 overflowing tracks. At 55% (a 7.2 mm die, 20 um halos,
+  TopMetal1 added) it ended with 23,636, of which 17,361 on TopMetal1,
+  which has about a fifth of the tracks of Metal4. Both times the worst
+  places lay by the frame-store macros, and the frame store alone routes
+  only at 35% utilization, which the configuration sets for it. The third
+  layout, at 35% (a 9.0 mm die) with the RTL as of commit 01510a0, ended
+  the iterations of global routing with 9,431 overflowing tracks and was
+  still in the repair after global routing when this list was written, so
+  it has no figures.
 - The frame store's one failing path runs from an SRAM macro (6.37 ns from
   clock to data at the slow corner) through the bank selection into
   ``win_hi_r`` of a reader, and a hold delay cell on the same path takes
