@@ -16,7 +16,7 @@ Features not built
      - State
    * - Place and route of the whole block
      - The block does not route at 65% and 55% utilization, and a third
-       layout at 35% had not finished (see Layout under Weaknesses). The
+       layout at 35% was stopped unfinished (see Layout under Weaknesses). The
        first two layouts (``make pnr``) stopped in global routing with
        13,497 and 23,636 overflowing tracks around the frame-store and
        engine macros. The four
@@ -208,9 +208,9 @@ Layout:
   places lay by the frame-store macros, and the frame store alone routes
   only at 35% utilization, which the configuration sets for it. The third
   layout, at 35% (a 9.0 mm die) with the RTL as of commit 01510a0, ended
-  the iterations of global routing with 9,431 overflowing tracks and was
-  still in the repair after global routing when this list was written, so
-  it has no figures.
+  the iterations of global routing with 9,431 overflowing tracks. It was
+  stopped 44 minutes in, during the repair after global routing, because
+  it could not finish in the time left, so it has no figures.
 - The frame store's one failing path runs from an SRAM macro (6.37 ns from
   clock to data at the slow corner) through the bank selection into
   ``win_hi_r`` of a reader, and a hold delay cell on the same path takes
@@ -253,15 +253,15 @@ Verification:
   proofs never reach a full queue (``doc/formal.rst``).
 - Mutants M24 and M37 are waived, with their reasons in
   ``dv/mutants/waived.txt``.
-- Mutants M50 and M61 survive their tests, so ``make mutants`` fails.
-  M50 loads the intake's re-arm sequence on every stored sample. It looks
-  equivalent by reading, because the sequence is read only in the cycle
-  after an acknowledge, which loads it in both forms. Its eqy run on the
-  whole intake splits into 21,336 partitions and stopped at its 600 s limit
-  after 403 of them, so it is not proved. M61 lets the round-robin
-  pointer follow the pick of the offered engine when nothing is offered.
-  ``sched_rand`` does not see it, and no test was added for it. M55 was
-  proved equivalent after the run.
+- Mutant M50 is proved equivalent on the intake cut down to its re-arm
+  output (``o_arm_seq``), because the changed line writes a register that
+  only this output reads. The proof starts every flip-flop at zero, since it
+  has no reset, and its eqy run takes several minutes of the mutant stage.
+  M61, which lets the round-robin pointer follow the pick of an engine that
+  is not offered, is caught by the turn-order check of the scheduler
+  testbench (``make test-sched_rand``). That check reads eligibility and
+  class from the scheduler by hierarchical name, so it cannot see a fault
+  in those signals.
 - Under some mutants (M34 and M42) the scheduler testbench prints an error
   every cycle until its watchdog at 24,000,000 cycles, a log of about 12 GB.
   The mutant run caps each test log at 256 MiB. Six rows (M09, M15, M34, M35,
