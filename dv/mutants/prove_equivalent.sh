@@ -57,7 +57,7 @@ echo "prove $ID: mutant applied to $work/gate"
 # Run eqy and require a full proof
 echo "prove $ID: running eqy (limit $LIMIT s)"
 cd "$work" || fail "no work folder"
-timeout "$LIMIT" eqy -f -d eqy "$CONFIG" >eqy.log 2>&1
+timeout "$LIMIT" eqy -j "${EQY_JOBS:-4}" -f -d eqy "$CONFIG" >eqy.log 2>&1
 rc=$?
 proved=$(grep -c "Successfully proved equivalence of partition" eqy.log)
 echo "prove $ID: eqy exit status $rc, $proved partitions proved"
