@@ -335,3 +335,23 @@ separate review. Each was fixed in the specification, the design or both.
      - ``sched_drr_weighted`` (0.84 of the share before, 988 to 1015
        permille of the mean per quantum after), ``sched_rand``,
        ``sched_drr_small_quantum`` and ``top_resv_drr_shares``
+   * - B-15
+     - The isolation test ran its steady reserved channels at about a third
+       of the engine cycles, where isolation is easy, and the mix tests
+       started every stream at a window start, which hid a late guarantee
+     - Test gap
+     - A second isolation test holds a reserved sum of 92% of the largest
+       that admission accepts for its mix, with one ring full and another
+       channel committing a new N, window and P every frame, and two of the
+       drawn mixes also run with stream starts away from a window start
+     - ``top_resv_isolation_limit``, ``top_resv_mix1_unaligned`` and
+       ``top_resv_mix3_unaligned``
+   * - B-16
+     - The proof of the service bound was bounded at depth 48, so a wait
+       longer than the depth could go unseen
+     - Proof gap
+     - Invariants of the scheduler state were written and proved with the
+       bound by k-induction at depth 20, which closes the proof for every
+       depth with one reserved channel. The two-channel proof stays bounded
+     - ``make formal`` (``sched_bound_induct``) and
+       ``frm_sched_harness``
