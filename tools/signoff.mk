@@ -11,8 +11,8 @@ ROUTED_NETLIST ?=
 GLS_NETLIST    ?= $(SIGNOFF_DIR)/synth/hth_rtsa.v
 GLS_TESTS      ?= top_one_channel top_capture
 GLS_RESET_SEEDS ?= 1 2 3
-EQ_SUMMARY     := syn/eq/eqcheck_summary$(if $(filter hth_rtsa,$(SIGNOFF_TOP)),,_$(SIGNOFF_TOP)).txt
-GLS_SUMMARY    := dv/gls/gls_summary.txt
+EQ_SUMMARY     := tools/results/eqcheck_summary$(if $(filter hth_rtsa,$(SIGNOFF_TOP)),,_$(SIGNOFF_TOP)).txt
+GLS_SUMMARY    := tools/results/gls_summary.txt
 
 # Export the revision and synthesize it with the stages kept
 SIGNOFF_SYNTH = tools/signoff_synth.sh $(or $(SIGNOFF_COMMIT),$(SIGNOFF_REV)) $(SIGNOFF_DIR) $(SIGNOFF_TOP) \
