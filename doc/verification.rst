@@ -482,17 +482,21 @@ with expected values from the specification or the reference model.
    * - ``win_products``
      - Window
      - Every product against the window formula, with table writes running
-   * - ``sched_rand``, ``sched_rand_s2``, ``sched_stall``
+   * - ``sched_rand``, ``sched_rand_s2``, ``sched_stall``, ``sched_wrap``,
+       ``sched_resv_raw``, ``sched_dip``, ``sched_drr_small_quantum``,
+       ``sched_drr_weighted``
      - Scheduler
      - In-order dispatch, no loss or duplication, dispatch rules, holds, queue
-       drops and a wait bound
+       drops, the service bound and the unreserved wait bound, credit from a
+       mid-window enable, and round-robin shares against the quanta
    * - ``regs_rules``
      - Registers
      - Commit, enable and error rules, table and mask write paths
-   * - ``det_records``, ``trig_mask``
+   * - ``det_records``, ``trig_mask`` and ``trig_mask_s2`` to ``trig_mask_s8``
      - Detectors, trigger
      - Log values, decimation, trace modes, peaks, record layout and row rate
-       against the specification, mask comparison at eight points a clock
+       against the specification, mask comparison at eight points a clock,
+       re-arm points and capture job order
    * - ``dma_rings``
      - DMA
      - Every written byte, ring bounds, bursts, outstanding count and drops
@@ -500,9 +504,11 @@ with expected values from the specification or the reference model.
    * - ``model_selftest``, ``model_sqnr``
      - Reference model
      - Properties of the model itself, and its SQNR on the multitone
-   * - ``frm_eng_sva``, ``frm_sched_sva``, ``frm_dma_sva``
+   * - ``frm_eng_sva``, ``frm_sched_sva``, ``frm_dma_sva``,
+       ``frm_sched_harness``
      - Engine, scheduler, DMA
-     - The formal properties as concurrent assertions in simulation
+     - The formal properties as concurrent assertions in simulation, and the
+       invariants of the scheduler's induction proof in its harness
 
 The formal proofs are described in :doc:`formal` (``make formal``), the
 coverage measurement in :doc:`coverage` (``make coverage``), and the
@@ -535,10 +541,10 @@ past the end of a memory and an index out of range) are taken as don't care.
 Every answer other than a proof fails. When you set ``ROUTED_NETLIST``, the
 routed netlist is then proved against the synthesized one, register by
 register, with the fill, decap and antenna cells left out. The results are in
-``syn/eq/eqcheck_summary.txt``. With ``SIGNOFF_TOP`` set to a unit, the unit
+``tools/results/eqcheck_summary.txt``. With ``SIGNOFF_TOP`` set to a unit, the unit
 is synthesized alone with the unit constraints of the layout and proved the
 same way, for a unit that was laid out alone, and the results go to
-``syn/eq/eqcheck_summary_UNIT.txt``.
+``tools/results/eqcheck_summary_UNIT.txt``.
 
 Adding the stages leaves the netlist unchanged. This was confirmed once, at
 commit e5c329d, by comparing the netlist byte for byte with that of the
@@ -551,7 +557,7 @@ at ``o_irq`` (exit 1 after 31 minutes).
 models and SRAM models, in four states and without timing, with every
 flip-flop starting from a random value drawn from the run's seed. The SRAM
 contents start unknown unless a run fills them. The results are in
-``dv/gls/gls_summary.txt``.
+``tools/results/gls_summary.txt``.
 
 .. list-table::
    :header-rows: 1
