@@ -233,14 +233,13 @@ Layout:
 
 Verification:
 
-- ``make ci`` took 31 minutes on a clean clone with 8 cores, against an aim
-  of ten. The mutants (then 46 rows run one at a time, each a full test
-  run, and five equivalence proofs) and the coverage run, in which Verilator
-  runs the reserved mixes four to eight times slower than the simulator, take
-  most of it. The mutant stage now has 61 rows and runs ``JOBS`` of them at
-  once (the core count by default). It took 571 s with ``JOBS=2`` on a
-  shared, loaded machine (``make mutants``). ``make ci`` was not timed again
-  after that change.
+- ``make ci`` (through ``.ci/run``) took 40 minutes on a clean clone with 8
+  cores and an empty home folder, against an aim of ten and within the 45
+  that CI allows. Coverage took 20 minutes of it, because Verilator runs the
+  reserved mixes four to eight times slower than the simulator, the
+  mutants 9 minutes (61 rows, eight at a time, with seven equivalence
+  proofs) and the formal proofs about 7 minutes, most of it the scheduler's
+  induction proof.
 
 - The formal proofs are bounded, except the scheduler's service bound with
   one reserved channel. That proof took 8.5 minutes on a loaded machine,
