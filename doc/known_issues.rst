@@ -238,8 +238,8 @@ Verification:
   that CI allows. Coverage took 20 minutes of it, because Verilator runs the
   reserved mixes four to eight times slower than the simulator, the
   mutants 9 minutes (61 rows, eight at a time, with seven equivalence
-  proofs) and the formal proofs about 7 minutes, most of it the scheduler's
-  induction proof.
+  proofs) and the formal proofs at least the 7 minutes of the scheduler's
+  induction proof, which runs beside the others.
 
 - The formal proofs are bounded, except the scheduler's service bound with
   one reserved channel. That proof took 8.5 minutes on a loaded machine,
