@@ -194,7 +194,7 @@ Dropped frames use up their numbers, so a gap in the sequence numbers of the
 records shows you how many frames were lost. A frame's time stamp is the
 ``i_s_tuser`` value of its first sample.
 
-N is a power of two from 64 to 4096, and HOP is any value from N/4 to N. At
+N is a power of two from 64 to 8192, and HOP is any value from N/4 to N. At
 most four frames of one channel are open at a time.
 
 Frame store partitions
@@ -231,7 +231,15 @@ multiplied by
 
 so a table holds the first half of an even-symmetric window, and you load
 N/2 entries for it. Several half-windows can share a table at different
-bases. The product ``p[n] = (I[n] * w[n]) + j (Q[n] * w[n])`` is formed with
+bases.
+
+An 8192-point channel needs a half-window of 4096 entries, which spans two
+tables. It must select an even table with ``WIN_BASE = 0``, and its half-window
+runs from entry 0 of that table on into the next one:
+
+``w[n] = TABLE[WIN_TABLE + m / 2048][m mod 2048]`` with ``m = min(n, N-1-n)``
+
+so you load 2048 entries into each of the two tables. The product ``p[n] = (I[n] * w[n]) + j (Q[n] * w[n])`` is formed with
 32-bit signed components and then rounded to the 18-bit stage-1 input
 
 ``x[n] = R(p[n], -2)``
@@ -259,13 +267,15 @@ and writes ``x'[b + n + k*Ns/4] = R(y_k * T(n*k*(N/Ns)), sh_s)``. A radix-2
 stage takes ``a0 = x[b]`` and ``a1 = x[b+1]`` for every block of two, forms
 ``y0 = a0 + a1`` and ``y1 = a0 - a1``, and writes ``x'[b+k] = R(y_k * T(0), sh_s)``.
 
-The twiddle ``T(r)`` is an integer pair (Tr, Ti) of the 4096-point circle,
-taken at index ``r * 4096 / N``. For index i,
-``Tr = round(65536 * cos(2*pi*i/4096))`` and ``Ti = round(-65536 * sin(2*pi*i/4096))``,
+The twiddle ``T(r)`` is an integer pair (Tr, Ti) of the 8192-point circle,
+taken at index ``r * 8192 / N``. For index i,
+``Tr = round(65536 * cos(2*pi*i/8192))`` and ``Ti = round(-65536 * sin(2*pi*i/8192))``,
 rounded to nearest. Where ``Tr^2 + Ti^2 > 2^32`` after rounding, both
 components are moved one step towards zero, and this repeats until the
 magnitude is at most 2^32. ``T(0)`` is (65536, 0). Every component fits in 18
-bits.
+bits. For N up to 4096 the index is even and gives the same angle as index
+i/2 of a 4096-point circle, so every twiddle of those sizes is the same pair
+as in the first release of this block, and so is every result.
 
 The product ``y * T`` is exact: ``(yr*Tr - yi*Ti) + j (yr*Ti + yi*Tr)``. The one
 rounding of a stage, ``R(v, sh)``, divides each component by ``2^(16+sh)`` and
@@ -317,7 +327,8 @@ unsigned 16-bit value.
 Decimation
 ~~~~~~~~~~
 
-A trace has P = 2^LOG2P points, with 8 <= P <= N, and point j takes the bins
+A trace has P = 2^LOG2P points, with 8 <= P <= N and P <= 4096, so an
+8192-point trace decimates by at least 2. Point j takes the bins
 ``j*D`` to ``j*D + D - 1`` with ``D = N/P``. The detector gives:
 
 - peak (0): the largest L of the D bins,
@@ -572,7 +583,11 @@ in engine cycles. The last term is the stage-2 wait that the frame's unload
 can cause the next frame on its engine. The ``COST`` registers show c for
 ``N_min = N``. ``ADM_USED`` and ``ADM_BEATS`` show the sums for the committed
 sets in force, so a running commit counts from the frame start that takes
-it. A record has ``b_j`` beats of 16 bytes, ``4 + P/8`` for a trace
+it. After a commit that changes N, HOP or RAW of an enabled channel,
+and until the last frame of its old set has been dispatched, the channel is
+counted in every check and in ``ADM_USED`` and ``ADM_BEATS`` with the larger of
+its old and new c, U, g and b, so no other channel can be admitted into
+engine cycles that the old frames still take. A record has ``b_j`` beats of 16 bytes, ``4 + P/8`` for a trace
 and ``4 + N/2`` for raw bins. With the sums over the reserved channels
 
 - ``A = sum R_j * c_j``, the reserved engine cycles, shown in ``ADM_USED``,
@@ -706,6 +721,22 @@ byte ``64 + 8*k`` with I as a signed 32-bit value and Q at ``68 + 8*k``. The
 values are the 18-bit bins, sign-extended, and the block exponent E applies.
 Raw records carry no trace and update no trace state.
 
+.. list-table:: Record sizes
+   :header-rows: 1
+
+   * - Record
+     - Beats of 16 bytes
+     - Bytes
+     - Smallest slot
+   * - Trace of P points
+     - ``4 + P/8``, at most 516
+     - ``64 + 2P``, at most 8,256
+     - ``2^SLOT_LOG2 >= 64 + 2P``
+   * - Raw bins of N points
+     - ``4 + N/2``, at most 4,100
+     - ``64 + 8N``, at most 65,600
+     - ``2^SLOT_LOG2 >= 64 + 8N``, 128 KB at N = 8192
+
 A capture record has kind 3 and takes the channel number, log2(N), sequence
 number and time stamp of the firing frame. Its block exponent is 0, its flags
 have the trigger-fired bit and, for a capture that ended early, the
@@ -833,9 +864,10 @@ Global registers
      - COST
      - RO
      - see field
-     - Bits 12:0 charged cost of a trace frame, ``S * (N/8 + 16) + 32``, and
-       bits 28:16 of a raw frame, that plus ``3N/8``, in engine cycles, both
-       for a mix whose smallest N is this N
+     - Bits 14:0 charged cost of a trace frame, ``S * (N/8 + 16) + 32``, and
+       bits 30:16 of a raw frame, that plus ``U - N/8`` with U the raw unload
+       of Admission, in engine cycles, both for a mix whose smallest N is
+       this N. There is one register for each log2(N) from 6 to 13
 
 Channel registers
 ~~~~~~~~~~~~~~~~~
@@ -941,20 +973,20 @@ and counters.
      - shadowed
      - RW
      - 0x6
-     - Bits 3:0 LOG2N (6 to 12), bit 4 RAW, bits 9:8 WIN_TABLE, bits 21:16
+     - Bits 3:0 LOG2N (6 to 13), bit 4 RAW, bits 9:8 WIN_TABLE, bits 21:16
        WIN_BASE
    * - 0x44
      - HOP
      - shadowed
      - RW
      - 64
-     - Bits 12:0 HOP (N/4 to N)
+     - Bits 13:0 HOP (N/4 to N)
    * - 0x48
      - DET_CFG
      - shadowed
      - RW
      - 0x3
-     - Bits 3:0 LOG2P (3 to LOG2N), bits 5:4 DETECTOR (0 to 2), bits 10:8
+     - Bits 3:0 LOG2P (3 to LOG2N, at most 12), bits 5:4 DETECTOR (0 to 2), bits 10:8
        TRACE_MODE (0 to 4), bits 15:12 AVG_SHIFT
    * - 0x4C
      - TRIG_CFG
@@ -1130,9 +1162,10 @@ Commits
 
 A commit copies the shadow set into the committed set. It is checked when you
 write ``CTRL.COMMIT``, and refused with ``PSLVERR`` and ``CFG_ERR`` unless LOG2N is
-6 to 12, HOP is N/4 to N, LOG2P is 3 to LOG2N, DETECTOR is at most 2,
-TRACE_MODE is at most 4, AVG_SHIFT is at most 8 in block averaging,
-``32 * WIN_BASE + N/2 <= 2048``, ARM and RAW are not both 1 and, on an enabled
+6 to 13, HOP is N/4 to N, LOG2P is 3 to LOG2N and at most 12, DETECTOR is at
+most 2, TRACE_MODE is at most 4, AVG_SHIFT is at most 8 in block averaging,
+``32 * WIN_BASE + N/2 <= 2048`` for N up to 4096 and, for N = 8192, WIN_TABLE
+is even and WIN_BASE is 0, ARM and RAW are not both 1 and, on an enabled
 channel, the record fits one slot, ``P`` fits ``TR_PART.SIZE``, the partition holds at
 least N samples (``N <= 512 * COUNT``) and an armed set's capture fits
 ``CAP_SIZE`` and has ``N + PRE <= 512 * COUNT``. These are the enable's checks,
@@ -1179,7 +1212,8 @@ Coefficient tables and masks
 
 A coefficient write to an entry that the committed or pending configuration
 of an enabled or draining channel uses is refused with ``PSLVERR`` and
-``CFG_ERR`` on that channel. Writes to other entries take effect with no
+``CFG_ERR`` on that channel. An 8192-point configuration uses every entry of
+its table and of the next one. Writes to other entries take effect with no
 effect on running frames, so you can load a new window next to one in use
 and then commit to it. A mask write is always accepted. While a frame is being
 compared, each point is compared with either the old or the new mask value,

@@ -66,7 +66,7 @@ enum {
 
 enum { MODE_CLEAR, MODE_EXP, MODE_BLOCK, MODE_MAX, MODE_MIN };
 
-static const uint32_t shadow_mask[SHADOW_REGS] = {0x003F031Fu, 0x00001FFFu, 0x0000F73Fu,
+static const uint32_t shadow_mask[SHADOW_REGS] = {0x003F031Fu, 0x00003FFFu, 0x0000F73Fu,
                                                    0x00000001u, 0x00007FFFu, 0x0000FFFFu};
 static const uint32_t shadow_reset[SHADOW_REGS] = {0x6u, 64u, 0x3u, 0u, 0u, 0u};
 static const uint32_t static_mask[STATIC_REGS] = {0x00007F3Fu, 0x3FFF1FFFu, 0xFFFFFFFFu,
@@ -450,7 +450,7 @@ static void decode(const uint32_t *set, cfg_t *cfg) {
   cfg->raw = (set[0] >> 4) & 1;
   cfg->win_table = (set[0] >> 8) & 3;
   cfg->win_base = (set[0] >> 16) & 0x3F;
-  cfg->hop = set[1] & 0x1FFF;
+  cfg->hop = set[1] & 0x3FFF;
   cfg->log2p = set[2] & 0xF;
   cfg->detector = (set[2] >> 4) & 3;
   cfg->mode = (set[2] >> 8) & 7;

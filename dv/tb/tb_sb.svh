@@ -36,7 +36,7 @@ class tb_track;
     this.dig = dig;
     base = dig.accepted(ch);
     log2n = hth_m_reg_read(ch, 32'h80) & 32'hF;
-    hop = hth_m_reg_read(ch, 32'h84) & 32'h1FFF;
+    hop = hth_m_reg_read(ch, 32'h84) & 32'h3FFF;
   endfunction
 
   function int unsigned stream_len();
@@ -52,7 +52,7 @@ class tb_track;
       if (e.commit) begin
         int accepted = hth_m_commit(ch);
         int new_log2n = hth_m_reg_read(ch, 32'h40) & 32'hF;
-        int new_hop = hth_m_reg_read(ch, 32'h44) & 32'h1FFF;
+        int new_hop = hth_m_reg_read(ch, 32'h44) & 32'h3FFF;
         tb_log::check(accepted == !e.dut_refused, $sformatf(
                       "ch%0d: commit at sample %0d %s by the block, model says %s",
                       ch,

@@ -739,16 +739,16 @@ package tb_tests;
       for (int log2n = 6; log2n <= 12; log2n++) begin
         bit [15:0] addr = R_COST + 16'(4 * (log2n - 6));
         env.apb.rd(addr, value);
-        tb_log::check(value[12:0] == 13'(budget_cost(log2n)), $sformatf(
+        tb_log::check(value[14:0] == 15'(budget_cost(log2n)), $sformatf(
                       "COST for N=%0d: trace cost %0d, budget gives %0d",
                       1 << log2n,
-                      value[12:0],
+                      value[14:0],
                       budget_cost(
                           log2n
                       )
                       ));
-        tb_log::check(value[28:16] == 13'(budget_cost(log2n
-                      ) + 3 * (1 << log2n) / 8) && value[15:13] == 0 && value[31:29] == 0,
+        tb_log::check(value[30:16] == 15'(budget_cost(log2n
+                      ) + 3 * (1 << log2n) / 8) && value[15] == 0 && value[31] == 0,
                       $sformatf("COST for N=%0d: 0x%08h", 1 << log2n, value));
         check_ro(addr, "COST");
       end
@@ -772,7 +772,7 @@ package tb_tests;
         check_rw(ch, C_CAP_BASE, 32'hFFFF_FFFF, "CAP_BASE");
         check_rw(ch, C_CAP_SIZE, 32'hFFFF_FFFF, "CAP_SIZE");
         check_rw(ch, C_FFT_CFG, 32'h003F_031F, "FFT_CFG shadow");
-        check_rw(ch, C_HOP, 32'h0000_1FFF, "HOP shadow");
+        check_rw(ch, C_HOP, 32'h0000_3FFF, "HOP shadow");
         check_rw(ch, C_DET_CFG, 32'h0000_F73F, "DET_CFG shadow");
         check_rw(ch, C_TRIG_CFG, 32'h0000_0001, "TRIG_CFG shadow");
         check_rw(ch, C_PRE, 32'h0000_7FFF, "PRE shadow");

@@ -261,7 +261,7 @@ module hth_dma
       stg_count[s] = i_static_cfg[stg_ch[s]].slot_count;
       stg_base[s] = resv_idx_r[stg_ch[s]];
       stg_next[s] = ring_next(stg_base[s], stg_count[s]);
-      stg_big[s] = ({17'd0, stg_beats[s], 4'b0000} > (33'd1 << i_static_cfg[stg_ch[s]].slot_log2));
+      stg_big[s] = ({17'd0, stg_beats[s], 4'b0000} > (34'd1 << i_static_cfg[stg_ch[s]].slot_log2));
     end
     stg_next2 = ring_next2(stg_base[1], stg_count[1]);
 

@@ -519,7 +519,7 @@ module hth_fft_seq
     o_stat.ch_compute       = desc_r.ch;
     o_stat.result_held      = res_held_r;
     o_stat.ch_result        = ul_info_r.desc.ch;
-    o_stat.unload_rows_left = 10'(rows_left_r);
+    o_stat.unload_rows_left = UL_ROWS_W'(rows_left_r);
     o_stat.s1_issued        = s1_issued_r;
     o_stat.frame_done       = frame_done_r;
     o_stat.unload_done      = unload_done_r;

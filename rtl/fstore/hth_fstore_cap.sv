@@ -485,7 +485,7 @@ module hth_fstore_cap
     case (hdr_idx_r[out_ch])
       2'd0:    hdr_beat = {h.ts, h.seq, 8'd0, 4'd0, h.log2n, 5'd0, out_ch, REC_CAPTURE};
       2'd1:
-      hdr_beat = {16'd0, 3'd0, h.hop, h.post, 1'b0, h.pre, bytes, flags, 16'd0};
+      hdr_beat = {16'd0, 2'd0, h.hop, h.post, 1'b0, h.pre, bytes, flags, 16'd0};
       default: hdr_beat = '0;
     endcase
   end

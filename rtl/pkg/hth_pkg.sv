@@ -13,9 +13,9 @@ package hth_pkg;
   // Frame sizes
   localparam int unsigned LOG2N_W = 4;
   localparam int unsigned LOG2N_MIN = 6;
-  localparam int unsigned LOG2N_MAX = 12;
-  localparam int unsigned N_MAX = 4096;
-  localparam int unsigned HOP_W = 13;
+  localparam int unsigned LOG2N_MAX = 13;
+  localparam int unsigned N_MAX = 8192;
+  localparam int unsigned HOP_W = 14;
   localparam int unsigned MAX_OPEN = 4;
 
   // Frame store
@@ -50,6 +50,7 @@ package hth_pkg;
   localparam int unsigned STAGE1_SHIFT = 3;
   localparam int unsigned BEXP_W = 8;
   localparam int unsigned STAGE_GAP_MAX = 16;
+  localparam int unsigned UL_ROWS_W = 11;
   // Wheel wait, request and stream latency to the first window product (43 cycles measured)
   localparam int unsigned FRAME_SETUP = 32;
 
@@ -59,6 +60,7 @@ package hth_pkg;
   localparam int unsigned TPSZ_W = 14;
   localparam int unsigned LOG2P_W = 4;
   localparam int unsigned LOG2P_MIN = 3;
+  localparam int unsigned LOG2P_MAX = 12;
   localparam int unsigned TVAL_W = 16;
   localparam int unsigned TSTATE_W = 24;
   localparam int unsigned MASK_W = 16;
@@ -74,7 +76,7 @@ package hth_pkg;
   localparam int unsigned HDR_BEATS = 4;
   localparam int unsigned HDR_BYTES = 64;
   localparam int unsigned BEAT_BYTES = 16;
-  localparam int unsigned REC_BEATS_W = 12;
+  localparam int unsigned REC_BEATS_W = 13;
   localparam int unsigned SLOT_LOG2_W = 5;
   localparam int unsigned RING_IDX_W = 16;
 
@@ -89,7 +91,7 @@ package hth_pkg;
   localparam int unsigned RESV_W = 11;
   localparam int unsigned PERIOD_W = 20;
   localparam int unsigned QUANTUM_W = 16;
-  localparam int unsigned COST_W = 13;
+  localparam int unsigned COST_W = 15;
 
   // Samples and complex values
   typedef struct packed {
@@ -214,7 +216,7 @@ package hth_pkg;
     logic [CH_W-1:0] ch_compute;
     logic            result_held;
     logic [CH_W-1:0] ch_result;
-    logic [9:0]      unload_rows_left;
+    logic [UL_ROWS_W-1:0] unload_rows_left;
     logic            s1_issued;
     logic            frame_done;
     logic            unload_done;

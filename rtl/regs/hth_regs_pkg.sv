@@ -102,7 +102,7 @@ package hth_regs_pkg;
         word[9:8]   = cfg.win_table;
         word[21:16] = cfg.win_base;
       end
-      3'd1: word[12:0] = cfg.hop;
+      3'd1: word[HOP_W-1:0] = cfg.hop;
       3'd2: begin
         word[3:0]   = cfg.log2p;
         word[5:4]   = cfg.det_mode;
@@ -130,7 +130,7 @@ package hth_regs_pkg;
         result.win_table = word[9:8];
         result.win_base  = word[21:16];
       end
-      3'd1:    result.hop = word[12:0];
+      3'd1:    result.hop = word[HOP_W-1:0];
       3'd2: begin
         result.log2p      = word[3:0];
         result.det_mode   = det_mode_e'(word[5:4]);
@@ -222,8 +222,8 @@ package hth_regs_pkg;
     logic [    COST_W-1:0] trace_cost;
     trace_cost  = cost_of(log2n);
     word        = '0;
-    word[12:0]  = trace_cost;
-    word[28:16] = trace_cost + COST_W'((3 << log2n) >> 3);
+    word[COST_W-1:0]  = trace_cost;
+    word[16+:COST_W] = trace_cost + COST_W'((3 << log2n) >> 3);
     return word;
   endfunction
 
