@@ -6,9 +6,10 @@
 #include <stdint.h>
 #include <string.h>
 
-#define NMAX 4096
-#define LOG2NMAX 12
-#define SMAX 6
+#define NMAX 8192
+#define LOG2NMAX 13
+#define LOG2PMAX 12
+#define SMAX 7
 #define CHANNELS 8
 #define TABLES 4
 #define TABLE_SIZE 2048
@@ -382,6 +383,12 @@ int hth_m_window(int table, int log2n, int win_base, int n) {
   int n_points = 1 << log2n;
   int mirror = n < n_points - 1 - n ? n : n_points - 1 - n;
   int entry = 32 * win_base + mirror;
+
+  /* Run an 8192-point half-window from its table on into the next one */
+  if (n_points == NMAX) {
+    table += mirror / TABLE_SIZE;
+    entry = 32 * win_base + mirror % TABLE_SIZE;
+  }
   if (table < 0 || table >= TABLES || entry < 0 || entry >= TABLE_SIZE) return 0;
   return win_table[table][entry];
 }
@@ -471,10 +478,11 @@ static int set_valid(const uint32_t *set) {
   if (cfg.log2n < 6 || cfg.log2n > LOG2NMAX) return 0;
   n_points = 1 << cfg.log2n;
   if (cfg.hop < n_points / 4 || cfg.hop > n_points) return 0;
-  if (cfg.log2p < 3 || cfg.log2p > cfg.log2n) return 0;
+  if (cfg.log2p < 3 || cfg.log2p > cfg.log2n || cfg.log2p > LOG2PMAX) return 0;
   if (cfg.detector > 2 || cfg.mode > MODE_MIN) return 0;
   if (cfg.mode == MODE_BLOCK && cfg.avg_shift > 8) return 0;
-  if (32 * cfg.win_base + n_points / 2 > TABLE_SIZE) return 0;
+  if (n_points == NMAX && ((cfg.win_table & 1) != 0 || cfg.win_base != 0)) return 0;
+  if (n_points < NMAX && 32 * cfg.win_base + n_points / 2 > TABLE_SIZE) return 0;
   if (cfg.arm && cfg.raw) return 0;
   return 1;
 }

@@ -15,9 +15,9 @@ extern "C" {
 
 /* FFT engine */
 
-void hth_m_fft_clear(void);                  /* zero all 4096 input products */
+void hth_m_fft_clear(void);                  /* zero all 8192 input products */
 void hth_m_fft_put(int idx, int re, int im); /* window product p[idx], 32-bit components */
-void hth_m_fft_run(int log2n);               /* transform p[0 .. N-1], N = 2^log2n, 6..12 */
+void hth_m_fft_run(int log2n);               /* transform p[0 .. N-1], N = 2^log2n, 6..13 */
 int hth_m_fft_re(int k);                     /* bin k, natural order, 18-bit real part */
 int hth_m_fft_im(int k);                     /* bin k, natural order, 18-bit imaginary part */
 int hth_m_fft_bexp(void);                    /* block exponent E of the last run */
@@ -31,7 +31,7 @@ int hth_m_fft_stage_im(int s, int pos);
 
 /* Numeric primitives */
 
-int hth_m_twiddle_re(int i);               /* Tr of index i of the 4096-point circle */
+int hth_m_twiddle_re(int i);               /* Tr of index i of the 8192-point circle */
 int hth_m_twiddle_im(int i);               /* Ti of index i */
 int hth_m_logt(int f);                     /* LOGT[f], f = 0..1023 */
 int hth_m_log(int re, int im, int bexp);   /* log value L of one bin */

@@ -10,7 +10,7 @@
 #include "hth_model.h"
 
 #define PI 3.14159265358979323846
-#define NMAX 4096
+#define NMAX 8192
 #define BIN_MAX 131071
 #define SQNR_POINTS 4096
 
@@ -262,8 +262,21 @@ static void test_twiddles(void) {
     CHECK(fabs(re - exact_re) < 2.5 && fabs(im - exact_im) < 2.5, "T index %d far from the circle", i);
     CHECK(!pulled || re_out * re_out + im_out * im_out > ((int64_t)1 << 32),
           "T index %d pulled in further than needed", i);
-    CHECK(hth_m_twiddle_re((i + 1024) % NMAX) == im && hth_m_twiddle_im((i + 1024) % NMAX) == -re,
-          "T index %d not a quarter turn from index %d", (i + 1024) % NMAX, i);
+    CHECK(hth_m_twiddle_re((i + NMAX / 4) % NMAX) == im && hth_m_twiddle_im((i + NMAX / 4) % NMAX) == -re,
+          "T index %d not a quarter turn from index %d", (i + NMAX / 4) % NMAX, i);
+  }
+
+  /* Compare every even index with the pair of the 4096-point circle of the first release */
+  for (i = 0; i < NMAX; i += 2) {
+    int64_t re = llround(65536.0 * cos(2.0 * PI * (i / 2) / 4096));
+    int64_t im = llround(-65536.0 * sin(2.0 * PI * (i / 2) / 4096));
+    while (re * re + im * im > ((int64_t)1 << 32)) {
+      re -= (re > 0) - (re < 0);
+      im -= (im > 0) - (im < 0);
+    }
+    CHECK(hth_m_twiddle_re(i) == re && hth_m_twiddle_im(i) == im,
+          "T index %d is (%d, %d), the 4096-point circle gives (%lld, %lld) at %d", i, hth_m_twiddle_re(i),
+          hth_m_twiddle_im(i), (long long)re, (long long)im, i / 2);
   }
 }
 
@@ -319,7 +332,7 @@ static void test_log(void) {
 /* DC input */
 static void test_dc(void) {
   int log2n, n, k;
-  for (log2n = 6; log2n <= 12; log2n++) {
+  for (log2n = 6; log2n <= 13; log2n++) {
     int n_points = 1 << log2n;
     int nonzero = 0;
     for (n = 0; n < n_points; n++) {
@@ -338,7 +351,7 @@ static void test_dc(void) {
 /* On-bin tones */
 static void test_tone(void) {
   int log2n, n, k;
-  for (log2n = 6; log2n <= 12; log2n++) {
+  for (log2n = 6; log2n <= 13; log2n++) {
     int n_points = 1 << log2n;
     int tone = (n_points * 3) / 8 + 1;
     double amplitude = 30000.0 * 65535.0;
@@ -373,7 +386,7 @@ static void test_tone(void) {
 /* Random frames against the plain DFT */
 static void test_random(void) {
   int log2n, trial, n;
-  for (log2n = 6; log2n <= 12; log2n++) {
+  for (log2n = 6; log2n <= 13; log2n++) {
     for (trial = 0; trial < (log2n < 11 ? 4 : 1); trial++) {
       int32_t limit = trial == 0 ? 32768 : (32768 >> (3 * trial));
       lcg_seed((uint32_t)(log2n * 16 + trial));
@@ -404,7 +417,7 @@ static void test_overflow(void) {
   while (4 * hi > ((int64_t)BIN_MAX << sh)) sh++;
   CHECK(sh == 3, "rule gives sh_1 = %d for the largest input", sh);
 
-  for (log2n = 6; log2n <= 12; log2n++) {
+  for (log2n = 6; log2n <= 13; log2n++) {
     int n_points = 1 << log2n;
     for (case_index = 0; case_index < 7; case_index++) {
       for (n = 0; n < n_points; n++) {
@@ -803,6 +816,107 @@ static void test_checks(void) {
   CHECK(!hth_m_enable(ch), "enable while draining accepted");
 }
 
+/* 8192-point frames: the window across two tables, the commit rules and the records */
+static void test_8192(void) {
+  const int ch = 6;
+  int n, k, j;
+  int best = 0;
+  double best_power = -1.0;
+
+  hth_m_reset();
+  for (k = 0; k < 2048; k++) {
+    hth_m_table_write(2, k, 1000 + k);
+    hth_m_table_write(3, k, 40000 + k);
+  }
+
+  /* Entry m of the half-window is entry m mod 2048 of table 2 + m / 2048 */
+  for (n = 0; n < NMAX; n++) {
+    int m = n < NMAX - 1 - n ? n : NMAX - 1 - n;
+    int want = m < 2048 ? 1000 + m : 40000 + m - 2048;
+    CHECK(hth_m_window(2, 13, 0, n) == want, "8192-point window at %d is %d, expected %d", n,
+          hth_m_window(2, 13, 0, n), want);
+  }
+  CHECK(hth_m_window(2, 12, 0, 2048) == 1000 + 2047 && hth_m_window(3, 12, 0, 5) == 40005,
+        "4096-point window changed");
+
+  /* Commit checks at 8192 points */
+  set_channel(ch, 13 | 1 << 8, 4096, 12, 0);
+  CHECK(!hth_m_commit(ch), "8192 points with an odd table accepted");
+  set_channel(ch, 13 | 3 << 8, 4096, 12, 0);
+  CHECK(!hth_m_commit(ch), "8192 points with table 3 accepted");
+  set_channel(ch, 13 | 2 << 8 | 1 << 16, 4096, 12, 0);
+  CHECK(!hth_m_commit(ch), "8192 points with WIN_BASE 1 accepted");
+  set_channel(ch, 13 | 2 << 8, 4096, 13, 0);
+  CHECK(!hth_m_commit(ch), "8192 points with P 8192 accepted");
+  set_channel(ch, 13 | 2 << 8, 2047, 12, 0);
+  CHECK(!hth_m_commit(ch), "8192 points with HOP 2047 accepted");
+  set_channel(ch, 13 | 2 << 8, 8193, 12, 0);
+  CHECK(!hth_m_commit(ch), "8192 points with HOP 8193 accepted");
+  set_channel(ch, 14 | 2 << 8, 8192, 12, 0);
+  CHECK(!hth_m_commit(ch), "LOG2N 14 accepted");
+  set_channel(ch, 12 | 1 << 8 | 32 << 16, 4096, 12, 0);
+  CHECK(!hth_m_commit(ch), "4096 points at base 32 accepted");
+  set_channel(ch, 12 | 1 << 8, 4096, 12, 0);
+  CHECK(hth_m_commit(ch), "4096 points with an odd table refused");
+  set_channel(ch, 13 | 2 << 8, 8192, 12, 0);
+  CHECK(hth_m_commit(ch), "8192 points with table 2, base 0, HOP 8192 and P 4096 refused");
+  set_channel(ch, 13 | 2 << 8, 2048, 4, 0);
+  CHECK(hth_m_commit(ch), "8192 points with HOP 2048 and P 16 refused");
+
+  /* A slot of 2^16 bytes is too small for a raw record of 65,600 bytes */
+  hth_m_reg_write(ch, 0x10, 0x1000);
+  hth_m_reg_write(ch, 0x14, 0x10000000);
+  hth_m_reg_write(ch, 0x1C, 0x00020010);
+  set_channel(ch, 13 | 1 << 4 | 2 << 8, 4096, 12, 0);
+  CHECK(hth_m_commit(ch) && !hth_m_enable(ch), "raw 8192-point record in a 64 KB slot accepted");
+  hth_m_reg_write(ch, 0x1C, 0x00020011);
+  CHECK(hth_m_enable(ch), "raw 8192-point enable with a 128 KB slot refused");
+
+  /* A raw tone, checked against the plain DFT of its window products */
+  feed_tone(ch, NMAX, 3001, 25000);
+  CHECK(hth_m_frame_run(ch, 9, 5, 0) == 1, "no raw 8192-point record");
+  CHECK(hth_m_rec_len(ch) == 65600 && rec32(ch, 20) == 65536 && hth_m_rec_byte(ch, 2) == 13,
+        "raw 8192-point record of %d bytes", hth_m_rec_len(ch));
+  for (k = 0; k < NMAX; k++) {
+    double p = pow(hth_m_frame_bin_re(ch, k), 2) + pow(hth_m_frame_bin_im(ch, k), 2);
+    CHECK((int32_t)rec32(ch, 64 + 8 * k) == hth_m_frame_bin_re(ch, k) &&
+              (int32_t)rec32(ch, 68 + 8 * k) == hth_m_frame_bin_im(ch, k),
+          "raw 8192-point bin %d", k);
+    if (p > best_power) {
+      best_power = p;
+      best = k;
+    }
+  }
+  CHECK(best == 3001, "raw 8192-point tone at bin %d", best);
+  for (n = 0; n < NMAX; n++) {
+    int32_t sample = 0;
+    int w = hth_m_window(2, 13, 0, n);
+    double angle = 2.0 * PI * (double)((3001 * n) % NMAX) / NMAX;
+    sample = (int32_t)lround(25000 * cos(angle));
+    in_re[n] = sample * w;
+    in_im[n] = (int32_t)lround(25000 * sin(angle)) * w;
+  }
+  load_input(13);
+  hth_m_fft_run(13);
+  CHECK(hth_m_fft_stages() == 7 && hth_m_fft_bexp() == hth_m_frame_bexp(ch), "8192 points: %d stages, E %d",
+        hth_m_fft_stages(), hth_m_fft_bexp());
+  check_stages(13, "windowed tone");
+  compare_dft(13, "windowed tone");
+
+  /* A trace of 4096 points decimates by two */
+  hth_m_disable(ch);
+  hth_m_drained(ch);
+  hth_m_reg_write(ch, 0x14, 0x10000000);
+  hth_m_reg_write(ch, 0x1C, 0x00020010);
+  set_channel(ch, 13 | 2 << 8, 4096, 12 | 2 << 4, 0);
+  CHECK(hth_m_commit(ch) && hth_m_enable(ch), "8192-point trace refused");
+  feed_tone(ch, NMAX, 5000, 12000);
+  CHECK(hth_m_frame_run(ch, 0, 0, 0) == 1 && hth_m_rec_len(ch) == 64 + 8192, "8192-point trace record");
+  for (j = 0; j < 4096; j++)
+    CHECK(hth_m_frame_point(ch, j) == expected_point(ch, 13, 12, 2, j), "8192-point trace point %d", j);
+  check_peaks(ch, 4096);
+}
+
 /*
  * Admission on mixes whose figures were worked out by hand from the rules
  * of Admission in the interface specification.
@@ -1010,6 +1124,7 @@ static const group_t groups[] = {
     {"mask and trigger", test_trigger},
     {"raw records", test_raw},
     {"commit and enable checks", test_checks},
+    {"8192-point frames", test_8192},
     {"admission", test_admission},
 };
 
