@@ -573,22 +573,18 @@ Admission
 ~~~~~~~~~
 
 Admission counts the enabled and the draining channels. For such a channel
-j, with ``N_j``, ``S_j`` stages, ``U_j`` unload cycles (``N_j/8`` for trace output,
-``N_j/2`` for raw bins), ``R_j = RESERVE``, ``P_j = PERIOD`` and ``N_min`` the
-smallest N of all counted channels, the charged cost of a frame is
+j, with ``N_j``, ``S_j`` stages, ``U_j`` unload cycles (see Unload), ``R_j =
+RESERVE``, ``P_j = PERIOD`` and ``N_min`` the smallest N of all counted
+channels, the charged cost of a frame is
 
 ``c_j = S_j * (N_j/8 + 16) + 32 + max(0, U_j - N_min/8)``
 
 in engine cycles. The last term is the stage-2 wait that the frame's unload
 can cause the next frame on its engine. The ``COST`` registers show c for
-``N_min = N``. ``ADM_USED`` and ``ADM_BEATS`` show the sums for the committed
-sets in force, so a running commit counts from the frame start that takes
-it. After a commit that changes N, HOP or RAW of an enabled channel,
-and until the last frame of its old set has been dispatched, the channel is
-counted in every check and in ``ADM_USED`` and ``ADM_BEATS`` with the larger of
-its old and new c, U, g and b, so no other channel can be admitted into
-engine cycles that the old frames still take. A record has ``b_j`` beats of 16 bytes, ``4 + P/8`` for a trace
-and ``4 + N/2`` for raw bins. With the sums over the reserved channels
+``N_min = N``. A record has ``b_j`` beats of 16 bytes, ``4 + P/8`` for a trace
+and ``4 + N/2`` for raw bins. ``ADM_USED`` and ``ADM_BEATS`` show the sums for
+the committed sets in force, so a running commit counts from the frame start
+that takes it. With the sums over the reserved channels
 
 - ``A = sum R_j * c_j``, the reserved engine cycles, shown in ``ADM_USED``,
 - ``Q = sum R_j * b_j``, the reserved output beats, shown in ``ADM_BEATS``,
@@ -642,6 +638,105 @@ commits to a draining channel are refused with ``PSLVERR`` and ``CFG_ERR``,
 because its reservation still counts. A ``CTRL`` write that clears ``ENABLE``
 and sets ``COMMIT`` disables the channel and refuses the commit in this way.
 The access that runs the check completes within 160 cycles.
+
+Unload
+^^^^^^
+
+The unload U of a frame is the time from its first row leaving the engine to
+its last, for a memory that takes every beat at once.
+
+.. list-table:: Unload U in engine cycles
+   :header-rows: 1
+
+   * - N
+     - Trace output
+     - Raw bins
+   * - 64 to 4096
+     - N/8
+     - N/2
+   * - 8192
+     - 1,024
+     - 7,808
+
+A raw 8192-point record has 4,100 beats, twice the 2,048-beat output queue of
+its pipeline. The AXI port is shared by both pipelines and the capture path
+in turn, one burst of up to 16 beats each, so while the other two sources
+keep bursts ready a queue sends 16 beats in every 48 cycles. The queue is
+empty when such an unload starts, because stages 2 to 7 of the frame drain
+it, and then fills at two thirds of a beat a cycle. Once it is full the
+unload runs at the queue's rate, so it takes up to 6,200 cycles. The beats that it
+leaves in the queue can also stall the unload of the next frame on the same
+engine, by up to about 1,600 cycles for a raw 4096-point frame. The 7,808
+cycles cover both, so the charged cost of a raw 8192-point frame is 14,096
+cycles beside channels of 8192 points and 15,112 beside a 64-point channel.
+For every other frame U is the unload at one row a cycle, as in the first
+release of this block.
+
+Sets in flight
+^^^^^^^^^^^^^^
+
+A commit that changes N, HOP or RAW leaves frames of the old set in the
+queues while frames of the new set start. From the frame start that takes
+such a commit until a frame of the channel with the new set has been
+dispatched, the channel is counted in every check and in ``ADM_USED`` and
+``ADM_BEATS`` with both sets. Frames of one channel are dispatched in order,
+so by then the old set's last frame has been dispatched or dropped. A channel
+counted with two sets takes:
+
+- the larger of the two values of each of c, U, W, g and b, and the largest
+  of ``N + a * PRE``, HOP and ``N/8 + 32 + a * (c + U + TRIG_LAT +
+  CAP_INTERVAL)`` in the partition rule,
+- both of its N for ``N_min`` and both of its U for ``U_max``.
+
+The count with both sets ends early when the channel is disabled, because
+its frames that were not dispatched are then dropped. When another such
+commit is taken before it ends, the old set becomes the envelope of the
+earlier sets: the largest LOG2N, LOG2P, HOP and PRE, RAW or ARM when any of
+them has it, and their smallest N for ``N_min``. A check counts a channel
+whose commit is pending, and the target of a commit check, in the same way
+when the pending set changes N, HOP or RAW, with the committed set (and any
+old set it is still counted with) as the old set.
+
+Without this rule a channel that commits from 8192 to 64 points near the
+limit would let a raised ``RESERVE`` of another channel be admitted against
+its 64-point cost while its 8192-point frames still wait in the queues.
+
+8192-point channels
+^^^^^^^^^^^^^^^^^^^
+
+A channel of 8192 points alone has ``c = 7 * (1024 + 16) + 32 = 7312`` for a
+trace and 14,096 for raw bins. Admission gives it at most 16 reserved trace
+frames a window, and 14 beside a 64-point channel (c = 8,328). With no
+other channel counted, ``B = W = 1168`` and the rate rule at ``R = 16`` needs
+``PERIOD >= 66704 / 15``. The sample rate is ``80 MHz * HOP / PERIOD``, and the
+partition sizes below are for an unarmed channel.
+
+.. list-table:: One 8192-point trace channel alone
+   :header-rows: 1
+
+   * - Overlap
+     - HOP
+     - Smallest PERIOD admitted
+     - RESERVE
+     - Highest sample rate
+     - Smallest COUNT
+   * - 50%
+     - 4096
+     - 4,447
+     - 16
+     - 73.69 MS/s
+     - 21
+   * - 75%
+     - 2048
+     - 4,447
+     - 16
+     - 36.84 MS/s
+     - 19
+
+At 80 MS/s and 50% overlap a frame arrives every 4,096 cycles, and the rate
+rule needs ``R >= 18``, so ``A = 131616`` and the enable is refused. A raw
+8192-point channel alone is limited by its latency bound to a PERIOD of at
+least 28,652 cycles (11.4 MS/s at 50% overlap).
 
 Records
 -------
