@@ -17,11 +17,11 @@ GLOBAL_REGS = [
     ("ADM_BEATS", 0x018, [("BEATS", 0, 17)]),
 ]
 
-# COST table, one word per log2(N) from 6 to 12
+# COST table, one word per log2(N) from 6 to 13
 COST_BASE = 0x020
 COST_LOG2N_MIN = 6
-COST_LOG2N_MAX = 12
-COST_FIELDS = [("TRACE", 0, 13), ("RAW", 16, 13)]
+COST_LOG2N_MAX = 13
+COST_FIELDS = [("TRACE", 0, 15), ("RAW", 16, 15)]
 
 # Event bits, shared by EVENTS and IRQ_EN
 EVENT_BITS = [
@@ -40,7 +40,7 @@ EVENT_BITS = [
 EVENT_FIELDS = [(name, bit, 1) for name, bit in EVENT_BITS]
 
 FFT_CFG_FIELDS = [("LOG2N", 0, 4), ("RAW", 4, 1), ("WIN_TABLE", 8, 2), ("WIN_BASE", 16, 6)]
-HOP_FIELDS = [("HOP", 0, 13)]
+HOP_FIELDS = [("HOP", 0, 14)]
 DET_CFG_FIELDS = [("LOG2P", 0, 4), ("DETECTOR", 4, 2), ("TRACE_MODE", 8, 3), ("AVG_SHIFT", 12, 4)]
 TRIG_CFG_FIELDS = [("ARM", 0, 1)]
 PRE_FIELDS = [("PRE", 0, 15)]
@@ -105,6 +105,9 @@ VALUES = [
     ("VERSION_VALUE", 0x00010000),
     ("ADM_LIMIT_VALUE", 117964),
     ("ADM_BEATS_LIMIT_VALUE", 58982),
+    ("LOG2N_MIN_VALUE", 6),
+    ("LOG2N_MAX_VALUE", 13),
+    ("LOG2P_MAX_VALUE", 12),
     ("DETECTOR_PEAK", 0),
     ("DETECTOR_SAMPLE", 1),
     ("DETECTOR_AVERAGE", 2),
