@@ -30,7 +30,20 @@ Features not built
 Failing tests
 -------------
 
-No test is known to fail.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``top_resv_drr_held``
+     - Beside an unreserved 64-point channel that is held by its own frames,
+       the round robin serves the two unreserved 1024-point channels with
+       quanta 256 and 768 in the ratio 1 to 0.21 over the measured run and
+       over its last quarter, against 1:3 within 5%. The channel with
+       the larger quantum falls behind from the first measured window on,
+       long before any deficit can reach the lower limit, and the split
+       also differs from the one frame each in turn that the Scheduling
+       section gives at the limit (``make test-top_resv_drr_held``)
 
 Targets and figures
 -------------------

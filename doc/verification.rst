@@ -274,8 +274,10 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        must be within 5% of the ratio of the quanta, with at least 100 frames
        of the slowest channel. Prints ``RESULT resv_drr_cycles_chN`` and
        ``RESULT resv_drr_share_chN``. Each unreserved channel's worst wait
-       must be within its V, and the reserved channel must lose no frame and
-       stay within L. The reserved load keeps every share below what its
+       must be within its V, and both are printed (``RESULT
+       resv_drr_shares_wait_chN`` and ``RESULT
+       resv_drr_shares_wait_bound_chN``). The reserved channel must lose no
+       frame and stay within L. The reserved load keeps every share below what its
        channel can take alone. In one run with the other two unreserved
        channels left idle, the 64-point channel took all 2,731 frames that
        its stream offered in the four windows, against 1,892 in the test
@@ -287,7 +289,9 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        beside two backlogged unreserved 64-point channels with quanta of g
        and 2g (608 and 1,216). The reserved channels must lose no frame and
        stay within L, and each unreserved channel's worst wait must be within
-       its V. The split of the leftover is printed against the quanta and
+       its V. The worst wait and V_u are printed side by side as ``RESULT
+       resv_leftover_wait_chN`` and ``RESULT resv_leftover_wait_bound_chN``.
+       The split of the leftover is printed against the quanta and
        only its direction is checked. In one run with the first small
        channel left idle, the second took 8,437 frames in the measured
        interval, and the two together take 15,314, so neither can reach a
@@ -316,6 +320,23 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        must lose no frame and stay within L and within two frame periods plus
        4,000 cycles
      - Reservations and admission, Rings, Commits
+   * - ``top_resv_drr_held``
+     - A reserved 256-point channel at a frame every 2,048 cycles beside three
+       backlogged unreserved channels: one of 64 points at HOP 16 with
+       ``QUANTUM`` 4096, whose head waits for its own previous frame, and two
+       of 1024 points at HOP 256 with quanta 256 and 768, paused at 24
+       unread frames. After a one-window warm-up the test runs one window at
+       a time until the channel with quantum 256 has 640 frames, four times
+       the 160 frames after which the earlier debt rule reached its limit,
+       and fails if that takes more than 100 windows.
+       The 64-point channel must take less than its quantum's share, and the
+       engine cycles of the 1024-point channels must be within 5% of 1:3 over
+       the measured run and over its last quarter. Prints ``RESULT
+       resv_drr_held_ratio_whole`` and ``RESULT
+       resv_drr_held_ratio_last_quarter``. Every record is compared with the
+       model, no channel may lose a frame, the reserved channel must stay
+       within L and each unreserved channel's worst wait within its V
+     - Scheduling
    * - ``top_corners``
      - Back-to-back frames of odd and even stage counts on one channel, with a
        commit after every frame between 4096 and 64 points (raw) and between

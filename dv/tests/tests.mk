@@ -370,3 +370,11 @@ top_resv_isolation_limit_C     := $(TOP_TB_C)
 top_resv_isolation_limit_SEED  := 48
 top_resv_isolation_limit_DUT   := hth_rtsa
 top_resv_isolation_limit_ARGS  := +test=resv_isolation_limit
+
+TESTS += top_resv_drr_held
+top_resv_drr_held_TOP   := tb_top
+top_resv_drr_held_FILES := $(TOP_TB_FILES)
+top_resv_drr_held_C     := $(TOP_TB_C)
+top_resv_drr_held_SEED  := 49
+top_resv_drr_held_DUT   := hth_rtsa
+top_resv_drr_held_ARGS  := +test=resv_drr_held

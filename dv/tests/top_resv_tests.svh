@@ -605,6 +605,8 @@ class tb_resv_base extends tb_test;
         ));
     tb_log::result($sformatf("%s_wait_ch%0d", what, ch), $sformatf("%0d", wait_max[ch]), "cycles",
                    $sformatf("<= V %0d + %0d", bound, allowance));
+    tb_log::result($sformatf("%s_wait_bound_ch%0d", what, ch), $sformatf("%0d", bound), "cycles",
+                   $sformatf("V_u, worst wait %0d", wait_max[ch]));
   endtask
 endclass
 
@@ -2353,5 +2355,206 @@ class test_resv_isolation_limit extends test_resv_isolation;
     tb_log::check(!value[ST_DRAINING], "resv_isolation_limit: ch0 still draining");
     hth_m_drained(a);
     check_adm_regs("resv_isolation_limit: all drained");
+  endtask
+endclass
+
+// Round-robin split beside a held channel: an unreserved 64-point channel whose own frames hold
+// its head, two unreserved 1024-point channels with quanta 1:3 and a reserved channel, run for
+// thousands of 1024-point frames
+class test_resv_drr_held extends tb_resv_base;
+  function new(tb_env env);
+    super.new(env, "resv_drr_held");
+    tb_log::watchdog = 64'd10_000_000;
+  endfunction
+
+  // Engine cycles of a channel in an interval, as records read times the charged cost c
+  function longint unsigned served(int ch, longint unsigned first, longint unsigned last);
+    return longint'(records_between(ch, first, last)) * hth_m_adm_cost(ch);
+  endfunction
+
+  // Check the split of two channels against the ratio of their quanta, within 5%
+  function void check_split(int low, int high, int quanta[4], longint unsigned first,
+                            longint unsigned last, string what);
+    longint unsigned low_cycles = served(low, first, last);
+    longint unsigned high_cycles = served(high, first, last);
+    real target = real'(quanta[high]) / real'(quanta[low]);
+    real ratio = low_cycles == 0 ? 0.0 : real'(high_cycles) / real'(low_cycles);
+    tb_log::info($sformatf(
+                 "resv_drr_held: %s, cycles %0d to %0d: ch%0d %0d frames, ch%0d %0d frames, %0d and %0d engine cycles",
+                 what,
+                 first,
+                 last,
+                 low,
+                 records_between(
+                     low, first, last
+                 ),
+                 high,
+                 records_between(
+                     high, first, last
+                 ),
+                 low_cycles,
+                 high_cycles
+                 ));
+    tb_log::result($sformatf("resv_drr_held_ratio_%s", what), $sformatf("%0.4f", ratio),
+                   $sformatf("ch%0d to ch%0d engine cycles", high, low), $sformatf(
+                   "%0.4f +- 5%%", target));
+    tb_log::check(ratio >= 0.95 * target && ratio <= 1.05 * target, $sformatf(
+                  "resv_drr_held: %s, ch%0d to ch%0d engine cycles %0.4f, %0.1f%% off the quanta's %0.4f",
+                  what,
+                  high,
+                  low,
+                  ratio,
+                  100.0 * (ratio / target - 1.0),
+                  target
+                  ));
+  endfunction
+
+  task automatic body();
+    localparam int WARM = 65536;
+    localparam int CHUNK = 65536;
+    localparam int FRAMES_MIN = 640;
+    localparam int CHUNKS_MAX = 100;
+    int resv = 0;
+    int held = 1;
+    int low = 2;
+    int high = 3;
+    int drr[3] = '{1, 2, 3};
+    int sizes[4] = '{8, 6, 10, 10};
+    int hops[4] = '{256, 16, 256, 256};
+    int sps[4] = '{8, 5, 3, 3};
+    int quanta[4] = '{0, 4096, 256, 768};
+    int parts[4] = '{0, 3, 16, 16};
+    int holds[4] = '{0, 40, 24, 24};
+    int chans[$];
+    int fs = 0;
+    int chunks = 0;
+    longint unsigned t0, t1, t2, t3;
+    longint unsigned held_cycles, others_cycles;
+    real held_share, held_quantum_share;
+    bit ok;
+
+    env.load_window(0, 0, 12, 1);
+
+    // Size the reserved channel beside the three unreserved ones
+    foreach (sizes[ch])
+      trial_set(ch, sizes[ch], 0, ch == resv ? 3 : 5, hops[ch], parts[ch],
+                ch == resv ? hops[ch] * sps[ch] : 0);
+    tb_log::check(trial_fit(), "resv_drr_held: the model refuses the planned mix");
+
+    foreach (sizes[ch]) begin
+      tb_setup s = make_setup(ch, sizes[ch], 0, trial_log2p[ch], hops[ch], trial_granules[ch], fs);
+      s.slot_count = 64;
+      s.trace_mode = 0;
+      fs += trial_granules[ch];
+      set_stream(ch, sps[ch]);
+      prepare(ch, s, trial_reserve[ch], trial_period[ch], quanta[ch]);
+      enable(ch, 1, ok);
+      if (ok) chans.push_back(ch);
+    end
+    if (chans.size() != 4) begin
+      tb_log::error("resv_drr_held: not every channel was enabled");
+      return;
+    end
+    foreach (drr[i])
+      tb_log::info($sformatf(
+                   "resv_drr_held: ch%0d unreserved, N %0d, charged cost %0d, QUANTUM %0d",
+                   drr[i],
+                   1 << sizes[drr[i]],
+                   hth_m_adm_cost(
+                       drr[i]
+                   ),
+                   quanta[drr[i]]
+                   ));
+
+    // Run the reserved stream, keep the others backlogged, and go on one window at a time until
+    // the channel with the smaller quantum has FRAMES_MIN frames in the measured interval
+    t0 = env.dig.cycle;
+    t1 = t0 + WARM;
+    env.dig.start(resv);
+    foreach (drr[i]) hold_backlog(drr[i], holds[drr[i]]);
+    poll_for(chans, WARM + CHUNK, WARM);
+    chunks = 1;
+    while (records_between(low, t1, env.dig.cycle) < FRAMES_MIN && chunks < CHUNKS_MAX) begin
+      poll_for(chans, CHUNK);
+      chunks++;
+      tb_log::info($sformatf(
+                   "resv_drr_held: cycle %0d, %0d, %0d and %0d frames of ch%0d, ch%0d and ch%0d",
+                   env.dig.cycle - t0,
+                   records_between(
+                       held, t1, env.dig.cycle
+                   ),
+                   records_between(
+                       low, t1, env.dig.cycle
+                   ),
+                   records_between(
+                       high, t1, env.dig.cycle
+                   ),
+                   held,
+                   low,
+                   high
+                   ));
+    end
+    t2 = env.dig.cycle;
+    t3 = t2 - (t2 - t1) / 4;
+    settle(chans, "resv_drr_held");
+    tb_log::check(records_between(low, t1, t2) >= FRAMES_MIN, $sformatf(
+                  "resv_drr_held: ch%0d has %0d frames after %0d windows, fewer than %0d",
+                  low,
+                  records_between(
+                      low, t1, t2
+                  ),
+                  chunks,
+                  FRAMES_MIN
+                  ));
+    tb_log::result("resv_drr_held_frames", $sformatf(
+                   "%0d", records_between(low, t1, t2) + records_between(high, t1, t2)),
+                   "1024-point frames measured", $sformatf(">= %0d", FRAMES_MIN));
+
+    // The reserved channel loses nothing and meets its bounds
+    expect_lossless(resv, "resv_drr_held");
+    measure_latency(resv, 1 << sizes[resv]);
+    check_latency_bound(resv, "resv_drr_held");
+    tb_log::check(
+        latency_max[resv] <= 2 * period[resv] + 4000, $sformatf(
+        "resv_drr_held: ch0 latency %0d over %0d", latency_max[resv], 2 * period[resv] + 4000));
+    tb_log::result("resv_drr_held_reserved_latency", $sformatf("%0d", latency_max[resv]), "cycles",
+                   $sformatf("<= L %0d", hth_m_adm_latency(resv)));
+    tb_log::result("resv_drr_held_reserved_dropped_frames", $sformatf(
+                   "%0d", env.sb.unpublished(resv)), "frames", "0");
+
+    // Every unreserved channel stayed backlogged, lost nothing and waited within V
+    foreach (drr[i]) begin
+      int ch = drr[i];
+      expect_lossless(ch, "resv_drr_held");
+      measure_wait(ch, 1 << sizes[ch]);
+      check_wait_bound(ch, "resv_drr_held");
+      tb_log::info($sformatf("resv_drr_held: ch%0d fewest unread frames %0d", ch, outstanding_min[ch]));
+      tb_log::check(outstanding_min[ch] >= BACKLOG_MIN, $sformatf(
+                    "resv_drr_held: ch%0d fell to %0d unread frames, so it may not have stayed backlogged",
+                    ch,
+                    outstanding_min[ch]
+                    ));
+    end
+
+    // The 64-point channel takes less than its quantum's share, so it is held and the test
+    // reaches the case it is written for
+    held_cycles = served(held, t1, t2);
+    others_cycles = served(low, t1, t2) + served(high, t1, t2);
+    held_share = real'(held_cycles) / real'(held_cycles + others_cycles);
+    held_quantum_share = real'(quanta[held]) / real'(quanta[held] + quanta[low] + quanta[high]);
+    tb_log::result("resv_drr_held_share_ch1", $sformatf("%0.4f", held_share),
+                   "of the unreserved cycles", $sformatf(
+                   "below %0.4f from the quanta", held_quantum_share));
+    tb_log::check(held_share < 0.95 * held_quantum_share, $sformatf(
+                  "resv_drr_held: ch%0d took %0.4f of the unreserved cycles, not below its quantum's %0.4f, so it was not held",
+                  held,
+                  held_share,
+                  held_quantum_share
+                  ));
+
+    // The other two follow their quanta over the whole run and over its last quarter
+    check_split(low, high, quanta, t1, t2, "whole");
+    check_split(low, high, quanta, t3, t2, "last_quarter");
+    foreach (chans[i]) retire(chans[i]);
   endtask
 endclass

@@ -2914,6 +2914,10 @@ package tb_tests;
         test_resv_isolation_limit t = new(env);
         test = t;
       end
+      "resv_drr_held": begin
+        test_resv_drr_held t = new(env);
+        test = t;
+      end
       default: begin
         tb_log::test_name = name;
         tb_log::error($sformatf("no test named '%s' (+test=NAME)", name));
