@@ -51,7 +51,12 @@ export PLACE_DENSITY = 0.60
 export PRE_CTS_TCL = $(PNR_DIR)/time_reset.tcl
 
 # Repair
-export HOLD_SLACK_MARGIN = 0.2
+# The DMA's macro data pins come out of detailed routing faster than the
+# global route estimates them, so its hold is repaired with a wider margin.
+ifeq ($(DESIGN_NAME),hth_dma)
+  export HOLD_SLACK_MARGIN ?= 0.35
+endif
+export HOLD_SLACK_MARGIN ?= 0.2
 
 # Fill with filler cells only, because the decap cells break rule M1.b of
 # the kit's layout rules

@@ -38,6 +38,22 @@ foreach inst [[ord::get_db_block] getInsts] {
 puts $handle "standard_cells $standard_cells"
 puts $handle "registers [expr { [llength [all_registers -cells]] - $macros }]"
 puts $handle "macros $macros"
+
+# Write the earliest and latest clock arrival at a register over both corners,
+# which the unit budgets count in the shares of the unit's ports
+set latencies {}
+foreach pin [get_pins -of_objects [all_registers -edge_triggered] -filter "is_clock == 1"] {
+  set arrival [get_property $pin arrival_max_rise]
+  if { [string is double -strict $arrival] } {
+    lappend latencies $arrival
+  }
+}
+if { [llength $latencies] == 0 } {
+  error "pnr: no clock arrival at a register"
+}
+set latencies [lsort -real $latencies]
+puts $handle [format "clock_latency_min %.4f" [lindex $latencies 0]]
+puts $handle [format "clock_latency_max %.4f" [lindex $latencies end]]
 close $handle
 
 # List the worst paths of each corner

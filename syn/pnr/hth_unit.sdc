@@ -1,19 +1,166 @@
 # Heath-RTSA unit layout constraints, 80 MHz
 
 set clock_period 12.5
+set clock_uncertainty 0.3
 create_clock -name clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 0.3 [get_clocks clk]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
-# Give every port the budget of the block's ports
+# Take the unit's name, which synthesis gives as an object and the router as a string
+set design [current_design]
+if { [catch { get_name $design } name] == 0 } {
+  set design $name
+}
+
+# Shares of one period less the uncertainty (12.2 ns). Every connection
+# between two units is split into the source's share, the top-level wiring
+# and the sink's share, and the three add up to exactly this.
+set usable [expr { $clock_period - $clock_uncertainty }]
+
+# A registered output: clock insertion, clock to output and the output buffer
+set launch_share 3.0
+# Top-level wiring between two units, repeated across about half the die
+set wire_share 1.0
+# One gate of top-level logic (the OR trees of busy and capture end)
+set glue_share 0.5
+# One unit passing a signal combinationally from an input port to an output port
+set pass_share 1.5
+# The reset arrives from a synchronizer outside the block
+set reset_arrival 6.0
+# One gate that holds a handshake output low while the reset is asserted
+set gate_share 1.0
+
+# Arrival times at a unit's ports, from the clock edge
+set at_registered [expr { $launch_share + $wire_share }]
+set at_passed     [expr { $at_registered + $pass_share + $wire_share }]
+set at_gated      [expr { $reset_arrival + $gate_share + $wire_share }]
+set at_glue       [expr { $at_registered + $glue_share }]
+
+# Latest time after the clock edge at which an output may change, by kind
+set by_registered $launch_share
+set by_passed     [expr { $at_registered + $pass_share }]
+set by_gated      [expr { $reset_arrival + $gate_share }]
+set by_gated_pass [expr { $at_gated + $pass_share }]
+set by_decided    [expr { $at_passed + $pass_share }]
+# Busy may follow a reset-gated unload valid through the detectors
+set by_busy       $by_gated_pass
+
+# Constrain input ports by their latest arrival from the clock edge
+proc arrive {ports arrival} {
+  if { [llength $ports] == 0 } {
+    error "pnr: no port matches a budget of $::design"
+  }
+  set_input_delay -clock clk -max $arrival $ports
+  set_input_delay -clock clk -min 0.5 $ports
+}
+
+# Constrain output ports by the latest time they may change. The minimum
+# keeps every output stable for the 0.5 ns that the sink's inputs assume.
+proc leave {ports by} {
+  if { [llength $ports] == 0 } {
+    error "pnr: no port matches a budget of $::design"
+  }
+  set_output_delay -clock clk -max [expr { $::usable - $by }] $ports
+  set_output_delay -clock clk -min -0.5 $ports
+}
+
+proc port_group {args} {
+  set found {}
+  foreach pattern $args {
+    set found [concat $found [get_ports $pattern]]
+  }
+  return $found
+}
+
+# Default to a register on both ends of every connection between units
 set inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max 4.0 $inputs
-set_input_delay -clock clk -min 0.5 $inputs
-set_output_delay -clock clk -max 4.0 [all_outputs]
-set_output_delay -clock clk -min 0.5 [all_outputs]
+arrive $inputs $at_registered
+leave [all_outputs] $by_registered
 
 # Reset arrives from a synchronizer outside the block
-set_input_delay -clock clk -max 6.0 [get_ports i_rst_n]
+set_input_delay -clock clk -max $reset_arrival [get_ports i_rst_n]
 set_input_delay -clock clk -min 0.5 [get_ports i_rst_n]
+
+# Block ports keep the budgets of the block's own constraints
+proc block_ports {in out} {
+  if { [llength $in] > 0 } {
+    set_input_delay -clock clk -max 4.0 $in
+    set_input_delay -clock clk -min 0.5 $in
+  }
+  set_output_delay -clock clk -max 4.0 $out
+  set_output_delay -clock clk -min 0.5 $out
+}
+
+switch -- $design {
+  hth_intake {
+    block_ports [port_group i_s_t*] [port_group o_s_tready]
+    # The commit handshake and the arm sequence pass from the registers' outputs
+    leave [port_group o_commit_ack* o_arm_seq*] $by_passed
+    leave [port_group o_busy*] $by_busy
+    # The ready is the reset itself, as in the block's constraints
+    set_false_path -from [get_ports i_rst_n] -to [get_ports o_s_tready]
+  }
+  hth_fstore {
+    # The engines' request valid and the capture handshakes are reset-gated at their source
+    arrive [port_group i_s1_req_valid* i_cap_job_valid i_cap_ready*] $at_gated
+    # The job ready follows the job the trigger offers
+    leave [port_group o_cap_job_ready] $by_passed
+  }
+  hth_window {
+    leave [port_group o_s1* o_coef_wr_ready] $by_gated
+  }
+  hth_sched {
+    arrive [port_group i_disp_ready*] $at_gated
+    # Only the accept bit of each engine's status is reset-gated, the top bit of its field
+    set status_width [expr { [llength [get_ports i_eng_stat*]] / [llength [get_ports o_disp_valid*]] }]
+    for { set engine 0 } { $engine < [llength [get_ports o_disp_valid*]] } { incr engine } {
+      arrive [get_ports "i_eng_stat\[[expr { ($engine + 1) * $status_width - 1 }]\]"] $at_gated
+    }
+    # A decision may follow the frame store's job ready through the trigger
+    arrive [port_group i_decided*] [expr { $by_decided + $wire_share }]
+    leave [port_group o_busy*] $by_busy
+  }
+  hth_engine {
+    arrive [port_group i_s1*] $at_gated
+    # The detectors pass the DMA's reset-gated ready to the unload ready
+    arrive [port_group i_ul_ready] [expr { $by_gated_pass + $wire_share }]
+    leave [port_group o_disp_ready o_s1_req_valid o_ul_valid o_stat*] $by_gated
+    leave [port_group o_busy*] $by_busy
+  }
+  hth_detect {
+    arrive [port_group i_ul_valid* i_rec_ready*] $at_gated
+    leave [port_group o_ul_ready*] $by_gated_pass
+    leave [port_group o_rec_valid* o_mask_wr_ready] $by_gated
+    leave [port_group o_busy*] $by_busy
+  }
+  hth_trigger {
+    arrive [port_group i_arm_seq* i_cap_job_ready] $at_passed
+    arrive [port_group i_cap_end*] $at_glue
+    leave [port_group o_cap_job_valid] $by_gated
+    # The decision passes the frame store's job ready on
+    leave [port_group o_decided*] $by_decided
+  }
+  hth_dma {
+    block_ports [port_group i_m_*] [port_group o_m_*]
+    arrive [port_group i_rec_valid*] $at_gated
+    leave [port_group o_rec_ready* o_cap_ready*] $by_gated
+    leave [port_group o_busy*] $by_busy
+    # These valids and the response ready are reset-gated, as in the block's constraints
+    set_false_path -from [get_ports i_rst_n] -to [get_ports {o_m_awvalid o_m_wvalid o_m_bready}]
+  }
+  hth_regs {
+    block_ports [port_group i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*] \
+      [port_group o_pready o_prdata* o_pslverr]
+    arrive [port_group i_commit_ack*] $at_passed
+    arrive [port_group i_coef_wr_ready i_mask_wr_ready] $at_gated
+    # Busy reaches the registers through the top-level OR of every unit's busy
+    arrive [port_group i_ch_busy*] [expr { $by_busy + $glue_share + $wire_share }]
+    # The ready is reset-gated, as in the block's constraints
+    set_false_path -from [get_ports i_rst_n] -to [get_ports o_pready]
+  }
+  default {
+    error "pnr: no unit budgets for $design"
+  }
+}
 
 set_load 0.02 [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_2 $inputs

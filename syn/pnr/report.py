@@ -4,6 +4,7 @@
 import glob
 import os
 import re
+import subprocess
 import sys
 
 PLATFORM = "ihp-sg13g2"
@@ -36,6 +37,8 @@ def timing(reports):
         if len(fields) == 3 and fields[0] in ("setup_wns", "setup_tns", "hold_wns", "hold_tns",
                                                "setup_wns_internal"):
             values[(fields[0], fields[1])] = float(fields[2])
+        elif len(fields) == 2 and fields[0].startswith("clock_latency_"):
+            values[fields[0]] = float(fields[1])
         elif len(fields) == 2:
             values[fields[0]] = int(fields[1])
         elif fields:
@@ -57,6 +60,11 @@ def timing(reports):
         if key not in values:
             raise Missing(f"no {key} in {path}")
         rows.append((label, str(values[key])))
+    for key in ("clock_latency_min", "clock_latency_max"):
+        if key not in values:
+            raise Missing(f"no {key} in {path}")
+    rows.append(("Clock arrival at the registers (ns)",
+                 f"{values['clock_latency_min']:.3f} to {values['clock_latency_max']:.3f}"))
     return rows
 
 
@@ -127,6 +135,19 @@ def run_time(logs):
     return [("Run time of the layout stages (min)", f"{seconds / 60:.1f}")]
 
 
+def rtl_commit():
+    def git(*args):
+        result = subprocess.run(["git", *args], capture_output=True, text=True)
+        if result.returncode != 0:
+            raise Missing(f"git {' '.join(args)} failed: {result.stderr.strip()}")
+        return result.stdout.strip()
+    head = git("rev-parse", "HEAD")
+    changed = git("log", "-1", "--format=%h", "--", "rtl")
+    dirty = git("status", "--porcelain", "--", "rtl")
+    state = "with uncommitted changes in rtl/" if dirty else "clean"
+    return [("RTL commit", f"{head} ({state}, rtl/ last changed in {changed})")]
+
+
 def outputs(work, design):
     results = os.path.join(work, "results", PLATFORM, design, "base")
     rows = []
@@ -151,7 +172,8 @@ def main():
     try:
         for section in (lambda: timing(reports), lambda: area(logs), lambda: cells(reports),
                         lambda: route(logs, reports), lambda: power(reports),
-                        lambda: run_time(logs), lambda: outputs(work, design)):
+                        lambda: run_time(logs), lambda: outputs(work, design),
+                        rtl_commit):
             rows.extend(section())
     except (Missing, ValueError) as error:
         print(f"pnr report: {error}")
