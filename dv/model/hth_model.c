@@ -56,6 +56,7 @@ enum { KIND_TRACE = 1, KIND_RAW = 2, KIND_CAPTURE = 3 };
 #define ADM_VERDICTS 16
 #define LATE_MAX 32
 #define CAP_MAX (0x7FFF + 0xFFFF)
+#define OLD_SETS 8
 
 enum {
   FLAG_DISCONT = 1 << 0,
@@ -95,6 +96,11 @@ typedef struct {
   uint32_t adm_set[SHADOW_REGS];
   uint32_t adm_prior[SHADOW_REGS];
   int prior_valid;
+
+  /* sets whose frames may not all be dispatched yet, counted at the larger figures */
+  uint32_t adm_old[OLD_SETS][SHADOW_REGS];
+  int old_count;
+  int prior_old_count;
   int verdicts[ADM_VERDICTS];
   int verdict_count;
   int refusal;
@@ -538,10 +544,16 @@ enum {
 };
 
 typedef struct {
+  int log2n, raw, log2p;
+} adm_old_t;
+
+typedef struct {
   int counted;
   int log2n, raw, log2p, hop, arm, pre;
   int granules;
   int64_t reserve, period, quantum;
+  adm_old_t old[OLD_SETS];
+  int old_count;
 } adm_chan_t;
 
 typedef struct {
@@ -568,6 +580,33 @@ static void load_set(adm_chan_t *a, const uint32_t *set) {
   a->pre = cfg.pre;
 }
 
+/* Add a set whose frames are still to be dispatched, once for each distinct size and output */
+static void add_old(adm_chan_t *a, int log2n, int raw, int log2p) {
+  int v;
+  for (v = 0; v < a->old_count; v++)
+    if (a->old[v].log2n == log2n && a->old[v].raw == raw && a->old[v].log2p == log2p) return;
+
+  /* Past the last entry the oldest one goes, which only matters after eight distinct sets */
+  if (a->old_count == OLD_SETS) {
+    memmove(a->old, a->old + 1, sizeof(a->old[0]) * (OLD_SETS - 1));
+    a->old_count--;
+  }
+  a->old[a->old_count].log2n = log2n;
+  a->old[a->old_count].raw = raw;
+  a->old[a->old_count].log2p = log2p;
+  a->old_count++;
+}
+
+static void load_old(adm_chan_t *a, const chan_t *c, int count) {
+  int v;
+  a->old_count = 0;
+  for (v = 0; v < count; v++) {
+    cfg_t cfg;
+    decode(c->adm_old[v], &cfg);
+    add_old(a, cfg.log2n, cfg.raw, cfg.log2p);
+  }
+}
+
 /* Take the admission view of every channel from the model state */
 static void gather(adm_chan_t *mix) {
   int ch;
@@ -575,6 +614,7 @@ static void gather(adm_chan_t *mix) {
     const chan_t *c = &chan[ch];
     adm_chan_t *a = &mix[ch];
     load_set(a, c->adm_set);
+    load_old(a, c, c->old_count);
     a->counted = c->enabled || c->draining;
     a->granules = (int)((c->stat[(R_FS_PART - R_FS_PART) / 4] >> 8) & 0x7F);
     a->reserve = c->stat[(R_RESERVE - R_FS_PART) / 4];
@@ -584,6 +624,22 @@ static void gather(adm_chan_t *mix) {
 }
 
 static int64_t ceil_div(int64_t num, int64_t den) { return num <= 0 ? 0 : (num + den - 1) / den; }
+
+/* Unload cycles U of a frame */
+static int64_t unload_cycles(int log2n, int raw) {
+  int64_t n_points = (int64_t)1 << log2n;
+  return raw ? n_points / 2 : n_points / 8;
+}
+
+/* Size, output and P of variant v of a counted channel: 0 its set in force, then its old sets */
+static adm_old_t variant(const adm_chan_t *a, int v) {
+  adm_old_t set;
+  if (v > 0) return a->old[v - 1];
+  set.log2n = a->log2n;
+  set.raw = a->raw;
+  set.log2p = a->log2p;
+  return set;
+}
 
 /*
  * Wait bound V_u of a backlogged unreserved channel u (Scheduling). rho and the sum run over the
@@ -625,27 +681,37 @@ static int64_t wait_bound(const adm_chan_t *mix, const adm_result_t *r, const in
  * whole mix. Returns 1 when the mix is admitted.
  */
 static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
-  int64_t stages[CHANNELS], unload[CHANNELS], beats[CHANNELS];
+  int64_t stages[CHANNELS], unload[CHANNELS], beats[CHANNELS], span[CHANNELS];
   int64_t n_min = 0, sum_cost = 0, b_max = 0, u_max = 0;
-  int i, j;
+  int i, j, v;
 
   memset(r, 0, sizeof(*r));
   r->first_channel = -1;
 
-  /* Smallest N of the counted channels */
+  /* Smallest N of the counted channels, old sets whose frames are not dispatched included */
   for (j = 0; j < CHANNELS; j++)
-    if (mix[j].counted && (n_min == 0 || (1 << mix[j].log2n) < n_min)) n_min = 1 << mix[j].log2n;
+    for (v = 0; mix[j].counted && v <= mix[j].old_count; v++)
+      if (n_min == 0 || (1 << variant(&mix[j], v).log2n) < n_min) n_min = 1 << variant(&mix[j], v).log2n;
 
-  /* Charged costs and record beats */
+  /* Charged costs and record beats, the larger of the old and new sets */
   for (j = 0; j < CHANNELS; j++) {
-    int64_t n_points = (int64_t)1 << mix[j].log2n;
-    int64_t wait;
     if (!mix[j].counted) continue;
     stages[j] = (mix[j].log2n + 1) / 2;
-    unload[j] = mix[j].raw ? n_points / 2 : n_points / 8;
-    wait = unload[j] - n_min / 8;
-    r->cost[j] = stages[j] * (n_points / 8 + 16) + 32 + (wait > 0 ? wait : 0);
-    beats[j] = mix[j].raw ? 4 + n_points / 2 : 4 + ((int64_t)1 << mix[j].log2p) / 8;
+    r->cost[j] = unload[j] = beats[j] = 0;
+    span[j] = -1;
+    for (v = 0; v <= mix[j].old_count; v++) {
+      adm_old_t set = variant(&mix[j], v);
+      int64_t n_points = (int64_t)1 << set.log2n;
+      int64_t set_stages = (set.log2n + 1) / 2;
+      int64_t set_unload = unload_cycles(set.log2n, set.raw);
+      int64_t wait = set_unload - n_min / 8;
+      int64_t cost = set_stages * (n_points / 8 + 16) + 32 + (wait > 0 ? wait : 0);
+      int64_t set_beats = set.raw ? 4 + n_points / 2 : 4 + ((int64_t)1 << set.log2p) / 8;
+      if (cost > r->cost[j]) r->cost[j] = cost;
+      if (set_unload > unload[j]) unload[j] = set_unload;
+      if (set_beats > beats[j]) beats[j] = set_beats;
+      if (span[j] < 0 || set_stages * n_points / 8 < span[j]) span[j] = set_stages * n_points / 8;
+    }
     if (beats[j] > b_max) b_max = beats[j];
     if (mix[j].reserve >= 1) {
       r->used += mix[j].reserve * r->cost[j];
@@ -658,10 +724,16 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
   for (j = 0; j < CHANNELS; j++)
     if (mix[j].counted && unload[j] > u_max) u_max = unload[j];
   for (j = 0; j < CHANNELS; j++) {
-    int64_t extra;
-    if (!mix[j].counted) continue;
-    extra = u_max - (((int64_t)1 << mix[j].log2n) / 8);
-    r->gcost[j] = r->cost[j] + (extra > 0 ? extra : 0);
+    r->gcost[j] = 0;
+    for (v = 0; mix[j].counted && v <= mix[j].old_count; v++) {
+      adm_old_t set = variant(&mix[j], v);
+      int64_t n_points = (int64_t)1 << set.log2n;
+      int64_t wait = unload_cycles(set.log2n, set.raw) - n_min / 8;
+      int64_t extra = u_max - n_points / 8;
+      int64_t g = ((set.log2n + 1) / 2) * (n_points / 8 + 16) + 32 + (wait > 0 ? wait : 0);
+      g += extra > 0 ? extra : 0;
+      if (g > r->gcost[j]) r->gcost[j] = g;
+    }
   }
 
   if (r->used > ADM_LIMIT) r->reasons |= ADM_OVER_ENGINES;
@@ -681,7 +753,8 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
 
     for (j = 0; j < CHANNELS; j++)
       if (j != i && mix[j].counted && r->gcost[j] > other_max) other_max = r->gcost[j];
-    own_wait = r->cost[i] + unload[i] - stages[i] * n_points / 8;
+    /* The own wait takes the shortest transform of the channel's sets after the longest cost and unload */
+    own_wait = r->cost[i] + unload[i] - span[i];
     spread = ceil_div(a->period * (r->used - a->reserve * r->cost[i]), ADM_WINDOW);
     bound = own_wait + other_max + (sum_cost - r->cost[i]) + spread;
     latency = bound + r->cost[i] + unload[i] + 64 + 3 * (b_max + beats[i]);
@@ -715,7 +788,10 @@ static int adm_state_eval(void) {
 static void prior_eval(int ch, adm_result_t *r) {
   adm_chan_t mix[CHANNELS];
   gather(mix);
-  if (ch >= 0 && ch < CHANNELS && chan[ch].prior_valid) load_set(&mix[ch], chan[ch].adm_prior);
+  if (ch >= 0 && ch < CHANNELS && chan[ch].prior_valid) {
+    load_set(&mix[ch], chan[ch].adm_prior);
+    load_old(&mix[ch], &chan[ch], chan[ch].prior_old_count);
+  }
   adm_eval(mix, r);
 }
 
@@ -785,17 +861,36 @@ int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg
     adm_chan_t mix[CHANNELS];
     adm_chan_t now;
     adm_result_t result;
+    int regrid;
     gather(mix);
     now = mix[ch];
     load_set(&mix[ch], set);
-    if (now.log2n != mix[ch].log2n || now.hop != mix[ch].hop || now.raw != mix[ch].raw ||
-        now.log2p != mix[ch].log2p || now.arm != mix[ch].arm || now.pre != mix[ch].pre) {
+
+    /* A change of N, HOP or RAW keeps the old set counted until its frames are dispatched */
+    regrid = now.log2n != mix[ch].log2n || now.hop != mix[ch].hop || now.raw != mix[ch].raw;
+    if (regrid) add_old(&mix[ch], now.log2n, now.raw, now.log2p);
+    if (regrid || now.log2p != mix[ch].log2p || now.arm != mix[ch].arm || now.pre != mix[ch].pre) {
       adm_request_rules = adm_eval(mix, &result) ? 0 : result.reasons;
       if (adm_request_rules != 0) verdict = REFUSED_ADM;
     }
     if (verdict == 0) {
       memcpy(c->adm_prior, c->adm_set, sizeof(c->adm_prior));
       c->prior_valid = 1;
+      c->prior_old_count = c->old_count;
+      for (i = 0; regrid && i < c->old_count; i++) {
+        cfg_t old, cur;
+        decode(c->adm_old[i], &old);
+        decode(c->adm_set, &cur);
+        if (old.log2n == cur.log2n && old.raw == cur.raw && old.log2p == cur.log2p) regrid = 0;
+      }
+      if (regrid) {
+        if (c->old_count == OLD_SETS) {
+          memmove(c->adm_old, c->adm_old + 1, sizeof(c->adm_old[0]) * (OLD_SETS - 1));
+          c->old_count--;
+          c->prior_old_count = c->old_count;
+        }
+        memcpy(c->adm_old[c->old_count++], c->adm_set, sizeof(c->adm_old[0]));
+      }
       memcpy(c->adm_set, set, sizeof(c->adm_set));
     }
   }
@@ -807,6 +902,18 @@ int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg
 
 int hth_m_request_rules(void) { return adm_request_rules; }
 
+void hth_m_adm_dispatched(int ch) {
+  chan_t *c = chan_at(ch);
+  if (!c) return;
+  c->old_count = 0;
+  c->prior_old_count = 0;
+}
+
+int hth_m_adm_old_sets(int ch) {
+  chan_t *c = chan_at(ch);
+  return c ? c->old_count : 0;
+}
+
 /* Follow the block after it decided a request differently, so later checks stay meaningful */
 void hth_m_follow_enable(int ch, int enabled) {
   chan_t *c = chan_at(ch);
@@ -817,6 +924,7 @@ void hth_m_follow_enable(int ch, int enabled) {
     c->draining = 0;
     c->restart_pending = 1;
     c->verdict_count = 0;
+    c->old_count = 0;
   } else if (!enabled && c->enabled) {
     c->enabled = 0;
     c->draining = 0;
@@ -888,6 +996,11 @@ void hth_m_mix_set(int ch, int log2n, int raw, int log2p, int hop, int arm, int 
   a->granules = granules;
   a->reserve = reserve;
   a->period = period;
+  a->old_count = 0;
+}
+
+void hth_m_mix_old(int ch, int log2n, int raw, int log2p) {
+  if (ch >= 0 && ch < CHANNELS) add_old(&mix_chan[ch], log2n, raw, log2p);
 }
 
 void hth_m_mix_quantum(int ch, int quantum) {
@@ -1021,6 +1134,8 @@ int hth_m_enable(int ch) {
   c->cons_idx = 0;
   c->verdict_count = 0;
   c->prior_valid = 0;
+  c->old_count = 0;
+  c->prior_old_count = 0;
   c->refusal = 0;
   return 1;
 }
@@ -1032,6 +1147,10 @@ void hth_m_disable(int ch) {
   c->draining = 1;
   c->verdict_count = 0;
   c->prior_valid = 0;
+
+  /* Queued frames are dropped at the disable, so no old frame is left to dispatch */
+  c->old_count = 0;
+  c->prior_old_count = 0;
 
   /*
    * A pending commit takes effect at once, as on a disabled channel. Its

@@ -1012,7 +1012,14 @@ static void test_admission(void) {
   CHECK(hth_m_commit_request(1, 12, 4096, 10, 0, 0, 0) == 2, "HOP 4096 commit not refused by admission");
   CHECK(hth_m_commit_request(1, 12, 2048, 9, 0, 0, 0) == 0, "P 512 commit refused");
   CHECK(hth_m_commit_request(1, 12, 8192, 9, 0, 0, 0) == 1, "HOP past N not refused by the commit checks");
-  CHECK(hth_m_adm_beats() == 34 * 68, "ADM_BEATS %d after P 512", hth_m_adm_beats());
+
+  /* The HOP change keeps the set of P 1024 counted until its frames are dispatched */
+  CHECK(hth_m_adm_old_sets(1) == 1 && hth_m_adm_beats() == 34 * 132, "ADM_BEATS %d after P 512 with old frames",
+        hth_m_adm_beats());
+  CHECK(hth_m_adm_beats_prior(1) == 34 * 132, "ADM_BEATS %d before P 512 is taken", hth_m_adm_beats_prior(1));
+  hth_m_adm_dispatched(1);
+  CHECK(hth_m_adm_old_sets(1) == 0 && hth_m_adm_beats() == 34 * 68, "ADM_BEATS %d after P 512",
+        hth_m_adm_beats());
 
   /* The frame side takes the five decisions in order */
   CHECK(!hth_m_commit(1) && hth_m_commit(1) && !hth_m_commit(1) && hth_m_commit(1) && !hth_m_commit(1),
@@ -1026,6 +1033,49 @@ static void test_admission(void) {
   CHECK(!hth_m_commit(1), "frame-side commit while draining taken");
   hth_m_drained(1);
   CHECK(hth_m_adm_used() == 0 && hth_m_adm_beats() == 0, "drained channel still counted");
+
+  /* 8192-point trace, P = 4096, HOP 4096: c = 7312, B = 1168, L = 1168 + 7312 + 1024 + 64 + 3 * 1032 */
+  hth_m_mix_clear();
+  hth_m_mix_set(0, 13, 0, 12, 4096, 0, 0, 21, 16, 4447);
+  CHECK(hth_m_mix_eval(), "8192 points at PERIOD 4447 refused, rules 0x%x", hth_m_mix_reasons());
+  CHECK(hth_m_mix_cost(0) == 7312 && hth_m_mix_used() == 116992 && hth_m_mix_beats() == 8256,
+        "8192 points: c %d A %d Q %d", hth_m_mix_cost(0), hth_m_mix_used(), hth_m_mix_beats());
+  CHECK(hth_m_mix_bound(0) == 1168 && hth_m_mix_latency(0) == 12664, "8192 points: B %d L %d",
+        hth_m_mix_bound(0), hth_m_mix_latency(0));
+  hth_m_mix_set(0, 13, 0, 12, 4096, 0, 0, 21, 16, 4446);
+  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x4, "8192 points at PERIOD 4446: rules 0x%x",
+        hth_m_mix_reasons());
+  hth_m_mix_set(0, 13, 0, 12, 4096, 0, 0, 20, 16, 4447);
+  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x20, "8192 points in 20 granules: rules 0x%x",
+        hth_m_mix_reasons());
+  hth_m_mix_set(0, 13, 0, 12, 4096, 0, 0, 21, 17, 4447);
+  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x1, "8192 points with RESERVE 17: rules 0x%x",
+        hth_m_mix_reasons());
+  hth_m_mix_set(0, 13, 0, 12, 2048, 0, 0, 19, 16, 4447);
+  CHECK(hth_m_mix_eval(), "8192 points at 75%% overlap refused, rules 0x%x", hth_m_mix_reasons());
+  hth_m_mix_set(0, 13, 0, 12, 2048, 0, 0, 18, 16, 4447);
+  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x20, "8192 points at 75%% overlap in 18 granules: 0x%x",
+        hth_m_mix_reasons());
+
+  /* No reservation admits a frame every 4096 cycles */
+  {
+    int reserve, admitted = 0;
+    for (reserve = 1; reserve <= 2047; reserve++) {
+      hth_m_mix_set(0, 13, 0, 12, 4096, 0, 0, 64, reserve, 4096);
+      admitted += hth_m_mix_eval();
+    }
+    CHECK(admitted == 0, "8192 points at 80 MS/s admitted with %d reservations", admitted);
+  }
+
+  /* An old 8192-point set counts at its cost in the new mix, with the unload wait of a 64-point N_min */
+  hth_m_mix_clear();
+  hth_m_mix_set(0, 6, 0, 3, 64, 0, 0, 21, 16, 4447);
+  CHECK(hth_m_mix_eval() && hth_m_mix_cost(0) == 104, "64 points: c %d", hth_m_mix_cost(0));
+  hth_m_mix_old(0, 13, 0, 12);
+  hth_m_mix_eval();
+  CHECK(hth_m_mix_cost(0) == 7312 + 1016 && hth_m_mix_beats() == 16 * 516 && hth_m_mix_gcost(0) == 7312 + 1016,
+        "64 points after 8192: c %d Q %d g %d", hth_m_mix_cost(0), hth_m_mix_beats(), hth_m_mix_gcost(0));
+  CHECK(hth_m_mix_bound(0) == 7312 + 1016 + 1024 - 24, "64 points after 8192: B %d", hth_m_mix_bound(0));
 
   /* PRE alone is checked on an armed channel: 752 samples do not fit two granules beside a frame */
   hth_m_reg_write(2, 0x10, 0x0228);
