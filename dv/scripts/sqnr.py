@@ -7,6 +7,7 @@ import sys
 
 import numpy as np
 
+SIZES = (4096, 8192)
 POINTS = 4096
 TARGET_DB = 78.0
 BIN_MIN = -(1 << 17)
@@ -49,7 +50,7 @@ def signed(values, bits):
     return np.where(values >= 1 << (bits - 1), values - (1 << bits), values)
 
 
-def read_bins(path):
+def read_bins(path, points=POINTS):
     lines = list(data_lines(path))
     if not lines:
         raise InputError(f"{path}: empty")
@@ -61,10 +62,10 @@ def read_bins(path):
         bexp = int(fields[1])
     except ValueError:
         raise InputError(f"{path}:{number}: bad exponent {fields[1]!r}")
-    if len(lines) - 1 != POINTS:
-        raise InputError(f"{path}: {len(lines) - 1} bins, expected {POINTS}")
+    if len(lines) - 1 != points:
+        raise InputError(f"{path}: {len(lines) - 1} bins, expected {points}")
 
-    bins = np.zeros(POINTS, dtype=np.complex128)
+    bins = np.zeros(points, dtype=np.complex128)
     for k, (number, text) in enumerate(lines[1:]):
         fields = text.split()
         try:
@@ -77,9 +78,9 @@ def read_bins(path):
     return bexp, bins
 
 
-def reference(cases):
-    words = read_hex(os.path.join(cases, "multitone_4096_iq.hex"), POINTS, 32)
-    half = read_hex(os.path.join(cases, "multitone_4096_win.hex"), POINTS // 2, 16)
+def reference(cases, points=POINTS):
+    words = read_hex(os.path.join(cases, f"multitone_{points}_iq.hex"), points, 32)
+    half = read_hex(os.path.join(cases, f"multitone_{points}_win.hex"), points // 2, 16)
     i_part = signed(words >> 16, 16)
     q_part = signed(words & 0xFFFF, 16)
     w_int = np.concatenate([half, half[::-1]])
@@ -90,18 +91,21 @@ def reference(cases):
 def main():
     parser = argparse.ArgumentParser(
         description="Print the multitone SQNR of FFT bins. The bins file has a line "
-        "'bexp <E>' and then 4096 lines '<re> <im>' in decimal, bin 0 first. Lines "
-        "starting with # or // are ignored."
+        "'bexp <E>' and then N lines '<re> <im>' in decimal, bin 0 first. Lines "
+        "starting with # or // are ignored. The target applies at 4096 points, and "
+        "the 8192-point figure is reported without one."
     )
     parser.add_argument("bins", help="file of bins and block exponent")
     parser.add_argument("--cases", default=CASES, help="folder of the multitone stimulus")
+    parser.add_argument("--points", type=int, choices=SIZES, default=POINTS, help="frame size N")
     args = parser.parse_args()
+    points = args.points
 
     try:
-        print(f"sqnr: reading stimulus from {os.path.normpath(args.cases)}")
-        x_ref = reference(args.cases)
+        print(f"sqnr: reading the {points}-point stimulus from {os.path.normpath(args.cases)}")
+        x_ref = reference(args.cases, points)
         print(f"sqnr: reading bins from {args.bins}")
-        bexp, bins = read_bins(args.bins)
+        bexp, bins = read_bins(args.bins, points)
     except InputError as err:
         print(f"sqnr: error: {err}", file=sys.stderr)
         return 2
@@ -110,7 +114,10 @@ def main():
     signal = np.sum(np.abs(x_ref) ** 2)
     sqnr = float("inf") if noise == 0 else 10.0 * np.log10(signal / noise)
     print(f"sqnr: block exponent {bexp}")
-    print(f"RESULT sqnr_4096 {sqnr:.2f} dB (target >= {TARGET_DB:.0f})")
+    if points != POINTS:
+        print(f"RESULT sqnr_{points} {sqnr:.2f} dB (target none, reported)")
+        return 0
+    print(f"RESULT sqnr_{points} {sqnr:.2f} dB (target >= {TARGET_DB:.0f})")
     return 0 if sqnr >= TARGET_DB else 1
 
 
