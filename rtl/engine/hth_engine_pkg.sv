@@ -7,9 +7,10 @@ package hth_engine_pkg;
   // Sets and banks
   localparam int unsigned ENG_BANKS = 8;
   localparam int unsigned BANK_W = 3;
-  localparam int unsigned ENG_ADDR_W = 12;
-  localparam int unsigned ENG_ROW_W = ENG_ADDR_W - BANK_W;
-  localparam int unsigned ENG_ROWS = 512;
+  // Keep the address width even, so the digit maps see whole digits at m = 13
+  localparam int unsigned ENG_ADDR_W = 14;
+  localparam int unsigned ENG_ROWS = N_MAX / ENG_BANKS;
+  localparam int unsigned ENG_ROW_W = $clog2(ENG_ROWS);
   localparam int unsigned WORD_W = 2 * DATA_W;
   localparam int unsigned GROUP_W = ENG_ROW_W + 1;
 
@@ -26,9 +27,9 @@ package hth_engine_pkg;
 
   // Twiddles
   localparam int unsigned NUM_TWID = 6;
-  localparam int unsigned TW_CNT_W = 10;
-  localparam int unsigned TW_IDX_W = 12;
-  localparam int unsigned TW_OCT_W = 10;
+  localparam int unsigned TW_CNT_W = 11;
+  localparam int unsigned TW_IDX_W = 13;
+  localparam int unsigned TW_OCT_W = 11;
   localparam int unsigned TW_COS_W = 17;
   localparam int unsigned TW_SIN_W = 16;
   localparam int unsigned TW_ROM_W = TW_COS_W + TW_SIN_W;

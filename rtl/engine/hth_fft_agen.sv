@@ -108,7 +108,7 @@ module hth_fft_agen #(
       bank_addr[bank] = addr | (lane_sel[bank][0] ? i_pair : '0)
           | (lane_sel[bank][1] ? i_digit : '0) | (lane_sel[bank][2] ? pair_high : '0);
       o_lane_of_bank[bank] = lane_sel[bank];
-      o_row_of_bank[bank] = bank_addr[bank][ADDR_W-1:3];
+      o_row_of_bank[bank] = bank_addr[bank][ROW_W+2:3];
     end
   end
 
@@ -116,6 +116,11 @@ module hth_fft_agen #(
   a_count_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> (count_r & ~i_free) == '0)
   else $error("hth_fft_agen: counter left its free bits");
+
+  a_row_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_advance |-> ((addr | i_pair | i_digit | pair_high) >> (ROW_W + 3)) == '0)
+  else $error("hth_fft_agen: address above the set's rows");
 
   a_clear_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> count_r == '0)

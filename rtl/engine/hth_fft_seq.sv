@@ -286,7 +286,8 @@ module hth_fft_seq
 
   // Stage read and write generators
   hth_fft_agen #(
-      .ADDR_W(ENG_ADDR_W)
+      .ADDR_W(ENG_ADDR_W),
+      .ROW_W (ENG_ROW_W)
   ) u_rd_gen (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -304,7 +305,8 @@ module hth_fft_seq
   );
 
   hth_fft_agen #(
-      .ADDR_W(ENG_ADDR_W)
+      .ADDR_W(ENG_ADDR_W),
+      .ROW_W (ENG_ROW_W)
   ) u_wr_gen (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -429,7 +431,8 @@ module hth_fft_seq
       && (ul_space < 4'(UL_DEPTH));
 
   hth_fft_agen #(
-      .ADDR_W(ENG_ADDR_W)
+      .ADDR_W(ENG_ADDR_W),
+      .ROW_W (ENG_ROW_W)
   ) u_ul_gen (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

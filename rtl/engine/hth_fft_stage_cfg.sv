@@ -82,8 +82,8 @@ module hth_fft_stage_cfg
   assign wr_fixed     = full & ~(o_wr_pair | o_wr_digit | (o_wr_digit << 1));
   assign o_wr_free    = o_last ? digit_reverse(wr_fixed) : wr_fixed;
 
-  // Step the twiddle base by 2^(11-d) per group of two butterflies
-  assign step_wide    = (TW_CNT_W + 1)'(1) << (4'd11 - mid_digit_pos);
+  // Step the twiddle base by 2^(12-d) per group of two butterflies
+  assign step_wide    = (TW_CNT_W + 1)'(1) << (4'd12 - mid_digit_pos);
   assign o_tw_step    = o_last ? '0 : step_wide[TW_CNT_W-1:0];
   assign o_tw_half    = o_last ? '0 : step_wide[TW_CNT_W:1];
 

@@ -13,8 +13,8 @@ module hth_twiddle
     output twid_t [NUM_TWID-1:0] o_twid
 );
 
-  localparam int unsigned QUARTER = 1024;
-  localparam int unsigned OCTANT = 512;
+  localparam int unsigned QUARTER = 2048;
+  localparam int unsigned OCTANT = 1024;
 
   logic [TW_CNT_W-1:0] base_r;
   logic [TW_CNT_W-1:0] base_nxt;
@@ -30,7 +30,7 @@ module hth_twiddle
   twid_t [NUM_TWID-1:0] twid_nxt;
   twid_t [NUM_TWID-1:0] twid_r;
 
-  // Advance the base index n * 4096 / Ns once per group
+  // Advance the base index n * 8192 / Ns once per group
   always_comb begin
     base_nxt = base_r;
     if (i_clear) begin
