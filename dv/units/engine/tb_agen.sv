@@ -16,10 +16,9 @@ module agen_bench
     output int   o_sizes
 );
 
-  import "DPI-C" function int hth_m_twiddle_re(input int i);
-  import "DPI-C" function int hth_m_twiddle_im(input int i);
-
   localparam int unsigned ROW_W = ADDR_W - 3;
+  localparam int unsigned CIRCLE = 8192;
+  localparam real PI = 3.14159265358979323846;
 
   logic [LOG2N_W-1:0] log2n;
   logic [STAGE_W-1:0] stage;
@@ -120,6 +119,25 @@ module agen_bench
       .i_half   (tw_half),
       .o_twid   (twid)
   );
+
+  function automatic int nearest(real x);
+    return (x >= 0.0) ? int'($floor(x + 0.5)) : -int'($floor(-x + 0.5));
+  endfunction
+
+  // Twiddle of the 8192-point circle, pulled in until its magnitude is at most 1
+  function automatic twid_t def_twiddle(int index);
+    real    angle;
+    longint re;
+    longint im;
+    angle = 2.0 * PI * real'(index) / real'(CIRCLE);
+    re = nearest(65536.0 * $cos(angle));
+    im = nearest(-65536.0 * $sin(angle));
+    while (re * re + im * im > 64'd1 << 32) begin
+      re -= (re > 0) - (re < 0);
+      im -= (im > 0) - (im < 0);
+    end
+    return '{re: TW_W'(re), im: TW_W'(im)};
+  endfunction
 
   // Bank of address x: bit 0 adds 101, every other even bit 001, every odd bit 010
   function automatic int def_bank(int x);
@@ -333,10 +351,12 @@ module agen_bench
             for (int k = 1; k < 4; k++) begin
               int index;
               twid_t t;
-              index = r2 ? 0 : ((first % n_s) * k * (4096 / n_s));
+              twid_t expect_t;
+              index = r2 ? 0 : ((first % n_s) * k * (CIRCLE / n_s));
+              expect_t = def_twiddle(index);
               t = twid[(k-1)*2+b];
               o_checks++;
-              if (int'(t.re) != hth_m_twiddle_re(index) || int'(t.im) != hth_m_twiddle_im(index))
+              if (t != expect_t)
                 fail($sformatf(
                      "group %0d twiddle k=%0d b=%0d (%0d,%0d), defined T(%0d)=(%0d,%0d)",
                      g,
@@ -345,12 +365,8 @@ module agen_bench
                      t.re,
                      t.im,
                      index,
-                     hth_m_twiddle_re(
-                         index
-                     ),
-                     hth_m_twiddle_im(
-                         index
-                     )
+                     expect_t.re,
+                     expect_t.im
                      ));
             end
           end
@@ -380,18 +396,18 @@ module tb_agen;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic [2:0] done;
-  int errors[3];
-  int checks[3];
-  int sizes[3];
+  logic [3:0] done;
+  int errors[4];
+  int checks[4];
+  int sizes[4];
   longint cycle = 0;
 
   always #5 clk = ~clk;
 
   agen_bench #(
-      .ADDR_W  (12),
+      .ADDR_W  (14),
       .LOG2N_LO(4),
-      .LOG2N_HI(12)
+      .LOG2N_HI(13)
   ) u_full (
       .i_clk   (clk),
       .i_rst_n (rst_n),
@@ -399,6 +415,19 @@ module tb_agen;
       .o_errors(errors[0]),
       .o_checks(checks[0]),
       .o_sizes (sizes[0])
+  );
+
+  agen_bench #(
+      .ADDR_W  (12),
+      .LOG2N_LO(4),
+      .LOG2N_HI(12)
+  ) u_w12 (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_done  (done[3]),
+      .o_errors(errors[3]),
+      .o_checks(checks[3]),
+      .o_sizes (sizes[3])
   );
 
   agen_bench #(
@@ -428,18 +457,18 @@ module tb_agen;
   );
 
   initial begin
-    $display("agen: comparing generators with their definitions, N = 16 to 4096");
+    $display("agen: comparing generators with their definitions, N = 16 to 8192");
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     wait (&done);
-    if (sizes[0] != 9 || sizes[1] != 1 || sizes[2] != 1 || checks[0] == 0) begin
-      $display("TEST FAILED agen: only %0d, %0d and %0d sizes ran", sizes[0], sizes[1], sizes[2]);
-    end else if (errors[0] + errors[1] + errors[2] == 0) begin
-      $display("RESULT agen_checks %0d checks (target every access of every stage)",
-               checks[0] + checks[1] + checks[2]);
+    if (sizes[0] != 10 || sizes[1] != 1 || sizes[2] != 1 || sizes[3] != 9 || checks[0] == 0) begin
+      $display("TEST FAILED agen: only %0d, %0d, %0d and %0d sizes ran", sizes[0], sizes[1],
+               sizes[2], sizes[3]);
+    end else if (errors.sum() == 0) begin
+      $display("RESULT agen_checks %0d checks (target every access of every stage)", checks.sum());
       $display("TEST PASSED agen: every generator equals its definition");
     end else begin
-      $display("TEST FAILED agen: %0d mismatches", errors[0] + errors[1] + errors[2]);
+      $display("TEST FAILED agen: %0d mismatches", errors.sum());
     end
     $finish;
   end

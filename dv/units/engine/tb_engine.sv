@@ -1,4 +1,4 @@
-// Engine testbench against the reference model
+// Engine testbench against the unit reference
 
 module tb_engine;
 
@@ -14,7 +14,6 @@ module tb_engine;
   import "DPI-C" function int hth_m_fft_re(input int k);
   import "DPI-C" function int hth_m_fft_im(input int k);
   import "DPI-C" function int hth_m_fft_bexp();
-  import "DPI-C" function int hth_m_fft_shift(input int s);
   import "DPI-C" function int hth_m_fft_stage_re(
     input int s,
     input int pos
@@ -23,10 +22,13 @@ module tb_engine;
     input int s,
     input int pos
   );
-  import "DPI-C" function int hth_m_twiddle_re(input int i);
-  import "DPI-C" function int hth_m_twiddle_im(input int i);
 
   localparam longint WATCHDOG = 3_000_000;
+  localparam int CIRCLE = 8192;
+  localparam int MODEL_LOG2N_MAX = 12;
+  localparam int STAGES_MAX = (LOG2N_MAX + 1) / 2;
+  localparam longint BIN_MAX = 131071;
+  localparam real PI = 3.14159265358979323846;
 
   typedef enum int {
     DATA_RANDOM,
@@ -95,6 +97,7 @@ module tb_engine;
   int errors = 0;
   int frames_sent = 0;
   int frames_checked = 0;
+  int model_frames = 0;
   int ready_percent = 100;
   int stream_delay_max = 16;
   int stream_delay_fixed = -1;
@@ -107,9 +110,159 @@ module tb_engine;
   int products_r[];
   int products_i[];
 
+  logic [10:0] rom_index;
+  logic [32:0] rom_data;
+
+  hth_twiddle_rom u_rom (
+      .i_index(rom_index),
+      .o_entry(rom_data)
+  );
+
   task automatic fail(string what);
     errors++;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  // Unit reference, written from the FFT and block floating point rules
+  int ref_re[];
+  int ref_im[];
+  int ref_in_re[];
+  int ref_in_im[];
+  int ref_shift[STAGES_MAX+1];
+  int ref_bexp;
+
+  function automatic int nearest(real x);
+    return (x >= 0.0) ? int'($floor(x + 0.5)) : -int'($floor(-x + 0.5));
+  endfunction
+
+  // Twiddle of the 8192-point circle, pulled in until its magnitude is at most 1
+  function automatic void ref_twiddle(int index, output longint re, output longint im);
+    real angle;
+    angle = 2.0 * PI * real'(index) / real'(CIRCLE);
+    re = nearest(65536.0 * $cos(angle));
+    im = nearest(-65536.0 * $sin(angle));
+    while (re * re + im * im > 64'd1 << 32) begin
+      re -= (re > 0) - (re < 0);
+      im -= (im > 0) - (im < 0);
+    end
+  endfunction
+
+  // Divide by 2^(16+sh) and round to nearest, ties to even
+  function automatic longint ref_round(longint v, int sh);
+    longint biased;
+    longint q;
+    biased = v + (64'sd1 <<< (15 + sh));
+    q = biased >>> (16 + sh);
+    if ((biased & ((64'sd1 <<< (16 + sh)) - 1)) == 0) q &= ~64'sd1;
+    return q;
+  endfunction
+
+  function automatic longint ref_abs(longint v);
+    return (v < 0) ? -v : v;
+  endfunction
+
+  task automatic ref_fft(int log2n, int pr[], int pi[]);
+    int n = 1 << log2n;
+    int stages = (log2n + 1) / 2;
+    longint x_re[], x_im[], y_re[], y_im[];
+    x_re = new[n];
+    x_im = new[n];
+    y_re = new[n];
+    y_im = new[n];
+    ref_in_re = new[n];
+    ref_in_im = new[n];
+
+    // Round the window products to the stage-1 inputs
+    for (int i = 0; i < n; i++) begin
+      x_re[i] = ref_round(longint'(pr[i]), -2);
+      x_im[i] = ref_round(longint'(pi[i]), -2);
+      ref_in_re[i] = int'(x_re[i]);
+      ref_in_im[i] = int'(x_im[i]);
+    end
+
+    ref_shift[1] = STAGE1_SHIFT;
+    for (int s = 1; s <= stages; s++) begin
+      int     block = n >> (2 * (s - 1));
+      bit     radix2 = (s == stages) && (log2n % 2 == 1);
+      int     span = radix2 ? 1 : block / 4;
+      longint bound = 0;
+      for (int b = 0; b < n; b += block) begin
+        for (int j = 0; j < span; j++) begin
+          longint a_re[4], a_im[4], v_re[4], v_im[4];
+          if (radix2) begin
+            v_re[0] = x_re[b] + x_re[b+1];
+            v_im[0] = x_im[b] + x_im[b+1];
+            v_re[1] = x_re[b] - x_re[b+1];
+            v_im[1] = x_im[b] - x_im[b+1];
+          end else begin
+            for (int q = 0; q < 4; q++) begin
+              a_re[q] = x_re[b+j+q*span];
+              a_im[q] = x_im[b+j+q*span];
+            end
+
+            // Radix-4 butterfly, -j*a = (a_im, -a_re)
+            v_re[0] = a_re[0] + a_re[1] + a_re[2] + a_re[3];
+            v_im[0] = a_im[0] + a_im[1] + a_im[2] + a_im[3];
+            v_re[1] = a_re[0] + a_im[1] - a_re[2] - a_im[3];
+            v_im[1] = a_im[0] - a_re[1] - a_im[2] + a_re[3];
+            v_re[2] = a_re[0] - a_re[1] + a_re[2] - a_re[3];
+            v_im[2] = a_im[0] - a_im[1] + a_im[2] - a_im[3];
+            v_re[3] = a_re[0] - a_im[1] - a_re[2] + a_im[3];
+            v_im[3] = a_im[0] + a_re[1] - a_im[2] - a_re[3];
+          end
+
+          // Rotate by T(j*k*N/Ns), taken at index j*k*8192/Ns, and round
+          for (int k = 0; k < (radix2 ? 2 : 4); k++) begin
+            longint t_re, t_im;
+            int out = radix2 ? b + k : b + j + k * span;
+            ref_twiddle(radix2 ? 0 : j * k * (CIRCLE / block), t_re, t_im);
+            y_re[out] = ref_round(v_re[k] * t_re - v_im[k] * t_im, ref_shift[s]);
+            y_im[out] = ref_round(v_re[k] * t_im + v_im[k] * t_re, ref_shift[s]);
+          end
+        end
+      end
+
+      // Bound the outputs and pick the next shift
+      for (int i = 0; i < n; i++) begin
+        longint hi = ref_abs(y_re[i]);
+        longint lo = ref_abs(y_im[i]);
+        longint m;
+        if (lo > hi) begin
+          m  = hi;
+          hi = lo;
+          lo = m;
+        end
+        m = hi + ((7 * lo + 15) >>> 4);
+        if (m > bound) bound = m;
+        x_re[i] = y_re[i];
+        x_im[i] = y_im[i];
+      end
+      if (s < stages) begin
+        int gain = (s + 1 == stages && log2n % 2 == 1) ? 2 : 4;
+        ref_shift[s+1] = 0;
+        while (gain * bound > longint'(BIN_MAX) << ref_shift[s+1]) ref_shift[s+1]++;
+      end
+    end
+
+    ref_bexp = -2;
+    for (int s = 1; s <= stages; s++) ref_bexp += ref_shift[s];
+
+    // Put position p at its bin by the mixed-radix digits
+    ref_re = new[n];
+    ref_im = new[n];
+    for (int p = 0; p < n; p++) begin
+      int k = 0;
+      int weight = 1;
+      int rest = n;
+      for (int s = 1; s <= stages; s++) begin
+        int radix = (s == stages && log2n % 2 == 1) ? 2 : 4;
+        rest /= radix;
+        k += ((p / rest) % radix) * weight;
+        weight *= radix;
+      end
+      ref_re[k] = int'(x_re[p]);
+      ref_im[k] = int'(x_im[p]);
+    end
   endtask
 
   // Window product of a 16-bit sample and a 16-bit coefficient
@@ -167,22 +320,33 @@ module tb_engine;
       pr[i] = product(si, coef);
       pi[i] = product(sq, coef);
     end
-    hth_m_fft_clear();
-    for (int i = 0; i < n; i++) hth_m_fft_put(i, pr[i], pi[i]);
-    hth_m_fft_run(log2n);
+    ref_fft(log2n, pr, pi);
     f.log2n = log2n;
-    f.re = new[n];
-    f.im = new[n];
-    for (int k = 0; k < n; k++) begin
-      f.re[k] = hth_m_fft_re(k);
-      f.im[k] = hth_m_fft_im(k);
-    end
-    f.bexp = hth_m_fft_bexp();
+    f.re = ref_re;
+    f.im = ref_im;
+    f.bexp = ref_bexp;
 
-    // Stream the model's rounded stage-1 inputs, as the window unit forms them
+    // Hold the unit reference to the model wherever the model runs the size
+    if (log2n <= MODEL_LOG2N_MAX) begin
+      int differ = 0;
+      hth_m_fft_clear();
+      for (int i = 0; i < n; i++) hth_m_fft_put(i, pr[i], pi[i]);
+      hth_m_fft_run(log2n);
+      for (int i = 0; i < n; i++) begin
+        if (hth_m_fft_re(i) != ref_re[i] || hth_m_fft_im(i) != ref_im[i]) differ++;
+        if (hth_m_fft_stage_re(0, i) != ref_in_re[i] || hth_m_fft_stage_im(0, i) != ref_in_im[i])
+          differ++;
+      end
+      if (hth_m_fft_bexp() != ref_bexp) differ++;
+      if (differ != 0)
+        fail($sformatf("N=%0d: unit reference differs from the model in %0d values", n, differ));
+      model_frames++;
+    end
+
+    // Stream the rounded stage-1 inputs, as the window unit forms them
     for (int i = 0; i < n; i++) begin
-      pr[i] = hth_m_fft_stage_re(0, i);
-      pi[i] = hth_m_fft_stage_im(0, i);
+      pr[i] = ref_in_re[i];
+      pi[i] = ref_in_im[i];
       if (pr[i] > 131070 || pr[i] < -131070 || pi[i] > 131070 || pi[i] < -131070)
         fail($sformatf("N=%0d input %0d outside +/-131070", n, i));
     end
@@ -190,8 +354,7 @@ module tb_engine;
     // Check that the full-scale square waves grow in every stage
     if (kind == DATA_NYQUIST || kind == DATA_DC || kind == DATA_SQUARE) begin
       for (int s = 2; s <= (log2n + 1) / 2; s++) begin
-        if (hth_m_fft_shift(s) == 0)
-          fail($sformatf("N=%0d square wave: no growth in stage %0d", n, s));
+        if (ref_shift[s] == 0) fail($sformatf("N=%0d square wave: no growth in stage %0d", n, s));
       end
     end
     f.desc = '0;
@@ -290,7 +453,7 @@ module tb_engine;
             fail($sformatf("frame %0d: unload descriptor differs", f.desc.seq));
           if (int'(ul_info.bexp) != f.bexp)
             fail($sformatf(
-                 "frame %0d N=%0d: block exponent %0d, model %0d",
+                 "frame %0d N=%0d: block exponent %0d, reference %0d",
                  f.desc.seq,
                  1 << f.log2n,
                  ul_info.bexp,
@@ -300,7 +463,7 @@ module tb_engine;
             automatic int k = row_index * 8 + i;
             if (int'(ul_row[i].re) != f.re[k] || int'(ul_row[i].im) != f.im[k])
               fail($sformatf(
-                   "frame %0d N=%0d bin %0d: (%0d,%0d), model (%0d,%0d)",
+                   "frame %0d N=%0d bin %0d: (%0d,%0d), reference (%0d,%0d)",
                    f.desc.seq,
                    1 << f.log2n,
                    k,
@@ -310,7 +473,7 @@ module tb_engine;
                    f.im[k]
                    ));
           end
-          if (stat.unload_rows_left != 10'(rows - row_index)) fail("rows left differs");
+          if (stat.unload_rows_left != UL_ROWS_W'(rows - row_index)) fail("rows left differs");
           if (!stat.result_held || stat.ch_result != f.desc.ch) fail("result status differs");
           if (row_index == rows - 1) begin
             row_index <= 0;
@@ -360,27 +523,21 @@ module tb_engine;
     @(posedge clk);
   endtask
 
-  // Check every table entry against the model's twiddles
+  // Check every table entry against the reference twiddles
   task automatic check_twiddle_table();
     logic [32:0] entry;
     int bad = 0;
-    for (int o = 0; o <= 512; o++) begin
-      rom_index = 10'(o);
+    for (int o = 0; o <= CIRCLE / 8; o++) begin
+      longint re, im;
+      rom_index = 11'(o);
       #1;
       entry = rom_data;
-      if (int'(entry[32:16]) != hth_m_twiddle_re(o) || int'(entry[15:0]) != -hth_m_twiddle_im(o))
-        bad++;
+      ref_twiddle(o, re, im);
+      if (longint'(entry[32:16]) != re || longint'(entry[15:0]) != -im) bad++;
     end
-    if (bad != 0) fail($sformatf("%0d twiddle table entries differ from the model", bad));
-    else $display("twiddle table: 513 entries equal the model");
+    if (bad != 0) fail($sformatf("%0d twiddle table entries differ from the reference", bad));
+    else $display("twiddle table: %0d entries equal the reference", CIRCLE / 8 + 1);
   endtask
-
-  logic [ 9:0] rom_index;
-  logic [32:0] rom_data;
-  hth_twiddle_rom u_rom (
-      .i_index(rom_index),
-      .o_entry(rom_data)
-  );
 
 
   // Reset in mid-frame, then dispatch in the first cycle after reset
@@ -416,6 +573,7 @@ module tb_engine;
   endtask
 
   int back_to_back[14] = '{12, 6, 7, 11, 8, 10, 9, 6, 12, 12, 6, 6, 7, 12};
+  int long_short  [12] = '{13, 6, 13, 13, 7, 6, 13, 12, 13, 8, 6, 13};
 
   initial begin
     int frames;
@@ -425,7 +583,7 @@ module tb_engine;
     s1_req_ready = 1'b0;
     s1 = '0;
     ul_ready = 1'b0;
-    $display("engine: bit-exact test against the reference model");
+    $display("engine: bit-exact test against the unit reference, held to the model up to 4096");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -453,6 +611,12 @@ module tb_engine;
     end
     $display("back-to-back sizes dispatched");
 
+    // Back-to-back 8192 and small frames, odd and even stage counts, slow unload
+    foreach (long_short[i]) begin
+      run_frame(long_short[i], (i % 4 == 1) ? DATA_NYQUIST : DATA_RANDOM, 0);
+    end
+    $display("back-to-back 8192-point and small frames dispatched");
+
     // Random mix
     ready_percent = 50;
     for (int i = 0; i < frames; i++) begin
@@ -467,6 +631,7 @@ module tb_engine;
     run_frame(12, DATA_TONE, 0);
     reset_mid_traffic(12, 3300);
     run_frame(LOG2N_MIN, DATA_SQUARE, 0);
+    reset_mid_traffic(13, 5000);
     run_frame(7, DATA_RANDOM, 0);
 
     // Engine cycles per frame on an idle engine, stream after 16 cycles
@@ -491,7 +656,10 @@ module tb_engine;
     if (frames_checked != frames_sent || frames_checked == 0) fail("not every frame was unloaded");
     if (busy_cycles == 0) fail("busy never seen");
     if (reset_cycles == 0) fail("no cycle checked in reset");
+    if (model_frames == 0) fail("no frame held to the model");
     $display("busy checked every cycle, high in %0d cycles", busy_cycles);
+    $display("unit reference equal to the model in %0d frames of N up to %0d", model_frames,
+             1 << MODEL_LOG2N_MAX);
     for (int m = LOG2N_MIN; m <= LOG2N_MAX; m++) begin
       automatic int n = 1 << m;
       automatic int s = (m + 1) / 2;
@@ -505,7 +673,7 @@ module tb_engine;
     end
     if (errors == 0)
       $display(
-          "TEST PASSED engine: %0d frames bit-exact, 3 resets under traffic",
+          "TEST PASSED engine: %0d frames bit-exact, 4 resets under traffic",
           frames_checked + checked_before_reset
       );
     else $display("TEST FAILED engine: %0d errors over %0d frames", errors, frames_sent);
