@@ -914,6 +914,35 @@ int hth_m_adm_old_sets(int ch) {
   return c ? c->old_count : 0;
 }
 
+/* The state with every old set dispatched */
+static void settled_eval(adm_result_t *r) {
+  adm_chan_t mix[CHANNELS];
+  int ch;
+  gather(mix);
+  for (ch = 0; ch < CHANNELS; ch++) mix[ch].old_count = 0;
+  adm_eval(mix, r);
+}
+
+int hth_m_adm_used_settled(void) {
+  adm_result_t r;
+  settled_eval(&r);
+  return (int)r.used;
+}
+
+int hth_m_adm_beats_settled(void) {
+  adm_result_t r;
+  settled_eval(&r);
+  return (int)r.beats;
+}
+
+int hth_m_unload(int log2n, int raw) { return (int)unload_cycles(log2n, raw); }
+
+int hth_m_cost(int log2n, int raw, int log2n_min) {
+  int64_t n_points = (int64_t)1 << log2n;
+  int64_t wait = unload_cycles(log2n, raw) - ((int64_t)1 << log2n_min) / 8;
+  return (int)(((log2n + 1) / 2) * (n_points / 8 + 16) + 32 + (wait > 0 ? wait : 0));
+}
+
 /* Follow the block after it decided a request differently, so later checks stay meaningful */
 void hth_m_follow_enable(int ch, int enabled) {
   chan_t *c = chan_at(ch);

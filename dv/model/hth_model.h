@@ -109,6 +109,11 @@ int hth_m_request_rules(void); /* rules broken by the last refused admission req
  */
 void hth_m_adm_dispatched(int ch);
 int hth_m_adm_old_sets(int ch); /* old sets still counted for the channel */
+int hth_m_adm_used_settled(void);  /* ADM_USED once every old set has been dispatched */
+int hth_m_adm_beats_settled(void); /* ADM_BEATS the same way */
+
+int hth_m_unload(int log2n, int raw);              /* unload cycles U of a frame */
+int hth_m_cost(int log2n, int raw, int log2n_min); /* charged cost c in a mix whose smallest N is 2^log2n_min */
 
 /*
  * Make the model follow the block's decision on an enable (1 enabled, 0
