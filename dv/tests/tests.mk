@@ -378,3 +378,27 @@ top_resv_drr_held_C     := $(TOP_TB_C)
 top_resv_drr_held_SEED  := 49
 top_resv_drr_held_DUT   := hth_rtsa
 top_resv_drr_held_ARGS  := +test=resv_drr_held
+
+TESTS += top_rate_8192_50
+top_rate_8192_50_TOP   := tb_top
+top_rate_8192_50_FILES := $(TOP_TB_FILES)
+top_rate_8192_50_C     := $(TOP_TB_C)
+top_rate_8192_50_SEED  := 81
+top_rate_8192_50_DUT   := hth_rtsa
+top_rate_8192_50_ARGS  := +test=rate_8192_50
+
+TESTS += top_rate_8192_75
+top_rate_8192_75_TOP   := tb_top
+top_rate_8192_75_FILES := $(TOP_TB_FILES)
+top_rate_8192_75_C     := $(TOP_TB_C)
+top_rate_8192_75_SEED  := 82
+top_rate_8192_75_DUT   := hth_rtsa
+top_rate_8192_75_ARGS  := +test=rate_8192_75
+
+TESTS += top_sqnr_8192
+top_sqnr_8192_TOP   := tb_top
+top_sqnr_8192_FILES := $(TOP_TB_FILES)
+top_sqnr_8192_C     := $(TOP_TB_C)
+top_sqnr_8192_SEED  := 83
+top_sqnr_8192_DUT   := hth_rtsa
+top_sqnr_8192_ARGS  := +test=sqnr_8192 +bins=$(BUILD)/test/top_sqnr_8192_bins.txt

@@ -2750,6 +2750,7 @@ package tb_tests;
 
   `include "dv/tests/top_capture_tests.svh"
   `include "dv/tests/top_resv_tests.svh"
+  `include "dv/tests/top_8192_tests.svh"
 
   task automatic run(string name, tb_env env);
     tb_test test;
@@ -2916,6 +2917,18 @@ package tb_tests;
       end
       "resv_drr_held": begin
         test_resv_drr_held t = new(env);
+        test = t;
+      end
+      "rate_8192_50": begin
+        test_rate_8192 t = new(env, 4096);
+        test = t;
+      end
+      "rate_8192_75": begin
+        test_rate_8192 t = new(env, 2048);
+        test = t;
+      end
+      "sqnr_8192": begin
+        test_sqnr_8192 t = new(env);
         test = t;
       end
       default: begin
