@@ -402,3 +402,27 @@ top_sqnr_8192_C     := $(TOP_TB_C)
 top_sqnr_8192_SEED  := 83
 top_sqnr_8192_DUT   := hth_rtsa
 top_sqnr_8192_ARGS  := +test=sqnr_8192 +bins=$(BUILD)/test/top_sqnr_8192_bins.txt
+
+TESTS += top_tables_8192
+top_tables_8192_TOP   := tb_top
+top_tables_8192_FILES := $(TOP_TB_FILES)
+top_tables_8192_C     := $(TOP_TB_C)
+top_tables_8192_SEED  := 84
+top_tables_8192_DUT   := hth_rtsa
+top_tables_8192_ARGS  := +test=tables_8192
+
+TESTS += top_b2b_8192
+top_b2b_8192_TOP   := tb_top
+top_b2b_8192_FILES := $(TOP_TB_FILES)
+top_b2b_8192_C     := $(TOP_TB_C)
+top_b2b_8192_SEED  := 85
+top_b2b_8192_DUT   := hth_rtsa
+top_b2b_8192_ARGS  := +test=b2b_8192
+
+TESTS += top_capture_8192
+top_capture_8192_TOP   := tb_top
+top_capture_8192_FILES := $(TOP_TB_FILES)
+top_capture_8192_C     := $(TOP_TB_C)
+top_capture_8192_SEED  := 86
+top_capture_8192_DUT   := hth_rtsa
+top_capture_8192_ARGS  := +test=capture_8192

@@ -346,3 +346,446 @@ class test_sqnr_8192 extends tb_8192_base;
     env.disable_channel(0);
   endtask
 endclass
+
+// Coefficient writes refused into both tables of an 8192-point set, and the commit checks of the
+// table and base at 8192 points
+class test_tables_8192 extends tb_8192_base;
+  function new(tb_env env);
+    super.new(env, "tables_8192");
+    tb_log::watchdog = 400_000;
+  endfunction
+
+  // Commit shadow fields on a disabled channel and check the outcome against the model
+  task automatic commit_disabled(int ch, bit [31:0] fft_cfg, bit [31:0] det_cfg, string what);
+    bit err;
+    int ok;
+    env.ch_write(ch, C_FFT_CFG, fft_cfg);
+    env.ch_write(ch, C_HOP, 4096);
+    env.ch_write(ch, C_DET_CFG, det_cfg);
+    ok = hth_m_commit(ch);
+    env.apb.write(ch_addr(ch, C_CTRL), 32'h2, err);
+    expect_outcome(ch, err, ok != 0 ? 0 : 1, what);
+    tb_log::info($sformatf("tables_8192: %s %s", what, ok != 0 ? "accepted" : "refused"));
+  endtask
+
+  // Write two coefficients and check that the write is taken or refused on the owning channel
+  task automatic table_write(int table_id, int entry, bit refused, int owner, string what);
+    bit err;
+    bit [15:0] c0 = tb_env::window_coef(table_id < 2 ? 1 : 2, 13, 2048 * (table_id % 2) + entry);
+    bit [15:0] c1 = tb_env::window_coef(table_id < 2 ? 1 : 2, 13, 2048 * (table_id % 2) + entry + 1
+                                        );
+    env.apb.write(TABLE_BASE + 16'(table_id) * 16'h1000 + 16'(2 * entry), {~c1, ~c0}, err);
+    tb_log::check(err == refused, $sformatf(
+                  "tables_8192: %s, table %0d entry %0d: PSLVERR %0d, expected %0d",
+                  what,
+                  table_id,
+                  entry,
+                  err,
+                  refused
+                  ));
+    expect_event(owner, EV_CFG_ERR, refused, $sformatf("%s, CFG_ERR", what));
+    env.apb.wr(ch_addr(owner, C_EVENTS), 32'h1 << EV_CFG_ERR);
+
+    // Put the loaded values back after a write that was taken
+    if (!err) env.apb.wr(TABLE_BASE + 16'(table_id) * 16'h1000 + 16'(2 * entry), {c1, c0});
+  endtask
+
+  task automatic body();
+    int ch = 5;
+    tb_setup s;
+    bit [31:0] value;
+
+    load_window_8192(0, 1);
+    load_window_8192(2, 2);
+    s = setup_8192(ch, 0, 10, 8192, 16, 8);
+    s.slot_log2 = 12;
+    s.slot_count = 8;
+    cfg[ch] = s;
+    env.ch_write(ch, C_FS_PART, fs_part_word(s.fs_base, s.fs_count));
+    env.ch_write(ch, C_TR_PART, tr_part_word(s.tr_base, s.tr_size));
+    env.ch_write(ch, C_RING_CFG, ring_cfg_word(s.slot_log2, s.slot_count));
+    env.ch_write(ch, C_RING_BASE, s.ring_base);
+
+    // Check the commit of the table and base at 8192 points
+    commit_disabled(ch, fft_cfg_word(13, 0, 1, 0), det_cfg_word(10, 0, 0, 0), "odd table 1");
+    commit_disabled(ch, fft_cfg_word(13, 0, 3, 0), det_cfg_word(10, 0, 0, 0), "odd table 3");
+    commit_disabled(ch, fft_cfg_word(13, 0, 2, 1), det_cfg_word(10, 0, 0, 0), "table 2 at base 1");
+    commit_disabled(ch, fft_cfg_word(13, 0, 0, 63), det_cfg_word(10, 0, 0, 0), "table 0 at base 63");
+    commit_disabled(ch, fft_cfg_word(13, 0, 0, 0), det_cfg_word(13, 0, 0, 0), "P 8192");
+    commit_disabled(ch, fft_cfg_word(12, 0, 1, 0), det_cfg_word(12, 0, 0, 0),
+                    "4096 points on table 1");
+    commit_disabled(ch, fft_cfg_word(13, 0, 2, 0), det_cfg_word(12, 0, 0, 0), "table 2 at base 0");
+    env.ch_read(ch, C_COMMITTED, value);
+    tb_log::check_eq(value, fft_cfg_word(13, 0, 2, 0), "tables_8192: committed FFT_CFG");
+
+    // Enable on tables 0 and 1
+    env.configure(ch, s);
+    tb_log::info("tables_8192: ch5 enabled at 8192 points on tables 0 and 1");
+    table_write(1, 0, 1, ch, "enabled on tables 0 and 1");
+    table_write(1, 2046, 1, ch, "enabled on tables 0 and 1");
+    table_write(0, 1000, 1, ch, "enabled on tables 0 and 1");
+    table_write(2, 0, 0, ch, "enabled on tables 0 and 1");
+    table_write(3, 2046, 0, ch, "enabled on tables 0 and 1");
+    env.stream(ch, 2 * 8192);
+    env.wait_records(ch, 2);
+
+    // Refuse running commits to an odd table and a base, then take one to tables 2 and 3
+    env.commit_running(ch, '{C_FFT_CFG}, '{fft_cfg_word(13, 0, 1, 0)}, 1);
+    expect_event(ch, EV_CFG_ERR, 1, "running commit to table 1, CFG_ERR");
+    env.apb.wr(ch_addr(ch, C_EVENTS), 32'h1 << EV_CFG_ERR);
+    env.commit_running(ch, '{C_FFT_CFG}, '{fft_cfg_word(13, 0, 2, 2)}, 1);
+    expect_event(ch, EV_CFG_ERR, 1, "running commit to table 2 at base 2, CFG_ERR");
+    env.apb.wr(ch_addr(ch, C_EVENTS), 32'h1 << EV_CFG_ERR);
+    env.commit_running(ch, '{C_FFT_CFG}, '{fft_cfg_word(13, 0, 2, 0)}, 0);
+    expect_status(ch, ST_COMMIT_PENDING, 1, "pending commit to tables 2 and 3");
+
+    // The pending set holds tables 2 and 3, the committed set tables 0 and 1
+    table_write(3, 0, 1, ch, "pending on tables 2 and 3");
+    table_write(2, 2046, 1, ch, "pending on tables 2 and 3");
+    table_write(1, 10, 1, ch, "pending on tables 2 and 3");
+    env.stream(ch, 2 * 8192);
+    env.wait_records(ch, 4);
+    env.sb.track[ch].advance();
+    tb_log::check_eq(env.sb.track[ch].commits_applied, 1, "tables_8192: commits taken");
+
+    // Tables 0 and 1 are free once the last frame on them is published
+    table_write(0, 0, 0, ch, "enabled on tables 2 and 3");
+    table_write(1, 2046, 0, ch, "enabled on tables 2 and 3");
+    table_write(3, 1024, 1, ch, "enabled on tables 2 and 3");
+    env.disable_channel(ch);
+    table_write(3, 1024, 0, ch, "drained");
+    tb_log::check(env.sb.matched[ch] == 4 && env.sb.mismatched[ch] == 0, $sformatf(
+                  "tables_8192: %0d of 4 records matched, %0d differ",
+                  env.sb.matched[ch],
+                  env.sb.mismatched[ch]
+                  ));
+  endtask
+
+  task automatic expect_status(int ch, int bit_index, bit expected, string what);
+    bit [31:0] status;
+    env.ch_status(ch, status);
+    tb_log::check(
+        status[bit_index] == expected, $sformatf(
+        "ch%0d STATUS 0x%02h: %s bit %0d should be %0d", ch, status, what, bit_index, expected));
+  endtask
+endclass
+
+// 8192-point and small raw frames back to back on one channel, timed at the AXI port
+class test_b2b_8192 extends tb_8192_base;
+  int ch = 1;
+  int unsigned slot = 0;
+
+  function new(tb_env env);
+    super.new(env, "b2b_8192");
+    tb_log::watchdog = 600_000;
+  endfunction
+
+  function int table_of(int log2n);
+    return log2n == 13 ? 0 : 2;
+  endfunction
+
+  // Commit a raw size with HOP = N at the current stream position
+  task automatic commit_size(int log2n);
+    env.commit_running(ch, '{C_FFT_CFG, C_HOP, C_DET_CFG}, '{
+                       fft_cfg_word(log2n, 1, table_of(log2n), 0),
+                       32'(1 << log2n),
+                       det_cfg_word(log2n > 12 ? 12 : log2n, 0, 0, 0)
+                       }, 0);
+  endtask
+
+  // Time the record of the next slot against the frame's last sample
+  function void time_record(int log2n, int unsigned last_sample, int unsigned first_burst,
+                            int log2n_prev, string what);
+    int unsigned bursts;
+    int unsigned beats;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+    longint unsigned taken = env.dig.taken_at[ch][last_sample];
+    int n_points = 1 << log2n;
+    int b = 4 + n_points / 2;
+    int log2n_min = log2n_prev >= 0 && log2n_prev < log2n ? log2n_prev : log2n;
+    int c = hth_m_cost(log2n, 1, log2n_min);
+    int u = hth_m_unload(log2n, 1);
+    int transform = stages(log2n) * (n_points / 8 + 16) + 32;
+    longint unsigned first_bound;
+    longint unsigned last_bound;
+    slot_bursts(ch, slot, first_burst, bursts, first_cycle, last_cycle, beats);
+    slot = (slot + 1) % cfg[ch].slot_count;
+    tb_log::check_eq(beats, b, $sformatf("%s: beats of the %0d-point record", what, n_points));
+    if (bursts == 0) return;
+
+    // An idle engine: the charged transform and the 64 cycles of L reach the first beat
+    if (log2n_prev < 0) begin
+      first_bound = transform + 64;
+      last_bound  = c + u + 64 + 3 * (2 * b);
+    end else begin
+      int b_prev = 4 + (1 << log2n_prev) / 2;
+      int b_max = b_prev > b ? b_prev : b;
+      int c_prev = hth_m_cost(log2n_prev, 1, log2n_min);
+      int u_prev = hth_m_unload(log2n_prev, 1);
+      first_bound = c_prev + u_prev + transform + 64;
+      last_bound  = c_prev + u_prev + c + u + 64 + 3 * (b_max + b);
+    end
+    tb_log::info($sformatf(
+                 "%s: %0d-point record, first address %0d and last beat %0d cycles after the last sample, %0d bursts",
+                 what,
+                 n_points,
+                 first_cycle - taken,
+                 last_cycle - taken,
+                 bursts
+                 ));
+    tb_log::check(first_cycle >= taken && first_cycle - taken <= first_bound, $sformatf(
+                  "%s: %0d-point record starts %0d cycles after the last sample, over %0d",
+                  what,
+                  n_points,
+                  first_cycle - taken,
+                  first_bound
+                  ));
+    tb_log::check(last_cycle - taken <= last_bound, $sformatf(
+                  "%s: %0d-point record ends %0d cycles after the last sample, over %0d",
+                  what,
+                  n_points,
+                  last_cycle - taken,
+                  last_bound
+                  ));
+    if (log2n_prev < 0) begin
+      tb_log::result($sformatf("b2b_8192_first_beat_%0d", n_points), $sformatf(
+                     "%0d", first_cycle - taken), "cycles", $sformatf(
+                     "<= %0d, charged transform %0d plus 64", first_bound, transform));
+      tb_log::result($sformatf("b2b_8192_unload_%0d", n_points), $sformatf(
+                     "%0d", last_cycle - first_cycle), "cycles", $sformatf(
+                     "U %0d, %0d beats", u, b));
+    end else begin
+      tb_log::result($sformatf("b2b_8192_last_beat_%0d_after_%0d", n_points, 1 << log2n_prev),
+                     $sformatf("%0d", last_cycle - taken), "cycles", $sformatf("<= %0d", last_bound
+                     ));
+    end
+  endfunction
+
+  task automatic body();
+    int isolated[5] = '{13, 6, 7, 12, 8};
+    int paired[9] = '{6, 13, 6, 13, 7, 12, 8, 13, 6};
+    int log2n_prev = -1;
+    int unsigned stream_at = 0;
+    int unsigned first_burst[$];
+    int unsigned last_sample[$];
+    tb_setup s;
+
+    load_window_8192(0, 1);
+    env.load_window(2, 0, 12, 2);
+    s = setup_8192(ch, 1, 12, 8192, 32, 0);
+    s.slot_log2 = 17;
+    s.slot_count = 32;
+    cfg[ch] = s;
+    env.configure(ch, s);
+    env.sb.auto_poll = 0;
+
+    // Frames alone on idle engines
+    foreach (isolated[i]) begin
+      int log2n = isolated[i];
+      int unsigned mark = env.mem.bursts;
+      if (i != 0) commit_size(log2n);
+      env.stream(ch, 1 << log2n);
+      stream_at += 1 << log2n;
+      env.wait_records(ch, i + 1, 100000);
+      env.sb.check_ring(ch);
+      time_record(log2n, env.sb.track[ch].base + stream_at - 1, mark, -1, "alone");
+    end
+
+    // Frames back to back, each size committed as the previous frame's last sample is taken
+    foreach (paired[i]) begin
+      first_burst.push_back(env.mem.bursts);
+      commit_size(paired[i]);
+      env.stream(ch, 1 << paired[i]);
+      stream_at += 1 << paired[i];
+      last_sample.push_back(env.sb.track[ch].base + stream_at - 1);
+    end
+    env.wait_records(ch, $size(isolated) + $size(paired), 200000);
+    env.sb.check_ring(ch);
+    log2n_prev = isolated[$size(isolated)-1];
+    foreach (paired[i]) begin
+      time_record(paired[i], last_sample[i], first_burst[i], log2n_prev, "back to back");
+      log2n_prev = paired[i];
+    end
+    env.sb.track[ch].advance();
+    expect_counter(ch, C_FRAME_DROPS, 0, "FRAME_DROPS");
+    expect_counter(ch, C_RECORD_DROPS, 0, "RECORD_DROPS");
+    tb_log::check(env.sb.matched[ch] == $size(isolated) + $size(paired) &&
+                      env.sb.mismatched[ch] == 0 && env.sb.missing[ch] == 0, $sformatf(
+                  "b2b_8192: %0d of %0d records matched, %0d differ, %0d missing",
+                  env.sb.matched[ch],
+                  $size(isolated) + $size(paired),
+                  env.sb.mismatched[ch],
+                  env.sb.missing[ch]
+                  ));
+    env.sb.auto_poll = 1;
+    env.disable_channel(ch);
+  endtask
+endclass
+
+// Trigger and capture on an 8192-point channel, then a disable in the middle of a frame
+class test_capture_8192 extends tb_capture_test;
+  function new(tb_env env);
+    super.new(env, "capture_8192");
+    tb_log::watchdog = 700_000;
+  endfunction
+
+  task automatic load_window_8192(int table_id, int kind);
+    for (int i = 0; i < 4096; i += 2) begin
+      bit [15:0] c0 = tb_env::window_coef(kind, 13, i);
+      bit [15:0] c1 = tb_env::window_coef(kind, 13, i + 1);
+      int t = table_id + i / 2048;
+      int entry = i % 2048;
+      env.apb.wr(TABLE_BASE + 16'(t) * 16'h1000 + 16'(2 * entry), {c1, c0});
+      hth_m_table_write(t, entry, int'(c0));
+      hth_m_table_write(t, entry + 1, int'(c1));
+    end
+  endtask
+
+  task automatic body();
+    int ch = 4;
+    int pre = 3000;
+    int post = 12000;
+    int hop = 4096;
+    int frames = 12;
+    int unsigned total = 8192 + (frames - 1) * hop;
+    tb_setup s = armed(ch, 13, hop, 12, pre, post);
+    tb_firing f;
+    bit seen;
+    longint unsigned fired_at;
+    longint unsigned done_at;
+    bit [31:0] status;
+    int unsigned first_burst;
+
+    s.fs_base = 0;
+    s.fs_count = 40;
+    s.tr_base = 0;
+    s.table_id = 2;
+    load_window_8192(2, 1);
+    set_mask(s.tr_base, 4096, 6400);
+    env.configure(ch, s);
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    expect_status(ch, ST_ARMED, 1, "ARMED after the enable");
+
+    // Stream at 40 MS/s with a tone from the middle of frame 3
+    tb_log::info($sformatf("capture_8192: %0d samples at 40 MS/s, a tone from sample %0d", total,
+                           3 * hop + 700));
+    clear_events(ch);
+    stream_with_tone(ch, 2, total, 3 * hop + 700, 3000);
+    wait_irq(ch, EV_TRIGGER, 200000, seen, fired_at);
+    tb_log::check(seen, "capture_8192: the trigger did not fire");
+    env.ch_status(ch, status);
+    tb_log::check(
+        status[ST_FIRED] && status[ST_CAPTURE_ACTIVE] && !status[ST_ARMED], $sformatf(
+        "capture_8192: STATUS 0x%02h after the firing, FIRED and CAPTURE_ACTIVE expected", status));
+    wait_capture(ch, s.cap_base, s.cap_size, 300000, seen, done_at);
+    f = firing(ch, 13, hop, pre, post);
+    tb_log::check_eq(env.sb.track[ch].firings, 1, "capture_8192: model firings");
+    if (seen) begin
+      check_capture(f, s.cap_base, s.cap_size, first_burst, pre + post, 0, "capture_8192");
+      compare_model_capture(f, s.cap_base, pre + post, 0, "capture_8192");
+    end
+    tb_log::info($sformatf("capture_8192: %s, fired at cycle %0d, CAP_DONE at cycle %0d", f.describe
+                           (), fired_at, done_at));
+    wait_stream(ch);
+    expect_lossless(ch, "capture_8192");
+    expect_counter(ch, C_TRIGGERS, 1, "TRIGGERS");
+    expect_counter(ch, C_CAPTURE_COUNT, 1, "CAPTURES");
+    expect_counter(ch, C_CAPTURE_SKIPS, 0, "CAP_SKIPS");
+    expect_counter(ch, C_RECORDS, frames, "RECORDS");
+    retire(ch);
+    s = armed(ch, 13, hop, 12, pre, 30000);
+    s.fs_base = 0;
+    s.fs_count = 40;
+    s.tr_base = 0;
+    s.table_id = 2;
+    disable_in_frame(ch, s);
+  endtask
+
+  // Fire again, then clear ENABLE in the middle of a frame while samples keep arriving
+  task automatic disable_in_frame(int ch, tb_setup s);
+    int hop = s.hop;
+    tb_firing f;
+    bit seen;
+    longint unsigned at;
+    longint unsigned took;
+    bit over;
+    bit [31:0] value;
+    int unsigned first_burst;
+    int unsigned low = 0;
+    int unsigned high = 0;
+    int unsigned count;
+    int unsigned base;
+    int unsigned started_low;
+    int unsigned started_high;
+    int unsigned dropped;
+
+    tb_log::info("capture_8192: enabled again with POST 30000, disabled in the middle of a frame");
+    env.configure(ch, s);
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    clear_events(ch);
+    stream_with_tone(ch, 2, 200000, 8192 + 500, 2000);
+    wait_irq(ch, EV_TRIGGER, 200000, seen, at);
+    tb_log::check(seen, "capture_8192: no firing before the disable");
+    base = env.sb.track[ch].base;
+
+    // Wait for the middle of the next frame, inside the capture's POST
+    low = env.dig.accepted(ch) - base;
+    low = (low / hop + 1) * hop + hop / 2;
+    while (env.dig.accepted(ch) - base < low && env.dig.on[ch]) env.wait_cycles(1);
+    low = 0;
+    f = firing(ch, 13, hop, s.pre, s.post);
+    tb_log::check(f.start + s.post > env.dig.accepted(ch) - base, $sformatf(
+                  "capture_8192: sample %0d reached before the disable, past the capture's end",
+                  env.dig.accepted(ch) - base));
+    disable_timed(ch, took, over);
+    env.wait_cycles(200);
+    env.dig.stop(ch);
+    env.dig.wait_quiet(ch);
+
+    // Bound the stored samples by the cycles of the disabling write
+    for (int unsigned i = base; i < env.dig.accepted(ch); i++) begin
+      if (env.dig.taken_at[ch][i] <= disable_asked) low = i - base + 1;
+      if (env.dig.taken_at[ch][i] <= disable_done + 1) high = i - base + 1;
+    end
+    tb_log::check(low % hop != 0 && (low + hop - 1) / hop == (high + hop - 1) / hop, $sformatf(
+                  "capture_8192: the disable fell between samples %0d and %0d, not inside one frame",
+                  low,
+                  high
+                  ));
+    count = {env.mem.read_byte(s.cap_base + 23), env.mem.read_byte(s.cap_base + 22),
+             env.mem.read_byte(s.cap_base + 21), env.mem.read_byte(s.cap_base + 20)} / 4;
+    tb_log::check(count + f.start - f.pre >= low && count + f.start - f.pre <= high, $sformatf(
+                  "capture_8192: capture ends at sample %0d, the enable fell between samples %0d and %0d",
+                  count + f.start - f.pre,
+                  low,
+                  high
+                  ));
+    expect_event(ch, EV_CAP_DONE, 1, "CAP_DONE of the capture cut by the disable");
+    check_capture(f, s.cap_base, s.cap_size, first_burst, count, 1, "capture_8192 disabled");
+
+    // Every frame started is published or counted as dropped, and every record matches
+    started_low = (low + hop - 1) / hop;
+    started_high = (high + hop - 1) / hop;
+    env.read_counter(ch, C_FRAME_DROPS, value);
+    dropped = value;
+    tb_log::check(dropped + env.sb.published[ch] >= started_low &&
+                      dropped + env.sb.published[ch] <= started_high, $sformatf(
+                  "capture_8192: FRAME_DROPS %0d and %0d records for %0d to %0d frames started",
+                  dropped,
+                  env.sb.published[ch],
+                  started_low,
+                  started_high
+                  ));
+    tb_log::check_eq(env.sb.mismatched[ch], 0, "capture_8192: records that differ after the disable");
+    tb_log::info($sformatf(
+                 "capture_8192: %0d samples in the cut capture, %0d records, %0d frames dropped, drain %0d cycles",
+                 count,
+                 env.sb.published[ch],
+                 dropped,
+                 took
+                 ));
+  endtask
+endclass

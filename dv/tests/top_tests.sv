@@ -2931,6 +2931,18 @@ package tb_tests;
         test_sqnr_8192 t = new(env);
         test = t;
       end
+      "tables_8192": begin
+        test_tables_8192 t = new(env);
+        test = t;
+      end
+      "b2b_8192": begin
+        test_b2b_8192 t = new(env);
+        test = t;
+      end
+      "capture_8192": begin
+        test_capture_8192 t = new(env);
+        test = t;
+      end
       default: begin
         tb_log::test_name = name;
         tb_log::error($sformatf("no test named '%s' (+test=NAME)", name));
