@@ -481,24 +481,26 @@ channel number, and the frame takes one credit.
 Every other head (unreserved channels and reserved channels out of credit)
 is served by deficit round robin. Each channel has a signed deficit in engine
 cycles, and a channel is backlogged in the round robin while its queue holds
-frames and it has no credit. Among the eligible heads outside the reserved
-class, the round robin takes the next one after the last channel served
-whose deficit is at least 0. When there is none but a backlogged channel
-still has a deficit of 0 or more, because its head is held by an engine rule
-or a full armed list or is under offer, the round robin takes the next
-eligible head after the last channel served whatever its deficit, so no
-engine waits for the held channel. The frame is charged as usual and the
-deficit goes further below 0. The held channel keeps its deficit and is
-served first once its head is eligible.
+frames and it has no credit. A backlogged channel is held while its head is
+not eligible (see the engine rules below), because the head waits for the
+channel's previous frame, for room in its armed list or is under offer.
 
-Quanta are added only when every backlogged channel, eligible or not, has a
-negative deficit. Each of them then gets ``2^k * QUANTUM`` added, where k is
-the smallest value from 0 to 17 that brings at least one backlogged
-channel's deficit to 0 or above, and a channel that has just become
-backlogged at a deficit of 0 is raised to ``2^k * QUANTUM``. Adding ``2^k``
-quanta at once stands for rounds in which no backlogged channel could have
-been served, so every backlogged channel receives the same number of quanta.
-A ``QUANTUM`` of 0 counts as 1.
+Among the eligible heads outside the reserved class, the round robin takes
+the next one after the last channel served whose deficit is at least 0. When
+there is none but a held channel has a deficit of 0 or more, the round robin
+takes the next eligible head after the last channel served whose deficit is
+at least ``-QUANTUM``, so no engine waits for the held channel while the
+others are within one quantum of debt. The held channel keeps its deficit
+and is served in its turn once its head is eligible.
+
+Quanta are added when a head is eligible and neither rule can serve any
+eligible head. Every backlogged channel, eligible or held, then gets
+``2^k * QUANTUM`` added, where k is the smallest value from 0 to 17 that
+brings at least one eligible head's deficit to 0 or above. An addition raises
+no deficit above ``QUANTUM + c``, where c is the charged cost of the
+channel's last frame served by the round robin (0 before the first), and
+lowers none. Adding 2^k quanta at once stands for rounds in which no eligible
+head could have been served. A ``QUANTUM`` of 0 counts as 1.
 
 The channel served is charged the frame's charged cost c (see Admission)
 when the engine takes the frame. The last term of c is the stage-2 wait that
@@ -511,19 +513,29 @@ reserved class, a positive deficit is set to 0 and a negative one is kept,
 so a channel whose queue empties between frames does not lose its debt. A
 disabled channel's deficit is 0.
 
-Deficits saturate at plus and minus 2^17. While no deficit reaches either
-limit, the deficit of a backlogged channel is the quanta it has received
-less the engine cycles charged to it. Over an interval in which channels
-stay backlogged in the round robin, the engine cycles charged to each of
-them therefore differ from n * ``QUANTUM`` by less than 2^18, where n is the
-number of quanta added in the interval, and in the long run they follow the
-ratio of the quanta, for any quanta of at least 1. A deficit reaches the
-lower limit when the other channels are served in debt for long, because a
-channel holds a deficit of 0 or more that it cannot use. Small frames, whose
-wait for their own previous frame (``W`` under Admission, 88 cycles at 64
-points) is longer than their time on an engine, and an armed list that
-stays full do this. The channels at the limit are then served one frame
-each in turn, whatever their quanta.
+With ``Q_j`` the ``QUANTUM`` of channel j and ``c_j`` the largest charged cost
+of its frames, the deficit of channel j stays within ``-(Q_j + c_j)`` and
+``Q_j + c_j`` for any run length, because a frame is charged only to a
+deficit of at least ``-Q_j`` and an addition stops at ``Q_j + c_j``. The
+largest charged cost of any frame, ``C_MAX``, is 11,400 cycles (raw bins of
+8192 points beside 64-point frames), so no deficit leaves plus or minus
+76,935. The deficit saturates at plus and minus 2^17 as a safeguard, which
+these bounds never reach.
+
+An eligible head's debt is less than ``Q_j + c_j``, so an addition never
+stops at the limit for a channel that is eligible when it is made. Take an
+interval in which a set of channels stays backlogged and every addition
+reaches each of them in full, as it does for every channel that is eligible
+at the addition. Each channel j of the set then receives ``n * Q_j``, where n
+is the sum of 2^k over the additions of the interval, and the engine cycles
+charged to it differ from ``n * Q_j`` by less than ``2 * (Q_j + c_j)``. Their
+shares follow the ratio of the quanta, for any quanta of at least 1. A channel
+that is held too often to use its share stops at ``Q_j + c_j``, is served
+whenever its head is eligible and takes what it can use, while the others
+still receive every addition and divide the rest in the ratio of their quanta.
+Small frames, whose wait for their own previous frame (``W`` under Admission,
+88 cycles at 64 points) is longer than their time on an engine, and an armed
+list that stays full hold a channel in this way.
 
 Two engine rules limit dispatch:
 
@@ -547,27 +559,27 @@ frames without a mask decision.
 A backlogged unreserved channel u (``RESERVE`` 0, not armed) waits from its
 frame becoming the head of its queue to its dispatch at most
 
-``V_u = W_u + max(0, U_max - N_u/8) + ceil((2 * G + 2 * A + sum over j != u of S_j + F_u * sum over j != u of g_j) / (2 - A / 65536))``
+``V_u = W_u + max(0, U_max - N_u/8) + ceil((2 * G + 2 * A + sum over j != u of S_j) / (2 - A / 65536))``
 
-cycles, with ``S_j = 2^17 + n_u * QUANTUM_j + g_j``, ``n_u = floor(2^18 /
-QUANTUM_u) + 1`` and ``F_u = 1 + sum over j != u of ceil(S_j / c_j)``, the
-terms of the Admission formulas for the counted channels and ``G`` the
-largest g_j. n_u bounds the quanta added before u's deficit reaches 0, S_j
-the engine cycles that channel j is served by deficit meanwhile, and F_u the
-rounds in which the others are served in debt ahead of u. The sums run over
-the channels that can have heads outside the reserved class: every
-unreserved channel, and a reserved channel only if its frames arrive faster
-than its ``PERIOD`` or it was enabled in a window in which its credit waits
-for the next window start. A reserved channel whose frames arrive no faster
-than ``PERIOD`` always has credit for its head (see the rate rule under
-Admission), so it takes part only through A. The sums leave u out. The bound
-holds while the mix and every ``QUANTUM`` stay unchanged, and it grows without
-limit as A approaches two engines' worth of cycles, because the round robin
-gets only what the reserved class leaves. It allows for u entering its wait
-with a debt at the lower limit, so it lies far above the waits seen (see the
-Limits section of Frame scheduler). The round robin's order does not change
-the service bound B_i, because no head outside the reserved class is picked
-while a reserved head is eligible.
+cycles, with ``S_j = (n_u + 2) * Q_j + c_j + g_j`` and ``n_u = floor(2 * c_u /
+Q_u) + 2``, the terms of the Admission formulas for the counted channels and
+``G`` the largest g_j. n_u bounds the quanta added before u's deficit comes
+back to 0 from a debt of at most ``Q_u + c_u``, and S_j the engine cycles for
+which channel j is served meanwhile: its deficit of at most ``Q_j + c_j`` at
+the start, its debt of at most ``Q_j`` before its last frame, the n_u
+additions and that frame. The sums run over the channels that can have heads
+outside the reserved class: every unreserved channel, and a reserved channel
+only if its frames arrive faster than its ``PERIOD`` or it was enabled in a
+window in which its credit waits for the next window start. A reserved
+channel whose frames arrive no faster than ``PERIOD`` always has credit for
+its head (see the rate rule under Admission), so it takes part only through
+A. The sums leave u out. The bound holds while the mix and every ``QUANTUM``
+stay unchanged, from u's first frame served by the round robin in that mix
+or its enable on, because a debt from frames of another size can be larger.
+It grows without limit as A approaches two engines' worth of cycles, because
+the round robin gets only what the reserved class leaves. The round robin's
+order does not change the service bound B_i, because no head outside the
+reserved class is picked while a reserved head is eligible.
 
 Admission
 ~~~~~~~~~
