@@ -130,6 +130,12 @@ granule BASE covers words ``128*BASE`` to ``128*(BASE+COUNT)-1`` and is used
 circularly. Because a partition holds whole granules, a word stream keeps
 moving one bank per word across the wrap.
 
+Every bank output is registered before the bank selection, because the SRAM
+macro's clock-to-data time leaves too little of the period for the selection
+and the reader behind it. A read therefore returns its word two cycles after
+the cycle in which it is issued, for the stage-1 readers and the capture
+reader alike.
+
 Slot wheel
 ~~~~~~~~~~
 
@@ -158,18 +164,18 @@ quarters then start at fixed skews so that they occupy the engine's four
      - Start to first pair
    * - 64
      - 0, 9, 0, 9
-     - 14, 5, 14, 5
+     - 13, 4, 13, 4
      - 20
    * - 128 to 4096
      - 16, 17, 0, 1
      - 1, 0, 17, 16
-     - 23
+     - 24
 
 Each quarter reads N/16 + 1 words into a two-word window, from which two
 adjacent samples are picked per cycle at any start alignment. The realigned
 quarters reach the window unit as eight lanes, lane ``2q+b`` holding sample
 ``n + b + q*N/4``, for exactly N/8 cycles. Frames of 64 points are delayed
-five cycles more than their skews need, so that ``go`` leads their data by the
+four cycles more than their skews need, so that ``go`` leads their data by the
 same 20 cycles without a later start.
 
 Write buffer
@@ -196,8 +202,10 @@ The capture reader (``hth_fstore_cap``) reads IQ captures from the
 partitions and sends them to the DMA as ``cap_beat_t`` beats. It has one slot
 per channel, so it holds up to eight captures.
 
-A job from the trigger is taken when no other job is being started and the
-channel's slot is free, which it always is when the trigger offers a job.
+A job from the trigger is taken in any cycle except the one after a job was
+taken, so ``o_cap_job_ready`` comes from a register and does not look at the
+job. The channel's slot is always free then, because the trigger offers no
+job for a channel whose capture is active, and an assertion checks this.
 In the next cycle the job starts its slot, or it is skipped with
 ``cap_skipped`` when it is marked ``never_stored``, when its first sample is
 more than the partition size behind ``i_wr_cnt`` in the cycle it was taken, or
@@ -231,13 +239,18 @@ one served. A slot steps at most every other cycle, because its next step is
 decided from registered state.
 
 Each channel has a beat FIFO of two entries, and a slot steps only while its
-FIFO and the beat in flight leave room. Beats go out one a cycle, in turn
-over the channels whose ``i_cap_ready`` is high, so ``o_cap_valid`` depends
-on ``i_cap_ready`` in the same cycle. When a capture's payload has left, the
-slot sends the four header beats of the capture record (``hdr`` set,
-``last`` on the fourth), built from the job and the samples taken, and the
-slot is free after the last one. No beat is offered while ``i_rst_n`` is
-low.
+FIFO and the beats in flight leave room. The beat on ``o_cap`` comes from a
+register, so ``o_cap_valid`` does not depend on ``i_cap_ready``. The register
+is loaded in turn over the channels that have a beat and whose
+``i_cap_ready`` is high, at most one beat a cycle, and it holds its beat
+unchanged until the DMA takes it. The channel whose beat is in the register
+is passed over, because its ready can fall when that beat is taken and a
+beat loaded for it would then hold up the other channels. When a capture's
+payload has been loaded, the slot loads the four header beats of the
+capture record (``hdr`` set, ``last`` on the fourth), built from the job and
+the samples taken, and the slot is free once the last one is loaded. The
+beat register and the job ready are cleared at the first clock edge in
+reset.
 
 A sample drop of the channel (``i_intake_evt[ch].sample_drop``) or a low
 enable cuts a capture that still waits for samples at the channel's count in
@@ -261,9 +274,11 @@ record keeps the distance compare from wrapping with the 32-bit count.
    * - Port
      - Meaning
    * - ``o_cap_hold_valid[ch]``, ``o_cap_hold_cnt[ch]``
-     - From the cycle after the job is taken until the last word has been
-       read: the count of the capture's first sample, then the first count
-       of the next word to read
+     - From a register, from the second cycle after the job is taken until
+       the cycle after the last word has been read: the count of the
+       capture's first sample, then the first count of the next word to
+       read. The scheduler holds the firing frame's pin until two cycles
+       after the job is taken, so the two holds overlap by one cycle
    * - ``o_evt[ch].cap_skipped``
      - The job of the channel was skipped
 
@@ -344,15 +359,20 @@ Verification
        times in a row,
        truncation by sample drops and by a disable, jobs taken after their
        channel was disabled, a reset during captures and a job in the first
-       cycle after reset. Around a sample drop that the testbench forces, jobs
+       cycle after reset. Every beat that meets a low ready must stay
+       unchanged until it is taken, and no beat or job ready may be offered
+       after the first edge in reset. Around a sample drop that the testbench forces, jobs
        whose first sample is the first one after the drop or later (taken),
        one sample before it or further back (skipped), a drop while a
        capture waits (truncated to exactly the samples before the drop), and
        a drop followed by a new enable, after which jobs below the old drop's
        count are taken. Checked are every payload and header
        beat against the samples kept in the testbench, every skip, and the
-       hold every cycle. The testbench drops a sample that would overwrite a
-       held one, so a missing hold shows as wrong samples
+       hold every cycle, which must be valid in the second cycle after the
+       job is taken. The testbench keeps the first sample pinned for two
+       cycles after the job is taken, as the scheduler does, and drops a
+       sample that would overwrite a held one, so a missing hold shows as
+       wrong samples
    * - ``make test-in_frames``
      - Grid, odd hops, time stamps, sequence numbers, store contents and
        descriptor timing of every frame, commits with and without a grid
@@ -372,7 +392,8 @@ proof. The write pointer alignments are not all covered, because there are
 eight channels share one bank and lane, which give the longest same-bank
 bursts, and random ones. ``make test-fs_wheel`` reports the worst write wait
 and buffer fill as ``fs_wr_wait_max`` and ``fs_wb_fill_max``, and the time
-from acceptance to the first read as ``fs_s1_start_max``.
+from acceptance to the first read as ``fs_s1_start_max``, which fails the
+test above 17 cycles.
 
 ``make test-fs_capture`` reports the longest time from a capture's next word
 becoming full in the count, or from its previous read if that is later, to

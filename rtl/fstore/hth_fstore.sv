@@ -65,7 +65,8 @@ module hth_fstore
   logic [NUM_ENG-1:0][1:0]                slot_valid;
   logic [NUM_ENG-1:0][1:0][    ROW_W-1:0] slot_row;
   logic [NUM_ENG-1:0][1:0][   BANK_W-1:0] slot_bank;
-  logic [NUM_ENG-1:0][1:0][   BANK_W-1:0] slot_bank_r;
+  logic [NUM_ENG-1:0][1:0][   BANK_W-1:0] slot_bank_d1_r;
+  logic [NUM_ENG-1:0][1:0][   BANK_W-1:0] slot_bank_d2_r;
   logic [NUM_ENG-1:0][1:0][FS_WORD_W-1:0] slot_rdata;
 
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_rd
@@ -181,7 +182,8 @@ module hth_fstore
   // Capture reader
   logic                 cap_rd_valid;
   logic [   BANK_W-1:0] cap_rd_bank;
-  logic [   BANK_W-1:0] cap_rd_bank_r;
+  logic [   BANK_W-1:0] cap_rd_bank_d1_r;
+  logic [   BANK_W-1:0] cap_rd_bank_d2_r;
   logic [    ROW_W-1:0] cap_rd_row;
   logic [FS_WORD_W-1:0] cap_rd_data;
 
@@ -264,18 +266,29 @@ module hth_fstore
     );
   end
 
-  // Return read data to the slot that asked for it
+  // Register every bank output before the bank selection
+  // The macro's clock to data leaves too little of the period for the selection and the
+  // reader's window, so reads take two cycles and the readers count the extra one.
+  logic [FS_BANKS-1:0][FS_WORD_W-1:0] bank_rdata_r;
+
   always_ff @(posedge i_clk) begin
-    slot_bank_r   <= slot_bank;
-    cap_rd_bank_r <= cap_rd_bank;
+    bank_rdata_r <= ram_rdata;
   end
 
-  assign cap_rd_data = ram_rdata[cap_rd_bank_r];
+  // Return read data to the slot that asked for it
+  always_ff @(posedge i_clk) begin
+    slot_bank_d1_r   <= slot_bank;
+    slot_bank_d2_r   <= slot_bank_d1_r;
+    cap_rd_bank_d1_r <= cap_rd_bank;
+    cap_rd_bank_d2_r <= cap_rd_bank_d1_r;
+  end
+
+  assign cap_rd_data = bank_rdata_r[cap_rd_bank_d2_r];
 
   always_comb begin
     for (int e = 0; e < NUM_ENG; e++) begin
       for (int s = 0; s < 2; s++) begin
-        slot_rdata[e][s] = ram_rdata[slot_bank_r[e][s]];
+        slot_rdata[e][s] = bank_rdata_r[slot_bank_d2_r[e][s]];
       end
     end
   end

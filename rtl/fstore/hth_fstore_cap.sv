@@ -26,7 +26,7 @@ module hth_fstore_cap
     output logic [NUM_CH-1:0]             o_hold_valid,
     output logic [NUM_CH-1:0][SCNT_W-1:0] o_hold_cnt,
 
-    // Bank read, data one cycle later
+    // Bank read, data two cycles later
     output logic                 o_rd_valid,
     output logic [FS_BANK_W-1:0] o_rd_bank,
     output logic [ FS_ROW_W-1:0] o_rd_row,
@@ -217,7 +217,20 @@ module hth_fstore_cap
   logic                                job_joins;
   logic                                job_keep;
 
-  assign o_job_ready = i_rst_n && !stage_valid_r && !act_r[i_job.ch];
+  // Take no job in the cycle after one was taken
+  // The ready does not look at the job's channel. The trigger offers no job for a channel whose
+  // capture is active, so the slot is free, and an assertion checks it.
+  logic                                job_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_ready_r <= 1'b0;
+    end else begin
+      job_ready_r <= !job_take;
+    end
+  end
+
+  assign o_job_ready = job_ready_r;
   assign job_take = i_job_valid && o_job_ready;
   assign job_dist = i_wr_cnt[i_job.ch] - i_job.first_cnt;
 
@@ -282,7 +295,13 @@ module hth_fstore_cap
   logic                                             step_any;
   logic [  CH_W-1:0]                                step_last_r;
 
-  // Beat stage
+  // Read data stage and beat stage
+  logic                                             ram_valid_r;
+  logic [  CH_W-1:0]                                ram_ch_r;
+  logic                                             ram_read_r;
+  logic                                             ram_emit_r;
+  logic [       2:0]                                ram_lanes_r;
+  logic [       1:0]                                ram_rot_r;
   logic                                             b_valid_r;
   logic [  CH_W-1:0]                                b_ch_r;
   logic                                             b_read_r;
@@ -305,8 +324,8 @@ module hth_fstore_cap
       bank = roff_r[c][FS_BANK_W-1:0];
       rel = 2'(bank - i_hand);
       bank_ok[c] = (rel != 2'd0) && !i_wr_pending[bank];
-      room[c]     = (32'(fifo_cnt_r[c]) + 32'(b_valid_r && b_emit_r && (b_ch_r == CH_W'(c))))
-          < FIFO_DEPTH;
+      room[c]     = (32'(fifo_cnt_r[c]) + 32'(ram_valid_r && ram_emit_r && (ram_ch_r == CH_W'(c)))
+          + 32'(b_valid_r && b_emit_r && (b_ch_r == CH_W'(c)))) < FIFO_DEPTH;
       eligible[c] = go_r[c] && !stepped_r[c] && room[c] && (flush_r[c] || bank_ok[c]);
     end
   end
@@ -388,12 +407,14 @@ module hth_fstore_cap
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ram_valid_r <= 1'b0;
       b_valid_r   <= 1'b0;
       step_last_r <= '0;
       stepped_r   <= '0;
     end else begin
-      b_valid_r <= step_any;
-      stepped_r <= step_now;
+      ram_valid_r <= step_any;
+      b_valid_r   <= ram_valid_r;
+      stepped_r   <= step_now;
       if (step_any) begin
         step_last_r <= step_ch;
       end
@@ -402,11 +423,18 @@ module hth_fstore_cap
 
   always_ff @(posedge i_clk) begin
     if (step_any) begin
-      b_ch_r    <= step_ch;
-      b_read_r  <= !flush_r[step_ch];
-      b_emit_r  <= step_emit;
-      b_lanes_r <= (step_rem >= LEN_W'(4)) ? 3'd4 : 3'(step_rem);
-      b_rot_r   <= step_rot;
+      ram_ch_r    <= step_ch;
+      ram_read_r  <= !flush_r[step_ch];
+      ram_emit_r  <= step_emit;
+      ram_lanes_r <= (step_rem >= LEN_W'(4)) ? 3'd4 : 3'(step_rem);
+      ram_rot_r   <= step_rot;
+    end
+    if (ram_valid_r) begin
+      b_ch_r    <= ram_ch_r;
+      b_read_r  <= ram_read_r;
+      b_emit_r  <= ram_emit_r;
+      b_lanes_r <= ram_lanes_r;
+      b_rot_r   <= ram_rot_r;
     end
   end
 
@@ -445,19 +473,28 @@ module hth_fstore_cap
     end
   end
 
-  // Offer the channels' beats in turn, payload first and then the header
-  logic [   NUM_CH-1:0] hdr_phase;
-  logic [   NUM_CH-1:0] offer;
-  logic [     CH_W-1:0] out_ch;
-  logic                 out_any;
-  logic [     CH_W-1:0] out_last_r;
-  logic [FS_WORD_W-1:0] hdr_beat;
+  // Load the beat register in turn over the channels, payload first and then the header
+  // A channel whose beat sits in the register is passed over. Its ready can fall when that
+  // beat is taken, and a beat loaded for it then would hold up every other channel.
+  logic      [   NUM_CH-1:0] hdr_phase;
+  logic      [   NUM_CH-1:0] offer;
+  logic      [     CH_W-1:0] out_ch;
+  logic                      out_any;
+  logic                      out_load;
+  logic                      out_take;
+  logic      [     CH_W-1:0] out_last_r;
+  logic                      out_valid_r;
+  cap_beat_t                 out_r;
+  logic      [FS_WORD_W-1:0] hdr_beat;
+
+  assign out_take = out_valid_r && i_cap_ready[out_r.ch];
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       hdr_phase[c] = act_r[c] && done_r[c] && (fifo_cnt_r[c] == '0)
-          && !(b_valid_r && (b_ch_r == CH_W'(c)));
-      offer[c] = i_cap_ready[c] && ((fifo_cnt_r[c] != '0) || hdr_phase[c]);
+          && !(ram_valid_r && (ram_ch_r == CH_W'(c))) && !(b_valid_r && (b_ch_r == CH_W'(c)));
+      offer[c] = i_cap_ready[c] && !(out_valid_r && (out_r.ch == CH_W'(c)))
+          && ((fifo_cnt_r[c] != '0) || hdr_phase[c]);
     end
     out_ch  = '0;
     out_any = 1'b0;
@@ -469,6 +506,7 @@ module hth_fstore_cap
         out_ch  = c;
       end
     end
+    out_load = out_any && (!out_valid_r || out_take);
   end
 
   // Build the capture record header
@@ -491,16 +529,34 @@ module hth_fstore_cap
   end
 
   always_comb begin
-    o_cap_valid = i_rst_n && out_any;
-    o_cap.ch    = out_ch;
-    o_cap.hdr   = hdr_phase[out_ch];
-    o_cap.last  = hdr_phase[out_ch] && (hdr_idx_r[out_ch] == 2'd3);
-    o_cap.data  = hdr_phase[out_ch] ? hdr_beat : fifo_r[out_ch][fifo_rd_r[out_ch]];
-    fifo_pop    = '0;
-    if (out_any && !hdr_phase[out_ch]) begin
+    fifo_pop = '0;
+    if (out_load && !hdr_phase[out_ch]) begin
       fifo_pop[out_ch] = 1'b1;
     end
   end
+
+  // Hold the offered beat until the DMA takes it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_load) begin
+      out_valid_r <= 1'b1;
+    end else if (out_take) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_load) begin
+      out_r.ch   <= out_ch;
+      out_r.hdr  <= hdr_phase[out_ch];
+      out_r.last <= hdr_phase[out_ch] && (hdr_idx_r[out_ch] == 2'd3);
+      out_r.data <= hdr_phase[out_ch] ? hdr_beat : fifo_r[out_ch][fifo_rd_r[out_ch]];
+    end
+  end
+
+  assign o_cap_valid = out_valid_r;
+  assign o_cap       = out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -509,7 +565,7 @@ module hth_fstore_cap
       fifo_wr_r  <= '0;
       fifo_cnt_r <= '0;
     end else begin
-      if (out_any) begin
+      if (out_load) begin
         out_last_r <= out_ch;
       end
       for (int c = 0; c < NUM_CH; c++) begin
@@ -548,7 +604,7 @@ module hth_fstore_cap
         flush_r[c] <= step_r[c] >= reads;
         done_r[c] <= act_r[c] && (step_r[c] >= steps);
         reads_done_r[c] <= act_r[c] && (step_r[c] >= reads);
-        if (out_any && (out_ch == CH_W'(c)) && hdr_phase[c]) begin
+        if (out_load && (out_ch == CH_W'(c)) && hdr_phase[c]) begin
           hdr_idx_r[c] <= hdr_idx_r[c] + 1'b1;
           if (hdr_idx_r[c] == 2'd3) begin
             act_r[c]  <= 1'b0;
@@ -598,16 +654,37 @@ module hth_fstore_cap
   end
 
   // Pin every sample that the capture has not read
+  logic [NUM_CH-1:0]             hold_valid_nxt;
+  logic [NUM_CH-1:0][SCNT_W-1:0] hold_cnt_nxt;
+  logic [NUM_CH-1:0]             hold_valid_r;
+  logic [NUM_CH-1:0][SCNT_W-1:0] hold_cnt_r;
+
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      o_hold_valid[c] = act_r[c] && !reads_done_r[c];
-      o_hold_cnt[c]   = hold_r[c];
+      hold_valid_nxt[c] = act_r[c] && !reads_done_r[c];
+      hold_cnt_nxt[c]   = hold_r[c];
     end
     if (stage_valid_r && stage_keep_r) begin
-      o_hold_valid[stage_ch] = 1'b1;
-      o_hold_cnt[stage_ch]   = stage_first_r;
+      hold_valid_nxt[stage_ch] = 1'b1;
+      hold_cnt_nxt[stage_ch]   = stage_first_r;
     end
   end
+
+  // Register the hold, which the frame's pin still covers in its first cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= '0;
+    end else begin
+      hold_valid_r <= hold_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hold_cnt_r <= hold_cnt_nxt;
+  end
+
+  assign o_hold_valid = hold_valid_r;
+  assign o_hold_cnt   = hold_cnt_r;
 
   // Skip a capture whose first sample is not stored or lies before a drop
   ch_evt_t [NUM_CH-1:0] evt_r;
@@ -635,10 +712,6 @@ module hth_fstore_cap
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       en_d1_r[c] && en_d2_r[c] |-> 2'(i_wr_cnt[c][1:0] - cnt_lo_r[c]) <= 2'd1)
     else $error("hth_fstore_cap: channel %0d count moved by more than one", c);
-    a_offer_ready :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cap_valid && o_cap.ch == CH_W'(c) |-> i_cap_ready[c])
-    else $error("hth_fstore_cap: beat of channel %0d offered without ready", c);
     a_fifo_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_cnt_r[c]) <= FIFO_DEPTH)
     else $error("hth_fstore_cap: channel %0d beat FIFO overflow", c);
@@ -653,7 +726,16 @@ module hth_fstore_cap
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_valid |-> (2'(o_rd_bank - i_hand) != 2'd0) && !i_wr_pending[o_rd_bank])
   else $error("hth_fstore_cap: read of bank %0d while it is owned or written", o_rd_bank);
+  a_beat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cap_valid && !i_cap_ready[o_cap.ch] |=> o_cap_valid && $stable(
+      o_cap
+  ))
+  else $error("hth_fstore_cap: beat of channel %0d changed before it was taken", $past(o_cap.ch));
   a_job_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_take |-> !act_r[i_job.ch])
+  else $error("hth_fstore_cap: job of channel %0d taken while its slot is busy", i_job.ch);
+  a_stage_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_start |-> !act_r[stage_ch])
   else $error("hth_fstore_cap: capture of channel %0d started on a busy slot", stage_ch);
 `endif

@@ -37,15 +37,17 @@ module hth_fstore_rd
   localparam int unsigned SIZE_W = FS_WADDR_W + 1;
 
   // Quarter skews and realignment delays, small frames and the rest. Small
-  // frames are delayed five cycles more than their skews need, so that go can
+  // frames are delayed four cycles more than their skews need, so that go can
   // lead them by GO_LEAD without a later slot search.
   localparam int unsigned SKEW_SMALL[NQ] = '{0, 9, 0, 9};
   localparam int unsigned SKEW_LARGE[NQ] = '{16, 17, 0, 1};
-  localparam int unsigned DLY_SMALL[NQ] = '{14, 5, 14, 5};
+  localparam int unsigned DLY_SMALL[NQ] = '{13, 4, 13, 4};
   localparam int unsigned DLY_LARGE[NQ] = '{1, 0, 17, 16};
-  localparam int unsigned DLY_LEN[NQ] = '{14, 5, 17, 16};
+  localparam int unsigned DLY_LEN[NQ] = '{13, 4, 17, 16};
+  localparam int unsigned RD_LAT = 2;
+  localparam int unsigned PICK_START = RD_LAT + 3;
   localparam int unsigned LAT_SMALL = 20;
-  localparam int unsigned LAT_LARGE = 23;
+  localparam int unsigned LAT_LARGE = 24;
   localparam int unsigned PRE_SMALL = (GO_LEAD + 2 > LAT_SMALL + 2) ? GO_LEAD + 2 - LAT_SMALL : 2;
   localparam int unsigned PRE_LARGE = 2;
 
@@ -80,6 +82,8 @@ module hth_fstore_rd
   logic       [        1:0]                 slot_valid_r;
   logic       [        1:0][  FS_ROW_W-1:0] slot_row_r;
   logic       [        1:0][           1:0] slot_q_r;
+  logic       [        1:0]                 ram_valid_r;
+  logic       [        1:0][           1:0] ram_q_r;
   logic       [        1:0]                 data_valid_r;
   logic       [        1:0][           1:0] data_q_r;
 
@@ -233,7 +237,8 @@ module hth_fstore_rd
           end
         end
       end
-      data_valid_r <= slot_valid_r;
+      ram_valid_r  <= slot_valid_r;
+      data_valid_r <= ram_valid_r;
     end
   end
 
@@ -246,7 +251,8 @@ module hth_fstore_rd
         end
       end
     end
-    data_q_r <= slot_q_r;
+    ram_q_r  <= slot_q_r;
+    data_q_r <= ram_q_r;
   end
 
   assign o_slot_valid = slot_valid_r;
@@ -273,7 +279,7 @@ module hth_fstore_rd
       pair_on_r <= '0;
     end else begin
       for (int q = 0; q < NQ; q++) begin
-        if (busy_r && !accept && (cnt_nxt == qstart_r[q] + CNT_W'(4))) begin
+        if (busy_r && !accept && (cnt_nxt == qstart_r[q] + CNT_W'(PICK_START))) begin
           pair_on_r[q]  <= 1'b1;
           pair_idx_r[q] <= '0;
         end else if (pair_on_r[q]) begin

@@ -7,6 +7,7 @@ module tb_fscap;
 
   localparam int unsigned WATCHDOG = 3_000_000;
   localparam int unsigned PART_GRANULES = 8;
+  localparam realtime PERIOD = 12.5;
 
   logic                                  clk = 1'b0;
   logic                                  rst_n = 1'b0;
@@ -31,7 +32,7 @@ module tb_fscap;
   cap_beat_t                             cap;
   ch_evt_t     [ NUM_CH-1:0]             evt;
 
-  always #6.25 clk = !clk;
+  always #(PERIOD / 2) clk = !clk;
 
   hth_fstore dut (
       .i_clk           (clk),
@@ -217,23 +218,29 @@ module tb_fscap;
     longint unsigned ready_since;
   } cap_ref_t;
 
-  cap_ref_t            cref             [NUM_CH];
-  logic        [127:0] beats            [NUM_CH] [$];
-  bit                  en_prev          [NUM_CH];
+  cap_ref_t            cref              [NUM_CH];
+  logic        [127:0] beats             [NUM_CH] [$];
+  bit                  en_prev           [NUM_CH];
   int unsigned         n_done = 0;
   int unsigned         n_skipped = 0;
   int unsigned         n_trunc = 0;
   int unsigned         n_trunc_dis = 0;
-  int unsigned         n_rot            [     4];
+  int unsigned         n_rot             [     4];
   int unsigned         n_zero = 0;
   int unsigned         n_wait_post = 0;
   int unsigned         interval_max = 0;
   bit                  measure = 1'b0;
   int unsigned         max_active = 0;
-  bit                  drop_seen        [NUM_CH];
-  int unsigned         drop_cnt         [NUM_CH];
-  int unsigned         last_len         [NUM_CH];
+  bit                  drop_seen         [NUM_CH];
+  int unsigned         drop_cnt          [NUM_CH];
+  int unsigned         last_len          [NUM_CH];
   int unsigned         n_drop_cases = 0;
+  int unsigned         n_stalls = 0;
+  int unsigned         reads_lag         [NUM_CH];
+  realtime             taken_time        [NUM_CH];
+  bit                  rst_prev = 1'b1;
+  bit                  stall_prev = 1'b0;
+  cap_beat_t           cap_prev;
 
   function automatic void clear_ref(input int unsigned c);
     cref[c].busy = 1'b0;
@@ -320,7 +327,15 @@ module tb_fscap;
       $display("TEST FAILED watchdog at cycle %0d", cycle);
       $finish;
     end
-    if (!rst_n && (cap_valid || job_ready)) fail("beat or job taken in reset");
+    // The beat and job ready registers clear at the first edge in reset
+    if (!rst_n && !rst_prev && (cap_valid || job_ready))
+      fail("beat or job ready offered after an edge in reset");
+    if (rst_n && stall_prev && !(cap_valid && cap == cap_prev))
+      fail("beat withdrawn or changed before it was taken");
+    stall_prev = rst_n && cap_valid && !cap_ready[cap.ch];
+    cap_prev   = cap;
+    if (stall_prev) n_stalls++;
+    rst_prev = rst_n;
     if (rst_n) begin
       int unsigned active;
       active = 0;
@@ -328,6 +343,7 @@ module tb_fscap;
         int unsigned c;
         c = job.ch;
         cref[c].accepted = 1'b1;
+        taken_time[c] = $realtime;
         cref[c].skip = job.never_stored || (wr_cnt[c] - job.first_cnt > part_size[c]) ||
             (drop_seen[c] && (job.first_cnt < drop_cnt[c]));
       end
@@ -354,10 +370,9 @@ module tb_fscap;
         en_prev[c] = enable[c];
       end
       if (active > max_active) max_active = active;
-      if (cap_valid) begin
+      if (cap_valid && cap_ready[cap.ch]) begin
         int unsigned c;
         c = cap.ch;
-        if (!cap_ready[c]) fail($sformatf("ch %0d: beat offered without ready", c));
         if (!cref[c].accepted || cref[c].skip) fail($sformatf("ch %0d: beat without capture", c));
         beats[c].push_back(cap.data);
         if (cap.hdr) begin
@@ -392,15 +407,20 @@ module tb_fscap;
         int unsigned rot;
         rot  = cref[c].first % 4;
         base = cref[c].first - rot;
+        // The hold is registered, so it follows the reads one cycle later
         if (hold_valid[c] && cref[c].accepted
-            && hold_cnt[c] != ((cref[c].reads == 0) ? cref[c].first : base + 4 * cref[c].reads))
+            && hold_cnt[c] != ((reads_lag[c] == 0) ? cref[c].first : base + 4 * reads_lag[c]))
           fail($sformatf(
                "ch %0d: hold %0d after %0d reads from %0d",
                c,
                hold_cnt[c],
-               cref[c].reads,
+               reads_lag[c],
                cref[c].first
                ));
+        if (cref[c].accepted && !cref[c].skip && ($realtime == taken_time[c] + 2 * PERIOD)
+            && !hold_valid[c])
+          fail($sformatf("ch %0d: no hold in the second cycle after the job was taken", c));
+        reads_lag[c] = cref[c].reads;
         if (rd_ch == c) begin
           if (!cref[c].accepted || cref[c].skip) fail($sformatf("ch %0d: read without capture", c));
           if (measure && cref[c].ready_since != 0 && cycle - cref[c].ready_since > interval_max)
@@ -448,6 +468,8 @@ module tb_fscap;
     // The edge monitor decides acceptance, so read it only between edges
     do @(negedge clk); while (!cref[c].accepted && cref[c].busy);
     job_valid = 1'b0;
+    // Keep the pin one cycle more, as the scheduler holds a decided frame for two cycles
+    @(negedge clk);
     pin_valid[c] = 1'b0;
     if (samples > back && !never && back <= part_size[c]) n_wait_post++;
   endtask
@@ -791,8 +813,11 @@ module tb_fscap;
     if (interval_max > CAP_INTERVAL) fail("service interval above CAP_INTERVAL");
     for (int r = 0; r < 4; r++)
     if (n_rot[r] == 0) fail($sformatf("no capture starting in lane %0d", r));
-    if (n_zero == 0 || n_skipped == 0 || n_trunc == 0 || n_trunc_dis == 0 || max_active < NUM_CH)
-      fail("zero length, skip, truncation, disable or eight active captures not exercised");
+    $display("beats held for a low ready %0d", n_stalls);
+    if (n_zero == 0 || n_skipped == 0 || n_trunc == 0 || n_trunc_dis == 0 || max_active < NUM_CH
+        || n_stalls == 0)
+      fail(
+          "zero length, skip, truncation, disable, eight active captures or a stall not exercised");
     if (n_drop_cases != 4 * 5 + 2 * 2) fail($sformatf("%0d drop cases run", n_drop_cases));
     if (errors == 0) $display("TEST PASSED tb_fscap: %0d capture records checked", n_done);
     else $display("TEST FAILED tb_fscap: %0d errors", errors);

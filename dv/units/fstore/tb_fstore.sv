@@ -8,6 +8,7 @@ module tb_fstore;
   localparam int unsigned WATCHDOG = 8_000_000;
   localparam int unsigned GO_LEAD = 20;
   localparam int unsigned SLOT_WAIT_MAX = 15;
+  localparam int unsigned SEARCH_DELAY = 2;
   localparam int unsigned PART_SAMPLES = 4 * 1024;
 
   logic                      clk = 1'b0;
@@ -474,8 +475,10 @@ module tb_fstore;
     repeat (40) @(posedge clk);
     $display("RESULT fs_wr_wait_max %0d cycles (target at most 6)", wr_wait_max);
     $display("RESULT fs_wb_fill_max %0d entries (target at most 8)", wb_fill_max);
-    $display("RESULT fs_s1_start_max %0d cycles (target at most 15, accept to first read)",
-             start_max);
+    $display("RESULT fs_s1_start_max %0d cycles (target at most %0d, accept to first read)",
+             start_max, SEARCH_DELAY + SLOT_WAIT_MAX);
+    if (start_max > SEARCH_DELAY + SLOT_WAIT_MAX)
+      fail("first read later than the slot search allows");
     $display("RESULT fs_s1_latency_max %0d cycles (target none, accept to first pair)", lat_max);
     $display("RESULT fs_writes %0d words (target none)", writes);
     if (errors == 0 && frames_checked[0] > 0 && frames_checked[1] > 0)
