@@ -45,6 +45,10 @@ module hth_regs
     input  ch_evt_t     [    NUM_CH-1:0]                 i_fstore_evt,
     input  logic        [    NUM_CH-1:0]                 i_ch_busy,
     input  logic        [    NUM_CH-1:0]                 i_cap_active,
+    input  logic        [    NUM_CH-1:0][     SEQ_W-1:0] i_arm_seq,
+    input  logic        [   NUM_ENG-1:0]                 i_disp_valid,
+    input  logic        [   NUM_ENG-1:0]                 i_disp_ready,
+    input  frame_desc_t [   NUM_ENG-1:0]                 i_disp_desc,
     output logic                                         o_irq
 );
 
@@ -152,6 +156,10 @@ module hth_regs
   logic                                                         adm_refuse;
   logic        [ ADM_SUM_W-1:0]                                 adm_used;
   logic        [ ADM_SUM_W-1:0]                                 adm_beats;
+  logic        [    NUM_CH-1:0]                                 commit_take;
+  logic        [    NUM_CH-1:0]                                 hold;
+  shadow_cfg_t [    NUM_CH-1:0]                                 old_cfg;
+  logic        [    NUM_CH-1:0][   LOG2N_W-1:0]                 old_nmin;
   logic        [APB_DATA_W-1:0]                                 read_word;
 
   // Decode the latched address
@@ -347,6 +355,9 @@ module hth_regs
       .i_shadow       (shadow_r),
       .i_resv         (resv_r),
       .i_fs_count     (fs_count),
+      .i_hold         (hold),
+      .i_old_cfg      (old_cfg),
+      .i_old_nmin     (old_nmin),
       .o_busy         (adm_busy),
       .o_done         (adm_done),
       .o_admit        (adm_admit),
@@ -368,6 +379,26 @@ module hth_regs
       disable_now[acc_ch] = 1'b1;
     end
   end
+
+  // Count the old set of a running commit until a frame of the new set is dispatched
+  assign commit_take = pending_r & enable_r & i_commit_ack;
+
+  hth_regs_hold u_hold (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_take      (commit_take),
+      .i_committed (committed_r),
+      .i_shadow    (shadow_r),
+      .i_clear     (disable_now | ch_reset_r),
+      .i_freeze    (adm_busy),
+      .i_arm_seq   (i_arm_seq),
+      .i_disp_valid(i_disp_valid),
+      .i_disp_ready(i_disp_ready),
+      .i_disp_desc (i_disp_desc),
+      .o_hold      (hold),
+      .o_old_cfg   (old_cfg),
+      .o_old_nmin  (old_nmin)
+  );
 
   hth_regs_drain #(
       .QUIET_CYCLES(QUIET_CYCLES)
@@ -410,7 +441,7 @@ module hth_regs
 
       // Take a commit at the intake's frame start
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        if (pending_r[ch] && enable_r[ch] && i_commit_ack[ch]) begin
+        if (commit_take[ch]) begin
           committed_r[ch] <= shadow_r[ch];
           pending_r[ch]   <= 1'b0;
           rearm_r[ch]     <= 1'b1;

@@ -6,43 +6,41 @@ module hth_regs_adm
 #(
     parameter int unsigned ENGINE_LIMIT = ADMIT_LIMIT
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic                                    i_start,
-    input  adm_kind_e                               i_kind,
-    input  logic        [     CH_W-1:0]             i_target,
-    input  logic                                    i_target_shadow,
-    input  resv_cfg_t                               i_resv_new,
-    input  logic        [   NUM_CH-1:0]             i_counted,
-    input  logic        [   NUM_CH-1:0]             i_pending,
-    input  shadow_cfg_t [   NUM_CH-1:0]             i_committed,
-    input  shadow_cfg_t [   NUM_CH-1:0]             i_shadow,
-    input  resv_cfg_t   [   NUM_CH-1:0]             i_resv,
-    input  logic        [   NUM_CH-1:0][GCNT_W-1:0] i_fs_count,
-    output logic                                    o_busy,
-    output logic                                    o_done,
-    output logic                                    o_admit,
-    output logic        [ADM_SUM_W-1:0]             o_used,
-    output logic        [ADM_SUM_W-1:0]             o_beats
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_start,
+    input  adm_kind_e                                i_kind,
+    input  logic        [     CH_W-1:0]              i_target,
+    input  logic                                     i_target_shadow,
+    input  resv_cfg_t                                i_resv_new,
+    input  logic        [   NUM_CH-1:0]              i_counted,
+    input  logic        [   NUM_CH-1:0]              i_pending,
+    input  shadow_cfg_t [   NUM_CH-1:0]              i_committed,
+    input  shadow_cfg_t [   NUM_CH-1:0]              i_shadow,
+    input  resv_cfg_t   [   NUM_CH-1:0]              i_resv,
+    input  logic        [   NUM_CH-1:0][ GCNT_W-1:0] i_fs_count,
+    input  logic        [   NUM_CH-1:0]              i_hold,
+    input  shadow_cfg_t [   NUM_CH-1:0]              i_old_cfg,
+    input  logic        [   NUM_CH-1:0][LOG2N_W-1:0] i_old_nmin,
+    output logic                                     o_busy,
+    output logic                                     o_done,
+    output logic                                     o_admit,
+    output logic        [ADM_SUM_W-1:0]              o_used,
+    output logic        [ADM_SUM_W-1:0]              o_beats
 );
 
   localparam int unsigned N_W = LOG2N_MAX + 1;
-  localparam int unsigned UNLOAD_W = LOG2N_MAX;
-  localparam int unsigned BEAT_W = 12;
   localparam int unsigned OTHERS_W = $clog2(ENGINE_LIMIT + 1);
   localparam int unsigned B_W = OTHERS_W + PERIOD_W - 15;
   localparam int unsigned OP_A_W = PERIOD_W;
   localparam int unsigned OP_B_W = B_W + 1;
   localparam int unsigned PROD_W = OP_A_W + OP_B_W;
-  localparam int unsigned A_W = 27;
-  localparam int unsigned Q_W = 25;
-  localparam int unsigned C_W = 16;
-  localparam int unsigned SLACK_W = 18;
-  localparam int unsigned LCONST_W = 15;
-  localparam int unsigned TCONST_W = 13;
+  localparam int unsigned A_W = 29;
+  localparam int unsigned Q_W = 28;
+  localparam int unsigned C_W = 18;
   localparam int unsigned CH_INTERVAL = 7;
-  localparam int unsigned BOUND_PHASES = 9;
-  localparam int unsigned SUM_PHASES = 4;
+  localparam int unsigned BOUND_PHASES = 10;
+  localparam int unsigned SUM_PHASES = 5;
   localparam int unsigned STEP_W = 7;
   localparam int unsigned LATENCY_SLACK = 4000;
   localparam int unsigned QUEUE_PERIODS = 63;
@@ -56,36 +54,6 @@ module hth_regs_adm
     ADM_END   = 3'd4
   } adm_state_e;
 
-  // One channel of the state under test
-  typedef struct packed {
-    logic                counted;
-    logic [LOG2N_W-1:0]  log2n;
-    logic                out_raw;
-    logic [LOG2P_W-1:0]  log2p;
-    logic [HOP_W-1:0]    hop;
-    logic                arm;
-    logic [14:0]         pre;
-    logic [RESV_W-1:0]   frames;
-    logic [PERIOD_W-1:0] period;
-    logic [GCNT_W-1:0]   fs_count;
-  } adm_ch_t;
-
-  // Terms of one channel that do not depend on the sums
-  typedef struct packed {
-    logic [CH_W-1:0]           chan;
-    logic                      counted;
-    logic                      reserved;
-    logic [COST_W-1:0]         cost;
-    logic [COST_W-1:0]         busy;
-    logic [BEAT_W-1:0]         beats;
-    logic [COST_W-1:0]         own_wait;
-    logic [LCONST_W-1:0]       lat_const;
-    logic [TCONST_W-1:0]       hold_const;
-    logic signed [SLACK_W-1:0] slack;
-    logic [RESV_W-1:0]         frames;
-    logic [PERIOD_W-1:0]       period;
-    logic [HOP_W-1:0]          hop;
-  } adm_term_t;
 
   adm_state_e                    state_r;
   adm_kind_e                     kind_r;
@@ -107,8 +75,11 @@ module hth_regs_adm
   logic       [     LOG2N_W-1:0] umax_log;
   logic       [    UNLOAD_W-1:0] nmin8_r;
   logic       [    UNLOAD_W-1:0] umax_r;
+  logic                          umax_raw_max;
+  // The smallest N of the selected channel is used only in the first pass
+  /* verilator lint_off UNUSEDSIGNAL */
   adm_ch_t                       sel_r;
-  adm_term_t                     term_nxt;
+  /* verilator lint_on UNUSEDSIGNAL */
   adm_term_t                     term_r;
 
   // Multipliers and their operands
@@ -125,20 +96,20 @@ module hth_regs_adm
   logic       [        CH_W-1:0] ops_chan_r;
   logic       [      COST_W-1:0] ops_cost_r;
   logic       [      COST_W-1:0] ops_busy_r;
-  logic       [      BEAT_W-1:0] ops_beats_r;
+  logic       [  ADM_BEAT_W-1:0] ops_beats_r;
   logic                          prod_counted_r;
   logic                          prod_reserved_r;
   logic       [        CH_W-1:0] prod_chan_r;
   logic       [      COST_W-1:0] prod_cost_r;
   logic       [      COST_W-1:0] prod_busy_r;
-  logic       [      BEAT_W-1:0] prod_beats_r;
+  logic       [  ADM_BEAT_W-1:0] prod_beats_r;
   logic       [         A_W-1:0] sum_a_r;
   logic       [         Q_W-1:0] sum_q_r;
   logic       [         C_W-1:0] sum_c_r;
   logic       [      COST_W-1:0] busy_max_r;
   logic       [        CH_W-1:0] busy_max_ch_r;
   logic       [      COST_W-1:0] busy_next_r;
-  logic       [      BEAT_W-1:0] beats_max_r;
+  logic       [  ADM_BEAT_W-1:0] beats_max_r;
 
   // Bounds of the channel in flight
   logic       [    OTHERS_W-1:0] others;
@@ -157,14 +128,31 @@ module hth_regs_adm
   logic       [   ADM_SUM_W-1:0] used_r;
   logic       [   ADM_SUM_W-1:0] beats_r;
 
+  // Admission view of one set
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic adm_set_t set_of(input shadow_cfg_t cfg);
+    adm_set_t set;
+    set.log2n   = (cfg.log2n > LOG2N_W'(LOG2N_MAX)) ? LOG2N_W'(LOG2N_MAX) : cfg.log2n;
+    set.out_raw = cfg.out_raw;
+    set.log2p   = (cfg.log2p > LOG2P_W'(LOG2P_MAX)) ? LOG2P_W'(LOG2P_MAX) : cfg.log2p;
+    set.hop     = cfg.hop;
+    set.arm     = cfg.arm;
+    set.pre     = cfg.pre;
+    return set;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Build the state under test from the live registers
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      shadow_cfg_t cfg;
-      resv_cfg_t   resv;
-      logic        is_target;
-      logic        use_shadow;
+      shadow_cfg_t               cfg;
+      shadow_cfg_t               old_cfg;
+      resv_cfg_t                 resv;
+      logic                      is_target;
+      logic                      use_shadow;
+      logic                      opens_old;
+      logic        [LOG2N_W-1:0] old_nmin;
       is_target = (CH_W'(ch) == target_r);
       // Others take their pending set, which is in force from their next frame
       if (kind_r == ADM_SUMS) begin
@@ -180,13 +168,25 @@ module hth_regs_adm
       end
       cfg = use_shadow ? i_shadow[ch] : i_committed[ch];
       resv = (is_target && kind_r == ADM_RESV) ? resv_new_r : i_resv[ch];
+      // A pending set that changes the grid counts beside the committed one, as it will once taken
+      opens_old = use_shadow && !(is_target && kind_r == ADM_ENABLE) &&
+          grid_change(i_shadow[ch], i_committed[ch]);
+      old_cfg = i_committed[ch];
+      old_nmin = i_committed[ch].log2n;
+      if (i_hold[ch] && opens_old) begin
+        old_cfg = set_envelope(i_old_cfg[ch], i_committed[ch]);
+        old_nmin = (i_committed[ch].log2n < i_old_nmin[ch]) ? i_committed[ch].log2n :
+            i_old_nmin[ch];
+      end else if (i_hold[ch]) begin
+        old_cfg  = i_old_cfg[ch];
+        old_nmin = i_old_nmin[ch];
+      end
       cand[ch].counted = counted_r[ch];
-      cand[ch].log2n = (cfg.log2n > LOG2N_W'(LOG2N_MAX)) ? LOG2N_W'(LOG2N_MAX) : cfg.log2n;
-      cand[ch].out_raw = cfg.out_raw;
-      cand[ch].log2p = (cfg.log2p > LOG2P_W'(LOG2N_MAX)) ? LOG2P_W'(LOG2N_MAX) : cfg.log2p;
-      cand[ch].hop = cfg.hop;
-      cand[ch].arm = cfg.arm;
-      cand[ch].pre = cfg.pre;
+      cand[ch].cur = set_of(cfg);
+      cand[ch].has_old = counted_r[ch] && (i_hold[ch] || opens_old);
+      cand[ch].old = set_of(old_cfg);
+      cand[ch].nmin_log = (cand[ch].has_old && old_nmin < cand[ch].cur.log2n) ? old_nmin :
+          cand[ch].cur.log2n;
       cand[ch].frames = resv.frames;
       cand[ch].period = resv.period;
       cand[ch].fs_count = i_fs_count[ch];
@@ -194,18 +194,33 @@ module hth_regs_adm
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Find the smallest counted frame size and the largest counted unload, both as powers of two
+  // Find the smallest counted frame size and the largest counted unload. Every unload is a power
+  // of two except the raw 8192-point one, which is larger than all the others.
   always_comb begin
     nmin = LOG2N_W'(LOG2N_MAX);
     umax_log = '0;
+    umax_raw_max = 1'b0;
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       logic [LOG2N_W-1:0] unload_log;
-      unload_log = cand[ch].out_raw ? cand[ch].log2n - LOG2N_W'(1) : cand[ch].log2n - LOG2N_W'(3);
-      if (cand[ch].counted && cand[ch].log2n < nmin) begin
-        nmin = cand[ch].log2n;
+      logic [LOG2N_W-1:0] old_log;
+      unload_log = cand[ch].cur.out_raw ? cand[ch].cur.log2n - LOG2N_W'(1) :
+          cand[ch].cur.log2n - LOG2N_W'(3);
+      old_log = cand[ch].old.out_raw ? cand[ch].old.log2n - LOG2N_W'(1) :
+          cand[ch].old.log2n - LOG2N_W'(3);
+      if (cand[ch].counted && cand[ch].nmin_log < nmin) begin
+        nmin = cand[ch].nmin_log;
       end
       if (cand[ch].counted && unload_log > umax_log) begin
         umax_log = unload_log;
+      end
+      if (cand[ch].has_old && old_log > umax_log) begin
+        umax_log = old_log;
+      end
+      if (cand[ch].counted && cand[ch].cur.out_raw && cand[ch].cur.log2n == LOG2N_W'(LOG2N_MAX)) begin
+        umax_raw_max = 1'b1;
+      end
+      if (cand[ch].has_old && cand[ch].old.out_raw && cand[ch].old.log2n == LOG2N_W'(LOG2N_MAX)) begin
+        umax_raw_max = 1'b1;
       end
     end
   end
@@ -301,7 +316,7 @@ module hth_regs_adm
   always_ff @(posedge i_clk) begin
     if (state_r == ADM_MIN) begin
       nmin8_r <= UNLOAD_W'((N_W'(1) << nmin) >> 3);
-      umax_r  <= UNLOAD_W'(N_W'(1) << umax_log);
+      umax_r  <= umax_raw_max ? UNLOAD_W'(RAW_UNLOAD_MAX) : UNLOAD_W'(N_W'(1) << umax_log);
     end
     if (sel_go) begin
       sel_r    <= cand[sel_ch];
@@ -309,56 +324,18 @@ module hth_regs_adm
     end
   end
 
-  // Derive the terms of the selected channel
-  always_comb begin
-    logic [     N_W-1:0] n_samples;
-    logic [UNLOAD_W-1:0] n8;
-    logic [UNLOAD_W-1:0] unload;
-    logic [UNLOAD_W-1:0] extra;
-    logic [         2:0] stage_count;
-    logic [     N_W-1:0] p_points;
-    logic [ SLACK_W-1:0] fs_samples;
-    n_samples         = N_W'(1) << sel_r.log2n;
-    n8                = UNLOAD_W'(n_samples >> 3);
-    unload            = sel_r.out_raw ? UNLOAD_W'(n_samples >> 1) : n8;
-    extra             = (unload > nmin8_r) ? (unload - nmin8_r) : '0;
-    stage_count       = stages_of(sel_r.log2n);
-    p_points          = N_W'(1) << sel_r.log2p;
-    fs_samples        = SLACK_W'(sel_r.fs_count) << 9;
-
-    term_nxt.chan     = sel_ch_r;
-    term_nxt.counted  = sel_r.counted;
-    term_nxt.reserved = sel_r.counted && (sel_r.frames != '0);
-    term_nxt.cost     = cost_of(sel_r.log2n) + COST_W'(extra);
-    // A frame that holds an engine can also wait in stage 2 for the longest unload of the mix
-    term_nxt.busy     = term_nxt.cost + ((umax_r > n8) ? COST_W'(umax_r - n8) : '0);
-    if (sel_r.out_raw) begin
-      term_nxt.beats = BEAT_W'(HDR_BEATS) + BEAT_W'(n_samples >> 1);
-    end else begin
-      term_nxt.beats = BEAT_W'(HDR_BEATS) + BEAT_W'(p_points >> 3);
-    end
-    // W = c + U - S N/8 reduces to 16 S + 32 + U plus the stage-2 wait term
-    term_nxt.own_wait = COST_W'({stage_count, 4'b0000}) + COST_W'(FRAME_SETUP) + COST_W'(extra) +
-        COST_W'(unload);
-    term_nxt.lat_const = LCONST_W'(term_nxt.cost) + LCONST_W'(unload) + LCONST_W'(64) +
-        LCONST_W'(3) * LCONST_W'(term_nxt.beats);
-    term_nxt.hold_const = TCONST_W'(n8) + TCONST_W'(32);
-    if (sel_r.arm) begin
-      term_nxt.hold_const = term_nxt.hold_const + TCONST_W'(term_nxt.cost) + TCONST_W'(unload) +
-          TCONST_W'(TRIG_LAT) + TCONST_W'(CAP_INTERVAL);
-    end
-    term_nxt.slack =
-        $signed(fs_samples - SLACK_W'(n_samples) - (sel_r.arm ? SLACK_W'(sel_r.pre) : '0));
-    term_nxt.frames = sel_r.frames;
-    term_nxt.period = sel_r.period;
-    term_nxt.hop = sel_r.hop;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (sum_tok_r[0] || bound_tok_r[0]) begin
-      term_r <= term_nxt;
-    end
-  end
+  // Derive the terms of the selected channel from both of its sets
+  hth_regs_adm_terms u_terms (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_load_set (sum_tok_r[0] || bound_tok_r[0]),
+      .i_load_term(sum_tok_r[1] || bound_tok_r[1]),
+      .i_sel      (sel_r),
+      .i_sel_ch   (sel_ch_r),
+      .i_nmin8    (nmin8_r),
+      .i_umax     (umax_r),
+      .o_term     (term_r)
+  );
 
   // Load the multiplier operands
   always_comb begin
@@ -367,27 +344,27 @@ module hth_regs_adm
   end
 
   always_ff @(posedge i_clk) begin
-    if (sum_tok_r[1]) begin
+    if (sum_tok_r[2]) begin
       op0_a_r <= OP_A_W'(term_r.frames);
       op0_b_r <= OP_B_W'(term_r.cost);
       op1_a_r <= OP_A_W'(term_r.frames);
       op1_b_r <= OP_B_W'(term_r.beats);
     end
-    if (bound_tok_r[1]) begin
+    if (bound_tok_r[2]) begin
       op0_a_r <= OP_A_W'(term_r.frames);
       op0_b_r <= OP_B_W'(term_r.cost);
       op1_a_r <= OP_A_W'(term_r.frames);
       op1_b_r <= OP_B_W'(term_r.period);
     end
-    if (bound_tok_r[3]) begin
+    if (bound_tok_r[4]) begin
       op0_a_r <= term_r.period;
       op0_b_r <= OP_B_W'(others);
     end
-    if (bound_tok_r[6]) begin
+    if (bound_tok_r[7]) begin
       op0_a_r <= OP_A_W'(term_r.hop);
       op0_b_r <= OP_B_W'(hold_time);
       op1_a_r <= term_r.period;
-      op1_b_r <= term_r.slack[SLACK_W-1] ? '0 : OP_B_W'(term_r.slack);
+      op1_b_r <= term_r.slack[ADM_SLACK_W-1] ? '0 : OP_B_W'(term_r.slack);
     end
   end
 
@@ -404,8 +381,8 @@ module hth_regs_adm
       prod_counted_r  <= 1'b0;
       prod_reserved_r <= 1'b0;
     end else begin
-      ops_counted_r   <= sum_tok_r[1] && term_r.counted;
-      ops_reserved_r  <= sum_tok_r[1] && term_r.reserved;
+      ops_counted_r   <= sum_tok_r[2] && term_r.counted;
+      ops_reserved_r  <= sum_tok_r[2] && term_r.reserved;
       prod_counted_r  <= ops_counted_r;
       prod_reserved_r <= ops_reserved_r;
     end
@@ -440,7 +417,7 @@ module hth_regs_adm
       busy_max_ch_r <= '0;
       busy_next_r   <= '0;
       beats_max_r   <= '0;
-    end else if (sum_tok_r[3]) begin
+    end else if (sum_tok_r[4]) begin
       if (prod_reserved_r) begin
         sum_a_r <= sum_a_r + A_W'(prod0_r);
         sum_q_r <= sum_q_r + Q_W'(prod1_r);
@@ -471,7 +448,7 @@ module hth_regs_adm
   end
 
   always_ff @(posedge i_clk) begin
-    if (bound_tok_r[5]) begin
+    if (bound_tok_r[6]) begin
       bound_r <= B_W'(term_r.own_wait) + B_W'(blocking) + B_W'(sum_c_r) - B_W'(term_r.cost) +
           ceil_term;
     end
@@ -489,11 +466,11 @@ module hth_regs_adm
         refuse_r <= 1'b0;
       end
       // R P still sits in the second product, so (R - 1) P >= 65536 + B is R P >= 65536 + B + P
-      if (bound_tok_r[6]) begin
+      if (bound_tok_r[7]) begin
         fail_rate_r <= (term_r.period == '0) || (prod1_r < rate_need);
         bound_resv_r <= term_r.reserved;
         fail_bound_r <= (latency > (B_W + 1)'(2 * term_r.period) + (B_W + 1)'(LATENCY_SLACK)) ||
-            (32'(bound_r) > QUEUE_PERIODS * 32'(term_r.period)) || term_r.slack[SLACK_W-1];
+            (32'(bound_r) > QUEUE_PERIODS * 32'(term_r.period)) || term_r.slack[ADM_SLACK_W-1];
       end
       if (bound_tok_r[BOUND_PHASES-1] && bound_resv_r) begin
         if (fail_rate_r || fail_bound_r || (prod0_r > prod1_r)) begin
@@ -532,7 +509,7 @@ module hth_regs_adm
   else $error("hth_regs_adm: check did not finish within %0d cycles", CHECK_CYCLES_MAX);
   a_rate_product :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bound_tok_r[6] |-> prod1_r == PROD_W'(term_r.frames) * PROD_W'(term_r.period))
+    bound_tok_r[7] |-> prod1_r == PROD_W'(term_r.frames) * PROD_W'(term_r.period))
   else $error("hth_regs_adm: rate check without R P in the second product");
   a_busy_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_next_r <= busy_max_r)
@@ -540,6 +517,29 @@ module hth_regs_adm
   a_two_channels_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(bound_tok_r) <= 2)
   else $error("hth_regs_adm: more than two channels in the bounds pipeline");
+
+  // Every sum must fit its field
+  logic [63:0] bound_wide;
+  logic [63:0] sum_a_wide;
+  logic [63:0] sum_q_wide;
+  logic [63:0] sum_c_wide;
+
+  always_comb begin
+    bound_wide = 64'(term_r.own_wait) + 64'(blocking) + 64'(sum_c_r) + 64'(ceil_term);
+    sum_a_wide = 64'(sum_a_r) + 64'(prod0_r);
+    sum_q_wide = 64'(sum_q_r) + 64'(prod1_r);
+    sum_c_wide = 64'(sum_c_r) + 64'(prod_cost_r);
+  end
+
+  a_sums_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sum_tok_r[4] && prod_reserved_r |->
+        sum_a_wide < (64'd1 << A_W) && sum_q_wide < (64'd1 << Q_W) && sum_c_wide < (64'd1 << C_W))
+  else $error("hth_regs_adm: a reserved sum left its field");
+  a_bound_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bound_tok_r[6] |-> bound_wide < (64'd1 << B_W))
+  else $error("hth_regs_adm: service bound too wide");
 `endif
 
 endmodule

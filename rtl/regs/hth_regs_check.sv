@@ -15,28 +15,41 @@ module hth_regs_check
     output logic                         o_static_ok
 );
 
-  logic [          12:0] n_samples;
-  logic [          12:0] p_points;
-  logic [          15:0] record_bytes;
-  logic [          31:0] slot_bytes;
-  logic [          12:0] win_end;
-  logic [      GCNT_W:0] fs_end;
-  logic [      TPSZ_W:0] tr_end;
-  logic [RING_END_W-1:0] ring_end;
-  logic [          17:0] cap_words;
-  logic [          31:0] cap_bytes;
-  logic [          16:0] pin_reach;
-  logic [          16:0] part_samples;
+  localparam int unsigned N_W = LOG2N_MAX + 1;
+  localparam int unsigned REC_BYTES_W = N_W + 4;
+
+  logic [        N_W-1:0] n_samples;
+  logic [        N_W-1:0] p_points;
+  logic [REC_BYTES_W-1:0] record_bytes;
+  logic [           31:0] slot_bytes;
+  logic [        N_W-1:0] win_end;
+  logic                   win_ok;
+  logic [       GCNT_W:0] fs_end;
+  logic [       TPSZ_W:0] tr_end;
+  logic [ RING_END_W-1:0] ring_end;
+  logic [           17:0] cap_words;
+  logic [           31:0] cap_bytes;
+  logic [           16:0] pin_reach;
+  logic [           16:0] part_samples;
 
   // Sizes of the configured frame and trace
   always_comb begin
-    n_samples = (i_cfg.log2n <= 4'(LOG2N_MAX)) ? (13'd1 << i_cfg.log2n) : 13'd0;
-    p_points  = (i_cfg.log2p <= 4'(LOG2N_MAX)) ? (13'd1 << i_cfg.log2p) : 13'd0;
-    win_end   = 13'(WIN_BASE_UNIT) * 13'(i_cfg.win_base) + (n_samples >> 1);
+    n_samples = (i_cfg.log2n <= 4'(LOG2N_MAX)) ? (N_W'(1) << i_cfg.log2n) : '0;
+    p_points  = (i_cfg.log2p <= 4'(LOG2P_MAX)) ? (N_W'(1) << i_cfg.log2p) : '0;
+    win_end   = N_W'(WIN_BASE_UNIT) * N_W'(i_cfg.win_base) + (n_samples >> 1);
     if (i_cfg.out_raw) begin
-      record_bytes = 16'(HDR_BYTES) + (16'(n_samples) << 3);
+      record_bytes = REC_BYTES_W'(HDR_BYTES) + (REC_BYTES_W'(n_samples) << 3);
     end else begin
-      record_bytes = 16'(HDR_BYTES) + (16'(p_points) << 1);
+      record_bytes = REC_BYTES_W'(HDR_BYTES) + (REC_BYTES_W'(p_points) << 1);
+    end
+  end
+
+  // Half-window within one table, or at 8192 points two tables from an even one
+  always_comb begin
+    if (i_cfg.log2n == 4'(LOG2N_MAX)) begin
+      win_ok = !i_cfg.win_table[0] && (i_cfg.win_base == '0);
+    end else begin
+      win_ok = (win_end <= N_W'(WIN_ENTRIES));
     end
     slot_bytes = (i_static.slot_log2 <= 5'd20) ? (32'd1 << i_static.slot_log2) : 32'd0;
   end
@@ -56,15 +69,17 @@ module hth_regs_check
   // Shadow or committed set on its own
   always_comb begin
     o_cfg_ok = (i_cfg.log2n >= 4'(LOG2N_MIN)) && (i_cfg.log2n <= 4'(LOG2N_MAX)) &&
-        (14'(i_cfg.hop) >= 14'(n_samples >> 2)) && (14'(i_cfg.hop) <= 14'(n_samples)) &&
+        (N_W'(i_cfg.hop) >= (n_samples >> 2)) && (N_W'(i_cfg.hop) <= n_samples) &&
         (i_cfg.log2p >= 4'(LOG2P_MIN)) && (i_cfg.log2p <= i_cfg.log2n) &&
-        (i_cfg.det_mode <= DET_AVERAGE) && (i_cfg.trace_mode <= TRACE_MIN) &&
-        ((i_cfg.trace_mode != TRACE_BLOCK) || (i_cfg.avg_shift <= 4'd8)) &&
-        (win_end <= 13'(WIN_ENTRIES)) && !(i_cfg.arm && i_cfg.out_raw);
+        (i_cfg.log2p <= 4'(LOG2P_MAX)) && (i_cfg.det_mode <= DET_AVERAGE) &&
+        (i_cfg.trace_mode <= TRACE_MIN) &&
+        ((i_cfg.trace_mode != TRACE_BLOCK) || (i_cfg.avg_shift <= 4'd8)) && win_ok &&
+        !(i_cfg.arm && i_cfg.out_raw);
   end
 
   // Record fits a slot, the trace and the frame their partitions, and an armed capture its window
-  assign o_fit_ok = (32'(record_bytes) <= slot_bytes) && (i_static.tr_size >= TPSZ_W'(p_points)) &&
+  assign o_fit_ok = (32'(record_bytes) <= slot_bytes) &&
+      (32'(i_static.tr_size) >= 32'(p_points)) &&
       (17'(n_samples) <= part_samples) &&
       (!i_cfg.arm || ((cap_bytes <= i_static.cap_size) && (pin_reach <= part_samples)));
 

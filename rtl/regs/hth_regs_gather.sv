@@ -42,10 +42,14 @@ module hth_regs_gather
     logic        uses_low;
     logic        uses_high;
     lo        = 13'(WIN_BASE_UNIT) * 13'(cfg.win_base);
-    hi        = lo + ((cfg.log2n <= 4'(LOG2N_MAX)) ? (13'd1 << (cfg.log2n - 4'd1)) : 13'd0);
+    hi        = lo + ((cfg.log2n < 4'(LOG2N_MAX)) ? (13'd1 << (cfg.log2n - 4'd1)) : 13'd0);
     first     = {2'b00, pair, 1'b0};
     uses_low  = enable[0] && (first >= lo) && (first < hi);
     uses_high = enable[1] && (first + 13'd1 >= lo) && (first + 13'd1 < hi);
+    // An 8192-point half-window fills its even table and the odd one after it
+    if (cfg.log2n == 4'(LOG2N_MAX)) begin
+      return (cfg.win_table[1] == table_sel[1]) && (enable != 2'b00);
+    end
     return (cfg.win_table == table_sel) && (uses_low || uses_high);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

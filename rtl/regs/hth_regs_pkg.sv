@@ -64,7 +64,7 @@ package hth_regs_pkg;
   localparam logic [7:0] OFF_ADM_LIMIT = 8'h14;
   localparam logic [7:0] OFF_ADM_BEATS = 8'h18;
   localparam logic [7:0] OFF_COST = 8'h20;
-  localparam logic [7:0] OFF_COST_LAST = 8'h38;
+  localparam logic [7:0] OFF_COST_LAST = 8'h3C;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4852_5441;
   localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
@@ -72,6 +72,79 @@ package hth_regs_pkg;
   // Admission
   localparam int unsigned ADM_SUM_W = 17;
   localparam int unsigned BEATS_LIMIT = 58982;
+  localparam int unsigned UNLOAD_W = 14;
+  // A raw 8192-point record is twice its output queue, so its unload is charged for the port
+  // shared three ways and for the stall it leaves to the next unload on its engine.
+  localparam int unsigned RAW_UNLOAD_MAX = 7808;
+
+  // Widths of the admission terms, with room above the largest 8192-point raw-bin figures
+  localparam int unsigned ADM_WIDE_W = 32;
+  localparam int unsigned ADM_BEAT_W = REC_BEATS_W;
+  localparam int unsigned ADM_PIN_W = 17;
+  localparam int unsigned ADM_LCONST_W = 17;
+  localparam int unsigned ADM_TCONST_W = 16;
+  localparam int unsigned ADM_SLACK_W = 18;
+
+  // One set of a channel
+  typedef struct packed {
+    logic [LOG2N_W-1:0] log2n;
+    logic               out_raw;
+    logic [LOG2P_W-1:0] log2p;
+    logic [HOP_W-1:0]   hop;
+    logic               arm;
+    logic [14:0]        pre;
+  } adm_set_t;
+
+  // One channel of the state under test, with the old set its frames may still use
+  typedef struct packed {
+    logic                counted;
+    adm_set_t            cur;
+    logic                has_old;
+    adm_set_t            old;
+    logic [LOG2N_W-1:0]  nmin_log;
+    logic [RESV_W-1:0]   frames;
+    logic [PERIOD_W-1:0] period;
+    logic [GCNT_W-1:0]   fs_count;
+  } adm_ch_t;
+
+  // Terms of one set, computed wide so that each field can be checked to fit
+  typedef struct packed {
+    logic [ADM_WIDE_W-1:0] unload;
+    logic [ADM_WIDE_W-1:0] cost;
+    logic [ADM_WIDE_W-1:0] busy;
+    logic [ADM_WIDE_W-1:0] beats;
+    logic [ADM_WIDE_W-1:0] own_wait;
+    logic [ADM_WIDE_W-1:0] hold_const;
+    logic [ADM_WIDE_W-1:0] pin;
+  } adm_set_wide_t;
+
+  typedef struct packed {
+    logic [UNLOAD_W-1:0] unload;
+    logic [COST_W-1:0]   cost;
+    logic [COST_W-1:0]   busy;
+    logic [ADM_BEAT_W-1:0]   beats;
+    logic [COST_W-1:0]   own_wait;
+    logic [ADM_TCONST_W-1:0] hold_const;
+    logic [ADM_PIN_W-1:0]    pin;
+    logic [HOP_W-1:0]    hop;
+  } adm_set_term_t;
+
+  // Terms of one channel that do not depend on the sums
+  typedef struct packed {
+    logic [CH_W-1:0]               chan;
+    logic                          counted;
+    logic                          reserved;
+    logic [COST_W-1:0]             cost;
+    logic [COST_W-1:0]             busy;
+    logic [ADM_BEAT_W-1:0]         beats;
+    logic [COST_W-1:0]             own_wait;
+    logic [ADM_LCONST_W-1:0]       lat_const;
+    logic [ADM_TCONST_W-1:0]       hold_const;
+    logic signed [ADM_SLACK_W-1:0] slack;
+    logic [RESV_W-1:0]             frames;
+    logic [PERIOD_W-1:0]           period;
+    logic [HOP_W-1:0]              hop;
+  } adm_term_t;
 
   typedef enum logic [1:0] {
     ADM_SUMS   = 2'd0,
@@ -216,16 +289,51 @@ package hth_regs_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Charged unload of a frame
+  function automatic logic [UNLOAD_W-1:0] unload_of(input logic [LOG2N_W-1:0] log2n,
+                                                    input logic raw);
+    logic [UNLOAD_W-1:0] unload;
+    if (raw && log2n == LOG2N_W'(LOG2N_MAX)) begin
+      unload = UNLOAD_W'(RAW_UNLOAD_MAX);
+    end else if (raw) begin
+      unload = UNLOAD_W'(1) << (log2n - LOG2N_W'(1));
+    end else begin
+      unload = UNLOAD_W'(1) << (log2n - LOG2N_W'(3));
+    end
+    return unload;
+  endfunction
+
   // Charged engine cost of a trace frame and of a raw frame
   function automatic logic [APB_DATA_W-1:0] cost_word(input logic [LOG2N_W-1:0] log2n);
     logic [APB_DATA_W-1:0] word;
     logic [    COST_W-1:0] trace_cost;
-    trace_cost  = cost_of(log2n);
-    word        = '0;
-    word[COST_W-1:0]  = trace_cost;
-    word[16+:COST_W] = trace_cost + COST_W'((3 << log2n) >> 3);
+    trace_cost = cost_of(log2n);
+    word = '0;
+    word[COST_W-1:0] = trace_cost;
+    word[16+:COST_W] = trace_cost + COST_W'(unload_of(log2n, 1'b1)) -
+        COST_W'(unload_of(log2n, 1'b0));
     return word;
   endfunction
+
+  // A commit that changes N, HOP or RAW leaves frames of the old set in flight
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic grid_change(input shadow_cfg_t next, input shadow_cfg_t prev);
+    return (next.log2n != prev.log2n) || (next.hop != prev.hop) || (next.out_raw != prev.out_raw);
+  endfunction
+
+  // Envelope of two sets: each admission term of the result is at least that of either set
+  function automatic shadow_cfg_t set_envelope(input shadow_cfg_t a, input shadow_cfg_t b);
+    shadow_cfg_t result;
+    result         = a;
+    result.log2n   = (b.log2n > a.log2n) ? b.log2n : a.log2n;
+    result.out_raw = a.out_raw || b.out_raw;
+    result.log2p   = (b.log2p > a.log2p) ? b.log2p : a.log2p;
+    result.hop     = (b.hop > a.hop) ? b.hop : a.hop;
+    result.arm     = a.arm || b.arm;
+    result.pre     = (b.pre > a.pre) ? b.pre : a.pre;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic global_mapped(input logic [7:0] offset);
     return (offset <= OFF_ADM_BEATS) || ((offset >= OFF_COST) && (offset <= OFF_COST_LAST));

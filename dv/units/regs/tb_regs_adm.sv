@@ -50,6 +50,10 @@ module tb_regs_adm;
   ch_evt_t     [    NUM_CH-1:0]                 fstore_evt;
   logic        [    NUM_CH-1:0]                 ch_busy;
   logic        [    NUM_CH-1:0]                 cap_active;
+  logic        [    NUM_CH-1:0][     SEQ_W-1:0] arm_seq;
+  logic        [   NUM_ENG-1:0]                 disp_valid;
+  logic        [   NUM_ENG-1:0]                 disp_ready;
+  frame_desc_t [   NUM_ENG-1:0]                 disp_desc;
   logic                                         irq;
 
   hth_regs dut (
@@ -91,23 +95,30 @@ module tb_regs_adm;
       .i_fstore_evt   (fstore_evt),
       .i_ch_busy      (ch_busy),
       .i_cap_active   (cap_active),
+      .i_arm_seq      (arm_seq),
+      .i_disp_valid   (disp_valid),
+      .i_disp_ready   (disp_ready),
+      .i_disp_desc    (disp_desc),
       .o_irq          (irq)
   );
 
   // Second engine with the engine limit raised, so that the beats limit and the queue bound can
   // be the only reason for a refusal. The testbench drives its inputs with whole states.
-  logic                                    wide_start;
-  logic        [     CH_W-1:0]             wide_target;
-  resv_cfg_t                               wide_resv_new;
-  logic        [   NUM_CH-1:0]             wide_counted;
-  shadow_cfg_t [   NUM_CH-1:0]             wide_cfg;
-  resv_cfg_t   [   NUM_CH-1:0]             wide_resv;
-  logic        [   NUM_CH-1:0][GCNT_W-1:0] wide_fs_count;
-  logic                                    wide_busy;
-  logic                                    wide_done;
-  logic                                    wide_admit;
-  logic        [ADM_SUM_W-1:0]             wide_used;
-  logic        [ADM_SUM_W-1:0]             wide_beats;
+  logic                                     wide_start;
+  logic        [     CH_W-1:0]              wide_target;
+  resv_cfg_t                                wide_resv_new;
+  logic        [   NUM_CH-1:0]              wide_counted;
+  shadow_cfg_t [   NUM_CH-1:0]              wide_cfg;
+  resv_cfg_t   [   NUM_CH-1:0]              wide_resv;
+  logic        [   NUM_CH-1:0][ GCNT_W-1:0] wide_fs_count;
+  logic        [   NUM_CH-1:0]              wide_hold;
+  shadow_cfg_t [   NUM_CH-1:0]              wide_old_cfg;
+  logic        [   NUM_CH-1:0][LOG2N_W-1:0] wide_old_nmin;
+  logic                                     wide_busy;
+  logic                                     wide_done;
+  logic                                     wide_admit;
+  logic        [ADM_SUM_W-1:0]              wide_used;
+  logic        [ADM_SUM_W-1:0]              wide_beats;
 
   hth_regs_adm #(
       .ENGINE_LIMIT(WIDE_ENGINE_LIMIT)
@@ -125,11 +136,45 @@ module tb_regs_adm;
       .i_shadow       (wide_cfg),
       .i_resv         (wide_resv),
       .i_fs_count     (wide_fs_count),
+      .i_hold         (wide_hold),
+      .i_old_cfg      (wide_old_cfg),
+      .i_old_nmin     (wide_old_nmin),
       .o_busy         (wide_busy),
       .o_done         (wide_done),
       .o_admit        (wide_admit),
       .o_used         (wide_used),
       .o_beats        (wide_beats)
+  );
+
+  // Third engine at the specification's limit, driven with the same whole states
+  logic                 spec_busy;
+  logic                 spec_done;
+  logic                 spec_admit_seen;
+  logic [ADM_SUM_W-1:0] spec_used;
+  logic [ADM_SUM_W-1:0] spec_beats;
+
+  hth_regs_adm u_spec (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_start        (wide_start),
+      .i_kind         (ADM_RESV),
+      .i_target       (wide_target),
+      .i_target_shadow(1'b0),
+      .i_resv_new     (wide_resv_new),
+      .i_counted      (wide_counted),
+      .i_pending      ('0),
+      .i_committed    (wide_cfg),
+      .i_shadow       (wide_cfg),
+      .i_resv         (wide_resv),
+      .i_fs_count     (wide_fs_count),
+      .i_hold         (wide_hold),
+      .i_old_cfg      (wide_old_cfg),
+      .i_old_nmin     (wide_old_nmin),
+      .o_busy         (spec_busy),
+      .o_done         (spec_done),
+      .o_admit        (spec_admit_seen),
+      .o_used         (spec_used),
+      .o_beats        (spec_beats)
   );
 
   // Testbench view of one channel
@@ -148,18 +193,41 @@ module tb_regs_adm;
     int quantum;
     int fs_base;
     int fs_count;
+    // Old set still counted after a commit that changed N, HOP or RAW
+    bit has_old;
+    int old_log2n;
+    int old_nmin;
+    bit old_raw;
+    int old_log2p;
+    int old_hop;
+    bit old_arm;
+    int old_pre;
   } chan_t;
+
+  // Admission terms of one set
+  typedef struct {
+    longint n;
+    longint s;
+    longint u;
+    longint c;
+    longint g;
+    longint b;
+    longint w;
+    longint hold;
+    longint pin;
+    longint hop;
+  } set_cost_t;
 
   typedef chan_t state_t[NUM_CH];
 
   state_t      model;
-  longint      lat_margin          [NUM_CH];
-  longint      rate_margin         [NUM_CH];
-  longint      blocking_term       [NUM_CH];
-  longint      part_margin         [NUM_CH];
-  longint      hold_time           [NUM_CH];
-  longint      queue_margin        [NUM_CH];
-  bit          ceil_inexact        [NUM_CH];
+  longint      lat_margin            [NUM_CH];
+  longint      rate_margin           [NUM_CH];
+  longint      blocking_term         [NUM_CH];
+  longint      part_margin           [NUM_CH];
+  longint      hold_time             [NUM_CH];
+  longint      queue_margin          [NUM_CH];
+  bit          ceil_inexact          [NUM_CH];
   int unsigned errors = 0;
   int unsigned checks = 0;
   int unsigned cycle = 0;
@@ -172,22 +240,43 @@ module tb_regs_adm;
   int unsigned wide_refusals = 0;
   int unsigned wide_beats_only = 0;
   int unsigned wide_queue_only = 0;
+  int unsigned held_checks = 0;
+  int unsigned spec_state_admits = 0;
+  int unsigned big_states = 0;
+  int unsigned held_refusals = 0;
+  int unsigned releases = 0;
+  bit          keep_old = 0;
+  int          next_seq              [NUM_CH];
+  int          first_seq             [NUM_CH];
   state_t      last_cand;
   int          last_target = -1;
-  state_t      edge_states         [     $];
-  int          edge_targets        [     $];
-  int          edge_wants          [     $];
-  string       edge_reasons        [     $];
-  int unsigned admitted            [     3];
-  int unsigned refused             [     3];
-  int unsigned fit_refused         [     3];
-  string       kind_name           [     3] = '{"reservation", "enable", "commit"};
+  state_t      edge_states           [     $];
+  int          edge_targets          [     $];
+  int          edge_wants            [     $];
+  string       edge_reasons          [     $];
+  int unsigned admitted              [     3];
+  int unsigned refused               [     3];
+  int unsigned fit_refused           [     3];
+  string       kind_name             [     3] = '{"reservation", "enable", "commit"};
 
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) begin
       $display("TEST FAILED regs_adm: watchdog at cycle %0d", cycle);
       $finish;
+    end
+  end
+
+  // An old set must stay counted for the whole of a check; the simulator's assertion messages
+  // do not fail the test, so the testbench watches this itself
+  always @(posedge clk) begin
+    if (rst_n && dut.u_adm.o_busy && dut.u_hold.i_freeze) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (dut.hold[ch] && !dut.u_hold.i_clear[ch]) begin
+          #1;
+          if (!dut.hold[ch]) fail($sformatf("old set of channel %0d dropped during a check", ch));
+        end
+      end
     end
   end
 
@@ -206,52 +295,96 @@ module tb_regs_adm;
     if (got != want) fail($sformatf("%s: got %0d, expected %0d", what, got, want));
   endtask
 
+  // Charged unload of a set, from the Unload table of the specification
+  function automatic longint unload_cycles(int log2n, bit raw);
+    if (raw && log2n == 13) return 7808;
+    return raw ? (64'd1 << log2n) / 2 : (64'd1 << log2n) / 8;
+  endfunction
+
+  function automatic set_cost_t set_cost(int log2n, bit raw, int log2p, int hop, bit arm, int pre,
+                                         longint nmin, longint umax);
+    set_cost_t t;
+    longint    a;
+    t.n    = 64'd1 << log2n;
+    t.s    = (log2n + 1) / 2;
+    t.u    = unload_cycles(log2n, raw);
+    t.c    = t.s * (t.n / 8 + 16) + 32 + ((t.u > nmin / 8) ? t.u - nmin / 8 : 0);
+    t.g    = t.c + ((umax > t.n / 8) ? umax - t.n / 8 : 0);
+    t.b    = raw ? 4 + t.n / 2 : 4 + (64'd1 << log2p) / 8;
+    t.w    = t.c + t.u - t.s * t.n / 8;
+    a      = arm ? 1 : 0;
+    t.hold = t.n / 8 + 32 + a * (t.c + t.u + 64 + 32);
+    t.pin  = t.n + a * pre;
+    t.hop  = hop;
+    return t;
+  endfunction
+
+  function automatic longint max2(longint x, longint y);
+    return (x > y) ? x : y;
+  endfunction
+
   // Admission written from the formulas of the specification
   function automatic bit spec_admit(input state_t st, output longint a_sum, output longint q_sum,
                                     output string why, input longint engine_limit = SPEC_ADM_LIMIT);
-    longint n     [NUM_CH];
-    longint s     [NUM_CH];
-    longint u     [NUM_CH];
-    longint c     [NUM_CH];
-    longint g     [NUM_CH];
-    longint b     [NUM_CH];
-    longint nmin;
-    longint umax;
-    longint c_sum;
-    longint b_max;
-    bit     any;
-    bit     ok;
+    set_cost_t t     [NUM_CH];
+    longint    nmin;
+    longint    umax;
+    longint    c_sum;
+    longint    b_max;
+    bit        any;
+    bit        ok;
     ok    = 1;
     why   = "";
     a_sum = 0;
     q_sum = 0;
     c_sum = 0;
     b_max = 0;
-    nmin  = 4096;
+    nmin  = 8192;
     umax  = 0;
     any   = 0;
     for (int j = 0; j < NUM_CH; j++) begin
       if (st[j].enabled || st[j].draining) begin
-        any = 1;
-        if ((64'd1 << st[j].log2n) < nmin) nmin = 64'd1 << st[j].log2n;
-        if (st[j].raw && (64'd1 << st[j].log2n) / 2 > umax) umax = (64'd1 << st[j].log2n) / 2;
-        if (!st[j].raw && (64'd1 << st[j].log2n) / 8 > umax) umax = (64'd1 << st[j].log2n) / 8;
+        any  = 1;
+        nmin = (64'd1 << st[j].log2n) < nmin ? (64'd1 << st[j].log2n) : nmin;
+        umax = max2(umax, unload_cycles(st[j].log2n, st[j].raw));
+        if (st[j].has_old) begin
+          nmin = (64'd1 << st[j].old_nmin) < nmin ? (64'd1 << st[j].old_nmin) : nmin;
+          umax = max2(umax, unload_cycles(st[j].old_log2n, st[j].old_raw));
+        end
       end
     end
     if (!any) return 1;
+    // A channel with an old set takes the larger of each term of its two sets
     for (int j = 0; j < NUM_CH; j++) begin
       if (!(st[j].enabled || st[j].draining)) continue;
-      n[j] = 64'd1 << st[j].log2n;
-      s[j] = (st[j].log2n + 1) / 2;
-      u[j] = st[j].raw ? n[j] / 2 : n[j] / 8;
-      c[j] = s[j] * (n[j] / 8 + 16) + 32 + ((u[j] > nmin / 8) ? u[j] - nmin / 8 : 0);
-      g[j] = c[j] + ((umax > n[j] / 8) ? umax - n[j] / 8 : 0);
-      b[j] = st[j].raw ? 4 + n[j] / 2 : 4 + (64'd1 << st[j].log2p) / 8;
-      if (b[j] > b_max) b_max = b[j];
+      t[j] = set_cost(st[j].log2n, st[j].raw, st[j].log2p, st[j].hop, st[j].arm, st[j].pre, nmin,
+                      umax);
+      if (st[j].has_old) begin
+        set_cost_t o;
+        o = set_cost(
+            st[j].old_log2n,
+            st[j].old_raw,
+            st[j].old_log2p,
+            st[j].old_hop,
+            st[j].old_arm,
+            st[j].old_pre,
+            nmin,
+            umax
+        );
+        t[j].u = max2(t[j].u, o.u);
+        t[j].c = max2(t[j].c, o.c);
+        t[j].g = max2(t[j].g, o.g);
+        t[j].b = max2(t[j].b, o.b);
+        t[j].w = max2(t[j].w, o.w);
+        t[j].hold = max2(t[j].hold, o.hold);
+        t[j].pin = max2(t[j].pin, o.pin);
+        t[j].hop = max2(t[j].hop, o.hop);
+      end
+      if (t[j].b > b_max) b_max = t[j].b;
       if (st[j].frames >= 1) begin
-        a_sum += st[j].frames * c[j];
-        q_sum += st[j].frames * b[j];
-        c_sum += c[j];
+        a_sum += st[j].frames * t[j].c;
+        q_sum += st[j].frames * t[j].b;
+        c_sum += t[j].c;
       end
     end
     if (a_sum > engine_limit) begin
@@ -264,27 +397,24 @@ module tb_regs_adm;
     end
     for (int i = 0; i < NUM_CH; i++) begin
       longint p;
-      longint w;
       longint k;
       longint bound;
       longint latency;
       longint hold;
-      longint a;
       if (!(st[i].enabled || st[i].draining) || st[i].frames < 1) continue;
       p = st[i].period;
       k = 0;
       for (int j = 0; j < NUM_CH; j++) begin
-        if (j != i && (st[j].enabled || st[j].draining) && g[j] > k) k = g[j];
+        if (j != i && (st[j].enabled || st[j].draining) && t[j].g > k) k = t[j].g;
       end
       blocking_term[i] = k;
-      w = c[i] + u[i] - s[i] * n[i] / 8;
-      bound = w + k + (c_sum - c[i]) + (p * (a_sum - st[i].frames * c[i]) + 65535) / 65536;
+      bound = t[i].w + k + (c_sum - t[i].c) + (p * (a_sum - st[i].frames * t[i].c) + 65535) / 65536;
       rate_margin[i] = (st[i].frames - 1) * p - (65536 + bound);
       if (p < 1 || rate_margin[i] < 0) begin
         ok  = 0;
         why = {why, $sformatf(" rate%0d", i)};
       end
-      latency = bound + c[i] + u[i] + 64 + 3 * (b_max + b[i]);
+      latency = bound + t[i].c + t[i].u + 64 + 3 * (b_max + t[i].b);
       if (latency > 2 * p + 4000) begin
         ok  = 0;
         why = {why, $sformatf(" latency%0d", i)};
@@ -295,17 +425,50 @@ module tb_regs_adm;
         why = {why, $sformatf(" queue%0d", i)};
       end
       lat_margin[i] = latency - (2 * p + 4000);
-      ceil_inexact[i] = ((p * (a_sum - st[i].frames * c[i])) % 65536) != 0;
-      a = st[i].arm ? 1 : 0;
-      hold = bound + n[i] / 8 + 32 + a * (c[i] + u[i] + 64 + 32);
+      ceil_inexact[i] = ((p * (a_sum - st[i].frames * t[i].c)) % 65536) != 0;
+      hold = bound + t[i].hold;
       hold_time[i] = hold;
-      part_margin[i] = (n[i] + a * st[i].pre) * p + st[i].hop * hold - 512 * st[i].fs_count * p;
-      if (512 * st[i].fs_count * p < (n[i] + a * st[i].pre) * p + st[i].hop * hold) begin
+      part_margin[i] = t[i].pin * p + t[i].hop * hold - 512 * st[i].fs_count * p;
+      if (512 * st[i].fs_count * p < t[i].pin * p + t[i].hop * hold) begin
         ok  = 0;
         why = {why, $sformatf(" partition%0d", i)};
       end
     end
     return ok;
+  endfunction
+
+  // A commit that changes N, HOP or RAW adds the committed set to the channel's old set
+  function automatic chan_t open_old(input chan_t now, input chan_t next);
+    chan_t c;
+    c           = next;
+    c.has_old   = now.has_old;
+    c.old_log2n = now.old_log2n;
+    c.old_nmin  = now.old_nmin;
+    c.old_raw   = now.old_raw;
+    c.old_log2p = now.old_log2p;
+    c.old_hop   = now.old_hop;
+    c.old_arm   = now.old_arm;
+    c.old_pre   = now.old_pre;
+    if (now.log2n == next.log2n && now.hop == next.hop && now.raw == next.raw) return c;
+    c.has_old = 1;
+    if (!now.has_old) begin
+      c.old_log2n = now.log2n;
+      c.old_nmin  = now.log2n;
+      c.old_raw   = now.raw;
+      c.old_log2p = now.log2p;
+      c.old_hop   = now.hop;
+      c.old_arm   = now.arm;
+      c.old_pre   = now.pre;
+    end else begin
+      c.old_log2n = now.old_log2n > now.log2n ? now.old_log2n : now.log2n;
+      c.old_nmin  = now.old_nmin < now.log2n ? now.old_nmin : now.log2n;
+      c.old_raw   = now.old_raw || now.raw;
+      c.old_log2p = now.old_log2p > now.log2p ? now.old_log2p : now.log2p;
+      c.old_hop   = now.old_hop > now.hop ? now.old_hop : now.hop;
+      c.old_arm   = now.old_arm || now.arm;
+      c.old_pre   = now.old_pre > now.pre ? now.old_pre : now.pre;
+    end
+    return c;
   endfunction
 
   // The frame, and an armed set's frame and PRE samples, must fit the frame store partition
@@ -324,19 +487,28 @@ module tb_regs_adm;
     int unsigned waited;
     admit = spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT);
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      wide_counted[ch]      = st[ch].enabled || st[ch].draining;
-      wide_cfg[ch]          = shadow_reset();
-      wide_cfg[ch].log2n    = LOG2N_W'(st[ch].log2n);
-      wide_cfg[ch].out_raw  = st[ch].raw;
-      wide_cfg[ch].log2p    = LOG2P_W'(st[ch].log2p);
-      wide_cfg[ch].hop      = HOP_W'(st[ch].hop);
-      wide_cfg[ch].arm      = st[ch].arm;
-      wide_cfg[ch].pre      = 15'(st[ch].pre);
-      wide_cfg[ch].post     = 16'(st[ch].post);
-      wide_resv[ch].frames  = RESV_W'(st[ch].frames);
-      wide_resv[ch].period  = PERIOD_W'(st[ch].period);
-      wide_resv[ch].quantum = QUANTUM_W'(st[ch].quantum);
-      wide_fs_count[ch]     = GCNT_W'(st[ch].fs_count);
+      wide_counted[ch]         = st[ch].enabled || st[ch].draining;
+      wide_cfg[ch]             = shadow_reset();
+      wide_cfg[ch].log2n       = LOG2N_W'(st[ch].log2n);
+      wide_cfg[ch].out_raw     = st[ch].raw;
+      wide_cfg[ch].log2p       = LOG2P_W'(st[ch].log2p);
+      wide_cfg[ch].hop         = HOP_W'(st[ch].hop);
+      wide_cfg[ch].arm         = st[ch].arm;
+      wide_cfg[ch].pre         = 15'(st[ch].pre);
+      wide_cfg[ch].post        = 16'(st[ch].post);
+      wide_resv[ch].frames     = RESV_W'(st[ch].frames);
+      wide_resv[ch].period     = PERIOD_W'(st[ch].period);
+      wide_resv[ch].quantum    = QUANTUM_W'(st[ch].quantum);
+      wide_fs_count[ch]        = GCNT_W'(st[ch].fs_count);
+      wide_hold[ch]            = st[ch].has_old;
+      wide_old_cfg[ch]         = shadow_reset();
+      wide_old_cfg[ch].log2n   = LOG2N_W'(st[ch].old_log2n);
+      wide_old_cfg[ch].out_raw = st[ch].old_raw;
+      wide_old_cfg[ch].log2p   = LOG2P_W'(st[ch].old_log2p);
+      wide_old_cfg[ch].hop     = HOP_W'(st[ch].old_hop);
+      wide_old_cfg[ch].arm     = st[ch].old_arm;
+      wide_old_cfg[ch].pre     = 15'(st[ch].old_pre);
+      wide_old_nmin[ch]        = LOG2N_W'(st[ch].old_nmin);
     end
     wide_target   = CH_W'(target);
     wide_resv_new = wide_resv[target];
@@ -351,6 +523,21 @@ module tb_regs_adm;
     end
     if (!wide_done) fail("raised-limit engine gave no decision within 200 cycles");
     #1;
+    checks++;
+    if (spec_busy) fail("engine at the specification's limit not done with the other");
+    begin
+      longint a_spec;
+      longint q_spec;
+      string  why_spec;
+      bit     admit_spec;
+      admit_spec = spec_admit(st, a_spec, q_spec, why_spec);
+      expect_eq($sformatf(
+                "decision at the specification's limit on channel %0d,%s", target, why_spec),
+                spec_admit_seen, admit_spec);
+      expect_eq("A at the specification's limit", spec_used, a_spec > 131071 ? 131071 : a_spec);
+      expect_eq("Q at the specification's limit", spec_beats, q_spec > 131071 ? 131071 : q_spec);
+      if (admit_spec) spec_state_admits++;
+    end
     wide_checks++;
     expect_eq($sformatf("decision of the raised-limit engine on channel %0d,%s", target, why),
               wide_admit, admit);
@@ -470,8 +657,33 @@ module tb_regs_adm;
     c.quantum = 0;
     c.fs_base = 8 * ch;
     c.fs_count = 8;
+    c.has_old = 0;
+    c.old_log2n = 6;
+    c.old_nmin = 6;
+    c.old_raw = 0;
+    c.old_log2p = 3;
+    c.old_hop = 64;
+    c.old_arm = 0;
+    c.old_pre = 0;
     return c;
   endfunction
+
+  // One frame of a channel taken by an engine; a frame of the new set ends the old set's count
+  task automatic dispatch(int ch, int seq, int engine = 0);
+    @(posedge clk);
+    disp_valid[engine]    <= 1'b1;
+    disp_ready[engine]    <= 1'b1;
+    disp_desc[engine]     <= '0;
+    disp_desc[engine].ch  <= CH_W'(ch);
+    disp_desc[engine].seq <= SEQ_W'(seq);
+    @(posedge clk);
+    disp_valid[engine] <= 1'b0;
+    disp_ready[engine] <= $urandom_range(1);
+    if (model[ch].has_old && (seq - first_seq[ch]) >= 0) begin
+      model[ch].has_old = 0;
+      releases++;
+    end
+  endtask
 
   // Write the shadow set of a channel
   task automatic write_shadow(int ch, chan_t c);
@@ -587,6 +799,7 @@ module tb_regs_adm;
     cand[ch].arm = c.arm;
     cand[ch].pre = c.pre;
     cand[ch].post = c.post;
+    cand[ch] = open_old(model[ch], cand[ch]);
     changes = (c.log2n != model[ch].log2n) || (c.raw != model[ch].raw) ||
         (c.log2p != model[ch].log2p) || (c.hop != model[ch].hop) || (c.arm != model[ch].arm) ||
         (c.pre != model[ch].pre);
@@ -608,20 +821,53 @@ module tb_regs_adm;
     write_shadow(ch, c);
     wr(ch_addr(ch, 'h00), 32'h3, !admit);
     expect_events(ch, fits && !admit, !fits, $sformatf("commit%s", why));
+    if (cand[ch].has_old) held_checks++;
+    if (cand[ch].has_old && !admit) held_refusals++;
     if (admit) begin
       checks++;
       if (!commit_req[ch]) fail($sformatf("no commit request on channel %0d", ch));
-      @(posedge clk);
-      commit_ack[ch] <= 1'b1;
-      @(posedge clk);
-      commit_ack[ch] <= 1'b0;
+      take_commit(ch);
       model = cand;
+      if (cand[ch].has_old && !model[ch].has_old) fail("old set lost at a commit");
+      // Dispatch the first frame of the new set at once, unless the case keeps the old set
+      if (!keep_old && model[ch].has_old) dispatch(ch, first_seq[ch], $urandom_range(1));
+      check_held(ch);
     end else begin
       rd_expect(ch_addr(ch, 'h04), 32'h1 | (32'(model[ch].arm) << 3),
                 "STATUS after a refused commit");
       write_shadow(ch, model[ch]);
     end
     expect_committed(ch, "after a commit");
+  endtask
+
+  // Acknowledge a pending commit at a frame start whose sequence number the intake gives a
+  // cycle later
+  task automatic take_commit(int ch);
+    first_seq[ch] = next_seq[ch];
+    next_seq[ch] += 1 + $urandom_range(3);
+    @(posedge clk);
+    commit_ack[ch] <= 1'b1;
+    arm_seq[ch]    <= SEQ_W'($urandom);
+    @(posedge clk);
+    commit_ack[ch] <= 1'b0;
+    arm_seq[ch]    <= SEQ_W'(first_seq[ch]);
+    @(posedge clk);
+    arm_seq[ch] <= SEQ_W'($urandom);
+  endtask
+
+  // The register block's count with the old set against the testbench's
+  task automatic check_held(int ch);
+    @(posedge clk);
+    #1;
+    checks++;
+    if (dut.hold[ch] !== model[ch].has_old) begin
+      fail($sformatf(
+           "channel %0d counted with its old set %0d, expected %0d",
+           ch,
+           dut.hold[ch],
+           model[ch].has_old
+           ));
+    end
   endtask
 
   task automatic expect_committed(int ch, string what);
@@ -649,7 +895,9 @@ module tb_regs_adm;
     wr(ch_addr(ch, 'h00), 32'h0);
     model[ch].enabled  = 0;
     model[ch].draining = 1;
+    model[ch].has_old  = 0;
     rd_expect(ch_addr(ch, 'h04), 32'h2, "STATUS of a draining channel");
+    check_held(ch);
   endtask
 
   task automatic release_channel(int ch);
@@ -665,17 +913,20 @@ module tb_regs_adm;
     chan_t c;
     int    period_log;
     c = blank_channel(ch);
-    c.log2n = 6 + $urandom_range(6);
+    c.log2n = 6 + $urandom_range(7);
     c.raw = ($urandom_range(4) == 0);
     c.log2p = 3 + $urandom_range((c.log2n > 10 ? 10 : c.log2n) - 3);
     c.hop = (1 << c.log2n) / 4 + $urandom_range((1 << c.log2n) * 3 / 4);
     c.arm = !c.raw && ($urandom_range(3) == 0);
     c.pre = c.arm ? $urandom_range(2000) : 0;
     c.post = $urandom_range(2000);
-    c.fs_count = ((1 << c.log2n) + 511) / 512 + $urandom_range(8 - ((1 << c.log2n) + 511) / 512);
+    // An 8192-point set needs 16 granules, more than a channel's eight here, so it is refused
+    if (c.log2n > 12) c.fs_count = 1 + $urandom_range(7);
+    else
+      c.fs_count = ((1 << c.log2n) + 511) / 512 + $urandom_range(8 - ((1 << c.log2n) + 511) / 512);
     period_log = 6 + $urandom_range(11);
-    c.period = (1 << period_log) + $urandom_range(1 << period_log);
-    c.frames = (65536 + $urandom_range(6000) + c.period - 1) / c.period + $urandom_range(2);
+    c.period   = (1 << period_log) + $urandom_range(1 << period_log);
+    c.frames   = (65536 + $urandom_range(6000) + c.period - 1) / c.period + $urandom_range(2);
     if (c.frames < 1) c.frames = 1;
     if (c.frames > 2047) c.frames = 2047;
     if ($urandom_range(3) == 0) c.frames = 0;
@@ -1029,6 +1280,23 @@ module tb_regs_adm;
     st[1].frames = 27;
     add_case(st, 1, 0, " beats");
 
+    // Raw 8192-point records of 4,100 beats, which a 12-bit beat count would hold as 4
+    for (int ch = 0; ch < NUM_CH; ch++) st[ch] = blank_channel(ch);
+    st[0].enabled = 1;
+    st[0].log2n = 13;
+    st[0].raw = 1;
+    st[0].hop = 8192;
+    st[0].frames = 14;
+    st[0].period = 1000000;
+    st[0].fs_count = 20;
+    void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
+    expect_eq("Q of 14 raw 8192-point frames", q_sum, 57400);
+    add_case(st, 0, 1, "");
+    st[0].frames = 15;
+    void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
+    expect_eq("A of 15 raw 8192-point frames", a_sum, 211440);
+    add_case(st, 0, 0, " beats");
+
     $display("regs_adm: queue bound with the engine limit raised to %0d", WIDE_ENGINE_LIMIT);
     for (int ch = 0; ch < NUM_CH; ch++) st[ch] = blank_channel(ch);
     // A 64-point channel at PERIOD 62 whose bound comes from an unreserved 4096-point channel
@@ -1284,15 +1552,19 @@ module tb_regs_adm;
     wr(ch_addr(0, 'h28), 32'd80, 1);
     expect_events(0, 1, 0, "reservation checked against the pending set");
     rd_expect(ch_addr(0, 'h28), 32'd60, "RESERVE after the refusal");
-    @(posedge clk);
-    commit_ack[0] <= 1'b1;
-    @(posedge clk);
-    commit_ack[0] <= 1'b0;
-    model[0].log2n = 11;
-    model[0].log2p = 8;
-    model[0].hop   = 1024;
-    check_sums("commit taken");
-    rd_expect(16'h0010, 32'(a_after), "ADM_USED after the commit is taken");
+    take_commit(0);
+    after[0].frames = 60;
+    model[0] = open_old(model[0], after[0]);
+    check_held(0);
+    check_sums("commit taken, old set still counted");
+    $display("regs_adm: old frame dispatched, then the first frame of the new set");
+    dispatch(0, first_seq[0] - 1, 1);
+    check_held(0);
+    check_sums("old frame dispatched");
+    dispatch(0, first_seq[0], 0);
+    check_held(0);
+    check_sums("first new frame dispatched");
+    rd_expect(16'h0010, 32'(a_after), "ADM_USED once the old set has gone");
     req_disable(0);
     release_channel(0);
   endtask
@@ -1722,7 +1994,15 @@ module tb_regs_adm;
           end
           if (c.log2p > c.log2n) c.log2p = c.log2n;
           c.hop = (1 << c.log2n) / 4 + $urandom_range((1 << c.log2n) * 3 / 4);
+          keep_old = $urandom_range(1);
           req_commit(ch, c);
+          keep_old = 0;
+        end else if (op < 8 && model[ch].has_old) begin
+          // Old frames first, then the first frame of the new set
+          dispatch(ch, first_seq[ch] - 1 - $urandom_range(3), $urandom_range(1));
+          check_held(ch);
+          if ($urandom_range(1)) dispatch(ch, first_seq[ch] + $urandom_range(2), $urandom_range(1));
+          check_held(ch);
         end else if (op < 9) begin
           check_sums("random mix");
         end else begin
@@ -1733,6 +2013,264 @@ module tb_regs_adm;
         wide_check(last_cand, last_target);
         last_target = -1;
       end
+    end
+  endtask
+
+  // An 8192-point channel beside a 64-point channel, whose cost, beat and sum fields must not wrap
+  task automatic wide_fields_8192();
+    chan_t c;
+    $display("regs_adm: COST registers of every frame size");
+    for (int log2n = 6; log2n <= 13; log2n++) begin
+      longint n;
+      longint trace;
+      n = 64'd1 << log2n;
+      trace = ((log2n + 1) / 2) * (n / 8 + 16) + 32;
+      rd_expect(16'h0020 + 16'(4 * (log2n - 6)), 32'(trace) | (32'(trace + unload_cycles(log2n, 1
+                ) - n / 8) << 16), $sformatf("COST of %0d points", n));
+    end
+    rd_expect(16'h003C, 32'h3710_1C90, "COST of 8192 points, 7,312 and 14,096");
+
+    $display("regs_adm: 8192-point trace channel beside a 64-point channel, cost 8,328");
+    c = blank_channel(2);
+    c.frames = 4;
+    c.period = 70000;
+    c.fs_base = 40;
+    c.fs_count = 1;
+    setup_channel(2, c);
+    req_enable(2, 1);
+    c = blank_channel(0);
+    c.log2n = 13;
+    c.log2p = 10;
+    c.hop = 4096;
+    c.frames = 14;
+    c.period = 6000;
+    c.fs_base = 0;
+    c.fs_count = 32;
+    setup_channel(0, c);
+    req_enable(0, 1);
+    rd_expect(16'h0010, 32'd117008, "ADM_USED of 14 frames of 8,328 and 4 of 104");
+    // A 13-bit cost field would hold 8,328 as 136 and admit both
+    req_resv(0, 0, 15, 0);
+    req_resv(0, 0, 16, 0);
+    rd_expect(16'h0010, 32'd117008, "ADM_USED after the refusals");
+    req_disable(0);
+    release_channel(0);
+
+    $display(
+        "regs_adm: raw 8192-point channel beside a 64-point channel, cost 15,112, 4,100 beats");
+    c.raw = 1;
+    c.log2p = 3;
+    c.frames = 4;
+    c.period = 34000;
+    setup_channel(0, c);
+    wr(ch_addr(0, 'h1C), 32'd17 | (32'd4 << 16));
+    req_enable(0, 1);
+    rd_expect(16'h0010, 32'd60864, "ADM_USED of 4 raw 8192-point frames and 4 of 104");
+    rd_expect(16'h0018, 32'd16420, "ADM_BEATS of 4 records of 4,100 beats and 4 of 5");
+    req_resv(0, 0, 8, 0);
+    req_disable(0);
+    req_disable(2);
+    release_channel(0);
+    release_channel(2);
+  endtask
+
+  // Running commit from 8192 to 64 points near the limit, then a raised RESERVE elsewhere
+  task automatic old_set_sequence();
+    state_t probe;
+    longint a_sum;
+    longint q_sum;
+    string  why;
+    chan_t  c;
+    $display("regs_adm: commit from 8192 to 64 points with the old frames still queued");
+    c = blank_channel(2);
+    c.frames = 4;
+    c.period = 70000;
+    c.fs_base = 40;
+    c.fs_count = 1;
+    setup_channel(2, c);
+    req_enable(2, 1);
+    c = blank_channel(0);
+    c.log2n = 13;
+    c.log2p = 10;
+    c.hop = 4096;
+    c.frames = 14;
+    c.period = 6000;
+    c.fs_base = 0;
+    c.fs_count = 32;
+    setup_channel(0, c);
+    req_enable(0, 1);
+
+    // Its new set alone meets the latency bound, the larger of the two sets' terms does not
+    probe = model;
+    probe[0].log2n = 11;
+    probe[0].raw = 1;
+    probe[0].log2p = 3;
+    probe[0].hop = 2048;
+    checks++;
+    if (!spec_admit(probe, a_sum, q_sum, why))
+      fail($sformatf("raw 2048 set alone refused:%s", why));
+    c.log2n = 11;
+    c.raw   = 1;
+    c.log2p = 3;
+    c.hop   = 2048;
+    req_commit(0, c, 0);
+    c.raw = 0;
+    c.log2n = 6;
+    c.log2p = 3;
+    c.hop = 64;
+    keep_old = 1;
+    req_commit(0, c, 1);
+    keep_old = 0;
+    rd_expect(16'h0010, 32'd117008, "ADM_USED with the 8192-point set still counted");
+    // Without the old set A would be 14 * 104 + 20 * 104 = 3,536
+    req_resv(2, 0, 20, 0);
+    dispatch(0, first_seq[0] - 2, 0);
+    dispatch(0, first_seq[0] - 1, 1);
+    check_held(0);
+    req_resv(2, 0, 20, 0);
+
+    $display("regs_adm: first new frame dispatched while a check runs");
+    fork
+      req_resv(2, 0, 20, 0);
+      begin
+        wait (dut.u_adm.o_busy === 1'b1);
+        repeat (5) @(posedge clk);
+        dispatch(0, first_seq[0], 1);
+      end
+    join
+    check_held(0);
+    rd_expect(16'h0010, 32'd1872, "ADM_USED once the old set has gone");
+    req_resv(2, 0, 20, 1);
+
+    $display("regs_adm: a second commit while the first one's old set is counted");
+    c.log2n = 10;
+    c.raw = 1;
+    c.hop = 700;
+    keep_old = 1;
+    req_commit(0, c, -1);
+    c.log2n = 13;
+    c.raw   = 0;
+    c.log2p = 10;
+    c.hop   = 8192;
+    req_commit(0, c, -1);
+    c.log2n = 7;
+    c.log2p = 4;
+    c.hop   = 100;
+    req_commit(0, c, -1);
+    keep_old = 0;
+    check_sums("old set as the envelope of two earlier sets");
+    req_disable(0);
+    check_sums("old set ended by the disable");
+    req_disable(2);
+    release_channel(0);
+    release_channel(2);
+  endtask
+
+  // Window table rules of an 8192-point set
+  task automatic window_tables_8192();
+    chan_t c;
+    $display("regs_adm: 8192-point window on an odd table or at a non-zero base refused");
+    c = blank_channel(5);
+    c.log2n = 13;
+    c.log2p = 10;
+    c.hop = 8192;
+    c.fs_base = 0;
+    c.fs_count = 16;
+    setup_channel(5, c);
+    wr(ch_addr(5, 'h40), 32'd13 | (32'd1 << 8));
+    wr(ch_addr(5, 'h00), 32'h2, 1);
+    expect_events(5, 0, 1, "commit of an 8192-point set on table 1");
+    wr(ch_addr(5, 'h40), 32'd13 | (32'd2 << 8) | (32'd1 << 16));
+    wr(ch_addr(5, 'h00), 32'h2, 1);
+    expect_events(5, 0, 1, "commit of an 8192-point set at base 1");
+    wr(ch_addr(5, 'h40), 32'd13 | (32'd3 << 8));
+    wr(ch_addr(5, 'h00), 32'h3, 1);
+    expect_events(5, 0, 1, "enable with a commit of an 8192-point set on table 3");
+    rd_expect(ch_addr(5, 'h04), 32'h0, "STATUS after the refused enable");
+    wr(ch_addr(5, 'h40), 32'd12 | (32'd3 << 8));
+    wr(ch_addr(5, 'h44), 32'd4096);
+    wr(ch_addr(5, 'h00), 32'h2);
+    rd_expect(ch_addr(5, 'h80), 32'd12 | (32'd3 << 8), "committed 4096-point set on table 3");
+    wr(ch_addr(5, 'h40), 32'd13 | (32'd2 << 8));
+    wr(ch_addr(5, 'h44), 32'd8192);
+    wr(ch_addr(5, 'h00), 32'h2);
+    rd_expect(ch_addr(5, 'h80), 32'd13 | (32'd2 << 8), "committed 8192-point set on table 2");
+    req_enable(5, 1);
+
+    $display("regs_adm: coefficient writes to both tables of an 8192-point channel refused");
+    wr(16'h7000, 32'h1234_5678, 1);
+    expect_events(5, 0, 1, "write to table 3 entry 0");
+    wr(16'h7FFC, 32'h1234_5678, 1);
+    expect_events(5, 0, 1, "write to table 3 entry 2047");
+    wr(16'h6800, 32'h1234_5678, 1);
+    expect_events(5, 0, 1, "write to table 2 entry 1024");
+    wr(16'h4000, 32'h1234_5678);
+    wr(16'h5FFC, 32'h1234_5678);
+    expect_events(5, 0, 0, "writes to tables 0 and 1");
+
+    $display("regs_adm: running commit to table 1 refused at 8192 points, accepted at 4096");
+    wr(ch_addr(5, 'h40), 32'd13 | (32'd1 << 8));
+    wr(ch_addr(5, 'h00), 32'h3, 1);
+    expect_events(5, 0, 1, "running commit of an 8192-point set on table 1");
+    wr(ch_addr(5, 'h40), 32'd12 | (32'd1 << 8));
+    wr(ch_addr(5, 'h44), 32'd4096);
+    wr(ch_addr(5, 'h00), 32'h3);
+    rd_expect(ch_addr(5, 'h04), 32'h5, "STATUS with the 4096-point commit pending");
+    wr(16'h5000, 32'h1234_5678, 1);
+    expect_events(5, 0, 1, "write to table 1 with the pending set on it");
+    wr(16'h7000, 32'h1234_5678, 1);
+    expect_events(5, 0, 1, "write to table 3 with the committed set on it");
+    wr(16'h4000, 32'h1234_5678);
+    expect_events(5, 0, 0, "write to table 0 with the commit pending");
+    wr(ch_addr(5, 'h00), 32'h0);
+    model[5].enabled  = 0;
+    model[5].draining = 1;
+    release_channel(5);
+    wr(16'h7000, 32'h1234_5678);
+    expect_events(5, 0, 0, "write to table 3 after the channel has drained");
+  endtask
+
+  // Random whole states with 8192-point channels and old sets, on the two engines without registers
+  task automatic random_states(int count);
+    state_t st;
+    $display("regs_adm: %0d random whole states with 8192-point channels and old sets", count);
+    for (int k = 0; k < count; k++) begin
+      int target;
+      bit big;
+      big = 0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        chan_t c;
+        c = blank_channel(ch);
+        c.enabled = ($urandom_range(2) != 0);
+        c.log2n = 6 + $urandom_range(7);
+        c.raw = ($urandom_range(3) == 0);
+        c.log2p = 3 + $urandom_range((c.log2n > 12 ? 12 : c.log2n) - 3);
+        c.hop = (1 << c.log2n) / 4 + $urandom_range((1 << c.log2n) * 3 / 4);
+        c.arm = !c.raw && ($urandom_range(3) == 0);
+        c.pre = c.arm ? $urandom_range(32767) : 0;
+        c.fs_count = 1 + $urandom_range(63);
+        c.period = $urandom_range(3) == 0 ? $urandom_range(1 << 20) : 2000 + $urandom_range(80000);
+        c.frames = $urandom_range(3) == 0 ? $urandom_range(2047) :
+            (c.period == 0 ? 1 : (65536 + c.period - 1) / c.period + 1 + $urandom_range(3));
+        if (c.frames > 2047) c.frames = 2047;
+        if ($urandom_range(3) == 0) c.frames = 0;
+        if (c.enabled && $urandom_range(2) == 0) begin
+          c.has_old   = 1;
+          c.old_log2n = 6 + $urandom_range(7);
+          c.old_nmin  = 6 + $urandom_range(c.old_log2n - 6);
+          c.old_raw   = ($urandom_range(3) == 0);
+          c.old_log2p = 3 + $urandom_range((c.old_log2n > 12 ? 12 : c.old_log2n) - 3);
+          c.old_hop   = (1 << c.old_log2n) / 4 + $urandom_range((1 << c.old_log2n) * 3 / 4);
+          c.old_arm   = ($urandom_range(3) == 0);
+          c.old_pre   = c.old_arm ? $urandom_range(32767) : 0;
+        end
+        if (c.enabled && (c.log2n == 13 || (c.has_old && c.old_log2n == 13))) big = 1;
+        st[ch] = c;
+      end
+      target = $urandom_range(NUM_CH - 1);
+      st[target].enabled = 1;
+      if (big) big_states++;
+      wide_check(st, target);
     end
   endtask
 
@@ -1802,6 +2340,13 @@ module tb_regs_adm;
     pwdata = '0;
     pstrb = '0;
     commit_ack = '0;
+    arm_seq = '0;
+    disp_valid = '0;
+    disp_ready = '0;
+    disp_desc = '0;
+    wide_hold = '0;
+    wide_old_cfg = '0;
+    wide_old_nmin = '0;
     fired = '0;
     intake_evt = '0;
     sched_evt = '0;
@@ -1818,7 +2363,11 @@ module tb_regs_adm;
     wide_cfg = '0;
     wide_resv = '0;
     wide_fs_count = '0;
-    for (int ch = 0; ch < NUM_CH; ch++) model[ch] = blank_channel(ch);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      model[ch]     = blank_channel(ch);
+      next_seq[ch]  = 1000 * ch;
+      first_seq[ch] = 0;
+    end
     for (int k = 0; k < 3; k++) begin
       admitted[k]    = 0;
       refused[k]     = 0;
@@ -1836,6 +2385,9 @@ module tb_regs_adm;
     tight_latency_edge();
     blocking_term_cases();
     pending_commit();
+    wide_fields_8192();
+    old_set_sequence();
+    window_tables_8192();
     draining_rules();
     drain_end_race();
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -1846,6 +2398,7 @@ module tb_regs_adm;
       if (model[ch].enabled) req_disable(ch);
       if (model[ch].draining) release_channel(ch);
     end
+    random_states(600);
     random_mix(600);
     check_sums("end of the random mix");
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -1877,8 +2430,19 @@ module tb_regs_adm;
         "regs_adm: raised-limit engine %0d states, %0d refused, %0d for beats alone, %0d for the queue alone",
         wide_checks, wide_refusals, wide_beats_only, wide_queue_only);
     checks++;
-    if (wide_beats_only < 3 || wide_queue_only < 2) begin
+    if (wide_beats_only < 4 || wide_queue_only < 2) begin
       fail("too few states refused by the beats limit or the queue bound alone");
+    end
+    $display(
+        "regs_adm: %0d whole states admitted at the specification's limit, %0d with 8192 points",
+        spec_state_admits, big_states);
+    checks++;
+    if (spec_state_admits < 20 || big_states < 100) fail("too few admitted or 8192-point states");
+    $display("regs_adm: %0d checks with an old set, %0d refused, %0d old sets ended by dispatch",
+             held_checks, held_refusals, releases);
+    checks++;
+    if (held_checks < 20 || held_refusals < 3 || releases < 20) begin
+      fail("too few checks with an old set, refusals with one, or ends of one");
     end
     $display("regs_adm: %0d requests refused while draining", drain_refusals);
     checks++;
