@@ -254,8 +254,8 @@ module hth_engine
     end
   end
 
-  // Offer no row in reset
-  assign o_ul_valid = ul_fifo_valid && i_rst_n;
+  // Offer rows straight from the FIFO, which is empty from the first edge in reset
+  assign o_ul_valid = ul_fifo_valid;
   assign ul_pop     = o_ul_valid && i_ul_ready;
   assign o_ul_first = ul_pop_data[UL_W-1];
   assign o_ul_last  = ul_pop_data[UL_W-2];

@@ -75,6 +75,7 @@ module hth_fft_seq
   logic        [GROUP_W-1:0] beat_cnt_r;
   logic                      first_set_r;
   logic                      s1_req_valid_r;
+  logic                      disp_ready_r;
   s1_req_t                   s1_req_r;
   logic                      s1_issued_r;
   logic                      accept;
@@ -226,8 +227,19 @@ module hth_fft_seq
     end
   end
 
-  assign o_disp_ready   = (state_r == ST_IDLE) && i_rst_n;
-  assign o_s1_req_valid = s1_req_valid_r && i_rst_n;
+  // Register the dispatch ready, so it stays low in reset without a gate on the late reset net
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      disp_ready_r <= 1'b0;
+    end else if (state_r == ST_IDLE) begin
+      disp_ready_r <= !accept;
+    end else begin
+      disp_ready_r <= done_pend_r;
+    end
+  end
+
+  assign o_disp_ready   = disp_ready_r;
+  assign o_s1_req_valid = s1_req_valid_r;
   assign o_s1_req       = s1_req_r;
 
   // Decode the next stage: stage 1 on accept, stage s+1 when stage s is written
@@ -728,6 +740,17 @@ module hth_fft_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept |-> i_disp_desc.cfg.log2n >= LOG2N_W'(LOG2N_MIN) && i_disp_desc.cfg.log2n <= LOG2N_W'(LOG2N_MAX))
   else $error("hth_fft_seq %0d: frame size 2^%0d not supported", ENG_ID, i_disp_desc.cfg.log2n);
+
+  // Ready while idle, from the second cycle after reset on
+  a_ready_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) disp_ready_r |-> state_r == ST_IDLE)
+  else $error("hth_fft_seq %0d: ready while a frame is computing", ENG_ID);
+
+  a_idle_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_IDLE && $past(
+      i_rst_n
+  ) |-> disp_ready_r)
+  else $error("hth_fft_seq %0d: idle but not ready", ENG_ID);
 
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_pend_r |-> !res_held_r)

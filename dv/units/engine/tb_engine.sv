@@ -416,13 +416,16 @@ module tb_engine;
     s1.prod  <= '0;
   endtask
 
-  // Nothing is offered or taken while in reset
-  int reset_cycles = 0;
+  // Nothing is offered or taken in reset after its first edge, and busy is low throughout
+  int   reset_cycles = 0;
+  logic rst_n_past = 1'b0;
   always @(posedge clk) begin
+    rst_n_past <= rst_n;
     if (!rst_n && cycle > 8) begin
       reset_cycles++;
-      if (disp_ready || s1_req_valid || ul_valid || busy != '0)
-        fail("engine offers or takes a transfer in reset");
+      if (busy != '0) fail("busy in reset");
+      if (!rst_n_past && (disp_ready || s1_req_valid || ul_valid))
+        fail("engine offers or takes a transfer after the first edge in reset");
     end
   end
 
@@ -514,7 +517,8 @@ module tb_engine;
       done += stat.frame_done;
       unloaded += stat.unload_done;
       if (stat.accept != disp_ready) fail("accept differs from ready");
-      if (stat.computing == disp_ready) fail("computing while ready");
+      if (stat.computing && disp_ready) fail("computing while ready");
+      if (!stat.computing && !disp_ready && rst_n_past) fail("idle but not ready");
     end
   end
 
