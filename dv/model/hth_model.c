@@ -54,9 +54,9 @@ enum { KIND_TRACE = 1, KIND_RAW = 2, KIND_CAPTURE = 3 };
 #define TRIG_LAT 64
 #define CAP_INTERVAL 32
 #define ADM_VERDICTS 16
+#define RAW_UNLOAD_MAX 7808
 #define LATE_MAX 32
 #define CAP_MAX (0x7FFF + 0xFFFF)
-#define OLD_SETS 8
 
 enum {
   FLAG_DISCONT = 1 << 0,
@@ -74,6 +74,12 @@ static const uint32_t shadow_reset[SHADOW_REGS] = {0x6u, 64u, 0x3u, 0u, 0u, 0u};
 static const uint32_t static_mask[STATIC_REGS] = {0x00007F3Fu, 0x3FFF1FFFu, 0xFFFFFFFFu,
                                                    0xFFFF001Fu, 0xFFFFFFFFu, 0xFFFFFFFFu,
                                                    0x000007FFu, 0x000FFFFFu, 0x0000FFFFu};
+
+/* The old sets of a channel still counted beside its new one, as one envelope */
+typedef struct {
+  int log2n, raw, log2p, hop, arm, pre;
+  int log2n_min;
+} adm_env_t;
 
 /* Decoded configuration */
 typedef struct {
@@ -97,10 +103,11 @@ typedef struct {
   uint32_t adm_prior[SHADOW_REGS];
   int prior_valid;
 
-  /* sets whose frames may not all be dispatched yet, counted at the larger figures */
-  uint32_t adm_old[OLD_SETS][SHADOW_REGS];
-  int old_count;
-  int prior_old_count;
+  /* sets in flight: the old set counted beside the new one until a new frame is dispatched */
+  adm_env_t adm_old;
+  int old_valid;
+  adm_env_t prior_old;
+  int prior_old_valid;
   int verdicts[ADM_VERDICTS];
   int verdict_count;
   int refusal;
@@ -544,16 +551,12 @@ enum {
 };
 
 typedef struct {
-  int log2n, raw, log2p;
-} adm_old_t;
-
-typedef struct {
   int counted;
   int log2n, raw, log2p, hop, arm, pre;
   int granules;
   int64_t reserve, period, quantum;
-  adm_old_t old[OLD_SETS];
-  int old_count;
+  int in_flight;
+  adm_env_t old;
 } adm_chan_t;
 
 typedef struct {
@@ -580,31 +583,35 @@ static void load_set(adm_chan_t *a, const uint32_t *set) {
   a->pre = cfg.pre;
 }
 
-/* Add a set whose frames are still to be dispatched, once for each distinct size and output */
-static void add_old(adm_chan_t *a, int log2n, int raw, int log2p) {
-  int v;
-  for (v = 0; v < a->old_count; v++)
-    if (a->old[v].log2n == log2n && a->old[v].raw == raw && a->old[v].log2p == log2p) return;
-
-  /* Past the last entry the oldest one goes, which only matters after eight distinct sets */
-  if (a->old_count == OLD_SETS) {
-    memmove(a->old, a->old + 1, sizeof(a->old[0]) * (OLD_SETS - 1));
-    a->old_count--;
-  }
-  a->old[a->old_count].log2n = log2n;
-  a->old[a->old_count].raw = raw;
-  a->old[a->old_count].log2p = log2p;
-  a->old_count++;
+/* The set of a channel as an envelope of one set */
+static adm_env_t env_of(const adm_chan_t *a) {
+  adm_env_t e;
+  e.log2n = a->log2n;
+  e.raw = a->raw;
+  e.log2p = a->log2p;
+  e.hop = a->hop;
+  e.arm = a->arm;
+  e.pre = a->pre;
+  e.log2n_min = a->log2n;
+  return e;
 }
 
-static void load_old(adm_chan_t *a, const chan_t *c, int count) {
-  int v;
-  a->old_count = 0;
-  for (v = 0; v < count; v++) {
-    cfg_t cfg;
-    decode(c->adm_old[v], &cfg);
-    add_old(a, cfg.log2n, cfg.raw, cfg.log2p);
-  }
+/* Merge a set into an old envelope: the largest sizes, HOP and PRE, RAW or ARM of any */
+static adm_env_t env_merge(adm_env_t e, adm_env_t f) {
+  if (f.log2n > e.log2n) e.log2n = f.log2n;
+  if (f.log2p > e.log2p) e.log2p = f.log2p;
+  if (f.hop > e.hop) e.hop = f.hop;
+  if (f.pre > e.pre) e.pre = f.pre;
+  if (f.log2n_min < e.log2n_min) e.log2n_min = f.log2n_min;
+  e.raw |= f.raw;
+  e.arm |= f.arm;
+  return e;
+}
+
+/* Count an old set beside the channel's set in force */
+static void add_old(adm_chan_t *a, adm_env_t old) {
+  a->old = a->in_flight ? env_merge(a->old, old) : old;
+  a->in_flight = 1;
 }
 
 /* Take the admission view of every channel from the model state */
@@ -614,7 +621,8 @@ static void gather(adm_chan_t *mix) {
     const chan_t *c = &chan[ch];
     adm_chan_t *a = &mix[ch];
     load_set(a, c->adm_set);
-    load_old(a, c, c->old_count);
+    a->in_flight = c->old_valid;
+    a->old = c->adm_old;
     a->counted = c->enabled || c->draining;
     a->granules = (int)((c->stat[(R_FS_PART - R_FS_PART) / 4] >> 8) & 0x7F);
     a->reserve = c->stat[(R_RESERVE - R_FS_PART) / 4];
@@ -628,18 +636,18 @@ static int64_t ceil_div(int64_t num, int64_t den) { return num <= 0 ? 0 : (num +
 /* Unload cycles U of a frame */
 static int64_t unload_cycles(int log2n, int raw) {
   int64_t n_points = (int64_t)1 << log2n;
+
+  /* A raw 8192-point record is twice its output queue, so its unload runs at the shared port's rate */
+  if (raw && n_points == NMAX) return RAW_UNLOAD_MAX;
   return raw ? n_points / 2 : n_points / 8;
 }
 
-/* Size, output and P of variant v of a counted channel: 0 its set in force, then its old sets */
-static adm_old_t variant(const adm_chan_t *a, int v) {
-  adm_old_t set;
-  if (v > 0) return a->old[v - 1];
-  set.log2n = a->log2n;
-  set.raw = a->raw;
-  set.log2p = a->log2p;
-  return set;
+/* Set v of a counted channel: 0 its set in force, 1 its old set while one is in flight */
+static adm_env_t set_of(const adm_chan_t *a, int v) {
+  return v == 0 ? env_of(a) : a->old;
 }
+
+static int sets_of(const adm_chan_t *a) { return a->counted ? 1 + a->in_flight : 0; }
 
 /*
  * Wait bound V_u of a backlogged unreserved channel u (Scheduling). rho and the sum run over the
@@ -681,26 +689,25 @@ static int64_t wait_bound(const adm_chan_t *mix, const adm_result_t *r, const in
  * whole mix. Returns 1 when the mix is admitted.
  */
 static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
-  int64_t stages[CHANNELS], unload[CHANNELS], beats[CHANNELS], span[CHANNELS];
+  int64_t stages[CHANNELS], unload[CHANNELS], beats[CHANNELS], own[CHANNELS];
   int64_t n_min = 0, sum_cost = 0, b_max = 0, u_max = 0;
   int i, j, v;
 
   memset(r, 0, sizeof(*r));
   r->first_channel = -1;
 
-  /* Smallest N of the counted channels, old sets whose frames are not dispatched included */
+  /* Smallest N of the counted channels, both N of a channel with sets in flight */
   for (j = 0; j < CHANNELS; j++)
-    for (v = 0; mix[j].counted && v <= mix[j].old_count; v++)
-      if (n_min == 0 || (1 << variant(&mix[j], v).log2n) < n_min) n_min = 1 << variant(&mix[j], v).log2n;
+    for (v = 0; v < sets_of(&mix[j]); v++)
+      if (n_min == 0 || (1 << set_of(&mix[j], v).log2n_min) < n_min) n_min = 1 << set_of(&mix[j], v).log2n_min;
 
-  /* Charged costs and record beats, the larger of the old and new sets */
+  /* Charged costs, unloads, own waits and record beats, the larger of the old and new sets */
   for (j = 0; j < CHANNELS; j++) {
     if (!mix[j].counted) continue;
     stages[j] = (mix[j].log2n + 1) / 2;
-    r->cost[j] = unload[j] = beats[j] = 0;
-    span[j] = -1;
-    for (v = 0; v <= mix[j].old_count; v++) {
-      adm_old_t set = variant(&mix[j], v);
+    r->cost[j] = unload[j] = beats[j] = own[j] = 0;
+    for (v = 0; v < sets_of(&mix[j]); v++) {
+      adm_env_t set = set_of(&mix[j], v);
       int64_t n_points = (int64_t)1 << set.log2n;
       int64_t set_stages = (set.log2n + 1) / 2;
       int64_t set_unload = unload_cycles(set.log2n, set.raw);
@@ -710,7 +717,7 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
       if (cost > r->cost[j]) r->cost[j] = cost;
       if (set_unload > unload[j]) unload[j] = set_unload;
       if (set_beats > beats[j]) beats[j] = set_beats;
-      if (span[j] < 0 || set_stages * n_points / 8 < span[j]) span[j] = set_stages * n_points / 8;
+      if (cost + set_unload - set_stages * n_points / 8 > own[j]) own[j] = cost + set_unload - set_stages * n_points / 8;
     }
     if (beats[j] > b_max) b_max = beats[j];
     if (mix[j].reserve >= 1) {
@@ -725,8 +732,8 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
     if (mix[j].counted && unload[j] > u_max) u_max = unload[j];
   for (j = 0; j < CHANNELS; j++) {
     r->gcost[j] = 0;
-    for (v = 0; mix[j].counted && v <= mix[j].old_count; v++) {
-      adm_old_t set = variant(&mix[j], v);
+    for (v = 0; v < sets_of(&mix[j]); v++) {
+      adm_env_t set = set_of(&mix[j], v);
       int64_t n_points = (int64_t)1 << set.log2n;
       int64_t wait = unload_cycles(set.log2n, set.raw) - n_min / 8;
       int64_t extra = u_max - n_points / 8;
@@ -746,17 +753,15 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
   /* Each reserved channel */
   for (i = 0; i < CHANNELS; i++) {
     const adm_chan_t *a = &mix[i];
-    int64_t n_points = (int64_t)1 << a->log2n;
-    int64_t other_max = 0, own_wait, bound, latency, spread, t_hold;
+    int64_t other_max = 0, bound, latency, spread;
+    int64_t frame_span = 0, hop_max = 0, hold_extra = 0;
     int reasons = 0;
     if (!a->counted || a->reserve < 1) continue;
 
     for (j = 0; j < CHANNELS; j++)
       if (j != i && mix[j].counted && r->gcost[j] > other_max) other_max = r->gcost[j];
-    /* The own wait takes the shortest transform of the channel's sets after the longest cost and unload */
-    own_wait = r->cost[i] + unload[i] - span[i];
     spread = ceil_div(a->period * (r->used - a->reserve * r->cost[i]), ADM_WINDOW);
-    bound = own_wait + other_max + (sum_cost - r->cost[i]) + spread;
+    bound = own[i] + other_max + (sum_cost - r->cost[i]) + spread;
     latency = bound + r->cost[i] + unload[i] + 64 + 3 * (b_max + beats[i]);
     r->bound[i] = bound;
     r->latency[i] = latency;
@@ -766,10 +771,20 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
     if (latency > 2 * a->period + ADM_LATENCY_SLACK) reasons |= ADM_OVER_LATENCY;
     if (bound > ADM_QUEUE_PERIODS * a->period) reasons |= ADM_OVER_QUEUE;
 
-    /* Partition against the samples that arrive while frames wait */
-    t_hold = bound + n_points / 8 + 32 + (a->arm ? r->cost[i] + unload[i] + TRIG_LAT + CAP_INTERVAL : 0);
-    if ((int64_t)512 * a->granules * a->period <
-        (n_points + (a->arm ? a->pre : 0)) * a->period + (int64_t)a->hop * t_hold)
+    /* Partition against the samples that arrive while frames wait, the largest terms of the sets */
+    for (v = 0; v < sets_of(a); v++) {
+      adm_env_t set = set_of(a, v);
+      int64_t n_points = (int64_t)1 << set.log2n;
+      int64_t wait = unload_cycles(set.log2n, set.raw) - n_min / 8;
+      int64_t cost = ((set.log2n + 1) / 2) * (n_points / 8 + 16) + 32 + (wait > 0 ? wait : 0);
+      int64_t span = n_points + (set.arm ? set.pre : 0);
+      int64_t extra = n_points / 8 + 32;
+      if (set.arm) extra += cost + unload_cycles(set.log2n, set.raw) + TRIG_LAT + CAP_INTERVAL;
+      if (span > frame_span) frame_span = span;
+      if (set.hop > hop_max) hop_max = set.hop;
+      if (extra > hold_extra) hold_extra = extra;
+    }
+    if ((int64_t)512 * a->granules * a->period < frame_span * a->period + hop_max * (bound + hold_extra))
       reasons |= ADM_SHORT_PARTITION;
 
     if (reasons != 0 && r->first_channel < 0) r->first_channel = i;
@@ -790,7 +805,8 @@ static void prior_eval(int ch, adm_result_t *r) {
   gather(mix);
   if (ch >= 0 && ch < CHANNELS && chan[ch].prior_valid) {
     load_set(&mix[ch], chan[ch].adm_prior);
-    load_old(&mix[ch], &chan[ch], chan[ch].prior_old_count);
+    mix[ch].in_flight = chan[ch].prior_old_valid;
+    mix[ch].old = chan[ch].prior_old;
   }
   adm_eval(mix, r);
 }
@@ -866,9 +882,9 @@ int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg
     now = mix[ch];
     load_set(&mix[ch], set);
 
-    /* A change of N, HOP or RAW keeps the old set counted until its frames are dispatched */
+    /* A change of N, HOP or RAW counts the set in force, and any old set, beside the new one */
     regrid = now.log2n != mix[ch].log2n || now.hop != mix[ch].hop || now.raw != mix[ch].raw;
-    if (regrid) add_old(&mix[ch], now.log2n, now.raw, now.log2p);
+    if (regrid) add_old(&mix[ch], env_of(&now));
     if (regrid || now.log2p != mix[ch].log2p || now.arm != mix[ch].arm || now.pre != mix[ch].pre) {
       adm_request_rules = adm_eval(mix, &result) ? 0 : result.reasons;
       if (adm_request_rules != 0) verdict = REFUSED_ADM;
@@ -876,20 +892,11 @@ int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg
     if (verdict == 0) {
       memcpy(c->adm_prior, c->adm_set, sizeof(c->adm_prior));
       c->prior_valid = 1;
-      c->prior_old_count = c->old_count;
-      for (i = 0; regrid && i < c->old_count; i++) {
-        cfg_t old, cur;
-        decode(c->adm_old[i], &old);
-        decode(c->adm_set, &cur);
-        if (old.log2n == cur.log2n && old.raw == cur.raw && old.log2p == cur.log2p) regrid = 0;
-      }
+      c->prior_old = c->adm_old;
+      c->prior_old_valid = c->old_valid;
       if (regrid) {
-        if (c->old_count == OLD_SETS) {
-          memmove(c->adm_old, c->adm_old + 1, sizeof(c->adm_old[0]) * (OLD_SETS - 1));
-          c->old_count--;
-          c->prior_old_count = c->old_count;
-        }
-        memcpy(c->adm_old[c->old_count++], c->adm_set, sizeof(c->adm_old[0]));
+        c->adm_old = mix[ch].old;
+        c->old_valid = 1;
       }
       memcpy(c->adm_set, set, sizeof(c->adm_set));
     }
@@ -905,13 +912,13 @@ int hth_m_request_rules(void) { return adm_request_rules; }
 void hth_m_adm_dispatched(int ch) {
   chan_t *c = chan_at(ch);
   if (!c) return;
-  c->old_count = 0;
-  c->prior_old_count = 0;
+  c->old_valid = 0;
+  c->prior_old_valid = 0;
 }
 
 int hth_m_adm_old_sets(int ch) {
   chan_t *c = chan_at(ch);
-  return c ? c->old_count : 0;
+  return c ? c->old_valid : 0;
 }
 
 /* The state with every old set dispatched */
@@ -919,7 +926,7 @@ static void settled_eval(adm_result_t *r) {
   adm_chan_t mix[CHANNELS];
   int ch;
   gather(mix);
-  for (ch = 0; ch < CHANNELS; ch++) mix[ch].old_count = 0;
+  for (ch = 0; ch < CHANNELS; ch++) mix[ch].in_flight = 0;
   adm_eval(mix, r);
 }
 
@@ -953,7 +960,7 @@ void hth_m_follow_enable(int ch, int enabled) {
     c->draining = 0;
     c->restart_pending = 1;
     c->verdict_count = 0;
-    c->old_count = 0;
+    c->old_valid = 0;
   } else if (!enabled && c->enabled) {
     c->enabled = 0;
     c->draining = 0;
@@ -1025,11 +1032,20 @@ void hth_m_mix_set(int ch, int log2n, int raw, int log2p, int hop, int arm, int 
   a->granules = granules;
   a->reserve = reserve;
   a->period = period;
-  a->old_count = 0;
+  a->in_flight = 0;
 }
 
-void hth_m_mix_old(int ch, int log2n, int raw, int log2p) {
-  if (ch >= 0 && ch < CHANNELS) add_old(&mix_chan[ch], log2n, raw, log2p);
+void hth_m_mix_old(int ch, int log2n, int raw, int log2p, int hop) {
+  adm_env_t old;
+  if (ch < 0 || ch >= CHANNELS) return;
+  old.log2n = log2n;
+  old.raw = raw;
+  old.log2p = log2p;
+  old.hop = hop;
+  old.arm = 0;
+  old.pre = 0;
+  old.log2n_min = log2n;
+  add_old(&mix_chan[ch], old);
 }
 
 void hth_m_mix_quantum(int ch, int quantum) {
@@ -1163,8 +1179,8 @@ int hth_m_enable(int ch) {
   c->cons_idx = 0;
   c->verdict_count = 0;
   c->prior_valid = 0;
-  c->old_count = 0;
-  c->prior_old_count = 0;
+  c->old_valid = 0;
+  c->prior_old_valid = 0;
   c->refusal = 0;
   return 1;
 }
@@ -1178,8 +1194,8 @@ void hth_m_disable(int ch) {
   c->prior_valid = 0;
 
   /* Queued frames are dropped at the disable, so no old frame is left to dispatch */
-  c->old_count = 0;
-  c->prior_old_count = 0;
+  c->old_valid = 0;
+  c->prior_old_valid = 0;
 
   /*
    * A pending commit takes effect at once, as on a disabled channel. Its

@@ -99,13 +99,15 @@ int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg
 int hth_m_request_rules(void); /* rules broken by the last refused admission request, 0 when admitted */
 
 /*
- * An accepted commit that changes N, HOP or RAW of an enabled channel keeps
- * the channel's old set counted, at the larger of the old and new c, U, g
- * and b, until the last frame of the old set has been dispatched. The model
- * has no time, so the caller ends this with hth_m_adm_dispatched once it
- * knows the old frames are dispatched (at the latest when a record of the
- * new set is published). An enable and a disable end it as well.
- * hth_m_adm_used_prior leaves out the set of the last commit still pending.
+ * Sets in flight: an accepted commit that changes N, HOP or RAW of an
+ * enabled channel counts the channel with its old set (the envelope of its
+ * earlier sets still in flight) beside the new one, in every check from the
+ * request on and in ADM_USED and ADM_BEATS from the frame start that takes
+ * it, until a frame of the new set has been dispatched. The model has no
+ * time, so the caller ends this with hth_m_adm_dispatched once it knows
+ * (at the latest when a record of the new set is published). An enable and
+ * a disable end it as well. hth_m_adm_used_prior gives the sums before the
+ * frame start that takes the channel's last accepted commit.
  */
 void hth_m_adm_dispatched(int ch);
 int hth_m_adm_old_sets(int ch); /* old sets still counted for the channel */
@@ -141,7 +143,7 @@ void hth_m_mix_set(int ch, int log2n, int raw, int log2p, int hop, int arm, int 
                    int reserve, int period);
 void hth_m_mix_quantum(int ch, int quantum); /* QUANTUM of a trial channel, 0 after hth_m_mix_clear */
 void hth_m_mix_drop(int ch);
-void hth_m_mix_old(int ch, int log2n, int raw, int log2p); /* an old set still counted, after hth_m_mix_set */
+void hth_m_mix_old(int ch, int log2n, int raw, int log2p, int hop); /* an old set in flight, after hth_m_mix_set */
 int hth_m_mix_eval(void);     /* 1 when admitted */
 int hth_m_mix_reasons(void);
 int hth_m_mix_first(void);    /* first channel that breaks a rule, -1 for none */

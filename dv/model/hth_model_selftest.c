@@ -1067,15 +1067,46 @@ static void test_admission(void) {
     CHECK(admitted == 0, "8192 points at 80 MS/s admitted with %d reservations", admitted);
   }
 
-  /* An old 8192-point set counts at its cost in the new mix, with the unload wait of a 64-point N_min */
+  /* An old 8192-point set in flight counts at its cost with the unload wait of a 64-point N_min */
   hth_m_mix_clear();
   hth_m_mix_set(0, 6, 0, 3, 64, 0, 0, 21, 16, 4447);
   CHECK(hth_m_mix_eval() && hth_m_mix_cost(0) == 104, "64 points: c %d", hth_m_mix_cost(0));
-  hth_m_mix_old(0, 13, 0, 12);
+  hth_m_mix_old(0, 13, 0, 12, 4096);
   hth_m_mix_eval();
   CHECK(hth_m_mix_cost(0) == 7312 + 1016 && hth_m_mix_beats() == 16 * 516 && hth_m_mix_gcost(0) == 7312 + 1016,
         "64 points after 8192: c %d Q %d g %d", hth_m_mix_cost(0), hth_m_mix_beats(), hth_m_mix_gcost(0));
-  CHECK(hth_m_mix_bound(0) == 7312 + 1016 + 1024 - 24, "64 points after 8192: B %d", hth_m_mix_bound(0));
+  CHECK(hth_m_mix_bound(0) == 8328 + 1024 - 7168, "64 points after 8192: B %d, the larger W", hth_m_mix_bound(0));
+  CHECK(!hth_m_mix_eval() && (hth_m_mix_reasons() & 0x1), "64 points after 8192 with RESERVE 16: rules 0x%x",
+        hth_m_mix_reasons());
+
+  /* Old sets in flight merge into one envelope: the largest N with RAW from the other set */
+  hth_m_mix_set(0, 6, 0, 3, 64, 0, 0, 64, 2, 40000);
+  hth_m_mix_old(0, 13, 0, 12, 8192);
+  hth_m_mix_old(0, 7, 1, 7, 128);
+  hth_m_mix_eval();
+  CHECK(hth_m_mix_cost(0) == 7312 + 7808 - 8 && hth_m_mix_beats() == 2 * 4100,
+        "envelope of 8192-point trace and 128-point raw: c %d Q %d", hth_m_mix_cost(0), hth_m_mix_beats());
+
+  /* Raw 8192-point frames: U 7808, c 14096 alone and 15112 beside a 64-point channel */
+  hth_m_mix_clear();
+  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 28652);
+  CHECK(hth_m_mix_eval(), "raw 8192 points at PERIOD 28652 refused, rules 0x%x", hth_m_mix_reasons());
+  CHECK(hth_m_mix_cost(0) == 14096 && hth_m_mix_bound(0) == 14736 && hth_m_mix_latency(0) == 61304,
+        "raw 8192 points: c %d B %d L %d", hth_m_mix_cost(0), hth_m_mix_bound(0), hth_m_mix_latency(0));
+  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 28651);
+  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x8, "raw 8192 points at PERIOD 28651: rules 0x%x",
+        hth_m_mix_reasons());
+  CHECK(hth_m_unload(13, 1) == 7808 && hth_m_unload(13, 0) == 1024 && hth_m_unload(12, 1) == 2048,
+        "unloads %d %d %d", hth_m_unload(13, 1), hth_m_unload(13, 0), hth_m_unload(12, 1));
+  CHECK(hth_m_cost(13, 1, 13) == 14096 && hth_m_cost(13, 1, 6) == 15112 && hth_m_cost(13, 0, 6) == 8328,
+        "raw 8192-point costs %d and %d", hth_m_cost(13, 1, 13), hth_m_cost(13, 1, 6));
+  hth_m_mix_set(0, 13, 0, 12, 4096, 0, 0, 64, 14, 100000);
+  hth_m_mix_set(1, 6, 0, 3, 64, 0, 0, 1, 0, 0);
+  CHECK(hth_m_mix_eval() && hth_m_mix_used() == 14 * 8328, "14 frames of 8192 points beside 64: A %d rules 0x%x",
+        hth_m_mix_used(), hth_m_mix_reasons());
+  hth_m_mix_set(0, 13, 0, 12, 4096, 0, 0, 64, 15, 100000);
+  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x1, "15 frames of 8192 points beside 64: rules 0x%x",
+        hth_m_mix_reasons());
 
   /* PRE alone is checked on an armed channel: 752 samples do not fit two granules beside a frame */
   hth_m_reg_write(2, 0x10, 0x0228);
