@@ -23,6 +23,10 @@ how the block implements them.
      - Configuration checks of an enable or commit
    * - ``hth_regs_adm``
      - Admission engine and the sums shown in ``ADM_USED`` and ``ADM_BEATS``
+   * - ``hth_regs_adm_terms``
+     - Terms of the channel under test, from both of its sets
+   * - ``hth_regs_hold``
+     - The old set of each channel whose running commit changed N, HOP or RAW
    * - ``hth_regs_drain``
      - Draining state of each channel
    * - ``hth_regs_evt``
@@ -43,7 +47,7 @@ or mask write waits in addition for ``i_coef_wr_ready`` or
 
 An enable, a commit, a reservation write or a read of ``ADM_USED`` or
 ``ADM_BEATS`` that needs the engine waits for it before it executes. A read
-of the sums completes in 21 cycles and a checked write in 80, as measured by
+of the sums completes in 22 cycles and a checked write in 82, as measured by
 ``make test-regs_adm`` (``regs_adm_sums_read_max`` and
 ``regs_adm_checked_access_max``). Assertions in ``hth_regs`` require every
 access to complete within 160 cycles and every access other than a checked
@@ -125,6 +129,13 @@ partition overlap check compares the frame store and trace store partitions
 with those of every other enabled or draining channel, and a coefficient
 write is refused when an enabled or draining channel uses the entry.
 
+A set of 8192 points passes the window check only with an even
+``WIN_TABLE`` and ``WIN_BASE`` 0, and for smaller N the check is ``32 *
+WIN_BASE + N/2 <= 2048`` as before. The coefficient check counts such a set
+as using every entry of tables ``WIN_TABLE`` and ``WIN_TABLE + 1``, which it
+finds by comparing bit 1 of the table numbers. LOG2P above 12 is refused
+for every N.
+
 Admission
 ---------
 
@@ -142,6 +153,94 @@ acknowledges during a check leaves the set under test unchanged. The counted
 channels are sampled when the check starts, so a channel whose draining ends
 during a check is still counted.
 
+Old sets
+~~~~~~~~
+
+``hth_regs_hold`` keeps, for each channel, the old set that the
+specification counts after a running commit that changes N, HOP or RAW.
+When the intake acknowledges such a commit, the committed set before the
+copy becomes the old set, together with its LOG2N as the smallest N. A
+further such commit while an old set is kept widens it to the envelope
+(largest LOG2N, LOG2P, HOP and PRE, RAW or ARM of either, smallest N of
+either). In the next cycle the block takes ``i_arm_seq``, which the intake
+sets to the sequence number of the frame that took the commit. The old set
+stops counting in the cycle after an engine accepts a frame of the channel
+(``i_disp_valid`` and ``i_disp_ready``) whose sequence number is at or after
+that one, compared in wrapped 32-bit arithmetic. Frames of one channel are
+dispatched in order, so every older frame has then been dispatched or
+dropped. A disable, and an enable, clear the old set.
+
+The old set must not change in the middle of a check, because the sums and
+bounds passes read the channels at different times. A dispatch that ends an
+old set while the engine is busy is therefore remembered and applied in the
+first cycle after the check, and an assertion checks that no old set ends
+during a check. An acknowledge during a check changes nothing that the
+check sees: before it the channel's pending set is counted with the
+committed set as its old set, and after it the same two sets are counted as
+the committed and the old set.
+
+Each counted channel enters the engine with its current set (committed, or
+shadow while a commit is pending or under check) and, when it has one, its
+old set. A shadow set that changes N, HOP or RAW has the committed set as
+its old set, widened by a kept old set. The target of an enable has none.
+Both sets take part in ``N_min`` and ``U_max``. ``hth_regs_adm_terms``
+derives c, U, g, b, W, the hold time constant and ``N + a PRE`` of both sets
+in one cycle, registers them, and takes the larger of each (and the larger
+HOP) in the next. The latency constant ``c + U + 64 + 3b`` and the partition
+slack are formed from the merged terms. This stage adds one cycle to each
+pass.
+
+Unload and widths
+~~~~~~~~~~~~~~~~~
+
+Every unload is a power of two except that of a raw 8192-point frame, whose
+charge is 7,808 cycles (``RAW_UNLOAD_MAX`` in ``hth_regs_pkg``). It is
+larger than every other unload, so the smallest-N pass finds ``U_max`` as
+the largest power of two and a flag for a counted raw 8192-point set.
+
+.. list-table:: Admission fields
+   :header-rows: 1
+
+   * - Value
+     - Largest value
+     - Field width
+   * - c (COST register fields, ``COST_W``)
+     - 15,112
+     - 15
+   * - g
+     - 21,896
+     - 15
+   * - W
+     - 15,752
+     - 15
+   * - U
+     - 7,808
+     - 14
+   * - b
+     - 4,100
+     - 13
+   * - Latency constant ``c + U + 64 + 3b``
+     - 35,284
+     - 17
+   * - Hold time constant, of an envelope with RAW and ARM
+     - 24,072
+     - 16
+   * - A, sum of ``R c``
+     - 247,474,112
+     - 29
+   * - Q, sum of ``R b``
+     - 67,141,600
+     - 28
+   * - C, sum of c
+     - 120,896
+     - 18
+
+The largest values are those of 8192-point raw frames beside a 64-point
+channel, with ``RESERVE`` 2047 on all eight channels for the sums. Each term
+is computed 32 bits wide and narrowed, and assertions in
+``hth_regs_adm_terms`` and ``hth_regs_adm`` check that every term, sum and
+bound fits its field.
+
 .. list-table:: Engine passes
    :header-rows: 1
 
@@ -153,12 +252,12 @@ during a check is still counted.
      - The smallest counted N and the largest counted unload ``U_max``, from
        trees of compares on their powers of two
    * - Sums
-     - 12
+     - 13
      - One channel a cycle: cost c, cost with unload wait g, record beats b,
        the products R c and R b, then A, Q, C, the two largest g with the
        channel of the largest, and the largest b
    * - Bounds
-     - 59
+     - 60
      - One channel every seven cycles: R c and R P, then P (A - R c), then
        B, then L and the rate rule, then HOP T and the partition slack
        times P
@@ -169,7 +268,7 @@ during a check is still counted.
 
 Two multipliers of 20 by 23 bits are shared by the passes. Each has
 registered operands and a registered product, so a product takes one full
-cycle. A channel's bound pipeline is nine cycles long, and the next channel
+cycle. A channel's bound pipeline is ten cycles long, and the next channel
 enters it seven cycles later, after the last use of the first channel's
 terms. The blocking term k of a channel is the second largest g when the
 channel holds the largest, and the largest otherwise, with ``g = c +
@@ -179,8 +278,7 @@ so two channels of equal largest g each take the other's. The rate rule ``(R - 1
 ready. The cross-multiplied compares need no division. The round-up of
 ``P (A - R c) / 65536`` is an add and a shift. When ``A - R c`` exceeds 17
 bits, A is over its limit anyway, so the engine clamps it to keep the
-multiplier narrow. The longest checked access stays at 80 cycles with the
-unload-wait term, which adds no cycle to any pass. The compare ``512 COUNT P >= (N + a PRE) P + HOP T`` is
+multiplier narrow. The longest checked access is 82 cycles. The compare ``512 COUNT P >= (N + a PRE) P + HOP T`` is
 formed as ``(512 COUNT - N - a PRE) P >= HOP T``, and a negative left factor
 refuses the channel.
 
@@ -205,6 +303,21 @@ disable. While it is set, ``STATUS.DRAINING`` and ``CH_STATE`` bit 8 + ch read
 get ``PSLVERR`` and ``CFG_ERR`` and change nothing, the channel's partitions
 block overlapping enables and its reservation counts in admission. A static write to an enabled channel gets
 ``PSLVERR`` alone, as before.
+
+At 8192 points draining still ends within the specification's 32,768
+cycles for a memory that takes every beat at once. The longest case is a
+raw 8192-point frame of the channel taken by an engine whose raw 8192-point
+unload of another channel has just started. Its stage 2 waits for that
+unload, up to about 6,200 cycles with the port shared three ways, then
+stages 2 to 7 take about 6,240 cycles, and its own record leaves the queue
+within about 12,400 cycles of its unload's start. A beat-by-beat model of
+the arbitration described in the output path notes, with both other
+sources always holding a burst, puts the last beat at 24,809 cycles after
+the disable, which leaves about 7,900 cycles for the last response and the
+eight quiet cycles. The model was run while this was written and is not
+part of the test suite, and no simulation drains a channel at 8192 points
+from this unit. The head-of-line hold of the DMA (see the known issues)
+can add up to about 4,100 cycles, which still fits.
 
 Table and mask writes
 ---------------------
@@ -326,17 +439,47 @@ engine's widths. It runs these cases:
   their decision. An accepted enable must have waited for the engine,
 - a reset in the middle of a check while another channel drains, followed by
   an access that starts in the first cycle after the reset,
-- 700 random reservation writes, enables, commits, disables, reads and
-  requests to draining channels. One random commit in four keeps an N that
-  may exceed the channel's partition.
+- the COST registers of every N, 0x03C reading 7,312 and 14,096,
+- an 8192-point trace channel with RESERVE 14 beside a 64-point channel,
+  ``ADM_USED`` 117,008, and RESERVE 15 and 16 refused (a 13-bit cost field
+  would hold 8,328 as 136), then a raw 8192-point channel with RESERVE 4,
+  ``ADM_USED`` 60,864 and ``ADM_BEATS`` 16,420 (4,100-beat records), and
+  RESERVE 8 refused,
+- the old-set sequence: with that trace channel beside the 64-point one, a
+  commit to raw 2048 points refused although its new set alone is admitted,
+  a commit to 64 points admitted and taken, ``ADM_USED`` staying 117,008,
+  a raise of the 64-point channel's RESERVE from 4 to 20 refused, still
+  refused after two old frames are dispatched, refused when the first new
+  frame is dispatched during the check, and admitted after it with
+  ``ADM_USED`` 1,872, then three commits while an old set is kept (its
+  envelope) and a disable that ends it,
+- the window rules at 8192 points: commits and an enable with a commit on
+  table 1 or 3 or at base 1 refused with ``CFG_ERR``, table 2 accepted,
+  coefficient writes to tables 2 and 3 refused on the enabled channel and
+  accepted to tables 0 and 1, a running commit to table 1 refused at 8192
+  points and pending at 4096 points, with writes to table 1 and 3 refused
+  while it is pending, and table 3 writable once the channel has drained,
+- 600 random whole states with N up to 8192 and random old sets, run on the
+  second engine and on a third engine at the specification's limit, both
+  driven directly, with their decisions, A and Q compared,
+- 700 random reservation writes, enables, commits, disables, reads,
+  dispatches of old and new frames and requests to draining channels. One
+  random commit in four keeps an N that may exceed the channel's partition,
+  and half of the admitted commits keep their old set until a later
+  dispatch. The testbench's old set of each channel is compared with the
+  block's after every commit, dispatch and disable.
 
 The testbench's own model refuses a set with ``N > 512 * COUNT``, and an
 armed set with ``N + PRE > 512 * COUNT``, for its configuration before it
 applies the admission formulas. It requires at least five admitted and five
 refused requests of each kind, two enables and two commits refused for the
-partition, five commits refused for N alone, and 20 requests refused while
-draining, and reports ``regs_adm_checked_access_max`` (target 160 cycles or
-less).
+partition, five commits refused for N alone, 20 requests refused while
+draining, 20 admitted whole states and 100 with an 8192-point set, and 20
+checks with an old set, three of them refused, and 20 old sets ended by a
+dispatch. It reports ``regs_adm_checked_access_max`` (target 160 cycles or
+less). The simulator prints assertion failures without failing the test,
+so the testbench also checks, each cycle, that no old set ends during a
+check.
 
 Within the engine limit of the specification, the beats limit and the queue
 bound never refuse a request on their own (see Known limits). The testbench
@@ -385,9 +528,9 @@ Known limits
 
 - The beats limit ``Q <= 58982`` never refuses a request that the engine
   limit admits. A raw record of N points has ``4 + N/2`` beats and a charged
-  cost of at least ``S (N/8 + 16) + 32 + 3N/8``, because ``N_min <= N``. Over
-  the seven sizes the ratio is largest at 1024 points, 516 beats for 1,136
-  cycles. A trace record has at most ``4 + N/8`` beats for at least
+  cost of at least ``S (N/8 + 16) + 32 + U - N/8``, because ``N_min <= N``.
+  Over the eight sizes the ratio is largest at 1024 points, 516 beats for
+  1,136 cycles (4,100 for 14,096 at 8192 points). A trace record has at most ``4 + N/8`` beats for at least
   ``S (N/8 + 16) + 32`` cycles, less than a third. So ``Q <= 516 A / 1136``,
   and ``A <= 117964`` keeps Q at or below 53,582. The check is kept for the
   AXI port's own limit, and the second engine of the admission testbench
@@ -409,16 +552,24 @@ Known limits
   on B below 900. A 2048-point trace channel reaches 3,704 only beside a
   raw 4096-point channel, whose own g of 6,776 is then k. That leaves a
   4096-point trace channel (g = 3704) with no raw channel of 2048 points or
-  more counted. It cannot be reserved within X, so C - c plus the
+  more and no 8192-point channel counted (a counted 8192-point set makes
+  ``U_max`` at least 1,024 and its g 4,216). It cannot be reserved within X, so C - c plus the
   rounded-up term must be 115 to 126. It is 0 with no other reserved
   channel, at most 106 with one 64-point trace channel, at least 129 with
   one channel of any other kind and at least 208 with two, so no state
-  meets it. The g of each of the fourteen frame kinds at each possible
-  ``U_max`` was listed by a short script while this was written, and the
-  argument holds only for the bounds of the specification as they stand.
+  meets it. A channel counted with two sets takes terms at least those of
+  either set, so it adds no new case. The g of each of the sixteen frame
+  kinds at each possible ``U_max`` was listed by a short script while this
+  was written, again for the 8192-point kinds, and the argument holds only
+  for the bounds of the specification as they stand.
   The second engine of the admission testbench shows that the check works.
-- A check of a request sees the pending set of another channel, not both its
-  pending and its committed set. A state that mixes the old set of one
-  channel with the new set of another is not checked.
+- A channel's old set stops counting only when a frame of its new set is
+  dispatched or the channel is disabled. If the stream stops after the
+  commit, or every new frame is dropped, the channel stays counted with
+  both sets, which refuses more than needed and never less.
 - A read of ``ADM_USED`` or ``ADM_BEATS`` during which the intake takes a
-  commit can mix the old and new sets of that channel.
+  commit can take ``N_min`` and ``U_max`` from before the commit and the
+  channel's sets from after it.
+- The coefficient check looks at the committed and the pending set, not at
+  the old set, so after a running commit to another table the old table can
+  be rewritten while frames of the old set still wait for an engine.
