@@ -25,7 +25,6 @@ module tb_engine;
 
   localparam longint WATCHDOG = 3_000_000;
   localparam int CIRCLE = 8192;
-  localparam int MODEL_LOG2N_MAX = 12;
   localparam int STAGES_MAX = (LOG2N_MAX + 1) / 2;
   localparam longint BIN_MAX = 131071;
   localparam real PI = 3.14159265358979323846;
@@ -97,7 +96,7 @@ module tb_engine;
   int errors = 0;
   int frames_sent = 0;
   int frames_checked = 0;
-  int model_frames = 0;
+  int model_frames[int];
   int ready_percent = 100;
   int stream_delay_max = 16;
   int stream_delay_fixed = -1;
@@ -280,6 +279,7 @@ module tb_engine;
   // Build one frame's products and its expected bins
   task automatic make_frame(int log2n, data_e kind, ref frame_t f);
     int n = 1 << log2n;
+    int differ = 0;
     int pr[], pi[];
     int  bin = $urandom_range(n - 1);
     real phase = ($urandom_range(1000) / 1000.0) * 6.283185307;
@@ -326,22 +326,19 @@ module tb_engine;
     f.im = ref_im;
     f.bexp = ref_bexp;
 
-    // Hold the unit reference to the model wherever the model runs the size
-    if (log2n <= MODEL_LOG2N_MAX) begin
-      int differ = 0;
-      hth_m_fft_clear();
-      for (int i = 0; i < n; i++) hth_m_fft_put(i, pr[i], pi[i]);
-      hth_m_fft_run(log2n);
-      for (int i = 0; i < n; i++) begin
-        if (hth_m_fft_re(i) != ref_re[i] || hth_m_fft_im(i) != ref_im[i]) differ++;
-        if (hth_m_fft_stage_re(0, i) != ref_in_re[i] || hth_m_fft_stage_im(0, i) != ref_in_im[i])
-          differ++;
-      end
-      if (hth_m_fft_bexp() != ref_bexp) differ++;
-      if (differ != 0)
-        fail($sformatf("N=%0d: unit reference differs from the model in %0d values", n, differ));
-      model_frames++;
+    // Hold the unit reference to the model
+    hth_m_fft_clear();
+    for (int i = 0; i < n; i++) hth_m_fft_put(i, pr[i], pi[i]);
+    hth_m_fft_run(log2n);
+    for (int i = 0; i < n; i++) begin
+      if (hth_m_fft_re(i) != ref_re[i] || hth_m_fft_im(i) != ref_im[i]) differ++;
+      if (hth_m_fft_stage_re(0, i) != ref_in_re[i] || hth_m_fft_stage_im(0, i) != ref_in_im[i])
+        differ++;
     end
+    if (hth_m_fft_bexp() != ref_bexp) differ++;
+    if (differ != 0)
+      fail($sformatf("N=%0d: unit reference differs from the model in %0d values", n, differ));
+    model_frames[log2n]++;
 
     // Stream the rounded stage-1 inputs, as the window unit forms them
     for (int i = 0; i < n; i++) begin
@@ -587,7 +584,7 @@ module tb_engine;
     s1_req_ready = 1'b0;
     s1 = '0;
     ul_ready = 1'b0;
-    $display("engine: bit-exact test against the unit reference, held to the model up to 4096");
+    $display("engine: bit-exact test against the unit reference, held to the model");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -660,10 +657,14 @@ module tb_engine;
     if (frames_checked != frames_sent || frames_checked == 0) fail("not every frame was unloaded");
     if (busy_cycles == 0) fail("busy never seen");
     if (reset_cycles == 0) fail("no cycle checked in reset");
-    if (model_frames == 0) fail("no frame held to the model");
     $display("busy checked every cycle, high in %0d cycles", busy_cycles);
-    $display("unit reference equal to the model in %0d frames of N up to %0d", model_frames,
-             1 << MODEL_LOG2N_MAX);
+    for (int m = LOG2N_MIN; m <= LOG2N_MAX; m++) begin
+      if (model_frames[m] == 0) fail($sformatf("no %0d-point frame held to the model", 1 << m));
+      else
+        $display(
+            "unit reference equal to the model in %0d frames of N=%0d", model_frames[m], 1 << m
+        );
+    end
     for (int m = LOG2N_MIN; m <= LOG2N_MAX; m++) begin
       automatic int n = 1 << m;
       automatic int s = (m + 1) / 2;
