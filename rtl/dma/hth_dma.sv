@@ -54,6 +54,7 @@ module hth_dma
   localparam int unsigned HELD_W = 11;
   localparam int unsigned WDATA_DEPTH = 4;
   localparam int unsigned WDATA_CNT_W = $clog2(WDATA_DEPTH + 1);
+  localparam int unsigned OUT_POS_W = $clog2(AXI_MAX_OUTSTANDING);
 
   // Burst bookkeeping, in issue order
   typedef struct packed {
@@ -74,94 +75,99 @@ module hth_dma
     logic [AXI_DATA_W-1:0] data;
   } wdata_t;
 
-  // Ring state
-  logic       [     NUM_CH-1:0][   AXI_ADDR_W:0] ring_end_r;
-  logic       [     NUM_CH-1:0][   AXI_ADDR_W:0] ring_span_r;
-  logic       [     NUM_CH-1:0][ AXI_ADDR_W-1:0] ring_start_r;
-  logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] resv_idx_r;
-  logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] resv_idx_nxt;
-  logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] issue_idx_r;
-  logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] issue_idx_nxt;
-  logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] prod_idx_r;
-  logic       [     NUM_CH-1:0][ RING_IDX_W-1:0] prod_idx_nxt;
+  // Channel set-up and ring state
+  static_cfg_t [             NUM_CH-1:0]                  static_cfg_r;
+  logic        [             NUM_CH-1:0][   AXI_ADDR_W:0] ring_end_r;
+  logic        [             NUM_CH-1:0][   AXI_ADDR_W:0] ring_span_r;
+  logic        [             NUM_CH-1:0][ RING_IDX_W-1:0] resv_idx_r;
+  logic        [             NUM_CH-1:0][ RING_IDX_W-1:0] resv_idx_nxt;
+  logic        [             NUM_CH-1:0][ RING_IDX_W-1:0] issue_idx_r;
+  logic        [             NUM_CH-1:0][ RING_IDX_W-1:0] issue_idx_nxt;
+  logic        [             NUM_CH-1:0][ RING_IDX_W-1:0] prod_idx_r;
+  logic        [             NUM_CH-1:0][ RING_IDX_W-1:0] prod_idx_nxt;
 
   // Slot decisions
-  logic       [    NUM_REC-1:0]                  stg_first;
-  logic       [    NUM_REC-1:0][       CH_W-1:0] stg_ch;
-  logic       [    NUM_REC-1:0][REC_BEATS_W-1:0] stg_beats;
-  logic       [    NUM_REC-1:0]                  stg_keep;
-  logic       [    NUM_REC-1:0][ RING_IDX_W-1:0] stg_idx;
-  logic       [    NUM_REC-1:0]                  stg_full;
-  logic       [    NUM_REC-1:0]                  stg_big;
-  logic       [    NUM_REC-1:0][ RING_IDX_W-1:0] stg_count;
-  logic       [    NUM_REC-1:0][ RING_IDX_W-1:0] stg_base;
-  logic       [    NUM_REC-1:0][ RING_IDX_W-1:0] stg_next;
-  logic       [ RING_IDX_W-1:0]                  stg_next2;
-  logic                                          stg_shared;
+  logic        [            NUM_REC-1:0]                  stg_first;
+  logic        [            NUM_REC-1:0][       CH_W-1:0] stg_ch;
+  logic        [            NUM_REC-1:0][REC_BEATS_W-1:0] stg_beats;
+  logic        [            NUM_REC-1:0]                  stg_keep;
+  logic        [            NUM_REC-1:0][ RING_IDX_W-1:0] stg_idx;
+  logic        [            NUM_REC-1:0]                  stg_full;
+  logic        [            NUM_REC-1:0]                  stg_big;
+  logic        [            NUM_REC-1:0][ RING_IDX_W-1:0] stg_count;
+  logic        [            NUM_REC-1:0][ RING_IDX_W-1:0] stg_base;
+  logic        [            NUM_REC-1:0][ RING_IDX_W-1:0] stg_next;
+  logic        [         RING_IDX_W-1:0]                  stg_next2;
+  logic                                                   stg_shared;
 
   // Burst candidates and arbitration
-  logic       [  SRC_SLOTS-1:0]                  cand_valid;
-  logic       [  SRC_SLOTS-1:0][ AXI_ADDR_W-1:0] cand_addr;
-  logic       [  SRC_SLOTS-1:0][            4:0] cand_len;
-  logic       [  SRC_SLOTS-1:0][       CH_W-1:0] cand_ch;
-  logic       [  SRC_SLOTS-1:0][ RING_IDX_W-1:0] cand_idx;
-  logic       [  SRC_SLOTS-1:0]                  cand_last;
-  logic       [  SRC_SLOTS-1:0]                  cand_in_bounds;
-  logic       [    NUM_REC-1:0]                  drop_end;
-  logic       [  SRC_SLOTS-1:0]                  eligible;
-  logic       [  SRC_SLOTS-1:0]                  grant;
-  logic       [      SRC_W-1:0]                  rr_r;
-  logic                                          issue_room;
-  logic                                          issue;
-  logic       [      SRC_W-1:0]                  issue_src;
-  logic                                          issue_cap;
+  logic        [          SRC_SLOTS-1:0]                  cand_valid;
+  logic        [          SRC_SLOTS-1:0][ AXI_ADDR_W-1:0] cand_addr;
+  logic        [          SRC_SLOTS-1:0][            4:0] cand_len;
+  logic        [          SRC_SLOTS-1:0][       CH_W-1:0] cand_ch;
+  logic        [          SRC_SLOTS-1:0][ RING_IDX_W-1:0] cand_idx;
+  logic        [          SRC_SLOTS-1:0]                  cand_last;
+  logic        [          SRC_SLOTS-1:0]                  cand_in_bounds;
+  logic        [            NUM_REC-1:0]                  drop_end;
+  logic        [          SRC_SLOTS-1:0]                  eligible;
+  logic        [          SRC_SLOTS-1:0]                  grant;
+  logic        [              SRC_W-1:0]                  rr_r;
+  logic                                                   issue_room;
+  logic                                                   issue;
+  logic        [              SRC_W-1:0]                  issue_src;
+  logic                                                   issue_cap;
 
   // Address channel
-  logic                                          aw_valid_r;
-  logic       [ AXI_ADDR_W-1:0]                  aw_addr_r;
-  logic       [            7:0]                  aw_len_r;
-  logic       [       CH_W-1:0]                  aw_ch_r;
-  logic                                          aw_cap_r;
+  logic                                                   aw_valid_r;
+  logic        [         AXI_ADDR_W-1:0]                  aw_addr_r;
+  logic        [                    7:0]                  aw_len_r;
+  logic        [               CH_W-1:0]                  aw_ch_r;
+  logic                                                   aw_cap_r;
 
   // Response tracking
-  resp_ent_t                                     resp_in;
-  resp_ent_t                                     resp_head;
-  logic                                          resp_push;
-  logic                                          resp_ready;
-  logic                                          resp_valid;
-  logic                                          resp_pop;
-  logic       [            3:0]                  resp_count;
-  logic                                          bready_r;
-  logic                                          b_take;
-  logic                                          head_read;
+  resp_ent_t                                              resp_in;
+  resp_ent_t                                              resp_head;
+  logic                                                   resp_push;
+  logic                                                   resp_ready;
+  logic                                                   resp_valid;
+  logic                                                   resp_pop;
+  logic        [                    3:0]                  resp_count;
+  logic                                                   bready_r;
+  logic                                                   b_take;
+  logic                                                   head_read;
+  logic        [AXI_MAX_OUTSTANDING-1:0]                  no_resp_r;
+  logic        [AXI_MAX_OUTSTANDING-1:0]                  no_resp_nxt;
 
   // Write data path
-  wbeat_ent_t                                    wbeat_in;
-  wbeat_ent_t                                    wbeat_head;
-  logic                                          wbeat_ready;
-  logic                                          wbeat_valid;
-  logic                                          wbeat_pop;
-  logic       [            3:0]                  wbeat_count;
-  logic       [            3:0]                  fetch_cnt_r;
-  logic                                          fetch;
-  logic       [  SRC_SLOTS-1:0]                  rd_en;
-  logic       [  SRC_SLOTS-1:0][ AXI_DATA_W-1:0] rd_data;
-  logic                                          pend_valid_r;
-  logic       [      SRC_W-1:0]                  pend_src_r;
-  logic                                          pend_last_r;
-  wdata_t                                        wdata_in;
-  wdata_t                                        wdata_out;
-  logic                                          wdata_ready;
-  logic                                          wdata_valid;
-  logic       [WDATA_CNT_W-1:0]                  wdata_count;
+  wbeat_ent_t                                             wbeat_in;
+  wbeat_ent_t                                             wbeat_head;
+  logic                                                   wbeat_ready;
+  logic                                                   wbeat_valid;
+  logic                                                   wbeat_pop;
+  logic        [                    3:0]                  wbeat_count;
+  logic        [                    3:0]                  fetch_cnt_r;
+  logic                                                   fetch;
+  logic        [          SRC_SLOTS-1:0]                  rd_en;
+  logic        [          SRC_SLOTS-1:0][ AXI_DATA_W-1:0] rd_data;
+  logic                                                   pend_valid_r;
+  logic        [              SRC_W-1:0]                  pend_src_r;
+  logic                                                   pend_last_r;
+  wdata_t                                                 wdata_in;
+  wdata_t                                                 wdata_out;
+  logic                                                   wdata_ready;
+  logic                                                   wdata_valid;
+  logic        [        WDATA_CNT_W-1:0]                  wdata_count;
+  logic                                                   wout_ready;
+  logic                                                   wout_valid;
+  wdata_t                                                 wout;
 
   // Channel activity
-  logic       [    NUM_REC-1:0]                  rec_take;
-  logic                                          rec_retire;
-  logic                                          cap_retire;
+  logic        [            NUM_REC-1:0]                  rec_take;
+  logic                                                   rec_retire;
+  logic                                                   cap_retire;
 
-  ch_evt_t    [     NUM_CH-1:0]                  evt_r;
-  ch_evt_t    [     NUM_CH-1:0]                  evt_nxt;
+  ch_evt_t     [             NUM_CH-1:0]                  evt_r;
+  ch_evt_t     [             NUM_CH-1:0]                  evt_nxt;
 
   function automatic logic [RING_IDX_W-1:0] ring_next(input logic [RING_IDX_W-1:0] idx,
                                                       input logic [RING_IDX_W-1:0] count);
@@ -177,13 +183,18 @@ module hth_dma
     return (idx == count - RING_IDX_W'(2)) ? '0 : idx + RING_IDX_W'(2);
   endfunction
 
-  // Ring windows, shifted and added in separate cycles. The end settles two cycles after a
-  // static write, and a channel cannot be enabled that soon.
+  // Register the static fields at the port, so that no path starts at another unit. The
+  // fields change only while the channel is disabled, and the ring end settles three cycles
+  // after a static write, long before the channel's first record can arrive.
+  always_ff @(posedge i_clk) begin
+    static_cfg_r <= i_static_cfg;
+  end
+
+  // Shift and add the ring windows in separate cycles
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CH; c++) begin
-      ring_start_r[c] <= i_static_cfg[c].ring_base;
-      ring_span_r[c]  <= (AXI_ADDR_W + 1)'(i_static_cfg[c].slot_count) << i_static_cfg[c].slot_log2;
-      ring_end_r[c]   <= {1'b0, ring_start_r[c]} + ring_span_r[c];
+      ring_span_r[c] <= (AXI_ADDR_W + 1)'(static_cfg_r[c].slot_count) << static_cfg_r[c].slot_log2;
+      ring_end_r[c]  <= {1'b0, static_cfg_r[c].ring_base} + ring_span_r[c];
     end
   end
 
@@ -206,7 +217,7 @@ module hth_dma
         .o_drop_end     (drop_end[s]),
         .i_stg_keep     (stg_keep[s]),
         .i_stg_idx      (stg_idx[s]),
-        .i_static_cfg   (i_static_cfg),
+        .i_static_cfg   (static_cfg_r),
         .i_ring_end     (ring_end_r),
         .o_cand_valid   (cand_valid[s]),
         .o_cand_addr    (cand_addr[s]),
@@ -225,7 +236,7 @@ module hth_dma
   hth_dma_cap u_cap (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_static_cfg    (i_static_cfg),
+      .i_static_cfg    (static_cfg_r),
       .i_cap_valid     (i_cap_valid),
       .o_cap_ready     (o_cap_ready),
       .i_cap           (i_cap),
@@ -258,10 +269,10 @@ module hth_dma
   // decision is formed for both cases and picked by the outcome of source 0.
   always_comb begin
     for (int s = 0; s < NUM_REC; s++) begin
-      stg_count[s] = i_static_cfg[stg_ch[s]].slot_count;
+      stg_count[s] = static_cfg_r[stg_ch[s]].slot_count;
       stg_base[s] = resv_idx_r[stg_ch[s]];
       stg_next[s] = ring_next(stg_base[s], stg_count[s]);
-      stg_big[s] = ({17'd0, stg_beats[s], 4'b0000} > (34'd1 << i_static_cfg[stg_ch[s]].slot_log2));
+      stg_big[s] = ({17'd0, stg_beats[s], 4'b0000} > (34'd1 << static_cfg_r[stg_ch[s]].slot_log2));
     end
     stg_next2 = ring_next2(stg_base[1], stg_count[1]);
 
@@ -324,7 +335,7 @@ module hth_dma
     issue_idx_nxt = issue_idx_r;
     if (issue && !issue_cap && cand_last[issue_src]) begin
       issue_idx_nxt[cand_ch[issue_src]] =
-          ring_next(cand_idx[issue_src], i_static_cfg[cand_ch[issue_src]].slot_count);
+          ring_next(cand_idx[issue_src], static_cfg_r[cand_ch[issue_src]].slot_count);
     end
   end
 
@@ -391,15 +402,27 @@ module hth_dma
       .o_count(resp_count)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bready_r <= 1'b0;
-    end else begin
-      bready_r <= 1'b1;
+  // Keep the no-response flags of the queued bursts, head first, so that the ready for the
+  // next cycle's head can be registered. Unused places hold 0.
+  always_comb begin
+    no_resp_nxt = resp_pop ? (no_resp_r >> 1) : no_resp_r;
+    if (resp_push) begin
+      no_resp_nxt[OUT_POS_W'(resp_count-4'(resp_pop))] = resp_in.no_resp;
     end
   end
 
-  assign o_m_bready = bready_r && i_rst_n && !(resp_valid && resp_head.no_resp);
+  // Take a response while the head burst was issued
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      no_resp_r <= '0;
+      bready_r  <= 1'b1;
+    end else begin
+      no_resp_r <= no_resp_nxt;
+      bready_r  <= !no_resp_nxt[0];
+    end
+  end
+
+  assign o_m_bready = bready_r && i_rst_n;
   assign b_take     = i_m_bvalid && o_m_bready;
 
   // Retire a burst without a response once its discarded beats are read, so that no record
@@ -415,7 +438,7 @@ module hth_dma
     prod_idx_nxt = prod_idx_r;
     if (rec_retire) begin
       prod_idx_nxt[resp_head.ch] =
-          ring_next(prod_idx_r[resp_head.ch], i_static_cfg[resp_head.ch].slot_count);
+          ring_next(prod_idx_r[resp_head.ch], static_cfg_r[resp_head.ch].slot_count);
     end
   end
 
@@ -504,14 +527,28 @@ module hth_dma
       .o_ready(wdata_ready),
       .i_data (wdata_in),
       .o_valid(wdata_valid),
-      .i_ready(i_m_wready),
+      .i_ready(wout_ready),
       .o_data (wdata_out),
       .o_count(wdata_count)
   );
 
-  assign o_m_wvalid = wdata_valid && i_rst_n;
-  assign o_m_wdata  = wdata_out.data;
-  assign o_m_wlast  = wdata_out.last;
+  // Drive the W channel from registers
+  hth_skid #(
+      .WIDTH($bits(wdata_t))
+  ) u_wout (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(wdata_valid),
+      .o_ready(wout_ready),
+      .i_data (wdata_out),
+      .o_valid(wout_valid),
+      .i_ready(i_m_wready),
+      .o_data (wout)
+  );
+
+  assign o_m_wvalid = wout_valid && i_rst_n;
+  assign o_m_wdata  = wout.data;
+  assign o_m_wlast  = wout.last;
   assign o_m_wstrb  = '1;
 
   // Channel activity
@@ -594,12 +631,12 @@ module hth_dma
   a_aw_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_awvalid && !aw_cap_r |->
-      aw_addr_r >= i_static_cfg[aw_ch_r].ring_base && aw_end <= ring_end_r[aw_ch_r])
+      aw_addr_r >= static_cfg_r[aw_ch_r].ring_base && aw_end <= ring_end_r[aw_ch_r])
   else $error("hth_dma: burst at %h outside the ring of channel %0d", aw_addr_r, aw_ch_r);
   a_aw_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_awvalid && aw_cap_r |-> aw_addr_r >= i_static_cfg[aw_ch_r].cap_base &&
-      aw_end <= {1'b0, i_static_cfg[aw_ch_r].cap_base} + {1'b0, i_static_cfg[aw_ch_r].cap_size})
+    o_m_awvalid && aw_cap_r |-> aw_addr_r >= static_cfg_r[aw_ch_r].cap_base &&
+      aw_end <= {1'b0, static_cfg_r[aw_ch_r].cap_base} + {1'b0, static_cfg_r[aw_ch_r].cap_size})
   else $error("hth_dma: burst at %h outside the capture window of channel %0d", aw_addr_r, aw_ch_r);
   a_aw_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_awvalid |-> aw_addr_r[3:0] == 4'd0)
@@ -610,6 +647,13 @@ module hth_dma
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> resp_valid)
   else $error("hth_dma: write response without a burst");
+  a_bready_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bready_r == !(resp_valid && resp_head.no_resp))
+  else $error("hth_dma: response ready out of step with the head burst");
+  a_no_resp_unused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (no_resp_r >> resp_count) == '0)
+  else $error("hth_dma: no-response flag beyond the queued bursts");
   a_bid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> i_m_bid == '0)
   else $error("hth_dma: response ID %0d", i_m_bid);

@@ -27,7 +27,9 @@ module hth_dma_busy
   logic [NUM_CH-1:0][HELD_W-1:0] rec_held_r;
   logic [NUM_CH-1:0][HELD_W-1:0] rec_held_nxt;
   logic [NUM_CH-1:0]             cap_open_r;
+  logic [NUM_CH-1:0]             cap_open_nxt;
   logic [NUM_CH-1:0]             take_ch;
+  logic [NUM_CH-1:0]             busy_r;
 
   // Mark the channels whose beats are taken in this cycle
   always_comb begin
@@ -61,27 +63,33 @@ module hth_dma_busy
   end
 
   // Hold a capture from its first beat until its header burst retires
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rec_held_r <= '0;
-      cap_open_r <= '0;
-    end else begin
-      rec_held_r <= rec_held_nxt;
-      for (int c = 0; c < NUM_CH; c++) begin
-        if (i_cap_take && i_cap_ch == CH_W'(c)) begin
-          cap_open_r[c] <= 1'b1;
-        end else if (i_cap_retire && i_retire_ch == CH_W'(c)) begin
-          cap_open_r[c] <= 1'b0;
-        end
+  always_comb begin
+    cap_open_nxt = cap_open_r;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (i_cap_take && i_cap_ch == CH_W'(c)) begin
+        cap_open_nxt[c] = 1'b1;
+      end else if (i_cap_retire && i_retire_ch == CH_W'(c)) begin
+        cap_open_nxt[c] = 1'b0;
       end
     end
   end
 
-  always_comb begin
-    for (int c = 0; c < NUM_CH; c++) begin
-      o_busy[c] = (rec_held_r[c] != '0) || cap_open_r[c] || take_ch[c];
+  // Register busy, which starts in the cycle after the first beat is taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_held_r <= '0;
+      cap_open_r <= '0;
+      busy_r     <= '0;
+    end else begin
+      rec_held_r <= rec_held_nxt;
+      cap_open_r <= cap_open_nxt;
+      for (int c = 0; c < NUM_CH; c++) begin
+        busy_r[c] <= (rec_held_nxt[c] != '0) || cap_open_nxt[c] || take_ch[c];
+      end
     end
   end
+
+  assign o_busy = busy_r;
 
 `ifndef SYNTHESIS
   a_rec_retire_held :

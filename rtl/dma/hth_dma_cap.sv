@@ -52,6 +52,8 @@ module hth_dma_cap
   logic       [    NUM_CH-1:0][    SEG_W-1:0] wr_ptr_r;
   logic       [    NUM_CH-1:0][    SEG_W-1:0] rd_ptr_r;
   logic       [    NUM_CH-1:0][    CNT_W-1:0] held_r;
+  logic       [    NUM_CH-1:0][    CNT_W-1:0] held_nxt;
+  logic       [    NUM_CH-1:0]                room_r;
   logic       [    NUM_CH-1:0][    CNT_W-1:0] pay_avail_r;
   logic       [    NUM_CH-1:0]                pay_end_r;
   logic       [    NUM_CH-1:0][HDR_CNT_W-1:0] hdr_cnt_r;
@@ -96,10 +98,12 @@ module hth_dma_cap
   logic       [           3:0]                rd_cnt_r;
   logic       [    NUM_CH-1:0]                read_ch;
 
-  // Take a beat while its channel's segment has room
+  // Take a beat while its channel's segment has room. The room comes from a register, so the
+  // ready does not depend on the reader's valid.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      o_cap_ready[c] = i_rst_n && (held_r[c] != CNT_W'(SEG_DEPTH));
+      o_cap_ready[c] = i_rst_n && room_r[c];
+      held_nxt[c] = held_r[c] + CNT_W'(take_ch[c]) - CNT_W'(read_ch[c]);
     end
   end
 
@@ -221,13 +225,15 @@ module hth_dma_cap
       wr_ptr_r    <= '0;
       rd_ptr_r    <= '0;
       held_r      <= '0;
+      room_r      <= '1;
       pay_avail_r <= '0;
       pay_end_r   <= '0;
       hdr_cnt_r   <= '0;
       open_r      <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
-        held_r[c] <= held_r[c] + CNT_W'(take_ch[c]) - CNT_W'(read_ch[c]);
+        held_r[c] <= held_nxt[c];
+        room_r[c] <= (held_nxt[c] != CNT_W'(SEG_DEPTH));
         if (write_ch[c]) begin
           wr_ptr_r[c] <= wr_ptr_r[c] + 1'b1;
           open_r[c]   <= 1'b1;
@@ -378,6 +384,13 @@ module hth_dma_cap
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cand_valid_r |-> cand_len_r != '0 && 32'(cand_len_r) <= AXI_MAX_BURST)
   else $error("hth_dma_cap: burst of %0d beats", cand_len_r);
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_room_check
+    a_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      room_r[c] == (held_r[c] != CNT_W'(SEG_DEPTH)))
+    else $error("hth_dma_cap: room of channel %0d out of step", c);
+  end
 `endif
 
 endmodule

@@ -75,6 +75,9 @@ module hth_dma_src
   logic        [      CNT_W-1:0] count_nxt;
   logic        [      CNT_W-1:0] avail_r;
   logic        [      CNT_W-1:0] avail_nxt;
+  logic                          ready_r;
+  logic        [  REC_BEATS_W:0] free_r;
+  logic        [  REC_BEATS_W:0] free_nxt;
 
   // Descriptor queue
   logic        [     DPTR_W-1:0] desc_wr_ptr_r;
@@ -123,8 +126,8 @@ module hth_dma_src
   logic        [   AXI_ADDR_W:0] burst_end;
   logic                          burst_in_ring;
 
-  assign o_rec_ready = i_rst_n && (count_r < CNT_W'(DEPTH));
-  assign o_fifo_free = (REC_BEATS_W + 1)'(CNT_W'(DEPTH) - count_r);
+  assign o_rec_ready = i_rst_n && ready_r;
+  assign o_fifo_free = free_r;
   assign accept      = i_rec_valid && o_rec_ready;
 
   // Capture one beat per cycle
@@ -208,6 +211,20 @@ module hth_dma_src
     end
   end
 
+  // Count the free places beside the count, so the free count adds no subtractor to its path
+  always_comb begin
+    free_nxt = free_r;
+    if (accept) begin
+      free_nxt = free_nxt - 1'b1;
+    end
+    if (stg_valid_r && !keep) begin
+      free_nxt = free_nxt + 1'b1;
+    end
+    if (i_rd_en) begin
+      free_nxt = free_nxt + 1'b1;
+    end
+  end
+
   // Count stored beats that no burst has claimed yet
   always_comb begin
     avail_nxt = avail_r;
@@ -219,15 +236,20 @@ module hth_dma_src
     end
   end
 
+  // Register the ready and the free count from the next count, so both ports leave a flop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
       count_r  <= '0;
       avail_r  <= '0;
+      ready_r  <= 1'b1;
+      free_r   <= (REC_BEATS_W + 1)'(DEPTH);
     end else begin
       count_r <= count_nxt;
       avail_r <= avail_nxt;
+      ready_r <= (count_nxt < CNT_W'(DEPTH));
+      free_r  <= free_nxt;
       if (ram_we) begin
         wr_ptr_r <= wr_ptr_r + 1'b1;
       end
@@ -408,6 +430,10 @@ module hth_dma_src
   a_stage_first_not_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stg_first |-> !stg_beat_r.last)
   else $error("hth_dma_src: one-beat record");
+  a_ready_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ready_r == (count_r < CNT_W'(DEPTH)) && 32'(free_r) == DEPTH - 32'(count_r))
+  else $error("hth_dma_src: ready or free count out of step with count %0d", count_r);
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH)
   else $error("hth_dma_src: count %0d above depth", count_r);

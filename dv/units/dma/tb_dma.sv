@@ -208,9 +208,11 @@ module tb_dma;
 
   // Sources: trace-like records back to back after a free-space check,
   // raw-like records with random gaps
-  int unsigned next_id;
-  int          busy_ch [NUM_SRC];
-  int unsigned sent    [NUM_SRC];
+  int unsigned                         next_id;
+  int                                  busy_ch   [NUM_SRC];
+  logic        [NUM_SRC-1:0]           take_seen;
+  logic        [NUM_SRC-1:0][CH_W-1:0] take_ch;
+  int unsigned                         sent      [NUM_SRC];
 
   task automatic run_source(int s);
     int unsigned ch, beats, id, max_beats;
@@ -494,9 +496,17 @@ module tb_dma;
           fail($sformatf("ch %0d not busy with %0d records unpublished", c, pending[c].size()));
       end
       for (int s = 0; s < NUM_SRC; s++) begin
-        if (rec_valid[s] && rec_ready[s] && !busy[rec[s].ch])
-          fail($sformatf("ch %0d not busy in the cycle its beat is taken", rec[s].ch));
+        if (take_seen[s] && !busy[take_ch[s]])
+          fail($sformatf("ch %0d not busy in the cycle after its beat is taken", take_ch[s]));
       end
+    end
+  end
+
+  // Remember the beats taken, whose channel must be busy from the next cycle
+  always @(posedge clk) begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      take_seen[s] <= rst_n && rec_valid[s] && rec_ready[s];
+      take_ch[s]   <= rec[s].ch;
     end
   end
 

@@ -290,6 +290,9 @@ module tb_dma_caps
       int active_caps;
       active_caps = 0;
       for (int c = 0; c < NUM_CH; c++) begin
+        bit was_open;
+        // Busy is registered, so it must be high from the cycle after the first beat
+        was_open = taken_open[c];
         if (cap_valid && cap_ready[c] && cap.ch == CH_W'(c)) taken_open[c] = 1'b1;
         if (evt[c].cap_done) begin
           if (!active[c] || sending[c]) begin
@@ -326,7 +329,7 @@ module tb_dma_caps
             n_done++;
           end
           taken_open[c] = 1'b0;
-        end else if (taken_open[c] && !busy[c]) begin
+        end else if (was_open && !busy[c]) begin
           fail($sformatf("ch %0d not busy with a capture in the DMA", c));
         end
         if (active[c]) active_caps++;
