@@ -161,6 +161,13 @@ module hth_det_pipe
   logic        [               7:0][        TVAL_W-1:0] peak_val;
   cplx_t                                                raw_bin_lo;
   cplx_t                                                raw_bin_hi;
+  logic                                                 raw_room;
+
+  // Record output stage
+  logic                                                 beat_valid;
+  rec_beat_t                                            beat;
+  logic                                                 beat_ready;
+  logic        [               1:0]                     out_held_r;
 
   // Frame admission
   assign log2d_start = i_ul_info.desc.cfg.log2n - i_ul_info.desc.cfg.log2p;
@@ -178,8 +185,10 @@ module hth_det_pipe
   assign start_room = start_raw || !start_record ||
       (i_fifo_free >= (REC_BEATS_W + 1)'(beats_start));
   assign o_pending = i_ul_valid && i_ul_first;
-  assign o_start = (state_r == ST_IDLE) && o_pending && i_start_allow && start_room;
-  assign o_busy = (state_r != ST_IDLE);
+  // Hold the pipeline until the queue has taken the last beat from the output stage
+  assign o_start = (state_r == ST_IDLE) && (out_held_r == '0) && o_pending && i_start_allow &&
+      start_room;
+  assign o_busy = (state_r != ST_IDLE) || (out_held_r != '0);
   assign o_busy_ch = desc_r.ch;
 
   always_ff @(posedge i_clk) begin
@@ -214,7 +223,7 @@ module hth_det_pipe
           end
         end
         ST_RAW: begin
-          if (raw_beat && i_rec_ready && raw_sub_r == 2'd3 && raw_last_row_r) begin
+          if (raw_beat && beat_ready && raw_sub_r == 2'd3 && raw_last_row_r) begin
             state_r <= ST_HEADER;
           end
         end
@@ -224,7 +233,7 @@ module hth_det_pipe
           end
         end
         default: begin
-          if (i_rec_ready && hdr_beat_r == 2'(HDR_BEATS - 1)) begin
+          if (beat_ready && hdr_beat_r == 2'(HDR_BEATS - 1)) begin
             state_r <= ST_IDLE;
           end
         end
@@ -500,8 +509,9 @@ module hth_det_pipe
 
   // Raw bins, two a beat
   assign raw_beat = (state_r == ST_RAW) && raw_full_r;
-  assign raw_take = (state_r == ST_RAW) && i_ul_valid &&
-      (!raw_full_r || (i_rec_ready && raw_sub_r == 2'd3 && !raw_last_row_r));
+  assign raw_room = (state_r == ST_RAW) &&
+      (!raw_full_r || (beat_ready && raw_sub_r == 2'd3 && !raw_last_row_r));
+  assign raw_take = raw_room && i_ul_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -511,13 +521,13 @@ module hth_det_pipe
     end else begin
       if (o_start) begin
         raw_first_r <= 1'b1;
-      end else if (raw_beat && i_rec_ready) begin
+      end else if (raw_beat && beat_ready) begin
         raw_first_r <= 1'b0;
       end
       if (raw_take) begin
         raw_full_r <= 1'b1;
         raw_sub_r  <= '0;
-      end else if (raw_beat && i_rec_ready) begin
+      end else if (raw_beat && beat_ready) begin
         raw_sub_r <= raw_sub_r + 1'b1;
         if (raw_sub_r == 2'd3) begin
           raw_full_r <= 1'b0;
@@ -536,7 +546,9 @@ module hth_det_pipe
   assign raw_bin_lo  = raw_row_r[{raw_sub_r, 1'b0}];
   assign raw_bin_hi  = raw_row_r[{raw_sub_r, 1'b1}];
 
-  assign o_ul_ready  = i_rst_n && (row_take || raw_take);
+  // Offer the ready from registers alone. It is not held low in the first cycle of a reset,
+  // because the engine is reset in the same cycle and nothing it hands over survives.
+  assign o_ul_ready  = (state_r == ST_RUN) || raw_room;
 
   // Hand the flags of a frame that closes no block on to the next frame of its block
   assign o_blk_save  = (state_r == ST_DRAIN) && wb_done_r && (trig_done_r || !armed_r) && !record_r;
@@ -588,39 +600,59 @@ module hth_det_pipe
       hdr_beat_r <= '0;
     end else if (state_r != ST_HEADER) begin
       hdr_beat_r <= '0;
-    end else if (i_rec_ready) begin
+    end else if (beat_ready) begin
       hdr_beat_r <= hdr_beat_r + 1'b1;
     end
   end
 
-  // Send the payload beats, then the header
+  // Form the payload beats, then the header
   always_comb begin
-    o_rec_valid = 1'b0;
-    o_rec.ch    = desc_r.ch;
-    o_rec.beats = beats_r;
-    o_rec.first = 1'b0;
-    o_rec.last  = 1'b0;
-    o_rec.data  = r2_out_r;
+    beat_valid = 1'b0;
+    beat.ch    = desc_r.ch;
+    beat.beats = beats_r;
+    beat.first = 1'b0;
+    beat.last  = 1'b0;
+    beat.data  = r2_out_r;
     if (state_r == ST_HEADER) begin
-      o_rec_valid = 1'b1;
-      o_rec.last  = (hdr_beat_r == 2'(HDR_BEATS - 1));
-      o_rec.data  = header[hdr_beat_r];
+      beat_valid = 1'b1;
+      beat.last  = (hdr_beat_r == 2'(HDR_BEATS - 1));
+      beat.data  = header[hdr_beat_r];
     end else if (raw_beat) begin
-      o_rec_valid = 1'b1;
-      o_rec.first = raw_first_r;
-      o_rec.data = {
+      beat_valid = 1'b1;
+      beat.first = raw_first_r;
+      beat.data = {
         32'($signed(raw_bin_hi.im)),
         32'($signed(raw_bin_hi.re)),
         32'($signed(raw_bin_lo.im)),
         32'($signed(raw_bin_lo.re))
       };
     end else if (r2_valid_r && record_r) begin
-      o_rec_valid = 1'b1;
-      o_rec.first = r2_first_r;
+      beat_valid = 1'b1;
+      beat.first = r2_first_r;
     end
-    // Offer nothing in the cycle the reset is first seen
+  end
+
+  // Send the beats from registers. The stage's valid is reset, so the queue sees no beat from
+  // the second cycle of a reset on, and the queue takes none in the first.
+  hth_skid #(
+      .WIDTH($bits(rec_beat_t))
+  ) u_rec_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(beat_valid),
+      .o_ready(beat_ready),
+      .i_data (beat),
+      .o_valid(o_rec_valid),
+      .i_ready(i_rec_ready),
+      .o_data (o_rec)
+  );
+
+  // Count the beats held in the output stage
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_rec_valid = 1'b0;
+      out_held_r <= '0;
+    end else begin
+      out_held_r <= out_held_r + 2'(beat_valid && beat_ready) - 2'(o_rec_valid && i_rec_ready);
     end
   end
 
@@ -640,7 +672,7 @@ module hth_det_pipe
 
   a_payload_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r2_valid_r && record_r && state_r != ST_RAW |-> i_rec_ready)
+    r2_valid_r && record_r && state_r != ST_RAW |-> beat_ready)
   else $error("hth_det_pipe: payload beat refused inside a frame");
   a_payload_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -654,10 +686,14 @@ module hth_det_pipe
   else $error("hth_det_pipe: no trigger result %0d cycles after the last point", trig_wait_r);
   a_rec_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
-      o_rec
+    beat_valid && !beat_ready |=> beat_valid && $stable(
+      beat
   ))
   else $error("hth_det_pipe: record beat changed while refused");
+  a_out_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_held_r <= 2'd2 && (o_rec_valid == (out_held_r != '0)))
+  else $error("hth_det_pipe: %0d beats counted in the output stage", out_held_r);
   a_first_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ul_ready && i_ul_valid && (state_r == ST_RUN || state_r == ST_RAW) &&

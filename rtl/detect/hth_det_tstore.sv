@@ -68,8 +68,10 @@ module hth_det_tstore
   // Mask writes use a group that no pipeline reads in this cycle
   assign mask_group = i_mask_wr.pair[3:2];
   assign mask_row = i_mask_wr.pair[TP_W-2:4];
-  assign o_mask_wr_ready = i_rst_n && (mask_group[0] != wheel_r[0]);
-  assign mask_write = i_mask_wr_valid && o_mask_wr_ready;
+  // Leave the ready ungated by the reset and gate the RAM write instead, so that a request the
+  // registers still hold in the first cycle of a reset writes no mask
+  assign o_mask_wr_ready = (mask_group[0] != wheel_r[0]);
+  assign mask_write = i_mask_wr_valid && o_mask_wr_ready && i_rst_n;
   assign mask_wdata = {(LANES / 2) {i_mask_wr.data}};
   assign mask_wmask = MWORD_W'({{MASK_W{i_mask_wr.entry_en[1]}}, {MASK_W{i_mask_wr.entry_en[0]}}})
       << (2 * MASK_W * i_mask_wr.pair[1:0]);

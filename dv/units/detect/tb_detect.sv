@@ -894,7 +894,11 @@ module tb_detect;
              expect_q[0].size() + expect_q[1].size());
     if (busy == '0) fail("reset found nothing in the pipelines");
     ul_valid = '0;
-    mask_wr_valid = 1'b0;
+    // Hold a mask write through the reset, which must reach no mask RAM
+    mask_wr_valid = 1'b1;
+    mask_wr.pair = (TP_W - 1)'(scfg[0].tr_base / 2);
+    mask_wr.entry_en = 2'b11;
+    mask_wr.data = ~{16'(mask_ref[scfg[0].tr_base+1]), 16'(mask_ref[scfg[0].tr_base])};
     rst_n = 1'b0;
     for (int e = 0; e < NUM_ENG; e++) begin
       expect_q[e].delete();
@@ -910,12 +914,18 @@ module tb_detect;
       trig_expected[c] = trig_seen[c];
       ch_used[c] = 0;
     end
+    // The handshakes are registered, so they fall from the second cycle of the reset, when the
+    // engine and the queue are reset as well
     for (int i = 0; i < 5; i++) begin
       @(posedge clk);
-      if (ul_ready != '0 || rec_valid != '0 || mask_wr_ready)
+      if (dut.u_tstore.mask_write)
+        fail($sformatf("mask RAM written in reset cycle %0d", i));
+      if (i > 0 && (ul_ready != '0 || rec_valid != '0))
         fail($sformatf("detector offers or takes a transfer in reset cycle %0d", i));
       if (i > 0 && (busy != '0 || trig_pt[0].valid || trig_pt[1].valid))
         fail($sformatf("detector busy or sending points in reset cycle %0d", i));
+      // Withdraw the held write inside the reset, as the registers do
+      if (i == 3) mask_wr_valid = 1'b0;
     end
     rst_n <= 1'b1;
     check_first_cycle <= 1'b1;
