@@ -193,7 +193,7 @@ Timing and structure:
 - ``o_cap_valid`` of the frame store depends combinationally on
   ``i_cap_ready``, and the engine's ``o_busy`` on ``i_disp_valid``.
 - ``hth_regs.sv``, ``hth_det_pipe.sv`` and ``hth_dma.sv`` are between 600
-  and 690 lines including declarations and assertions.
+  and 710 lines including declarations and assertions.
 - The intake decides overflow from holder positions two cycles old, and the
   scheduler's hold can stay up to three cycles on a frame that has left the
   queue. Both err only towards dropping.
@@ -204,12 +204,19 @@ Timing and structure:
   write-pointer alignments and 200 random ones, not every alignment of eight
   channels, and not formally.
 - A detector pipeline takes a frame only after the previous record has left
-  it, which costs 20 to 23 cycles per frame.
+  it, which costs 21 to 24 cycles per frame.
 - The log conversion constant 49321/256 exceeds 640 log10(2) by about 0.001,
   so L can be up to about 1.2 units (1/64 dB) above 640 log10 of the true
   power at the largest exponents. This is the specified arithmetic.
 - The case in which both DMA sources start records of one channel in the
   same cycle is not reached by any simulation test.
+- A record's header burst waits until every older record of its channel has
+  issued its own, and a DMA queue offers its bursts in order, so a queue
+  drains nothing while its oldest record waits for a record of the same
+  channel in the other queue. That record can sit behind up to 2,048 beats
+  of other channels, which takes the other queue up to about 4,100 cycles
+  to drain, and meanwhile a raw unload into the waiting queue stalls once
+  the queue is full. No test reaches this case.
 
 Layout:
 
