@@ -479,7 +479,10 @@ checks with an old set, three of them refused, and 20 old sets ended by a
 dispatch. It reports ``regs_adm_checked_access_max`` (target 160 cycles or
 less). The simulator prints assertion failures without failing the test,
 so the testbench also checks, each cycle, that no old set ends during a
-check.
+check. ``dv/units/regs/adm_mutants.sh`` applies eight deliberate test bugs
+of the 8192-point rules, one at a time, to copies of the register RTL and
+runs ``regs_adm`` on each. Every copy fails it (run at commit 9886408 with
+the testbench as committed with the script).
 
 Within the engine limit of the specification, the beats limit and the queue
 bound never refuse a request on their own (see Known limits). The testbench
