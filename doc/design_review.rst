@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second review of the plan added cases
-R2-1 to R2-6. Each row gives the failing case, its severity, what was done
+R2-1 to R2-6, and the review of the plan for 8192-point frames added DR-10
+to DR-14. Each row gives the failing case, its severity, what was done
 about it and the test or run that covers it. A row that names no test says
 so.
 
@@ -103,6 +104,80 @@ so.
        mixes. Admission is to refuse what exceeds the capacity
      - ``top_resv_64pt`` (admission refuses what exceeds the capacity, the
        admitted channels lose nothing)
+   * - DR-10
+     - Channel 0 at 8192 points beside a reserved 64-point channel costs
+       8,328 cycles, which a 13-bit cost field of admission holds as 136, so
+       RESERVE 16 is admitted against 133,248 cycles, more than both engines'
+       131,072. A raw 8192-point cost also overflows the COST fields, and
+       its 4,100-beat record wraps a 12-bit beat count to 4
+     - Lost frames in an admitted mix
+     - Every cost, unload, beat, sum and bound field of admission is
+       widened for the largest 8192-point raw-bin figures with room to
+       spare, and assertions check that each value fits (register notes,
+       Admission fields). The COST fields are 15 bits wide
+     - ``regs_adm`` (8192-point trace and raw channels beside a 64-point
+       one with their sums, RESERVE 15 and 16 refused, the beats limit at 14
+       and 15 raw 8192-point frames, 600 random states with 8192-point
+       sets; a copy of the engine with a 13-bit cost or a 12-bit beat field
+       fails it). No top-level mix test of this case yet
+   * - DR-11
+     - Both engines unload raw 8192-point records while a capture is
+       written. Each 2,048-beat output queue fills after about 3,072 cycles
+       at two thirds of a beat a cycle, the unload stretches to about 6,200
+       cycles, and each engine's next stage 2 waits about 2,100 cycles that
+       nothing charges
+     - Service bound and isolation missed
+     - The queues stay at 2,048 beats. The specification charges a raw
+       8192-point frame an unload of 7,808 cycles, which covers its own
+       unload with the port shared three ways and the stall that its
+       record's tail can cause the next unload on its engine. The other
+       unloads are unchanged. A beat-by-beat model of the arbitration gave
+       6,197 and 7,797 cycles for the two
+     - ``regs_adm`` (the charge in the COST register and in every sum; a
+       copy with 4,096 fails it). The unload length under three-way sharing
+       is not measured by any test yet
+   * - DR-12
+     - Channel 0 at 8192 points on table 0 also reads table 1. A 1024-point
+       window for channel 1 written into table 1 is accepted and changes
+       channel 0's coefficients 2,048 to 2,559 in mid-frame
+     - Silent data corruption
+     - At 8192 points a set needs an even table and base 0, checked at
+       commit and enable with ``PSLVERR`` and ``CFG_ERR``, and the
+       coefficient check counts both tables as in use
+     - ``regs_adm`` (odd tables and base 1 refused at commit, enable with
+       commit and running commit, both tables refused for writes, the
+       others accepted; copies without either rule fail it),
+       ``top_tables_8192``
+   * - DR-13
+     - Channel 0 at 8192 points near the limit commits 64 points, and a
+       raised RESERVE of channel 2 is then checked against the new set
+       alone, while channel 0's open 8192-point frames still take their
+       full cost, about 146,800 reserved cycles against 131,072
+     - Lost frames in an admitted mix (at 4096 points the same slip fits
+       the margin)
+     - From the frame start that takes a commit changing N, HOP or RAW
+       until a frame of the new set is dispatched, the channel counts with
+       the larger of each term of its two sets, and a pending or checked
+       commit counts the same way. The registers take the sequence number
+       of the first new frame from the intake and watch the dispatches
+     - ``regs_adm`` (the sequence: raise refused while the old set counts,
+       also during a check in which the first new frame is dispatched, and
+       admitted after; the old set compared with the model after every
+       commit, dispatch and disable in the random mix; copies without the
+       old set, without the pending rule or without holding it through a
+       check fail it). No top-level test of this case yet
+   * - DR-14
+     - The plan's budget figures: 17 frames a window at 80 MS/s and 50%
+       overlap instead of 18, 16 frames a window beside smaller N, and a
+       raw record of 65,536 bytes
+     - Wrong budgets
+     - The specification gives the figures from its rules: at most 16
+       trace frames a window alone and 14 beside 64 points, the highest
+       admitted rate 73.69 MS/s at 50% and 36.84 MS/s at 75% overlap
+       (PERIOD 4,447), 80 MS/s at 50% refused (A = 131,616), and raw
+       records of 65,600 bytes in a 128 KB slot
+     - ``regs_adm`` (the 8192-point costs), ``top_rate_8192_50`` and
+       ``top_rate_8192_75``
    * - R2-1
      - A channel disabled during its capture stops writing, so its capture
        never reaches POST, the channel drains for ever and the single capture
