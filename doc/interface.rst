@@ -517,9 +517,8 @@ With ``Q_j`` the ``QUANTUM`` of channel j and ``c_j`` the largest charged cost
 of its frames, the deficit of channel j stays within ``-(Q_j + c_j)`` and
 ``Q_j + c_j`` for any run length, because a frame is charged only to a
 deficit of at least ``-Q_j`` and an addition stops at ``Q_j + c_j``. The
-largest charged cost of any frame, ``C_MAX``, is 11,400 cycles (raw bins of
-8192 points beside 64-point frames), so no deficit leaves plus or minus
-76,935. The deficit saturates at plus and minus 2^17 as a safeguard, which
+largest charged cost of any frame is 15,112 cycles (raw bins of 8192 points
+beside 64-point frames), so no deficit leaves plus or minus 80,647. The deficit saturates at plus and minus 2^17 as a safeguard, which
 these bounds never reach.
 
 An eligible head's debt is less than ``Q_j + c_j``, so an addition never
