@@ -143,10 +143,30 @@ Scheduling and admission:
   262,143, driven directly rather than through the register block. No
   admitted state with Q of 58,981 or 58,982 was found, so the beats limit is
   shown accepting two beats below the limit, not at it.
-- Admission checks another channel with its pending set where it has one, so
-  a mix of one channel's old set with another's new set is never checked.
-  A read of ``ADM_USED`` in the cycle the intake takes a commit can mix that
-  channel's old and new sets.
+- The old-set rule of Admission covers commits that change N, HOP or RAW. A
+  commit that changes only P, ARM or PRE counts with its new set at once,
+  although frames of the old set may still wait for an engine, so for that
+  time a larger old record (up to 516 beats at P = 4096) is missing from
+  ``b_max`` in the other channels' latency bounds, and an old armed set from
+  the partition rule.
+- A channel's old set stops counting only when a frame of its new set is
+  dispatched or the channel is disabled, so a stream that stops after the
+  commit keeps the channel counted with both sets. This refuses more than
+  needed, never less.
+- The coefficient check looks at the committed and the pending set only.
+  After a running commit to another window table, the old table can be
+  rewritten while frames of the old set still wait for an engine and read
+  it later. This holds for every N.
+- The charged unload of a raw 8192-point frame (7,808 cycles) comes from a
+  beat-by-beat model of the arbitration, run while the rule was written,
+  not from a measurement. It does not cover the DMA's head-of-line hold
+  (under Timing and structure), and no charge covers chains of raw frames
+  on one engine while the port is shared three ways for long: each unload
+  can then start behind a full queue, for N up to 4096 too. The unload
+  charges of those sizes are those of the first release.
+- A read of ``ADM_USED`` in the cycle the intake takes a commit can take
+  ``N_min`` and ``U_max`` from before the commit and the channel's sets from
+  after it.
 
 Capture and draining:
 
@@ -193,7 +213,7 @@ Timing and structure:
 - ``o_cap_valid`` of the frame store depends combinationally on
   ``i_cap_ready``, and the engine's ``o_busy`` on ``i_disp_valid``.
 - ``hth_regs.sv``, ``hth_det_pipe.sv`` and ``hth_dma.sv`` are between 600
-  and 710 lines including declarations and assertions.
+  and 715 lines including declarations and assertions.
 - The intake decides overflow from holder positions two cycles old, and the
   scheduler's hold can stay up to three cycles on a frame that has left the
   queue. Both err only towards dropping.
@@ -286,6 +306,14 @@ Verification:
   The mutant run caps each test log at 256 MiB. Six rows (M09, M15, M34, M35,
   M40 and M42) stopped at the cap and count as killed, because checks had
   printed errors before it.
+- The simulator prints a failed concurrent assertion as an error and goes
+  on, and ``make test`` passes a test on its exit status and its closing
+  line, so an assertion that fails in a test that otherwise passes is not
+  counted. A deliberate test bug that lets a channel's old set end during an
+  admission check fired its assertion in every run of ``regs_adm`` and the
+  test still passed, until the testbench checked the same rule itself
+  (``dv/units/regs/adm_mutants.sh``). Other testbenches were not reviewed
+  for this.
 - The port covergroups may sample state a cycle late in Verilator, so a few
   of their bins may be missed by the collector rather than by the tests
   (``doc/coverage.rst``).
