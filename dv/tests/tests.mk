@@ -426,3 +426,11 @@ top_capture_8192_C     := $(TOP_TB_C)
 top_capture_8192_SEED  := 86
 top_capture_8192_DUT   := hth_rtsa
 top_capture_8192_ARGS  := +test=capture_8192
+
+TESTS += top_mix_8192
+top_mix_8192_TOP   := tb_top
+top_mix_8192_FILES := $(TOP_TB_FILES)
+top_mix_8192_C     := $(TOP_TB_C)
+top_mix_8192_SEED  := 87
+top_mix_8192_DUT   := hth_rtsa
+top_mix_8192_ARGS  := +test=mix_8192

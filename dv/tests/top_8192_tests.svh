@@ -17,7 +17,8 @@ import "DPI-C" function void hth_m_mix_old(
   int ch,
   int log2n,
   int raw,
-  int log2p
+  int log2p,
+  int hop
 );
 
 // Helpers of the 8192-point tests
@@ -787,5 +788,245 @@ class test_capture_8192 extends tb_capture_test;
                  dropped,
                  took
                  ));
+  endtask
+endclass
+
+// Eight channels with an 8192-point and a 64-point channel at the largest reserved sum found,
+// one ring held full and an unreserved channel committing between 8192 and 64 points every frame
+class test_mix_8192 extends tb_8192_base;
+  localparam int CHANNELS = 8;
+  localparam int MOVER_GRANULES = 20;
+  int full = 2;
+  int mover = 3;
+  int steady[6] = '{0, 1, 4, 5, 6, 7};
+  int sizes[CHANNELS] = '{13, 6, 10, 13, 8, 11, 9, 7};
+  int points[CHANNELS] = '{10, 3, 8, 10, 6, 8, 7, 5};
+  int mover_frames = 0;
+  int mover_commits = 0;
+  bit mover_running = 0;
+  bit mover_done = 0;
+
+  function new(tb_env env);
+    super.new(env, "mix_8192");
+    tb_log::watchdog = 64'd2_500_000;
+  endfunction
+
+  // The trial mix at one frame period, every reserved channel at its smallest RESERVE
+  function bit base_fit(int per);
+    trial_on = '{default: 0};
+    for (int ch = 0; ch < CHANNELS; ch++)
+    trial_set(ch, sizes[ch], 0, points[ch], hop_of(ch), ch == mover ? MOVER_GRANULES : 16,
+              ch == mover ? 0 : per);
+    return trial_fit();
+  endfunction
+
+  // The moving channel has HOP = N, so each commit meets the next frame start
+  function int hop_of(int ch);
+    return ch == mover ? 1 << sizes[ch] : (1 << sizes[ch]) / 4;
+  endfunction
+
+  // Smallest partition of a reserved channel by the partition rule, from the last evaluation
+  function int granules_for(int ch);
+    longint n_points = longint'(1) << trial_log2n[ch];
+    longint per = trial_period[ch];
+    return int'(ceil_div(
+        n_points * per + longint'(trial_hop[ch]) * (hth_m_mix_bound(ch) + n_points / 8 + 32),
+        512 * per
+    ));
+  endfunction
+
+  // Raise the reservations, largest cost first, while the model admits the mix and it fits the store
+  function void raise_all();
+    int order[6] = '{0, 5, 6, 4, 7, 1};
+    foreach (order[i]) begin
+      int ch = order[i];
+      forever begin
+        int total = 0;
+        trial_reserve[ch]++;
+        if (trial_reserve[ch] > 2047 || !trial_eval()) begin
+          trial_reserve[ch]--;
+          break;
+        end
+        for (int j = 0; j < CHANNELS; j++) begin
+          if (trial_period[j] != 0) trial_granules[j] = granules_for(j);
+          total += trial_granules[j];
+        end
+        if (total > 64 || !trial_eval()) begin
+          trial_reserve[ch]--;
+          break;
+        end
+      end
+    end
+    for (int j = 0; j < CHANNELS; j++) if (trial_period[j] != 0) trial_granules[j] = granules_for(j);
+    void'(trial_eval());
+  endfunction
+
+  // Stream one frame of the moving channel, then commit the other size
+  task automatic move_every_frame(int ch, int unsigned sample_period);
+    int size = 13;
+    int want;
+    while (mover_running) begin
+      int next = size == 13 ? 6 : 13;
+      env.dig.cfg[ch].period = sample_period;
+      env.stream(ch, 1 << size);
+      mover_frames++;
+      commit_checked(ch, '{C_FFT_CFG, C_HOP, C_DET_CFG},
+                     '{
+                         fft_cfg_word(next, 0, 2, next == 13 ? 0 : 16),
+                         32'(1 << next),
+                         det_cfg_word(next == 13 ? 10 : 3, 0, 0, 0)
+                     },
+                     $sformatf("N %0d", 1 << next), want);
+      tb_log::check(want == 0, $sformatf("mix_8192: the model refuses the commit to N %0d", 1 << next
+                    ));
+      if (want == 0) mover_commits++;
+      size = next;
+    end
+    mover_done = 1;
+  endtask
+
+  task automatic body();
+    localparam int PERIODS = 9;
+    int per = 0;
+    longint best = 0;
+    int fs = 0;
+    int chans[$];
+    longint unsigned t0;
+    bit [31:0] value;
+    bit ok;
+    int unsigned limit;
+    int unsigned dropped = 0;
+    int unsigned none[8] = '{default: 0};
+
+    // Find the frame period with the largest reserved sum after raising every reservation
+    for (int p = 16384; p <= 65536; p += 2048) begin
+      if (!base_fit(p)) continue;
+      raise_all();
+      if (hth_m_mix_used() > best) begin
+        best = hth_m_mix_used();
+        per = p;
+      end
+    end
+    if (per == 0) begin
+      tb_log::error("mix_8192: the model admits the mix at no period");
+      return;
+    end
+    void'(base_fit(per));
+    raise_all();
+    limit = 2 * per + 4000;
+    tb_log::info($sformatf("mix_8192: PERIOD %0d, A %0d of %0d, Q %0d", per, hth_m_mix_used(),
+                           ADM_LIMIT_VALUE, hth_m_mix_beats()));
+    for (int ch = 0; ch < CHANNELS; ch++)
+    tb_log::info($sformatf(
+                 "mix_8192: ch%0d N %0d RESERVE %0d, %0d granules, c %0d, B %0d, L %0d",
+                 ch,
+                 1 << sizes[ch],
+                 trial_reserve[ch],
+                 trial_granules[ch],
+                 hth_m_mix_cost(ch),
+                 hth_m_mix_bound(ch),
+                 hth_m_mix_latency(ch)
+                 ));
+    tb_log::result("mix_8192_used", $sformatf("%0d", hth_m_mix_used()), "cycles", $sformatf(
+                   "largest found, <= %0d", ADM_LIMIT_VALUE));
+
+    // Windows: 8192 points on tables 0 and 1 and on tables 2 and 3, the others on table 2
+    load_window_8192(0, 1);
+    load_window_8192(2, 2);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      tb_setup s = make_setup(ch, sizes[ch], 0, points[ch], hop_of(ch), trial_granules[ch], fs);
+      fs += trial_granules[ch];
+      s.table_id = ch == 0 ? 0 : 2;
+      s.win_base = 0;
+      s.slot_count = ch == full ? 2 : 64;
+      if (ch == mover) begin
+        s.slot_log2 = 12;
+        s.detector = 0;
+        s.trace_mode = 0;
+        s.avg_shift = 0;
+      end
+      set_stream(ch, 1);
+      prepare(ch, s, trial_reserve[ch], trial_period[ch]);
+      enable(ch, 1, ok);
+    end
+    check_adm_regs("mix_8192: all enabled");
+    tb_log::info("mix_8192: ch2 ring never consumed, ch3 commits every frame, the others steady");
+
+    // Run for several periods with paced streams
+    env.sb.auto_poll = 0;
+    env.sb.active[full] = 0;
+    start_paced(full, cfg[full].hop, per);
+    foreach (steady[i]) start_paced(steady[i], cfg[steady[i]].hop, per);
+    mover_running = live[mover];
+    mover_done = !live[mover];
+    fork
+      if (live[mover]) move_every_frame(mover, 4);
+    join_none
+    t0 = env.dig.cycle;
+    foreach (steady[i]) chans.push_back(steady[i]);
+    chans.push_back(mover);
+    while (env.dig.cycle - t0 < PERIODS * per) begin
+      longint unsigned sweep_start = env.dig.cycle;
+      poll_rings(chans);
+      env.wait_cycles(16);
+      if (env.dig.cycle - sweep_start > sweep_max) sweep_max = env.dig.cycle - sweep_start;
+    end
+    mover_running = 0;
+    env.dig.stop(full);
+    foreach (steady[i]) env.dig.stop(steady[i]);
+    while (!mover_done) env.wait_cycles(1);
+    foreach (chans[i]) env.dig.wait_quiet(chans[i]);
+    foreach (steady[i]) stop_pacing(steady[i]);
+    stop_pacing(full);
+    run_streams(chans, none, 200000, "mix_8192");
+
+    // Every steady reserved channel keeps its frames within L and two periods plus 4000
+    foreach (steady[i]) begin
+      int ch = steady[i];
+      if (!live[ch]) continue;
+      expect_lossless(ch, "mix_8192");
+      dropped += env.sb.unpublished(ch);
+      measure_latency(ch, 1 << sizes[ch]);
+      check_latency_bound(ch, "mix_8192");
+      tb_log::check(latency_max[ch] <= limit, $sformatf(
+                    "mix_8192: ch%0d latency %0d cycles over %0d", ch, latency_max[ch], limit));
+      tb_log::result($sformatf("mix_8192_latency_ch%0d", ch), $sformatf("%0d", latency_max[ch]),
+                     "cycles", $sformatf("<= %0d", limit));
+    end
+    tb_log::result("mix_8192_dropped_frames", $sformatf("%0d", dropped), "frames", "0");
+
+    // The moving channel's records match and every commit was taken
+    if (live[mover]) begin
+      tb_log::check_eq(env.sb.mismatched[mover], 0, "mix_8192: ch3 records that differ");
+      tb_log::check_eq(env.sb.track[mover].commits_applied, mover_commits,
+                       "mix_8192: ch3 commits taken");
+      env.read_counter(mover, C_FRAME_DROPS, value);
+      tb_log::info($sformatf(
+                   "mix_8192: ch3 unreserved, %0d frames in %0d commits, %0d records matched, FRAME_DROPS %0d",
+                   mover_frames,
+                   mover_commits,
+                   env.sb.matched[mover],
+                   value
+                   ));
+      tb_log::check(mover_commits >= 4, $sformatf(
+                    "mix_8192: only %0d commits of ch3 in the run", mover_commits));
+    end
+
+    // The full ring
+    if (!live[full]) return;
+    env.ch_read(full, C_PROD_IDX, value);
+    tb_log::check_eq(value, cfg[full].slot_count - 1, "mix_8192: ch2 PROD_IDX of its full ring");
+    env.read_counter(full, C_RECORD_DROPS, value);
+    tb_log::check(value > 0, "mix_8192: ch2 dropped no record, so its ring was never full");
+    env.read_counter(full, C_FRAME_DROPS, value);
+    tb_log::check_eq(value, 0, "mix_8192: ch2 FRAME_DROPS");
+    for (int ch = 0; ch < CHANNELS; ch++) if (live[ch] && ch != full) retire(ch);
+    env.apb.wr(ch_addr(full, C_CTRL), 32'h0);
+    hth_m_disable(full);
+    env.wait_cycles(40000);
+    env.ch_status(full, value);
+    tb_log::check(!value[ST_DRAINING], "mix_8192: ch2 still draining");
+    hth_m_drained(full);
+    check_adm_regs("mix_8192: all drained");
   endtask
 endclass

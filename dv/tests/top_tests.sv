@@ -736,8 +736,9 @@ package tb_tests;
       env.apb.read_check(R_IRQ_STATUS, 0, '1, "IRQ_STATUS");
       env.apb.read_check(R_ADM_USED, 0, '1, "ADM_USED");
       env.apb.read_check(R_ADM_LIMIT, ADM_LIMIT_VALUE, '1, "ADM_LIMIT");
-      for (int log2n = 6; log2n <= 12; log2n++) begin
+      for (int log2n = 6; log2n <= 13; log2n++) begin
         bit [15:0] addr = R_COST + 16'(4 * (log2n - 6));
+        int raw_unload = log2n == 13 ? 7808 : (1 << log2n) / 2;
         env.apb.rd(addr, value);
         tb_log::check(value[14:0] == 15'(budget_cost(log2n)), $sformatf(
                       "COST for N=%0d: trace cost %0d, budget gives %0d",
@@ -748,7 +749,7 @@ package tb_tests;
                       )
                       ));
         tb_log::check(value[30:16] == 15'(budget_cost(log2n
-                      ) + 3 * (1 << log2n) / 8) && value[15] == 0 && value[31] == 0,
+                      ) + raw_unload - (1 << log2n) / 8) && value[15] == 0 && value[31] == 0,
                       $sformatf("COST for N=%0d: 0x%08h", 1 << log2n, value));
         check_ro(addr, "COST");
       end
@@ -816,7 +817,6 @@ package tb_tests;
     task automatic check_unmapped();
       bit [15:0] addrs[$] = '{
           16'h001C,
-          16'h003C,
           16'h0040,
           16'h00FC,
           16'h0100,
@@ -1014,7 +1014,13 @@ package tb_tests;
       int ch = 2;
       tb_log::info("registers: commits refused for their configuration");
       try_commit(ch, fft_cfg_word(5, 0, 0, 0), 16, det_cfg_word(3, 0, 0, 0), 1, "LOG2N 5");
-      try_commit(ch, fft_cfg_word(13, 0, 0, 0), 8192, det_cfg_word(3, 0, 0, 0), 1, "LOG2N 13");
+      try_commit(ch, fft_cfg_word(14, 0, 0, 0), 8192, det_cfg_word(3, 0, 0, 0), 1, "LOG2N 14");
+      try_commit(ch, fft_cfg_word(13, 0, 1, 0), 8192, det_cfg_word(3, 0, 0, 0), 1,
+                 "LOG2N 13 on odd table 1");
+      try_commit(ch, fft_cfg_word(13, 0, 2, 1), 8192, det_cfg_word(3, 0, 0, 0), 1,
+                 "LOG2N 13 at WIN_BASE 1");
+      try_commit(ch, fft_cfg_word(13, 0, 0, 0), 8192, det_cfg_word(13, 0, 0, 0), 1,
+                 "LOG2N 13 with LOG2P 13");
       try_commit(ch, fft_cfg_word(8, 0, 0, 0), 63, det_cfg_word(3, 0, 0, 0), 1, "HOP below N/4");
       try_commit(ch, fft_cfg_word(8, 0, 0, 0), 257, det_cfg_word(3, 0, 0, 0), 1, "HOP above N");
       try_commit(ch, fft_cfg_word(8, 0, 0, 0), 64, det_cfg_word(2, 0, 0, 0), 1, "LOG2P 2");
@@ -2941,6 +2947,10 @@ package tb_tests;
       end
       "capture_8192": begin
         test_capture_8192 t = new(env);
+        test = t;
+      end
+      "mix_8192": begin
+        test_mix_8192 t = new(env);
         test = t;
       end
       default: begin
