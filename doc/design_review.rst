@@ -27,8 +27,8 @@ so.
        for that wait, and unreserved frames go only to an engine whose unload
        they outlast. A third set was not adopted because the charged wait
        covers the case
-     - ``eng_fft`` (4096 followed by 64, odd and even stage counts, bank
-       assertions, measured cost)
+     - ``eng_fft`` (4096 followed by 64, and 8192 beside 64, 128, 256 and
+       4096, odd and even stage counts, bank assertions, measured cost)
    * - DR-2
      - A channel alternating 4096 and 64 points finishes its 64-point frame
        on one engine long before its 4096-point frame leaves the other
