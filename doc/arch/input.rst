@@ -35,7 +35,10 @@ frame the shadow set. A commit that changes either one opens no frame there.
 The old frames then close, and the new grid starts with the next sample
 after the last of them. The acknowledgement ``o_commit_ack`` is driven
 combinationally in the cycle the intake handles the sample, so the registers
-copy the shadow set on the same edge.
+copy the shadow set on the same edge. To keep that path short, it is formed
+from the request, the partition-full flags and a grid-start flag that each
+channel keeps in a register, not through the channel's state, and an
+assertion checks that it equals the commit the sample takes.
 
 The intake registers the acknowledgement and the sequence number of the frame
 that took the commit (the next number when a grid change opens no frame
@@ -43,7 +46,8 @@ there), and gives it on ``o_arm_seq[ch]`` in the next cycle, which is the
 cycle of the registers' rearm pulse. Outside that cycle ``o_arm_seq[ch]`` is
 the channel's next sequence number, or 0 in the cycle an enable reaches the
 intake's input while its registered enable is still low, because the
-numbering restarts there. A rearm of a disabled or draining channel therefore
+numbering restarts there. The number is kept in a register per channel, so
+only the enable passes through to ``o_arm_seq`` combinationally. A rearm of a disabled or draining channel therefore
 makes every frame already opened older than the re-arm point.
 
 Holds and overflow
@@ -384,7 +388,8 @@ Verification
        after busy falls, and the last samples of a disabled channel in the
        store when busy falls. A reset in mid-traffic must clear the count,
        busy, events, descriptors and writes, and the samples of the first
-       cycle after it must be taken
+       cycle after it must be taken. The sequence number offered for a
+       rearm in every cycle, and after each commit
 
 The wheel check is an exhaustive simulation of the phases, not a formal
 proof. The write pointer alignments are not all covered, because there are

@@ -389,42 +389,59 @@ module hth_intake
     end
   end
 
-  always_comb begin
-    o_commit_ack = '0;
-    if (smp_store && commit) begin
-      o_commit_ack[in_ch_r] = 1'b1;
-    end
-  end
-
-  // Keep the sequence number of the frame that took a commit for the rearm a cycle later.
-  // An enable restarts the numbering, and a rearm of a disabled channel covers every frame
-  // opened so far.
-  logic [NUM_CH-1:0] ack_r;
-  logic [ SEQ_W-1:0] ack_seq_r;
+  // Acknowledge a commit from per-channel flags
+  // The registers take the acknowledgement in the same cycle, so it is formed from a registered
+  // grid-start flag of each channel rather than through the channel state. It equals
+  // smp_store && commit, which an assertion checks.
+  logic [NUM_CH-1:0] start_r;
+  logic [NUM_CH-1:0] full_now;
+  logic [NUM_CH-1:0] ack_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ack_r <= '0;
+      start_r <= '1;
     end else begin
-      ack_r <= o_commit_ack;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (smp_store && commit) begin
-      ack_seq_r <= view.seq;
+      for (int c = 0; c < NUM_CH; c++) begin
+        start_r[c] <= !st_nxt[c].draining && (st_nxt[c].gap == '0);
+      end
     end
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      if (ack_r[c]) begin
-        o_arm_seq[c] = ack_seq_r;
-      end else if (i_enable[c] && !en_r[c]) begin
-        o_arm_seq[c] = '0;
-      end else begin
-        o_arm_seq[c] = st_r[c].seq;
+      case ({
+        stored_r[c], stored_prev_r[c]
+      })
+        2'b00:   full_now[c] = full0[c];
+        2'b11:   full_now[c] = full2[c];
+        default: full_now[c] = full1[c];
+      endcase
+      ack_ok[c] = en_r[c] && (en_rise[c] || (start_r[c] && !full_now[c]));
+      o_commit_ack[c] = in_valid_r && (in_ch_r == CH_W'(c)) && ack_ok[c] && i_commit_req[c];
+    end
+  end
+
+  // Keep the sequence number of the frame that took a commit for the rearm a cycle later.
+  // An enable restarts the numbering, and a rearm of a disabled channel covers every frame
+  // opened so far. The number is registered per channel, so only the enable passes through.
+  logic [NUM_CH-1:0]            ack_r;
+  logic [NUM_CH-1:0][SEQ_W-1:0] arm_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_r      <= '0;
+      arm_base_r <= '0;
+    end else begin
+      ack_r <= o_commit_ack;
+      for (int c = 0; c < NUM_CH; c++) begin
+        arm_base_r[c] <= o_commit_ack[c] ? view.seq : st_nxt[c].seq;
       end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      o_arm_seq[c] = (i_enable[c] && !en_r[c] && !ack_r[c]) ? '0 : arm_base_r[c];
     end
   end
 
@@ -642,6 +659,16 @@ module hth_intake
   a_one_desc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_commit_ack))
   else $error("hth_intake: two commits acknowledged at once");
+  a_ack_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_commit_ack == ((smp_store && commit) ? NUM_CH'(1) << in_ch_r : '0))
+  else $error("hth_intake: commit acknowledgement differs from the sample's commit");
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_start_chk
+    a_start_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_r[c] == (!st_r[c].draining && (st_r[c].gap == '0)))
+    else $error("hth_intake: channel %0d grid-start flag out of step", c);
+  end
   a_desc_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     desc_re && smp_store && opens |-> desc_raddr != {in_ch_r, view.slot_next})

@@ -23,6 +23,7 @@ module tb_intake;
   shadow_cfg_t [ NUM_CH-1:0]             committed;
   logic        [ NUM_CH-1:0]             commit_req;
   logic        [ NUM_CH-1:0]             commit_ack;
+  logic        [ NUM_CH-1:0][ SEQ_W-1:0] arm_seq;
   logic        [ NUM_CH-1:0]             restart_req;
   logic                                  fs_wr_valid;
   fs_wr_t                                fs_wr;
@@ -54,6 +55,7 @@ module tb_intake;
       .i_committed_cfg (committed),
       .i_commit_req    (commit_req),
       .o_commit_ack    (commit_ack),
+      .o_arm_seq       (arm_seq),
       .i_restart_req   (restart_req),
       .o_fs_wr_valid   (fs_wr_valid),
       .o_fs_wr         (fs_wr),
@@ -128,6 +130,9 @@ module tb_intake;
   int unsigned                  frames_seen       [                 NUM_CH];
   int unsigned                  frames_opened     [                 NUM_CH];
   int unsigned                  commits_seen = 0;
+  int unsigned                  arm_checks = 0;
+  logic            [NUM_CH-1:0] ack_prev = '0;
+  int unsigned                  ack_seq           [                 NUM_CH];
   int unsigned                  grid_commits = 0;
   int unsigned                  restarts_seen = 0;
   int unsigned                  disc_seen = 0;
@@ -537,6 +542,17 @@ module tb_intake;
         busy_prev[c] = busy[c];
       end
 
+      // Check the sequence number offered for a rearm, before the model takes this cycle
+      for (int c = 0; c < NUM_CH; c++) begin
+        int unsigned want;
+        want = m_seq[c];
+        if (ack_prev[c]) want = ack_seq[c];
+        else if (enable[c] && !rec_prev.en[c]) want = 0;
+        if (arm_seq[c] !== SEQ_W'(want))
+          fail($sformatf("channel %0d: arm sequence %0d want %0d", c, arm_seq[c], want));
+        if (ack_prev[c]) arm_checks++;
+      end
+
       // Model the sample taken in the previous cycle
       r = rec_prev;
       evt_expect = '0;
@@ -562,6 +578,7 @@ module tb_intake;
           evt_expect[r.ch].discard = 1'b1;
         end else begin
           logic acked;
+          ack_seq[r.ch] = m_seq[r.ch];
           model_sample(r, acked);
           ack_expect[r.ch] = acked;
         end
@@ -583,6 +600,7 @@ module tb_intake;
           commit_req[c] <= 1'b0;
         end
       end
+      ack_prev = commit_ack;
     end
 
     // Capture this cycle's inputs for the next step
@@ -1057,6 +1075,7 @@ module tb_intake;
       end
       $display("tb_intake: %0d frames described, %0d commits (%0d grid), %0d restarts, %0d disc",
                seen, commits_seen, grid_commits, restarts_seen, disc_seen);
+      $display("tb_intake: %0d rearm sequence numbers checked after a commit", arm_checks);
       $display("RESULT intake_frames %0d frames (target none)", seen);
       $display("RESULT intake_sample_drops %0d samples (target none)", drops);
       $display("RESULT intake_frame_drops %0d frames (target none)", fdrops);
@@ -1064,7 +1083,8 @@ module tb_intake;
                pin_drops);
       $display("tb_intake: %0d last samples checked in the store after a disable", flush_checks);
       $display("RESULT intake_busy_after_disable %0d cycles (target none)", busy_max);
-      if (seen < 1000 || commits_seen < 20 || grid_commits < 5 || drops == 0 || disc_seen == 0)
+      if (seen < 1000 || commits_seen < 20 || grid_commits < 5 || drops == 0 || disc_seen == 0
+          || arm_checks == 0)
         fail("stimulus did not reach every case");
       if (cap_drops == 0 || pin_drops == 0 || flush_checks == 0)
         fail("capture hold, armed pin or partial word of a disable not exercised");
