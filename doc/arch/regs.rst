@@ -314,9 +314,10 @@ within about 12,400 cycles of its unload's start. A beat-by-beat model of
 the arbitration described in the output path notes, with both other
 sources always holding a burst, puts the last beat at 24,809 cycles after
 the disable, which leaves about 7,900 cycles for the last response and the
-eight quiet cycles. The model was run while this was written and is not
-part of the test suite, and no simulation drains a channel at 8192 points
-from this unit. The head-of-line hold of the DMA (see the known issues)
+eight quiet cycles. The model is ``dv/units/regs/unload_model.py``, which
+also gives the two figures behind the raw 8192-point unload charge (6,197
+and 7,797 cycles). It is not part of the test suite, and no simulation
+drains a channel at 8192 points from this unit. The head-of-line hold of the DMA (see the known issues)
 can add up to about 4,100 cycles, which still fits.
 
 Table and mask writes

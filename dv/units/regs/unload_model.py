@@ -1,0 +1,146 @@
+#!/usr/bin/env python3
+"""Worst-case unload of records through one pipeline's output queue with the port shared three ways."""
+
+import argparse
+import sys
+
+QUEUE_BEATS = 2048
+BURST_BEATS = 16
+PAGE_BYTES = 4096
+BEAT_BYTES = 16
+HDR_BEATS = 4
+# While a queue holds a ready burst, each of the two other sources sends at most one burst of
+# 16 beats between two of its bursts
+OTHERS_CYCLES = 2 * BURST_BEATS
+
+
+def bursts_of(payload_beats):
+    """Burst lengths of one record: payload from slot offset 64, cut at 16 beats and 4 KB, header last."""
+    lengths = []
+    addr = 64
+    left = payload_beats
+    while left:
+        room = (PAGE_BYTES - addr % PAGE_BYTES) // BEAT_BYTES
+        count = min(BURST_BEATS, left, room)
+        lengths.append(count)
+        addr += BEAT_BYTES * count
+        left -= count
+    lengths.append(HDR_BEATS)
+    return lengths
+
+
+class Queue:
+    """One pipeline queue; the beats enter in order and leave in bursts at the worst pace."""
+
+    def __init__(self):
+        self.enq = []
+        self.deq = []
+        self.bursts = []
+        self.next_burst = 0
+        self.last_end = -(10 ** 9)
+
+    def drain_until(self, beats):
+        """Schedule bursts until `beats` beats have left, if their beats have entered."""
+        while len(self.deq) < beats and self.next_burst < len(self.bursts):
+            first, count = self.bursts[self.next_burst]
+            if first + count > len(self.enq):
+                return
+            ready = self.enq[first + count - 1] + 1
+            start = max(self.last_end, ready) + OTHERS_CYCLES
+            self.deq.extend(start + k + 1 for k in range(count))
+            self.last_end = start + count
+            self.next_burst += 1
+
+    def room_time(self, index):
+        """Cycle from which beat `index` finds room in the queue."""
+        if index < QUEUE_BEATS:
+            return 0
+        self.drain_until(index - QUEUE_BEATS + 1)
+        return self.deq[index - QUEUE_BEATS]
+
+
+def unload(queue, start, raw, n_points, p_points):
+    """Run one unload from cycle `start`; return its first and last cycle."""
+    payload = n_points // 2 if raw else p_points // 8
+    beats = payload + HDR_BEATS
+    first = len(queue.enq)
+    for count in bursts_of(payload):
+        queue.bursts.append((first, count))
+        first += count
+    time = start
+    if raw:
+        # One beat a cycle, each waiting for room
+        begin = time
+        for _ in range(beats):
+            time = max(time, queue.room_time(len(queue.enq)))
+            queue.enq.append(time)
+            time += 1
+        return begin, time
+    # A trace frame starts only when its whole record fits, then takes a row a cycle
+    time = max(time, queue.room_time(len(queue.enq) + beats - 1))
+    begin = time
+    for k in range(beats):
+        queue.enq.append(time + min(k, n_points // 8))
+    return begin, time + n_points // 8 + HDR_BEATS
+
+
+def stages_between(log2n):
+    """Shortest time from an unload's end to the next unload of a frame whose stage 2 waited for it."""
+    stages = (log2n + 1) // 2
+    return (stages - 1) * ((1 << log2n) // 8)
+
+
+def follower_cases(raw_charge):
+    """Each frame kind after a raw 8192-point unload on the same engine, starting from an empty queue."""
+    rows = []
+    for log2n in range(6, 14):
+        n_points = 1 << log2n
+        kinds = [(1, 0)] + [(0, 1 << lp) for lp in range(3, min(log2n, 12) + 1)]
+        for raw, p_points in kinds:
+            queue = Queue()
+            lead_start, lead_end = unload(queue, 0, 1, 8192, 0)
+            gap = stages_between(log2n)
+            _, end = unload(queue, lead_end + gap, raw, n_points, p_points)
+            if raw:
+                own = raw_charge if log2n == 13 else n_points // 2 + HDR_BEATS
+            else:
+                own = n_points // 8 + HDR_BEATS
+            # Charge that the leading frame needs for the follower to end as if unstalled
+            need = end - lead_start - gap - own
+            rows.append((need, "raw" if raw else f"trace P={p_points}", n_points))
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--charge", type=int, default=7808, help="charged raw 8192-point unload")
+    args = parser.parse_args()
+
+    queue = Queue()
+    start, end = unload(queue, 0, 1, 8192, 0)
+    queue.drain_until(len(queue.enq))
+    print(f"unload_model: raw 8192 from an empty queue, unload {end - start} cycles, "
+          f"last beat out after {queue.deq[-1] - start}")
+
+    rows = follower_cases(args.charge)
+    worst = max(rows)
+    print(f"unload_model: {len(rows)} follower kinds, worst needs {worst[0]} cycles "
+          f"({worst[1]} at {worst[2]} points)")
+
+    # Draining: stages 2 to 7 at their longest, 1,024 rows and a gap of 16 each
+    queue = Queue()
+    unload(queue, 0, 1, 8192, 0)
+    gap = 6 * (1024 + 16)
+    lead_end = queue.enq[-1] + 1
+    unload(queue, lead_end + gap, 1, 8192, 0)
+    queue.drain_until(len(queue.enq))
+    print(f"unload_model: raw 8192 behind another raw 8192 unload, last beat out {queue.deq[-1]} "
+          f"cycles after the first unload started (draining bound 32768)")
+
+    ok = end - start <= args.charge and worst[0] <= args.charge
+    print(f"unload_model: charge {args.charge} {'covers' if ok else 'does not cover'} both")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
