@@ -27,7 +27,8 @@ module hth_det_decim
 );
 
   localparam int unsigned LVL_W = TVAL_W + 3;
-  localparam int unsigned ACC_W = TVAL_W + 9;
+  // Hold the sum of the largest group, N_MAX / 2^LOG2P_MIN values of TVAL_W bits
+  localparam int unsigned ACC_W = TVAL_W + LOG2N_MAX - LOG2P_MIN;
 
   // Group reduction
   logic [            3:0][ LVL_W-1:0] pair_val;
@@ -232,6 +233,10 @@ module hth_det_decim
 
 
 `ifndef SYNTHESIS
+  a_group_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> 32'(i_log2d) <= LOG2N_MAX - LOG2P_MIN)
+  else $error("hth_det_decim: groups of 2^%0d bins overflow the sum", i_log2d);
   a_word_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) d2_valid_r && d2_last_r |-> word_done)
   else $error("hth_det_decim: frame ended inside a word");

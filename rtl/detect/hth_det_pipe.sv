@@ -670,6 +670,16 @@ module hth_det_pipe
     trig_wait_r <= trig_waiting_r ? trig_wait_r + 1 : 0;
   end
 
+  a_frame_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_start |-> 32'(i_ul_info.desc.cfg.log2n) <= LOG2N_MAX &&
+      (start_raw || 32'(i_ul_info.desc.cfg.log2p) <= LOG2P_MAX))
+  else
+    $error(
+        "hth_det_pipe: frame of 2^%0d points with 2^%0d trace points",
+        i_ul_info.desc.cfg.log2n,
+        i_ul_info.desc.cfg.log2p
+    );
   a_payload_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     r2_valid_r && record_r && state_r != ST_RAW |-> beat_ready)

@@ -171,7 +171,7 @@ module tb_detect;
   int unsigned n_fires;
   int unsigned n_det        [           3];
   int unsigned n_mode       [           5];
-  int unsigned n_log2d      [          10];
+  int unsigned n_log2d      [          11];
   int unsigned n_raw;
   int unsigned d_next;
 
@@ -843,6 +843,58 @@ module tb_detect;
     $display("directed lanes: done at cycle %0d", cycle);
   endtask
 
+  // 8192-point frames on channel 0: every D from 2 to 1024 on trace frames, each set twice so
+  // that the second frame updates the first one's trace, and raw frames on both pipelines
+  task automatic directed_8192();
+    int unsigned n_before;
+    n_before = n_frames;
+    gap_pct = 5;
+    drain_pct = 40;
+    $display("directed 8192: trace frames of D = 2 to 1024 and raw frames, channel 0");
+    for (int log2d = 1; log2d <= 10; log2d++) begin
+      for (int k = 0; k < 2; k++) begin
+        frame_t f;
+        bins_t  fb;
+        int unsigned eng;
+        f = pick_frame(0);
+        f.raw = 1'b0;
+        f.log2n = 13;
+        f.log2p = 13 - log2d;
+        f.hop = (k == 0) ? 8192 : 2048 + ($urandom % 6145);
+        f.det = (log2d == 10) ? DET_AVERAGE : det_mode_e'(log2d % 3);
+        if (k == 0) begin
+          f.mode = trace_mode_e'(log2d % 5);
+          f.avg_shift = (f.mode == TRACE_BLOCK) ? 1 : 1 + ($urandom % 8);
+          f.arm = log2d[0];
+        end
+        f.restart = (k == 0);
+        ch_cfg[0] = f;
+        fb = make_bins(f.log2n);
+        eng = (2 * log2d + k) % NUM_ENG;
+        model_frame(f, fb, eng);
+        n_frames++;
+        present(eng, f, fb);
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      frame_t f;
+      bins_t  fb;
+      f = pick_frame(0);
+      f.raw = 1'b1;
+      f.arm = 1'b0;
+      f.log2n = 13;
+      f.log2p = 12;
+      f.restart = 1'b1;
+      ch_cfg[0] = f;
+      fb = make_bins(f.log2n);
+      model_frame(f, fb, k);
+      n_frames++;
+      present(k, f, fb);
+    end
+    while (expect_q[0].size() != 0 || expect_q[1].size() != 0) @(posedge clk);
+    $display("directed 8192: %0d frames done at cycle %0d", n_frames - n_before, cycle);
+  endtask
+
   // Load every mask point
   task automatic load_masks();
     for (int c = 0; c < NUM_CH; c++) begin
@@ -1064,6 +1116,7 @@ module tb_detect;
     run_phase("new masks", 40, 0, 100);
     reset_mid_traffic();
     run_phase("after reset", 30, 5, 60);
+    directed_8192();
 
     for (int c = 0; c < NUM_CH; c++)
     if (trig_seen[c] != trig_expected[c])
@@ -1071,7 +1124,7 @@ module tb_detect;
     for (int i = 0; i < 3; i++) if (n_det[i] == 0) fail($sformatf("detector %0d not exercised", i));
     for (int i = 0; i < 5; i++)
     if (n_mode[i] == 0) fail($sformatf("trace mode %0d not exercised", i));
-    for (int i = 0; i < 10; i++)
+    for (int i = 0; i < 11; i++)
     if (n_log2d[i] == 0) fail($sformatf("decimation by %0d not exercised", 1 << i));
     if (n_fires == 0 || n_hits == n_fires) fail("trigger hits and repeat hits not both exercised");
     if (n_raw == 0) fail("no raw record");
