@@ -14,6 +14,14 @@ ENGINE_LIMIT = 117964
 BEAT_LIMIT = 58982
 TRIG_LAT = 64
 CAP_INTERVAL = 32
+RAW_UNLOAD_8192 = 7808
+
+
+def unload_of(log2n, raw):
+    """Unload table of Admission: N/8 for a trace, N/2 raw, 7,808 for raw bins at 8192 points."""
+    if raw and log2n == 13:
+        return RAW_UNLOAD_8192
+    return (1 << log2n) // 2 if raw else (1 << log2n) // 8
 
 
 def ceil_div(num, den):
@@ -27,7 +35,7 @@ def admit(mix):
     for ch, m in mix.items():
         n = 1 << m["log2n"]
         stages[ch] = (m["log2n"] + 1) // 2
-        unload[ch] = n // 2 if m["raw"] else n // 8
+        unload[ch] = unload_of(m["log2n"], m["raw"])
         cost[ch] = stages[ch] * (n // 8 + 16) + 32 + max(0, unload[ch] - n_min // 8)
         beats[ch] = 4 + (n // 2 if m["raw"] else (1 << m["log2p"]) // 8)
     u_max = max(unload.values())
@@ -61,7 +69,7 @@ def draw(rng):
     for ch in range(CHANNELS):
         if rng.random() < 0.3:
             continue
-        log2n = rng.randint(6, 12)
+        log2n = rng.randint(6, 13)
         n = 1 << log2n
         raw = rng.random() < 0.25
         arm = (not raw) and rng.random() < 0.2
@@ -69,7 +77,7 @@ def draw(rng):
         reserve = 0 if rng.random() < 0.2 else rng.randint(1, 2047)
         if rng.random() < 0.5 and period > 0:
             reserve = min(2047, ceil_div(WINDOW + rng.randint(0, 30000), period) + rng.randint(1, 2))
-        mix[ch] = dict(log2n=log2n, raw=int(raw), log2p=rng.randint(3, log2n), hop=rng.randint(n // 4, n),
+        mix[ch] = dict(log2n=log2n, raw=int(raw), log2p=rng.randint(3, min(log2n, 12)), hop=rng.randint(n // 4, n),
                        arm=int(arm), pre=rng.randint(0, 0x7FFF) if arm else 0, granules=rng.randint(1, 64),
                        reserve=reserve, period=period)
     if not mix:
