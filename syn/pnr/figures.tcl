@@ -44,7 +44,8 @@ puts $handle "macros $macros"
 set latencies {}
 foreach pin [get_pins -of_objects [all_registers -edge_triggered] -filter "is_clock == 1"] {
   set arrival [get_property $pin arrival_max_rise]
-  if { [string is double -strict $arrival] } {
+  # Skip the pins that no clock reaches, whose arrival is infinite
+  if { [string is double -strict $arrival] && abs($arrival) < 1e6 } {
     lappend latencies $arrival
   }
 }

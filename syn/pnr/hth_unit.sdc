@@ -39,10 +39,11 @@ set at_glue       [expr { $at_registered + $glue_share }]
 set by_registered $launch_share
 set by_passed     [expr { $at_registered + $pass_share }]
 set by_gated      [expr { $reset_arrival + $gate_share }]
-set by_gated_pass [expr { $at_gated + $pass_share }]
-set by_decided    [expr { $at_passed + $pass_share }]
-# Busy may follow a reset-gated unload valid through the detectors
-set by_busy       $by_gated_pass
+
+# Busy gets most of the period at its source, because several units derive it
+# from their state and inputs through logic, and the registers only sample it
+set by_busy 8.5
+set at_busy [expr { $by_busy + $glue_share + $wire_share }]
 
 # Constrain input ports by their latest arrival from the clock edge
 proc arrive {ports arrival} {
@@ -93,67 +94,53 @@ proc block_ports {in out} {
 switch -- $design {
   hth_intake {
     block_ports [port_group i_s_t*] [port_group o_s_tready]
-    # The commit handshake and the arm sequence pass from the registers' outputs
+    # The commit handshake and the arm sequence pass on from the registers' outputs
     leave [port_group o_commit_ack* o_arm_seq*] $by_passed
     leave [port_group o_busy*] $by_busy
     # The ready is the reset itself, as in the block's constraints
     set_false_path -from [get_ports i_rst_n] -to [get_ports o_s_tready]
   }
   hth_fstore {
-    # The engines' request valid and the capture handshakes are reset-gated at their source
-    arrive [port_group i_s1_req_valid* i_cap_job_valid i_cap_ready*] $at_gated
-    # The job ready follows the job the trigger offers
-    leave [port_group o_cap_job_ready] $by_passed
+    # The trigger's job valid and the DMA's capture ready are reset-gated
+    arrive [port_group i_cap_job_valid i_cap_ready*] $at_gated
   }
   hth_window {
     leave [port_group o_s1* o_coef_wr_ready] $by_gated
   }
   hth_sched {
-    arrive [port_group i_disp_ready*] $at_gated
-    # Only the accept bit of each engine's status is reset-gated, the top bit of its field
-    set status_width [expr { [llength [get_ports i_eng_stat*]] / [llength [get_ports o_disp_valid*]] }]
-    for { set engine 0 } { $engine < [llength [get_ports o_disp_valid*]] } { incr engine } {
-      arrive [get_ports "i_eng_stat\[[expr { ($engine + 1) * $status_width - 1 }]\]"] $at_gated
-    }
-    # A decision may follow the frame store's job ready through the trigger
-    arrive [port_group i_decided*] [expr { $by_decided + $wire_share }]
+    arrive [port_group i_decided*] $at_gated
     leave [port_group o_busy*] $by_busy
   }
   hth_engine {
+    # The window's stream valid and last are reset-gated
     arrive [port_group i_s1*] $at_gated
-    # The detectors pass the DMA's reset-gated ready to the unload ready
-    arrive [port_group i_ul_ready] [expr { $by_gated_pass + $wire_share }]
-    leave [port_group o_disp_ready o_s1_req_valid o_ul_valid o_stat*] $by_gated
     leave [port_group o_busy*] $by_busy
   }
   hth_detect {
-    arrive [port_group i_ul_valid* i_rec_ready*] $at_gated
-    leave [port_group o_ul_ready*] $by_gated_pass
-    leave [port_group o_rec_valid* o_mask_wr_ready] $by_gated
+    arrive [port_group i_rec_ready*] $at_gated
+    # The mask write ready looks at the written pair
+    leave [port_group o_mask_wr_ready] $by_passed
     leave [port_group o_busy*] $by_busy
   }
   hth_trigger {
-    arrive [port_group i_arm_seq* i_cap_job_ready] $at_passed
+    arrive [port_group i_arm_seq*] $at_passed
     arrive [port_group i_cap_end*] $at_glue
-    leave [port_group o_cap_job_valid] $by_gated
-    # The decision passes the frame store's job ready on
-    leave [port_group o_decided*] $by_decided
+    # The decisions are reset-gated and also follow the job ready
+    leave [port_group o_cap_job_valid o_decided*] $by_gated
   }
   hth_dma {
     block_ports [port_group i_m_*] [port_group o_m_*]
-    arrive [port_group i_rec_valid*] $at_gated
     leave [port_group o_rec_ready* o_cap_ready*] $by_gated
-    leave [port_group o_busy*] $by_busy
     # These valids and the response ready are reset-gated, as in the block's constraints
     set_false_path -from [get_ports i_rst_n] -to [get_ports {o_m_awvalid o_m_wvalid o_m_bready}]
   }
   hth_regs {
     block_ports [port_group i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*] \
       [port_group o_pready o_prdata* o_pslverr]
-    arrive [port_group i_commit_ack*] $at_passed
-    arrive [port_group i_coef_wr_ready i_mask_wr_ready] $at_gated
+    arrive [port_group i_commit_ack* i_mask_wr_ready] $at_passed
+    arrive [port_group i_coef_wr_ready] $at_gated
     # Busy reaches the registers through the top-level OR of every unit's busy
-    arrive [port_group i_ch_busy*] [expr { $by_busy + $glue_share + $wire_share }]
+    arrive [port_group i_ch_busy*] $at_busy
     # The ready is reset-gated, as in the block's constraints
     set_false_path -from [get_ports i_rst_n] -to [get_ports o_pready]
   }
