@@ -386,6 +386,7 @@ module tb_intake;
     frame_t f;
     c = d.ch;
     frames_seen[c]++;
+    if (d.cfg.log2n == 13) frames_8192++;
     if (m_closed[c].size() == 0) begin
       fail($sformatf("channel %0d: descriptor seq %0d not expected", c, d.seq));
       return;
@@ -596,6 +597,8 @@ module tb_intake;
           commits_seen++;
           if (shadow[c].log2n != committed[c].log2n || shadow[c].hop != committed[c].hop)
             grid_commits++;
+          if (shadow[c].log2n != committed[c].log2n && (shadow[c].log2n == 13 || committed[c].log2n == 13))
+            grid_8192++;
           committed[c]  <= shadow[c];
           commit_req[c] <= 1'b0;
         end
@@ -629,7 +632,7 @@ module tb_intake;
     cfg.hop = HOP_W'(hop);
     cfg.win_table = 2'($urandom());
     cfg.win_base = '0;
-    cfg.log2p = LOG2P_W'($urandom_range(3, log2n));
+    cfg.log2p = LOG2P_W'($urandom_range(3, (log2n > LOG2P_MAX) ? LOG2P_MAX : log2n));
     cfg.det_mode = det_mode_e'($urandom_range(0, 2));
     cfg.trace_mode = trace_mode_e'($urandom_range(0, 4));
     cfg.avg_shift = AVG_W'($urandom_range(0, 8));
@@ -656,10 +659,11 @@ module tb_intake;
   endfunction
 
   // Largest frame a partition holds with room for the writer
+  int unsigned log2n_cap = 12;
   function automatic int unsigned max_log2n(input int unsigned c);
     int unsigned l;
     l = 6;
-    while (l < 12 && (2 << l) + 64 <= part_size(c)) l++;
+    while (l < log2n_cap && (2 << l) + 64 <= part_size(c)) l++;
     return l;
   endfunction
 
@@ -743,6 +747,7 @@ module tb_intake;
   endtask
 
   logic full_rate;
+  logic n8192;
   bit   armed_cfgs = 1'b0;
 
   // Capture reader hold a little behind the writer
@@ -757,6 +762,173 @@ module tb_intake;
     end
     cap_hold_valid[c] = 1'b0;
   endtask
+  // Frames of 8192 points: every hop class, commits to and from 8192, holds, pins, a disable
+  // in mid-frame and a frame as large as its partition
+  int unsigned frames_8192 = 0;
+  int unsigned grid_8192 = 0;
+
+  // Compare the totals with no sample in flight
+  task automatic check_quiet(input string phase);
+    traffic_on = 0;
+    run(4);
+    check_totals(phase);
+    traffic_on = 1;
+  endtask
+
+  task automatic run_8192();
+    shadow_cfg_t cfg;
+    int unsigned drops_before;
+    int unsigned grans_8192[NUM_CH] = '{36, 4, 4, 4, 4, 4, 4, 4};
+    int unsigned next_gran;
+    log2n_cap = 13;
+    next_gran = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      static_cfg[c].fs_base  = GRAN_W'(next_gran);
+      static_cfg[c].fs_count = GCNT_W'(grans_8192[c]);
+      next_gran += grans_8192[c];
+      weight[c] = (c == 0) ? 60 : 1;
+    end
+
+    $display("tb_intake: 8192 points, hops N/4, N, N-1 and odd");
+    for (int k = 0; k < 4; k++) begin
+      int unsigned hop;
+      hop = (k == 0) ? 2048 : (k == 1) ? 8192 : (k == 2) ? 8191 : ($urandom_range(2048, 8192) | 1);
+      enable_channel(0, make_cfg(13, hop));
+      for (int c = 1; c < NUM_CH; c++) begin
+        if (!enable[c]) enable_channel(c, make_cfg(max_log2n(c), random_hop(max_log2n(c))));
+      end
+      run(45000);
+      disable_channel(0);
+      run($urandom_range(5, 200));
+      settle_disabled();
+      check_quiet($sformatf("8192 points, hop %0d", hop));
+    end
+
+    $display("tb_intake: commits between 8192 points and smaller frames");
+    enable_channel(0, make_cfg(13, 4096));
+    run(20000);
+    repeat (12) begin
+      int unsigned l;
+      cfg = committed[0];
+      case ($urandom_range(
+          0, 3
+      ))
+        0: l = 13;
+        1: l = 6;
+        2: l = 12;
+        default: l = $urandom_range(6, 13);
+      endcase
+      if (cfg.log2n != 13) l = 13;
+      cfg.log2n = LOG2N_W'(l);
+      cfg.hop   = HOP_W'(random_hop(l));
+      if (cfg.log2p > cfg.log2n) cfg.log2p = cfg.log2n;
+      request_commit(0, cfg);
+      run($urandom_range(12000, 30000));
+    end
+    run(20000);
+    check_quiet("8192-point commits");
+
+    $display("tb_intake: holds, engine progress and capture holds at 8192 points");
+    drops_before = exp_sample_drop[0];
+    cfg = committed[0];
+    cfg.log2n = 13;
+    cfg.hop = HOP_W'(random_hop(13));
+    request_commit(0, cfg);
+    run(30000);
+    squeeze(0, $urandom_range(0, 40), $urandom_range(200, 600));
+    run(20000);
+    engine_hold(0, 0, $urandom_range(0, 40), $urandom_range(200, 600));
+    run(20000);
+    cap_squeeze(0, $urandom_range(0, 40), $urandom_range(200, 600));
+    run(20000);
+    check_quiet("8192-point drops");
+    if (exp_sample_drop[0] == drops_before) fail("no sample dropped at 8192 points");
+
+    $display("tb_intake: armed 8192-point frames with PRE");
+    armed_cfgs = 1'b1;
+    disable_channel(0);
+    settle_disabled();
+    cfg = make_cfg(13, 2048);
+    cfg.arm = 1'b1;
+    cfg.pre = 15'($urandom_range(1000, 9000));
+    enable_channel(0, cfg);
+    run(40000);
+    squeeze(0, $urandom_range(0, 40), $urandom_range(200, 600));
+    run(30000);
+    drops_before = pin_drops;
+    disable_channel(0);
+    settle_disabled();
+    cfg.pre = 15'h7fff;
+    enable_channel(0, cfg);
+    run(40000);
+    if (pin_drops == drops_before) fail("no 8192-point sample met the pin of a PRE above the room");
+    armed_cfgs = 1'b0;
+    check_quiet("armed 8192 points");
+
+    $display("tb_intake: disable in mid-frame at 8192 points");
+    repeat (3) begin
+      disable_channel(0);
+      settle_disabled();
+      enable_channel(0, make_cfg(13, random_hop(13)));
+      run($urandom_range(3000, 20000));
+    end
+    disable_channel(0);
+    settle_disabled();
+    check_quiet("8192-point disable");
+
+    $display("tb_intake: 8192-point frames as large as their partition");
+    for (int c = 0; c < NUM_CH; c++) begin
+      disable_channel(c);
+      weight[c] = 0;
+    end
+    settle_disabled();
+    static_cfg[0].fs_base = GRAN_W'(0);
+    static_cfg[0].fs_count = GCNT_W'(16);
+    weight[0] = 1;
+    drops_before = post_drops;
+    enable_channel(0, make_cfg(13, random_hop(13)));
+    pace_ch = 0;
+    run(60000);
+    pace_ch = NUM_CH;
+    run(40);
+    disable_channel(0);
+    settle_disabled();
+    check_quiet("8192-point frames as large as the partition");
+    if (post_drops == drops_before) fail("no 8192-point sample met the closed-frame hold");
+  endtask
+
+  // Close the 8192-point run and account for every frame
+  task automatic finish_8192();
+    traffic_on = 0;
+    run(40);
+    for (int c = 0; c < NUM_CH; c++) disable_channel(c);
+    settle_disabled();
+    run(40);
+    check_totals("end of the 8192-point run");
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (frames_seen[c] + got_frame_drop[c] != frames_opened[c])
+        fail($sformatf(
+             "channel %0d: %0d described + %0d dropped != %0d opened",
+             c,
+             frames_seen[c],
+             got_frame_drop[c],
+             frames_opened[c]
+             ));
+      if (got_frame_drop[c] != exp_frame_drop[c])
+        fail($sformatf(
+             "channel %0d: frame drops %0d want %0d", c, got_frame_drop[c], exp_frame_drop[c]));
+    end
+    $display("tb_intake: %0d frames of 8192 points described, %0d commits to or from 8192 points",
+             frames_8192, grid_8192);
+    $display("tb_intake: %0d rearm sequence numbers checked after a commit", arm_checks);
+    $display("RESULT intake_frames_8192 %0d frames (target none)", frames_8192);
+    if (frames_8192 < 40 || grid_8192 < 6 || arm_checks == 0)
+      fail("8192-point stimulus did not reach every case");
+    if (errors == 0) $display("TEST PASSED tb_intake: 8192-point frames");
+    else $display("TEST FAILED tb_intake: %0d errors", errors);
+    $finish;
+  endtask
+
   int unsigned grans[NUM_CH] = '{9, 9, 9, 9, 5, 5, 2, 2};
   int unsigned log2n_start[NUM_CH] = '{12, 11, 10, 9, 8, 7, 6, 6};
 
@@ -764,6 +936,7 @@ module tb_intake;
     int unsigned next_gran;
     $display("tb_intake: start");
     full_rate = $test$plusargs("full_rate");
+    n8192 = $test$plusargs("n8192");
     s_tvalid = 1'b0;
     enable = '0;
     commit_req = '0;
@@ -797,6 +970,11 @@ module tb_intake;
     // Discards before any channel is enabled
     traffic_on = 1;
     run(200);
+
+    if (n8192) begin
+      run_8192();
+      finish_8192();
+    end
 
     // Grid: every N, hops from N/4 to N, odd hops included
     $display("tb_intake: grid and hops");

@@ -17,3 +17,11 @@ in_frames_full_rate_FILES := -f rtl/common.f -f rtl/intake/intake.f dv/units/int
 in_frames_full_rate_SEED  := 3
 in_frames_full_rate_DUT   := hth_intake
 in_frames_full_rate_ARGS  := +full_rate=1
+
+# Frames of 8192 points, commits to and from them, and their holds
+TESTS += in_frames_8192
+in_frames_8192_TOP   := tb_intake
+in_frames_8192_FILES := -f rtl/common.f -f rtl/intake/intake.f dv/units/intake/tb_intake.sv
+in_frames_8192_SEED  := 4
+in_frames_8192_DUT   := hth_intake
+in_frames_8192_ARGS  := +n8192=1
