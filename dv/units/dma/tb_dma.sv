@@ -169,6 +169,7 @@ module tb_dma;
   int unsigned                  n_bursts;
   int unsigned                  n_page_splits;
   int unsigned                  n_longer_than_queue;
+  int unsigned                  n_raw_8192;
 
   function automatic logic [AXI_DATA_W-1:0] beat_data(int unsigned id, int unsigned ch,
                                                       int unsigned b);
@@ -195,8 +196,9 @@ module tb_dma;
   task automatic configure();
     for (int c = 0; c < NUM_CH; c++) begin
       int unsigned log2;
-      // Two channels take records longer than the queue
-      log2 = (c < 2) ? 16 : 7 + ($urandom % 8);
+      // Three channels take records longer than the queue, channels 0 and 1 the raw
+      // 8192-point ones
+      log2 = (c < 2) ? 17 : (c == 2) ? 16 : 7 + ($urandom % 8);
       scfg[c] = '0;
       scfg[c].ring_base = 32'h1000_0000 + c * 32'h0100_0000 + (($urandom % 64) * 64);
       scfg[c].slot_log2 = SLOT_LOG2_W'(log2);
@@ -224,14 +226,14 @@ module tb_dma;
       busy_ch[s] = ch;
       raw = ($urandom % 100) < 25;
       max_beats = 1 << (scfg[ch].slot_log2 - 4);
-      if (max_beats > 2052) max_beats = 2052;
+      if (max_beats > 4100) max_beats = 4100;
       case ($urandom % 10)
         0: beats = max_beats + 1 + ($urandom % 8);
         1, 2: beats = 5 + ($urandom % (max_beats - 4));
         3: beats = raw ? max_beats : 516;
         default: beats = 5 + ($urandom % 36);
       endcase
-      if (beats > 2052) beats = 2052;
+      if (beats > 4100) beats = 4100;
       if (!raw && beats > 516) beats = 516;
       id = next_id++;
       if (!raw) begin
@@ -484,6 +486,7 @@ module tb_dma;
             end
             n_published++;
             if (e.beats > 2048) n_longer_than_queue++;
+            if (e.beats == 4100) n_raw_8192++;
           end
         end
       end
@@ -635,6 +638,114 @@ module tb_dma;
              cycle, n_published, u_caps.n_done, n_bursts);
   endtask
 
+  // Raw 8192-point unloads through the shared port
+
+  localparam int unsigned RAW_8192_BEATS = 4100;
+  // Unload U of a raw 8192-point frame in the specification's admission rules
+  localparam int unsigned RAW_8192_CHARGE = 7808;
+  // Stages 2 to 7 of an 8192-point frame at the engine's stage gap of 8 cycles
+  localparam int unsigned STAGES_2_TO_7 = 6 * (1024 + 8);
+  // Share of the port below which the captures did not compete
+  localparam int unsigned CAP_SHARE_MIN_PCT = 25;
+
+  int unsigned unload_cycles[2][NUM_SRC];
+  int unsigned cap_beats_at [2][NUM_SRC];
+
+  // Send one record at a beat a cycle whenever the queue takes it, and count the cycles from
+  // its first beat taken to its last
+  task automatic send_unload(int s, int unsigned ch, int unsigned beats, int unsigned round);
+    int unsigned id, first_at;
+    id = next_id++;
+    for (int b = 0; b < int'(beats); b++) begin
+      @(negedge clk);
+      rec_valid[s] = 1'b1;
+      rec[s].ch    = CH_W'(ch);
+      rec[s].beats = REC_BEATS_W'(beats);
+      rec[s].first = (b == 0);
+      rec[s].last  = (b == int'(beats) - 1);
+      rec[s].data  = beat_data(id, ch, b);
+      #1;
+      while (!rec_ready[s]) begin
+        @(negedge clk);
+        #1;
+      end
+      @(posedge clk);
+      if (b == 0) begin
+        first_at = cycle;
+        cap_beats_at[round][s] = u_caps.n_beats;
+      end
+    end
+    unload_cycles[round][s] = cycle - first_at + 1;
+    cap_beats_at[round][s]  = u_caps.n_beats - cap_beats_at[round][s];
+    @(negedge clk);
+    rec_valid[s] = 1'b0;
+  endtask
+
+  // Unload two raw 8192-point records at once, one per pipeline, while captures keep the
+  // third source busy, then each pipeline's next one after the stages of its next frame
+  task automatic port_share();
+    int unsigned worst, sources_done;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_delay_max = 0;
+    err_pct = 0;
+    cons_pct = 100;
+    u_caps.start_pct = 100;
+    u_caps.avail_pct = 100;
+    u_caps.stop_plans = 1'b0;
+    sources_done = 0;
+    $display("port share: raw 8192-point records on both pipelines beside captures");
+    fork
+      u_caps.run(1 << 20);
+      for (int s = 0; s < NUM_SRC; s++) begin
+        fork
+          automatic int src = s;
+          begin
+            send_unload(src, src, RAW_8192_BEATS, 0);
+            repeat (STAGES_2_TO_7) @(posedge clk);
+            send_unload(src, src, RAW_8192_BEATS, 1);
+            sources_done++;
+            if (sources_done == NUM_SRC) u_caps.stop_plans = 1'b1;
+          end
+        join_none
+      end
+    join
+    drain();
+
+    // Report each unload and check it against the charge
+    worst = 0;
+    for (int round = 0; round < 2; round++) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        int unsigned share_pct;
+        share_pct = 100 * cap_beats_at[round][s] / unload_cycles[round][s];
+        $display(
+            "port share: %s unload on pipeline %0d took %0d cycles, captures took %0d%% of them",
+            (round == 0) ? "first" : "second", s, unload_cycles[round][s], share_pct);
+        if (share_pct < CAP_SHARE_MIN_PCT)
+          fail($sformatf("captures took only %0d%% of the port", share_pct));
+        if (unload_cycles[round][s] > worst) worst = unload_cycles[round][s];
+      end
+    end
+    if (n_raw_8192 != 2 * NUM_SRC)
+      fail($sformatf("%0d raw 8192-point records published, expected %0d", n_raw_8192, 2 * NUM_SRC
+           ));
+    if (n_published != n_accepted)
+      fail($sformatf("%0d records published, %0d accepted", n_published, n_accepted));
+    if (exp_mem.size() != 0) fail($sformatf("%0d expected beats never published", exp_mem.size()));
+    if (u_caps.n_done != u_caps.n_started)
+      fail($sformatf("%0d captures done of %0d started", u_caps.n_done, u_caps.n_started));
+    errors += u_caps.errors;
+    $display("port share: %0d captures of %0d beats written beside the records", u_caps.n_done,
+             u_caps.n_beats);
+    $display(
+        "RESULT dma_raw8192_unload %0d cycles from first to last beat taken (target at most %0d)",
+        worst, RAW_8192_CHARGE);
+    if (worst > RAW_8192_CHARGE)
+      fail($sformatf("raw 8192-point unload of %0d cycles above the charge", worst));
+    if (errors == 0) $display("TEST PASSED dma port share: %0d records checked", n_published);
+    else $display("TEST FAILED dma port share: %0d errors", errors);
+  endtask
+
   initial begin
     int unsigned drops, bigs, axierrs;
     rst_n = 1'b0;
@@ -665,6 +776,11 @@ module tb_dma;
     @(posedge clk);
     ch_reset <= '0;
     @(posedge clk);
+
+    if ($test$plusargs("port_share")) begin
+      port_share();
+      $finish;
+    end
 
     aw_ready_pct = 100;
     w_ready_pct = 100;
@@ -741,6 +857,7 @@ module tb_dma;
     if (axierrs == 0) fail("no error response was exercised");
     if (n_page_splits == 0) fail("no burst was cut at a 4 KB boundary");
     if (n_longer_than_queue == 0) fail("no record longer than the queue was published");
+    if (n_raw_8192 == 0) fail("no record of 4,100 beats, a raw 8192-point record, was published");
     if (u_caps.n_done + n_abandoned_caps != u_caps.n_started)
       fail($sformatf(
            "%0d captures done and %0d abandoned of %0d started",
@@ -760,8 +877,8 @@ module tb_dma;
         u_caps.n_done, n_abandoned_caps, u_caps.n_beats, u_caps.n_outside, u_caps.n_page_cuts,
         u_caps.n_empty, u_caps.n_top, u_caps.n_refused);
     $display(
-        "records: %0d published, %0d dropped on a full ring, %0d oversized, %0d error responses, %0d bursts cut at 4 KB, %0d longer than the queue",
-        n_published, drops, bigs, axierrs, n_page_splits, n_longer_than_queue);
+        "records: %0d published, %0d dropped on a full ring, %0d oversized, %0d error responses, %0d bursts cut at 4 KB, %0d longer than the queue, %0d of 4,100 beats",
+        n_published, drops, bigs, axierrs, n_page_splits, n_longer_than_queue, n_raw_8192);
     $display("RESULT dma_max_outstanding %0d bursts (target at most %0d)", max_outstanding,
              AXI_MAX_OUTSTANDING);
     if (errors == 0)

@@ -57,6 +57,7 @@ module tb_dma_caps
   int unsigned                  start_pct;
   int unsigned                  avail_pct;
   int unsigned                  rr;
+  bit                           stop_plans;
 
   function automatic void fail(input string msg);
     errors++;
@@ -230,13 +231,13 @@ module tb_dma_caps
   task automatic run(int unsigned n_caps);
     int unsigned planned;
     planned = 0;
-    while (planned < n_caps || !idle()) begin
+    while ((planned < n_caps && !stop_plans) || !idle()) begin
       int pick, blocked;
       @(negedge clk);
       cap_valid = 1'b0;
       if (!rst_n) continue;
       for (int c = 0; c < NUM_CH; c++) begin
-        if (!active[c] && planned < n_caps && ($urandom % 100) < start_pct) begin
+        if (!active[c] && !stop_plans && planned < n_caps && ($urandom % 100) < start_pct) begin
           plan(c);
           planned++;
         end
