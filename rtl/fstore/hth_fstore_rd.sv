@@ -31,8 +31,8 @@ module hth_fstore_rd
 
   localparam int unsigned NQ = 4;
   localparam int unsigned CNT_W = 11;
-  localparam int unsigned WORDS_W = 9;
-  localparam int unsigned PAIR_W = 10;
+  localparam int unsigned WORDS_W = LOG2N_MAX - 3;
+  localparam int unsigned PAIR_W = LOG2N_MAX - 2;
   localparam int unsigned BANK_BASE = 4 * ENG_ID;
   localparam int unsigned SIZE_W = FS_WADDR_W + 1;
 
@@ -131,7 +131,7 @@ module hth_fstore_rd
     phase_gap   = 3'(req_bank - 3'(BANK_BASE) - h_even);
     wait_cycles = pre_cycles + CNT_W'(c_min[0]) + CNT_W'({phase_gap, 1'b0});
     req_size_w  = SIZE_W'({i_static_cfg[i_req.ch].fs_count, 7'd0});
-    req_pairs   = PAIR_W'((13'd1 << i_req.log2n) >> 3);
+    req_pairs   = PAIR_W'(((LOG2N_MAX + 1)'(1) << i_req.log2n) >> 3);
   end
 
   // Request, counters and stream windows

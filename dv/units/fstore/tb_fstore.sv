@@ -356,6 +356,8 @@ module tb_fstore;
   endtask
 
   int unsigned exhaustive_n[3] = '{64, 128, 256};
+  int unsigned frames_before = 0;
+  int unsigned frames_8192 = 0;
 
   initial begin
     $display("tb_fstore: start");
@@ -470,6 +472,45 @@ module tb_fstore;
     join
     $display("tb_fstore:   cycle %0d, frames checked %0d/%0d, errors %0d", cycle,
              frames_checked[0], frames_checked[1], errors);
+
+    // Frames of 8192 points from a 36-granule partition among seven writers, every start
+    // alignment on both engines, then from a partition of the whole store
+    writing = 0;
+    @(negedge clk);
+    set_partitions(1);
+    align_writers(1, 0);
+    solo_ch = NUM_CH;
+    round_robin = 1;
+    writing = 1;
+    repeat (36 * FS_GRAN_SAMPLES * NUM_CH + 64) @(posedge clk);
+    $display("tb_fstore: 8192-point frames from a 36-granule partition, every alignment");
+    frames_before = frames_checked[0] + frames_checked[1];
+    fork
+      for (int off = 0; off < 64; off++) begin
+        for (int k = 0; k < 3; k++) issue(0, 8192, 0, off, $urandom_range(0, 31));
+      end
+      for (int off = 0; off < 64; off++) begin
+        for (int k = 0; k < 3; k++) issue(1, 8192, 0, off, $urandom_range(0, 31));
+      end
+    join
+    writing = 0;
+    @(negedge clk);
+    set_partitions(2);
+    align_writers(1, 0);
+    solo_ch = 0;
+    writing = 1;
+    repeat (FS_GRANULES * FS_GRAN_SAMPLES + 64) @(posedge clk);
+    $display(
+        "tb_fstore: 8192-point frames beside smaller ones from a partition of the whole store");
+    fork
+      for (int f = 0; f < 12; f++) issue(0, 8192, 0, -1, -1);
+      for (int f = 0; f < 40; f++) issue(1, 64 << $urandom_range(0, 7), 0, -1, -1);
+    join
+    solo_ch = NUM_CH;
+    frames_8192 = frames_checked[0] + frames_checked[1] - frames_before;
+    $display("tb_fstore:   cycle %0d, frames checked %0d/%0d, 8192-point phase %0d, errors %0d",
+             cycle, frames_checked[0], frames_checked[1], frames_8192, errors);
+    if (frames_8192 < 2 * 64 * 3 + 52) fail("8192-point frames not all checked");
 
     writing = 0;
     repeat (40) @(posedge clk);
