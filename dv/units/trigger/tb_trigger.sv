@@ -114,6 +114,8 @@ module tb_trigger;
   int unsigned                  passed           [ NUM_CH];
   longint unsigned              end_at           [ NUM_CH];
   int unsigned                  n_jobs;
+  int unsigned                  n_jobs_8192;
+  int unsigned                  n_long_frames;
   int unsigned                  n_cap_skips;
   int unsigned                  n_never;
   int unsigned                  n_job_wait;
@@ -273,6 +275,7 @@ module tb_trigger;
           int unsigned w;
           if (job !== job_q[c][0])
             fail($sformatf("ch %0d: job %p, expected %p", c, job, job_q[c][0]));
+          if (job.log2n == LOG2N_W'(LOG2N_MAX)) n_jobs_8192++;
           void'(job_q[c].pop_front());
           w = cycle - job_push_at[c].pop_front();
           if (w > max_job_wait) max_job_wait = w;
@@ -411,7 +414,9 @@ module tb_trigger;
       end
       busy_ch[e] = ch;
       if (armed) undecided[ch]++;
-      beats = 1 << ($urandom % 6);
+      // Now and then the 512 beats of a 4096-point trace, the longest at any N
+      beats = (($urandom % 32) == 0) ? 512 : 1 << ($urandom % 6);
+      if (beats == 512) n_long_frames++;
       level = $urandom % 65000;
       spacing = $urandom % 4;
       // 0 masks near the values, 1 one point above its mask, 2 all below
@@ -429,7 +434,7 @@ module tb_trigger;
       desc.cfg.arm = armed;
       desc.cfg.pre = 15'($urandom());
       desc.cfg.post = 16'($urandom());
-      desc.cfg.log2n = LOG2N_W'($urandom_range(6, 12));
+      desc.cfg.log2n = LOG2N_W'($urandom_range(LOG2N_MIN, LOG2N_MAX));
       desc.cfg.hop = HOP_W'($urandom());
       desc.start_cnt = (($urandom % 4) == 0) ? SCNT_W'($urandom_range(0, 40000)) : $urandom();
       for (int j = 0; j < int'(beats); j++) begin
@@ -665,6 +670,10 @@ module tb_trigger;
     for (int l = 0; l < LANES; l++)
     if (n_lane_only[l] == 0) fail($sformatf("no armed frame hit in lane %0d alone", l));
     if (n_dead_above == 0) fail("no armed frame with only a lane that is not live above its mask");
+    if (n_long_frames == 0) fail("no frame of 512 beats, a 4096-point trace");
+    if (n_jobs_8192 == 0) fail("no capture job of an 8192-point frame");
+    $display("frames of 512 beats %0d, capture jobs of 8192-point frames %0d", n_long_frames,
+             n_jobs_8192);
     queued_random = max_queued;
 
     // A firing after a rearm while the channel's first job still waits is skipped
