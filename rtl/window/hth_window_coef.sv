@@ -30,7 +30,7 @@ module hth_window_coef
 
   localparam int unsigned NQ = 4;
   localparam int unsigned GO_CNT_W = 6;
-  localparam int unsigned WORDS_W = 9;
+  localparam int unsigned WORDS_W = LOG2N_MAX - 3;
   localparam int unsigned DEEP = 10;
   localparam int unsigned SHALLOW = 6;
   localparam int unsigned SEARCH_SMALL = 9;
@@ -136,12 +136,14 @@ module hth_window_coef
   end
 
   // First word of each quarter and its direction
+  // Tables lie one after another in the word space, so the half-window of an 8192-point frame
+  // on an even table at base 0 runs on into the next table without a special case.
   always_ff @(posedge i_clk) begin
     if (i_go) begin
       logic [CADDR_W-1:0] base;
       logic [CADDR_W-1:0] quarter;
       base    = CADDR_W'({i_win_table, 9'(i_win_base) << 3});
-      quarter = CADDR_W'((13'd1 << i_log2n) >> 4);
+      quarter = CADDR_W'(((LOG2N_MAX + 1)'(1) << i_log2n) >> 4);
       small_r   <= (i_log2n == 4'd6);
       words_r   <= WORDS_W'(quarter);
       addr_r[0] <= base;
@@ -225,6 +227,16 @@ module hth_window_coef
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid[q] |-> fifo_ready[q])
     else $error("hth_window_coef %0d: quarter %0d buffer full (%0d)", ENG_ID, q, fifo_count[q]);
   end
+  a_table_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_go && (32'(i_log2n) == LOG2N_MAX) |-> !i_win_table[0] && (i_win_base == '0))
+  else
+    $error(
+        "hth_window_coef %0d: 8192-point frame on table %0d base %0d",
+        ENG_ID,
+        i_win_table,
+        i_win_base
+    );
   a_go_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go |-> (left_r == '0))
   else $error("hth_window_coef %0d: go while streams run", ENG_ID);

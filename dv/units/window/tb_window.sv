@@ -36,6 +36,7 @@ module tb_window;
   int unsigned ties_down = 0;
   int unsigned ties_up = 0;
   int unsigned frames_done[NUM_ENG] = '{0, 0};
+  int unsigned frames_8192 = 0;
   int unsigned table_writes = 0;
   int unsigned single_writes = 0;
   int unsigned write_wait_max = 0;
@@ -85,9 +86,13 @@ module tb_window;
     coef_valid <= 1'b0;
   endtask
 
+  // An 8192-point frame uses the next table as well, so entries count across the tables
   function automatic logic in_use(input int unsigned t, input int unsigned entry);
     for (int e = 0; e < NUM_ENG; e++) begin
-      if (use_on[e] != 0 && use_table[e] == t && entry >= use_lo[e] && entry < use_hi[e])
+      int unsigned pos;
+      pos = t * WIN_ENTRIES + entry;
+      if (use_on[e] != 0 && pos >= use_table[e] * WIN_ENTRIES + use_lo[e]
+          && pos < use_table[e] * WIN_ENTRIES + use_hi[e])
         return 1'b1;
     end
     return 1'b0;
@@ -96,6 +101,7 @@ module tb_window;
   // Expected stage-1 inputs, queued per engine at the window input
   typedef struct {
     logic last;
+    logic big;
     int   re[LANES];
     int   im[LANES];
   } expect_t;
@@ -129,8 +135,10 @@ module tb_window;
     repeat (lead) @(negedge clk);
     for (int k = 0; k < int'(n); k++) begin
       int unsigned m;
+      int unsigned idx;
       m = (k < int'(n) - 1 - k) ? k : n - 1 - k;
-      w[k] = table_model[t][32*base+m];
+      idx = 32 * base + m;
+      w[k] = table_model[t+idx/WIN_ENTRIES][idx%WIN_ENTRIES];
     end
 
     // Go, then the samples GO_LEAD cycles later
@@ -163,6 +171,7 @@ module tb_window;
         end
       end
       x.last = (i == n / 8 - 1);
+      x.big  = (log2n == LOG2N_MAX);
       expect_q[e].push_back(x);
       stream[e].valid <= 1'b1;
       stream[e].last <= x.last;
@@ -251,6 +260,7 @@ module tb_window;
           end
           if (s1[e].last !== x.last) fail($sformatf("engine %0d: last flag", e));
           if (x.last) frames_done[e]++;
+          if (x.last && x.big) frames_8192++;
         end
       end
     end
@@ -344,10 +354,41 @@ module tb_window;
     end
     if (reset_cycles == 0) fail("no cycle checked in reset");
 
+    // Frames of 8192 points on an even table run on into the next one, beside frames of every
+    // size on the other engine and writes to the entries neither uses
+    $display("tb_window: 8192-point frames across two tables");
+    begin
+      int unsigned done_before[NUM_ENG];
+      done_before = frames_done;
+      streaming   = 1;
+      fork
+        begin
+          fork
+            for (int f = 0; f < 4; f++) begin
+              run_frame(0, 13, 2 * $urandom_range(0, 1), 0);
+              repeat ($urandom_range(0, 12)) @(negedge clk);
+            end
+            run_engine(1, 14);
+          join
+          fork
+            run_frame(0, 13, 0, 0);
+            run_frame(1, 13, 2, 0);
+          join
+          streaming = 0;
+        end
+        background_writes();
+      join
+      repeat (20) @(negedge clk);
+      if (frames_done[0] != done_before[0] + 5 || frames_done[1] != done_before[1] + 15)
+        fail("not every frame beside the 8192-point ones was streamed");
+    end
+
     $display("tb_window: frames %0d/%0d, products %0d, table writes %0d, single-entry %0d",
              frames_done[0], frames_done[1], products, table_writes, single_writes);
     if (expect_q[0].size() != 0 || expect_q[1].size() != 0) fail("products missing at the end");
     $display("RESULT win_products %0d products (target none)", products);
+    $display("tb_window: %0d frames of 8192 points", frames_8192);
+    if (frames_8192 != 6) fail("not every 8192-point frame was streamed");
     $display("tb_window: %0d ties rounded down and %0d up to the even neighbour", ties_down,
              ties_up);
     if (ties_down == 0 || ties_up == 0) fail("ties to even not exercised in both directions");
