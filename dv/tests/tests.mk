@@ -434,3 +434,11 @@ top_mix_8192_C     := $(TOP_TB_C)
 top_mix_8192_SEED  := 87
 top_mix_8192_DUT   := hth_rtsa
 top_mix_8192_ARGS  := +test=mix_8192
+
+TESTS += top_adm_commit_8192
+top_adm_commit_8192_TOP   := tb_top
+top_adm_commit_8192_FILES := $(TOP_TB_FILES)
+top_adm_commit_8192_C     := $(TOP_TB_C)
+top_adm_commit_8192_SEED  := 88
+top_adm_commit_8192_DUT   := hth_rtsa
+top_adm_commit_8192_ARGS  := +test=adm_commit_8192

@@ -131,6 +131,16 @@ class tb_8192_base extends tb_resv_base;
         ));
   endtask
 
+  // Check ADM_USED and ADM_BEATS with the old sets still counted
+  task automatic check_adm_now(string what);
+    bit [31:0] used;
+    bit [31:0] beats;
+    env.apb.rd(R_ADM_USED, used);
+    env.apb.rd(R_ADM_BEATS, beats);
+    tb_log::check_eq(used, hth_m_adm_used(), $sformatf("%s: ADM_USED", what));
+    tb_log::check_eq(beats, hth_m_adm_beats(), $sformatf("%s: ADM_BEATS", what));
+  endtask
+
   // The bursts of a ring slot issued from a burst index on, with their first and last cycles
   function void slot_bursts(int ch, int unsigned slot, int unsigned first_burst,
                             output int unsigned count, output longint unsigned first_cycle,
@@ -1028,5 +1038,219 @@ class test_mix_8192 extends tb_8192_base;
     tb_log::check(!value[ST_DRAINING], "mix_8192: ch2 still draining");
     hth_m_drained(full);
     check_adm_regs("mix_8192: all drained");
+  endtask
+endclass
+
+// A commit from 8192 to 64 points near the engine limit, then a RESERVE raise of another channel
+class test_adm_commit_8192 extends tb_8192_base;
+  localparam int FAST = 0;
+  localparam int NEAR = 1;
+  localparam int FAST_RESERVE = 12;
+  localparam int FAST_PERIOD = 8192;
+  localparam int FAST_HOP = 4096;
+  localparam int NEAR_HOP = 512;
+  int near_period = 0;
+  int near_reserve = 0;
+  int raised = 0;
+  int fast_granules = 0;
+  int near_granules = 0;
+
+  function new(tb_env env);
+    super.new(env, "adm_commit_8192");
+    tb_log::watchdog = 64'd1_500_000;
+  endfunction
+
+  // Trial mix before, during and after the commit: 0 the 8192-point set, 1 both sets, 2 the 64-point set
+  function bit trial(int phase, int near_res);
+    hth_m_mix_clear();
+    if (phase == 0) hth_m_mix_set(FAST, 13, 0, 10, FAST_HOP, 0, 0, fast_granules, FAST_RESERVE, FAST_PERIOD);
+    else hth_m_mix_set(FAST, 6, 0, 3, 64, 0, 0, fast_granules, FAST_RESERVE, FAST_PERIOD);
+    if (phase == 1) hth_m_mix_old(FAST, 13, 0, 10, FAST_HOP);
+    hth_m_mix_set(NEAR, 10, 0, 8, NEAR_HOP, 0, 0, near_granules, near_res, near_period);
+    return hth_m_mix_eval() != 0;
+  endfunction
+
+  // The smallest partitions of both channels with both sets counted, at a RESERVE of the other
+  function void size_partitions(int near_res);
+    fast_granules = 64;
+    near_granules = 64;
+    void'(trial(1, near_res));
+    fast_granules = int'(ceil_div(8192 * FAST_PERIOD + FAST_HOP * (hth_m_mix_bound(FAST) + 1024 + 32),
+                                  512 * FAST_PERIOD));
+    near_granules = int'(ceil_div(1024 * longint'(near_period) +
+                                  NEAR_HOP * (hth_m_mix_bound(NEAR) + 128 + 32),
+                                  512 * longint'(near_period)));
+  endfunction
+
+  // A period and RESERVE of the other channel that the commit admits, with a raise that only the
+  // sets in flight refuse
+  function bit plan();
+    for (int per = 16384; per <= 131072; per += 1024) begin
+      near_period = per;
+      for (int res = 2; res <= 64; res++) begin
+        size_partitions(res);
+        if (fast_granules + near_granules > 64) continue;
+        if (!trial(0, res) || !trial(1, res)) continue;
+        near_reserve = res;
+        for (raised = res + 1; raised <= 2047; raised++) if (!trial(1, raised)) break;
+        if (raised > 2047 || hth_m_mix_reasons() != 1) continue;
+        if (trial(2, raised)) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // RESERVE write of an enabled channel while another channel's commit is pending, so that
+  // ADM_USED still shows that channel's committed set
+  task automatic raise_reserve(int ch, int unsigned value, int pending_ch, output int want);
+    bit err;
+    bit [31:0] back;
+    string what = $sformatf("ch%0d RESERVE write of %0d", ch, value);
+    want = hth_m_resv_write(ch, int'(C_RESERVE), int'(value)) != 0 ? 0 : hth_m_refusal(ch);
+    env.apb.write(ch_addr(ch, C_RESERVE), value, err);
+    expect_outcome(ch, err, want, what, pending_ch);
+    env.ch_read(ch, C_RESERVE, back);
+    tb_log::check_eq(back, 32'(hth_m_reg_read(ch, int'(C_RESERVE))), $sformatf("%s: read back", what));
+    if (err != (want != 0)) hth_m_reg_write(ch, int'(C_RESERVE), int'(back));
+    reserve[ch] = back;
+    tb_log::info($sformatf("%s: %s by the model, PSLVERR %0d", what, cause_name(want), err));
+  endtask
+
+  // Latency of every record of the 8192-point channel, whose frames end at different N
+  function void fast_latency(int unsigned last_8192, output longint unsigned worst);
+    tb_track t = env.sb.track[FAST];
+    longint unsigned seen[int unsigned] = env.sb.seen_at[FAST];
+    worst = 0;
+    foreach (seen[seq]) begin
+      int unsigned last;
+      if (!t.frame_start.exists(seq)) continue;
+      last = t.frame_start[seq] + (seq <= last_8192 ? 8191 : 63);
+      if (last < env.dig.taken_at[FAST].size() && seen[seq] > env.dig.taken_at[FAST][last] &&
+          seen[seq] - env.dig.taken_at[FAST][last] > worst)
+        worst = seen[seq] - env.dig.taken_at[FAST][last];
+    end
+  endfunction
+
+  task automatic body();
+    localparam int FRAMES_BEFORE = 24;
+    int chans[$] = '{FAST, NEAR};
+    int unsigned none[8] = '{default: 0};
+    tb_setup a;
+    tb_setup b;
+    bit ok;
+    int want;
+    int first_raise;
+    int second_raise;
+    int unsigned head_samples = 8192 + (FRAMES_BEFORE - 1) * FAST_HOP;
+    longint unsigned worst;
+    longint unsigned t0;
+
+    if (!plan()) begin
+      tb_log::error("adm_commit_8192: no RESERVE of the other channel gives the case");
+      return;
+    end
+    void'(trial(1, near_reserve));
+    tb_log::info($sformatf(
+                 "adm_commit_8192: ch0 8192 points RESERVE %0d PERIOD %0d, ch1 1024 points RESERVE %0d PERIOD %0d, raise to %0d",
+                 FAST_RESERVE,
+                 FAST_PERIOD,
+                 near_reserve,
+                 near_period,
+                 raised
+                 ));
+    tb_log::info($sformatf("adm_commit_8192: with both sets A %0d, with the raise %0d", hth_m_mix_used(),
+                           hth_m_mix_used() + (raised - near_reserve) * hth_m_mix_cost(NEAR)));
+
+    // Enable both channels and run them
+    load_window_8192(0, 1);
+    env.load_window(2, 0, 10, 2);
+    a = setup_8192(FAST, 0, 10, FAST_HOP, fast_granules, 0);
+    a.slot_log2 = 12;
+    a.slot_count = 64;
+    b = make_setup(NEAR, 10, 0, 8, NEAR_HOP, near_granules, fast_granules);
+    b.table_id = 2;
+    b.slot_count = 64;
+    set_stream(FAST, 1);
+    set_stream(NEAR, 1);
+    prepare(FAST, a, FAST_RESERVE, FAST_PERIOD);
+    enable(FAST, 1, ok);
+    prepare(NEAR, b, near_reserve, near_period);
+    enable(NEAR, 1, ok);
+    if (!live[FAST] || !live[NEAR]) return;
+    env.sb.auto_poll = 0;
+    start_paced(NEAR, NEAR_HOP, near_period);
+    start_paced(FAST, FAST_HOP, FAST_PERIOD, head_samples);
+    t0 = env.dig.cycle;
+    while (env.dig.on[FAST] || env.dig.busy(FAST)) begin
+      poll_rings(chans);
+      env.wait_cycles(16);
+    end
+    env.dig.wait_quiet(FAST);
+
+    // Commit to 64 points with the last 8192-point frame open, then raise the other channel at once
+    commit_checked(FAST, '{C_FFT_CFG, C_HOP, C_DET_CFG},
+                   '{fft_cfg_word(6, 0, 2, 0), 32'd64, det_cfg_word(3, 0, 0, 0)},
+                   "8192 to 64 points", want);
+    tb_log::check(want == 0, "adm_commit_8192: the model refuses the commit to 64 points");
+    raise_reserve(NEAR, raised, FAST, first_raise);
+    tb_log::check(first_raise == 2, $sformatf(
+                  "adm_commit_8192: the model %s the raise while both sets count",
+                  cause_name(first_raise)));
+    tb_log::result("adm_commit_8192_raise_in_flight", reserve[NEAR] == raised ? "accepted" : "refused",
+                   "", "refused");
+
+    // Finish the open 8192-point frame and go on at 64 points, a frame every PERIOD
+    start_paced(FAST, FAST_HOP, FAST_PERIOD, 4096);
+    while (env.dig.on[FAST] || env.dig.busy(FAST)) begin
+      poll_rings(chans);
+      env.wait_cycles(16);
+    end
+    repace(FAST, 64, FAST_PERIOD);
+    env.dig.start(FAST);
+    env.wait_cycles(200);
+    check_adm_now("adm_commit_8192: first 64-point frame started");
+
+    // Once a 64-point record is out, its frame was dispatched and only the new set counts
+    while (env.sb.last_seq[FAST] <= FRAMES_BEFORE) begin
+      poll_rings(chans);
+      env.wait_cycles(16);
+    end
+    hth_m_adm_dispatched(FAST);
+    check_adm_regs("adm_commit_8192: a 64-point frame dispatched");
+    if (reserve[NEAR] != raised) begin
+      resv_write(NEAR, C_RESERVE, raised, second_raise);
+      tb_log::check(second_raise == 0, $sformatf(
+                    "adm_commit_8192: the model %s the raise once the old frames are gone",
+                    cause_name(second_raise)));
+    end
+
+    // Run on for four periods of the other channel and collect every record
+    poll_for(chans, 4 * near_period);
+    env.dig.stop(FAST);
+    env.dig.stop(NEAR);
+    env.dig.wait_quiet(FAST);
+    env.dig.wait_quiet(NEAR);
+    stop_pacing(FAST);
+    stop_pacing(NEAR);
+    run_streams(chans, none, 300000, "adm_commit_8192");
+
+    // No reserved frame lost, and both latencies within two periods plus 4000
+    expect_lossless(FAST, "adm_commit_8192");
+    expect_lossless(NEAR, "adm_commit_8192");
+    measure_latency(NEAR, 1024);
+    fast_latency(FRAMES_BEFORE, worst);
+    tb_log::check(latency_max[NEAR] <= 2 * near_period + 4000, $sformatf(
+                  "adm_commit_8192: ch1 latency %0d over %0d", latency_max[NEAR], 2 * near_period + 4000
+                  ));
+    tb_log::check(worst <= 2 * FAST_PERIOD + 4000, $sformatf(
+                  "adm_commit_8192: ch0 latency %0d over %0d", worst, 2 * FAST_PERIOD + 4000));
+    tb_log::result("adm_commit_8192_dropped_frames", $sformatf(
+                   "%0d", env.sb.unpublished(FAST) + env.sb.unpublished(NEAR)), "frames", "0");
+    tb_log::result("adm_commit_8192_latency_ch1", $sformatf("%0d", latency_max[NEAR]), "cycles",
+                   $sformatf("<= %0d", 2 * near_period + 4000));
+    tb_log::result("adm_commit_8192_latency_ch0", $sformatf("%0d", worst), "cycles", $sformatf(
+                   "<= %0d", 2 * FAST_PERIOD + 4000));
+    retire(FAST);
+    retire(NEAR);
   endtask
 endclass
