@@ -45,7 +45,8 @@ so.
      - Lost or reordered frames
      - A commit that changes N or HOP opens no frame until the old open frames
        close, and the new grid starts after the last old frame
-     - ``in_frames`` (grid change), ``top_commit``
+     - ``in_frames`` (grid change), ``in_frames_8192`` (commits to and from
+       8192 points), ``top_commit``
    * - DR-4
      - At 80 MS/s, 4096 points and 50% overlap with a 4,608-sample partition,
        the writer reaches a frame's first sample before stage 1 has released
@@ -147,7 +148,8 @@ so.
      - ``regs_adm`` (odd tables and base 1 refused at commit, enable with
        commit and running commit, both tables refused for writes, the
        others accepted; copies without either rule fail it),
-       ``top_tables_8192``
+       ``top_tables_8192``, ``win_products`` (8192-point frames read both
+       tables of their pair beside writes to the entries no frame uses)
    * - DR-13
      - Channel 0 at 8192 points near the limit commits 64 points, and a
        raised RESERVE of channel 2 is then checked against the new set

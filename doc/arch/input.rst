@@ -170,7 +170,7 @@ quarters then start at fixed skews so that they occupy the engine's four
      - 0, 9, 0, 9
      - 13, 4, 13, 4
      - 20
-   * - 128 to 4096
+   * - 128 to 8192
      - 16, 17, 0, 1
      - 1, 0, 17, 16
      - 24
@@ -295,6 +295,13 @@ four coefficients a word. Table t, entry i is in word ``512*t + i/4``, bank
 onwards: quarters 0 and 1 read ascending from N/16 words apart, quarters 2 and
 3 read descending from ``N/8 - 1`` and ``N/16 - 1``.
 
+An 8192-point frame takes an even table t at base 0, and its half-window of
+4096 entries runs on into table t + 1. The tables lie one after another in
+the word space, so the frame reads words ``512*t`` to ``512*t + 1023`` in the
+same way as any other frame, with 512 words a quarter. The registers refuse
+an odd table or a non-zero base at 8192 points, and an assertion in the
+window unit checks every 8192-point frame at its ``go``.
+
 The coefficient wheel has its own four-bit counter. Ascending streams read in
 even cycles and descending streams in odd ones. Engine e owns slots ``2e``
 and ``2e + 4``, so an ascending stream reads bank ``h + s`` and a descending
@@ -339,7 +346,9 @@ Verification
      - Checks
    * - ``make test-fs_wheel``
      - Every start bank, alignment and wheel phase for N = 64, 128 and 256 on
-       both engines at once, random sizes up to 4096, writes from eight
+       both engines at once, 8192-point frames at every start alignment on
+       both engines and beside smaller frames from a partition of the whole
+       store, random sizes up to 4096, writes from eight
        channels at one sample per clock for all 64 common pointer
        alignments and 200 random ones, with every pair compared with a
        reference memory
@@ -353,7 +362,9 @@ Verification
        both down and up. Three resets while both engines stream and a table
        write waits, with no stage-1 input offered and no write taken in
        reset, then a table write and a stream on each engine in the first
-       cycle after reset
+       cycle after reset. Six 8192-point frames on both even tables, read
+       across into the next table, beside frames of every size on the other
+       engine and writes to the entries that no frame uses
    * - ``make test-fs_capture``, ``make test-fs_capture_s2``
      - Captures on eight channels written at one sample per clock in the
        intake's manner, with random lengths from 0 up to twice the
@@ -390,6 +401,12 @@ Verification
        busy, events, descriptors and writes, and the samples of the first
        cycle after it must be taken. The sequence number offered for a
        rearm in every cycle, and after each commit
+   * - ``make test-in_frames_8192``
+     - The same checks for 8192-point frames at hops of N/4, N, N - 1 and an
+       odd hop, commits between 8192 points and smaller frames, drops from
+       the scheduler's hold, engine progress and a capture hold, armed
+       frames with PRE up to above the partition's room, a disable in
+       mid-frame and frames as large as their 16-granule partition
 
 The wheel check is an exhaustive simulation of the phases, not a formal
 proof. The write pointer alignments are not all covered, because there are
