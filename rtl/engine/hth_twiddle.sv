@@ -17,9 +17,11 @@ module hth_twiddle
   localparam int unsigned OCTANT = 1024;
 
   logic [TW_CNT_W-1:0] base_r;
+  logic [TW_CNT_W-1:0] base_step;
   logic [TW_CNT_W-1:0] base_nxt;
-  logic [NUM_TWID-1:0][TW_IDX_W-1:0] index;
-  logic [NUM_TWID-1:0][TW_OCT_W-1:0] fold_nxt;
+  logic [1:0][NUM_TWID-1:0][TW_IDX_W-1:0] index;
+  logic [1:0][NUM_TWID-1:0][TW_OCT_W-1:0] fold;
+  logic [1:0][NUM_TWID-1:0] swap;
   logic [NUM_TWID-1:0][TW_OCT_W-1:0] fold_r;
   logic [NUM_TWID-1:0] swap_r;
   logic [NUM_TWID-1:0][1:0] quad_r;
@@ -31,12 +33,14 @@ module hth_twiddle
   twid_t [NUM_TWID-1:0] twid_r;
 
   // Advance the base index n * 8192 / Ns once per group
+  assign base_step = base_r + i_step;
+
   always_comb begin
     base_nxt = base_r;
     if (i_clear) begin
       base_nxt = '0;
     end else if (i_advance) begin
-      base_nxt = base_r + i_step;
+      base_nxt = base_step;
     end
   end
 
@@ -48,35 +52,38 @@ module hth_twiddle
     end
   end
 
-  // Form k * a for k = 1..3 and both butterflies, from the next base
+  // Form k * a for k = 1..3 and both butterflies, from the held and the stepped base
   always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      logic [TW_IDX_W-1:0] a;
-      a = TW_IDX_W'(base_nxt) | (b[0] ? TW_IDX_W'(i_half) : '0);
-      index[b] = a;
-      index[2+b] = a << 1;
-      index[4+b] = a + (a << 1);
+    for (int c = 0; c < 2; c++) begin
+      for (int b = 0; b < 2; b++) begin
+        logic [TW_IDX_W-1:0] a;
+        a = TW_IDX_W'(c[0] ? base_step : base_r) | (b[0] ? TW_IDX_W'(i_half) : '0);
+        index[c][b] = a;
+        index[c][2+b] = a << 1;
+        index[c][4+b] = a + (a << 1);
+      end
     end
   end
 
   // Fold each index onto the octant table
   always_comb begin
-    for (int i = 0; i < NUM_TWID; i++) begin
-      logic [TW_OCT_W-1:0] offset;
-      offset = index[i][TW_OCT_W-1:0];
-      if (32'(offset) > OCTANT) begin
-        fold_nxt[i] = TW_OCT_W'(QUARTER - 32'(offset));
-      end else begin
-        fold_nxt[i] = offset;
+    for (int c = 0; c < 2; c++) begin
+      for (int i = 0; i < NUM_TWID; i++) begin
+        logic [TW_OCT_W-1:0] offset;
+        offset = index[c][i][TW_OCT_W-1:0];
+        swap[c][i] = (32'(offset) > OCTANT);
+        fold[c][i] = swap[c][i] ? TW_OCT_W'(QUARTER - 32'(offset)) : offset;
       end
     end
   end
 
+  // Pick the stepped fold only at the end, because the advance comes late from the stage-1
+  // stream. In a clear cycle the held fold is stale and is refreshed in the next cycle.
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < NUM_TWID; i++) begin
-      fold_r[i] <= fold_nxt[i];
-      swap_r[i] <= (32'(index[i][TW_OCT_W-1:0]) > OCTANT);
-      quad_r[i] <= index[i][TW_IDX_W-1:TW_OCT_W];
+      fold_r[i] <= fold[i_advance][i];
+      swap_r[i] <= swap[i_advance][i];
+      quad_r[i] <= index[i_advance][i][TW_IDX_W-1:TW_OCT_W];
     end
   end
 
@@ -135,6 +142,11 @@ module hth_twiddle
       twid_ok[i] = within_circle(twid_r[i]);
     end
   end
+
+  // The fold of a clear cycle is never used
+  a_clear_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !i_advance ##1 !i_advance)
+  else $error("hth_twiddle: advance in or right after a clear");
 
   a_magnitude :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &twid_ok)

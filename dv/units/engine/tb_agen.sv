@@ -257,6 +257,10 @@ module agen_bench
         @(posedge i_clk);
         #1;
         clear = 1'b0;
+
+        // Leave one idle cycle after the clear, as the sequencer does
+        @(posedge i_clk);
+        #1;
         if (!rd_rank || !wr_rank || !ul_rank) fail("lane matrix not of rank 3");
         if (radix2 != r2) fail("radix-2 flag");
         for (int g = 0; g < groups; g++) begin
