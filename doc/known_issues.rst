@@ -230,6 +230,11 @@ Timing and structure:
   power at the largest exponents. This is the specified arithmetic.
 - The case in which both DMA sources start records of one channel in the
   same cycle is not reached by any simulation test.
+- The engine's ``o_disp_ready``, ``o_s1_req_valid`` and ``o_ul_valid`` have
+  no reset gate, so in the first cycle of reset they still show their
+  earlier values. A transfer in that cycle is abandoned, because the engine
+  and the units on its ports are reset at the same edge, but RAM writes
+  that a neighbour makes for it in that cycle are not undone.
 - A record's header burst waits until every older record of its channel has
   issued its own, and a DMA queue offers its bursts in order, so a queue
   drains nothing while its oldest record waits for a record of the same
@@ -270,6 +275,16 @@ Layout:
   units alone have 0.61 to 1.55 ns of skew.
 - Every tied macro input (BIST pins, masks) and every register's unused
   reset pin gets its own tie cell, about 97,000 in the whole block.
+- Each engine bank of 1024 words of 36 bits is one SRAM macro of 1024 words
+  of 64 bits, with 28 bits of every word unused. A macro of 32 bits beside
+  one of 8 bits would take about 28% less macro area by the kit's outlines,
+  about 2.4 mm2 over the 32 banks, but the SRAM wrapper does not split a
+  word over two macro widths, and this was not done.
+- The engine's layout figures were measured with sets of 512 words. The
+  1024-word macro is about 0.86 ns slower from clock to data at the slow
+  corner, on the path from a bank to the butterfly's input register.
+  Synthesis of the engine alone estimates that path at 9.0 ns with wires,
+  but the engine has not been laid out again.
 
 Verification:
 
@@ -290,6 +305,10 @@ Verification:
   sequencer is proved at N = 64 only, the DMA burst proof only for small
   rings and short records with free capture addresses, and the ready-queue
   proofs never reach a full queue (``doc/formal.rst``).
+- The address generators are proved at N up to 256 with 12-bit addresses
+  and at N up to 64 with the engine's 14-bit addresses. At N = 8192 they are
+  compared with their definitions in every group of every stage by
+  simulation (``make test-eng_agen``), not proved.
 - Mutants M24 and M37 are waived, with their reasons in
   ``dv/mutants/waived.txt``.
 - Mutant M50 is proved equivalent on the intake cut down to its re-arm
