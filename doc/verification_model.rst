@@ -181,9 +181,11 @@ prints each group's count of checks and failures.
    * - Admission
      - Costs, sums, bounds and refusal reasons of mixes worked out by hand,
        the blocking term from the cost with unload wait (B of 2,174 and 9,305
-       for a 4096-point and a 64-point channel), and the wait bound V of an
+       for a 4096-point and a 64-point channel), and the wait bound V_u of an
        unreserved channel beside reserved channels (22,884, whatever their
-       quanta) and beside a second unreserved channel (24,614)
+       quanta), beside a second unreserved channel (23,574 and 24,423 for
+       the two), and for three unreserved channels of 64, 1024 and 4096
+       points beside a reserved one (37,355, 39,029 and 31,777)
 
 The log check allows 1 unit plus ``(e + 2E) * (49321/256 - 640*log10(2))``
 against the log of the truncated power, because the specification's constant

@@ -650,38 +650,33 @@ static adm_env_t set_of(const adm_chan_t *a, int v) {
 static int sets_of(const adm_chan_t *a) { return a->counted ? 1 + a->in_flight : 0; }
 
 /*
- * Wait bound V_u of a backlogged unreserved channel u (Scheduling). rho and the sum run over the
+ * Wait bound V_u of a backlogged unreserved channel u (Scheduling). The sum of S_j runs over the
  * channels that can have heads outside the reserved class, taken here as the unreserved ones:
  * the model assumes that every reserved channel keeps to its PERIOD and was not enabled in a
- * window whose credit waits for the next one. rho, the largest g_j / QUANTUM_j, is kept as the
- * fraction rho_num / rho_den, so the sum of 4 * rho * QUANTUM_j is 4 * rho_num * (sum of
- * QUANTUM_j) / rho_den and the whole quotient is taken in one ceiling.
+ * window whose credit waits for the next one.
  */
-static int64_t wait_bound(const adm_chan_t *mix, const adm_result_t *r, const int64_t *stages,
-                          const int64_t *unload, int64_t u_max, int u) {
-  int64_t g_max = 0, rho_num = 0, rho_den = 1, sum_g = 0, sum_q = 0, own, num, den;
+static int64_t wait_bound(const adm_chan_t *mix, const adm_result_t *r, const int64_t *own,
+                          int64_t u_max, int u) {
+  int64_t g_max = 0, sum_s = 0, n_u, num, den;
   int64_t eighth = ((int64_t)1 << mix[u].log2n) / 8;
+  int64_t q_u = mix[u].quantum < 1 ? 1 : mix[u].quantum;
   int j;
   if (r->used >= 2 * ADM_WINDOW) return -1;
+
+  /* Quanta added before u's deficit is back at 0 */
+  n_u = 2 * r->cost[u] / q_u + 2;
   for (j = 0; j < CHANNELS; j++) {
     int64_t q = mix[j].quantum < 1 ? 1 : mix[j].quantum;
     if (!mix[j].counted) continue;
     if (r->gcost[j] > g_max) g_max = r->gcost[j];
-    if (mix[j].reserve >= 1) continue;
-    if (r->gcost[j] * rho_den > rho_num * q) {
-      rho_num = r->gcost[j];
-      rho_den = q;
-    }
-    if (j == u) continue;
-    sum_g += r->gcost[j];
-    sum_q += q;
+    if (mix[j].reserve >= 1 || j == u) continue;
+    sum_s += (n_u + 2) * q + r->cost[j] + r->gcost[j];
   }
-  own = r->cost[u] + unload[u] - stages[u] * eighth + (u_max > eighth ? u_max - eighth : 0);
 
-  /* ceil(X / (2 - A/65536)) = ceil(65536 * X / (131072 - A)), X with the denominator rho_den */
-  num = ADM_WINDOW * (rho_den * (2 * g_max + 2 * r->used + sum_g) + 4 * rho_num * sum_q);
-  den = rho_den * (2 * ADM_WINDOW - r->used);
-  return own + ceil_div(num, den);
+  /* ceil(X / (2 - A/65536)) = ceil(65536 * X / (131072 - A)) */
+  num = ADM_WINDOW * (2 * g_max + 2 * r->used + sum_s);
+  den = 2 * ADM_WINDOW - r->used;
+  return own[u] + (u_max > eighth ? u_max - eighth : 0) + ceil_div(num, den);
 }
 
 /*
@@ -689,7 +684,7 @@ static int64_t wait_bound(const adm_chan_t *mix, const adm_result_t *r, const in
  * whole mix. Returns 1 when the mix is admitted.
  */
 static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
-  int64_t stages[CHANNELS], unload[CHANNELS], beats[CHANNELS], own[CHANNELS];
+  int64_t unload[CHANNELS], beats[CHANNELS], own[CHANNELS];
   int64_t n_min = 0, sum_cost = 0, b_max = 0, u_max = 0;
   int i, j, v;
 
@@ -704,7 +699,6 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
   /* Charged costs, unloads, own waits and record beats, the larger of the old and new sets */
   for (j = 0; j < CHANNELS; j++) {
     if (!mix[j].counted) continue;
-    stages[j] = (mix[j].log2n + 1) / 2;
     r->cost[j] = unload[j] = beats[j] = own[j] = 0;
     for (v = 0; v < sets_of(&mix[j]); v++) {
       adm_env_t set = set_of(&mix[j], v);
@@ -748,7 +742,7 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
 
   /* Wait bound of every unreserved channel, no reason to refuse */
   for (j = 0; j < CHANNELS; j++)
-    if (mix[j].counted && mix[j].reserve < 1) r->wait[j] = wait_bound(mix, r, stages, unload, u_max, j);
+    if (mix[j].counted && mix[j].reserve < 1) r->wait[j] = wait_bound(mix, r, own, u_max, j);
 
   /* Each reserved channel */
   for (i = 0; i < CHANNELS; i++) {

@@ -986,12 +986,28 @@ static void test_admission(void) {
   hth_m_mix_eval();
   CHECK(hth_m_mix_wait(2) == 22884, "V %lld with a reserved quantum, expected 22884", hth_m_mix_wait(2));
 
-  /* A second unreserved channel with the larger g / QUANTUM sets rho and enters the sum */
+  /* A second unreserved channel enters the sum with S_3 = (3 + 2) * 100 + 104 + 608 */
   hth_m_mix_set(3, 6, 0, 3, 16, 0, 0, 1, 0, 0);
   hth_m_mix_quantum(3, 100);
   hth_m_mix_eval();
-  CHECK(hth_m_mix_gcost(3) == 608 && hth_m_mix_wait(2) == 24614, "g %d V %lld, expected 608 and 24614",
+  CHECK(hth_m_mix_gcost(3) == 608 && hth_m_mix_wait(2) == 23574, "g %d V %lld, expected 608 and 23574",
         hth_m_mix_gcost(3), hth_m_mix_wait(2));
+  CHECK(hth_m_mix_wait(3) == 24423, "V of the 64-point channel %lld, expected 24423", hth_m_mix_wait(3));
+
+  /* Wait bounds of three unreserved channels of 64, 1024 and 4096 points beside a reserved one */
+  hth_m_mix_clear();
+  hth_m_mix_set(0, 10, 0, 5, 1024, 0, 0, 8, 18, 4096);
+  hth_m_mix_set(1, 6, 0, 3, 16, 0, 0, 1, 0, 0);
+  hth_m_mix_set(2, 10, 0, 5, 256, 0, 0, 8, 0, 0);
+  hth_m_mix_set(3, 12, 0, 5, 1024, 0, 0, 16, 0, 0);
+  hth_m_mix_quantum(1, 1024);
+  hth_m_mix_quantum(2, 1024);
+  hth_m_mix_quantum(3, 3072);
+  hth_m_mix_eval();
+  CHECK(hth_m_mix_used() == 15696 && hth_m_mix_wait(1) == 37355 && hth_m_mix_wait(2) == 39029 &&
+            hth_m_mix_wait(3) == 31777,
+        "A %d V %lld, %lld and %lld, expected 15696, 37355, 39029 and 31777", hth_m_mix_used(),
+        hth_m_mix_wait(1), hth_m_mix_wait(2), hth_m_mix_wait(3));
 
   /* Model state: a refused reservation keeps the old value */
   hth_m_reset();
