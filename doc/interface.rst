@@ -686,8 +686,9 @@ release of this block.
 Sets in flight
 ^^^^^^^^^^^^^^
 
-A commit that changes N, HOP or RAW leaves frames of the old set in the
-queues while frames of the new set start. From the frame start that takes
+A commit that admission checks (one that changes N, HOP, RAW, P, ARM or
+PRE) leaves frames of the old set in the queues while frames of the new set
+start. From the frame start that takes
 such a commit until a frame of the channel with the new set has been
 dispatched, the channel is counted in every check and in ``ADM_USED`` and
 ``ADM_BEATS`` with both sets. Frames of one channel are dispatched in order,
@@ -705,7 +706,7 @@ commit is taken before it ends, the old set becomes the envelope of the
 earlier sets: the largest LOG2N, LOG2P, HOP and PRE, RAW or ARM when any of
 them has it, and their smallest N for ``N_min``. A check counts a channel
 whose commit is pending, and the target of a commit check, in the same way
-when the pending set changes N, HOP or RAW, with the committed set (and any
+when admission checks the pending set, with the committed set (and any
 old set it is still counted with) as the old set.
 
 Without this rule a channel that commits from 8192 to 64 points near the
