@@ -157,7 +157,7 @@ so.
        full cost, about 146,800 reserved cycles against 131,072
      - Lost frames in an admitted mix (at 4096 points the same slip fits
        the margin)
-     - From the frame start that takes a commit changing N, HOP or RAW
+     - From the frame start that takes a commit that admission checks
        until a frame of the new set is dispatched, the channel counts with
        the larger of each term of its two sets, and a pending or checked
        commit counts the same way. The registers take the sequence number

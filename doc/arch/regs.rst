@@ -26,7 +26,7 @@ how the block implements them.
    * - ``hth_regs_adm_terms``
      - Terms of the channel under test, from both of its sets
    * - ``hth_regs_hold``
-     - The old set of each channel whose running commit changed N, HOP or RAW
+     - The old set of each channel after a running commit that admission checked
    * - ``hth_regs_drain``
      - Draining state of each channel
    * - ``hth_regs_evt``
@@ -157,7 +157,8 @@ Old sets
 ~~~~~~~~
 
 ``hth_regs_hold`` keeps, for each channel, the old set that the
-specification counts after a running commit that changes N, HOP or RAW.
+specification counts after a running commit that changes N, HOP, RAW, P,
+ARM or PRE, the fields that admission checks.
 When the intake acknowledges such a commit, the committed set before the
 copy becomes the old set, together with its LOG2N as the smallest N. A
 further such commit while an old set is kept widens it to the envelope
@@ -181,7 +182,7 @@ the committed and the old set.
 
 Each counted channel enters the engine with its current set (committed, or
 shadow while a commit is pending or under check) and, when it has one, its
-old set. A shadow set that changes N, HOP or RAW has the committed set as
+old set. A shadow set that changes one of those fields has the committed set as
 its old set, widened by a kept old set. The target of an enable has none.
 Both sets take part in ``N_min`` and ``U_max``. ``hth_regs_adm_terms``
 derives c, U, g, b, W, the hold time constant and ``N + a PRE`` of both sets

@@ -168,9 +168,9 @@ module hth_regs_adm
       end
       cfg = use_shadow ? i_shadow[ch] : i_committed[ch];
       resv = (is_target && kind_r == ADM_RESV) ? resv_new_r : i_resv[ch];
-      // A pending set that changes the grid counts beside the committed one, as it will once taken
+      // A pending set that admission checks counts beside the committed one, as it will once taken
       opens_old = use_shadow && !(is_target && kind_r == ADM_ENABLE) &&
-          grid_change(i_shadow[ch], i_committed[ch]);
+          adm_change(i_shadow[ch], i_committed[ch]);
       old_cfg = i_committed[ch];
       old_nmin = i_committed[ch].log2n;
       if (i_hold[ch] && opens_old) begin

@@ -57,7 +57,7 @@ module hth_regs_hold
         if (i_clear[ch]) begin
           hold_r[ch] <= 1'b0;
           done_r[ch] <= 1'b0;
-        end else if (i_take[ch] && grid_change(i_shadow[ch], i_committed[ch])) begin
+        end else if (i_take[ch] && adm_change(i_shadow[ch], i_committed[ch])) begin
           hold_r[ch]     <= 1'b1;
           done_r[ch]     <= 1'b0;
           seq_wait_r[ch] <= 1'b1;
@@ -77,7 +77,7 @@ module hth_regs_hold
       if (seq_wait_r[ch]) begin
         first_seq_r[ch] <= i_arm_seq[ch];
       end
-      if (!i_clear[ch] && i_take[ch] && grid_change(i_shadow[ch], i_committed[ch])) begin
+      if (!i_clear[ch] && i_take[ch] && adm_change(i_shadow[ch], i_committed[ch])) begin
         if (hold_r[ch]) begin
           old_r[ch] <= set_envelope(old_r[ch], i_committed[ch]);
           old_nmin_r[ch] <= (i_committed[ch].log2n < old_nmin_r[ch]) ? i_committed[ch].log2n :

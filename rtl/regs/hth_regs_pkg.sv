@@ -315,10 +315,12 @@ package hth_regs_pkg;
     return word;
   endfunction
 
-  // A commit that changes N, HOP or RAW leaves frames of the old set in flight
+  // A commit that admission checks leaves frames of the old set in flight
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic grid_change(input shadow_cfg_t next, input shadow_cfg_t prev);
-    return (next.log2n != prev.log2n) || (next.hop != prev.hop) || (next.out_raw != prev.out_raw);
+  function automatic logic adm_change(input shadow_cfg_t next, input shadow_cfg_t prev);
+    return (next.log2n != prev.log2n) || (next.hop != prev.hop) ||
+        (next.out_raw != prev.out_raw) || (next.log2p != prev.log2p) || (next.arm != prev.arm) ||
+        (next.pre != prev.pre);
   endfunction
 
   // Envelope of two sets: each admission term of the result is at least that of either set

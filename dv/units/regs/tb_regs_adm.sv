@@ -437,7 +437,7 @@ module tb_regs_adm;
     return ok;
   endfunction
 
-  // A commit that changes N, HOP or RAW adds the committed set to the channel's old set
+  // A commit that admission checks adds the committed set to the channel's old set
   function automatic chan_t open_old(input chan_t now, input chan_t next);
     chan_t c;
     c           = next;
@@ -449,7 +449,9 @@ module tb_regs_adm;
     c.old_hop   = now.old_hop;
     c.old_arm   = now.old_arm;
     c.old_pre   = now.old_pre;
-    if (now.log2n == next.log2n && now.hop == next.hop && now.raw == next.raw) return c;
+    if (now.log2n == next.log2n && now.hop == next.hop && now.raw == next.raw &&
+        now.log2p == next.log2p && now.arm == next.arm && now.pre == next.pre)
+      return c;
     c.has_old = 1;
     if (!now.has_old) begin
       c.old_log2n = now.log2n;
