@@ -442,3 +442,11 @@ top_adm_commit_8192_C     := $(TOP_TB_C)
 top_adm_commit_8192_SEED  := 88
 top_adm_commit_8192_DUT   := hth_rtsa
 top_adm_commit_8192_ARGS  := +test=adm_commit_8192
+
+TESTS += top_raw_8192
+top_raw_8192_TOP   := tb_top
+top_raw_8192_FILES := $(TOP_TB_FILES)
+top_raw_8192_C     := $(TOP_TB_C)
+top_raw_8192_SEED  := 89
+top_raw_8192_DUT   := hth_rtsa
+top_raw_8192_ARGS  := +test=raw_8192

@@ -1254,3 +1254,204 @@ class test_adm_commit_8192 extends tb_8192_base;
     retire(NEAR);
   endtask
 endclass
+
+// Two raw 8192-point channels and a capture share the port beside a reserved channel near the
+// engine limit
+class test_raw_8192 extends tb_8192_base;
+  localparam int RAW_A = 0;
+  localparam int RAW_B = 1;
+  localparam int CAP = 2;
+  localparam int NEAR = 3;
+  localparam int RAW_FRAMES = 6;
+  localparam int CAP_PRE = 2000;
+  localparam int CAP_POST = 12000;
+  localparam int CAP_SAMPLE_PERIOD = 8;
+  localparam int QUEUE_BEATS = 2048;
+  localparam int PORT_SHARE = 3;
+  localparam int RAW_HOP = 2048;
+  localparam int CAP_GRANULES = 16;
+
+  function new(tb_env env);
+    super.new(env, "raw_8192");
+    tb_log::watchdog = 64'd2_000_000;
+  endfunction
+
+  // Partitions of the reserved channels from the partition rule of the last evaluation
+  function int size_partitions(int per);
+    int total = 0;
+    foreach (trial_on[ch]) begin
+      if (!trial_on[ch] || trial_period[ch] == 0) continue;
+      trial_granules[ch] = int'(ceil_div(
+          (longint'(1) << trial_log2n[ch]) * per + longint'(trial_hop[ch]) * (hth_m_mix_bound(
+              ch
+          ) + (1 << trial_log2n[ch]) / 8 + 32),
+          512 * longint'(per)
+      ));
+      total += trial_granules[ch];
+    end
+    return total;
+  endfunction
+
+  // The mix at one common PERIOD with the reserved channel raised as far as the rules let it
+  function bit fit_at(int per);
+    trial_on = '{default: 0};
+    trial_set(RAW_A, 13, 1, 10, RAW_HOP, 64, per);
+    trial_set(RAW_B, 13, 1, 10, RAW_HOP, 64, per);
+    trial_set(NEAR, 8, 0, 6, 128, 64, per);
+    trial_set(CAP, 9, 0, 6, 512, CAP_GRANULES, 0);
+    if (!trial_fit()) return 0;
+    forever begin
+      trial_reserve[NEAR]++;
+      if (trial_reserve[NEAR] > 2047 || !trial_eval() || size_partitions(per) > 64 - CAP_GRANULES ||
+          !trial_eval()) begin
+        trial_reserve[NEAR]--;
+        break;
+      end
+    end
+    void'(trial_eval());
+    return size_partitions(per) <= 64 - CAP_GRANULES && trial_eval();
+  endfunction
+
+  // The common PERIOD that gives the largest reserved sum
+  function int plan();
+    longint best = 0;
+    int best_per = 0;
+    for (int per = 28672; per <= 262144; per += 2048) begin
+      if (!fit_at(per) || hth_m_mix_used() <= best) continue;
+      best = hth_m_mix_used();
+      best_per = per;
+    end
+    if (best_per != 0) void'(fit_at(best_per));
+    return best_per;
+  endfunction
+
+  task automatic body();
+    int per;
+    int fs = 0;
+    int chans[$] = '{RAW_A, RAW_B, NEAR, CAP};
+    int unsigned none[8] = '{default: 0};
+    int unsigned raw_samples = 8192 + (RAW_FRAMES - 1) * RAW_HOP;
+    int unsigned near_samples;
+    int unsigned cap_samples;
+    int unsigned loud_from;
+    int unsigned cap_first;
+    int unsigned span_max = 0;
+    int unsigned span_bound = hth_m_unload(13, 1) + PORT_SHARE * QUEUE_BEATS + 64;
+    tb_capture_test cap = new(env, name);
+    tb_setup s[4];
+    tb_firing f;
+    bit ok;
+    bit [31:0] events;
+
+    per = plan();
+    if (per == 0) begin
+      tb_log::error("raw_8192: the model admits the mix at no period");
+      return;
+    end
+    tb_log::info($sformatf(
+                 "raw_8192: PERIOD %0d, RESERVE %0d and %0d raw, %0d for 256 points, A %0d of %0d",
+                 per,
+                 trial_reserve[RAW_A],
+                 trial_reserve[RAW_B],
+                 trial_reserve[NEAR],
+                 hth_m_mix_used(),
+                 ADM_LIMIT_VALUE
+                 ));
+    tb_log::result("raw_8192_used", $sformatf("%0d", hth_m_mix_used()), "cycles", $sformatf(
+                   "largest found, <= %0d", ADM_LIMIT_VALUE));
+
+    // Set up the channels: both raw rings hold every record of the run
+    load_window_8192(0, 1);
+    env.load_window(2, 0, 9, 2);
+    foreach (s[ch]) begin
+      if (ch == CAP) begin
+        s[ch] = cap.armed(ch, 9, 512, 6, CAP_PRE, CAP_POST);
+        s[ch].fs_base = fs;
+        s[ch].fs_count = CAP_GRANULES;
+        s[ch].tr_base = 1024 * ch;
+      end else begin
+        s[ch] = make_setup(ch, trial_log2n[ch], trial_raw[ch], trial_log2p[ch], trial_hop[ch],
+                           trial_granules[ch], fs);
+        s[ch].slot_count = ch == NEAR ? 64 : RAW_FRAMES + 2;
+      end
+      s[ch].table_id = ch == CAP || ch == NEAR ? 2 : 0;
+      fs += s[ch].fs_count;
+      set_stream(ch, 1);
+      prepare(ch, s[ch], trial_reserve[ch], trial_period[ch]);
+      enable(ch, 1, ok);
+    end
+    cap.set_mask(s[CAP].tr_base, 64, 6400);
+    env.mem.poison(s[CAP].cap_base, s[CAP].cap_size);
+    cap_first = env.mem.bursts;
+    env.apb.wr(ch_addr(CAP, C_EVENTS), 32'h7FF);
+
+    // Start together, with the capture's tone in the frame that waits for the raw transforms
+    near_samples = (raw_samples * 128 + RAW_HOP - 1) / RAW_HOP;
+    cap_samples = longint'(raw_samples) * per / RAW_HOP / CAP_SAMPLE_PERIOD;
+    loud_from = longint'(8192) * per / RAW_HOP / CAP_SAMPLE_PERIOD - 400;
+    env.sb.auto_poll = 0;
+    start_paced(RAW_A, RAW_HOP, per, raw_samples);
+    start_paced(RAW_B, RAW_HOP, per, raw_samples);
+    start_paced(NEAR, 128, per, near_samples);
+    cap.stream_with_tone(CAP, CAP_SAMPLE_PERIOD, cap_samples, loud_from, 300);
+    run_streams(chans, none, 400000, "raw_8192");
+    foreach (chans[i]) stop_pacing(chans[i]);
+
+    // Each raw record against its charged unload and the queue's drain at a third of the port
+    foreach (chans[i]) begin
+      int ch = chans[i];
+      if (ch != RAW_A && ch != RAW_B) continue;
+      expect_lossless(ch, "raw_8192");
+      for (int unsigned slot = 0; slot < env.sb.matched[ch]; slot++) begin
+        int unsigned bursts;
+        int unsigned beats;
+        longint unsigned first_cycle;
+        longint unsigned last_cycle;
+        slot_bursts(ch, slot, 0, bursts, first_cycle, last_cycle, beats);
+        tb_log::check_eq(beats, 4100, $sformatf("raw_8192: ch%0d slot %0d beats", ch, slot));
+        if (bursts == 0) continue;
+        if (last_cycle - first_cycle > span_max) span_max = last_cycle - first_cycle;
+        tb_log::info($sformatf("raw_8192: ch%0d record %0d written over %0d cycles in %0d bursts", ch,
+                               slot, last_cycle - first_cycle, bursts));
+        tb_log::check(last_cycle - first_cycle <= span_bound, $sformatf(
+                      "raw_8192: ch%0d record %0d written over %0d cycles, over U %0d plus %0d to drain its queue",
+                      ch,
+                      slot,
+                      last_cycle - first_cycle,
+                      hth_m_unload(
+                          13, 1
+                      ),
+                      span_bound - hth_m_unload(
+                          13, 1
+                      )
+                      ));
+      end
+    end
+    tb_log::result("raw_8192_record_span_max", $sformatf("%0d", span_max), "cycles", $sformatf(
+                   "<= U %0d + %0d queue drain + 64", hth_m_unload(13, 1), PORT_SHARE * QUEUE_BEATS));
+
+    // The reserved channel keeps every frame within L and two periods plus 4000
+    expect_lossless(NEAR, "raw_8192");
+    measure_latency(NEAR, 256);
+    check_latency_bound(NEAR, "raw_8192");
+    tb_log::check(latency_max[NEAR] <= 2 * per + 4000, $sformatf(
+                  "raw_8192: ch3 latency %0d over %0d", latency_max[NEAR], 2 * per + 4000));
+    tb_log::result("raw_8192_latency_ch3", $sformatf("%0d", latency_max[NEAR]), "cycles", $sformatf(
+                   "<= L %0d, <= %0d", hth_m_adm_latency(NEAR), 2 * per + 4000));
+    tb_log::result("raw_8192_dropped_frames", $sformatf(
+                   "%0d", env.sb.unpublished(NEAR) + env.sb.unpublished(RAW_A) + env.sb.unpublished(
+                   RAW_B)), "frames", "0");
+
+    // The capture that shared the port
+    env.ch_read(CAP, C_EVENTS, events);
+    tb_log::check(events[EV_TRIGGER] && events[EV_CAP_DONE], $sformatf(
+                  "raw_8192: capture channel EVENTS 0x%03h, TRIGGER and CAP_DONE expected", events));
+    tb_log::check_eq(env.sb.mismatched[CAP], 0, "raw_8192: capture channel records that differ");
+    expect_counter(CAP, C_SAMPLE_DROPS, 0, "SAMPLE_DROPS of the capture channel");
+    f = cap.firing(CAP, 9, 512, CAP_PRE, CAP_POST);
+    if (events[EV_CAP_DONE])
+      cap.check_capture(f, s[CAP].cap_base, s[CAP].cap_size, cap_first, CAP_PRE + CAP_POST, 0,
+                        "raw_8192 capture");
+    foreach (chans[i]) retire(chans[i]);
+  endtask
+endclass

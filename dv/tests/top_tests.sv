@@ -2957,6 +2957,10 @@ package tb_tests;
         test_adm_commit_8192 t = new(env);
         test = t;
       end
+      "raw_8192": begin
+        test_raw_8192 t = new(env);
+        test = t;
+      end
       default: begin
         tb_log::test_name = name;
         tb_log::error($sformatf("no test named '%s' (+test=NAME)", name));
