@@ -106,6 +106,7 @@ module hth_dma
   logic        [          SRC_SLOTS-1:0][            4:0] cand_len;
   logic        [          SRC_SLOTS-1:0][       CH_W-1:0] cand_ch;
   logic        [          SRC_SLOTS-1:0][ RING_IDX_W-1:0] cand_idx;
+  logic        [          SRC_SLOTS-1:0][ RING_IDX_W-1:0] cand_next_idx;
   logic        [          SRC_SLOTS-1:0]                  cand_last;
   logic        [          SRC_SLOTS-1:0]                  cand_in_bounds;
   logic        [            NUM_REC-1:0]                  drop_end;
@@ -224,6 +225,7 @@ module hth_dma
         .o_cand_len     (cand_len[s]),
         .o_cand_ch      (cand_ch[s]),
         .o_cand_idx     (cand_idx[s]),
+        .o_cand_next_idx(cand_next_idx[s]),
         .o_cand_rec_last(cand_last[s]),
         .o_cand_in_ring (cand_in_bounds[s]),
         .i_cand_grant   (grant[s]),
@@ -252,6 +254,7 @@ module hth_dma
   );
 
   assign cand_idx[CAP_SRC] = '0;
+  assign cand_next_idx[CAP_SRC] = '0;
 
   // Tie off the spare source slot, so that every source index selects a defined value
   for (genvar s = NUM_SRC; s < SRC_SLOTS; s++) begin : g_spare
@@ -260,6 +263,7 @@ module hth_dma
     assign cand_len[s]       = '0;
     assign cand_ch[s]        = '0;
     assign cand_idx[s]       = '0;
+    assign cand_next_idx[s]  = '0;
     assign cand_last[s]      = 1'b0;
     assign cand_in_bounds[s] = 1'b0;
     assign rd_data[s]        = '0;
@@ -334,8 +338,7 @@ module hth_dma
   always_comb begin
     issue_idx_nxt = issue_idx_r;
     if (issue && !issue_cap && cand_last[issue_src]) begin
-      issue_idx_nxt[cand_ch[issue_src]] =
-          ring_next(cand_idx[issue_src], static_cfg_r[cand_ch[issue_src]].slot_count);
+      issue_idx_nxt[cand_ch[issue_src]] = cand_next_idx[issue_src];
     end
   end
 

@@ -31,6 +31,7 @@ module hth_dma_src
     output logic [           4:0] o_cand_len,
     output logic [      CH_W-1:0] o_cand_ch,
     output logic [RING_IDX_W-1:0] o_cand_idx,
+    output logic [RING_IDX_W-1:0] o_cand_next_idx,
     output logic                  o_cand_rec_last,
     output logic                  o_cand_in_ring,
     input  logic                  i_cand_grant,
@@ -94,6 +95,7 @@ module hth_dma_src
   logic                          rec_active_r;
   logic        [       CH_W-1:0] cur_ch_r;
   logic        [ RING_IDX_W-1:0] cur_idx_r;
+  logic        [ RING_IDX_W-1:0] cur_next_idx_r;
   logic        [REC_BEATS_W-1:0] cur_beats_r;
   logic        [ AXI_ADDR_W-1:0] slot_off_r;
   logic        [ AXI_ADDR_W-1:0] slot_addr_r;
@@ -109,6 +111,7 @@ module hth_dma_src
   logic        [            4:0] cand_len_r;
   logic        [       CH_W-1:0] cand_ch_r;
   logic        [ RING_IDX_W-1:0] cand_idx_r;
+  logic        [ RING_IDX_W-1:0] cand_next_idx_r;
   logic                          cand_rec_last_r;
   logic                          cand_in_ring_r;
   logic                          cand_load;
@@ -366,9 +369,12 @@ module hth_dma_src
     end
     // Latch the channel's ring bounds once, so that no burst path reads the shared configuration
     if (load_state_r == LD_OFFSET) begin
-      slot_off_r  <= AXI_ADDR_W'(cur_idx_r) << i_static_cfg[cur_ch_r].slot_log2;
+      slot_off_r <= AXI_ADDR_W'(cur_idx_r) << i_static_cfg[cur_ch_r].slot_log2;
+      // Find the slot after this one here, which keeps the ring step off the issue path
+      cur_next_idx_r <= (cur_idx_r == i_static_cfg[cur_ch_r].slot_count - 1'b1) ? '0 :
+          cur_idx_r + 1'b1;
       ring_base_r <= i_static_cfg[cur_ch_r].ring_base;
-      ring_end_r  <= i_ring_end[cur_ch_r];
+      ring_end_r <= i_ring_end[cur_ch_r];
     end
     if (load_state_r == LD_BASE) begin
       slot_addr_r  <= ring_base_r + slot_off_r;
@@ -390,6 +396,7 @@ module hth_dma_src
       cand_len_r      <= burst_len;
       cand_ch_r       <= cur_ch_r;
       cand_idx_r      <= cur_idx_r;
+      cand_next_idx_r <= cur_next_idx_r;
       cand_rec_last_r <= seg_end && seg_header_r;
       cand_in_ring_r  <= burst_in_ring;
     end
@@ -400,6 +407,7 @@ module hth_dma_src
   assign o_cand_len      = cand_len_r;
   assign o_cand_ch       = cand_ch_r;
   assign o_cand_idx      = cand_idx_r;
+  assign o_cand_next_idx = cand_next_idx_r;
   assign o_cand_rec_last = cand_rec_last_r;
   assign o_cand_in_ring  = cand_in_ring_r;
 
@@ -447,6 +455,11 @@ module hth_dma_src
   a_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cand_grant |-> o_cand_valid)
   else $error("hth_dma_src: grant without a burst");
+  a_next_idx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cand_valid |-> cand_next_idx_r ==
+      ((cand_idx_r == i_static_cfg[cand_ch_r].slot_count - 1'b1) ? '0 : cand_idx_r + 1'b1))
+  else $error("hth_dma_src: next slot %0d after slot %0d", cand_next_idx_r, cand_idx_r);
   a_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cand_valid |-> ({1'b0, cand_addr_r[11:0]} + {4'd0, cand_len_r, 4'b0000}) <= 13'd4096)
