@@ -672,6 +672,9 @@ module tb_engine;
       automatic int gap = (stream_cycles[m] - s * (n / 8) + s - 1) / s;
       $display("RESULT eng_cycles_N%0d %0d cycles (target <= %0d)", n, done_cycles[m], cost);
       $display("RESULT eng_stage_overhead_N%0d %0d cycles (target <= %0d)", n, gap, STAGE_GAP_MAX);
+      if (cost != int'(cost_of(LOG2N_W'(m))))
+        fail($sformatf("N=%0d cost %0d, the package charges %0d", n, cost, cost_of(LOG2N_W'(m))));
+      if (done_count[m] == 0) fail($sformatf("N=%0d never timed", n));
       if (done_cycles[m] > cost)
         fail($sformatf("N=%0d takes %0d cycles, cost %0d", n, done_cycles[m], cost));
       if (gap > STAGE_GAP_MAX) fail($sformatf("N=%0d stage overhead %0d", n, gap));
