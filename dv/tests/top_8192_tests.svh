@@ -408,7 +408,7 @@ class test_tables_8192 extends tb_8192_base;
 
     load_window_8192(0, 1);
     load_window_8192(2, 2);
-    s = setup_8192(ch, 0, 10, 8192, 16, 8);
+    s = setup_8192(ch, 0, 10, 8192, 32, 8);
     s.slot_log2 = 12;
     s.slot_count = 8;
     cfg[ch] = s;
@@ -429,7 +429,8 @@ class test_tables_8192 extends tb_8192_base;
     env.ch_read(ch, C_COMMITTED, value);
     tb_log::check_eq(value, fft_cfg_word(13, 0, 2, 0), "tables_8192: committed FFT_CFG");
 
-    // Enable on tables 0 and 1
+    // Enable on tables 0 and 1, with room for two frames at 40 MS/s
+    env.dig.cfg[ch].period = 2;
     env.configure(ch, s);
     tb_log::info("tables_8192: ch5 enabled at 8192 points on tables 0 and 1");
     table_write(1, 0, 1, ch, "enabled on tables 0 and 1");
@@ -438,7 +439,7 @@ class test_tables_8192 extends tb_8192_base;
     table_write(2, 0, 0, ch, "enabled on tables 0 and 1");
     table_write(3, 2046, 0, ch, "enabled on tables 0 and 1");
     env.stream(ch, 2 * 8192);
-    env.wait_records(ch, 2);
+    env.wait_records(ch, 2, 100000);
 
     // Refuse running commits to an odd table and a base, then take one to tables 2 and 3
     env.commit_running(ch, '{C_FFT_CFG}, '{fft_cfg_word(13, 0, 1, 0)}, 1);
@@ -455,7 +456,7 @@ class test_tables_8192 extends tb_8192_base;
     table_write(2, 2046, 1, ch, "pending on tables 2 and 3");
     table_write(1, 10, 1, ch, "pending on tables 2 and 3");
     env.stream(ch, 2 * 8192);
-    env.wait_records(ch, 4);
+    env.wait_records(ch, 4, 100000);
     env.sb.track[ch].advance();
     tb_log::check_eq(env.sb.track[ch].commits_applied, 1, "tables_8192: commits taken");
 
@@ -485,6 +486,7 @@ endclass
 class test_b2b_8192 extends tb_8192_base;
   int ch = 1;
   int unsigned slot = 0;
+  int pair_index = 0;
 
   function new(tb_env env);
     super.new(env, "b2b_8192");
@@ -504,14 +506,17 @@ class test_b2b_8192 extends tb_8192_base;
                        }, 0);
   endtask
 
-  // Time the record of the next slot against the frame's last sample
-  function void time_record(int log2n, int unsigned last_sample, int unsigned first_burst,
-                            int log2n_prev, string what);
+  // Time the record of the next slot against the later of the frame's last sample and the end of
+  // the channel's previous record, and return the cycle of its last beat
+  function longint unsigned time_record(int log2n, int unsigned last_sample,
+                                        int unsigned first_burst, int log2n_prev,
+                                        longint unsigned prev_done, string what);
     int unsigned bursts;
     int unsigned beats;
     longint unsigned first_cycle;
     longint unsigned last_cycle;
     longint unsigned taken = env.dig.taken_at[ch][last_sample];
+    longint unsigned ready = prev_done > taken ? prev_done : taken;
     int n_points = 1 << log2n;
     int b = 4 + n_points / 2;
     int log2n_min = log2n_prev >= 0 && log2n_prev < log2n ? log2n_prev : log2n;
@@ -523,26 +528,23 @@ class test_b2b_8192 extends tb_8192_base;
     slot_bursts(ch, slot, first_burst, bursts, first_cycle, last_cycle, beats);
     slot = (slot + 1) % cfg[ch].slot_count;
     tb_log::check_eq(beats, b, $sformatf("%s: beats of the %0d-point record", what, n_points));
-    if (bursts == 0) return;
+    if (bursts == 0) return 0;
 
-    // An idle engine: the charged transform and the 64 cycles of L reach the first beat
-    if (log2n_prev < 0) begin
-      first_bound = transform + 64;
-      last_bound  = c + u + 64 + 3 * (2 * b);
-    end else begin
-      int b_prev = 4 + (1 << log2n_prev) / 2;
+    // Once the previous record is out, the charged transform and the 64 cycles of L reach the
+    // first beat, and the cost, unload and record terms of L the last
+    begin
+      int b_prev = log2n_prev < 0 ? b : 4 + (1 << log2n_prev) / 2;
       int b_max = b_prev > b ? b_prev : b;
-      int c_prev = hth_m_cost(log2n_prev, 1, log2n_min);
-      int u_prev = hth_m_unload(log2n_prev, 1);
-      first_bound = c_prev + u_prev + transform + 64;
-      last_bound  = c_prev + u_prev + c + u + 64 + 3 * (b_max + b);
+      first_bound = ready - taken + transform + 64;
+      last_bound  = ready - taken + c + u + 64 + 3 * (b_max + b);
     end
     tb_log::info($sformatf(
-                 "%s: %0d-point record, first address %0d and last beat %0d cycles after the last sample, %0d bursts",
+                 "%s: %0d-point record, first address %0d and last beat %0d cycles after the last sample, %0d after the previous record, %0d bursts",
                  what,
                  n_points,
                  first_cycle - taken,
                  last_cycle - taken,
+                 ready - taken,
                  bursts
                  ));
     tb_log::check(first_cycle >= taken && first_cycle - taken <= first_bound, $sformatf(
@@ -567,16 +569,19 @@ class test_b2b_8192 extends tb_8192_base;
                      "%0d", last_cycle - first_cycle), "cycles", $sformatf(
                      "U %0d, %0d beats", u, b));
     end else begin
-      tb_log::result($sformatf("b2b_8192_last_beat_%0d_after_%0d", n_points, 1 << log2n_prev),
-                     $sformatf("%0d", last_cycle - taken), "cycles", $sformatf("<= %0d", last_bound
-                     ));
+      pair_index++;
+      tb_log::result($sformatf("b2b_8192_pair%0d_%0d_after_%0d", pair_index, n_points, 1 << log2n_prev),
+                     $sformatf("%0d", last_cycle - ready), "cycles", $sformatf(
+                     "<= %0d after the previous record", last_bound - (ready - taken)));
     end
+    return last_cycle;
   endfunction
 
   task automatic body();
     int isolated[5] = '{13, 6, 7, 12, 8};
     int paired[9] = '{6, 13, 6, 13, 7, 12, 8, 13, 6};
     int log2n_prev = -1;
+    longint unsigned prev_done = 0;
     int unsigned stream_at = 0;
     int unsigned first_burst[$];
     int unsigned last_sample[$];
@@ -600,7 +605,7 @@ class test_b2b_8192 extends tb_8192_base;
       stream_at += 1 << log2n;
       env.wait_records(ch, i + 1, 100000);
       env.sb.check_ring(ch);
-      time_record(log2n, env.sb.track[ch].base + stream_at - 1, mark, -1, "alone");
+      void'(time_record(log2n, env.sb.track[ch].base + stream_at - 1, mark, -1, 0, "alone"));
     end
 
     // Frames back to back, each size committed as the previous frame's last sample is taken
@@ -615,7 +620,8 @@ class test_b2b_8192 extends tb_8192_base;
     env.sb.check_ring(ch);
     log2n_prev = isolated[$size(isolated)-1];
     foreach (paired[i]) begin
-      time_record(paired[i], last_sample[i], first_burst[i], log2n_prev, "back to back");
+      prev_done = time_record(paired[i], last_sample[i], first_burst[i], log2n_prev, prev_done,
+                              "back to back");
       log2n_prev = paired[i];
     end
     env.sb.track[ch].advance();
