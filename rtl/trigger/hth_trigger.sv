@@ -37,6 +37,7 @@ module hth_trigger
     logic [HOP_W-1:0]   hop;
     logic [14:0]        pre;
     logic [15:0]        post;
+    logic               wrapped;
   } frame_info_t;
 
   // Compare stage
@@ -63,6 +64,11 @@ module hth_trigger
   logic        [ NUM_CH-1:0]            blocked;
   logic        [ NUM_CH-1:0]            cap_active_r;
   logic        [ NUM_CH-1:0]            cap_busy;
+
+  // Wraps of each channel's 32-bit sample count, seen in its frames' start counts
+  logic        [ NUM_CH-1:0]            count_top_r;
+  logic        [ NUM_CH-1:0]            count_wrap_r;
+  logic        [NUM_ENG-1:0]            pt_wrapped;
 
   // Re-arm points not yet passed by a decided frame
   logic        [ NUM_CH-1:0]            pend_r;
@@ -149,6 +155,37 @@ module hth_trigger
         cmp_info_r[p].hop       <= i_trig_pt[p].desc.cfg.hop;
         cmp_info_r[p].pre       <= i_trig_pt[p].desc.cfg.pre;
         cmp_info_r[p].post      <= i_trig_pt[p].desc.cfg.post;
+        cmp_info_r[p].wrapped   <= pt_wrapped[p];
+      end
+    end
+  end
+
+  // Note a wrap when a frame's start count falls below half the range after one above it. The
+  // enable's rearm (re-arm point 0) starts the count again. A rearm with point 0 at a commit
+  // or at a wrap of the sequence number clears the wrap too, which can only skip a capture.
+  always_comb begin
+    for (int p = 0; p < NUM_ENG; p++) begin
+      pt_wrapped[p] = count_wrap_r[i_trig_pt[p].ch] ||
+          (count_top_r[i_trig_pt[p].ch] && !i_trig_pt[p].desc.start_cnt[SCNT_W-1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_top_r  <= '0;
+      count_wrap_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_ENG; p++) begin
+        if (i_trig_pt[p].valid) begin
+          count_top_r[i_trig_pt[p].ch]  <= i_trig_pt[p].desc.start_cnt[SCNT_W-1];
+          count_wrap_r[i_trig_pt[p].ch] <= pt_wrapped[p];
+        end
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (i_rearm[c] && (i_arm_seq[c] == '0)) begin
+          count_top_r[c]  <= 1'b0;
+          count_wrap_r[c] <= 1'b0;
+        end
       end
     end
   end
@@ -269,7 +306,7 @@ module hth_trigger
   always_ff @(posedge i_clk) begin
     if (offer_load) begin
       offer_r.ch           <= offer_pick;
-      offer_r.never_stored <= pick_info.start_cnt < SCNT_W'(pick_info.pre);
+      offer_r.never_stored <= !pick_info.wrapped && (pick_info.start_cnt < SCNT_W'(pick_info.pre));
       offer_r.first_cnt    <= pick_info.start_cnt - SCNT_W'(pick_info.pre);
       offer_r.samples      <= 17'(pick_info.pre) + 17'(pick_info.post);
       offer_r.seq          <= pick_info.seq;

@@ -115,6 +115,12 @@ module tb_trigger;
   longint unsigned              end_at           [ NUM_CH];
   int unsigned                  n_jobs;
   int unsigned                  n_jobs_8192;
+  int unsigned                  n_never_jobs;
+  int unsigned                  n_wrap_kept;
+  longint unsigned              next_start       [ NUM_CH];
+  bit                           count_top_ref    [ NUM_CH];
+  bit                           count_wrap_ref   [ NUM_CH];
+  bit                           wrapped_q        [NUM_ENG] [$];
   int unsigned                  n_long_frames;
   int unsigned                  n_cap_skips;
   int unsigned                  n_never;
@@ -132,10 +138,13 @@ module tb_trigger;
   int unsigned                  n_offers;
   bit                           job_wait_prev;
 
-  function automatic cap_job_t job_of(input int unsigned ch, input frame_desc_t d);
+  // A capture reaches back before the first stored sample only while the channel's sample
+  // count has not wrapped
+  function automatic cap_job_t job_of(input int unsigned ch, input frame_desc_t d,
+                                      input bit wrapped);
     cap_job_t j;
     j.ch = CH_W'(ch);
-    j.never_stored = d.start_cnt < SCNT_W'(d.cfg.pre);
+    j.never_stored = !wrapped && (d.start_cnt < SCNT_W'(d.cfg.pre));
     j.first_cnt = d.start_cnt - SCNT_W'(d.cfg.pre);
     j.samples = 17'(d.cfg.pre) + 17'(d.cfg.post);
     j.seq = d.seq;
@@ -164,6 +173,11 @@ module tb_trigger;
         pend[e].delete();
         last_at[e].delete();
         last_rearm[e].delete();
+        wrapped_q[e].delete();
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        count_top_ref[c]  = 1'b0;
+        count_wrap_ref[c] = 1'b0;
       end
       for (int c = 0; c < NUM_CH; c++) begin
         job_q[c].delete();
@@ -197,6 +211,25 @@ module tb_trigger;
         dec_exp[c]  = 1'b0;
         accepted[c] = 1'b0;
       end
+      // Follow the wrap of each channel's sample count beat by beat, as the specification's
+      // counts since the enable require, and start again at a re-arm point 0
+      for (int e = 0; e < NUM_ENG; e++) begin
+        if (trig_pt[e].valid) begin
+          int unsigned c;
+          bit w;
+          c = trig_pt[e].ch;
+          w = count_wrap_ref[c] || (count_top_ref[c] && !trig_pt[e].desc.start_cnt[SCNT_W-1]);
+          count_top_ref[c] = trig_pt[e].desc.start_cnt[SCNT_W-1];
+          count_wrap_ref[c] = w;
+          if (trig_pt[e].last) wrapped_q[e].push_back(w);
+        end
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (rearm[c] && arm_seq[c] == '0) begin
+          count_top_ref[c]  = 1'b0;
+          count_wrap_ref[c] = 1'b0;
+        end
+      end
       for (int e = 0; e < NUM_ENG; e++) begin
         if (trig_pt[e].valid && trig_pt[e].last) begin
           last_at[e].push_back(cycle);
@@ -204,7 +237,7 @@ module tb_trigger;
         end
         if (trig_res[e].valid) begin
           pend_t p;
-          bit fire, stale_seq, stale_cycle;
+          bit fire, stale_seq, stale_cycle, p_wrapped;
           int unsigned lat;
           if (pend[e].size() == 0 || last_at[e].size() == 0) begin
             fail($sformatf("pipeline %0d: unexpected result", e));
@@ -212,6 +245,7 @@ module tb_trigger;
           end
           p = pend[e].pop_front();
           lat = cycle - last_at[e].pop_front();
+          p_wrapped = wrapped_q[e].pop_front();
           // A frame older than the channel's last re-arm point, or decided with a rearm at
           // its last point or its decision, cannot fire
           stale_cycle = last_rearm[e].pop_front() || rearm_prev[p.ch];
@@ -241,11 +275,13 @@ module tb_trigger;
             n_cap_skips++;
             if (!active_prev[p.ch]) n_skip_waiting++;
           end else if (fire) begin
-            job_q[p.ch].push_back(job_of(p.ch, p.desc));
+            job_q[p.ch].push_back(job_of(p.ch, p.desc, p_wrapped));
             job_push_at[p.ch].push_back(cycle);
             passed[p.ch] = 0;
             n_jobs++;
             if (p.desc.start_cnt < SCNT_W'(p.desc.cfg.pre)) n_never++;
+            if (p.desc.start_cnt < SCNT_W'(p.desc.cfg.pre) && !p_wrapped) n_never_jobs++;
+            if (p.desc.start_cnt < SCNT_W'(p.desc.cfg.pre) && p_wrapped) n_wrap_kept++;
           end
           if (p.armed) begin
             dec_tok[p.ch].push_back(fire && !busy_prev[p.ch]);
@@ -436,7 +472,8 @@ module tb_trigger;
       desc.cfg.post = 16'($urandom());
       desc.cfg.log2n = LOG2N_W'($urandom_range(LOG2N_MIN, LOG2N_MAX));
       desc.cfg.hop = HOP_W'($urandom());
-      desc.start_cnt = (($urandom % 4) == 0) ? SCNT_W'($urandom_range(0, 40000)) : $urandom();
+      desc.start_cnt = SCNT_W'(next_start[ch]);
+      next_start[ch] += $urandom_range(16, 8192);
       for (int j = 0; j < int'(beats); j++) begin
         logic [LANES-1:0] live;
         @(negedge clk);
@@ -514,6 +551,11 @@ module tb_trigger;
 
   // One armed beat, above its mask in the first lane or below it
   function automatic void set_frame(input int unsigned e, input int unsigned ch, input bit hit);
+    set_frame_at(e, ch, hit, 50000 + ch, 100);
+  endfunction
+
+  function automatic void set_frame_at(input int unsigned e, input int unsigned ch, input bit hit,
+                                       input logic [SCNT_W-1:0] start, input logic [14:0] pre);
     frame_desc_t desc;
     longint unsigned number;
     desc = '0;
@@ -521,9 +563,9 @@ module tb_trigger;
     desc.seq = SEQ_W'(next_number[ch]);
     number = next_number[ch];
     next_number[ch]++;
-    desc.start_cnt = 50000 + ch;
+    desc.start_cnt = start;
     desc.cfg.arm = 1'b1;
-    desc.cfg.pre = 100;
+    desc.cfg.pre = pre;
     desc.cfg.post = 200;
     trig_pt[e] = '0;
     trig_pt[e].valid = 1'b1;
@@ -537,6 +579,14 @@ module tb_trigger;
     undecided[ch]++;
     pend[e].push_back('{ch: ch, hit: hit, armed: 1'b1, number: number, desc: desc});
   endfunction
+
+  task automatic send_at(input int unsigned e, input int unsigned ch, input bit hit,
+                         input logic [SCNT_W-1:0] start, input logic [14:0] pre);
+    @(negedge clk);
+    set_frame_at(e, ch, hit, start, pre);
+    @(negedge clk);
+    trig_pt[e].valid = 1'b0;
+  endtask
 
   task automatic send_miss(input int unsigned e, input int unsigned ch);
     @(negedge clk);
@@ -622,6 +672,8 @@ module tb_trigger;
   int unsigned held0;
   int unsigned stale_seq0;
   int unsigned stale_cycle0;
+  int unsigned never0;
+  int unsigned kept0;
 
   initial begin
     rst_n = 1'b0;
@@ -641,6 +693,11 @@ module tb_trigger;
     end
     // Channel 3 starts half the number space away from its directed case's wrap
     next_number[3] = 64'h8000_0000 + ($urandom % 1024);
+    // Half the channels start their sample counts at 0, the others cross the count's wrap
+    for (int c = 0; c < NUM_CH; c++) begin
+      next_start[c] = (c < NUM_CH / 2) ? $urandom_range(0, 3000) :
+          64'h1_0000_0000 - $urandom_range(20000, 120000);
+    end
     busy_ch[0] = -1;
     busy_ch[1] = -1;
     for (int c = 0; c < NUM_CH; c++) begin
@@ -795,6 +852,26 @@ module tb_trigger;
     next_number[1] += 64'h4000_0004;
     send_hit(0, 1);
     expect_result(0, 1'b1, "ch 1 frame half the number space after its re-arm point");
+
+    // A capture that reaches back across the wrap of the sample count keeps its samples, and
+    // after a re-arm point 0, as at an enable, one that reaches back before count 0 is never
+    // stored again
+    $display("captures across the wrap of the sample count");
+    settle();
+    never0 = n_never_jobs;
+    kept0  = n_wrap_kept;
+    send_at(0, 4, 1'b0, 32'hFFFF_F000, 15'd1500);
+    expect_result(0, 1'b0, "ch 4 frame before the count wraps");
+    send_at(1, 4, 1'b1, 32'h0000_0100, 15'd1500);
+    expect_result(1, 1'b1, "ch 4 frame after the count wrapped");
+    settle();
+    next_number[4] = ((next_number[4] >> 32) + 1) << 32;
+    rearm_now(8'h10);
+    send_at(0, 4, 1'b1, 32'h0000_0100, 15'd1500);
+    expect_result(0, 1'b1, "ch 4 frame after a re-arm point 0");
+    settle();
+    if (n_wrap_kept != kept0 + 1) fail("ch 4: capture across the count wrap not kept");
+    if (n_never_jobs != never0 + 1) fail("ch 4: capture before count 0 not marked never stored");
 
     // Six decisions wait behind a job. The channel's next job, which comes while they are
     // still going out, is offered only after them.
