@@ -2421,7 +2421,7 @@ class test_resv_drr_held extends tb_resv_base;
     int drr[3] = '{1, 2, 3};
     int sizes[4] = '{8, 6, 10, 10};
     int hops[4] = '{256, 16, 256, 256};
-    int sps[4] = '{8, 5, 3, 3};
+    int sps[4] = '{8, 5, 4, 2};
     int quanta[4] = '{0, 4096, 256, 768};
     int parts[4] = '{0, 3, 16, 16};
     int holds[4] = '{0, 40, 24, 24};
