@@ -67,11 +67,13 @@ before its first sample, so that a capture finds them. The pin is cut to
 ``COUNT * 512 - N`` when PRE is larger, because a pin that leaves no room for
 the frame itself would drop every sample of the channel, and it stops at
 count 0. The pin is taken from the frame's own configuration when the frame
-opens. The open frames of a channel share one grid, so the intake forms the
-hold of its open frames as the oldest start plus the smallest of ``k * HOP -
-pin`` over the open frames, frame k being k hops after the oldest. The
-closed frame keeps its pin while the intake holds it. The distances are computed in two pipeline stages from
-registered holder values. The intake then allows for the zero, one or two
+opens, and each of the four frame slots keeps its frame's start count and
+pin, so every open frame is a holder of its own. The closed frame keeps its
+pin while the intake holds it. The distances are computed in two pipeline
+stages from registered holder values. An open or closed frame of the intake
+lies less than 2^16 samples behind the writer even with its pin, so its
+distance is formed in 16 bits, with the pin added to the distance rather
+than subtracted from the start, and an assertion checks the bound. The intake then allows for the zero, one or two
 samples the channel stored in the meantime, so the drop decision is exact
 with respect to the holds as they stood two cycles before the sample is
 handled. A holder that moves only forward therefore never causes a late

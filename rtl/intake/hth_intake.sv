@@ -47,28 +47,28 @@ module hth_intake
   localparam int unsigned POST_W = 5;
   localparam int unsigned SIZE_W = FS_SADDR_W + 1;
   localparam int unsigned PRE_W = 15;
-  localparam int unsigned PIN_W = 18;
 
   typedef struct packed {
-    logic [SCNT_W-1:0]              cnt;
-    logic [FS_SADDR_W-1:0]          woff;
-    logic [FS_WORD_W-1:0]           stage;
-    logic [FS_SPW-1:0]              flushed;
-    logic [HOP_W-1:0]               gap;
-    logic [SEQ_W-1:0]               seq;
-    logic [2:0]                     n_open;
-    logic [SCNT_W-1:0]              open_start;
-    logic [SLOT_W-1:0]              slot_next;
-    logic [LOG2N_W-1:0]             grid_log2n;
-    logic [HOP_W-1:0]               grid_hop;
-    logic                           draining;
-    logic                           restart_pend;
-    logic                           disc_pend;
-    logic                           post_valid;
-    logic [SCNT_W-1:0]              post_start;
-    logic [POST_W-1:0]              post_timer;
-    logic [MAX_OPEN-1:0][PRE_W-1:0] pin;
-    logic [PRE_W-1:0]               post_pin;
+    logic [SCNT_W-1:0]               cnt;
+    logic [FS_SADDR_W-1:0]           woff;
+    logic [FS_WORD_W-1:0]            stage;
+    logic [FS_SPW-1:0]               flushed;
+    logic [HOP_W-1:0]                gap;
+    logic [SEQ_W-1:0]                seq;
+    logic [2:0]                      n_open;
+    logic [SCNT_W-1:0]               open_start;
+    logic [SLOT_W-1:0]               slot_next;
+    logic [LOG2N_W-1:0]              grid_log2n;
+    logic [HOP_W-1:0]                grid_hop;
+    logic                            draining;
+    logic                            restart_pend;
+    logic                            disc_pend;
+    logic                            post_valid;
+    logic [SCNT_W-1:0]               post_start;
+    logic [POST_W-1:0]               post_timer;
+    logic [MAX_OPEN-1:0][PRE_W-1:0]  pin;
+    logic [MAX_OPEN-1:0][SCNT_W-1:0] start;
+    logic [PRE_W-1:0]                post_pin;
   } ch_state_t;
 
   typedef struct packed {
@@ -144,51 +144,49 @@ module hth_intake
     return ((SIZE_W + 1)'(pre) < room) ? pre : PRE_W'(room);
   endfunction
 
-  function automatic logic [SCNT_W-1:0] pin_floor(input logic [SCNT_W-1:0] start,
-                                                  input logic [PRE_W-1:0] pin);
-    return (start < SCNT_W'(pin)) ? '0 : start - SCNT_W'(pin);
-  endfunction
-
   // Space for the next sample of each channel
-  logic [NUM_CH-1:0]             open_valid;
-  logic [NUM_CH-1:0][SCNT_W-1:0] open_cnt;
-  logic [NUM_CH-1:0]             post_valid;
-  logic [NUM_CH-1:0][SCNT_W-1:0] post_cnt;
-  logic [NUM_CH-1:0][SCNT_W-1:0] wr_cnt;
+  logic [NUM_CH-1:0][MAX_OPEN-1:0]             open_valid;
+  logic [NUM_CH-1:0][MAX_OPEN-1:0][SCNT_W-1:0] open_start;
+  logic [NUM_CH-1:0][MAX_OPEN-1:0][ PRE_W-1:0] open_pin;
+  logic [NUM_CH-1:0]                           post_valid;
+  logic [NUM_CH-1:0][  SCNT_W-1:0]             post_start;
+  logic [NUM_CH-1:0][   PRE_W-1:0]             post_pin;
+  logic [NUM_CH-1:0][  SCNT_W-1:0]             wr_cnt;
 
-  // The open frames share one grid, so frame k starts k hops after the oldest one
+  // Hold every open frame from its own pin
+  // Each slot keeps its frame's start, so the space check sees one holder a slot and no
+  // minimum over the slots lies in front of it.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      logic        [      1:0] oldest;
-      logic signed [PIN_W-1:0] reach;
-      logic signed [PIN_W-1:0] cand;
-      logic        [      1:0] k;
+      logic [1:0] oldest;
+      logic [1:0] k;
       oldest = 2'(st_r[c].slot_next - SLOT_W'(st_r[c].n_open));
-      reach  = -PIN_W'(st_r[c].pin[oldest]);
       for (int j = 0; j < MAX_OPEN; j++) begin
-        k    = 2'(2'(j) - oldest);
-        cand = PIN_W'(k) * PIN_W'(st_r[c].grid_hop) - PIN_W'(st_r[c].pin[j]);
-        if ((3'(k) < st_r[c].n_open) && (cand < reach)) begin
-          reach = cand;
-        end
+        k = 2'(2'(j) - oldest);
+        open_valid[c][j] = en_r[c] && (3'(k) < st_r[c].n_open);
+        open_start[c][j] = st_r[c].start[j];
+        open_pin[c][j] = st_r[c].pin[j];
       end
-      open_valid[c] = en_r[c] && (st_r[c].n_open != '0);
-      open_cnt[c]   = pin_floor(st_r[c].open_start, PRE_W'(-reach));
       post_valid[c] = en_r[c] && st_r[c].post_valid;
-      post_cnt[c]   = pin_floor(st_r[c].post_start, st_r[c].post_pin);
+      post_start[c] = st_r[c].post_start;
+      post_pin[c]   = st_r[c].post_pin;
       wr_cnt[c]     = st_r[c].cnt;
     end
   end
 
-  hth_intake_space u_space (
+  hth_intake_space #(
+      .PRE_W(PRE_W)
+  ) u_space (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_static_cfg(i_static_cfg),
       .i_wr_cnt    (wr_cnt),
       .i_open_valid(open_valid),
-      .i_open_cnt  (open_cnt),
+      .i_open_start(open_start),
+      .i_open_pin  (open_pin),
       .i_post_valid(post_valid),
-      .i_post_cnt  (post_cnt),
+      .i_post_start(post_start),
+      .i_post_pin  (post_pin),
       .i_hold_valid(i_hold_valid),
       .i_hold_cnt  (i_hold_cnt),
       .i_cap_valid (i_cap_hold_valid),
@@ -304,14 +302,15 @@ module hth_intake
 
       // Open a frame, or wait for the old grid to close
       if (opens) begin
-        upd.seq                      = view.seq + 1'b1;
-        upd.slot_next                = view.slot_next + 1'b1;
-        upd.grid_log2n               = snap.log2n;
-        upd.grid_hop                 = snap.hop;
-        upd.gap                      = snap.hop - 1'b1;
-        upd.restart_pend             = 1'b0;
-        upd.pin[view.slot_next[1:0]] = pin_of(snap.arm, snap.pre, snap.log2n, part_size);
-        upd.disc_pend                = 1'b0;
+        upd.seq                        = view.seq + 1'b1;
+        upd.slot_next                  = view.slot_next + 1'b1;
+        upd.grid_log2n                 = snap.log2n;
+        upd.grid_hop                   = snap.hop;
+        upd.gap                        = snap.hop - 1'b1;
+        upd.restart_pend               = 1'b0;
+        upd.pin[view.slot_next[1:0]]   = pin_of(snap.arm, snap.pre, snap.log2n, part_size);
+        upd.start[view.slot_next[1:0]] = view.cnt;
+        upd.disc_pend                  = 1'b0;
         if (n_left == '0) begin
           upd.open_start = view.cnt;
         end
@@ -659,6 +658,17 @@ module hth_intake
   a_one_desc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_commit_ack))
   else $error("hth_intake: two commits acknowledged at once");
+  // The open frames share one grid, so frame k starts k hops after the oldest one
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_grid_chk
+    for (genvar j = 0; j < MAX_OPEN; j++) begin : g_slot
+      a_slot_start :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        open_valid[c][j] |-> st_r[c].start[j] == st_r[c].open_start
+            + SCNT_W'(2'(2'(j) - 2'(st_r[c].slot_next - SLOT_W'(st_r[c].n_open))))
+            * SCNT_W'(st_r[c].grid_hop))
+      else $error("hth_intake: channel %0d slot %0d start off the grid", c, j);
+    end
+  end
   a_ack_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_commit_ack == ((smp_store && commit) ? NUM_CH'(1) << in_ch_r : '0))
