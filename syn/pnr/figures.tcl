@@ -64,3 +64,7 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -scenes $corner -group_path_count 10 -format end \
     > $::env(REPORTS_DIR)/6_worst_hold_$corner.rpt
 }
+
+# List every failing setup endpoint of the slow corner with its startpoint
+report_checks -path_delay max -scenes slow -group_path_count 100000 -endpoint_path_count 1 \
+  -slack_max 0 -format summary > $::env(REPORTS_DIR)/6_failing_setup_slow.rpt
