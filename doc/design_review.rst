@@ -432,3 +432,17 @@ separate review. Each was fixed in the specification, the design or both.
        depth with one reserved channel. The two-channel proof stays bounded
      - ``make formal`` (``sched_bound_induct``) and
        ``frm_sched_harness``
+   * - B-17
+     - An armed channel fires on a frame whose start count lies less than
+       PRE after the wrap of its 32-bit sample count. The trigger marked the
+       capture as never stored and skipped it, although its samples are
+       stored and the scheduler pins them. Found by reading the trigger
+       while the scheduler's pin was mended for the same wrap
+     - Lost capture, about once per 54 s of a channel at 80 MS/s
+     - The trigger notes a wrap per channel from the start counts of the
+       armed frames it sees and clears it at a re-arm point 0, as at an
+       enable. A wrap that no armed frame shows is still missed (see Known
+       issues)
+     - ``trig_mask`` (rising start counts, half the channels across the
+       wrap, and the directed capture on each side of it; a copy with the
+       old rule fails it)
