@@ -688,9 +688,8 @@ Sets in flight
 
 A commit that admission checks (one that changes N, HOP, RAW, P, ARM or
 PRE) leaves frames of the old set in the queues while frames of the new set
-start. From the frame start that takes
-such a commit until a frame of the channel with the new set has been
-dispatched, the channel is counted in every check and in ``ADM_USED`` and
+start. From the frame start that takes such a commit until a frame of the
+channel with the new set has been dispatched, the channel is counted in every check and in ``ADM_USED`` and
 ``ADM_BEATS`` with both sets. Frames of one channel are dispatched in order,
 so by then the old set's last frame has been dispatched or dropped. A channel
 counted with two sets takes:
@@ -706,8 +705,8 @@ commit is taken before it ends, the old set becomes the envelope of the
 earlier sets: the largest LOG2N, LOG2P, HOP and PRE, RAW or ARM when any of
 them has it, and their smallest N for ``N_min``. A check counts a channel
 whose commit is pending, and the target of a commit check, in the same way
-when admission checks the pending set, with the committed set (and any
-old set it is still counted with) as the old set.
+when the pending set changes one of those fields, with the committed set
+(and any old set it is still counted with) as the old set.
 
 Without this rule a channel that commits from 8192 to 64 points near the
 limit would let a raised ``RESERVE`` of another channel be admitted against
