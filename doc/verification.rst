@@ -383,6 +383,99 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        must be set when the largest point is above both levels, clear when
        it is above neither, and the rest of the record must match the model
      - Commits, Coefficient tables and masks, Where requests meet
+   * - ``top_rate_8192_50``, ``top_rate_8192_75``
+     - One 8192-point trace channel (P of 4096) at HOP 4096 and at HOP 2048.
+       The test takes from the model the smallest frame period that
+       admission accepts with the smallest RESERVE and partition, checks that
+       the block refuses one cycle less with that RESERVE and one more, and
+       at HOP 4096 a frame every 4,096 cycles (80 MS/s) with RESERVE 17, 18
+       and 30. It then streams 200 frames paced to exactly HOP samples per
+       frame period, compares every record with the model and checks that no
+       frame is lost and that the worst latency is within L plus one polling
+       sweep and within two periods plus 4,000 cycles. Prints ``RESULT
+       rate_8192_50_admitted_msps`` and ``rate_8192_75_admitted_msps`` with
+       the dropped frames and the worst latency
+     - Reservations and admission (Unload, 8192-point channels), Frames
+   * - ``top_sqnr_8192``
+     - The 8192-point multitone of ``gen_multitone.py --points 8192`` through
+       a raw record on window tables 0 and 1. The record is compared with
+       the model and the bins are scored by ``sqnr.py --points 8192``, which
+       prints ``RESULT sqnr_8192`` with no target
+     - Window, FFT, Block floating point
+   * - ``top_tables_8192``
+     - Commits on a disabled channel refused at 8192 points for tables 1 and
+       3, a base of 1 or 63 and P of 8192, and taken for table 2 at base 0
+       and for 4096 points on table 1. With the channel enabled on tables 0
+       and 1, coefficient writes into both tables are refused with
+       ``PSLVERR`` and ``CFG_ERR`` and writes into tables 2 and 3 are taken.
+       Running commits to table 1 and to table 2 at base 2 are refused, one
+       to table 2 at base 0 is pending, and writes into tables 1, 2 and 3 are
+       then refused. Once the new set's records are out, tables 0 and 1 take
+       writes again. Every record is compared with the model
+     - Window, Commits, Coefficient tables and masks
+   * - ``top_b2b_8192``
+     - Raw records of 8192, 64, 128, 4096 and 256 points on one channel,
+       first alone on idle engines and then committed after every frame so
+       that frames of odd and even stage counts follow each other, with
+       8192 points after and before 64 points. Each record is timed at the
+       AXI port from the later of its last sample and the end of the
+       channel's previous record: its first burst within the charged
+       transform ``S (N/8 + 16) + 32`` plus 64 cycles, and its last beat
+       within ``c + U + 64 + 3 (b_max + b)``. Prints the first-beat time
+       and the write span of each size alone and the time of each
+       back-to-back record. The block's internal engine cycles are not
+       visible at the ports, so the transform is bounded through the first
+       beat of its record
+     - FFT, Reservations and admission (Scheduling, Unload), Commits
+   * - ``top_mix_8192``
+     - Eight channels at one frame period: reserved 8192-, 1024-, 2048-,
+       512-, 256-, 128- and 64-point channels and an unreserved channel that
+       commits between 8192 and 64 points after every frame. The test takes
+       the period, over 16,384 to 65,536 cycles, whose reservations, raised
+       largest cost first for as long as the model admits the mix and it
+       fits the frame store, give the largest A, and prints it as ``RESULT
+       mix_8192_used``. The 1024-point channel's ring of two slots is never
+       consumed. Every other reserved channel must lose no frame and stay
+       within L and within two frame periods plus 4,000 cycles, and the
+       committing channel's records must match the model with every commit
+       taken
+     - Reservations and admission, Rings, Commits
+   * - ``top_raw_8192``
+     - Two reserved raw 8192-point channels at HOP 2048, started together so
+       that their unloads share the port, an armed 512-point channel whose
+       capture of 14,000 samples fires as their transforms end, and a
+       reserved 256-point channel raised as far as admission allows at the
+       common period with the largest A. Each raw record's write span at the
+       port must be within its unload U of 7,808 cycles plus the drain of a
+       full 2,048-beat output queue at a third of the port (6,144 cycles)
+       and 64. The 256-point channel must lose no frame and stay within L
+       and two periods plus 4,000 cycles, and the capture must match its
+       samples. Prints ``RESULT raw_8192_record_span_max``
+     - Reservations and admission (Unload), Records, Trigger and capture
+   * - ``top_adm_commit_8192``
+     - A reserved 8192-point channel (RESERVE 12, a frame every 8,192 cycles)
+       and a reserved 1024-point channel whose period and RESERVE the model
+       chooses so that the commit below is admitted and a raise of its
+       RESERVE is refused only because the two sets in flight exceed the
+       engine limit. The 8192-point channel commits to 64 points with its
+       last frame open and the other channel's RESERVE is raised at once,
+       which must be refused with ``ADM_REFUSED`` while ``ADM_USED`` still
+       shows the committed sets. After the frame start that takes the
+       commit ``ADM_USED`` must count both sets, and once a 64-point record
+       is out the same raise must be admitted. Neither channel may lose a
+       frame, and both stay within two periods plus 4,000 cycles
+     - Reservations and admission (Sets in flight), Commits
+   * - ``top_capture_8192``
+     - An armed 8192-point channel at 40 MS/s with P of 4096, PRE 3000 and
+       POST 12000 fires once, and the capture record is compared with the
+       samples and with the model's capture record. The channel is enabled
+       again with POST 30000 and disabled in the middle of a frame during
+       its capture, while samples keep arriving. The cut capture must end
+       between the samples taken before and after the disabling write and
+       carry the truncated flag, the drain must end within its bound, and
+       the frames started must equal the records published plus
+       ``FRAME_DROPS``
+     - Trigger and capture, Disabling a channel
 
 Cover points
 ------------
@@ -463,6 +556,14 @@ reading below.
   read that shows its own record. It therefore holds the frame's own
   processing and one polling sweep, which the check adds to V as
   ``c + U + 64 + 3 * (b_max + b)`` and the longest sweep.
+- The tests of 8192-point frames pace a stream to exactly HOP samples in
+  every frame period, so that frames complete exactly PERIOD cycles apart
+  and never faster.
+- The testbench cannot see when a frame is dispatched. A channel with sets
+  in flight is therefore counted with both sets in the model until a record
+  of its new set has been read, and ``ADM_USED`` is compared exactly only
+  while the commit is pending, while the new set's first frame is still
+  arriving, and after such a record.
 - A backlogged channel is kept backlogged by pausing its stream while 40 of
   its frames are unread and resuming it below that, which keeps its ready
   queue under 64 frames and its partition from filling. Of the unread

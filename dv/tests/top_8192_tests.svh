@@ -996,6 +996,9 @@ class test_mix_8192 extends tb_8192_base;
     stop_pacing(full);
     run_streams(chans, none, 200000, "mix_8192");
 
+    // Every record of the moving channel is out, so its last set alone counts
+    if (live[mover]) hth_m_adm_dispatched(mover);
+
     // Every steady reserved channel keeps its frames within L and two periods plus 4000
     foreach (steady[i]) begin
       int ch = steady[i];
