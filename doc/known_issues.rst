@@ -91,35 +91,34 @@ Weaknesses
 
 Scheduling and admission:
 
-- The wait bound V_u of an unreserved channel is sufficient, not tight, and
-  since frames are served in debt it is three orders of magnitude above the
-  waits seen (3,862 cycles against 6,832,108 in phases 5 and 6, and 1,741
-  against 3,057,224 in phase 7, ``test-sched_rand``), because it allows for
-  a channel that starts its wait with a debt at the lower limit. The
-  scheduler testbench's check of it can hardly fail. Its argument is written
-  in the scheduler notes and checked by simulation only. The scheduler
-  testbench asserts it in phases 5 to 7 only, where the frame sizes are
-  fixed, and not in the stall test, where the testbench checks it with the
-  stall cycles added. The reference model used by the top-level tests still
-  computes V_u by the earlier formula, which is smaller, so those tests
-  check a tighter figure than the specification now gives.
-- A separate pointer for the frames served in debt would bound them to one
-  per channel ahead of u and take the F_u term out of V_u. It was tried and
-  passed the share tests, but ``sched_stall`` then saw no frame finish
-  before its predecessor's unload, which that test requires, so it was not
-  kept.
+- The wait bound V_u of an unreserved channel is sufficient, not tight. It
+  rests on deficits within ``QUANTUM + c`` of zero, and in a mix with many
+  reserved cycles it is dominated by the term of A. The scheduler testbench
+  measured at most 4,058 cycles against 106,096 in phases 5 and 6, 1,765
+  against 6,224 to 7,952 in phase 7 (``test-sched_rand``) and 4,806 against
+  31,777 in the held case (``test-sched_drr_held``). Its argument is written
+  in the scheduler notes and checked by simulation only. The testbench
+  asserts it in phases 5 to 7 and in the held and long-hold cases, where the
+  frame sizes are fixed, and not in the stall test, where it checks it with
+  the stall cycles added. A deliberate test bug that gives one channel half
+  its additions of quanta, a delay of about one round, stays within V_u
+  (3,924 cycles against 10,820) and is caught by the share check instead.
+  One that gives it one addition in eight exceeds V_u (17,421 cycles). The
+  runs are listed in the scheduler notes, Testbench.
 - Heads outside the reserved class take engines during an unload, so the
   blocking term of the service bound takes their stage-2 wait in through g,
   and admission takes less reserved work in mixes with long unloads than it
   would with c.
-- The round-robin shares follow the quanta only while no deficit reaches
-  plus or minus 2^17. Small frames wait for their own previous frame longer
-  than they take on an engine, so a 64-point channel cannot use its share,
-  the others are served in debt until they reach the lower limit, and from
-  then on they are served one frame each in turn. Backlogged 64-point
-  channels are still served alternately whatever their quanta
-  (``top_resv_leftover`` reports a share of 0.50 against 0.33 from the
-  quanta).
+- The round-robin shares follow the quanta for channels that receive every
+  addition of quanta in full. A channel that is held at additions for long
+  stops at ``QUANTUM + c`` and takes only what it can use. Backlogged
+  64-point channels wait for their own previous frame longer than they take
+  on an engine, so two of them are still served about alternately whatever
+  their quanta (``top_resv_leftover`` reports a share of 0.4998 against
+  0.3333 from the quanta). While a held channel has a deficit, the others
+  are served in debt down to one quantum, which moves the shares of
+  ``top_resv_drr_shares`` by up to 2.2% from the quanta (0.6% with the
+  unbounded debt of the earlier rule).
 - The service bound and latency bound of the specification are sufficient
   bounds of the admitted mix, not tight ones. Their soundness rests on the
   argument written with them and on simulation, and the formal proof covers
@@ -143,12 +142,6 @@ Scheduling and admission:
   262,143, driven directly rather than through the register block. No
   admitted state with Q of 58,981 or 58,982 was found, so the beats limit is
   shown accepting two beats below the limit, not at it.
-- The old-set rule of Admission covers commits that change N, HOP or RAW. A
-  commit that changes only P, ARM or PRE counts with its new set at once,
-  although frames of the old set may still wait for an engine, so for that
-  time a larger old record (up to 516 beats at P = 4096) is missing from
-  ``b_max`` in the other channels' latency bounds, and an old armed set from
-  the partition rule.
 - A channel's old set stops counting only when a frame of its new set is
   dispatched or the channel is disabled, so a stream that stops after the
   commit keeps the channel counted with both sets. This refuses more than

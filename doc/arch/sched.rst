@@ -92,11 +92,15 @@ sets smaller ones.
    * - ``ARM_DEPTH``
      - 4
      - Undecided armed frames per channel
+   * - ``RAW_UNLOAD_MAX``
+     - 7808
+     - Unload U of raw bins at the largest N, charged as in the Admission
+       table of unloads
 
 Ready queues
 ------------
 
-Each channel has a queue of 64 entries. An entry holds the 219-bit descriptor
+Each channel has a queue of 64 entries. An entry holds the 220-bit descriptor
 and the 24-bit time at which the frame entered the queue (its ready time r).
 The queues share one RAM of 512 entries (channel in the upper address bits),
 built from four 64-bit two-port RAMs. The intake's push writes the RAM and a
@@ -153,41 +157,53 @@ stale winner can be picked.
 Deficit round robin
 -------------------
 
-Every channel has a 19-bit signed deficit, which saturates at plus and minus
-2^17. A channel has a round-robin head while its queue holds frames and it
-has no credit, and the deficit is kept while the next head is read from the
-RAM, because the queue is not empty then. A positive deficit is cleared when
-the channel has no round-robin head, a negative one is kept, and a disabled
-channel's deficit is 0.
+Every channel has a 19-bit signed deficit. A channel has a round-robin head
+while its queue holds frames and it has no credit, and the deficit is kept
+while the next head is read from the RAM, because the queue is not empty
+then. A positive deficit is cleared when the channel has no round-robin head,
+a negative one is kept, and a disabled channel's deficit is 0.
 
 Among the eligible round-robin heads for a free engine, the round robin
 takes the next one after the last channel it served whose deficit is not
 negative. When every eligible head is short but some channel with a
 round-robin head has a deficit of 0 or more (its head is held by the first
 engine rule, a full armed list or an offer), a second arbiter on the same
-pointer takes the next eligible head whatever its deficit. Both arbiters run
-in parallel and a multiplexer after them chooses, so the pick path grows by
-one gate. The held channel keeps its deficit and wins the first pick after
-its head becomes eligible. The served channel is charged the frame's charged
-cost one cycle after the engine accepts it, from a register that holds the
-engine, channel and cost of the accept.
+pointer takes the next eligible head whose debt is at most one quantum. That
+test needs no compare of its own, because it is the k = 0 mark of the
+doubling marks described below. Both arbiters run in parallel and a
+multiplexer after them chooses, so the pick path grows by one gate. The
+served channel is charged the frame's charged cost one cycle after the
+engine accepts it, from a register that holds the engine, channel and cost
+of the accept, and the cost is kept per channel as its last charge.
 
-When every channel with a round-robin head is short, eligible or not, and at
-least one head is eligible, quanta are added in two steps. Every cycle, each
-channel registers which of the 18 values ``QUANTUM << k`` (k = 0 to 17)
-cover the debt of its next deficit, one compare each, so the marks always
-match the deficits. In a cycle in which the condition holds and no addition
-is under way, the smallest k marked by any channel with a round-robin head is
-found by an OR per k and a priority encoder and registered. In the next cycle
-``QUANTUM << k``, limited to 2^18, is added to every channel with a
-round-robin head and a negative deficit, and a channel that has just got a
-round-robin head at a deficit of 0 is raised to it. A frame served while
-short can be charged in that cycle, and the next addition then follows at
-once. A ``QUANTUM`` of 0 is used as 1.
+When no eligible head can be picked by either arbiter, quanta are added in
+two steps. Every cycle, each channel registers which of the 18 values
+``QUANTUM << k`` (k = 0 to 17) cover the debt of its next deficit, one compare
+each, so the marks always match the deficits. In a cycle in which the
+condition holds and no addition is under way, the smallest k marked by any
+eligible head is found by an OR per k and a priority encoder and registered.
+In the next cycle ``QUANTUM << k``, limited to 2^18, is added to every channel
+with a round-robin head, eligible or held. The sum is cut at ``QUANTUM`` plus
+the channel's last charge, and a deficit already above that is left as it is.
+A frame served in that cycle is charged after the addition. A ``QUANTUM`` of
+0 is used as 1.
+
+The deficits therefore stay within ``QUANTUM + c`` of zero, c being the
+channel's largest charged cost, and never within 50,000 cycles of the
+saturation at plus and minus 2^17, which stays as a safeguard. A second cut
+in every cycle, at ``QUANTUM`` plus the largest charged cost of the block
+(15,112), acts only after ``QUANTUM`` is lowered, so the bound holds at once.
+Assertions check both bounds, that the saturation is never reached, that
+every charge finds a deficit of at least ``-QUANTUM`` and that an addition
+raises no deficit past its cut.
 
 The charged cost is registered for every head from its size and format and
 from N_min, following the Admission formula with the stage gap and setup of
-the cost model. The scheduler takes N_min as the smallest N among the last
+the cost model. Raw bins of 8192 points are charged the unload of 7,808
+cycles that Admission gives them, while the order rule below times their
+unload at four cycles a row. The largest charge is 15,112 cycles and the
+largest time estimate 11,408, both within the 14-bit fields, which an
+assertion checks, as it checks every charge and estimate. The scheduler takes N_min as the smallest N among the last
 frames pushed by the channels that are enabled or still have frames in the
 scheduler. A channel enabled without a frame yet is left out, and after a
 commit that changes N the new N counts from the channel's first frame with
@@ -238,7 +254,11 @@ Holds
 -----
 
 A frame's hold point is its start count, or its start count minus ``PRE``
-when the frame is armed (wrapped 32-bit). ``o_hold_cnt`` is the oldest hold
+when the frame is armed (wrapped 32-bit). An armed point is never placed
+before count 0, the first sample stored after the enable, until the
+channel's count wraps. The scheduler notes the wrap when the top bit of the
+pushed start counts falls and forgets it at the disable, because the count
+restarts at the enable. ``o_hold_cnt`` is the oldest hold
 point of the channel among these frames, and ``o_hold_valid`` is high while
 there is one:
 
@@ -349,24 +369,28 @@ cycles of work, which is at most the sum of
   its stages plus its wait, and the wait is covered by the c of the frame
   before it on the engine, which is counted in one of these terms.
 
-Every deficit lies within plus and minus 2^17. From t1 on, u has a
-round-robin head and is not charged before D, so no quanta are added once
-its deficit is 0 or more. Before that, every addition that leaves u short
-adds less than its remaining debt, and the last one, with k the smallest
-value that brings some channel to 0, adds less than twice the debt (or one
-quantum for k = 0). The additions before D therefore sum to at most
-``n_u = floor(2^18 / QUANTUM_u) + 1`` quanta. Channel j is served by deficit
-only from a deficit of 0 or more, so the charges of these frames are at most
-its positive deficit at t1, plus its additions, plus one frame, together at
-most ``S_j = 2^17 + n_u * QUANTUM_j + g_j``, in at most ``ceil(S_j / c_j)``
-frames. A frame served in debt is the next eligible head after the pointer,
-and u is eligible at every such pick, so between two frames served by
-deficit every other channel is served in debt at most once before u. With
-``F_u = 1 + sum ceil(S_j / c_j)``, the frames served in debt add at most
-``F_u * sum g_j``. A charge that the lower limit cuts short is one served in
-debt, so the limit never lets a channel be served by deficit beyond S_j.
-Solving ``2 * (D - t1) <= 2 * G + A * ((D - t1) / 65536 + 2) + sum S_j +
-F_u * sum g_j`` for ``D - t1`` gives V_u.
+Every deficit lies within ``Q_j + c_j`` of zero, because a frame is charged
+only to a deficit of at least ``-Q_j`` and an addition stops at ``Q_j + c_j``.
+From t1 on, u is eligible, so no quanta are added once its deficit is 0 or
+more. Before that, k is the smallest value that brings some eligible head to
+0, so every addition that leaves u short adds less than its remaining debt,
+and the last one adds less than twice the debt (or one quantum for k = 0).
+u's debt is at most ``Q_u + c_u``, so the additions before D sum to less than
+``2 * (Q_u + c_u)``, at most ``n_u = floor(2 * c_u / Q_u) + 2`` quanta. The
+engine cycles charged to another channel j between t1 and D are its deficit
+at t1 (at most ``Q_j + c_j``) less its deficit at D plus its additions. Its
+last frame was charged to a deficit of at least ``-Q_j``, so the charges before
+that frame are at most ``(n_u + 2) * Q_j + c_j``, and the frame itself takes
+the engine for at most g_j, together ``S_j``. This holds whether j was served
+by deficit or in debt, and in any order. Solving ``2 * (D - t1) <= 2 * G + A *
+((D - t1) / 65536 + 2) + sum S_j`` for ``D - t1`` gives V_u.
+
+An eligible head is short at every addition with a debt below ``Q_j + c_j``.
+If k = 0 the addition leaves it below ``Q_j``, and otherwise 2^(k-1) quanta
+did not cover its debt, so the addition leaves it below that debt. Either way
+the cut at ``Q_j + c_j`` does not act, and a channel that is eligible at an
+addition receives it in full, which the share statement of the
+specification needs.
 
 The few cycles between an engine's ``frame_done`` and its next accept, and
 the cycle in which an addition of quanta is made, lie within the setup term
@@ -387,25 +411,22 @@ Limits
   becomes eligible meanwhile waits for it. The blocking term of the service
   bound counts this wait through g, so admission takes less reserved work in
   mixes with long unloads than before this rule.
-- The unreserved wait bound V_u is three orders of magnitude above the waits
-  seen, because it allows for a channel that enters its wait with a debt at
-  the limit and for the others being served in debt between its additions.
-  The testbench measured at most 3,862 cycles in phases 5 and 6 against
-  6,832,108 (13,387,573 while channel 1 sends too fast), and at most 1,741
-  in phase 7 against 3,057,224 (``test-sched_rand``), so its check of V_u
-  can hardly fail. Before frames were served in debt the bound was 7,496 in
-  phase 7. It holds for a mix that does not change, and the testbench checks
-  it only in phases 5 to 7, where the frame sizes are fixed.
+- The unreserved wait bound V_u lies well above the waits seen, mostly
+  through the term of A. The testbench measured at most 4,058 cycles in
+  phases 5 and 6 against 106,096, at most 1,765 in phase 7 against 6,224 to
+  7,952 (``test-sched_rand``) and at most 4,806 in the held case against
+  31,777 (``test-sched_drr_held``). Before the deficits were bounded the
+  bound was 6,832,108 in phase 5 and 3,057,224 in phase 7. It holds for a
+  mix that does not change, and the testbench checks it only where the
+  frame sizes are fixed.
 - A channel enabled or raised in a window after a channel with frames taken
   was disabled, or a ``RESERVE`` was lowered below the frames taken, gets its
   credit only at the next window start, up to 65,535 cycles later.
-- The shares follow the quanta only while no deficit reaches plus or minus
-  2^17. Small frames wait for their own previous frame longer than they take
-  on an engine, so a channel of 64-point frames cannot use its share. While
-  it holds a deficit of 0 or more, the others are served in debt, their
-  deficits fall to the lower limit and from then on they are served one
-  frame each in turn whatever their quanta. A channel whose armed list stays
-  full has the same effect.
+- A channel that is held at an addition keeps receiving quanta only up to
+  ``QUANTUM + c``. A channel held often, such as one of 64-point frames or
+  one whose armed list stays full, stops there and takes what it can use,
+  and two backlogged 64-point channels are served about alternately
+  whatever their quanta.
 - An armed frame stays in the armed list until its ``i_decided`` pulse. If a
   decision never comes, the channel stays busy.
 
@@ -448,6 +469,20 @@ frame order. The testbench runs these phases:
    * - 9
      - Load, a reset in mid-traffic with pushes during the reset, and a push
        in the first cycle after it
+   * - Held case (``+held=1``, alone)
+     - Channel 0 reserved at 1024 points every 4,096 cycles, channel 1 of
+       64-point frames held by its own frames with ``QUANTUM`` 1024 (or
+       ``+held_quantum``), and channels 2 and 3 of 1024 and 4096 points with
+       ``QUANTUM`` 1024 and 3072, all three in overload, for 28 windows
+   * - Long hold (``+long_hold=1``, alone)
+     - Channel 0 armed at 256 points with ``QUANTUM`` 2048 and decisions up
+       to 5,000 cycles late, so its armed list stays full for long
+       stretches, beside channels 4 and 5 of 512 points with ``QUANTUM`` 1024
+       and 2048 and channel 6 of 64 points, for 7 windows
+
+Phases 5 and 7 and the two cases start with every channel disabled for four
+cycles, so that no debt from frames of other sizes carries into the mix for
+which the wait bounds are computed.
 
 The testbench checks:
 
@@ -479,12 +514,27 @@ The testbench checks:
   dispatches in every full window and that the other reserved channels lose
   no frame and keep their bound,
 - the longest head-to-dispatch wait of each unreserved channel in phases 5
-  to 7 against V_u of the Scheduling section for the phase's mix, in the
+  to 7 and in the two cases against V_u of the Scheduling section for the
+  mix, in the
   testbench (with the stall cycles added in the stall test) and by a second
   instance of ``hth_formal_sched_bound`` (off in the stall test),
 - the engine cycles served to each round-robin channel in phase 7, counted
   in charged costs and divided by the channel's quantum, within 10% of their
   mean,
+- the turn of every round-robin offer against the rule of the Scheduling
+  section, read from the scheduler's eligibility and deficits two cycles
+  before the offer,
+- every deficit in every cycle: at least minus ``QUANTUM`` and the largest
+  charge of the channel's last round-robin frame, at most ``QUANTUM`` plus
+  the largest charged cost (15,112), and at most ``QUANTUM + c`` while the
+  mix is fixed (phases 5 to 7 and the two cases),
+- in the held case, the engine cycles of channels 2 and 3 within 5% of 1:3
+  over the whole run and over its last quarter, at least 640 frames of 1024
+  points, and at least one addition of quanta that found a held channel
+  with a deficit,
+- in the long-hold case, the engine cycles of channels 4 and 5 within 5% of
+  1:2, that the armed list filled and that the held channel banked more
+  than its quantum,
 - with ``+wrap=1``, phases 5 and 6 run across the wrap of the 24-bit time,
   and at least one reserved deadline wraps,
 - the hold in every cycle (never missing, never newer than the oldest frame,
@@ -531,3 +581,45 @@ The testbench checks:
    * - ``test-sched_drr_weighted``
      - seed 2, ``QUANTUM`` 1024 and 2048 in phase 7
      - as ``test-sched_rand``
+   * - ``test-sched_drr_held``
+     - seed 7, held case
+     - ``sched_held_share`` and ``sched_held_share_last``, the engine cycles
+       of channel 3 against three times those of channel 2 in permille,
+       ``sched_held_free_wait_chN`` against V_u and
+       ``sched_held_resv_wait_ch0`` against B_i
+   * - ``test-sched_drr_held_big``
+     - seed 8, held case with ``QUANTUM`` 16384 on channel 1
+     - as ``test-sched_drr_held``
+   * - ``test-sched_drr_long_hold``
+     - seed 9, long hold
+     - ``sched_hold_share``, channel 5 against twice channel 4 in permille,
+       ``sched_hold_bank_ch0``, the largest deficit of the held channel
+       against ``QUANTUM + c``, and ``sched_hold_free_wait_chN`` against V_u
+
+The table below lists deliberate test bugs of the round robin. Each is
+applied to a copy of the design by ``dv/units/sched/run_delay_bugs.sh`` and
+run in ``test-sched_drr_long_hold``, to show which delays the wait bound
+check catches. None of them is a switch in the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bug
+     - Edit in the copy
+     - Longest wait of channel 4 against V_u
+     - Caught by
+   * - ``starve_ch4``
+     - Channel 4 is picked only when no other head is eligible
+     - never dispatched, against 10,820
+     - the wait bound assertion, the turn-order check and
+       ``a_pick_deficit_first``
+   * - ``skip8_ch4``
+     - Channel 4 receives one addition of quanta in eight
+     - 17,421 against 10,820
+     - the wait bound, in the testbench and the assertion
+   * - ``skip2_ch4``
+     - Channel 4 receives one addition of quanta in two, a delay of about
+       one round
+     - 3,924 against 10,820
+     - not the wait bound. The 1:2 share check and ``a_jump_reaches`` fail
+

@@ -257,6 +257,26 @@ module hth_formal_sched
   );
 
 `ifdef FORMAL
+  // Keep every deficit within one quantum plus one charge of zero, the saturation never reached
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_deficit
+    a_deficit_bound :
+    assert property (@(posedge i_clk) !rst_n || ($signed(
+        u_sched.u_drr.deficit_r[ch]
+    ) <= $signed(
+        20'(COST + COST)
+    ) && $signed(
+        u_sched.u_drr.deficit_r[ch]
+    ) >= -$signed(
+        20'(COST + COST)
+    )));
+    a_no_saturation :
+    assert property (@(posedge i_clk) !rst_n || !u_sched.u_drr.saturated[ch]);
+  end
+
+  // Cover an addition of quanta
+  c_addition :
+  cover property (@(posedge i_clk) rst_n && u_sched.u_drr.jump_r);
+
   // Cover a reserved head that waits 8 cycles, the longest wait within the cover depth
   c_long_wait :
   cover property (@(posedge i_clk) rst_n && 32'(waited[0]) + 6 >= BOUND0);

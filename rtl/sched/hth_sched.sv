@@ -3,12 +3,13 @@
 module hth_sched
   import hth_pkg::*;
 #(
-    parameter int unsigned DEPTH     = RQ_DEPTH,
-    parameter int unsigned WINDOW_W  = 16,
-    parameter int unsigned ROW_SHIFT = 3,
-    parameter int unsigned GAP       = STAGE_GAP_MAX,
-    parameter int unsigned SETUP     = FRAME_SETUP,
-    parameter int unsigned ARM_DEPTH = 4
+    parameter int unsigned DEPTH          = RQ_DEPTH,
+    parameter int unsigned WINDOW_W       = 16,
+    parameter int unsigned ROW_SHIFT      = 3,
+    parameter int unsigned GAP            = STAGE_GAP_MAX,
+    parameter int unsigned SETUP          = FRAME_SETUP,
+    parameter int unsigned ARM_DEPTH      = 4,
+    parameter int unsigned RAW_UNLOAD_MAX = 7808
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
@@ -32,6 +33,13 @@ module hth_sched
   localparam int unsigned TAG_W = 2;
   localparam int unsigned ENG_W = (NUM_ENG > 1) ? $clog2(NUM_ENG) : 1;
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+
+  // Largest charged cost, raw bins of the largest N beside frames of the smallest N
+  localparam int unsigned ROWS_MAX = 1 << (LOG2N_MAX - ROW_SHIFT);
+  localparam int unsigned CHARGE_MAX = ((LOG2N_MAX + 1) / 2) * (ROWS_MAX + GAP) + SETUP +
+      RAW_UNLOAD_MAX - (1 << (LOG2N_MIN - ROW_SHIFT));
+  localparam int unsigned ESTIMATE_MAX = ((LOG2N_MAX + 1) / 2) * (ROWS_MAX + GAP) + SETUP +
+      4 * ROWS_MAX;
 
   typedef enum logic [1:0] {
     PRED_IDLE    = 2'd0,
@@ -255,6 +263,11 @@ module hth_sched
         logic [REM_W-1:0] overlap;
         unload  = unload_of(head_desc[ch].cfg.log2n, head_desc[ch].cfg.out_raw);
         overlap = stage1_of(nmin_r);
+
+        // Charge raw bins of the largest N the unload of the shared port, as Admission does
+        if (head_desc[ch].cfg.out_raw && head_desc[ch].cfg.log2n == LOG2N_W'(LOG2N_MAX)) begin
+          unload = REM_W'(RAW_UNLOAD_MAX);
+        end
         charge_r[ch] <= cost_local(
             head_desc[ch].cfg.log2n
         ) + ((unload > overlap) ? unload - overlap : '0);
@@ -338,7 +351,8 @@ module hth_sched
   end
 
   hth_sched_drr #(
-      .CHARGE_W(REM_W)
+      .CHARGE_W  (REM_W),
+      .CHARGE_MAX(CHARGE_MAX)
   ) u_drr (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -581,6 +595,19 @@ module hth_sched
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid[ch] || pending[ch] || push_taken[ch] |-> o_busy[ch])
     else $error("hth_sched: channel %0d holds frames and is not busy", ch);
+  end
+  a_widths_fit :
+  assert property (@(posedge i_clk) CHARGE_MAX < (1 << REM_W) && ESTIMATE_MAX < (1 << REM_W) &&
+    ROWS_MAX < (1 << UL_ROWS_W))
+  else $error("hth_sched: a charge or time estimate does not fit %0d bits", REM_W);
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check_charge
+    a_charge_fits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid[ch] |=> 32'(charge_r[ch]) <= CHARGE_MAX)
+    else $error("hth_sched: charge of channel %0d above the largest charged cost", ch);
+    a_estimate_fits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pred_rem_r[ch]) <= ESTIMATE_MAX)
+    else $error("hth_sched: time estimate of channel %0d above its largest value", ch);
   end
   a_desc_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

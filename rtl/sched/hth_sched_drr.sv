@@ -3,7 +3,8 @@
 module hth_sched_drr
   import hth_pkg::*;
 #(
-    parameter int unsigned CHARGE_W = 14
+    parameter int unsigned CHARGE_W   = 14,
+    parameter int unsigned CHARGE_MAX = 11400
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
@@ -27,19 +28,26 @@ module hth_sched_drr
   localparam int unsigned SHIFT_W = $clog2(SHIFT_MAX + 1);
   localparam int unsigned ADD_W = LIMIT_LOG2 + 2;
   localparam int unsigned WIDE_W = QUANTUM_W + SHIFT_MAX;
+  localparam int unsigned BANK_MAX = (1 << QUANTUM_W) - 1 + CHARGE_MAX;
 
   logic [ NUM_CH-1:0][    DEF_W-1:0] deficit_r;
   logic [ NUM_CH-1:0][    DEF_W-1:0] deficit_nxt;
   logic [   CH_W-1:0]                ptr_r;
   logic [ NUM_CH-1:0]                short;
   logic [ NUM_CH-1:0][QUANTUM_W-1:0] quantum;
+  logic [ NUM_CH-1:0][    SUM_W-1:0] bank;
+  logic [ NUM_CH-1:0][    SUM_W-1:0] bank_top;
+  logic [ NUM_CH-1:0][ CHARGE_W-1:0] last_cost_r;
   logic [NUM_ENG-1:0][   NUM_CH-1:0] cand;
   logic [NUM_ENG-1:0]                cand_valid;
   logic [NUM_ENG-1:0][     CH_W-1:0] cand_ch;
+  logic [NUM_ENG-1:0][   NUM_CH-1:0] debt;
   logic [NUM_ENG-1:0]                debt_valid;
   logic [NUM_ENG-1:0][     CH_W-1:0] debt_ch;
+  logic [ NUM_CH-1:0]                lendable;
   logic                              held;
   logic [ NUM_CH-1:0]                req_any;
+  logic [ NUM_CH-1:0]                saturated;
   logic [ NUM_CH-1:0][  SHIFT_MAX:0] covers_r;
   logic [SHIFT_MAX:0]                covered;
   logic                              jump_go;
@@ -48,21 +56,26 @@ module hth_sched_drr
   logic [SHIFT_W-1:0]                jump_shift_r;
   logic [ NUM_CH-1:0]                jump_set_r;
 
-  // Find heads whose deficit is not negative, a zero quantum counting as one
+  // Find eligible heads with a deficit and short ones within one quantum of debt
   always_comb begin
     req_any = '0;
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      short[ch]   = deficit_r[ch][DEF_W-1];
-      quantum[ch] = (i_resv_cfg[ch].quantum == '0) ? QUANTUM_W'(1) : i_resv_cfg[ch].quantum;
+      short[ch]    = deficit_r[ch][DEF_W-1];
+      quantum[ch]  = (i_resv_cfg[ch].quantum == '0) ? QUANTUM_W'(1) : i_resv_cfg[ch].quantum;
+      bank[ch]     = SUM_W'(quantum[ch]) + SUM_W'(last_cost_r[ch]);
+      bank_top[ch] = SUM_W'(quantum[ch]) + SUM_W'(CHARGE_MAX);
+      // The mark of one quantum covering the debt is exactly a debt of at most one quantum
+      lendable[ch] = short[ch] && covers_r[ch][0];
     end
     for (int unsigned e = 0; e < NUM_ENG; e++) begin
       cand[e] = i_req[e] & ~short;
+      debt[e] = i_req[e] & lendable;
       req_any = req_any | i_req[e];
     end
     held = |(i_drr_head & ~short);
   end
 
-  // Pick by deficit first, else any head in turn while a backlogged channel still has its deficit
+  // Pick by deficit first, else in turn within the debt limit while a held channel has a deficit
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_pick
     hth_sched_arb #(
         .WIDTH(NUM_CH)
@@ -76,7 +89,7 @@ module hth_sched_drr
     hth_sched_arb #(
         .WIDTH(NUM_CH)
     ) u_debt_arb (
-        .i_req  (i_req[e]),
+        .i_req  (debt[e]),
         .i_ptr  (ptr_r),
         .o_valid(debt_valid[e]),
         .o_idx  (debt_ch[e])
@@ -107,13 +120,14 @@ module hth_sched_drr
     end
   end
 
-  // Add quanta when a head waits and every backlogged channel is short, eligible or not
+  // Add quanta when an eligible head can be served neither by deficit nor within the debt limit
   always_comb begin
-    jump_go = (req_any != '0) && !held && !jump_r;
+    jump_go = (req_any != '0) && ((req_any & ~short) == '0) &&
+        !(held && (req_any & lendable) != '0) && !jump_r;
     for (int unsigned k = 0; k <= SHIFT_MAX; k++) begin
       covered[k] = 1'b0;
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        covered[k] = covered[k] || (i_drr_head[ch] && covers_r[ch][k]);
+        covered[k] = covered[k] || (req_any[ch] && covers_r[ch][k]);
       end
     end
     jump_shift = SHIFT_W'(SHIFT_MAX);
@@ -133,13 +147,14 @@ module hth_sched_drr
       jump_r <= jump_go;
       if (jump_go) begin
         jump_shift_r <= jump_shift;
-        jump_set_r   <= i_drr_head;
+        jump_set_r   <= req_any;
       end
     end
   end
 
-  // Add the quanta, charge the served frame and saturate
+  // Add the quanta to every backlogged channel, limit the bank and charge the served frame
   always_comb begin
+    saturated = '0;
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       logic        [WIDE_W-1:0] wide;
       logic        [ ADD_W-1:0] add;
@@ -147,21 +162,31 @@ module hth_sched_drr
       wide = WIDE_W'(quantum[ch]) << jump_shift_r;
       add  = (wide >= WIDE_W'(1 << (ADD_W - 1))) ? ADD_W'(1 << (ADD_W - 1)) : ADD_W'(wide);
       sum  = SUM_W'($signed(deficit_r[ch]));
-      if (jump_r && i_drr_head[ch] && short[ch]) begin
-        sum = sum + $signed(SUM_W'(add));
+
+      // Raise no deficit above the quantum plus the last charge, and lower none at an addition
+      if (jump_r && i_drr_head[ch]) begin
+        if (sum + $signed(SUM_W'(add)) <= $signed(bank[ch])) begin
+          sum = sum + $signed(SUM_W'(add));
+        end else if (sum < $signed(bank[ch])) begin
+          sum = $signed(bank[ch]);
+        end
       end
 
-      // Raise a channel that is not short to the addition at most, so that it banks no more
-      if (jump_r && i_drr_head[ch] && !short[ch] && sum < $signed(SUM_W'(add))) begin
-        sum = $signed(SUM_W'(add));
+      // Cut to the largest bank in every cycle, which only a lowered QUANTUM can reach
+      if (sum > $signed(bank_top[ch])) begin
+        sum = $signed(bank_top[ch]);
       end
       if (i_charge[ch]) begin
         sum = sum - $signed(SUM_W'(i_charge_cost[ch]));
       end
+
+      // Saturate as a safeguard only, the cap and the charge rule keep the deficit inside
       if (sum > SUM_W'(DEF_LIMIT)) begin
-        sum = SUM_W'(DEF_LIMIT);
+        sum           = SUM_W'(DEF_LIMIT);
+        saturated[ch] = 1'b1;
       end else if (sum < -SUM_W'(DEF_LIMIT)) begin
-        sum = -SUM_W'(DEF_LIMIT);
+        sum           = -SUM_W'(DEF_LIMIT);
+        saturated[ch] = 1'b1;
       end
 
       // Drop a credit balance without a head, keep a debt until the channel is disabled
@@ -177,10 +202,18 @@ module hth_sched_drr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      deficit_r <= '0;
-      ptr_r     <= '0;
+      deficit_r   <= '0;
+      last_cost_r <= '0;
+      ptr_r       <= '0;
     end else begin
       deficit_r <= deficit_nxt;
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        if (!i_enable[ch]) begin
+          last_cost_r[ch] <= '0;
+        end else if (i_charge[ch]) begin
+          last_cost_r[ch] <= i_charge_cost[ch];
+        end
+      end
       if (i_grant) begin
         ptr_r <= i_grant_ch + 1'b1;
       end
@@ -188,14 +221,44 @@ module hth_sched_drr
   end
 
 `ifndef SYNTHESIS
+  a_bank_fits :
+  assert property (@(posedge i_clk) BANK_MAX < DEF_LIMIT)
+  else $error("hth_sched_drr: bank limit %0d reaches the saturation limit", BANK_MAX);
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check
     a_deficit_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($signed(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'($signed(
         deficit_r[ch]
-    )) <= DEF_LIMIT && 32'($signed(
+    )) >= -int'(quantum[ch]) - int'(CHARGE_MAX) && (!$stable(
+        quantum[ch]
+    ) || int'($signed(
         deficit_r[ch]
-    )) >= -DEF_LIMIT)
-    else $error("hth_sched_drr: deficit of channel %0d out of range", ch);
+    )) <= int'(bank_top[ch])))
+    else
+      $error(
+          "hth_sched_drr: deficit %0d of channel %0d outside its bounds", $signed(deficit_r[ch]), ch
+      );
+    a_addition_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      jump_r && i_drr_head[ch] && i_enable[ch] && int'($signed(
+        deficit_r[ch]
+    )) < int'(bank[ch]) |=> int'($signed(
+        deficit_r[ch]
+    )) <= int'($past(
+        bank[ch]
+    )))
+    else $error("hth_sched_drr: addition raised channel %0d above its bank", ch);
+    a_no_saturation :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !saturated[ch])
+    else $error("hth_sched_drr: deficit of channel %0d reached the saturation limit", ch);
+    a_charge_covered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_charge[ch] && $stable(
+        quantum[ch]
+    ) |-> !short[ch] || lendable[ch])
+    else $error("hth_sched_drr: channel %0d charged beyond one quantum of debt", ch);
+    a_charge_fits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_charge[ch] |-> 32'(i_charge_cost[ch]) <= CHARGE_MAX)
+    else $error("hth_sched_drr: charge %0d of channel %0d above its limit", i_charge_cost[ch], ch);
     a_idle_debt :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_drr_head[ch] && !i_charge[ch] |=> !($signed(
@@ -216,30 +279,32 @@ module hth_sched_drr
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_check_pick
     a_pick_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pick_valid[e] |-> i_req[e][o_pick_ch[e]] && (!short[o_pick_ch[e]] || held))
-    else $error("hth_sched_drr: pick without a request or with a debt on engine %0d", e);
+      o_pick_valid[e] |-> i_req[e][o_pick_ch[e]] &&
+        (!short[o_pick_ch[e]] || (held && lendable[o_pick_ch[e]])))
+    else $error("hth_sched_drr: pick without a request or beyond the debt limit on engine %0d", e);
     a_pick_deficit_first :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_req[e] & ~short) != '0 |-> o_pick_valid[e] && !short[o_pick_ch[e]])
     else $error("hth_sched_drr: head with a deficit passed over on engine %0d", e);
     a_no_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_req[e] != '0 && held |-> o_pick_valid[e])
-    else $error("hth_sched_drr: engine %0d left without a pick while a channel is held", e);
+      i_req[e] != '0 && !o_pick_valid[e] |-> jump_go || jump_r)
+    else $error("hth_sched_drr: engine %0d left without a pick or an addition of quanta", e);
   end
-  // Leave out additions met by the charge of a frame served while short
+  // Leave out additions met by a charge or a lost head
   a_jump_reaches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     jump_r && (jump_set_r & i_drr_head & i_enable) == jump_set_r && (jump_set_r & i_charge) == '0
     |=> (jump_set_r & ~short) != '0)
-  else $error("hth_sched_drr: an addition of quanta left every backlogged channel short");
+  else $error("hth_sched_drr: an addition of quanta left every eligible head short");
   a_jump_smallest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     jump_go |-> covered[jump_shift] && (jump_shift == '0 || !covered[jump_shift-1'b1]))
-  else $error("hth_sched_drr: addition not the smallest that covers a requesting head");
+  else $error("hth_sched_drr: addition not the smallest that covers an eligible head");
   a_jump_short :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_go |-> (i_drr_head & ~short) == '0)
-  else $error("hth_sched_drr: quanta added while a backlogged channel had a deficit");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    jump_go |-> (req_any & ~short) == '0 && (!held || (req_any & lendable) == '0))
+  else $error("hth_sched_drr: quanta added while an eligible head could be served");
 `endif
 
 endmodule

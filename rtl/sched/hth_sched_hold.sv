@@ -36,10 +36,11 @@ module hth_sched_hold
 
   // Hold point of a frame, PRE samples early when it is armed
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SCNT_W-1:0] point_of(input frame_desc_t desc);
+  function automatic logic [SCNT_W-1:0] point_of(input frame_desc_t desc, input logic wrapped);
     if (!desc.cfg.arm) return desc.start_cnt;
-    // Pin no earlier than the first sample stored after the enable
-    return (desc.start_cnt < SCNT_W'(desc.cfg.pre)) ? '0 : desc.start_cnt - SCNT_W'(desc.cfg.pre);
+    // Pin no earlier than count 0, the first sample stored after the enable, until the count wraps
+    if (!wrapped && desc.start_cnt < SCNT_W'(desc.cfg.pre)) return '0;
+    return desc.start_cnt - SCNT_W'(desc.cfg.pre);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -74,7 +75,32 @@ module hth_sched_hold
   point_t [ NUM_CH-1:0]                            hold_nxt;
   logic   [ SCNT_W-1:0]                            push_point;
 
-  assign push_point = point_of(i_push_desc);
+  // Channels whose sample count has wrapped since the enable
+  logic   [ NUM_CH-1:0]                            count_top_r;
+  logic   [ NUM_CH-1:0]                            wrapped_r;
+  logic                                            push_wrapped;
+
+  assign push_wrapped = wrapped_r[i_push_desc.ch] ||
+      (count_top_r[i_push_desc.ch] && !i_push_desc.start_cnt[SCNT_W-1]);
+  assign push_point = point_of(i_push_desc, push_wrapped);
+
+  // Note a wrap when the top bit of the pushed start counts falls, because HOP is far below 2^31
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_top_r <= '0;
+      wrapped_r   <= '0;
+    end else begin
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        if (!i_enable[ch]) begin
+          count_top_r[ch] <= 1'b0;
+          wrapped_r[ch]   <= 1'b0;
+        end else if (i_push_taken[ch]) begin
+          count_top_r[ch] <= i_push_desc.start_cnt[SCNT_W-1];
+          wrapped_r[ch]   <= push_wrapped;
+        end
+      end
+    end
+  end
 
   // Follow each engine's frame until two cycles after s1_issued
   always_ff @(posedge i_clk) begin
@@ -89,7 +115,7 @@ module hth_sched_hold
           eng_hold_r[e]     <= 1'b1;
           eng_release_r[e]  <= 1'b0;
           eng_hold_ch_r[e]  <= i_accept_ch[e];
-          eng_hold_cnt_r[e] <= point_of(i_accept_desc[e]);
+          eng_hold_cnt_r[e] <= point_of(i_accept_desc[e], wrapped_r[i_accept_ch[e]]);
         end else if (eng_release_r[e]) begin
           eng_hold_r[e]    <= 1'b0;
           eng_release_r[e] <= 1'b0;
@@ -107,7 +133,7 @@ module hth_sched_hold
     for (int unsigned e = 0; e < NUM_ENG; e++) begin
       if (i_accept[e] && i_accept_desc[e].cfg.arm) begin
         arm_push[i_accept_ch[e]]       = 1'b1;
-        arm_push_point[i_accept_ch[e]] = point_of(i_accept_desc[e]);
+        arm_push_point[i_accept_ch[e]] = point_of(i_accept_desc[e], wrapped_r[i_accept_ch[e]]);
       end
     end
   end
@@ -209,7 +235,7 @@ module hth_sched_hold
       armed.valid  = (arm_cnt_r[ch] != '0);
       armed.cnt    = arm_point_r[ch][0];
       head.valid   = i_head_valid[ch];
-      head.cnt     = point_of(i_head_desc[ch]);
+      head.cnt     = point_of(i_head_desc[ch], wrapped_r[ch]);
 
       // Keep the last hold while the next head is read from the RAM
       carry.valid  = !i_head_valid[ch] && i_pending[ch] && hold_valid_r[ch];

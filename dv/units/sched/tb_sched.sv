@@ -7,10 +7,12 @@ module tb_sched;
   localparam int unsigned ARM_DEPTH = 4;
   localparam int unsigned WAIT_W = 28;
   localparam int unsigned WINDOW = 65536;
-  localparam int unsigned DEF_LOG2 = 17;
   localparam int unsigned TIME_MASK = 32'h00FF_FFFF;
   localparam int unsigned IDLE_SLACK = 12;
   localparam int unsigned DIP_ROUNDS = 6;
+  localparam int unsigned RAW_UNLOAD_MAX = 7808;
+  localparam int unsigned CHARGE_TOP = (LOG2N_MAX + 1) / 2 * ((1 << LOG2N_MAX) / 8 + STAGE_GAP_MAX) +
+      FRAME_SETUP + RAW_UNLOAD_MAX - (1 << LOG2N_MIN) / 8;
 
   // Frame record kept by the scoreboard
   typedef struct {
@@ -118,6 +120,11 @@ module tb_sched;
   int unsigned wrapped_deadlines = 0;
   bit          stall_mode = 1'b0;
   bit          dip_mode = 1'b0;
+  bit          held_mode = 1'b0;
+  bit          long_hold_mode = 1'b0;
+  int unsigned held_quantum = 1024;
+  int unsigned held_windows = 28;
+  int unsigned share_nmin = 9;
   int unsigned cycle = 0;
   int unsigned errors = 0;
   string       phase_name = "reset";
@@ -182,6 +189,8 @@ module tb_sched;
   int unsigned dip_floor             [ NUM_CH];
   int unsigned last_point            [ NUM_CH];
   int unsigned dips = 0;
+  bit          count_top_m           [ NUM_CH];
+  bit          count_wrapped_m       [ NUM_CH];
   bit          pushed_last;
   bit          queued_last;
   int unsigned pushed_last_ch;
@@ -199,6 +208,8 @@ module tb_sched;
   bit          mid_check             [ NUM_CH];
   int unsigned mid_resv = 0;
   longint      free_bound_of_ch      [ NUM_CH];
+  longint      bank_of               [ NUM_CH];
+  bit          bank_checked          [ NUM_CH];
   bit          free_checked          [ NUM_CH];
   bit          oversend              [ NUM_CH];
   longint      free_phase5_bound     [ NUM_CH];
@@ -278,7 +289,9 @@ module tb_sched;
     return stages(log2n) * ((1 << log2n) / 8 + STAGE_GAP_MAX) + FRAME_SETUP;
   endfunction
 
+  // Unload U of the Admission section, raw bins of 8192 points paying for the shared port
   function automatic int unsigned unload_cycles(int unsigned log2n, bit raw);
+    if (raw && log2n == LOG2N_MAX) return RAW_UNLOAD_MAX;
     return raw ? (1 << log2n) / 2 : (1 << log2n) / 8;
   endfunction
 
@@ -307,9 +320,12 @@ module tb_sched;
     return (rows_left[e] - 1) * (held_frm[e].raw ? 4 : 1) + row_timer[e];
   endfunction
 
-  // Hold point of a frame
-  function automatic int unsigned point_of(int unsigned start_cnt, bit arm, int unsigned pre);
-    return arm ? start_cnt - pre : start_cnt;
+  // Hold point of a frame, never before count 0 until the channel's count has wrapped
+  function automatic int unsigned point_of(int unsigned start_cnt, bit arm, int unsigned pre,
+                                           bit wrapped);
+    if (!arm) return start_cnt;
+    if (!wrapped && start_cnt < pre) return 0;
+    return start_cnt - pre;
   endfunction
 
   // Wrapped order of two 24-bit deadlines, ties to the lower channel
@@ -328,7 +344,7 @@ module tb_sched;
       1: return 6;
       2: return 12;
       3: return 8 + (seq % 3);
-      4: return 6 + ($urandom % 7);
+      4: return 6 + ($urandom % 8);
       5: return 10;
       6: return (seq % 4 == 0) ? 11 : 7;
       default: return 9;
@@ -380,29 +396,24 @@ module tb_sched;
       real    others;
       longint added;
       longint by_deficit;
-      longint turns;
-      longint g_sum;
       bound_of_ch[ch] = 0;
       free_bound_of_ch[ch] = 0;
+      bank_of[ch] = quantum_of(ch) + c_of[ch];
       if (!counted[ch]) continue;
       w = c_of[ch] + unload_cycles(mix_log2n[ch], raw_always[ch]) -
           stages(mix_log2n[ch]) * ((1 << mix_log2n[ch]) / 8);
       k = 0;
       others = 0.0;
-      added = (longint'(1) << (DEF_LOG2 + 1)) / quantum_of(ch) + 1;
-      turns = 1;
-      g_sum = 0;
+      // Quanta added before the channel's own debt of at most QUANTUM + c is covered
+      added = 2 * c_of[ch] / quantum_of(ch) + 2;
       for (int j = 0; j < NUM_CH; j++) begin
         if (j == ch || !counted[j]) continue;
         if (g_of[j] > k) k = g_of[j];
         if (!in_drr(j)) continue;
-        // Bound the service by deficit and the turns taken in debt ahead of the channel
-        by_deficit = (longint'(1) << DEF_LOG2) + added * quantum_of(j) + g_of[j];
+        // Bound the service: the bank, the debt limit, the additions and one frame past them
+        by_deficit = (added + 2) * quantum_of(j) + c_of[j] + g_of[j];
         others += real'(by_deficit);
-        turns += (by_deficit + c_of[j] - 1) / c_of[j];
-        g_sum += g_of[j];
       end
-      others += real'(turns) * real'(g_sum);
       if (resv_cfg[ch].frames == 0) begin
         longint delay;
         delay = (u_max > (1 << mix_log2n[ch]) / 8) ? u_max - (1 << mix_log2n[ch]) / 8 : 0;
@@ -434,7 +445,7 @@ module tb_sched;
       eng_stat[e].ch_compute       = CH_W'(comp_ch[e]);
       eng_stat[e].result_held      = held[e];
       eng_stat[e].ch_result        = CH_W'(held_ch[e]);
-      eng_stat[e].unload_rows_left = 10'(held[e] ? rows_left[e] : 0);
+      eng_stat[e].unload_rows_left = UL_ROWS_W'(held[e] ? rows_left[e] : 0);
       eng_stat[e].s1_issued        = s1_pulse[e];
       eng_stat[e].frame_done       = done_pulse[e];
       eng_stat[e].unload_done      = unload_pulse[e];
@@ -694,7 +705,12 @@ module tb_sched;
         f.seq = frm_desc.seq;
         f.start_cnt = frm_desc.start_cnt;
         f.arm = frm_desc.cfg.arm;
-        f.point = point_of(frm_desc.start_cnt, frm_desc.cfg.arm, int'(frm_desc.cfg.pre));
+        if (enable[ch] && queue_m[ch].size() < RQ_DEPTH) begin
+          if (count_top_m[ch] && !frm_desc.start_cnt[SCNT_W-1]) count_wrapped_m[ch] = 1'b1;
+          count_top_m[ch] = frm_desc.start_cnt[SCNT_W-1];
+        end
+        f.point = point_of(frm_desc.start_cnt, frm_desc.cfg.arm, int'(frm_desc.cfg.pre),
+                           count_wrapped_m[ch]);
         f.log2n = int'(frm_desc.cfg.log2n);
         f.raw = frm_desc.cfg.out_raw;
         f.ready = now;
@@ -729,7 +745,11 @@ module tb_sched;
 
       // Flush disabled channels, keeping a head that is under offer
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        if (!enable[ch]) last_dl_valid[ch] = 1'b0;
+        if (!enable[ch]) begin
+          last_dl_valid[ch] = 1'b0;
+          count_top_m[ch] = 1'b0;
+          count_wrapped_m[ch] = 1'b0;
+        end
         if (!enable[ch] && queue_m[ch].size() != 0) begin
           bit keep;
           keep = 1'b0;
@@ -952,7 +972,8 @@ module tb_sched;
             end
             dispatched[ch]++;
             phase_dispatched[ch]++;
-            served_cost[ch] += charged(f.log2n, f.raw, 9);
+            served_cost[ch] += charged(f.log2n, f.raw, share_nmin);
+            if (!resv) last_charge_max[ch] = charged(f.log2n, f.raw, LOG2N_MIN);
             live_disp[ch].push_back(f);
             if (f.arm) begin
               decision_t d;
@@ -1009,6 +1030,7 @@ module tb_sched;
     logic [NUM_CH-1:0] eligible;
     logic [NUM_CH-1:0] backlog;
     logic [NUM_CH-1:0] covered;
+    logic [NUM_CH-1:0] lendable;
     logic [NUM_CH-1:0] credit;
   } turn_view_t;
 
@@ -1044,6 +1066,7 @@ module tb_sched;
         now_view.backlog[ch]  = (dut.head_valid[ch] || dut.pending[ch]) && !dut.credit[ch];
         // Read the registered deficit, which takes a charge one cycle after the accept
         now_view.covered[ch]  = ($signed(dut.u_drr.deficit_r[ch]) >= 0);
+        now_view.lendable[ch] = (int'($signed(dut.u_drr.deficit_r[ch])) >= -int'(quantum_of(ch)));
         now_view.credit[ch]   = dut.credit[ch];
       end
 
@@ -1059,8 +1082,9 @@ module tb_sched;
             expect_ch = -1;
             if ((view.eligible & view.covered) != '0) begin
               expect_ch = next_after(view.eligible & view.covered, turn_last);
-            end else if ((view.backlog & view.covered) != '0) begin
-              expect_ch = next_after(view.eligible, turn_last);
+            end else if ((view.backlog & view.covered) != '0 &&
+                         (view.eligible & view.lendable) != '0) begin
+              expect_ch = next_after(view.eligible & view.lendable, turn_last);
               turn_debt_checks++;
             end
             if (expect_ch < 0) begin
@@ -1094,6 +1118,79 @@ module tb_sched;
       turn_view[1] = turn_view[0];
       turn_view[0] = now_view;
       if (turn_history < 2) turn_history++;
+    end
+  end
+
+  // Deficit bounds of the Scheduling section, checked in every cycle
+  int unsigned deficit_checks = 0;
+  int unsigned bank_checks = 0;
+  int unsigned held_banked = 0;
+  int          deficit_min        [NUM_CH];
+  int          deficit_max        [NUM_CH];
+  int unsigned last_charge_max    [NUM_CH];
+  int unsigned quantum_seen       [NUM_CH];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        last_charge_max[ch] = 0;
+        quantum_seen[ch] = quantum_of(ch);
+      end
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        int d;
+        d = int'($signed(dut.u_drr.deficit_r[ch]));
+        deficit_checks++;
+        if (d < deficit_min[ch]) deficit_min[ch] = d;
+        if (d > deficit_max[ch]) deficit_max[ch] = d;
+
+        // Charged only down to one quantum of debt, so no debt exceeds that and the last charge
+        if (quantum_of(
+                ch
+            ) == quantum_seen[ch] && d < -int'(quantum_of(
+                ch
+            ) + last_charge_max[ch])) begin
+          fail($sformatf(
+               "channel %0d: deficit %0d below minus QUANTUM %0d and the largest charge %0d of its last frame",
+               ch,
+               d,
+               quantum_of(
+                   ch
+               ),
+               last_charge_max[ch]
+               ));
+        end
+
+        // The bank is QUANTUM plus the largest charged cost, and in a fixed mix plus the channel's c
+        if (quantum_of(ch) == quantum_seen[ch]) begin
+          if (d > int'(quantum_of(ch) + CHARGE_TOP)) begin
+            fail($sformatf(
+                 "channel %0d: deficit %0d above QUANTUM %0d plus the largest charged cost %0d",
+                 ch,
+                 d,
+                 quantum_of(
+                     ch
+                 ),
+                 CHARGE_TOP
+                 ));
+          end
+          if (bank_checked[ch]) begin
+            bank_checks++;
+            if (longint'(d) > bank_of[ch]) begin
+              fail($sformatf(
+                   "channel %0d: deficit %0d above its bank %0d in a fixed mix", ch, d, bank_of[ch]
+                   ));
+            end
+          end
+        end
+        quantum_seen[ch] = quantum_of(ch);
+
+        // Count cycles in which a held channel banks more than one quantum
+        if (dut.drr_head[ch] && !(dut.ready_head[ch] && dut.order_ok[ch]) && d > int'(quantum_of(
+                ch
+            )))
+          held_banked++;
+      end
     end
   end
 
@@ -1398,6 +1495,8 @@ module tb_sched;
       credit_event_at[ch] = 0;
       last_dl_valid[ch] = 1'b0;
       dip_floor_valid[ch] = 1'b0;
+      count_top_m[ch] = 1'b0;
+      count_wrapped_m[ch] = 1'b0;
       empty_run[ch] = 0;
       for (int k = 0; k < 4; k++) recent_valid[ch][k] = 1'b0;
     end
@@ -1435,6 +1534,196 @@ module tb_sched;
     end
   endtask
 
+  // Clear every channel's traffic and settings
+  task automatic clear_channels();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      push_permille[ch] = 0;
+      period_push[ch] = 0;
+      arm_toggles[ch] = 1'b0;
+      arm_now[ch] = 1'b0;
+      raw_allowed[ch] = 1'b0;
+      raw_always[ch] = 1'b0;
+      counted[ch] = 1'b0;
+      resv_cfg[ch] = '0;
+      fixed_log2n[ch] = 9;
+      mix_log2n[ch] = 9;
+    end
+  endtask
+
+  // Set an unreserved channel of fixed size in overload
+  task automatic backlog(int ch, int log2n, int unsigned quantum);
+    fixed_log2n[ch] = log2n;
+    mix_log2n[ch] = log2n;
+    resv_cfg[ch].quantum = QUANTUM_W'(quantum);
+    push_permille[ch] = 1000;
+    counted[ch] = 1'b1;
+  endtask
+
+  // Arm the wait bounds of the counted unreserved channels and the deficit banks
+  task automatic check_mix(logic [NUM_CH-1:0] free_set);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      free_cycles[ch] = WAIT_W'(free_bound_of_ch[ch]);
+      free_phase_max[ch] = 0;
+      free_checked[ch] = free_set[ch];
+      bank_checked[ch] = counted[ch];
+    end
+    free_check <= stall_mode ? '0 : free_set;
+  endtask
+
+  // Share of two channels' engine cycles in permille of the ratio of their quanta
+  function automatic longint share_permille(longint base, longint other, int unsigned ratio);
+    if (base == 0) return 0;
+    return other * 1000 / (base * ratio);
+  endfunction
+
+  // A 64-point channel held by its own frames beside channels of quanta 1:3 and a reserved channel
+  task automatic held_phase();
+    longint      late_base  [NUM_CH];
+    longint      all_share;
+    longint      late_share;
+    int unsigned held_adds;
+    int unsigned adds;
+    start_phase("held case, a 64-point channel held by its own frames beside quanta 1:3");
+    clear_channels();
+    share_nmin = 6;
+    reserve(0, 10, 4096, margin, 4096);
+    counted[0] = 1'b1;
+    backlog(1, 6, held_quantum);
+    backlog(2, 10, 1024);
+    backlog(3, 12, 3072);
+    compute_bounds();
+    enable <= '0;
+    repeat (4) @(posedge clk);
+    enable <= 8'h0F;
+    @(posedge clk);
+    resv_checked[0] = 1'b1;
+    bound_cycles[0] = WAIT_W'(bound_of_ch[0]);
+    bound_check <= stall_mode ? '0 : 8'h01;
+    check_mix(8'h0E);
+    start_phase("held case, a 64-point channel held by its own frames beside quanta 1:3");
+    due_at[0] = cycle + $urandom % resv_cfg[0].period;
+    pushing = 1'b1;
+
+    // Count the additions of quanta that found a channel with a deficit held
+    held_adds = 0;
+    adds = 0;
+    fork
+      begin
+        forever begin
+          @(posedge clk);
+          if (dut.u_drr.jump_r) begin
+            adds++;
+            for (int ch = 1; ch < 4; ch++) begin
+              if (dut.drr_head[ch] && !(dut.ready_head[ch] && dut.order_ok[ch]) && $signed(
+                      dut.u_drr.deficit_r[ch]
+                  ) >= 0) begin
+                held_adds++;
+                break;
+              end
+            end
+          end
+        end
+      end
+    join_none
+    for (int quarter = 1; quarter <= 4; quarter++) begin
+      repeat (held_windows * WINDOW / 4) @(posedge clk);
+      $display("sched: quarter %0d, engine cycles %0d %0d %0d, frames %0d %0d %0d", quarter,
+               served_cost[1], served_cost[2], served_cost[3], phase_dispatched[1],
+               phase_dispatched[2], phase_dispatched[3]);
+      if (quarter == 3) for (int ch = 0; ch < NUM_CH; ch++) late_base[ch] = served_cost[ch];
+    end
+    disable fork;
+    pushing = 1'b0;
+    bound_check <= '0;
+    free_check  <= '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      free_checked[ch] = 1'b0;
+      bank_checked[ch] = 1'b0;
+    end
+    resv_checked[0] = 1'b0;
+
+    // Shares of the two larger channels over the run and over its last quarter
+    all_share = share_permille(served_cost[2], served_cost[3], 3);
+    late_share = share_permille(served_cost[2] - late_base[2], served_cost[3] - late_base[3], 3);
+    $display(
+        "RESULT sched_held_share %0d permille of 1:3 over %0d frames of 1024 points (target 950 to 1050)",
+        all_share, phase_dispatched[2]);
+    $display(
+        "RESULT sched_held_share_last %0d permille of 1:3 in the last quarter (target 950 to 1050)",
+        late_share);
+    if (all_share < 950 || all_share > 1050) fail("1:3 share missed over the run");
+    if (late_share < 950 || late_share > 1050) fail("1:3 share missed in the last quarter");
+    $display("RESULT sched_held_resv_wait_ch0 %0d cycles (target <= %0d)", resv_wait_max[0],
+             bound_of_ch[0]);
+    for (int ch = 1; ch < 4; ch++) begin
+      $display("RESULT sched_held_free_wait_ch%0d %0d cycles (target <= %0d)", ch,
+               free_phase_max[ch], free_bound_of_ch[ch]);
+      $display(
+          "sched: channel %0d QUANTUM %0d, %0d engine cycles in %0d frames, deficit %0d to %0d", ch,
+          quantum_of(ch), served_cost[ch], phase_dispatched[ch], deficit_min[ch], deficit_max[ch]);
+    end
+    $display("sched: %0d additions of quanta, %0d of them with a held channel holding a deficit",
+             adds, held_adds);
+    if (phase_dispatched[2] < 640) begin
+      fail($sformatf("%0d frames of 1024 points, fewer than 640", phase_dispatched[2]));
+    end
+    if (held_adds == 0) fail("no addition of quanta found a held channel with a deficit");
+    if (phase_drops[0] != 0) fail("reserved channel 0 lost frames");
+  endtask
+
+  // An armed channel held for long stretches by late decisions beside channels of quanta 1:2
+  task automatic long_hold_phase();
+    longint share;
+    start_phase("long hold, an armed channel waiting for late decisions beside quanta 1:2");
+    clear_channels();
+    share_nmin = 6;
+    backlog(0, 8, 2048);
+    arm_now[0] = 1'b1;
+    pre_now[0] = 700;
+    backlog(4, 9, 1024);
+    backlog(5, 9, 2048);
+    backlog(6, 6, 512);
+    compute_bounds();
+    enable <= '0;
+    repeat (4) @(posedge clk);
+    enable <= 8'h71;
+    @(posedge clk);
+    check_mix(8'h70);
+    start_phase("long hold, an armed channel waiting for late decisions beside quanta 1:2");
+    decide_lat_max = 5000;
+    held_banked = 0;
+    pushing = 1'b1;
+    repeat (held_windows * WINDOW / 4) @(posedge clk);
+    pushing = 1'b0;
+    free_check <= '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      free_checked[ch] = 1'b0;
+      bank_checked[ch] = 1'b0;
+    end
+    share = share_permille(served_cost[4], served_cost[5], 2);
+    $display(
+        "RESULT sched_hold_share %0d permille of 1:2 between channels 4 and 5 (target 950 to 1050)",
+        share);
+    if (share < 950 || share > 1050) fail("1:2 share missed beside the held channel");
+    $display("RESULT sched_hold_bank_ch0 %0d cycles of deficit at most (target <= %0d)",
+             deficit_max[0], bank_of[0]);
+    for (int ch = 4; ch < 7; ch++) begin
+      $display("RESULT sched_hold_free_wait_ch%0d %0d cycles (target <= %0d)", ch,
+               free_phase_max[ch], free_bound_of_ch[ch]);
+    end
+    for (int ch = 0; ch < 7; ch++) begin
+      if (!counted[ch]) continue;
+      $display(
+          "sched: channel %0d QUANTUM %0d, %0d engine cycles in %0d frames, deficit %0d to %0d", ch,
+          quantum_of(ch), served_cost[ch], phase_dispatched[ch], deficit_min[ch], deficit_max[ch]);
+    end
+    $display("sched: %0d cycles with a held channel banking more than its quantum, %0d armed waits",
+             held_banked, armed_blocked);
+    if (armed_blocked == 0) fail("the armed channel never waited for room in its armed list");
+    if (held_banked == 0) fail("no held channel banked more than its quantum");
+    decide_lat_max = 64;
+  endtask
+
   initial begin
     longint mean;
     longint share_min;
@@ -1449,6 +1738,10 @@ module tb_sched;
     void'($value$plusargs("raw_background=%d", raw_background));
     void'($value$plusargs("stall=%d", stall_mode));
     void'($value$plusargs("dip=%d", dip_mode));
+    void'($value$plusargs("held=%d", held_mode));
+    void'($value$plusargs("held_quantum=%d", held_quantum));
+    void'($value$plusargs("held_windows=%d", held_windows));
+    void'($value$plusargs("long_hold=%d", long_hold_mode));
     enable = '0;
     resv_cfg = '0;
     bound_check = '0;
@@ -1513,6 +1806,22 @@ module tb_sched;
       $finish;
     end
 
+    // Directed round-robin cases alone with +held=1 or +long_hold=1
+    if (held_mode || long_hold_mode) begin
+      if (held_mode) held_phase();
+      else long_hold_phase();
+      drain("drain after the round-robin case");
+      check_conservation();
+      $display("sched: %0d deficit checks, %0d of them against the bank of a fixed mix",
+               deficit_checks, bank_checks);
+      if (errors == 0) begin
+        $display("TEST PASSED sched: %0d frames, %0d cycles", total_push, cycle);
+      end else begin
+        $display("TEST FAILED sched: %0d errors", errors);
+      end
+      $finish;
+    end
+
     start_phase("phase 1, moderate load without reservations");
     for (int ch = 0; ch < NUM_CH; ch++) push_permille[ch] = 2;
     pushing = 1'b1;
@@ -1548,7 +1857,9 @@ module tb_sched;
       while (dut.now_r < 24'hFD_0000) @(posedge clk);
     end
 
-    // Write the reservations of disabled channels inside a window and enable them in it
+    // Clear the debts of the earlier mix, then enable the reserved channels inside a window
+    enable <= '0;
+    repeat (4) @(posedge clk);
     enable <= 8'hF0;
     while (dut.now_r[15:0] != 16'h3000 + 16'($urandom % 4096)) @(posedge clk);
     reserve(0, 10, 4096, margin, 4096);
@@ -1585,6 +1896,7 @@ module tb_sched;
     end
     free_check <= stall_mode ? '0 : 8'hF0;
     for (int ch = 0; ch < NUM_CH; ch++) free_checked[ch] = (ch >= 4);
+    for (int ch = 0; ch < NUM_CH; ch++) bank_checked[ch] = 1'b1;
     bound_check <= stall_mode ? '0 : 8'h0F;
     pushing = 1'b1;
     repeat (windows_run * WINDOW) @(posedge clk);
@@ -1615,6 +1927,7 @@ module tb_sched;
     bound_check <= '0;
     free_check  <= '0;
     for (int ch = 0; ch < NUM_CH; ch++) free_checked[ch] = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) bank_checked[ch] = 1'b0;
     for (int ch = 0; ch < 4; ch++) resv_checked[ch] = 1'b0;
     oversend[1] = 1'b0;
     for (int ch = 4; ch < NUM_CH; ch++) begin
@@ -1646,6 +1959,8 @@ module tb_sched;
       push_permille[ch] = (ch >= 4) ? 100 : 0;
       counted[ch] = (ch >= 4);
     end
+    enable <= '0;
+    repeat (4) @(posedge clk);
     enable <= 8'hF0;
     for (int ch = 4; ch < NUM_CH; ch++) begin
       fixed_log2n[ch] = 9;
@@ -1665,10 +1980,12 @@ module tb_sched;
     end
     free_check <= stall_mode ? '0 : 8'hF0;
     for (int ch = 0; ch < NUM_CH; ch++) free_checked[ch] = (ch >= 4);
+    for (int ch = 0; ch < NUM_CH; ch++) bank_checked[ch] = (ch >= 4);
     pushing = 1'b1;
     repeat (cycles_run) @(posedge clk);
     free_check <= '0;
     for (int ch = 0; ch < NUM_CH; ch++) free_checked[ch] = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) bank_checked[ch] = 1'b0;
     for (int ch = 4; ch < NUM_CH; ch++) begin
       $display("RESULT sched_free_wait_ch%0d %0d cycles in phase 7 (target <= %0d)", ch,
                free_phase_max[ch], free_bound_of_ch[ch]);

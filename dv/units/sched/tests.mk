@@ -70,3 +70,30 @@ regs_rules_TOP   := tb_regs
 regs_rules_FILES := -f rtl/common.f -f rtl/regs/regs.f dv/units/sched/tb_regs.sv
 regs_rules_SEED  := 1
 regs_rules_DUT   := hth_regs
+
+# A 64-point channel held by its own frames beside 1024- and 4096-point channels of quanta 1:3
+TESTS += sched_drr_held
+sched_drr_held_TOP   := tb_sched
+sched_drr_held_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/formal/hth_formal_sched_bound.sv \
+  dv/units/sched/tb_sched.sv
+sched_drr_held_SEED  := 7
+sched_drr_held_DUT   := hth_sched
+sched_drr_held_ARGS  := +held=1
+
+# As above with a QUANTUM of 16384 on the 64-point channel, more than it can use
+TESTS += sched_drr_held_big
+sched_drr_held_big_TOP   := tb_sched
+sched_drr_held_big_FILES := -f rtl/common.f -f rtl/sched/sched.f \
+  dv/formal/hth_formal_sched_bound.sv dv/units/sched/tb_sched.sv
+sched_drr_held_big_SEED  := 8
+sched_drr_held_big_DUT   := hth_sched
+sched_drr_held_big_ARGS  := +held=1 +held_quantum=16384
+
+# An armed channel held for long stretches by late decisions beside channels of quanta 1:2
+TESTS += sched_drr_long_hold
+sched_drr_long_hold_TOP   := tb_sched
+sched_drr_long_hold_FILES := -f rtl/common.f -f rtl/sched/sched.f \
+  dv/formal/hth_formal_sched_bound.sv dv/units/sched/tb_sched.sv
+sched_drr_long_hold_SEED  := 9
+sched_drr_long_hold_DUT   := hth_sched
+sched_drr_long_hold_ARGS  := +long_hold=1
