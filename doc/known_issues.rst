@@ -232,9 +232,23 @@ Timing and structure:
   issued its own, and a DMA queue offers its bursts in order, so a queue
   drains nothing while its oldest record waits for a record of the same
   channel in the other queue. That record can sit behind up to 2,048 beats
-  of other channels, which takes the other queue up to about 4,100 cycles
-  to drain, and meanwhile a raw unload into the waiting queue stalls once
-  the queue is full. No test reaches this case.
+  of other channels. By reasoning from the port-sharing rules and the
+  engine's stage times, not by a test, the wait ends at most about 6,200
+  cycles after the waiting record's frame started. A raw 8192-point unload
+  on that engine starts later than that, but a raw 4096-point unload can
+  start 2,600 cycles after the waiting record, find the queue full and wait
+  up to about 1,560 cycles, which its charged unload of N/2 does not cover.
+  No test reaches this case.
+- ``dma_port_share`` measures the raw 8192-point unload beside captures
+  that take about 30% of the port, not the full third that the charge
+  allows for, so its 5,864 cycles lie below the worst case of the
+  port-sharing rules.
+- The trigger notes the wrap of a channel's 32-bit sample count only from
+  the armed frames it sees. When no armed frame of the channel reaches it
+  while the count lies in the upper half of its range (about 27 s at
+  80 MS/s), the wrap is missed and a capture that reaches back across it is
+  skipped as never stored. A commit whose re-arm point is sequence number 0
+  clears the note as an enable does.
 
 Layout:
 
