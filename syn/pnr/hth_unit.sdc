@@ -55,13 +55,15 @@ proc arrive {ports arrival} {
 }
 
 # Constrain output ports by the latest time they may change. The minimum
-# keeps every output stable for the 0.5 ns that the sink's inputs assume.
+# keeps every output stable for the 0.5 ns that the sink's inputs assume. It
+# is 0.2 ns and not 0.5 ns, because the hold check adds the uncertainty, which
+# the sink's own registers count again.
 proc leave {ports by} {
   if { [llength $ports] == 0 } {
     error "pnr: no port matches a budget of $::design"
   }
   set_output_delay -clock clk -max [expr { $::usable - $by }] $ports
-  set_output_delay -clock clk -min -0.5 $ports
+  set_output_delay -clock clk -min [expr { $::clock_uncertainty - 0.5 }] $ports
 }
 
 proc port_group {args} {
