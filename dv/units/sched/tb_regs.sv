@@ -89,6 +89,10 @@ module tb_regs;
       .i_fstore_evt   (fstore_evt),
       .i_ch_busy      (ch_busy),
       .i_cap_active   (cap_active),
+      .i_arm_seq      ('0),
+      .i_disp_valid   ('0),
+      .i_disp_ready   ('0),
+      .i_disp_desc    ('0),
       .o_irq          (irq)
   );
 
@@ -248,6 +252,11 @@ module tb_regs;
               data & {{16{want_en[1]}}, {16{want_en[0]}}});
   endtask
 
+  // Unload U of raw bins from the Admission table of unloads
+  function automatic int unsigned raw_unload(int unsigned log2n);
+    return (log2n == 13) ? 7808 : (1 << log2n) / 2;
+  endfunction
+
   // Charged cost of a trace frame from the specification's formula
   function automatic int unsigned cost(int unsigned log2n);
     return ((log2n + 1) / 2) * ((1 << log2n) / 8 + 16) + 32;
@@ -297,12 +306,13 @@ module tb_regs;
     rd_expect(16'h0008, 32'h0);
     rd_expect(16'h0010, 32'h0);
     rd_expect(16'h0014, 32'd117964);
-    for (int n = 6; n <= 12; n++) begin
-      rd_expect(16'h0020 + 16'(4 * (n - 6)), ((cost(n) + 3 * (1 << n) / 8) << 16) | cost(n));
+    for (int n = 6; n <= 13; n++) begin
+      rd_expect(16'h0020 + 16'(4 * (n - 6)), ((cost(n) + raw_unload(n
+                ) - (1 << n) / 8) << 16) | cost(n));
     end
     rd_expect(16'h0018, 32'h0);
     rd_expect(16'h001C, 32'h0, 1);
-    rd_expect(16'h003C, 32'h0, 1);
+    rd_expect(16'h0040, 32'h0, 1);
     rd_expect(16'h0100, 32'h0, 1);
     rd_expect(16'h1034, 32'h0, 1);
     rd_expect(16'h10F0, 32'h0, 1);
