@@ -877,15 +877,16 @@ class test_mix_8192 extends tb_8192_base;
     void'(trial_eval());
   endfunction
 
-  // Stream one frame of the moving channel, then commit the other size
+  // Stream one frame of the moving channel, then commit the other size, and end on a frame so
+  // that the last commit is taken
   task automatic move_every_frame(int ch, int unsigned sample_period);
     int size = 13;
     int want;
+    env.dig.cfg[ch].period = sample_period;
+    env.stream(ch, 1 << size);
+    mover_frames++;
     while (mover_running) begin
       int next = size == 13 ? 6 : 13;
-      env.dig.cfg[ch].period = sample_period;
-      env.stream(ch, 1 << size);
-      mover_frames++;
       commit_checked(ch, '{C_FFT_CFG, C_HOP, C_DET_CFG},
                      '{
                          fft_cfg_word(next, 0, 2, next == 13 ? 0 : 16),
@@ -895,8 +896,13 @@ class test_mix_8192 extends tb_8192_base;
                      $sformatf("N %0d", 1 << next), want);
       tb_log::check(want == 0, $sformatf("mix_8192: the model refuses the commit to N %0d", 1 << next
                     ));
-      if (want == 0) mover_commits++;
-      size = next;
+      if (want == 0) begin
+        mover_commits++;
+        size = next;
+      end
+      env.dig.cfg[ch].period = sample_period;
+      env.stream(ch, 1 << size);
+      mover_frames++;
     end
     mover_done = 1;
   endtask
