@@ -648,11 +648,13 @@ module tb_dma;
   // Share of the port below which the captures did not compete
   localparam int unsigned CAP_SHARE_MIN_PCT = 25;
 
-  int unsigned unload_cycles[2][NUM_SRC];
-  int unsigned cap_beats_at [2][NUM_SRC];
+  int unsigned unload_cycles[3][NUM_SRC];
+  int unsigned row_cycles   [3][NUM_SRC];
+  int unsigned first_at_r   [3][NUM_SRC];
+  int unsigned cap_beats_at [3][NUM_SRC];
 
   // Send one record at a beat a cycle whenever the queue takes it, and count the cycles from
-  // its first beat taken to its last
+  // its first beat taken to its last, and to the first beat of its last row of eight bins
   task automatic send_unload(int s, int unsigned ch, int unsigned beats, int unsigned round);
     int unsigned id, first_at;
     id = next_id++;
@@ -672,8 +674,10 @@ module tb_dma;
       @(posedge clk);
       if (b == 0) begin
         first_at = cycle;
+        first_at_r[round][s] = cycle;
         cap_beats_at[round][s] = u_caps.n_beats;
       end
+      if (b == int'(beats) - 8) row_cycles[round][s] = cycle - first_at + 1;
     end
     unload_cycles[round][s] = cycle - first_at + 1;
     cap_beats_at[round][s]  = u_caps.n_beats - cap_beats_at[round][s];
@@ -746,6 +750,98 @@ module tb_dma;
     else $display("TEST FAILED dma port share: %0d errors", errors);
   endtask
 
+  // Stages 2 to 6 of a 4096-point frame at the engine's stage gap
+  localparam int unsigned STAGES_2_TO_6 = 5 * (512 + 8);
+  localparam int unsigned RAW_4096_BEATS = 2052;
+  // Engine cycles that admission charges, beside a 64-point channel, for a raw 8192-point
+  // unload (U), then a 64-point trace frame and a raw 4096-point frame (their costs c)
+  localparam int unsigned HOLD_CHARGE = 7808 + (3 * (8 + 16) + 32) + (6 * (512 + 16) + 32 + 2040);
+
+  int unsigned held_cycles;
+  int unsigned hold_lag = 800;
+
+
+  // Queue 0 takes a raw 8192-point record, then a short record of channel 5 and, after the
+  // stages of a 4096-point frame, a raw 4096-point record, as engine 0 would unload them.
+  // Queue 1 takes a raw 8192-point record that starts later and then the older record of
+  // channel 5, so queue 0's header of channel 5 waits for queue 1's tail. A second pass sends
+  // channel 6 instead of 5, which waits for nothing.
+  task automatic hold_pass(int unsigned pass, output int unsigned unload, output int unsigned span,
+                           output int unsigned held);
+    bit older_sent;
+    older_sent = 1'b0;
+    u_caps.stop_plans = 1'b0;
+    // Count the cycles in which queue 0's last burst may not issue
+    fork
+      forever begin
+        @(posedge clk);
+        if (dut.cand_valid[0] && dut.cand_last[0] && !dut.eligible[0]) held_cycles++;
+      end
+    join_none
+    fork
+      u_caps.run(1 << 20);
+      begin
+        repeat (hold_lag) @(posedge clk);
+        send_unload(1, 1, RAW_8192_BEATS, 0);
+        send_unload(1, 5, 5, 1);
+        older_sent = 1'b1;
+      end
+      begin
+        send_unload(0, 0, RAW_8192_BEATS, 0);
+        wait (older_sent);
+        held_cycles = 0;
+        send_unload(0, (pass == 0) ? 5 : 6, 5, 1);
+        repeat (STAGES_2_TO_6) @(posedge clk);
+        send_unload(0, 0, RAW_4096_BEATS, 2);
+        u_caps.stop_plans = 1'b1;
+        held = held_cycles;
+      end
+    join
+    disable fork;
+    drain();
+    unload = row_cycles[2][0];
+    span   = first_at_r[2][0] + row_cycles[2][0] - first_at_r[0][0];
+    $display(
+        "port hold: pass %0d, channel %0d, queue 0 waited %0d cycles, raw 4096-point unload %0d cycles to its last row, %0d cycles from the raw 8192-point unload",
+        pass, (pass == 0) ? 5 : 6, held, unload, span);
+  endtask
+
+  task automatic port_hold();
+    int unsigned unload[2], span[2], held[2];
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_delay_max = 0;
+    err_pct = 0;
+    cons_pct = 100;
+    u_caps.start_pct = 100;
+    u_caps.avail_pct = 100;
+    void'($value$plusargs("hold_lag=%d", hold_lag));
+    $display("port hold: queue 1 starts %0d cycles after queue 0", hold_lag);
+    for (int pass = 0; pass < 2; pass++) hold_pass(pass, unload[pass], span[pass], held[pass]);
+
+    // Check that only the first pass waited and that both stay within the charged time
+    if (held[0] == 0) fail("queue 0 never waited for queue 1");
+    if (held[1] != 0) fail("queue 0 waited without a record of its channel in queue 1");
+    for (int pass = 0; pass < 2; pass++)
+      if (span[pass] > HOLD_CHARGE)
+        fail($sformatf("pass %0d took %0d engine cycles, %0d charged", pass, span[pass], HOLD_CHARGE
+             ));
+    if (n_published != n_accepted)
+      fail($sformatf("%0d records published, %0d accepted", n_published, n_accepted));
+    if (exp_mem.size() != 0) fail($sformatf("%0d expected beats never published", exp_mem.size()));
+    if (u_caps.n_done != u_caps.n_started)
+      fail($sformatf("%0d captures done of %0d started", u_caps.n_done, u_caps.n_started));
+    errors += u_caps.errors;
+    $display(
+        "RESULT dma_raw4096_unload_held %0d cycles to the last row, %0d without the wait (most, no target of its own)",
+        unload[0], unload[1]);
+    $display(
+        "RESULT dma_hold_span %0d cycles from the raw 8192-point unload to the raw 4096-point one's last row (target at most %0d, the admission charge of the three frames)",
+        span[0], HOLD_CHARGE);
+    if (errors == 0) $display("TEST PASSED dma port hold: %0d records checked", n_published);
+    else $display("TEST FAILED dma port hold: %0d errors", errors);
+  endtask
+
   initial begin
     int unsigned drops, bigs, axierrs;
     rst_n = 1'b0;
@@ -779,6 +875,10 @@ module tb_dma;
 
     if ($test$plusargs("port_share")) begin
       port_share();
+      $finish;
+    end
+    if ($test$plusargs("port_hold")) begin
+      port_hold();
       $finish;
     end
 

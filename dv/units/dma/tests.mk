@@ -10,3 +10,10 @@ dma_port_share_FILES := $(dma_rings_FILES)
 dma_port_share_SEED  := 2
 dma_port_share_DUT   := hth_dma
 dma_port_share_ARGS  := +port_share
+
+TESTS += dma_port_hold
+dma_port_hold_TOP   := tb_dma
+dma_port_hold_FILES := $(dma_rings_FILES)
+dma_port_hold_SEED  := 3
+dma_port_hold_DUT   := hth_dma
+dma_port_hold_ARGS  := +port_hold
