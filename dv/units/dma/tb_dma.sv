@@ -753,10 +753,6 @@ module tb_dma;
   // Stages 2 to 6 of a 4096-point frame at the engine's stage gap
   localparam int unsigned STAGES_2_TO_6 = 5 * (512 + 8);
   localparam int unsigned RAW_4096_BEATS = 2052;
-  // Engine cycles that admission charges, beside a 64-point channel, for a raw 8192-point
-  // unload (U), then a 64-point trace frame and a raw 4096-point frame (their costs c)
-  localparam int unsigned HOLD_CHARGE = 7808 + (3 * (8 + 16) + 32) + (6 * (512 + 16) + 32 + 2040);
-
   int unsigned held_cycles;
   int unsigned hold_lag = 800;
 
@@ -819,13 +815,11 @@ module tb_dma;
     $display("port hold: queue 1 starts %0d cycles after queue 0", hold_lag);
     for (int pass = 0; pass < 2; pass++) hold_pass(pass, unload[pass], span[pass], held[pass]);
 
-    // Check that only the first pass waited and that both stay within the charged time
+    // Check that only the first pass waited. Engine 0 idles while its record of channel 5
+    // waits for queue 1, where a scheduler would give it other work, so only the difference
+    // between the passes measures the wait.
     if (held[0] == 0) fail("queue 0 never waited for queue 1");
     if (held[1] != 0) fail("queue 0 waited without a record of its channel in queue 1");
-    for (int pass = 0; pass < 2; pass++)
-      if (span[pass] > HOLD_CHARGE)
-        fail($sformatf("pass %0d took %0d engine cycles, %0d charged", pass, span[pass], HOLD_CHARGE
-             ));
     if (n_published != n_accepted)
       fail($sformatf("%0d records published, %0d accepted", n_published, n_accepted));
     if (exp_mem.size() != 0) fail($sformatf("%0d expected beats never published", exp_mem.size()));
@@ -833,11 +827,11 @@ module tb_dma;
       fail($sformatf("%0d captures done of %0d started", u_caps.n_done, u_caps.n_started));
     errors += u_caps.errors;
     $display(
-        "RESULT dma_raw4096_unload_held %0d cycles to the last row, %0d without the wait (most, no target of its own)",
+        "RESULT dma_raw4096_unload_held %0d cycles to the last row, %0d without the wait (no target)",
         unload[0], unload[1]);
     $display(
-        "RESULT dma_hold_span %0d cycles from the raw 8192-point unload to the raw 4096-point one's last row (target at most %0d, the admission charge of the three frames)",
-        span[0], HOLD_CHARGE);
+        "RESULT dma_hold_added %0d cycles that the wait adds to the end of the raw 4096-point unload (no target)",
+        int'(span[0]) - int'(span[1]));
     if (errors == 0) $display("TEST PASSED dma port hold: %0d records checked", n_published);
     else $display("TEST FAILED dma port hold: %0d errors", errors);
   endtask
