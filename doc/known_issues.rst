@@ -231,17 +231,16 @@ Timing and structure:
 - A record's header burst waits until every older record of its channel has
   issued its own, and a DMA queue offers its bursts in order, so a queue
   drains nothing while its oldest record waits for a record of the same
-  channel in the other queue. That record can sit behind up to 2,048 beats
-  of other channels. By reasoning from the port-sharing rules and the
-  engine's stage times, not by a test, the wait ends at most about 6,200
-  cycles after the waiting record's frame started. A raw 8192-point unload
-  on that engine starts later than that, but a raw 4096-point unload can
-  start 2,600 cycles after the waiting record, find the queue full and wait
-  up to about 1,560 cycles, which its charged unload of N/2 does not cover.
-  No test reaches this case.
+  channel in the other queue, which can sit behind up to 2,048 beats of
+  other channels. ``make test-dma_port_hold`` measured a raw 4096-point
+  unload that follows such a wait behind raw 8192-point tails: 2,801 cycles
+  to its last row against 2,045 without the wait, ending 877 cycles later.
+  In that test the raw 8192-point predecessor's unload took far less than
+  its charge of 7,808 cycles, but whether the charges cover the wait in
+  every mix is not shown, and admission does not count it on its own.
 - ``dma_port_share`` measures the raw 8192-point unload beside captures
   that take about 30% of the port, not the full third that the charge
-  allows for, so its 5,864 cycles lie below the worst case of the
+  allows for, so its 5,922 cycles lie below the worst case of the
   port-sharing rules.
 - The trigger notes the wrap of a channel's 32-bit sample count only from
   the armed frames it sees. When no armed frame of the channel reaches it
