@@ -448,9 +448,11 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        common period with the largest A. Each raw record's write span at the
        port must be within its unload U of 7,808 cycles plus the drain of a
        full 2,048-beat output queue at a third of the port (6,144 cycles)
-       and 64. The 256-point channel must lose no frame and stay within L
-       and two periods plus 4,000 cycles, and the capture must match its
-       samples. Prints ``RESULT raw_8192_record_span_max``
+       and 64, and at least one raw record must be written while both the
+       capture and the other raw channel write. The 256-point channel must
+       lose no frame and stay within L and two periods plus 4,000 cycles,
+       and the capture must match its samples. Prints ``RESULT
+       raw_8192_record_span_max`` and ``raw_8192_records_sharing_three_ways``
      - Reservations and admission (Unload), Records, Trigger and capture
    * - ``top_adm_commit_8192``
      - A reserved 8192-point channel (RESERVE 12, a frame every 8,192 cycles)

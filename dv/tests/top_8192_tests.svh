@@ -1351,6 +1351,7 @@ class test_raw_8192 extends tb_8192_base;
     int unsigned loud_from;
     int unsigned cap_first;
     int unsigned span_max = 0;
+    int unsigned shared_records = 0;
     int unsigned span_bound = hth_m_unload(13, 1) + PORT_SHARE * QUEUE_BEATS + 64;
     tb_capture_test cap = new(env, name);
     tb_setup s[4];
@@ -1426,8 +1427,30 @@ class test_raw_8192 extends tb_8192_base;
         tb_log::check_eq(beats, 4100, $sformatf("raw_8192: ch%0d slot %0d beats", ch, slot));
         if (bursts == 0) continue;
         if (last_cycle - first_cycle > span_max) span_max = last_cycle - first_cycle;
-        tb_log::info($sformatf("raw_8192: ch%0d record %0d written over %0d cycles in %0d bursts", ch,
-                               slot, last_cycle - first_cycle, bursts));
+
+        // Count the capture's bursts and the other raw channel's beats while this record is written
+        begin
+          int unsigned cap_bursts = 0;
+          int unsigned other_beats = 0;
+          bit [31:0] other_base = s[ch == RAW_A ? RAW_B : RAW_A].ring_base;
+          foreach (env.mem.log[i]) begin
+            tb_burst_t b = env.mem.log[i];
+            if (b.aw_cycle < first_cycle || b.aw_cycle > last_cycle) continue;
+            if (b.addr >= s[CAP].cap_base && b.addr < s[CAP].cap_base + s[CAP].cap_size) cap_bursts++;
+            if (b.addr >= other_base && b.addr < other_base + ((RAW_FRAMES + 2) << 17))
+              other_beats += b.beats;
+          end
+          if (cap_bursts != 0 && other_beats != 0) shared_records++;
+          tb_log::info($sformatf(
+                       "raw_8192: ch%0d record %0d written over %0d cycles in %0d bursts, beside %0d capture bursts and %0d beats of the other raw channel",
+                       ch,
+                       slot,
+                       last_cycle - first_cycle,
+                       bursts,
+                       cap_bursts,
+                       other_beats
+                       ));
+        end
         tb_log::check(last_cycle - first_cycle <= span_bound, $sformatf(
                       "raw_8192: ch%0d record %0d written over %0d cycles, over U %0d plus %0d to drain its queue",
                       ch,
@@ -1444,6 +1467,10 @@ class test_raw_8192 extends tb_8192_base;
     end
     tb_log::result("raw_8192_record_span_max", $sformatf("%0d", span_max), "cycles", $sformatf(
                    "<= U %0d + %0d queue drain + 64", hth_m_unload(13, 1), PORT_SHARE * QUEUE_BEATS));
+    tb_log::check(shared_records != 0,
+                  "raw_8192: no raw record was written while both the capture and the other raw channel wrote");
+    tb_log::result("raw_8192_records_sharing_three_ways", $sformatf("%0d", shared_records), "records",
+                   ">= 1");
 
     // The reserved channel keeps every frame within L and two periods plus 4000
     expect_lossless(NEAR, "raw_8192");
