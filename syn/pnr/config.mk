@@ -31,9 +31,14 @@ export ADDITIONAL_FAST_LIBS = $(foreach cell,$(SRAM_CELLS),$(SRAM_DIR)/lib/$(cel
 export CORNERS = slow fast
 
 # Floorplan
-# The frame store's read crossbar routes only on a sparser die
+# The frame store's 32 macros are 785 um wide and block Metal1 to Metal4, so
+# the vertical wires of its read crossbar crowd the few gaps between them and
+# TopMetal1. At 35% utilization global routing kept 28,000 tracks of overflow,
+# and its congestion report held 10,000 vertical places against 1,907
+# horizontal ones, so the die is sparser and the cells are spread.
 ifeq ($(DESIGN_NAME),hth_fstore)
-  export CORE_UTILIZATION ?= 35
+  export CORE_UTILIZATION ?= 25
+  export PLACE_DENSITY ?= 0.45
 endif
 export CORE_UTILIZATION ?= 55
 export CORE_ASPECT_RATIO = 1
@@ -45,7 +50,7 @@ export PDN_TCL = $(PNR_DIR)/pdn.tcl
 export MAX_ROUTING_LAYER = TopMetal1
 
 # Placement
-export PLACE_DENSITY = 0.60
+export PLACE_DENSITY ?= 0.60
 
 # Time the reset once placement has buffered it
 export PRE_CTS_TCL = $(PNR_DIR)/time_reset.tcl
