@@ -411,7 +411,9 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        Running commits to table 1 and to table 2 at base 2 are refused, one
        to table 2 at base 0 is pending, and writes into tables 1, 2 and 3 are
        then refused. Once the new set's records are out, tables 0 and 1 take
-       writes again. Every record is compared with the model
+       writes again. While the channel drains with a frame on an engine,
+       writes into tables 2 and 3 are refused, and they are taken once it
+       has drained. Every record is compared with the model
      - Window, Commits, Coefficient tables and masks
    * - ``top_b2b_8192``
      - Raw records of 8192, 64, 128, 4096 and 256 points on one channel,
@@ -467,6 +469,18 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        is out the same raise must be admitted. Neither channel may lose a
        frame, and both stay within two periods plus 4,000 cycles
      - Reservations and admission (Sets in flight), Commits
+   * - ``top_adm_chain_8192``
+     - A reserved 8192-point channel beside a reserved raw 1024-point
+       channel. After one 8192-point frame it commits to 64 points, and
+       after the first 64-point frame, which waits behind the 8192-point
+       unload, it commits to raw 128 points. ``ADM_USED`` and ``ADM_BEATS``
+       must show the committed sets while each commit is pending, both sets
+       once the 64-point frame has taken the first commit, the envelope of
+       the 8192- and 64-point sets beside the raw 128-point set once the
+       second is taken, all within 7,000 cycles of the 8192-point frame,
+       and the last set alone once a 128-point record is out. Prints
+       ``RESULT adm_chain_8192_envelope_used``
+     - Reservations and admission (Sets in flight)
    * - ``top_capture_8192``
      - An armed 8192-point channel at 40 MS/s with P of 4096, PRE 3000 and
        POST 12000 fires once, and the capture record is compared with the

@@ -450,3 +450,11 @@ top_raw_8192_C     := $(TOP_TB_C)
 top_raw_8192_SEED  := 89
 top_raw_8192_DUT   := hth_rtsa
 top_raw_8192_ARGS  := +test=raw_8192
+
+TESTS += top_adm_chain_8192
+top_adm_chain_8192_TOP   := tb_top
+top_adm_chain_8192_FILES := $(TOP_TB_FILES)
+top_adm_chain_8192_C     := $(TOP_TB_C)
+top_adm_chain_8192_SEED  := 90
+top_adm_chain_8192_DUT   := hth_rtsa
+top_adm_chain_8192_ARGS  := +test=adm_chain_8192

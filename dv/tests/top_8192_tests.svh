@@ -464,10 +464,33 @@ class test_tables_8192 extends tb_8192_base;
     table_write(0, 0, 0, ch, "enabled on tables 2 and 3");
     table_write(1, 2046, 0, ch, "enabled on tables 2 and 3");
     table_write(3, 1024, 1, ch, "enabled on tables 2 and 3");
-    env.disable_channel(ch);
+
+    // A draining 8192-point channel still holds both of its tables
+    env.stream(ch, 8192);
+    env.wait_cycles(200);
+    env.apb.wr(ch_addr(ch, C_CTRL), 32'h0);
+    hth_m_disable(ch);
+    expect_status(ch, ST_DRAINING, 1, "DRAINING with a frame on an engine");
+    table_write(3, 1024, 1, ch, "draining on tables 2 and 3");
+    table_write(2, 100, 1, ch, "draining on tables 2 and 3");
+    begin
+      int unsigned waited = 0;
+      do begin
+        env.sb.check_ring(ch);
+        env.ch_status(ch, value);
+        env.wait_cycles(50);
+        waited += 50;
+      end while (value[ST_DRAINING] && waited < 40000);
+      tb_log::check(!value[ST_DRAINING], $sformatf(
+                    "tables_8192: still draining %0d cycles after the enable fell", waited));
+    end
+    hth_m_drained(ch);
+    env.sb.check_ring(ch);
+    env.sb.active[ch] = 0;
     table_write(3, 1024, 0, ch, "drained");
-    tb_log::check(env.sb.matched[ch] == 4 && env.sb.mismatched[ch] == 0, $sformatf(
-                  "tables_8192: %0d of 4 records matched, %0d differ",
+    table_write(2, 100, 0, ch, "drained");
+    tb_log::check(env.sb.matched[ch] == 5 && env.sb.mismatched[ch] == 0, $sformatf(
+                  "tables_8192: %0d of 5 records matched, %0d differ",
                   env.sb.matched[ch],
                   env.sb.mismatched[ch]
                   ));
@@ -1495,5 +1518,82 @@ class test_raw_8192 extends tb_8192_base;
       cap.check_capture(f, s[CAP].cap_base, s[CAP].cap_size, cap_first, CAP_PRE + CAP_POST, 0,
                         "raw_8192 capture");
     foreach (chans[i]) retire(chans[i]);
+  endtask
+endclass
+
+// Two commits on an 8192-point channel before its first 64-point frame is dispatched, so that the
+// old set becomes the envelope of the earlier sets
+class test_adm_chain_8192 extends tb_8192_base;
+  localparam int MOVER = 0;
+  localparam int OTHER = 1;
+
+  function new(tb_env env);
+    super.new(env, "adm_chain_8192");
+    tb_log::watchdog = 300_000;
+  endfunction
+
+  // Write shadow fields and commit on the stopped stream, checking ADM_USED while it is pending
+  task automatic commit_set(int log2n, bit raw, int log2p, string what);
+    int want;
+    commit_checked(MOVER, '{C_FFT_CFG, C_HOP, C_DET_CFG},
+                   '{fft_cfg_word(log2n, raw, log2n == 13 ? 0 : 2, 0), 32'(1 << log2n), det_cfg_word(
+                     log2p, 0, 0, 0)}, what, want);
+    tb_log::check(want == 0, $sformatf("adm_chain_8192: the model %s the commit to %s",
+                                       cause_name(want), what));
+  endtask
+
+  task automatic body();
+    tb_setup a;
+    tb_setup b;
+    bit ok;
+    longint unsigned done_at;
+    longint unsigned last_check;
+
+    load_window_8192(0, 1);
+    env.load_window(2, 0, 10, 2);
+    a = setup_8192(MOVER, 0, 10, 8192, 32, 0);
+    a.slot_log2 = 12;
+    a.slot_count = 16;
+    b = make_setup(OTHER, 10, 1, 8, 1024, 4, 32);
+    b.table_id = 2;
+    set_stream(MOVER, 1);
+    set_stream(OTHER, 1);
+    prepare(MOVER, a, 2, 200000);
+    enable(MOVER, 1, ok);
+    prepare(OTHER, b, 2, 200000);
+    enable(OTHER, 1, ok);
+    if (!live[MOVER] || !live[OTHER]) return;
+    check_adm_regs("adm_chain_8192: both enabled");
+    env.sb.auto_poll = 0;
+
+    // One 8192-point frame, then a commit to 64 points with no frame open
+    env.stream(MOVER, 8192);
+    done_at = env.dig.taken_at[MOVER][env.dig.accepted(MOVER) - 1];
+    commit_set(6, 0, 3, "64 points");
+
+    // The first 64-point frame takes the commit and waits behind the 8192-point unload
+    env.stream(MOVER, 64);
+    check_adm_now("adm_chain_8192: 64-point frame taken, the 8192-point set in flight");
+
+    // A second commit before that frame is dispatched counts the envelope of both earlier sets
+    commit_set(7, 1, 3, "128 points, raw");
+    tb_log::check(hth_m_adm_old_sets(MOVER) == 1, "adm_chain_8192: the model counts no old set");
+    env.stream(MOVER, 128);
+    check_adm_now("adm_chain_8192: 128-point frame taken, the envelope in flight");
+    last_check = env.dig.cycle;
+    tb_log::check(last_check - done_at < 7000, $sformatf(
+                  "adm_chain_8192: the checks ended %0d cycles after the 8192-point frame, which may have been unloaded",
+                  last_check - done_at));
+    tb_log::result("adm_chain_8192_envelope_used", $sformatf("%0d", hth_m_adm_used()), "cycles",
+                   "ADM_USED of the block");
+
+    // Once the 128-point record is out, only the last set counts
+    env.wait_records(MOVER, 3, 100000);
+    hth_m_adm_dispatched(MOVER);
+    check_adm_regs("adm_chain_8192: a 128-point frame dispatched");
+    expect_lossless(MOVER, "adm_chain_8192");
+    env.sb.auto_poll = 1;
+    retire(MOVER);
+    retire(OTHER);
   endtask
 endclass

@@ -2961,6 +2961,10 @@ package tb_tests;
         test_raw_8192 t = new(env);
         test = t;
       end
+      "adm_chain_8192": begin
+        test_adm_chain_8192 t = new(env);
+        test = t;
+      end
       default: begin
         tb_log::test_name = name;
         tb_log::error($sformatf("no test named '%s' (+test=NAME)", name));
