@@ -396,6 +396,17 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        rate_8192_50_admitted_msps`` and ``rate_8192_75_admitted_msps`` with
        the dropped frames and the worst latency
      - Reservations and admission (Unload, 8192-point channels), Frames
+   * - ``top_one_channel_8192``
+     - One 8192-point channel at a time in eight configurations: HOP of 2048,
+       4096, 8192 and the odd values 3001, 5001 and 6143, P from 8 to 4096
+       (decimation by 1024 down to 2) with each detector, the five trace
+       modes including an exponential average with AVG_SHIFT 8, raw bins,
+       both table pairs (a Hann and a random half-window), trace partitions
+       at either end of the trace store and full-scale, ramp, tone and
+       random signals with stamps that wrap past 2^64. Every record is
+       compared and ``FRAMES``, ``FRAME_DROPS``, ``RECORD_DROPS`` and
+       ``RECORDS`` are checked
+     - Frames, Numeric processing, Records
    * - ``top_sqnr_8192``
      - The 8192-point multitone of ``gen_multitone.py --points 8192`` through
        a raw record on window tables 0 and 1. The record is compared with

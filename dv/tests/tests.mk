@@ -458,3 +458,11 @@ top_adm_chain_8192_C     := $(TOP_TB_C)
 top_adm_chain_8192_SEED  := 90
 top_adm_chain_8192_DUT   := hth_rtsa
 top_adm_chain_8192_ARGS  := +test=adm_chain_8192
+
+TESTS += top_one_channel_8192
+top_one_channel_8192_TOP   := tb_top
+top_one_channel_8192_FILES := $(TOP_TB_FILES)
+top_one_channel_8192_C     := $(TOP_TB_C)
+top_one_channel_8192_SEED  := 91
+top_one_channel_8192_DUT   := hth_rtsa
+top_one_channel_8192_ARGS  := +test=one_channel_8192

@@ -1597,3 +1597,49 @@ class test_adm_chain_8192 extends tb_8192_base;
     retire(OTHER);
   endtask
 endclass
+
+// One 8192-point channel at a time over the HOP range, the detectors at every decimation edge,
+// the trace modes and raw bins, on both table pairs
+class test_one_channel_8192 extends tb_8192_base;
+  function new(tb_env env);
+    super.new(env, "one_channel_8192");
+    tb_log::watchdog = 64'd1_500_000;
+  endfunction
+
+  task automatic body();
+    int hops[8] = '{8192, 2048, 5001, 4096, 6143, 8192, 3001, 2048};
+    bit raws[8] = '{0, 0, 0, 0, 0, 1, 1, 0};
+    int tables[8] = '{0, 2, 0, 2, 0, 2, 0, 2};
+    int detectors[8] = '{2, 0, 1, 2, 0, 0, 0, 1};
+    int points[8] = '{3, 12, 9, 6, 4, 12, 10, 3};
+    int modes[8] = '{0, 1, 2, 3, 4, 0, 0, 1};
+    int shifts[8] = '{0, 3, 1, 0, 0, 0, 0, 8};
+    tb_pattern_e patterns[8] = '{
+        PAT_FULL_SCALE, PAT_TONE, PAT_RANDOM, PAT_TONE, PAT_RAMP, PAT_RANDOM, PAT_FULL_SCALE, PAT_TONE
+    };
+    load_window_8192(0, 1);
+    load_window_8192(2, 3);
+    foreach (hops[i]) begin
+      int ch = (i * 3) % 8;
+      tb_setup s = setup_8192(ch, raws[i], points[i], hops[i], 32, 16 * (i % 2));
+      s.table_id = tables[i];
+      s.detector = detectors[i];
+      s.trace_mode = modes[i];
+      s.avg_shift = shifts[i];
+      s.tr_base = i % 2 ? 8192 - (1 << points[i]) : 0;
+      s.slot_log2 = clog2(record_bytes(s));
+      s.slot_count = 4;
+      cfg[ch] = s;
+      env.dig.cfg[ch].pattern = patterns[i];
+      env.dig.cfg[ch].tone_milli = 37 + 113 * i;
+      env.dig.cfg[ch].amplitude = 32767 - 3000 * i;
+      env.dig.cfg[ch].noise = 8 * (i % 3);
+      env.dig.cfg[ch].gap_pct = i % 3 == 1 ? 20 : 0;
+      env.dig.cfg[ch].stamp_mode = i % 2 ? TS_CHANNEL : TS_GLOBAL;
+      env.dig.cfg[ch].stamp_base = 64'hFFFF_FFFF_FFFF_0000;
+      env.dig.cfg[ch].stamp_step = 1 + i % 3;
+      tb_log::info($sformatf("one_channel_8192: config %0d on ch%0d: %s", i, ch, s.describe()));
+      run_frames(ch, s, modes[i] == 2 ? 4 : 3, period_for(13, hops[i], raws[i]));
+    end
+  endtask
+endclass

@@ -2965,6 +2965,10 @@ package tb_tests;
         test_adm_chain_8192 t = new(env);
         test = t;
       end
+      "one_channel_8192": begin
+        test_one_channel_8192 t = new(env);
+        test = t;
+      end
       default: begin
         tb_log::test_name = name;
         tb_log::error($sformatf("no test named '%s' (+test=NAME)", name));
