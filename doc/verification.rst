@@ -416,7 +416,8 @@ Run a test with ``make test-NAME``. The log is in the build folder under
    * - ``top_tables_8192``
      - Commits on a disabled channel refused at 8192 points for tables 1 and
        3, a base of 1 or 63 and P of 8192, and taken for table 2 at base 0
-       and for 4096 points on table 1. With the channel enabled on tables 0
+       and for 4096 points on table 1. An enable of raw 8192 points with a
+       64 KB slot is refused with ``CFG_ERR``. With the channel enabled on tables 0
        and 1, coefficient writes into both tables are refused with
        ``PSLVERR`` and ``CFG_ERR`` and writes into tables 2 and 3 are taken.
        Running commits to table 1 and to table 2 at base 2 are refused, one
@@ -493,8 +494,9 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        ``RESULT adm_chain_8192_envelope_used``
      - Reservations and admission (Sets in flight)
    * - ``top_capture_8192``
-     - An armed 8192-point channel at 40 MS/s with P of 4096, PRE 3000 and
-       POST 12000 fires once, and the capture record is compared with the
+     - An armed 8192-point enable in the whole frame store, taken with PRE
+       24576 and refused with ``CFG_ERR`` at 24577. An armed 8192-point
+       channel at 40 MS/s with P of 4096, PRE 3000 and POST 12000 fires once, and the capture record is compared with the
        samples and with the model's capture record. The channel is enabled
        again with POST 30000 and disabled in the middle of a frame during
        its capture, while samples keep arriving. The cut capture must end

@@ -429,6 +429,20 @@ class test_tables_8192 extends tb_8192_base;
     env.ch_read(ch, C_COMMITTED, value);
     tb_log::check_eq(value, fft_cfg_word(13, 0, 2, 0), "tables_8192: committed FFT_CFG");
 
+    // A raw 8192-point record of 65,600 bytes needs a slot of 2^17 bytes
+    begin
+      tb_setup r = setup_8192(ch, 1, 10, 8192, 32, 8);
+      r.slot_log2 = 16;
+      env.configure(ch, r, 0, 0);
+      expect_event(ch, EV_CFG_ERR, 1, "CFG_ERR for a raw 8192-point record in a 64 KB slot");
+      env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
+      env.ch_write(ch, C_RING_CFG, ring_cfg_word(s.slot_log2, s.slot_count));
+      env.ch_write(ch, C_FFT_CFG, s.fft_cfg());
+      env.ch_write(ch, C_DET_CFG, s.det_cfg());
+      env.apb.write_check(ch_addr(ch, C_CTRL), 32'h2, 0, "commit of the trace set");
+      void'(hth_m_commit(ch));
+    end
+
     // Enable on tables 0 and 1, with room for two frames at 40 MS/s
     env.dig.cfg[ch].period = 2;
     env.configure(ch, s);
@@ -665,6 +679,8 @@ endclass
 
 // Trigger and capture on an 8192-point channel, then a disable in the middle of a frame
 class test_capture_8192 extends tb_capture_test;
+  int edge_pre[2] = '{24576, 24577};
+
   function new(tb_env env);
     super.new(env, "capture_8192");
     tb_log::watchdog = 700_000;
@@ -679,6 +695,26 @@ class test_capture_8192 extends tb_capture_test;
       env.apb.wr(TABLE_BASE + 16'(t) * 16'h1000 + 16'(2 * entry), {c1, c0});
       hth_m_table_write(t, entry, int'(c0));
       hth_m_table_write(t, entry + 1, int'(c1));
+    end
+  endtask
+
+  // N + PRE of an armed 8192-point set against the whole frame store: 24576 fits, 24577 does not
+  task automatic pre_edge(int ch);
+    foreach (edge_pre[i]) begin
+      tb_setup e = armed(ch, 13, 4096, 12, edge_pre[i], 16);
+      e.fs_base = 0;
+      e.fs_count = 64;
+      e.table_id = 2;
+      env.configure(ch, e, 0, i == 0);
+      tb_log::info($sformatf("capture_8192: armed enable with PRE %0d in 64 granules %s", edge_pre[i],
+                             i == 0 ? "taken" : "refused"));
+      if (i == 0) begin
+        expect_status(ch, ST_ARMED, 1, "ARMED with PRE 24576");
+        retire(ch);
+      end else begin
+        expect_event(ch, EV_CFG_ERR, 1, "CFG_ERR for PRE 24577");
+        clear_events(ch);
+      end
     end
   endtask
 
@@ -703,6 +739,7 @@ class test_capture_8192 extends tb_capture_test;
     s.table_id = 2;
     load_window_8192(2, 1);
     set_mask(s.tr_base, 4096, 6400);
+    pre_edge(ch);
     env.configure(ch, s);
     env.mem.poison(s.cap_base, s.cap_size);
     first_burst = env.mem.bursts;
