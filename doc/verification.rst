@@ -493,6 +493,17 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        and the last set alone once a 128-point record is out. Prints
        ``RESULT adm_chain_8192_envelope_used``
      - Reservations and admission (Sets in flight)
+   * - ``top_adm_widths_8192``
+     - Admission at its widest figures with a reserved raw 8192-point channel
+       (c = 14,096) at a PERIOD of 1,000,000 cycles: refused in 16 granules
+       by the partition rule and admitted in 17, ``ADM_USED`` 112,768 and
+       ``ADM_BEATS`` 32,800 at RESERVE 8, and RESERVE 9, 1024, 1025 and 2047
+       refused (the last two sums wrap a 17-bit field below the limits). A
+       64-point channel is refused beside RESERVE 8 and admitted beside
+       RESERVE 7, its PERIOD of 1,048,575 is taken with B and L past 2^20,
+       and RESERVE 2047 and a PERIOD of 100,000 are refused. Every decision,
+       ``ADM_USED`` and ``ADM_BEATS`` is compared with the model
+     - Reservations and admission
    * - ``top_capture_8192``
      - An armed 8192-point enable in the whole frame store, taken with PRE
        24576 and refused with ``CFG_ERR`` at 24577. An armed 8192-point

@@ -466,3 +466,11 @@ top_one_channel_8192_C     := $(TOP_TB_C)
 top_one_channel_8192_SEED  := 91
 top_one_channel_8192_DUT   := hth_rtsa
 top_one_channel_8192_ARGS  := +test=one_channel_8192
+
+TESTS += top_adm_widths_8192
+top_adm_widths_8192_TOP   := tb_top
+top_adm_widths_8192_FILES := $(TOP_TB_FILES)
+top_adm_widths_8192_C     := $(TOP_TB_C)
+top_adm_widths_8192_SEED  := 92
+top_adm_widths_8192_DUT   := hth_rtsa
+top_adm_widths_8192_ARGS  := +test=adm_widths_8192

@@ -1680,3 +1680,97 @@ class test_one_channel_8192 extends tb_8192_base;
     end
   endtask
 endclass
+
+// Admission sums and products at their widest with raw 8192-point frames: partition products of
+// a million-cycle period, reserved sums past 2^16, and RESERVE values whose sums wrap narrower
+// fields
+class test_adm_widths_8192 extends tb_8192_base;
+  localparam int RAW = 0;
+  localparam int SMALL = 1;
+  localparam int LONG_PERIOD = 1_000_000;
+
+  function new(tb_env env);
+    super.new(env, "adm_widths_8192");
+    tb_log::watchdog = 200_000;
+  endfunction
+
+  // Write RESERVE or PERIOD of an enabled channel and require the model's decision
+  task automatic expect_write(int ch, bit [7:0] offset, int unsigned value, int cause);
+    int want;
+    resv_write(ch, offset, value, want);
+    tb_log::check(want == cause, $sformatf(
+                  "adm_widths_8192: ch%0d %s of %0d: the model says %s, the test expects %s",
+                  ch,
+                  reg_name(offset),
+                  value,
+                  cause_name(want),
+                  cause_name(cause)
+                  ));
+  endtask
+
+  task automatic body();
+    tb_setup a;
+    tb_setup b;
+    bit ok;
+    int unsigned used;
+    int unsigned beats;
+
+    load_window_8192(0, 1);
+    env.load_window(2, 0, 6, 2);
+
+    // The partition rule with products of about 2^34: 16 granules are short, 17 hold the frames
+    a = setup_8192(RAW, 1, 10, 8192, 16, 0);
+    a.slot_log2 = 17;
+    set_stream(RAW, 1);
+    prepare(RAW, a, 2, LONG_PERIOD);
+    enable(RAW, 0, ok);
+    tb_log::check(hth_m_request_rules() == 'h20, $sformatf(
+                  "adm_widths_8192: 16 granules refused for rules 0x%0h, the partition rule expected",
+                  hth_m_request_rules()));
+    a.fs_count = 17;
+    prepare(RAW, a, 2, LONG_PERIOD);
+    enable(RAW, 1, ok);
+    if (!ok) return;
+
+    // Reserved sums past 2^16, and RESERVE values whose sums wrap a 17-bit field below the limit
+    expect_write(RAW, C_RESERVE, 8, 0);
+    read_adm(used, beats);
+    tb_log::check(used == 112768 && beats == 32800, $sformatf(
+                  "adm_widths_8192: ADM_USED %0d ADM_BEATS %0d with RESERVE 8, expected 112768 and 32800",
+                  used,
+                  beats));
+    expect_write(RAW, C_RESERVE, 9, 2);
+    expect_write(RAW, C_RESERVE, 1024, 2);
+    expect_write(RAW, C_RESERVE, 1025, 2);
+    expect_write(RAW, C_RESERVE, 2047, 2);
+    tb_log::result("adm_widths_8192_used_max", $sformatf("%0d", used), "cycles", "112768");
+
+    // A 64-point channel raises the raw cost to 15,112 and is refused until RESERVE drops to 7
+    b = make_setup(SMALL, 6, 0, 3, 64, 1, 17);
+    b.table_id = 2;
+    set_stream(SMALL, 1);
+    prepare(SMALL, b, 4, 200000);
+    enable(SMALL, 0, ok);
+    expect_write(RAW, C_RESERVE, 7, 0);
+    enable(SMALL, 1, ok);
+    if (!ok) return;
+    check_adm_regs("adm_widths_8192: raw 8192 points beside 64 points");
+
+    // Bounds past 2^20 at the longest PERIOD, and the latency rule at a short one
+    expect_write(SMALL, C_PERIOD, 1048575, hth_m_mix_clear_eval(1048575));
+    tb_log::info($sformatf("adm_widths_8192: ch1 at PERIOD 1048575 has B %0d and L %0d",
+                           hth_m_adm_bound(SMALL), hth_m_adm_latency(SMALL)));
+    expect_write(SMALL, C_RESERVE, 2047, 2);
+    expect_write(SMALL, C_PERIOD, 100000, 2);
+    retire(SMALL);
+    retire(RAW);
+  endtask
+
+  // The model's decision on the PERIOD of the 64-point channel in this mix
+  function int hth_m_mix_clear_eval(int per);
+    hth_m_mix_clear();
+    hth_m_mix_set(RAW, 13, 1, 10, 8192, 0, 0, 17, 7, LONG_PERIOD);
+    hth_m_mix_set(SMALL, 6, 0, 3, 64, 0, 0, 1, 4, per);
+    return hth_m_mix_eval() != 0 ? 0 : 2;
+  endfunction
+endclass

@@ -2969,6 +2969,10 @@ package tb_tests;
         test_one_channel_8192 t = new(env);
         test = t;
       end
+      "adm_widths_8192": begin
+        test_adm_widths_8192 t = new(env);
+        test = t;
+      end
       default: begin
         tb_log::test_name = name;
         tb_log::error($sformatf("no test named '%s' (+test=NAME)", name));
