@@ -30,20 +30,7 @@ Features not built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``top_resv_drr_held``
-     - Beside an unreserved 64-point channel that is held by its own frames,
-       the round robin serves the two unreserved 1024-point channels with
-       quanta 256 and 768 in the ratio 1 to 0.21 over the measured run and
-       over its last quarter, against 1:3 within 5%. The channel with
-       the larger quantum falls behind from the first measured window on,
-       long before any deficit can reach the lower limit, and the split
-       also differs from the one frame each in turn that the Scheduling
-       section gives at the limit (``make test-top_resv_drr_held``)
+No test is known to fail.
 
 Targets and figures
 -------------------
@@ -351,10 +338,14 @@ Verification:
   measured shares within 0.6% of the quanta against a 5% tolerance). Backlog
   is inferred from unread frames, not from the ready queue.
 - The wait check of ``top_resv_leftover`` cannot catch a slow round robin,
-  because V is about 770,000 cycles there, mostly the term of A at 111,120
-  reserved cycles, against a worst wait of 6,976. The same test checks only
-  the direction of the split between its two unreserved channels, because
-  neither can take a 2/3 share beside the 4096-point frames.
+  because V_u is 773,229 and 765,240 cycles there, mostly the term of A at
+  111,120 reserved cycles, against a worst wait of 6,912
+  (``make test-top_resv_leftover``). The same test checks only the
+  direction of the split between its two unreserved channels, because
+  neither can take a 2/3 share beside the 4096-point frames. In
+  ``top_resv_drr_held``, where A is 8,432, V_u is 14,205, 37,404 and 25,365
+  cycles against worst waits of 904, 4,056 and 1,720, so a frame delayed by
+  one round of a few thousand cycles would still pass its wait check there.
 - ``top_resv_enable_credit`` places its enables at phases counted from the
   reset. The specification does not tie the window counter to the reset, so
   the phases are nominal, and the test cannot show that credit, rather than
