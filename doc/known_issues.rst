@@ -161,6 +161,15 @@ Capture and draining:
   unloaded row and the decision.
 - The capture reader relies on the intake writing a disabled channel's last
   partial word within 24 cycles, which the intake asserts.
+- The capture reader loads its beat register only for a channel whose ready
+  is high and whose last beat is not in the register. With the DMA's ready,
+  which falls only when a beat of its channel is taken, every beat is taken
+  in the cycle it is offered. A ready that fell without a take would hold
+  the register, and with it the beats of every channel, until it rose
+  again.
+- The capture reader takes a job without looking at its channel, and
+  relies on the trigger offering no job for a channel whose capture is
+  active. An assertion checks this.
 - The trigger clears a channel's pending re-arm point only when a frame
   from that point on is decided. If more than 2^31 frames of an armed
   channel were dropped one after another after a re-arm point, the frames
@@ -190,8 +199,14 @@ Timing and structure:
 - The reset input gates the five handshake outputs through one gate each.
   That port-to-port path is declared false in the constraints, with its
   reason.
-- ``o_cap_valid`` of the frame store depends combinationally on
-  ``i_cap_ready``, and the engine's ``o_busy`` on ``i_disp_valid``.
+- The engine's ``o_busy`` depends combinationally on ``i_disp_valid``.
+- The intake's ``o_commit_ack`` and ``o_arm_seq`` still pass
+  ``i_commit_req`` and ``i_enable`` through one gate, so that the registers
+  copy the shadow set and the trigger learns the re-arm point at the frame
+  start that takes the commit. Registering them would move the rearm pulse
+  a cycle later, and a frame that started before the re-arm point could
+  then fire in that cycle. Their paths behind the registers were shortened
+  instead, and they have not been laid out since.
 - ``hth_regs.sv``, ``hth_det_pipe.sv`` and ``hth_dma.sv`` are between 600
   and 715 lines including declarations and assertions.
 - The intake decides overflow from holder positions two cycles old, and the
@@ -249,11 +264,11 @@ Layout:
   the iterations of global routing with 9,431 overflowing tracks. It was
   stopped 44 minutes in, during the repair after global routing, because
   it could not finish in the time left, so it has no figures.
-- The frame store's one failing path runs from an SRAM macro (6.37 ns from
+- The frame store's one failing path ran from an SRAM macro (6.37 ns from
   clock to data at the slow corner) through the bank selection into
-  ``win_hi_r`` of a reader, and a hold delay cell on the same path takes
-  0.62 ns. A register on the bank outputs would mend it, at one cycle of
-  read latency, and was not made.
+  ``win_hi_r`` of a reader, and a hold delay cell on the same path took
+  0.62 ns. Every bank output is now registered, at one cycle of read
+  latency, and the frame store has not been laid out since.
 - The DMA's four failing paths start at ``i_static_cfg``. The unit
   constraints give every port of a unit the block's port budget (4.0 ns
   in, 4.0 ns out), which is pessimistic for ports that a register of the
