@@ -472,6 +472,13 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        and the capture must match its samples. Prints ``RESULT
        raw_8192_record_span_max`` and ``raw_8192_records_sharing_three_ways``
      - Reservations and admission (Unload), Records, Trigger and capture
+   * - ``top_raw_8192_stalls``
+     - Two unreserved raw 8192-point channels, on table pairs 0 and 1 and 2
+       and 3, and an armed 512-point channel whose capture of 14,000 samples
+       runs beside them, behind 40% ``AWREADY`` and ``WREADY`` stalls and
+       responses delayed by up to 30 cycles. Every record and the capture
+       must match, with the memory's burst checks on every write
+     - Records, AXI4 writes, Trigger and capture
    * - ``top_adm_commit_8192``
      - A reserved 8192-point channel (RESERVE 12, a frame every 8,192 cycles)
        and a reserved 1024-point channel whose period and RESERVE the model

@@ -474,3 +474,11 @@ top_adm_widths_8192_C     := $(TOP_TB_C)
 top_adm_widths_8192_SEED  := 92
 top_adm_widths_8192_DUT   := hth_rtsa
 top_adm_widths_8192_ARGS  := +test=adm_widths_8192
+
+TESTS += top_raw_8192_stalls
+top_raw_8192_stalls_TOP   := tb_top
+top_raw_8192_stalls_FILES := $(TOP_TB_FILES)
+top_raw_8192_stalls_C     := $(TOP_TB_C)
+top_raw_8192_stalls_SEED  := 93
+top_raw_8192_stalls_DUT   := hth_rtsa
+top_raw_8192_stalls_ARGS  := +test=raw_8192_stalls

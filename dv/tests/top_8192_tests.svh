@@ -1774,3 +1774,92 @@ class test_adm_widths_8192 extends tb_8192_base;
     return hth_m_mix_eval() != 0 ? 0 : 2;
   endfunction
 endclass
+
+// Two raw 8192-point channels and a capture behind AXI back-pressure and slow responses
+class test_raw_8192_stalls extends tb_8192_base;
+  localparam int RAW_A = 0;
+  localparam int RAW_B = 1;
+  localparam int CAP = 2;
+  localparam int FRAMES = 4;
+  localparam int CAP_PRE = 2000;
+  localparam int CAP_POST = 12000;
+
+  function new(tb_env env);
+    super.new(env, "raw_8192_stalls");
+    tb_log::watchdog = 64'd1_000_000;
+  endfunction
+
+  task automatic body();
+    int chans[$] = '{RAW_A, RAW_B, CAP};
+    int unsigned samples[8] = '{default: 0};
+    tb_capture_test cap = new(env, name);
+    tb_setup s[3];
+    tb_firing f;
+    bit ok;
+    bit [31:0] events;
+    int unsigned cap_first;
+
+    load_window_8192(0, 1);
+    env.load_window(2, 0, 9, 2);
+    for (int ch = 0; ch < 3; ch++) begin
+      if (ch == CAP) begin
+        s[ch] = cap.armed(ch, 9, 512, 6, CAP_PRE, CAP_POST);
+        s[ch].fs_base = 48;
+        s[ch].fs_count = 16;
+        s[ch].tr_base = 1024 * ch;
+        s[ch].table_id = 2;
+      end else begin
+        s[ch] = setup_8192(ch, 1, 10, 8192, 24, 24 * ch);
+        s[ch].tr_base = 1024 * ch;
+        s[ch].slot_log2 = 17;
+        s[ch].slot_count = FRAMES + 2;
+        s[ch].table_id = 2 * ch;
+        if (ch == RAW_B) load_window_8192(2, 3);
+      end
+      set_stream(ch, 1);
+      prepare(ch, s[ch], 0, 0);
+      enable(ch, 1, ok);
+    end
+    cap.set_mask(s[CAP].tr_base, 64, 6400);
+    env.mem.poison(s[CAP].cap_base, s[CAP].cap_size);
+    cap_first = env.mem.bursts;
+    env.apb.wr(ch_addr(CAP, C_EVENTS), 32'h7FF);
+
+    // Stall the memory's address and data handshakes and delay its responses
+    env.mem.aw_stall_pct = 40;
+    env.mem.w_stall_pct = 40;
+    env.mem.b_delay_max = 30;
+    env.mem.b_stall_pct = 20;
+    env.dig.cfg[RAW_A].period = 4;
+    env.dig.cfg[RAW_B].period = 4;
+    env.dig.cfg[RAW_B].pattern = PAT_FULL_SCALE;
+    samples[RAW_A] = FRAMES * 8192;
+    samples[RAW_B] = FRAMES * 8192;
+    cap.stream_with_tone(CAP, 8, FRAMES * 8192 / 2, 8192 / 2 + 300, 300);
+    run_streams(chans, samples, 400000, name);
+
+    // Every raw record arrives whole, and the capture matches its samples
+    expect_lossless(RAW_A, name);
+    expect_lossless(RAW_B, name);
+    tb_log::check_eq(env.sb.mismatched[CAP], 0, "raw_8192_stalls: capture channel records that differ");
+    env.ch_read(CAP, C_EVENTS, events);
+    tb_log::check(events[EV_TRIGGER] && events[EV_CAP_DONE], $sformatf(
+                  "raw_8192_stalls: capture channel EVENTS 0x%03h, TRIGGER and CAP_DONE expected",
+                  events));
+    f = cap.firing(CAP, 9, 512, CAP_PRE, CAP_POST);
+    if (events[EV_CAP_DONE])
+      cap.check_capture(f, s[CAP].cap_base, s[CAP].cap_size, cap_first, CAP_PRE + CAP_POST, 0,
+                        "raw_8192_stalls capture");
+    tb_log::info($sformatf(
+                 "raw_8192_stalls: %0d bursts, %0d stall cycles, at most %0d bursts without a response",
+                 env.mem.bursts,
+                 env.mem.stall_cycles,
+                 env.mem.max_outstanding_seen
+                 ));
+    env.mem.aw_stall_pct = 0;
+    env.mem.w_stall_pct = 0;
+    env.mem.b_delay_max = 0;
+    env.mem.b_stall_pct = 0;
+    foreach (chans[i]) retire(chans[i]);
+  endtask
+endclass

@@ -2973,6 +2973,10 @@ package tb_tests;
         test_adm_widths_8192 t = new(env);
         test = t;
       end
+      "raw_8192_stalls": begin
+        test_raw_8192_stalls t = new(env);
+        test = t;
+      end
       default: begin
         tb_log::test_name = name;
         tb_log::error($sformatf("no test named '%s' (+test=NAME)", name));
