@@ -225,6 +225,20 @@ module hth_intake
   logic        [    SLOT_W-1:0] close_slot;
   frame_desc_t                  new_desc;
 
+  // Find every channel's grid start and closing frame
+  // Both are formed for every channel ahead of the select by the sample's channel, which
+  // keeps their compares off the path through the channel state.
+  logic        [    NUM_CH-1:0] start_at;
+  logic        [    NUM_CH-1:0] closing_at;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      start_at[c] = !st_r[c].draining && (st_r[c].gap == '0);
+      closing_at[c] = (st_r[c].n_open != '0)
+          && (st_r[c].cnt == st_r[c].open_start + (SCNT_W'(1) << st_r[c].grid_log2n) - 1'b1);
+    end
+  end
+
   always_comb begin
     view = en_rise[in_ch_r] ? fresh_state() : st_r[in_ch_r];
     shadow = i_shadow_cfg[in_ch_r];
@@ -245,10 +259,9 @@ module hth_intake
     smp_store = smp_on && !smp_drop;
 
     // Frame close, grid start and commit
-    closing     = (view.n_open != '0)
-        && (view.cnt == view.open_start + (SCNT_W'(1) << view.grid_log2n) - 1'b1);
+    closing = !en_rise[in_ch_r] && closing_at[in_ch_r];
     n_left = view.n_open - 3'(closing);
-    at_start = !view.draining && (view.gap == '0);
+    at_start = en_rise[in_ch_r] || start_at[in_ch_r];
     commit = at_start && i_commit_req[in_ch_r];
     grid_change = commit && ((shadow.log2n != view.grid_log2n) || (shadow.hop != view.grid_hop));
     cfg_restart = commit && ((shadow.log2n != committed.log2n) || (shadow.log2p != committed.log2p)
@@ -389,22 +402,11 @@ module hth_intake
   end
 
   // Acknowledge a commit from per-channel flags
-  // The registers take the acknowledgement in the same cycle, so it is formed from a registered
-  // grid-start flag of each channel rather than through the channel state. It equals
-  // smp_store && commit, which an assertion checks.
-  logic [NUM_CH-1:0] start_r;
+  // The registers take the acknowledgement in the same cycle, so it is formed from the grid-start
+  // flag of each channel rather than through the channel state. It equals smp_store && commit,
+  // which an assertion checks.
   logic [NUM_CH-1:0] full_now;
   logic [NUM_CH-1:0] ack_ok;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      start_r <= '1;
-    end else begin
-      for (int c = 0; c < NUM_CH; c++) begin
-        start_r[c] <= !st_nxt[c].draining && (st_nxt[c].gap == '0);
-      end
-    end
-  end
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
@@ -415,7 +417,7 @@ module hth_intake
         2'b11:   full_now[c] = full2[c];
         default: full_now[c] = full1[c];
       endcase
-      ack_ok[c] = en_r[c] && (en_rise[c] || (start_r[c] && !full_now[c]));
+      ack_ok[c] = en_r[c] && (en_rise[c] || (start_at[c] && !full_now[c]));
       o_commit_ack[c] = in_valid_r && (in_ch_r == CH_W'(c)) && ack_ok[c] && i_commit_req[c];
     end
   end
@@ -673,12 +675,6 @@ module hth_intake
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_commit_ack == ((smp_store && commit) ? NUM_CH'(1) << in_ch_r : '0))
   else $error("hth_intake: commit acknowledgement differs from the sample's commit");
-  for (genvar c = 0; c < NUM_CH; c++) begin : g_start_chk
-    a_start_flag :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      start_r[c] == (!st_r[c].draining && (st_r[c].gap == '0)))
-    else $error("hth_intake: channel %0d grid-start flag out of step", c);
-  end
   a_desc_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     desc_re && smp_store && opens |-> desc_raddr != {in_ch_r, view.slot_next})
