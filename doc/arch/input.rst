@@ -36,9 +36,11 @@ The old frames then close, and the new grid starts with the next sample
 after the last of them. The acknowledgement ``o_commit_ack`` is driven
 combinationally in the cycle the intake handles the sample, so the registers
 copy the shadow set on the same edge. To keep that path short, it is formed
-from the request, the partition-full flags and a grid-start flag that each
-channel keeps in a register, not through the channel's state, and an
-assertion checks that it equals the commit the sample takes.
+from the request, the partition-full flags and a grid-start flag that is
+found for every channel from its registered state, not through the select
+of the sample's channel, and an assertion checks that it equals the commit
+the sample takes. The frame-close flag is found for every channel in the
+same way.
 
 The intake registers the acknowledgement and the sequence number of the frame
 that took the commit (the next number when a grid change opens no frame
