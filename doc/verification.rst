@@ -341,6 +341,15 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        points in 1.8 million cycles. On the earlier debt rule the test
        failed with ratios of 0.75
      - Scheduling
+   * - ``top_resv_drr_held_4096``
+     - ``top_resv_drr_held`` with the quantum-768 channel at 4096 points and
+       HOP 1024, so that the two shares are charged at different costs (872
+       and 3,704). It is paused at 16 unread frames in 40 granules, the
+       1024-point channel at 20 in 12 granules, and the warm-up is two
+       windows, because the 4096-point backlog takes that long to build. The
+       ratio is 3.0034 over the run and 3.0045 over its last quarter. On the
+       earlier debt rule the test failed with ratios of 0.66
+     - Scheduling
    * - ``top_corners``
      - Back-to-back frames of odd and even stage counts on one channel, with a
        commit after every frame between 4096 and 64 points (raw) and between

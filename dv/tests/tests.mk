@@ -482,3 +482,11 @@ top_raw_8192_stalls_C     := $(TOP_TB_C)
 top_raw_8192_stalls_SEED  := 93
 top_raw_8192_stalls_DUT   := hth_rtsa
 top_raw_8192_stalls_ARGS  := +test=raw_8192_stalls
+
+TESTS += top_resv_drr_held_4096
+top_resv_drr_held_4096_TOP   := tb_top
+top_resv_drr_held_4096_FILES := $(TOP_TB_FILES)
+top_resv_drr_held_4096_C     := $(TOP_TB_C)
+top_resv_drr_held_4096_SEED  := 50
+top_resv_drr_held_4096_DUT   := hth_rtsa
+top_resv_drr_held_4096_ARGS  := +test=resv_drr_held +big=1

@@ -2359,11 +2359,16 @@ class test_resv_isolation_limit extends test_resv_isolation;
 endclass
 
 // Round-robin split beside a held channel: an unreserved 64-point channel whose own frames hold
-// its head, two unreserved 1024-point channels with quanta 1:3 and a reserved channel, run for
-// thousands of 1024-point frames
+// its head, two unreserved channels with quanta 1:3 and a reserved channel, run for thousands of
+// frames. The two are of 1024 points, or of 1024 and 4096 points with +big.
 class test_resv_drr_held extends tb_resv_base;
+  bit big;
+  string tag;
+
   function new(tb_env env);
-    super.new(env, "resv_drr_held");
+    super.new(env, $test$plusargs("big") ? "resv_drr_held_4096" : "resv_drr_held");
+    big = $test$plusargs("big");
+    tag = name;
     tb_log::watchdog = 64'd10_000_000;
   endfunction
 
@@ -2380,7 +2385,8 @@ class test_resv_drr_held extends tb_resv_base;
     real target = real'(quanta[high]) / real'(quanta[low]);
     real ratio = low_cycles == 0 ? 0.0 : real'(high_cycles) / real'(low_cycles);
     tb_log::info($sformatf(
-                 "resv_drr_held: %s, cycles %0d to %0d: ch%0d %0d frames, ch%0d %0d frames, %0d and %0d engine cycles",
+                 "%s: %s, cycles %0d to %0d: ch%0d %0d frames, ch%0d %0d frames, %0d and %0d engine cycles",
+                 tag,
                  what,
                  first,
                  last,
@@ -2395,11 +2401,12 @@ class test_resv_drr_held extends tb_resv_base;
                  low_cycles,
                  high_cycles
                  ));
-    tb_log::result($sformatf("resv_drr_held_ratio_%s", what), $sformatf("%0.4f", ratio),
+    tb_log::result($sformatf("%s_ratio_%s", tag, what), $sformatf("%0.4f", ratio),
                    $sformatf("ch%0d to ch%0d engine cycles", high, low), $sformatf(
                    "%0.4f +- 5%%", target));
     tb_log::check(ratio >= 0.95 * target && ratio <= 1.05 * target, $sformatf(
-                  "resv_drr_held: %s, ch%0d to ch%0d engine cycles %0.4f, %0.1f%% off the quanta's %0.4f",
+                  "%s: %s, ch%0d to ch%0d engine cycles %0.4f, %0.1f%% off the quanta's %0.4f",
+                  tag,
                   what,
                   high,
                   low,
@@ -2410,7 +2417,6 @@ class test_resv_drr_held extends tb_resv_base;
   endfunction
 
   task automatic body();
-    localparam int WARM = 65536;
     localparam int CHUNK = 65536;
     localparam int FRAMES_MIN = 640;
     localparam int CHUNKS_MAX = 100;
@@ -2428,18 +2434,30 @@ class test_resv_drr_held extends tb_resv_base;
     int chans[$];
     int fs = 0;
     int chunks = 0;
+    int warm = 65536;
     longint unsigned t0, t1, t2, t3;
     longint unsigned held_cycles, others_cycles;
     real held_share, held_quantum_share;
     bit ok;
 
+    // Give the larger quantum to a 4096-point channel, paused at 16 unread frames to fit the store.
+    // Its backlog takes about two windows to build, so the warm-up is two windows.
+    if (big) begin
+      warm = 2 * 65536;
+      sizes[high] = 12;
+      hops[high] = 1024;
+      parts[high] = 40;
+      holds[high] = 16;
+      parts[low] = 12;
+      holds[low] = 20;
+    end
     env.load_window(0, 0, 12, 1);
 
     // Size the reserved channel beside the three unreserved ones
     foreach (sizes[ch])
       trial_set(ch, sizes[ch], 0, ch == resv ? 3 : 5, hops[ch], parts[ch],
                 ch == resv ? hops[ch] * sps[ch] : 0);
-    tb_log::check(trial_fit(), "resv_drr_held: the model refuses the planned mix");
+    tb_log::check(trial_fit(), $sformatf("%s: the model refuses the planned mix", tag));
 
     foreach (sizes[ch]) begin
       tb_setup s = make_setup(ch, sizes[ch], 0, trial_log2p[ch], hops[ch], trial_granules[ch], fs);
@@ -2452,12 +2470,13 @@ class test_resv_drr_held extends tb_resv_base;
       if (ok) chans.push_back(ch);
     end
     if (chans.size() != 4) begin
-      tb_log::error("resv_drr_held: not every channel was enabled");
+      tb_log::error($sformatf("%s: not every channel was enabled", tag));
       return;
     end
     foreach (drr[i])
       tb_log::info($sformatf(
-                   "resv_drr_held: ch%0d unreserved, N %0d, charged cost %0d, QUANTUM %0d",
+                   "%s: ch%0d unreserved, N %0d, charged cost %0d, QUANTUM %0d",
+                   tag,
                    drr[i],
                    1 << sizes[drr[i]],
                    hth_m_adm_cost(
@@ -2469,16 +2488,15 @@ class test_resv_drr_held extends tb_resv_base;
     // Run the reserved stream, keep the others backlogged, and go on one window at a time until
     // the channel with the smaller quantum has FRAMES_MIN frames in the measured interval
     t0 = env.dig.cycle;
-    t1 = t0 + WARM;
+    t1 = t0 + warm;
     env.dig.start(resv);
     foreach (drr[i]) hold_backlog(drr[i], holds[drr[i]]);
-    poll_for(chans, WARM + CHUNK, WARM);
+    poll_for(chans, warm + CHUNK, warm);
     chunks = 1;
     while (records_between(low, t1, env.dig.cycle) < FRAMES_MIN && chunks < CHUNKS_MAX) begin
-      poll_for(chans, CHUNK);
-      chunks++;
       tb_log::info($sformatf(
-                   "resv_drr_held: cycle %0d, %0d, %0d and %0d frames of ch%0d, ch%0d and ch%0d",
+                   "%s: cycle %0d, %0d, %0d and %0d frames of ch%0d, ch%0d and ch%0d, fewest unread %0d, %0d and %0d",
+                   tag,
                    env.dig.cycle - t0,
                    records_between(
                        held, t1, env.dig.cycle
@@ -2491,14 +2509,20 @@ class test_resv_drr_held extends tb_resv_base;
                    ),
                    held,
                    low,
-                   high
+                   high,
+                   outstanding_min[held],
+                   outstanding_min[low],
+                   outstanding_min[high]
                    ));
+      poll_for(chans, CHUNK);
+      chunks++;
     end
     t2 = env.dig.cycle;
     t3 = t2 - (t2 - t1) / 4;
-    settle(chans, "resv_drr_held");
+    settle(chans, tag);
     tb_log::check(records_between(low, t1, t2) >= FRAMES_MIN, $sformatf(
-                  "resv_drr_held: ch%0d has %0d frames after %0d windows, fewer than %0d",
+                  "%s: ch%0d has %0d frames after %0d windows, fewer than %0d",
+                  tag,
                   low,
                   records_between(
                       low, t1, t2
@@ -2506,31 +2530,32 @@ class test_resv_drr_held extends tb_resv_base;
                   chunks,
                   FRAMES_MIN
                   ));
-    tb_log::result("resv_drr_held_frames", $sformatf(
-                   "%0d", records_between(low, t1, t2) + records_between(high, t1, t2)),
-                   "1024-point frames measured", $sformatf(">= %0d", FRAMES_MIN));
+    tb_log::result({tag, "_frames"}, $sformatf(
+                   "%0d", records_between(low, t1, t2) + records_between(high, t1, t2)), $sformatf(
+                   "frames of ch%0d and ch%0d measured", low, high), $sformatf(">= %0d", FRAMES_MIN));
 
     // The reserved channel loses nothing and meets its bounds
-    expect_lossless(resv, "resv_drr_held");
+    expect_lossless(resv, tag);
     measure_latency(resv, 1 << sizes[resv]);
-    check_latency_bound(resv, "resv_drr_held");
+    check_latency_bound(resv, tag);
     tb_log::check(
         latency_max[resv] <= 2 * period[resv] + 4000, $sformatf(
-        "resv_drr_held: ch0 latency %0d over %0d", latency_max[resv], 2 * period[resv] + 4000));
-    tb_log::result("resv_drr_held_reserved_latency", $sformatf("%0d", latency_max[resv]), "cycles",
+        "%s: ch0 latency %0d over %0d", tag, latency_max[resv], 2 * period[resv] + 4000));
+    tb_log::result({tag, "_reserved_latency"}, $sformatf("%0d", latency_max[resv]), "cycles",
                    $sformatf("<= L %0d", hth_m_adm_latency(resv)));
-    tb_log::result("resv_drr_held_reserved_dropped_frames", $sformatf(
+    tb_log::result({tag, "_reserved_dropped_frames"}, $sformatf(
                    "%0d", env.sb.unpublished(resv)), "frames", "0");
 
     // Every unreserved channel stayed backlogged, lost nothing and waited within V
     foreach (drr[i]) begin
       int ch = drr[i];
-      expect_lossless(ch, "resv_drr_held");
+      expect_lossless(ch, tag);
       measure_wait(ch, 1 << sizes[ch]);
-      check_wait_bound(ch, "resv_drr_held");
-      tb_log::info($sformatf("resv_drr_held: ch%0d fewest unread frames %0d", ch, outstanding_min[ch]));
+      check_wait_bound(ch, tag);
+      tb_log::info($sformatf("%s: ch%0d fewest unread frames %0d", tag, ch, outstanding_min[ch]));
       tb_log::check(outstanding_min[ch] >= BACKLOG_MIN, $sformatf(
-                    "resv_drr_held: ch%0d fell to %0d unread frames, so it may not have stayed backlogged",
+                    "%s: ch%0d fell to %0d unread frames, so it may not have stayed backlogged",
+                    tag,
                     ch,
                     outstanding_min[ch]
                     ));
@@ -2542,11 +2567,12 @@ class test_resv_drr_held extends tb_resv_base;
     others_cycles = served(low, t1, t2) + served(high, t1, t2);
     held_share = real'(held_cycles) / real'(held_cycles + others_cycles);
     held_quantum_share = real'(quanta[held]) / real'(quanta[held] + quanta[low] + quanta[high]);
-    tb_log::result("resv_drr_held_share_ch1", $sformatf("%0.4f", held_share),
+    tb_log::result({tag, "_share_ch1"}, $sformatf("%0.4f", held_share),
                    "of the unreserved cycles", $sformatf(
                    "below %0.4f from the quanta", held_quantum_share));
     tb_log::check(held_share < 0.95 * held_quantum_share, $sformatf(
-                  "resv_drr_held: ch%0d took %0.4f of the unreserved cycles, not below its quantum's %0.4f, so it was not held",
+                  "%s: ch%0d took %0.4f of the unreserved cycles, not below its quantum's %0.4f, so it was not held",
+                  tag,
                   held,
                   held_share,
                   held_quantum_share
