@@ -29,7 +29,6 @@ module hth_fstore
     output logic                               o_cap_valid,
     input  logic      [NUM_CH-1:0]             i_cap_ready,
     output cap_beat_t                          o_cap,
-    /* verilator lint_on UNUSEDSIGNAL */
     output ch_evt_t   [NUM_CH-1:0]             o_evt
 );
 
