@@ -524,6 +524,15 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        and RESERVE 2047 and a PERIOD of 100,000 are refused. Every decision,
        ``ADM_USED`` and ``ADM_BEATS`` is compared with the model
      - Reservations and admission
+   * - ``top_capture_rate_8192``
+     - An armed 8192-point channel at HOP 4096 with PRE 4096 and POST 8192 at
+       the shortest frame period that admission takes for it, in the
+       smallest partition that the partition rule allows with the armed
+       terms. 40 frames paced to that period, quiet but for a loud span in
+       frame 10, must all be published and match the model within L, and
+       the one capture must match its samples and the model's capture
+       record. Prints ``RESULT capture_rate_8192_admitted_msps``
+     - Trigger and capture, Reservations and admission
    * - ``top_capture_8192``
      - An armed 8192-point enable in the whole frame store, taken with PRE
        24576 and refused with ``CFG_ERR`` at 24577. An armed 8192-point

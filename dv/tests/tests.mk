@@ -490,3 +490,11 @@ top_resv_drr_held_4096_C     := $(TOP_TB_C)
 top_resv_drr_held_4096_SEED  := 50
 top_resv_drr_held_4096_DUT   := hth_rtsa
 top_resv_drr_held_4096_ARGS  := +test=resv_drr_held +big=1
+
+TESTS += top_capture_rate_8192
+top_capture_rate_8192_TOP   := tb_top
+top_capture_rate_8192_FILES := $(TOP_TB_FILES)
+top_capture_rate_8192_C     := $(TOP_TB_C)
+top_capture_rate_8192_SEED  := 94
+top_capture_rate_8192_DUT   := hth_rtsa
+top_capture_rate_8192_ARGS  := +test=capture_rate_8192

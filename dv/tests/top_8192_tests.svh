@@ -1863,3 +1863,119 @@ class test_raw_8192_stalls extends tb_8192_base;
     foreach (chans[i]) retire(chans[i]);
   endtask
 endclass
+
+// An armed 8192-point channel at the fastest rate admission takes with PRE, in its smallest
+// partition, firing a capture while its frames keep arriving
+class test_capture_rate_8192 extends tb_8192_base;
+  localparam int CH = 6;
+  localparam int HOP = 4096;
+  localparam int PRE = 4096;
+  localparam int POST = 8192;
+  localparam int FRAMES = 40;
+
+  function new(tb_env env);
+    super.new(env, "capture_rate_8192");
+    tb_log::watchdog = 64'd800_000;
+  endfunction
+
+  // Smallest RESERVE and partition of the armed channel at one period, 0 when none is admitted
+  function int fit(int per, output int res, output int granules);
+    res = 1 + int'(ceil_div(65536, per));
+    granules = 64;
+    for (int round = 0; round < 6; round++) begin
+      hth_m_mix_clear();
+      hth_m_mix_set(CH, 13, 0, 12, HOP, 1, PRE, granules, res, per);
+      void'(hth_m_mix_eval());
+      res = int'(ceil_div(65536 + hth_m_mix_bound(CH), per)) + 1;
+    end
+    hth_m_mix_clear();
+    hth_m_mix_set(CH, 13, 0, 12, HOP, 1, PRE, granules, res, per);
+    void'(hth_m_mix_eval());
+    granules = int'(ceil_div(
+        longint'(8192 + PRE) * per + longint'(HOP) * (hth_m_mix_bound(CH) + 1024 + 32 +
+                                                      hth_m_mix_cost(CH) + 1024 + 64 + 32),
+        512 * longint'(per)
+    ));
+    if (granules > 64 || res > 2047) return 0;
+    hth_m_mix_clear();
+    hth_m_mix_set(CH, 13, 0, 12, HOP, 1, PRE, granules, res, per);
+    return hth_m_mix_eval();
+  endfunction
+
+  task automatic body();
+    int per = 0;
+    int res;
+    int granules;
+    int chans[$] = '{CH};
+    int unsigned none[8] = '{default: 0};
+    int unsigned samples = 8192 + (FRAMES - 1) * HOP;
+    tb_capture_test cap = new(env, name);
+    tb_setup s;
+    tb_firing f;
+    bit ok;
+    bit [31:0] events;
+    int unsigned first_burst;
+
+    for (int p = 4447; p <= 16384 && per == 0; p++) if (fit(p, res, granules)) per = p;
+    if (per == 0) begin
+      tb_log::error("capture_rate_8192: the model admits no period up to 16384");
+      return;
+    end
+    void'(fit(per, res, granules));
+    tb_log::info($sformatf(
+                 "capture_rate_8192: PERIOD %0d (%.3f MS/s), RESERVE %0d, %0d granules, B %0d, L %0d",
+                 per,
+                 msps(HOP, per),
+                 res,
+                 granules,
+                 hth_m_mix_bound(CH),
+                 hth_m_mix_latency(CH)
+                 ));
+    tb_log::result("capture_rate_8192_admitted_msps", $sformatf("%.3f", msps(HOP, per)), "MS/s",
+                   "highest armed rate admission takes");
+
+    // An armed channel in its smallest partition, mask between the quiet and the loud signal
+    load_window_8192(0, 1);
+    s = cap.armed(CH, 13, HOP, 12, PRE, POST);
+    s.fs_base = 0;
+    s.fs_count = granules;
+    s.tr_base = 0;
+    s.table_id = 0;
+    s.slot_count = 64;
+    cap.set_mask(s.tr_base, 4096, 6400);
+    prepare(CH, s, res, per);
+    enable(CH, 1, ok);
+    if (!ok) return;
+    env.mem.poison(s.cap_base, s.cap_size);
+    first_burst = env.mem.bursts;
+    env.apb.wr(ch_addr(CH, C_EVENTS), 32'h7FF);
+
+    // Quiet frames with a loud span in frame 10, paced to PERIOD
+    env.dig.cfg[CH] = tb_capture_test::quiet(1);
+    env.dig.burst(CH, tb_capture_test::loud(1), 10 * HOP + 5000, 2000);
+    start_paced(CH, HOP, per, samples);
+    run_streams(chans, none, 200000, name);
+    stop_pacing(CH);
+
+    // No frame lost, the latency within L, and the capture whole
+    expect_lossless(CH, name);
+    measure_latency(CH, 8192);
+    check_latency_bound(CH, name);
+    env.ch_read(CH, C_EVENTS, events);
+    tb_log::check(events[EV_TRIGGER] && events[EV_CAP_DONE] && !events[EV_CAP_SKIPPED], $sformatf(
+                  "capture_rate_8192: EVENTS 0x%03h, TRIGGER and CAP_DONE expected", events));
+    tb_log::check_eq(env.sb.track[CH].firings, 1, "capture_rate_8192: model firings");
+    f = cap.firing(CH, 13, HOP, PRE, POST);
+    if (events[EV_CAP_DONE]) begin
+      cap.check_capture(f, s.cap_base, s.cap_size, first_burst, PRE + POST, 0, name);
+      cap.compare_model_capture(f, s.cap_base, PRE + POST, 0, name);
+    end
+    expect_counter(CH, C_CAPTURES, 1, "CAPTURES");
+    expect_counter(CH, C_CAP_SKIPS, 0, "CAP_SKIPS");
+    tb_log::result("capture_rate_8192_dropped_frames", $sformatf("%0d", env.sb.unpublished(CH)),
+                   "frames", "0");
+    tb_log::result("capture_rate_8192_latency_max", $sformatf("%0d", latency_max[CH]), "cycles",
+                   $sformatf("<= L %0d + %0d polling", hth_m_adm_latency(CH), sweep_max));
+    retire(CH);
+  endtask
+endclass

@@ -2977,6 +2977,10 @@ package tb_tests;
         test_raw_8192_stalls t = new(env);
         test = t;
       end
+      "capture_rate_8192": begin
+        test_capture_rate_8192 t = new(env);
+        test = t;
+      end
       default: begin
         tb_log::test_name = name;
         tb_log::error($sformatf("no test named '%s' (+test=NAME)", name));
