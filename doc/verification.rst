@@ -533,6 +533,13 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        the one capture must match its samples and the model's capture
        record. Prints ``RESULT capture_rate_8192_admitted_msps``
      - Trigger and capture, Reservations and admission
+   * - ``top_square_8192``
+     - Raw 8192-point frames through a rectangular window (every coefficient
+       0xFFFF) of full-scale square waves: DC, a half-frame step, Nyquist,
+       period 4 with I and Q opposite, period 24 and random signs. Each
+       record, block exponent included, is compared with the model, which
+       prints each case's stage shifts
+     - FFT, Block floating point
    * - ``top_capture_8192``
      - An armed 8192-point enable in the whole frame store, taken with PRE
        24576 and refused with ``CFG_ERR`` at 24577. An armed 8192-point

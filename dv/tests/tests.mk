@@ -498,3 +498,11 @@ top_capture_rate_8192_C     := $(TOP_TB_C)
 top_capture_rate_8192_SEED  := 94
 top_capture_rate_8192_DUT   := hth_rtsa
 top_capture_rate_8192_ARGS  := +test=capture_rate_8192
+
+TESTS += top_square_8192
+top_square_8192_TOP   := tb_top
+top_square_8192_FILES := $(TOP_TB_FILES)
+top_square_8192_C     := $(TOP_TB_C)
+top_square_8192_SEED  := 95
+top_square_8192_DUT   := hth_rtsa
+top_square_8192_ARGS  := +test=square_8192

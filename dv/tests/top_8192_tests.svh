@@ -1979,3 +1979,70 @@ class test_capture_rate_8192 extends tb_8192_base;
     retire(CH);
   endtask
 endclass
+
+// Full-scale square waves through a rectangular 8192-point window, each raw record bit-exact
+class test_square_8192 extends tb_8192_base;
+  localparam int CH = 7;
+  localparam int CASES = 6;
+
+  function new(tb_env env);
+    super.new(env, "square_8192");
+    tb_log::watchdog = 400_000;
+  endfunction
+
+  // Sample n of case k: DC, a half-frame step, Nyquist, period 4, period 24 and random signs
+  static function bit [31:0] square(int k, int n);
+    bit high;
+    bit low_q;
+    case (k)
+      0: high = 1;
+      1: high = n < 4096;
+      2: high = n[0];
+      3: high = n % 4 < 2;
+      4: high = n % 24 < 12;
+      default: high = $urandom_range(0, 1);
+    endcase
+    low_q = k == 3 ? !high : high;
+    return {high ? 16'h7FFF : 16'h8000, low_q ? 16'h7FFF : 16'h8000};
+  endfunction
+
+  task automatic body();
+    tb_setup s;
+    load_window_8192(2, 0);
+    s = setup_8192(CH, 1, 10, 8192, 32, 0);
+    s.table_id = 2;
+    s.slot_log2 = 17;
+    s.slot_count = CASES + 2;
+    cfg[CH] = s;
+    env.dig.cfg[CH].pattern = PAT_VECTOR;
+    env.dig.cfg[CH].period = 2;
+    for (int k = 0; k < CASES; k++)
+    for (int n = 0; n < 8192; n++) env.dig.cfg[CH].vector.push_back(square(k, n));
+    env.configure(CH, s);
+    env.stream(CH, CASES * 8192);
+    env.wait_records(CH, CASES, 200000);
+    env.sb.track[CH].advance();
+    tb_log::check(env.sb.matched[CH] == CASES && env.sb.mismatched[CH] == 0, $sformatf(
+                  "square_8192: %0d of %0d raw records matched, %0d differ",
+                  env.sb.matched[CH],
+                  CASES,
+                  env.sb.mismatched[CH]
+                  ));
+
+    // Print each case's block exponent and stage shifts from the model
+    for (int k = 0; k < CASES; k++) begin
+      string shifts = "";
+      hth_m_fft_clear();
+      for (int n = 0; n < 8192; n++) begin
+        bit [31:0] d = env.dig.cfg[CH].vector[k*8192+n];
+        hth_m_fft_put(n, int'($signed(d[31:16])) * 65535, int'($signed(d[15:0])) * 65535);
+      end
+      hth_m_fft_run(13);
+      for (int st = 1; st <= hth_m_fft_stages(); st++)
+      shifts = {shifts, $sformatf(" %0d", hth_m_fft_shift(st))};
+      tb_log::info($sformatf("square_8192: case %0d, E %0d, shifts%s", k, hth_m_fft_bexp(), shifts));
+    end
+    expect_counter(CH, C_FRAME_DROPS, 0, "FRAME_DROPS");
+    env.disable_channel(CH);
+  endtask
+endclass

@@ -2981,6 +2981,10 @@ package tb_tests;
         test_capture_rate_8192 t = new(env);
         test = t;
       end
+      "square_8192": begin
+        test_square_8192 t = new(env);
+        test = t;
+      end
       default: begin
         tb_log::test_name = name;
         tb_log::error($sformatf("no test named '%s' (+test=NAME)", name));
