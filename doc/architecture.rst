@@ -143,3 +143,133 @@ which is 105,600 cycles or 80.6% of the engines.
      - 3171
      - 3200
      - 36
+
+Timing
+------
+
+The block runs from one 80 MHz clock (12.5 ns) with 0.3 ns of uncertainty, so
+a path between two registers has 12.2 ns. The block's own constraints
+(``syn/hth_rtsa.sdc``) give its ports 4.0 ns outside the block at each end.
+Because the block is laid out unit by unit, each unit also has port budgets of
+its own (``syn/pnr/hth_unit.sdc``, one group of ports per unit). These budgets
+split every connection between two units into the source's share, the
+top-level wiring and the sink's share, and the parts of every connection add
+up to 12.2 ns. A unit that meets its own budgets therefore leaves its
+neighbours the time their budgets assume.
+
+A share is counted from the clock edge. The source's share is the latest time
+at which its output may change (the output delay is 12.2 ns less this share),
+and the sink's share is what is left after the input's arrival (the input
+delay). The parts used below are the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Time (ns)
+     - Reason
+   * - Registered output
+     - 3.0
+     - Clock insertion in the source, clock to output and the output buffer
+   * - Top-level wiring
+     - 1.0
+     - A repeated wire across about half the die
+   * - Top-level gate
+     - 0.5
+     - The OR of the units' busy outputs, or of the two capture ends
+   * - Pass through a unit
+     - 1.5
+     - A signal that a unit passes combinationally from an input to an output
+   * - Reset arrival
+     - 6.0
+     - The block's budget for the reset synchronizer outside the block
+   * - Reset gate
+     - 1.0
+     - One gate that holds a handshake output low while the reset is asserted
+
+Every kind of connection in the block adds up as follows. The sink's share is
+what the unit's budgets leave it, and the last column names the ports of that
+kind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Connection
+     - Source (ns)
+     - Between (ns)
+     - Sink (ns)
+     - Sum (ns)
+     - Ports
+   * - Register to register
+     - 3.0
+     - 1.0
+     - 8.2
+     - 12.2
+     - Every port not named below
+   * - Passed through one unit
+     - 3.0
+     - 1.0 + 1.5 + 1.0
+     - 5.7
+     - 12.2
+     - ``o_commit_ack`` and ``o_arm_seq`` of the intake into the registers
+       and the trigger, and ``o_mask_wr_ready`` of the detectors, which looks
+       at the written pair, into the registers
+   * - Reset-gated handshake
+     - 6.0 + 1.0
+     - 1.0
+     - 4.2
+     - 12.2
+     - ``o_s1`` and ``o_coef_wr_ready`` of the window, ``o_cap_job_valid``
+       and ``o_decided`` of the trigger, ``o_rec_ready`` and ``o_cap_ready``
+       of the DMA
+   * - Busy into the registers
+     - 8.5
+     - 0.5 + 1.0
+     - 2.2
+     - 12.2
+     - ``o_busy`` of the intake, scheduler, engines and detectors, through
+       the top-level OR into ``i_ch_busy``
+   * - Capture end
+     - 3.0
+     - 1.0 + 0.5
+     - 7.7
+     - 12.2
+     - ``o_evt`` of the DMA and the frame store, through the top-level OR
+       into the trigger's ``i_cap_end``
+   * - Block port
+     - 4.0 outside
+     - none
+     - 8.2
+     - 12.2
+     - The stream, APB and AXI ports, with the budgets of the block's
+       constraints
+   * - Reset
+     - 6.0 outside
+     - none
+     - 6.2
+     - 12.2
+     - ``i_rst_n``
+
+Busy gets most of the period at its source, because several units derive it
+from their state and inputs through logic (the engine's also through its
+reset gate), and the registers only sample it. The trigger's ``o_decided``
+also follows ``i_cap_job_ready`` through one gate, which a registered input
+reaches by 4.0 + 1.5 ns, within its 7.0. The reset-gated handshake outputs of
+the block's own ports (``o_s_tready``, ``o_pready``, ``o_m_awvalid``,
+``o_m_wvalid`` and ``o_m_bready``) keep the exception of the block's
+constraints.
+
+For hold, every input is assumed to change no earlier than 0.5 ns after the
+edge, and every unit output must stay stable for those 0.5 ns.
+
+If you add a port to a unit, it takes the register-to-register budget. A port
+whose output is not driven straight from a register needs a group of its own
+in the unit constraints, and a row in the table above.
+
+The shares are counted from the clock edge at the unit's clock port. In a unit
+laid out alone, the clock arrival at its registers counts against its outputs
+and for its inputs, and each layout report gives that arrival. The shares add
+up in the block when every unit's registers see the same clock arrival there.
+Where a sink's own clock tree arrives later than its source's in the unit
+layouts, the unit figures overstate the slack of that connection by the
+difference.
