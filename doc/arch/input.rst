@@ -138,11 +138,16 @@ granule BASE covers words ``128*BASE`` to ``128*(BASE+COUNT)-1`` and is used
 circularly. Because a partition holds whole granules, a word stream keeps
 moving one bank per word across the wrap.
 
-Every bank output is registered before the bank selection, because the SRAM
-macro's clock-to-data time leaves too little of the period for the selection
-and the reader behind it. A read therefore returns its word two cycles after
-the cycle in which it is issued, for the stage-1 readers and the capture
-reader alike.
+Read data is selected in two steps with a register between them, because
+the SRAM macro's clock-to-data time leaves too little of the period for a
+16-way selection and the reader behind it. The engine slots own banks h,
+h + 4, h + 8 and h + 12, which lie in the four groups of four adjacent banks
+at the same place ``h mod 4``. In the cycle after the read, one select in
+every group picks that place, another picks the capture read's place, and
+both are registered. In the next cycle each reader takes the register of
+its bank's group. A read therefore returns its word two cycles after the
+cycle in which it is issued, for the stage-1 readers and the capture reader
+alike, and only eight words a cycle cross from the banks to the readers.
 
 Slot wheel
 ~~~~~~~~~~

@@ -64,8 +64,8 @@ module hth_fstore
   logic [NUM_ENG-1:0][1:0]                slot_valid;
   logic [NUM_ENG-1:0][1:0][    ROW_W-1:0] slot_row;
   logic [NUM_ENG-1:0][1:0][   BANK_W-1:0] slot_bank;
-  logic [NUM_ENG-1:0][1:0][   BANK_W-1:0] slot_bank_d1_r;
-  logic [NUM_ENG-1:0][1:0][   BANK_W-1:0] slot_bank_d2_r;
+  logic [NUM_ENG-1:0][1:0][   BANK_W-3:0] slot_group_d1_r;
+  logic [NUM_ENG-1:0][1:0][   BANK_W-3:0] slot_group_d2_r;
   logic [NUM_ENG-1:0][1:0][FS_WORD_W-1:0] slot_rdata;
 
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_rd
@@ -182,7 +182,7 @@ module hth_fstore
   logic                 cap_rd_valid;
   logic [   BANK_W-1:0] cap_rd_bank;
   logic [   BANK_W-1:0] cap_rd_bank_d1_r;
-  logic [   BANK_W-1:0] cap_rd_bank_d2_r;
+  logic [   BANK_W-3:0] cap_rd_group_d2_r;
   logic [    ROW_W-1:0] cap_rd_row;
   logic [FS_WORD_W-1:0] cap_rd_data;
 
@@ -265,29 +265,43 @@ module hth_fstore
     );
   end
 
-  // Register every bank output before the bank selection
-  // The macro's clock to data leaves too little of the period for the selection and the
-  // reader's window, so reads take two cycles and the readers count the extra one.
-  logic [FS_BANKS-1:0][FS_WORD_W-1:0] bank_rdata_r;
+  // Select within each group of four adjacent banks, then register
+  // The engine slots own banks h, h + 4, h + 8 and h + 12, one bank of every group, all at the
+  // same place h mod 4 in their groups, so one select per group serves all four slots, and the
+  // capture read takes a second one. The registers take the macro's clock-to-data time off the
+  // path to the readers, so reads take two cycles and the readers count the extra one.
+  localparam int unsigned GROUPS = FS_BANKS / 4;
+
+  logic [       1:0]                slot_lane_d1_r;
+  logic [GROUPS-1:0][FS_WORD_W-1:0] slot_group_r;
+  logic [GROUPS-1:0][FS_WORD_W-1:0] cap_group_r;
 
   always_ff @(posedge i_clk) begin
-    bank_rdata_r <= ram_rdata;
+    slot_lane_d1_r <= hand[1:0];
+    for (int e = 0; e < NUM_ENG; e++) begin
+      for (int k = 0; k < 2; k++) begin
+        slot_group_d1_r[e][k] <= slot_bank[e][k][BANK_W-1:2];
+      end
+    end
+    slot_group_d2_r   <= slot_group_d1_r;
+    cap_rd_bank_d1_r  <= cap_rd_bank;
+    cap_rd_group_d2_r <= cap_rd_bank_d1_r[BANK_W-1:2];
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      slot_group_r[g] <= ram_rdata[4*g+int'(slot_lane_d1_r)];
+      cap_group_r[g]  <= ram_rdata[4*g+int'(cap_rd_bank_d1_r[1:0])];
+    end
   end
 
   // Return read data to the slot that asked for it
-  always_ff @(posedge i_clk) begin
-    slot_bank_d1_r   <= slot_bank;
-    slot_bank_d2_r   <= slot_bank_d1_r;
-    cap_rd_bank_d1_r <= cap_rd_bank;
-    cap_rd_bank_d2_r <= cap_rd_bank_d1_r;
-  end
-
-  assign cap_rd_data = bank_rdata_r[cap_rd_bank_d2_r];
+  assign cap_rd_data = cap_group_r[cap_rd_group_d2_r];
 
   always_comb begin
     for (int e = 0; e < NUM_ENG; e++) begin
       for (int s = 0; s < 2; s++) begin
-        slot_rdata[e][s] = bank_rdata_r[slot_bank_d2_r[e][s]];
+        slot_rdata[e][s] = slot_group_r[slot_group_d2_r[e][s]];
       end
     end
   end
@@ -315,6 +329,13 @@ module hth_fstore
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wb_valid_r[i] |-> 32'(wb_age_r[i]) < WR_WAIT_MAX)
     else $error("hth_fstore: write waited %0d cycles", wb_age_r[i]);
+  end
+  for (genvar e = 0; e < NUM_ENG; e++) begin : g_lane_chk
+    for (genvar k = 0; k < 2; k++) begin : g_slot
+      a_slot_lane :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_bank[e][k][1:0] == hand[1:0])
+      else $error("hth_fstore: engine %0d slot %0d off the wheel's place in its group", e, k);
+    end
   end
   for (genvar b = 0; b < FS_BANKS; b++) begin : g_bank_chk
     logic [2*NUM_ENG-1:0] readers;
