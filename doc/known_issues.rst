@@ -79,10 +79,11 @@ Weaknesses
 Scheduling and admission:
 
 - The wait bound V_u of an unreserved channel is sufficient, not tight. It
-  rests on deficits within ``QUANTUM + c`` of zero, and in a mix with many
-  reserved cycles it is dominated by the term of A. The scheduler testbench
-  measured at most 4,058 cycles against 106,096 in phases 5 and 6, 1,765
-  against 6,224 to 7,952 in phase 7 (``test-sched_rand``) and 4,806 against
+  rests on deficits within ``QUANTUM + c`` of zero, counts every other
+  channel's bank and debt limit in full and, in a mix with many reserved
+  cycles, is dominated by the term of A. The scheduler testbench
+  measured at most 3,447 cycles against 109,544 in phases 5 and 6, 1,760
+  against 9,296 to 11,024 in phase 7 (``test-sched_rand``) and 4,806 against
   31,777 in the held case (``test-sched_drr_held``). Its argument is written
   in the scheduler notes and checked by simulation only. The testbench
   asserts it in phases 5 to 7 and in the held and long-hold cases, where the
@@ -104,7 +105,7 @@ Scheduling and admission:
   their quanta (``top_resv_leftover`` reports a share of 0.4998 against
   0.3333 from the quanta). While a held channel has a deficit, the others
   are served in debt down to one quantum, which moves the shares of
-  ``top_resv_drr_shares`` by up to 2.2% from the quanta (0.6% with the
+  ``top_resv_drr_shares`` by up to 2.9% from the quanta (0.6% with the
   unbounded debt of the earlier rule).
 - The service bound and latency bound of the specification are sufficient
   bounds of the admitted mix, not tight ones. Their soundness rests on the
@@ -267,8 +268,10 @@ Layout:
 - The frame store's one failing path ran from an SRAM macro (6.37 ns from
   clock to data at the slow corner) through the bank selection into
   ``win_hi_r`` of a reader, and a hold delay cell on the same path took
-  0.62 ns. Every bank output is now registered, at one cycle of read
-  latency, and the frame store has not been laid out since.
+  0.62 ns. The read data is now selected within groups of four banks and
+  registered, at one cycle of read latency. A layout with a register on
+  every bank output did not route, and the frame store has not been laid
+  out with the grouped selection.
 - The DMA's four failing paths start at ``i_static_cfg``. The unit
   constraints give every port of a unit the block's port budget (4.0 ns
   in, 4.0 ns out), which is pessimistic for ports that a register of the
