@@ -47,10 +47,11 @@ that took the commit (the next number when a grid change opens no frame
 there), and gives it on ``o_arm_seq[ch]`` in the next cycle, which is the
 cycle of the registers' rearm pulse. Outside that cycle ``o_arm_seq[ch]`` is
 the channel's next sequence number, or 0 in the cycle an enable reaches the
-intake's input while its registered enable is still low, because the
-numbering restarts there. The number is kept in a register per channel, so
-only the enable passes through to ``o_arm_seq`` combinationally. A rearm of a disabled or draining channel therefore
-makes every frame already opened older than the re-arm point.
+intake's input while its registered enable is still low, because the numbering
+restarts there. The number is kept in a register per channel, so only the
+enable passes through to ``o_arm_seq`` combinationally. A rearm of a disabled
+or draining channel therefore makes every frame already opened older than the
+re-arm point.
 
 Holds and overflow
 ~~~~~~~~~~~~~~~~~~
@@ -74,12 +75,12 @@ pin, so every open frame is a holder of its own. The closed frame keeps its
 pin while the intake holds it. The distances are computed in two pipeline
 stages from registered holder values. An open or closed frame of the intake
 lies less than 2^16 samples behind the writer even with its pin, so its
-distance is formed in 16 bits, with the pin added to the distance rather
-than subtracted from the start, and an assertion checks the bound. The intake then allows for the zero, one or two
-samples the channel stored in the meantime, so the drop decision is exact
-with respect to the holds as they stood two cycles before the sample is
-handled. A holder that moves only forward therefore never causes a late
-overwrite.
+distance is formed in 16 bits, with the pin added to the distance rather than
+subtracted from the start, and an assertion checks the bound. The intake then
+allows for the zero, one or two samples the channel stored in the meantime,
+so the drop decision is exact with respect to the holds as they stood two
+cycles before the sample is handled. A holder that moves only forward
+therefore never causes a late overwrite.
 
 A dropped sample drops every open frame of its channel. The next sample then
 starts a new grid with the discontinuity flag. Disabling a channel drops its
