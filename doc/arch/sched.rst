@@ -63,7 +63,8 @@ Ports
      - One pulse per decided frame of an armed channel, in frame order
    * - ``o_busy``
      - out
-     - High while the scheduler holds any state of the channel
+     - High while the scheduler holds any state of the channel, one cycle
+       late
    * - ``o_evt``
      - out
      - ``frame_queued`` and ``frame_drop`` events
@@ -195,7 +196,11 @@ in every cycle, at ``QUANTUM`` plus the largest charged cost of the block
 (15,112), acts only after ``QUANTUM`` is lowered, so the bound holds at once.
 Assertions check both bounds, that the saturation is never reached, that
 every charge finds a deficit of at least ``-QUANTUM`` and that an addition
-raises no deficit past its cut.
+raises no deficit past its cut. The formal harness of the service bound also
+asserts that every deficit stays within ``QUANTUM + c`` of zero and never
+saturates, which is proved by induction with one reserved channel
+(``sched_bound_induct``) and to depth 48 with two (``sched_bound_two``), for
+the harness's small frames only.
 
 The charged cost is registered for every head from its size and format and
 from N_min, following the Admission formula with the stage gap and setup of
@@ -223,10 +228,12 @@ cycle the picks are checked again against that cycle's heads, offers and
 engines, and one of them is offered. A reserved pick alternates between the
 engines when both have one, and a round-robin pick goes to the engine with
 less unload left, compared a cycle earlier. ``o_disp_valid`` stays high until
-the engine takes the frame. The picks of a cycle in which an offer was made
-are dropped, because they were formed before that offer. A frame is offered
-two cycles after it is picked, and an addition of quanta delays the pick by
-two cycles.
+the engine takes the frame. The offered descriptor is copied from the head
+into a register of the engine's offer in the same cycle as ``o_disp_valid``,
+so both ports are driven straight from flip-flops. The picks of a cycle in
+which an offer was made are dropped, because they were formed before that
+offer. A frame is offered two cycles after it is picked, and an addition of
+quanta delays the pick by two cycles.
 
 The first engine rule checks that the frame's shortest compute time, S x N/8,
 is at least the predecessor's remaining time. A frame that takes an engine
@@ -302,12 +309,15 @@ long as a dip frame is queued. It is never newer.
 Busy flags
 ----------
 
-``o_busy`` of a channel is high in every cycle in which a frame of the channel
-is pushed and taken or dropped, while the queue holds frames (the head under
-offer included), while drops are still to be reported, while a dispatched
-frame is held for its stage-1 read and while the armed list holds a frame or a
-decision is being applied. A dispatched frame is handed to its engine in the
-cycle it is accepted, and the engine reports its own busy state from then on.
+``o_busy`` of a channel is high one cycle after every cycle in which a frame
+of the channel is pushed and taken or dropped, the queue holds frames (the
+head under offer included), drops are still to be reported, a dispatched
+frame is held for its stage-1 read or the armed list holds a frame or a
+decision is being applied. The flag is registered to meet the output budget
+of the unit. The cycle of delay lies well within the eight quiet cycles
+that end draining, and the intake's busy flag covers a frame up to its push.
+A dispatched frame is handed to its engine in the cycle it is accepted, and
+the engine reports its own busy state from then on.
 
 Why the bounds hold
 -------------------
@@ -411,10 +421,11 @@ Limits
   becomes eligible meanwhile waits for it. The blocking term of the service
   bound counts this wait through g, so admission takes less reserved work in
   mixes with long unloads than before this rule.
-- The unreserved wait bound V_u lies well above the waits seen, mostly
-  through the term of A. The testbench measured at most 4,058 cycles in
-  phases 5 and 6 against 106,096, at most 1,765 in phase 7 against 6,224 to
-  7,952 (``test-sched_rand``) and at most 4,806 in the held case against
+- The unreserved wait bound V_u lies well above the waits seen, through the
+  term of A where much is reserved and through the banks and debt limits of
+  the other channels. The testbench measured at most 3,447 cycles in
+  phases 5 and 6 against 109,544, at most 1,760 in phase 7 against 9,296 to
+  11,024 (``test-sched_rand``) and at most 4,806 in the held case against
   31,777 (``test-sched_drr_held``). Before the deficits were bounded the
   bound was 6,832,108 in phase 5 and 3,057,224 in phase 7. It holds for a
   mix that does not change, and the testbench checks it only where the
@@ -540,9 +551,9 @@ The testbench checks:
 - the hold in every cycle (never missing, never newer than the oldest frame,
   never older than the oldest of the last four cycles or a queued dip,
   released within three cycles of the last frame),
-- ``o_busy`` in every cycle in which the model holds a queued frame, a drop
-  still to be reported, a dispatched frame before its stage-1 read or
-  decision, or a push, and low after the drain,
+- ``o_busy`` one cycle after every cycle in which the model holds a queued
+  frame, a drop still to be reported, a dispatched frame before its stage-1
+  read or decision, or a push, and low after the drain,
 - that no engine stays idle for 12 cycles while a head has been free to go
   for 12 cycles (enabled, not under offer, room in the armed list, and its
   predecessor unloaded or unloading for at least 12 cycles less than the
@@ -588,7 +599,10 @@ The testbench checks:
        ``sched_held_free_wait_chN`` against V_u and
        ``sched_held_resv_wait_ch0`` against B_i
    * - ``test-sched_drr_held_big``
-     - seed 8, held case with ``QUANTUM`` 16384 on channel 1
+     - seed 8, held case with ``QUANTUM`` 16384 on channel 1, 36 windows.
+       The round robin before the bounded deficits failed it, with deficits
+       down to -130,048 and about 100 permille of 1:3 by the middle of the
+       run
      - as ``test-sched_drr_held``
    * - ``test-sched_drr_long_hold``
      - seed 9, long hold

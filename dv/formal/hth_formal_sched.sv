@@ -192,7 +192,7 @@ module hth_formal_sched
       eng_stat[e].accept           = (phase_r[e] == ENG_IDLE);
       eng_stat[e].computing        = (phase_r[e] != ENG_IDLE);
       eng_stat[e].result_held      = held_r[e];
-      eng_stat[e].unload_rows_left = 10'(held_r[e] ? rows_r[e] : 2'd0);
+      eng_stat[e].unload_rows_left = UL_ROWS_W'(held_r[e] ? rows_r[e] : 2'd0);
       eng_stat[e].s1_issued        = s1_r[e];
       eng_stat[e].frame_done       = done_r[e];
       eng_stat[e].unload_done      = unload_r[e];
@@ -258,7 +258,7 @@ module hth_formal_sched
 
 `ifdef FORMAL
   // Keep every deficit within one quantum plus one charge of zero, the saturation never reached
-  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_deficit
+  for (genvar ch = 0; ch < ACTIVE; ch++) begin : g_deficit
     a_deficit_bound :
     assert property (@(posedge i_clk) !rst_n || ($signed(
         u_sched.u_drr.deficit_r[ch]
@@ -327,6 +327,7 @@ module hth_formal_sched
     logic        [       NUM_ENG-1:0]                     ok_engine;
     logic        [       NUM_ENG-1:0]                     ok_owner;
     logic        [       NUM_ENG-1:0]                     ok_pick;
+    logic        [       NUM_ENG-1:0]                     ok_offer;
     logic                                                 ok_fill;
     logic                                                 ok_count;
     logic                                                 ok_wait;
@@ -464,6 +465,8 @@ module hth_formal_sched
              (32'(u_sched.pred_eng_r[ch]) == e ||
               (u_sched.busy_r[other] && eng_ch_r[other] == eng_ch_r[e] &&
                32'(u_sched.pred_eng_r[ch]) == other)));
+        ok_offer[e] = !u_sched.offer_valid_r[e] ||
+            u_sched.offer_desc_r[e] == desc_of(32'(u_sched.offer_ch_r[e]));
         ok_pick[e] = (!u_sched.pick_valid_r[e] || !u_sched.pick_resv_r[e] ||
                       resv_cfg[u_sched.pick_ch_r[e]].frames != '0) &&
             (!u_sched.offer_valid_r[e] || !u_sched.offer_resv_r[e] ||
@@ -516,6 +519,8 @@ module hth_formal_sched
     assert property (@(posedge i_clk) !rst_n || &ok_owner);
     a_inv_pick :
     assert property (@(posedge i_clk) !rst_n || &ok_pick);
+    a_inv_offer :
+    assert property (@(posedge i_clk) !rst_n || &ok_offer);
     a_inv_fill :
     assert property (@(posedge i_clk) !rst_n || ok_fill);
     a_inv_count :

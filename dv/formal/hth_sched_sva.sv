@@ -105,12 +105,20 @@ module hth_sched_sva
     ));
   end
 
-  // A channel with a push or an offer is busy
+  // A channel with a push is busy in the next cycle, and one with an offer at once
   logic [NUM_CH-1:0] busy_ok;
+  logic              push_r;
+  logic [  CH_W-1:0] push_ch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) push_r <= 1'b0;
+    else push_r <= i_frm_valid;
+    push_ch_r <= i_frm_desc.ch;
+  end
 
   always_comb begin
     busy_ok = '1;
-    if (i_frm_valid && !o_busy[i_frm_desc.ch]) busy_ok[i_frm_desc.ch] = 1'b0;
+    if (push_r && !o_busy[push_ch_r]) busy_ok[push_ch_r] = 1'b0;
     for (int e = 0; e < NUM_ENG; e++) begin
       if (o_disp_valid[e] && !o_busy[o_disp_desc[e].ch]) busy_ok[o_disp_desc[e].ch] = 1'b0;
     end

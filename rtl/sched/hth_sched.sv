@@ -98,6 +98,8 @@ module hth_sched
   logic        [NUM_ENG-1:0]              offer_resv_r;
   logic        [NUM_ENG-1:0]              accepted;
   frame_desc_t [NUM_ENG-1:0]              accept_desc;
+  frame_desc_t [NUM_ENG-1:0]              offer_desc_r;
+  logic        [ NUM_CH-1:0]              busy_out_r;
   logic        [NUM_ENG-1:0]              busy_r;
   logic        [NUM_ENG-1:0][  TAG_W-1:0] accept_tag_r;
   logic        [NUM_ENG-1:0][  TAG_W-1:0] done_tag_r;
@@ -191,7 +193,7 @@ module hth_sched
     take    = '0;
     for (int unsigned e = 0; e < NUM_ENG; e++) begin
       accepted[e]    = offer_valid_r[e] && i_disp_ready[e];
-      accept_desc[e] = head_desc[offer_ch_r[e]];
+      accept_desc[e] = offer_desc_r[e];
       accept_cost[e] = charge_r[offer_ch_r[e]];
       if (offer_valid_r[e]) begin
         claimed[offer_ch_r[e]] = 1'b1;
@@ -425,6 +427,13 @@ module hth_sched
     end
   end
 
+  // Register the offered descriptor, so that the port is driven from a flop with no logic after it
+  always_ff @(posedge i_clk) begin
+    if (offer_go) begin
+      offer_desc_r[offer_eng] <= head_desc[pick_ch_r[offer_eng]];
+    end
+  end
+
   // Follow each engine from accept to unload
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -545,12 +554,18 @@ module hth_sched
   assign o_disp_valid = offer_valid_r;
   assign o_disp_desc  = accept_desc;
 
-  // Flag every channel with a frame, report or decision still here
-  always_comb begin
-    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      o_busy[ch] = push_taken[ch] || queued[ch] || drop_owed[ch] || hold_busy[ch];
+  // Flag every channel with a frame, report or decision still here, a cycle late from a flop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_out_r <= '0;
+    end else begin
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        busy_out_r[ch] <= push_taken[ch] || queued[ch] || drop_owed[ch] || hold_busy[ch];
+      end
     end
   end
+
+  assign o_busy = busy_out_r;
 
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -585,6 +600,12 @@ module hth_sched
     ) && bill_cost_r[e] != '0)
     else $error("hth_sched: round-robin frame on engine %0d billed a wrong cost", e);
   end
+  for (genvar e = 0; e < NUM_ENG; e++) begin : g_check_desc
+    a_offer_desc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_disp_valid[e] |-> o_disp_desc[e] == head_desc[offer_ch_r[e]] && head_valid[offer_ch_r[e]])
+    else $error("hth_sched: offered descriptor on engine %0d is not its channel's head", e);
+  end
   a_offer_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(offer_valid_r[0] && offer_valid_r[NUM_ENG-1] && offer_ch_r[0] == offer_ch_r[NUM_ENG-1]
@@ -593,7 +614,7 @@ module hth_sched
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check_ch
     a_busy_queued :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_valid[ch] || pending[ch] || push_taken[ch] |-> o_busy[ch])
+      head_valid[ch] || pending[ch] || push_taken[ch] |=> o_busy[ch])
     else $error("hth_sched: channel %0d holds frames and is not busy", ch);
   end
   a_widths_fit :

@@ -117,6 +117,7 @@ module tb_sched;
   int unsigned idle_checks = 0;
   int unsigned could_run             [ NUM_CH];
   bit          raw_background = 1'b0;
+  int unsigned raw_log2n = 11;
   int unsigned wrapped_deadlines = 0;
   bit          stall_mode = 1'b0;
   bit          dip_mode = 1'b0;
@@ -190,6 +191,7 @@ module tb_sched;
   int unsigned last_point            [ NUM_CH];
   int unsigned dips = 0;
   bit          count_top_m           [ NUM_CH];
+  bit          busy_need_last        [ NUM_CH];
   bit          count_wrapped_m       [ NUM_CH];
   bit          pushed_last;
   bit          queued_last;
@@ -564,6 +566,7 @@ module tb_sched;
     end
   endtask
 
+  // Check o_busy, which is registered and so follows the need of the cycle before
   task automatic check_busy();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       bit need;
@@ -572,11 +575,12 @@ module tb_sched;
       // Dispatched frames count until their stage-1 read or decision is seen
       for (int i = 0; i < live_disp[ch].size(); i++)
       if (live_disp[ch][i].release_at == 0) need = 1'b1;
-      if (need) begin
+      if (busy_need_last[ch]) begin
         busy_checks++;
         if (!busy[ch])
-          fail($sformatf("channel %0d: not busy while it holds frames or reports", ch));
+          fail($sformatf("channel %0d: not busy a cycle after it held frames or reports", ch));
       end
+      busy_need_last[ch] = need;
     end
   endtask
 
@@ -1497,6 +1501,7 @@ module tb_sched;
       dip_floor_valid[ch] = 1'b0;
       count_top_m[ch] = 1'b0;
       count_wrapped_m[ch] = 1'b0;
+      busy_need_last[ch] = 1'b0;
       empty_run[ch] = 0;
       for (int k = 0; k < 4; k++) recent_valid[ch][k] = 1'b0;
     end
@@ -1736,6 +1741,7 @@ module tb_sched;
     void'($value$plusargs("quantum=%d", drr_quantum));
     void'($value$plusargs("weighted=%d", weighted));
     void'($value$plusargs("raw_background=%d", raw_background));
+    void'($value$plusargs("raw_log2n=%d", raw_log2n));
     void'($value$plusargs("stall=%d", stall_mode));
     void'($value$plusargs("dip=%d", dip_mode));
     void'($value$plusargs("held=%d", held_mode));
@@ -1868,9 +1874,9 @@ module tb_sched;
     reserve(3, 6, 1024, margin, 1024);
     arm_now[3] = 1'b1;
     pre_now[3] = 1500;
-    // The background is raw frames of 2048 points with +raw_background=1
+    // The background is raw frames of 2048 points with +raw_background=1, or of 2^raw_log2n
     for (int ch = 4; ch < NUM_CH; ch++) begin
-      fixed_log2n[ch] = raw_background ? 11 : 9;
+      fixed_log2n[ch] = raw_background ? raw_log2n : 9;
       mix_log2n[ch] = fixed_log2n[ch];
       raw_allowed[ch] = 1'b0;
       raw_always[ch] = raw_background;

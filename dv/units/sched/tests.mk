@@ -87,7 +87,7 @@ sched_drr_held_big_FILES := -f rtl/common.f -f rtl/sched/sched.f \
   dv/formal/hth_formal_sched_bound.sv dv/units/sched/tb_sched.sv
 sched_drr_held_big_SEED  := 8
 sched_drr_held_big_DUT   := hth_sched
-sched_drr_held_big_ARGS  := +held=1 +held_quantum=16384
+sched_drr_held_big_ARGS  := +held=1 +held_quantum=16384 +held_windows=36
 
 # An armed channel held for long stretches by late decisions beside channels of quanta 1:2
 TESTS += sched_drr_long_hold
@@ -97,3 +97,12 @@ sched_drr_long_hold_FILES := -f rtl/common.f -f rtl/sched/sched.f \
 sched_drr_long_hold_SEED  := 9
 sched_drr_long_hold_DUT   := hth_sched
 sched_drr_long_hold_ARGS  := +long_hold=1
+
+# Raw frames of 8192 points as the background of phases 5 and 6, charged the unload of Admission
+TESTS += sched_resv_raw8192
+sched_resv_raw8192_TOP   := tb_sched
+sched_resv_raw8192_FILES := -f rtl/common.f -f rtl/sched/sched.f \
+  dv/formal/hth_formal_sched_bound.sv dv/units/sched/tb_sched.sv
+sched_resv_raw8192_SEED  := 10
+sched_resv_raw8192_DUT   := hth_sched
+sched_resv_raw8192_ARGS  := +raw_background=1 +raw_log2n=13
