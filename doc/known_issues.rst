@@ -119,7 +119,11 @@ Scheduling and admission:
 - The scheduler takes ``N_min`` from the last frames of the channels that are
   enabled or still have frames in the scheduler, so a draining channel whose
   frames have left the scheduler no longer counts, while admission still
-  counts it.
+  counts it. In the same way, after a commit that changes N the scheduler
+  counts the new N from the channel's first frame with it, while admission
+  counts both sets until a frame of the new set is dispatched. The round
+  robin can then charge a frame less than its c for that short time, which
+  moves the shares by that difference and is not tested.
 - A channel stays busy, and so draining never ends, if a mask decision never
   arrives for one of its dispatched armed frames. No such case is known.
 - At the specification's engine limit the beats limit and the ready-queue
