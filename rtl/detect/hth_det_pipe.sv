@@ -74,6 +74,7 @@ module hth_det_pipe
 
   // Frame control
   state_e                                               state_r;
+  state_e                                               state_nxt;
   frame_desc_t                                          desc_r;
   logic        [         AVG_W-1:0]                     step_shift_r;
   logic signed [        BEXP_W-1:0]                     bexp_r;
@@ -147,8 +148,11 @@ module hth_det_pipe
   // Raw bins and header
   cplx_t       [         LANES-1:0]                     raw_row_r;
   logic                                                 raw_full_r;
+  logic                                                 raw_full_nxt;
   logic        [               1:0]                     raw_sub_r;
+  logic        [               1:0]                     raw_sub_nxt;
   logic                                                 raw_last_row_r;
+  logic                                                 raw_last_row_nxt;
   logic                                                 raw_first_r;
   logic                                                 raw_beat;
   logic                                                 raw_take;
@@ -162,6 +166,10 @@ module hth_det_pipe
   cplx_t                                                raw_bin_lo;
   cplx_t                                                raw_bin_hi;
   logic                                                 raw_room;
+  logic                                                 ul_ready_r;
+  logic                                                 beat_ready_nxt;
+  trig_pt_t                                             trig_pt;
+  trig_pt_t                                             trig_pt_r;
 
   // Record output stage
   logic                                                 beat_valid;
@@ -207,37 +215,42 @@ module hth_det_pipe
   end
 
   // Frame state
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: begin
+        if (o_start) begin
+          state_nxt = start_raw ? ST_RAW : ST_RUN;
+        end
+      end
+      ST_RUN: begin
+        if (row_take && i_ul_last) begin
+          state_nxt = ST_DRAIN;
+        end
+      end
+      ST_RAW: begin
+        if (raw_beat && beat_ready && raw_sub_r == 2'd3 && raw_last_row_r) begin
+          state_nxt = ST_HEADER;
+        end
+      end
+      ST_DRAIN: begin
+        if (wb_done_r && (trig_done_r || !armed_r)) begin
+          state_nxt = record_r ? ST_HEADER : ST_IDLE;
+        end
+      end
+      default: begin
+        if (beat_ready && hdr_beat_r == 2'(HDR_BEATS - 1)) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+    endcase
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
     end else begin
-      case (state_r)
-        ST_IDLE: begin
-          if (o_start) begin
-            state_r <= start_raw ? ST_RAW : ST_RUN;
-          end
-        end
-        ST_RUN: begin
-          if (row_take && i_ul_last) begin
-            state_r <= ST_DRAIN;
-          end
-        end
-        ST_RAW: begin
-          if (raw_beat && beat_ready && raw_sub_r == 2'd3 && raw_last_row_r) begin
-            state_r <= ST_HEADER;
-          end
-        end
-        ST_DRAIN: begin
-          if (wb_done_r && (trig_done_r || !armed_r)) begin
-            state_r <= record_r ? ST_HEADER : ST_IDLE;
-          end
-        end
-        default: begin
-          if (beat_ready && hdr_beat_r == 2'(HDR_BEATS - 1)) begin
-            state_r <= ST_IDLE;
-          end
-        end
-      endcase
+      state_r <= state_nxt;
     end
   end
 
@@ -465,17 +478,38 @@ module hth_det_pipe
     end
   end
 
-  // Send each word's eight points and masks to the trigger as it is updated
+  // Send each word's eight points and masks to the trigger as it is updated, through a
+  // register of their own, because the update registers also load the pipeline
   always_comb begin
-    o_trig_pt.valid = upd_valid_r && armed_r;
-    o_trig_pt.ch    = desc_r.ch;
-    o_trig_pt.armed = 1'b1;
-    o_trig_pt.last  = upd_word_r.last;
-    o_trig_pt.live  = '1;
-    o_trig_pt.value = upd_word_r.value;
-    o_trig_pt.mask  = mask_val;
-    o_trig_pt.desc  = desc_r;
+    trig_pt.valid = upd_valid_r && armed_r;
+    trig_pt.ch    = desc_r.ch;
+    trig_pt.armed = 1'b1;
+    trig_pt.last  = upd_word_r.last;
+    trig_pt.live  = '1;
+    trig_pt.value = upd_word_r.value;
+    trig_pt.mask  = mask_val;
+    trig_pt.desc  = desc_r;
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trig_pt_r.valid <= 1'b0;
+    end else begin
+      trig_pt_r.valid <= trig_pt.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    trig_pt_r.ch    <= trig_pt.ch;
+    trig_pt_r.armed <= trig_pt.armed;
+    trig_pt_r.last  <= trig_pt.last;
+    trig_pt_r.live  <= trig_pt.live;
+    trig_pt_r.value <= trig_pt.value;
+    trig_pt_r.mask  <= trig_pt.mask;
+    trig_pt_r.desc  <= trig_pt.desc;
+  end
+
+  assign o_trig_pt = trig_pt_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -513,42 +547,64 @@ module hth_det_pipe
       (!raw_full_r || (beat_ready && raw_sub_r == 2'd3 && !raw_last_row_r));
   assign raw_take = raw_room && i_ul_valid;
 
+  always_comb begin
+    raw_full_nxt = raw_full_r;
+    raw_sub_nxt  = raw_sub_r;
+    if (raw_take) begin
+      raw_full_nxt = 1'b1;
+      raw_sub_nxt  = '0;
+    end else if (raw_beat && beat_ready) begin
+      raw_sub_nxt = raw_sub_r + 1'b1;
+      if (raw_sub_r == 2'd3) begin
+        raw_full_nxt = 1'b0;
+      end
+    end
+    raw_last_row_nxt = raw_take ? i_ul_last : raw_last_row_r;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       raw_full_r  <= 1'b0;
       raw_sub_r   <= '0;
       raw_first_r <= 1'b0;
     end else begin
+      raw_full_r <= raw_full_nxt;
+      raw_sub_r  <= raw_sub_nxt;
       if (o_start) begin
         raw_first_r <= 1'b1;
       end else if (raw_beat && beat_ready) begin
         raw_first_r <= 1'b0;
       end
-      if (raw_take) begin
-        raw_full_r <= 1'b1;
-        raw_sub_r  <= '0;
-      end else if (raw_beat && beat_ready) begin
-        raw_sub_r <= raw_sub_r + 1'b1;
-        if (raw_sub_r == 2'd3) begin
-          raw_full_r <= 1'b0;
-        end
-      end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    raw_last_row_r <= raw_last_row_nxt;
     if (raw_take) begin
-      raw_row_r      <= i_ul_row;
-      raw_last_row_r <= i_ul_last;
+      raw_row_r <= i_ul_row;
     end
   end
 
-  assign raw_bin_lo  = raw_row_r[{raw_sub_r, 1'b0}];
-  assign raw_bin_hi  = raw_row_r[{raw_sub_r, 1'b1}];
+  assign raw_bin_lo = raw_row_r[{raw_sub_r, 1'b0}];
+  assign raw_bin_hi = raw_row_r[{raw_sub_r, 1'b1}];
 
-  // Offer the ready from registers alone. It is not held low in the first cycle of a reset,
-  // because the engine is reset in the same cycle and nothing it hands over survives.
-  assign o_ul_ready  = (state_r == ST_RUN) || raw_room;
+  // Follow the output register's ready one cycle ahead, as the register sets it
+  assign beat_ready_nxt = (!o_rec_valid || i_rec_ready) ||
+      !((beat_valid && beat_ready) || !beat_ready);
+
+  // Register the unload ready from the next state, so that its flop drives the port alone. It
+  // is not held low in the first cycle of a reset, because the engine is reset in the same
+  // cycle and nothing it hands over survives.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ul_ready_r <= 1'b0;
+    end else begin
+      ul_ready_r <= (state_nxt == ST_RUN) || ((state_nxt == ST_RAW) &&
+          (!raw_full_nxt || (beat_ready_nxt && raw_sub_nxt == 2'd3 && !raw_last_row_nxt)));
+    end
+  end
+
+  assign o_ul_ready  = ul_ready_r;
 
   // Hand the flags of a frame that closes no block on to the next frame of its block
   assign o_blk_save  = (state_r == ST_DRAIN) && wb_done_r && (trig_done_r || !armed_r) && !record_r;
@@ -670,6 +726,10 @@ module hth_det_pipe
     trig_wait_r <= trig_waiting_r ? trig_wait_r + 1 : 0;
   end
 
+  a_ul_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ul_ready == ((state_r == ST_RUN) || raw_room))
+  else $error("hth_det_pipe: registered unload ready out of step");
   a_frame_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_start |-> 32'(i_ul_info.desc.cfg.log2n) <= LOG2N_MAX &&
