@@ -213,7 +213,8 @@ Timing and structure:
   then fire in that cycle. Their paths behind the registers were shortened
   instead, and they have not been laid out since.
 - ``hth_regs.sv``, ``hth_det_pipe.sv`` and ``hth_dma.sv`` are between 600
-  and 715 lines including declarations and assertions.
+  and 780 lines including declarations and assertions, with about 410 to
+  510 lines of logic each in the detector pipeline and the DMA.
 - The intake decides overflow from holder positions two cycles old, and the
   scheduler's hold can stay up to three cycles on a frame that has left the
   queue. Both err only towards dropping.
