@@ -163,6 +163,11 @@ module hth_sched_drr
       add  = (wide >= WIDE_W'(1 << (ADD_W - 1))) ? ADD_W'(1 << (ADD_W - 1)) : ADD_W'(wide);
       sum  = SUM_W'($signed(deficit_r[ch]));
 
+      // Cut to the largest bank in every cycle, which only a lowered QUANTUM can reach
+      if (sum > $signed(bank_top[ch])) begin
+        sum = $signed(bank_top[ch]);
+      end
+
       // Raise no deficit above the quantum plus the last charge, and lower none at an addition
       if (jump_r && i_drr_head[ch]) begin
         if (sum + $signed(SUM_W'(add)) <= $signed(bank[ch])) begin
@@ -170,11 +175,6 @@ module hth_sched_drr
         end else if (sum < $signed(bank[ch])) begin
           sum = $signed(bank[ch]);
         end
-      end
-
-      // Cut to the largest bank in every cycle, which only a lowered QUANTUM can reach
-      if (sum > $signed(bank_top[ch])) begin
-        sum = $signed(bank_top[ch]);
       end
       if (i_charge[ch]) begin
         sum = sum - $signed(SUM_W'(i_charge_cost[ch]));
