@@ -518,8 +518,11 @@ of its frames, the deficit of channel j stays within ``-(Q_j + c_j)`` and
 ``Q_j + c_j`` for any run length, because a frame is charged only to a
 deficit of at least ``-Q_j`` and an addition stops at ``Q_j + c_j``. The
 largest charged cost of any frame is 15,112 cycles (raw bins of 8192 points
-beside 64-point frames), so no deficit leaves plus or minus 80,647. The deficit saturates at plus and minus 2^17 as a safeguard, which
-these bounds never reach.
+beside 64-point frames), so no deficit leaves plus or minus 80,647. When
+``QUANTUM`` is lowered, a larger deficit is cut at once to the new
+``QUANTUM`` plus 15,112 and comes within the bound as the channel is served.
+The deficit saturates at plus and minus 2^17 as a safeguard, which these
+bounds never reach.
 
 An eligible head's debt is less than ``Q_j + c_j``, so an addition never
 stops at the limit for a channel that is eligible when it is made. Take an
