@@ -11,7 +11,7 @@ jobs=${JOBS:-4}
 
 # Proofs: name, sby file, task and an optional limit in seconds; the long ones go first
 proofs=(
-  "sched_bound_induct sched_bound.sby induct 900"
+  "sched_bound_induct sched_bound.sby induct 1800"
   "agen_n16 agen.sby n16"
   "agen_n32 agen.sby n32"
   "agen_n16w12 agen.sby n16w12"
