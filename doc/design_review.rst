@@ -120,7 +120,7 @@ so.
        one with their sums, RESERVE 15 and 16 refused, the beats limit at 14
        and 15 raw 8192-point frames, 600 random states with 8192-point
        sets; a copy of the engine with a 13-bit cost or a 12-bit beat field
-       fails it). No top-level mix test of this case yet
+       fails it), ``top_adm_widths_8192`` and ``top_mix_8192``
    * - DR-11
      - Both engines unload raw 8192-point records while a capture is
        written. Each 2,048-beat output queue fills after about 3,072 cycles
@@ -135,8 +135,8 @@ so.
        unloads are unchanged. A beat-by-beat model of the arbitration gave
        6,197 and 7,797 cycles for the two
      - ``regs_adm`` (the charge in the COST register and in every sum; a
-       copy with 4,096 fails it). The unload length under three-way sharing
-       is not measured by any test yet
+       copy with 4,096 fails it), ``top_raw_8192`` and
+       ``top_raw_8192_stalls``
    * - DR-12
      - Channel 0 at 8192 points on table 0 also reads table 1. A 1024-point
        window for channel 1 written into table 1 is accepted and changes
@@ -167,7 +167,7 @@ so.
        admitted after; the old set compared with the model after every
        commit, dispatch and disable in the random mix; copies without the
        old set, without the pending rule or without holding it through a
-       check fail it). No top-level test of this case yet
+       check fail it), ``top_adm_commit_8192`` and ``top_adm_chain_8192``
    * - DR-14
      - The plan's budget figures: 17 frames a window at 80 MS/s and 50%
        overlap instead of 18, 16 frames a window beside smaller N, and a
@@ -446,3 +446,21 @@ separate review. Each was fixed in the specification, the design or both.
      - ``trig_mask`` (rising start counts, half the channels across the
        wrap, and the directed capture on each side of it; a copy with the
        old rule fails it)
+   * - B-18
+     - A held 64-point channel beside two round-robin channels of 1024 and
+       4096 points with quanta 1:3 keeps a deficit that it cannot use. The
+       others are served in debt without limit, their deficits saturate at
+       -2^17 after some 160 frames of 1024 points, and from then on they
+       are served one frame each in turn, so the 1:3 share is lost. The wait
+       bound V_u allowed for that debt and was about 770,000 cycles
+     - Share target missed, wait bound check unable to fail
+     - A held channel no longer stops the additions of quanta. The others
+       are served in debt only down to one quantum, then quanta are added
+       to every backlogged channel up to ``QUANTUM`` plus its last charge,
+       so every deficit stays within ``QUANTUM + c`` of zero and the
+       saturation is never reached. V_u was restated from these bounds
+     - ``top_resv_drr_held`` (ratio 2.9969 over the run and 3.0000 in its
+       last quarter), ``sched_drr_held`` and ``sched_drr_held_big`` (1000 to
+       1006 permille of 1:3, the latter failed by the earlier rule),
+       ``sched_drr_long_hold``, the deficit bounds in every cycle of every
+       scheduler test and the formal deficit bound (``sched_bound_induct``)
