@@ -108,7 +108,7 @@ Admission charges each trace frame ``S * (N/8 + 16) + 32`` engine cycles and
 each raw frame ``3N/8`` more for its longer unload. The 16 is the largest
 stage gap the design allows (the engine's is 8), and the 32 covers the wheel
 wait, the request and the stream latency to the first window product, which
-is 43 cycles at most. Two engines give 131,072 cycles per 65,536-cycle
+is 44 cycles at most. Two engines give 131,072 cycles per 65,536-cycle
 window, and admission is to keep the reserved load within 90% of that
 (117,964 cycles). One channel at 80 MS/s, 4096 points and 50% overlap needs a
 frame every 2,048 cycles, or 33 frames a window with one frame of margin,
@@ -119,7 +119,7 @@ which is 105,600 cycles or 80.6% of the engines.
 
    * - N
      - Stages
-     - Measured engine cycles (``make test-eng_fft``, plus 27 cycles of the
+     - Measured engine cycles (``make test-eng_fft``, plus 28 cycles of the
        real stream latency)
      - Charged cost (cycles)
      - Frames a window within 90%

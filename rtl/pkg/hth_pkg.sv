@@ -51,7 +51,7 @@ package hth_pkg;
   localparam int unsigned BEXP_W = 8;
   localparam int unsigned STAGE_GAP_MAX = 16;
   localparam int unsigned UL_ROWS_W = 11;
-  // Wheel wait, request and stream latency to the first window product (43 cycles measured)
+  // Wheel wait, request and stream latency to the first window product (44 cycles measured)
   localparam int unsigned FRAME_SETUP = 32;
 
   // Detectors and trace store
