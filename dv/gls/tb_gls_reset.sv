@@ -11,6 +11,8 @@ module tb_gls_reset;
   localparam bit [31:0] ID_VALUE = 32'h4852_5441;
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam bit [31:0] ADM_LIMIT_VALUE = 32'd117964;
+  localparam int LOG2N_MIN = 6;
+  localparam int LOG2N_MAX = 13;
 
   logic                clk = 1'b0;
   logic                rst_n;
@@ -276,8 +278,8 @@ module tb_gls_reset;
     expect_read(16'h0010, 1'b1, 32'h0);
     expect_read(16'h0014, 1'b1, ADM_LIMIT_VALUE);
     expect_read(16'h0018, 1'b1, 32'h0);
-    for (int log2n = 6; log2n <= 12; log2n++) begin
-      expect_read(16'h0020 + 16'(4 * (log2n - 6)), 1'b0, '0);
+    for (int log2n = LOG2N_MIN; log2n <= LOG2N_MAX; log2n++) begin
+      expect_read(16'h0020 + 16'(4 * (log2n - LOG2N_MIN)), 1'b0, '0);
     end
 
     // Read every channel register, with status, events and counters at zero
