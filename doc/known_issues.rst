@@ -124,6 +124,14 @@ Scheduling and admission:
   counts both sets until a frame of the new set is dispatched. The round
   robin can then charge a frame less than its c for that short time, which
   moves the shares by that difference and is not tested.
+- A synthesis estimate of the scheduler alone with the unit port budgets
+  misses timing by about 1.0 ns on the read address of the ready-queue RAM,
+  from ``i_enable`` through the refill choice (the synthesis step of
+  ``make pnr PNR_TOP=hth_sched`` run alone). The same estimate of the scheduler before the round-robin rework
+  missed by 1.3 ns on the round robin's doubling marks from ``i_resv_cfg``.
+  Taking ``i_enable`` through a flop for the refill would delay the flush
+  of a disabled channel by a cycle, and it was not done. The layout of the
+  unit decides whether the path fails.
 - A channel stays busy, and so draining never ends, if a mask decision never
   arrives for one of its dispatched armed frames. No such case is known.
 - At the specification's engine limit the beats limit and the ready-queue
