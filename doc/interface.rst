@@ -524,13 +524,13 @@ beside 64-point frames), so no deficit leaves plus or minus 80,647. When
 The deficit saturates at plus and minus 2^17 as a safeguard, which these
 bounds never reach.
 
-An eligible head's debt is less than ``Q_j + c_j``, so an addition never
+An eligible head's debt is at most ``Q_j + c_j``, so an addition never
 stops at the limit for a channel that is eligible when it is made. Take an
 interval in which a set of channels stays backlogged and every addition
 reaches each of them in full, as it does for every channel that is eligible
 at the addition. Each channel j of the set then receives ``n * Q_j``, where n
 is the sum of 2^k over the additions of the interval, and the engine cycles
-charged to it differ from ``n * Q_j`` by less than ``2 * (Q_j + c_j)``. Their
+charged to it differ from ``n * Q_j`` by at most ``2 * (Q_j + c_j)``. Their
 shares follow the ratio of the quanta, for any quanta of at least 1. A channel
 that is held too often to use its share stops at ``Q_j + c_j``, is served
 whenever its head is eligible and takes what it can use, while the others
