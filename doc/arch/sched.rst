@@ -395,9 +395,10 @@ the engine for at most g_j, together ``S_j``. This holds whether j was served
 by deficit or in debt, and in any order. Solving ``2 * (D - t1) <= 2 * G + A *
 ((D - t1) / 65536 + 2) + sum S_j`` for ``D - t1`` gives V_u.
 
-An eligible head is short at every addition with a debt below ``Q_j + c_j``.
-If k = 0 the addition leaves it below ``Q_j``, and otherwise 2^(k-1) quanta
-did not cover its debt, so the addition leaves it below that debt. Either way
+An eligible head is short at every addition, with a debt of at most
+``Q_j + c_j``. If k = 0 the addition leaves it below ``Q_j``, and otherwise
+2^(k-1) quanta did not cover its debt, so the addition leaves it below that
+debt. Either way
 the cut at ``Q_j + c_j`` does not act, and a channel that is eligible at an
 addition receives it in full, which the share statement of the
 specification needs.
