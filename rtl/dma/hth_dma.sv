@@ -110,6 +110,7 @@ module hth_dma
   logic        [          SRC_SLOTS-1:0]                  cand_last;
   logic        [          SRC_SLOTS-1:0]                  cand_in_bounds;
   logic        [            NUM_REC-1:0]                  drop_end;
+  logic        [            NUM_REC-1:0][       CH_W-1:0] drop_ch;
   logic        [          SRC_SLOTS-1:0]                  eligible;
   logic        [          SRC_SLOTS-1:0]                  grant;
   logic        [              SRC_W-1:0]                  rr_r;
@@ -216,6 +217,7 @@ module hth_dma
         .o_stg_ch       (stg_ch[s]),
         .o_stg_beats    (stg_beats[s]),
         .o_drop_end     (drop_end[s]),
+        .o_drop_ch      (drop_ch[s]),
         .i_stg_keep     (stg_keep[s]),
         .i_stg_idx      (stg_idx[s]),
         .i_static_cfg   (static_cfg_r),
@@ -571,7 +573,7 @@ module hth_dma
       .i_cap_take  (i_cap_valid && o_cap_ready[i_cap.ch]),
       .i_cap_ch    (i_cap.ch),
       .i_drop_end  (drop_end),
-      .i_drop_ch   (stg_ch),
+      .i_drop_ch   (drop_ch),
       .i_rec_retire(rec_retire),
       .i_cap_retire(cap_retire),
       .i_retire_ch (resp_head.ch),

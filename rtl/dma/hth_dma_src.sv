@@ -19,6 +19,7 @@ module hth_dma_src
     output logic [       CH_W-1:0] o_stg_ch,
     output logic [REC_BEATS_W-1:0] o_stg_beats,
     output logic                   o_drop_end,
+    output logic [       CH_W-1:0] o_drop_ch,
     input  logic                   i_stg_keep,
     input  logic [ RING_IDX_W-1:0] i_stg_idx,
 
@@ -46,6 +47,7 @@ module hth_dma_src
   localparam int unsigned DPTR_W = $clog2(DESC_DEPTH);
   localparam int unsigned DCNT_W = $clog2(DESC_DEPTH + 1);
   localparam int unsigned DESC_W = CH_W + RING_IDX_W + REC_BEATS_W;
+  localparam int unsigned ROOM_W = AXI_ADDR_W + 2;
 
   typedef struct packed {
     logic [CH_W-1:0]        ch;
@@ -64,6 +66,9 @@ module hth_dma_src
   logic                          stg_valid_r;
   rec_beat_t                     stg_beat_r;
   logic                          drop_r;
+  logic                          drop_beat_r;
+  logic                          drop_end_r;
+  logic        [       CH_W-1:0] drop_ch_r;
   logic                          accept;
   logic                          keep;
   logic                          ram_we;
@@ -128,6 +133,9 @@ module hth_dma_src
   logic        [ AXI_ADDR_W-1:0] burst_end_addr;
   logic        [   AXI_ADDR_W:0] burst_end;
   logic                          burst_in_ring;
+  logic signed [     ROOM_W-1:0] room_r;
+  logic signed [     ROOM_W-1:0] hdr_room_r;
+  logic        [            8:0] burst_bytes;
 
   assign o_rec_ready = i_rst_n && ready_r;
   assign o_fifo_free = free_r;
@@ -154,7 +162,25 @@ module hth_dma_src
 
   // Keep or drop the beat, the record decision coming from its first beat
   assign keep = stg_beat_r.first ? i_stg_keep : !drop_r;
-  assign o_drop_end = stg_valid_r && stg_beat_r.last && !keep;
+
+  // Count a dropped beat and report a dropped record's end a cycle later, which keeps the slot
+  // decision of the other source off the count and busy adders
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_beat_r <= 1'b0;
+      drop_end_r  <= 1'b0;
+    end else begin
+      drop_beat_r <= stg_valid_r && !keep;
+      drop_end_r  <= stg_valid_r && stg_beat_r.last && !keep;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    drop_ch_r <= stg_beat_r.ch;
+  end
+
+  assign o_drop_end = drop_end_r;
+  assign o_drop_ch  = drop_ch_r;
 
   // Register the decision before the queue write, which keeps the slot chain off the RAM pins
   always_ff @(posedge i_clk) begin
@@ -206,7 +232,7 @@ module hth_dma_src
     if (accept) begin
       count_nxt = count_nxt + 1'b1;
     end
-    if (stg_valid_r && !keep) begin
+    if (drop_beat_r) begin
       count_nxt = count_nxt - 1'b1;
     end
     if (i_rd_en) begin
@@ -220,7 +246,7 @@ module hth_dma_src
     if (accept) begin
       free_nxt = free_nxt - 1'b1;
     end
-    if (stg_valid_r && !keep) begin
+    if (drop_beat_r) begin
       free_nxt = free_nxt + 1'b1;
     end
     if (i_rd_en) begin
@@ -327,7 +353,11 @@ module hth_dma_src
   assign burst_end_addr = burst_end[AXI_ADDR_W-1:0];
   assign left_page = seg_left_r - REC_BEATS_W'(to_page);
   assign left_max = seg_left_r - REC_BEATS_W'(AXI_MAX_BURST);
-  assign burst_in_ring = (cur_addr_r >= ring_base_r) && (burst_end <= ring_end_r);
+  // Compare the burst with the room left to the ring end, kept beside the address, so that the
+  // check does not follow the address adder
+  assign burst_bytes = {burst_len, 4'b0000};
+  assign burst_in_ring = (cur_addr_r >= ring_base_r) && !room_r[ROOM_W-1] &&
+      (room_r >= ROOM_W'(burst_bytes));
   assign cand_load = rec_active_r && (!cand_valid_r || i_cand_grant);
 
   // Load a record over three cycles (descriptor, slot offset, slot address)
@@ -377,17 +407,35 @@ module hth_dma_src
       ring_end_r <= i_ring_end[cur_ch_r];
     end
     if (load_state_r == LD_BASE) begin
-      slot_addr_r  <= ring_base_r + slot_off_r;
-      cur_addr_r   <= ring_base_r + slot_off_r + AXI_ADDR_W'(HDR_BYTES);
-      seg_left_r   <= cur_beats_r - REC_BEATS_W'(HDR_BEATS);
+      slot_addr_r <= ring_base_r + slot_off_r;
+      cur_addr_r <= ring_base_r + slot_off_r + AXI_ADDR_W'(HDR_BYTES);
+      hdr_room_r <= $signed(
+          {1'b0, ring_end_r}
+      ) - $signed(
+          ROOM_W'(ring_base_r)
+      ) - $signed(
+          ROOM_W'(slot_off_r)
+      );
+      room_r <= $signed(
+          {1'b0, ring_end_r}
+      ) - $signed(
+          ROOM_W'(ring_base_r)
+      ) - $signed(
+          ROOM_W'(slot_off_r)
+      ) - $signed(
+          ROOM_W'(HDR_BYTES)
+      );
+      seg_left_r <= cur_beats_r - REC_BEATS_W'(HDR_BEATS);
       seg_header_r <= 1'b0;
     end else if (cand_load) begin
       if (seg_end) begin
         cur_addr_r   <= slot_addr_r;
+        room_r       <= hdr_room_r;
         seg_left_r   <= REC_BEATS_W'(HDR_BEATS);
         seg_header_r <= 1'b1;
       end else begin
         cur_addr_r <= burst_end_addr;
+        room_r     <= room_r - $signed(ROOM_W'(burst_bytes));
         seg_left_r <= len_page ? left_page : left_max;
       end
     end
@@ -460,6 +508,17 @@ module hth_dma_src
     o_cand_valid |-> cand_next_idx_r ==
       ((cand_idx_r == i_static_cfg[cand_ch_r].slot_count - 1'b1) ? '0 : cand_idx_r + 1'b1))
   else $error("hth_dma_src: next slot %0d after slot %0d", cand_next_idx_r, cand_idx_r);
+  a_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_active_r |-> room_r == $signed(
+      {1'b0, ring_end_r}
+  ) - $signed(
+      ROOM_W'(cur_addr_r)
+  ))
+  else $error("hth_dma_src: room %0d to the ring end out of step", room_r);
+  a_in_ring_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_active_r |-> burst_in_ring == ((cur_addr_r >= ring_base_r) && (burst_end <= ring_end_r)))
+  else $error("hth_dma_src: ring check differs from the address compare");
   a_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cand_valid |-> ({1'b0, cand_addr_r[11:0]} + {4'd0, cand_len_r, 4'b0000}) <= 13'd4096)
