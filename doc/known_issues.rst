@@ -254,6 +254,10 @@ Timing and structure:
   In that test the raw 8192-point predecessor's unload took far less than
   its charge of 7,808 cycles, but whether the charges cover the wait in
   every mix is not shown, and admission does not count it on its own.
+- The DMA's final unit layout and its equivalence proof are of commit
+  51aef31. The later changes to the ring check and to the counting of
+  dropped records, which split the paths that missed in that layout and in
+  whole-block synthesis, have not been laid out.
 - ``dma_port_share`` measures the raw 8192-point unload beside captures
   that take about 30% of the port, not the full third that the charge
   allows for, so its 5,922 cycles lie below the worst case of the
