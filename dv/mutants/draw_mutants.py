@@ -10,7 +10,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "note"]
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -57,6 +57,9 @@ UNITS = {
 FILE_TESTS = {
     "rtl/fstore/hth_fstore_cap.sv": "fs_capture",
     "rtl/regs/hth_regs_adm.sv": "regs_adm",
+    "rtl/regs/hth_regs_adm_terms.sv": "regs_adm",
+    "rtl/regs/hth_regs_hold.sv": "regs_adm",
+    "rtl/sched/hth_sched_drr.sv": "sched_drr_weighted",
 }
 
 
@@ -129,6 +132,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed-file", default=str(ROOT / "dv" / "mutants" / "draw_seed.txt"))
     parser.add_argument("--since", help="draw only lines added after this revision")
+    parser.add_argument("--unit", action="append", choices=sorted(UNITS),
+                        help="draw only from this unit (can be given more than once)")
     args = parser.parse_args()
 
     existing = []
@@ -139,7 +144,7 @@ def main():
     taken = {(row["file"], int(row["line"])) for row in existing}
 
     pool = {"control": [], "data": []}
-    for unit in UNITS:
+    for unit in args.unit or UNITS:
         for file, line, kind in candidates(unit, args.since):
             if (file, line) not in taken:
                 pool[kind].append((unit, file, line, kind))
@@ -164,10 +169,12 @@ def main():
     with TABLE.open("w", newline="") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the\n")
         handle.write("# design and run against its test. Drawn by dv/mutants/draw_mutants.py.\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        handle.write("# Rows without a drawn operator are hand-written, and the note says why.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n",
+                                restval="")
         writer.writeheader()
         writer.writerows(rows)
-    print(f"draw: table has {len(rows)} rows")
+    print(f"draw: {len(rows) - len(existing)} rows drawn, table has {len(rows)} rows")
 
 
 if __name__ == "__main__":
