@@ -1,16 +1,24 @@
-# Stage-2 wait term: where umax_r equals n8 the difference is 0, the value both compares give
+# Stage-2 wait term: where umax equals n8 the difference is 0, the value both compares give
+# Keep only ports and register outputs as match points, so that every partition is
+# the next-state logic of one register or the logic of one output.
 
 [gold]
-read_slang gold/rtl/pkg/hth_pkg.sv gold/rtl/regs/hth_regs_pkg.sv gold/rtl/regs/hth_regs_adm.sv --top hth_regs_adm
-prep -top hth_regs_adm
+read_slang gold/rtl/pkg/hth_pkg.sv gold/rtl/regs/hth_regs_pkg.sv gold/rtl/regs/hth_regs_adm_terms.sv --top hth_regs_adm_terms
+prep -top hth_regs_adm_terms
+select -set kept t:*dff* %co:+[Q] w:* %i x:* %u
+rename -hide w:* @kept %d
+select -clear
 
 [gate]
-read_slang gate/rtl/pkg/hth_pkg.sv gate/rtl/regs/hth_regs_pkg.sv gate/rtl/regs/hth_regs_adm.sv --top hth_regs_adm
-prep -top hth_regs_adm
+read_slang gate/rtl/pkg/hth_pkg.sv gate/rtl/regs/hth_regs_pkg.sv gate/rtl/regs/hth_regs_adm_terms.sv --top hth_regs_adm_terms
+prep -top hth_regs_adm_terms
+select -set kept t:*dff* %co:+[Q] w:* %i x:* %u
+rename -hide w:* @kept %d
+select -clear
 
 # The sat strategy can pass registers whose next state differs, so use sby
 [strategy sby]
 use sby
-depth 12
+depth 2
 engine smtbmc
 timeout 600

@@ -1,0 +1,24 @@
+# Larger beats of the two sets: where they are equal either compare keeps the same value
+# Keep only ports and register outputs as match points, so that every partition is
+# the next-state logic of one register or the logic of one output.
+
+[gold]
+read_slang gold/rtl/pkg/hth_pkg.sv gold/rtl/regs/hth_regs_pkg.sv gold/rtl/regs/hth_regs_adm_terms.sv --top hth_regs_adm_terms
+prep -top hth_regs_adm_terms
+select -set kept t:*dff* %co:+[Q] w:* %i x:* %u
+rename -hide w:* @kept %d
+select -clear
+
+[gate]
+read_slang gate/rtl/pkg/hth_pkg.sv gate/rtl/regs/hth_regs_pkg.sv gate/rtl/regs/hth_regs_adm_terms.sv --top hth_regs_adm_terms
+prep -top hth_regs_adm_terms
+select -set kept t:*dff* %co:+[Q] w:* %i x:* %u
+rename -hide w:* @kept %d
+select -clear
+
+# The sat strategy can pass registers whose next state differs, so use sby
+[strategy sby]
+use sby
+depth 2
+engine smtbmc
+timeout 600
