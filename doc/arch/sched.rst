@@ -187,7 +187,10 @@ In the next cycle ``QUANTUM << k``, limited to 2^18, is added to every channel
 with a round-robin head, eligible or held. The sum is cut at ``QUANTUM`` plus
 the channel's last charge, and a deficit already above that is left as it is.
 A frame served in that cycle is charged after the addition. A ``QUANTUM`` of
-0 is used as 1.
+0 is used as 1. Each quantum and its two cuts are registered, because they
+change only with a ``QUANTUM`` write or a charge, so a ``QUANTUM`` write
+takes effect one cycle later and the chain from the addition to the
+doubling marks starts at flip-flops.
 
 The deficits therefore stay within ``QUANTUM + c`` of zero, c being the
 channel's largest charged cost, and never within 50,000 cycles of the

@@ -38,6 +38,11 @@ module hth_sched_drr
   logic [ NUM_CH-1:0][    SUM_W-1:0] bank;
   logic [ NUM_CH-1:0][    SUM_W-1:0] bank_top;
   logic [ NUM_CH-1:0][ CHARGE_W-1:0] last_cost_r;
+  logic [ NUM_CH-1:0][ CHARGE_W-1:0] last_cost_nxt;
+  logic [ NUM_CH-1:0][QUANTUM_W-1:0] quantum_nxt;
+  logic [ NUM_CH-1:0][QUANTUM_W-1:0] quantum_r;
+  logic [ NUM_CH-1:0][    SUM_W-1:0] bank_r;
+  logic [ NUM_CH-1:0][    SUM_W-1:0] bank_top_r;
   logic [NUM_ENG-1:0][   NUM_CH-1:0] cand;
   logic [NUM_ENG-1:0]                cand_valid;
   logic [NUM_ENG-1:0][     CH_W-1:0] cand_ch;
@@ -56,14 +61,43 @@ module hth_sched_drr
   logic [SHIFT_W-1:0]                jump_shift_r;
   logic [ NUM_CH-1:0]                jump_set_r;
 
+  // Register each quantum and its banks, which change only with QUANTUM or a charge
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      quantum_nxt[ch]   = (i_resv_cfg[ch].quantum == '0) ? QUANTUM_W'(1) : i_resv_cfg[ch].quantum;
+      last_cost_nxt[ch] = last_cost_r[ch];
+      if (!i_enable[ch]) begin
+        last_cost_nxt[ch] = '0;
+      end else if (i_charge[ch]) begin
+        last_cost_nxt[ch] = i_charge_cost[ch];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quantum_r   <= {NUM_CH{QUANTUM_W'(1)}};
+      last_cost_r <= '0;
+      bank_r      <= {NUM_CH{SUM_W'(1)}};
+      bank_top_r  <= {NUM_CH{SUM_W'(1 + CHARGE_MAX)}};
+    end else begin
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        quantum_r[ch]   <= quantum_nxt[ch];
+        last_cost_r[ch] <= last_cost_nxt[ch];
+        bank_r[ch]      <= SUM_W'(quantum_nxt[ch]) + SUM_W'(last_cost_nxt[ch]);
+        bank_top_r[ch]  <= SUM_W'(quantum_nxt[ch]) + SUM_W'(CHARGE_MAX);
+      end
+    end
+  end
+
   // Find eligible heads with a deficit and short ones within one quantum of debt
   always_comb begin
     req_any = '0;
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       short[ch]    = deficit_r[ch][DEF_W-1];
-      quantum[ch]  = (i_resv_cfg[ch].quantum == '0) ? QUANTUM_W'(1) : i_resv_cfg[ch].quantum;
-      bank[ch]     = SUM_W'(quantum[ch]) + SUM_W'(last_cost_r[ch]);
-      bank_top[ch] = SUM_W'(quantum[ch]) + SUM_W'(CHARGE_MAX);
+      quantum[ch]  = quantum_r[ch];
+      bank[ch]     = bank_r[ch];
+      bank_top[ch] = bank_top_r[ch];
       // The mark of one quantum covering the debt is exactly a debt of at most one quantum
       lendable[ch] = short[ch] && covers_r[ch][0];
     end
@@ -202,18 +236,10 @@ module hth_sched_drr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      deficit_r   <= '0;
-      last_cost_r <= '0;
-      ptr_r       <= '0;
+      deficit_r <= '0;
+      ptr_r     <= '0;
     end else begin
       deficit_r <= deficit_nxt;
-      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        if (!i_enable[ch]) begin
-          last_cost_r[ch] <= '0;
-        end else if (i_charge[ch]) begin
-          last_cost_r[ch] <= i_charge_cost[ch];
-        end
-      end
       if (i_grant) begin
         ptr_r <= i_grant_ch + 1'b1;
       end

@@ -1133,50 +1133,45 @@ module tb_sched;
   int          deficit_max        [NUM_CH];
   int unsigned last_charge_max    [NUM_CH];
   int unsigned quantum_seen       [NUM_CH];
+  int unsigned quantum_older      [NUM_CH];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
         last_charge_max[ch] = 0;
         quantum_seen[ch] = quantum_of(ch);
+        quantum_older[ch] = quantum_of(ch);
       end
     end else begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        int d;
+        int          d;
+        int unsigned q;
+        bit          steady;
         d = int'($signed(dut.u_drr.deficit_r[ch]));
+        q = quantum_of(ch);
         deficit_checks++;
         if (d < deficit_min[ch]) deficit_min[ch] = d;
         if (d > deficit_max[ch]) deficit_max[ch] = d;
 
+        // Leave out two cycles after a change of QUANTUM, which the scheduler registers
+        steady = (q == quantum_seen[ch]) && (quantum_seen[ch] == quantum_older[ch]);
+
         // Charged only down to one quantum of debt, so no debt exceeds that and the last charge
-        if (quantum_of(
-                ch
-            ) == quantum_seen[ch] && d < -int'(quantum_of(
-                ch
-            ) + last_charge_max[ch])) begin
+        if (steady && d < -int'(q + last_charge_max[ch])) begin
           fail($sformatf(
-               "channel %0d: deficit %0d below minus QUANTUM %0d and the largest charge %0d of its last frame",
+               "channel %0d: deficit %0d below minus QUANTUM %0d and the last charge %0d",
                ch,
                d,
-               quantum_of(
-                   ch
-               ),
+               q,
                last_charge_max[ch]
                ));
         end
 
         // The bank is QUANTUM plus the largest charged cost, and in a fixed mix plus the channel's c
-        if (quantum_of(ch) == quantum_seen[ch]) begin
-          if (d > int'(quantum_of(ch) + CHARGE_TOP)) begin
+        if (steady) begin
+          if (d > int'(q + CHARGE_TOP)) begin
             fail($sformatf(
-                 "channel %0d: deficit %0d above QUANTUM %0d plus the largest charged cost %0d",
-                 ch,
-                 d,
-                 quantum_of(
-                     ch
-                 ),
-                 CHARGE_TOP
-                 ));
+                 "channel %0d: deficit %0d above QUANTUM %0d plus %0d", ch, d, q, CHARGE_TOP));
           end
           if (bank_checked[ch]) begin
             bank_checks++;
@@ -1187,7 +1182,8 @@ module tb_sched;
             end
           end
         end
-        quantum_seen[ch] = quantum_of(ch);
+        quantum_older[ch] = quantum_seen[ch];
+        quantum_seen[ch]  = q;
 
         // Count cycles in which a held channel banks more than one quantum
         if (dut.drr_head[ch] && !(dut.ready_head[ch] && dut.order_ok[ch]) && d > int'(quantum_of(
