@@ -124,14 +124,15 @@ Scheduling and admission:
   counts both sets until a frame of the new set is dispatched. The round
   robin can then charge a frame less than its c for that short time, which
   moves the shares by that difference and is not tested.
-- A synthesis estimate of the scheduler alone with the unit port budgets
-  misses timing by about 1.0 ns on the read address of the ready-queue RAM,
-  from ``i_enable`` through the refill choice (the synthesis step of
-  ``make pnr PNR_TOP=hth_sched`` run alone). The same estimate of the scheduler before the round-robin rework
-  missed by 1.3 ns on the round robin's doubling marks from ``i_resv_cfg``.
-  Taking ``i_enable`` through a flop for the refill would delay the flush
-  of a disabled channel by a cycle, and it was not done. The layout of the
-  unit decides whether the path fails.
+- Synthesis estimates of the scheduler alone with the unit port budgets (the
+  synthesis step of ``make pnr PNR_TOP=hth_sched`` run alone) have varied.
+  One on the RTL before the round robin registered its quanta missed by
+  1.0 ns on the read address of the ready-queue RAM, from ``i_enable``
+  through the refill choice, and one on the RTL after it met with 0.92 ns to
+  spare and did not list that path. The path is unchanged between the two,
+  so the first figure is not explained. Taking ``i_enable`` through a flop
+  for the refill would delay the flush of a disabled channel by a cycle,
+  and it was not done. The layout of the unit decides.
 - A channel stays busy, and so draining never ends, if a mask decision never
   arrives for one of its dispatched armed frames. No such case is known.
 - At the specification's engine limit the beats limit and the ready-queue
@@ -337,17 +338,35 @@ Verification:
   and at N up to 64 with the engine's 14-bit addresses. At N = 8192 they are
   compared with their definitions in every group of every stage by
   simulation (``make test-eng_agen``), not proved.
-- Mutants M24 and M37 are waived, with their reasons in
-  ``dv/mutants/waived.txt``.
-- Mutant M50 is proved equivalent on the intake cut down to its re-arm
-  output (``o_arm_seq``), because the changed line writes a register that
-  only this output reads. The proof starts every flip-flop at zero, since it
-  has no reset, and its eqy run takes several minutes of the mutant stage.
-  M61, which lets the round-robin pointer follow the pick of an engine that
+- Mutants M24 and M66 are waived, with their reasons in
+  ``dv/mutants/waived.txt``. M66 (a bank cut at ``>=`` instead of ``>``)
+  gives the same deficit in every cycle, but eqy did not finish its proof
+  within several minutes on a loaded machine.
+- Mutant M88 survives as a test gap. With it, a trace set of P = 4096 counts
+  no points, so the register block accepts it in a slot or trace part too
+  small for it, and no test commits such a set.
+- No check of the unreserved wait bound V_u sees a delay of one round. The
+  deliberate delays M89 to M94 (see the mutant section of
+  :doc:`verification`) raised the delayed channel's worst wait to at most
+  6,912 cycles, against a V_u of 10,820 to 773,229 cycles. A channel that is
+  served last in every round keeps its share, so only the turn-order check
+  of the scheduler testbench catches it (M89). Both top-level tests pass it,
+  because they have no turn-order check (M91 in ``top_resv_leftover`` and
+  M93 in ``top_resv_drr_held``), and these two rows are listed as test gaps.
+  A channel that gets half its quantum is caught by the share and ratio
+  checks and by the assertion ``a_jump_reaches``, never by a V_u check, and
+  in ``top_resv_leftover``, whose round-robin channels are not backlogged
+  enough to compete, by the assertion alone (M92).
+- M61, which lets the round-robin pointer follow the pick of an engine that
   is not offered, is caught by the turn-order check of the scheduler
   testbench (``make test-sched_rand``). That check reads eligibility and
   class from the scheduler by hierarchical name, so it cannot see a fault
   in those signals.
+- The equivalence proofs of the mutant stage run on whole units with only
+  ports and register outputs as match points. Those of admission (M45, M47,
+  M55 and M86) have 100 to 300 partitions each and took 5 to 15 minutes
+  each on a loaded machine, which makes them the longest rows of
+  ``make mutants``.
 - Under some mutants (M34 and M42) the scheduler testbench prints an error
   every cycle until its watchdog at 24,000,000 cycles, a log of about 12 GB.
   The mutant run caps each test log at 256 MiB. Six rows (M09, M15, M34, M35,
