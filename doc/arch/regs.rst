@@ -461,6 +461,10 @@ engine's widths. It runs these cases:
   accepted to tables 0 and 1, a running commit to table 1 refused at 8192
   points and pending at 4096 points, with writes to table 1 and 3 refused
   while it is pending, and table 3 writable once the channel has drained,
+- a 4096-point trace of an 8192-point set refused at enable in an 8 KB slot
+  and with ``TR_PART.SIZE`` 4,095, accepted in a 16 KB slot with 4,096
+  points, and refused as a running commit into an 8 KB slot, as is LOG2P
+  13,
 - 600 random whole states with N up to 8192 and random old sets, run on the
   second engine and on a third engine at the specification's limit, both
   driven directly, with their decisions, A and Q compared,
@@ -481,10 +485,10 @@ checks with an old set, three of them refused, and 20 old sets ended by a
 dispatch. It reports ``regs_adm_checked_access_max`` (target 160 cycles or
 less). The simulator prints assertion failures without failing the test,
 so the testbench also checks, each cycle, that no old set ends during a
-check. ``dv/units/regs/adm_mutants.sh`` applies eight deliberate test bugs
+check. ``dv/units/regs/adm_mutants.sh`` applies nine deliberate test bugs
 of the 8192-point rules, one at a time, to copies of the register RTL and
-runs ``regs_adm`` on each. Every copy fails it (run at commit 9886408 with
-the testbench as committed with the script).
+runs ``regs_adm`` on each. Every copy fails it (run on the register RTL of
+commit 50960ab with the testbench as committed with the script).
 
 Within the engine limit of the specification, the beats limit and the queue
 bound never refuse a request on their own (see Known limits). The testbench

@@ -1,5 +1,5 @@
 #!/bin/bash
-# Deliberate test bugs of the 8192-point admission rules, each applied to a copy of rtl/regs
+# Deliberate test bugs of the 8192-point register rules, each applied to a copy of rtl/regs
 #
 #   name            file                     deliberate bug
 #   raw_unload      hth_regs_pkg.sv          raw 8192-point unload charged 4,096 cycles
@@ -10,6 +10,7 @@
 #   no_freeze       hth_regs_hold.sv         old set may end during a check
 #   win_one_table   hth_regs_gather.sv       8192-point set counted on its own table only
 #   win_odd         hth_regs_check.sv        odd table accepted at 8192 points
+#   trace_4096      hth_regs_check.sv        a trace of 4096 points sized as no points
 #
 # Usage: dv/units/regs/adm_mutants.sh [BUILD folder], from the repository root. Each copy must
 # fail regs_adm; the script exits 1 if one passes or cannot be made.
@@ -65,5 +66,7 @@ run win_one_table hth_regs_gather.sv \
   "return (cfg.win_table == table_sel) && (enable != 2'b00);"
 run win_odd hth_regs_check.sv "win_ok = !i_cfg.win_table[0] && (i_cfg.win_base == '0);" \
   "win_ok = (i_cfg.win_base == '0);"
+run trace_4096 hth_regs_check.sv "(i_cfg.log2p <= 4'(LOG2P_MAX)) ? (N_W'(1) << i_cfg.log2p)" \
+  "(i_cfg.log2p < 4'(LOG2P_MAX)) ? (N_W'(1) << i_cfg.log2p)"
 
 exit $status

@@ -2232,6 +2232,53 @@ module tb_regs_adm;
     expect_events(5, 0, 0, "write to table 3 after the channel has drained");
   endtask
 
+  // A trace of 4096 points, the largest P, against its slot and trace partition
+  task automatic trace_fit_4096();
+    chan_t c;
+    $display(
+        "regs_adm: 4096-point trace of an 8192-point set against its slot and trace partition");
+    c = blank_channel(5);
+    c.log2n = 13;
+    c.log2p = 12;
+    c.hop = 8192;
+    c.fs_base = 0;
+    c.fs_count = 16;
+    setup_channel(5, c);
+    rd_expect(ch_addr(5, 'h88), 32'd12, "committed LOG2P 12");
+    // The record takes 64 + 8192 bytes, so an 8 KB slot is too small
+    wr(ch_addr(5, 'h14), 32'd0 | (32'd4096 << 16));
+    wr(ch_addr(5, 'h1C), 32'd13 | (32'd4 << 16));
+    wr(ch_addr(5, 'h00), 32'h1, 1);
+    expect_events(5, 0, 1, "enable with a 4096-point trace in an 8 KB slot");
+    wr(ch_addr(5, 'h1C), 32'd14 | (32'd4 << 16));
+    wr(ch_addr(5, 'h14), 32'd0 | (32'd4095 << 16));
+    wr(ch_addr(5, 'h00), 32'h1, 1);
+    expect_events(5, 0, 1, "enable with a 4096-point trace in 4,095 trace points");
+    wr(ch_addr(5, 'h14), 32'd0 | (32'd4096 << 16));
+    req_enable(5, 1);
+
+    $display("regs_adm: running commits of a 4096-point trace against the slot");
+    c.log2p = 10;
+    req_commit(5, c, 1);
+    req_disable(5);
+    release_channel(5);
+    wr(ch_addr(5, 'h1C), 32'd13 | (32'd4 << 16));
+    req_enable(5, 1);
+    c.log2p = 12;
+    write_shadow(5, c);
+    wr(ch_addr(5, 'h00), 32'h3, 1);
+    expect_events(5, 0, 1, "running commit of a 4096-point trace into an 8 KB slot");
+    expect_committed(5, "after the refused commit of a 4096-point trace");
+    c.log2p = 13;
+    write_shadow(5, c);
+    wr(ch_addr(5, 'h00), 32'h3, 1);
+    expect_events(5, 0, 1, "running commit of LOG2P 13");
+    c.log2p = 10;
+    write_shadow(5, c);
+    req_disable(5);
+    release_channel(5);
+  endtask
+
   // Random whole states with 8192-point channels and old sets, on the two engines without registers
   task automatic random_states(int count);
     state_t st;
@@ -2390,6 +2437,7 @@ module tb_regs_adm;
     wide_fields_8192();
     old_set_sequence();
     window_tables_8192();
+    trace_fit_4096();
     draining_rules();
     drain_end_race();
     for (int ch = 0; ch < NUM_CH; ch++) begin
