@@ -342,9 +342,6 @@ Verification:
   ``dv/mutants/waived.txt``. M66 (a bank cut at ``>=`` instead of ``>``)
   gives the same deficit in every cycle, but eqy did not finish its proof
   within several minutes on a loaded machine.
-- Mutant M88 survives as a test gap. With it, a trace set of P = 4096 counts
-  no points, so the register block accepts it in a slot or trace part too
-  small for it, and no test commits such a set.
 - No check of the unreserved wait bound V_u sees a delay of one round. The
   deliberate delays M89 to M94 (see the mutant section of
   :doc:`verification`) raised the delayed channel's worst wait to at most

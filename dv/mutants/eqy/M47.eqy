@@ -30,8 +30,16 @@ gate-nomatch fail_rate_r
 gold-nomatch bound_tok_r
 gate-nomatch bound_tok_r
 
-# The sat strategy reports registers whose next state differs as equivalent, so use sby
-[strategy sby]
+# The sat strategy reports registers whose next state differs as equivalent, so use
+# sby. Try a short proof first, and a deep one where it leaves the answer unknown,
+# which the partitions that hold the flag and the phase tokens need
+[strategy short]
+use sby
+depth 2
+engine smtbmc
+timeout 300
+
+[strategy deep]
 use sby
 depth 12
 engine smtbmc
