@@ -65,10 +65,13 @@ def first_errors(text, work, limit=3):
     """The first error lines of a log, one of each kind, with the copy's path cut."""
     seen, found = set(), []
     for line in text.splitlines():
-        if not line.startswith("ERROR"):
+        # Unit testbenches and assertions start an error line with ERROR, the
+        # top-level testbench with its simulation time
+        if not re.match(r"(\[[^\]]*\] )?ERROR", line):
             continue
         line = line.replace(f"{work}/", "")
-        kind = re.sub(r"\d+", "N", re.sub(r"^ERROR cycle \d+ \([^)]*\): ", "", line))[:120]
+        kind = re.sub(r"^(\[[^\]]*\] )?ERROR (cycle \d+ \([^)]*\): )?", "", line)
+        kind = re.sub(r"\d+", "N", kind)[:120]
         if kind in seen:
             continue
         seen.add(kind)
