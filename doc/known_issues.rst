@@ -309,11 +309,6 @@ Layout:
   one of 8 bits would take about 28% less macro area by the kit's outlines,
   about 2.4 mm2 over the 32 banks, but the SRAM wrapper does not split a
   word over two macro widths, and this was not done.
-- The engine's layout figures were measured with sets of 512 words. The
-  1024-word macro is about 0.86 ns slower from clock to data at the slow
-  corner, on the path from a bank to the butterfly's input register.
-  Synthesis of the engine alone estimates that path at 9.0 ns with wires,
-  but the engine has not been laid out again.
 
 Verification:
 
