@@ -133,6 +133,12 @@ Scheduling and admission:
   so the first figure is not explained. Taking ``i_enable`` through a flop
   for the refill would delay the flush of a disabled channel by a cycle,
   and it was not done. The layout of the unit decides.
+- ``sched_stall`` requires at least one frame that finishes before its
+  predecessor's unload ends within the stalled cycles, and with the bounded
+  round robin it sees exactly one (514 cycles early, ``make
+  test-sched_stall``). The early-finish rule is therefore checked on a
+  single frame in that test, and a change of stimulus or rule can leave it
+  with none, which fails the test.
 - A channel stays busy, and so draining never ends, if a mask decision never
   arrives for one of its dispatched armed frames. No such case is known.
 - At the specification's engine limit the beats limit and the ready-queue
