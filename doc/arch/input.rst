@@ -201,6 +201,12 @@ write reaches its bank within six cycles, which an assertion checks. The
 intake relies on this bound: it sends a descriptor eight cycles after it
 offered the word that holds the frame's last sample.
 
+The grant is formed one cycle early, from the buffer's next state and the
+next hand, and held in a register. A bank's write enable, address, data and
+mask then come from flip-flops through one select, because each mask bit
+fans out to 32 mask pins of every bank and would otherwise miss the
+macro's setup time.
+
 Stage-1 progress
 ~~~~~~~~~~~~~~~~
 

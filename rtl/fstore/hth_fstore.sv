@@ -48,13 +48,16 @@ module hth_fstore
 
   // Free-running wheel
   logic [WHEEL_W-1:0] wheel_r;
+  logic [WHEEL_W-1:0] wheel_nxt;
   logic [ BANK_W-1:0] hand;
+
+  assign wheel_nxt = wheel_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wheel_r <= '0;
     end else begin
-      wheel_r <= wheel_r + 1'b1;
+      wheel_r <= wheel_nxt;
     end
   end
 
@@ -107,18 +110,6 @@ module hth_fstore
     end
   end
 
-  // Grant the oldest waiting entry of every free bank
-  always_comb begin
-    for (int i = 0; i < WB_DEPTH; i++) begin
-      wb_grant[i] = wb_valid_r[i] && bank_free[wb_r[i].bank];
-      for (int j = 0; j < WB_DEPTH; j++) begin
-        if (wb_valid_r[j] && (wb_r[j].bank == wb_r[i].bank) && wb_older_r[j][i]) begin
-          wb_grant[i] = 1'b0;
-        end
-      end
-    end
-  end
-
   // Allocate the lowest free entry
   always_comb begin
     logic found;
@@ -132,21 +123,79 @@ module hth_fstore
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_valid_r <= '0;
-    end else begin
-      for (int i = 0; i < WB_DEPTH; i++) begin
-        if (wb_alloc[i]) begin
-          wb_valid_r[i] <= 1'b1;
-        end else if (wb_grant[i]) begin
-          wb_valid_r[i] <= 1'b0;
+  // Form the buffer's next state
+  logic [WB_DEPTH-1:0]               wb_valid_nxt;
+  logic [WB_DEPTH-1:0][  BANK_W-1:0] wb_bank_nxt;
+  logic [WB_DEPTH-1:0][WB_DEPTH-1:0] wb_older_nxt;
+
+  always_comb begin
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      wb_valid_nxt[i] = wb_alloc[i] || (wb_valid_r[i] && !wb_grant[i]);
+      wb_bank_nxt[i]  = wb_alloc[i] ? i_wr.waddr[BANK_W-1:0] : wb_r[i].bank;
+    end
+    wb_older_nxt = wb_older_r;
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      if (wb_alloc[i]) begin
+        for (int j = 0; j < WB_DEPTH; j++) begin
+          wb_older_nxt[j][i] = wb_valid_r[j] && !wb_grant[j];
+          wb_older_nxt[i][j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Find the banks free in the next cycle
+  logic [  BANK_W-1:0] hand_nxt;
+  logic [FS_BANKS-1:0] bank_free_nxt;
+
+  assign hand_nxt = wheel_nxt[WHEEL_W-1:1];
+
+  always_comb begin
+    for (int b = 0; b < FS_BANKS; b++) begin
+      logic [1:0] rel;
+      rel              = 2'(BANK_W'(b) - hand_nxt);
+      bank_free_nxt[b] = (rel != 2'd0);
+    end
+  end
+
+  // Grant the oldest waiting entry of every free bank, one cycle ahead
+  // Form the grant from the next state and register it. Each sample mask bit fans out to 32
+  // mask pins of every bank, and behind the wheel compare and the age search it missed the
+  // macro's setup time.
+  logic [WB_DEPTH-1:0] wb_grant_nxt;
+  logic [WB_DEPTH-1:0] wb_grant_r;
+
+  always_comb begin
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      wb_grant_nxt[i] = wb_valid_nxt[i] && bank_free_nxt[wb_bank_nxt[i]];
+      for (int j = 0; j < WB_DEPTH; j++) begin
+        if (wb_valid_nxt[j] && (wb_bank_nxt[j] == wb_bank_nxt[i]) && wb_older_nxt[j][i]) begin
+          wb_grant_nxt[i] = 1'b0;
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_grant_r <= '0;
+    end else begin
+      wb_grant_r <= wb_grant_nxt;
+    end
+  end
+
+  assign wb_grant = wb_grant_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r <= '0;
+    end else begin
+      wb_valid_r <= wb_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wb_older_r <= wb_older_nxt;
     for (int i = 0; i < WB_DEPTH; i++) begin
       if (wb_alloc[i]) begin
         wb_r[i].row   <= i_wr.waddr[FS_WADDR_W-1:BANK_W];
@@ -154,10 +203,6 @@ module hth_fstore
         wb_r[i].smask <= i_wr.smask;
         wb_r[i].data  <= i_wr.data;
         wb_age_r[i]   <= '0;
-        for (int j = 0; j < WB_DEPTH; j++) begin
-          wb_older_r[j][i] <= wb_valid_r[j] && !wb_grant[j];
-          wb_older_r[i][j] <= 1'b0;
-        end
       end else if (wb_valid_r[i] && (wb_age_r[i] != '1)) begin
         wb_age_r[i] <= wb_age_r[i] + 1'b1;
       end
@@ -324,6 +369,21 @@ module hth_fstore
   a_wr_in_partition :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> wr_in_some_part)
   else $error("hth_fstore: write to word %0d outside every partition", i_wr.waddr);
+  // Check the registered grant against one formed from the present state
+  logic [WB_DEPTH-1:0] wb_grant_now;
+  always_comb begin
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      wb_grant_now[i] = wb_valid_r[i] && bank_free[wb_r[i].bank];
+      for (int j = 0; j < WB_DEPTH; j++) begin
+        if (wb_valid_r[j] && (wb_r[j].bank == wb_r[i].bank) && wb_older_r[j][i]) begin
+          wb_grant_now[i] = 1'b0;
+        end
+      end
+    end
+  end
+  a_grant_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_grant_r == wb_grant_now)
+  else $error("hth_fstore: grant %b, expected %b", $sampled(wb_grant_r), $sampled(wb_grant_now));
   for (genvar i = 0; i < WB_DEPTH; i++) begin : g_wb_chk
     a_wb_wait :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
