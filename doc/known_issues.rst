@@ -360,24 +360,28 @@ Verification:
   testbench (``make test-sched_rand``). That check reads eligibility and
   class from the scheduler by hierarchical name, so it cannot see a fault
   in those signals.
-- The equivalence proofs of the mutant stage run on whole units with only
-  ports and register outputs as match points. Those of admission (M45, M47,
-  M55 and M86) have 100 to 300 partitions each and took 5 to 15 minutes
-  each on a loaded machine, which makes them the longest rows of
-  ``make mutants``.
+- The equivalence proofs of the mutant stage run on whole units (M87 on the
+  hold output alone) with only ports and register outputs as match points.
+  Those of admission (M45, M47, M55 and M86) have 100 to 300 partitions each
+  and took 5 to 15 minutes each on a loaded machine, which makes them, with
+  M51, which runs the scheduler testbench to its watchdog, the longest rows
+  of ``make mutants``. The stage has not been timed on CI's 8 cores.
 - Under some mutants (M34 and M42) the scheduler testbench prints an error
   every cycle until its watchdog at 24,000,000 cycles, a log of about 12 GB.
   The mutant run caps each test log at 256 MiB. Six rows (M09, M15, M34, M35,
   M40 and M42) stopped at the cap and count as killed, because checks had
   printed errors before it.
-- The simulator prints a failed concurrent assertion as an error and goes
-  on, and ``make test`` passes a test on its exit status and its closing
-  line, so an assertion that fails in a test that otherwise passes is not
-  counted. A deliberate test bug that lets a channel's old set end during an
-  admission check fired its assertion in every run of ``regs_adm`` and the
-  test still passed, until the testbench checked the same rule itself
-  (``dv/units/regs/adm_mutants.sh``). Other testbenches were not reviewed
-  for this.
+- A failed concurrent assertion or ``$error`` makes the simulator exit with
+  status 1, so ``make test`` fails the test even when its own checks pass.
+  This was shown with a probe assertion that always fails, added to a copy
+  of the admission unit: ``regs_rules`` printed its closing pass line and
+  was still reported as failed. An assertion whose action only warns (the
+  DMA's check of two sources starting records of one channel) does not fail
+  a test. While the admission rules were written, a deliberate test bug was
+  seen to fire its assertion in ``regs_adm`` without failing the test. That
+  run was not kept and the probe above did not reproduce it, so the cause
+  is not known. ``regs_adm`` now checks the same rule itself
+  (``dv/units/regs/adm_mutants.sh``).
 - The port covergroups may sample state a cycle late in Verilator, so a few
   of their bins may be missed by the collector rather than by the tests
   (``doc/coverage.rst``).
