@@ -89,7 +89,7 @@ kept in flip-flops.
    * - Frame store
      - 16 banks of 512 words of 128 bits, four samples a word
    * - Engine sets
-     - Per engine two sets of 8 banks of 512 words of 36 bits
+     - Per engine two sets of 8 banks of 1024 words of 36 bits
    * - Coefficient store
      - 8 banks of 256 words of 64 bits, four tables of 2048 coefficients
    * - Trace store
@@ -105,7 +105,9 @@ Budgets
 -------
 
 Admission charges each trace frame ``S * (N/8 + 16) + 32`` engine cycles and
-each raw frame ``3N/8`` more for its longer unload. The 16 is the largest
+each raw frame more for its longer unload, ``3N/8`` for N up to 4096 and
+6,784 at 8192 points, where the raw unload through the shared AXI port is
+charged 7,808 cycles. The 16 is the largest
 stage gap the design allows (the engine's is 8), and the 32 covers the wheel
 wait, the request and the stream latency to the first window product, which
 is 44 cycles at most. Two engines give 131,072 cycles per 65,536-cycle
@@ -119,30 +121,35 @@ which is 105,600 cycles or 80.6% of the engines.
 
    * - N
      - Stages
-     - Measured engine cycles (``make test-eng_fft``, plus 28 cycles of the
-       real stream latency)
+     - Measured engine cycles, descriptor to last write (``make
+       test-eng_fft``), without the wheel wait and stream latency
      - Charged cost (cycles)
      - Frames a window within 90%
    * - 64
      - 3
-     - 96
+     - 66
      - 104
      - 1134
    * - 256
      - 4
-     - 209
+     - 178
      - 224
      - 526
    * - 1024
      - 5
-     - 730
+     - 698
      - 752
      - 156
    * - 4096
      - 6
-     - 3171
+     - 3138
      - 3200
      - 36
+   * - 8192
+     - 7
+     - 7242
+     - 7312
+     - 16
 
 Timing
 ------
