@@ -368,9 +368,9 @@ Verification:
   of ``make mutants``. The stage has not been timed on CI's 8 cores.
 - Under some mutants (M34 and M42) the scheduler testbench prints an error
   every cycle until its watchdog at 24,000,000 cycles, a log of about 12 GB.
-  The mutant run caps each test log at 256 MiB. Six rows (M09, M15, M34, M35,
-  M40 and M42) stopped at the cap and count as killed, because checks had
-  printed errors before it.
+  The mutant run caps each test log at 256 MiB. Twelve rows (M04, M09, M15,
+  M34, M35, M40, M42, M68, M70, M71, M84 and M85) stopped at the cap and
+  count as killed, because checks had printed errors before it.
 - A failed concurrent assertion or ``$error`` makes the simulator exit with
   status 1, so ``make test`` fails the test even when its own checks pass.
   This was shown with a probe assertion that always fails, added to a copy

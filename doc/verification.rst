@@ -708,20 +708,173 @@ with expected values from the specification or the reference model.
      - The formal properties as concurrent assertions in simulation, and the
        invariants of the scheduler's induction proof in its harness
 
-The formal proofs are described in :doc:`formal` (``make formal``), the
-coverage measurement in :doc:`coverage` (``make coverage``), and the
-mutants in ``dv/mutants/mutants.tsv`` (``make mutants``). The mutant table
-holds deliberate test bugs, one-line faults drawn once by
-``dv/mutants/draw_mutants.py`` and applied to a copy of the design. Each
-survivor is either proved equivalent with eqy (``dv/mutants/equivalent.txt``)
-or waived with its reason (``dv/mutants/waived.txt``, at most two).
-The table has 61 rows, M02 to M64. The missing numbers are rows whose line
-was removed from the design. ``make mutants`` runs ``JOBS`` rows at once
-(the core count by default) and caps each test log at 256 MiB. A row counts
-as killed only when its test fails after the simulation has printed a
-check's error or its closing line, so a build error is never a kill. You can
-run some rows alone, for example
-``python3 dv/mutants/run_mutants.py --only M50,M55``.
+The formal proofs are described in :doc:`formal` (``make formal``) and the
+coverage measurement in :doc:`coverage` (``make coverage``).
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs.
+Each row is a one-line fault that ``make mutants`` applies to a copy of the
+design, never to the design itself, and runs against the unit or top-level
+test that should catch it. Most rows are drawn by
+``dv/mutants/draw_mutants.py`` from a fixed list of operators with a fixed
+random source (``dv/mutants/draw_seed.txt``), so a draw can be repeated.
+Hand-written rows have no drawn operator, and their note says why they were
+written.
+
+A row is killed only when its test fails after the simulation has printed a
+check's error or its closing line. A build error or a run stopped by the
+wall clock is never a kill, but the testbench's cycle watchdog is. Each test
+log is capped at 256 MiB. For every kill the runner prints the first error
+of each kind, so you can see which check caught the row. A row whose line
+has moved is followed to its new place while its text is unique. A row whose
+text is gone fails the run until it is re-pointed or replaced.
+
+Every survivor must be one of the following:
+
+- proved equivalent with eqy (``dv/mutants/equivalent.txt``, with one
+  configuration per row in ``dv/mutants/eqy/``),
+- waived with its reason (``dv/mutants/waived.txt``, at most two rows),
+- listed as a test gap (``dv/mutants/test_gaps.txt``) and described in
+  :doc:`known_issues`.
+
+Any other survivor fails ``make mutants``. A listed test gap does not fail
+it, but the runner still reports the row as survived. The eqy
+configurations keep only ports and register outputs as match points, so
+that each partition is the next state of one register or the logic of one
+output. With every named wire as a match point, the intake's space check
+and admission gave several thousand partitions each, and their proofs did
+not finish within the 900 s limit. As a check of this style, the
+configuration of M87 was run once on a copy with a real fault in the same
+module (``done_r`` not set in the freeze branch), and eqy refused it, with
+the partition of ``o_hold`` not equivalent.
+
+``make mutants`` runs ``JOBS`` rows at once (the core count by default). It
+starts the top-level tests, the scheduler tests and the rows with a proof
+first, because they take longest. You can run some rows alone, for example
+``python3 dv/mutants/run_mutants.py --only M89,M90``.
+
+The rows were drawn as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Drawn from
+   * - M02 to M30
+     - The first draw of 30 lines over every unit
+   * - M31 and M32
+     - Two more lines, drawn when the line of M01 was removed
+   * - M33 to M48
+     - Sixteen lines of the logic added after the first draw
+   * - M49 to M64
+     - Sixteen lines changed since commit 6d16651
+   * - M65 to M88
+     - Lines changed since commit 738a5d2 (8192-point frames, the round
+       robin with bounded deficits and the registered unit outputs), drawn
+       unit by unit with ``--since 738a5d2 --unit UNIT --count K`` on commit
+       3e386d6: six lines of the scheduler, three each of the intake, the
+       DMA and the registers, two each of the frame store, the engine, the
+       detectors and the trigger, and the one line of the window that the
+       operators can change
+   * - M89 to M94
+     - Hand-written delays of the round robin, described below
+
+A row whose code was removed is replaced by a row of a later draw, and a row
+whose text moved to another line or file is re-pointed to the same fault.
+The note column of the table names both. M70, M71, M73 and M83 replace M54,
+M37, M50 and M32, whose lines the round-robin rework, the shorter intake
+paths and the registered DMA outputs removed. M14, M29, M55, M68 and M85
+were re-pointed, and M88 runs in ``regs_adm``, whose fit check of a
+4096-point trace kills it, because ``regs_rules`` does not.
+
+The last run of the whole table gave the results below (``make mutants``
+with ``JOBS=4`` and ``EQY_JOBS=2`` on commit b73e268, 14 minutes on a
+machine shared with other jobs, with 29 minutes of test time over the 87
+rows besides the proofs). The stage has not been timed on CI's 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Rows
+     - Count
+   * - Killed
+     - Every row not listed below
+     - 75
+   * - Proved equivalent
+     - M16, M23, M29, M45, M47, M55, M86, M87
+     - 8
+   * - Waived
+     - M24, M66
+     - 2
+   * - Survived, listed as test gaps
+     - M91, M93
+     - 2
+   * - In all
+     - M02 to M94, less the numbers of removed rows
+     - 87
+
+Delays of the round robin
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M89 to M94 delay one unreserved channel by a round or more, to show
+whether a check of the wait bound V_u sees the delay. Two edits of the round
+robin are used. With the first, the channel gives its turn to every other
+channel with a deficit, so it is served last in each round and keeps its
+share. With the second, the channel gets half its quantum at each addition
+of quanta, as if it lost one addition in two. Each edit runs in the
+scheduler's long-hold test and in ``top_resv_leftover`` on channel 4, and in
+``top_resv_drr_held`` on channel 2, because that test has no unreserved
+channel 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Edit
+     - Test
+     - Worst wait against V_u (cycles)
+     - Caught by
+   * - M89
+     - Channel 4 served last in each round
+     - ``sched_drr_long_hold``
+     - 2,433 against 10,820
+     - The turn-order check
+   * - M90
+     - Channel 4 gets half its quantum
+     - ``sched_drr_long_hold``
+     - 2,732 against 10,820
+     - The 1:2 share check and ``a_jump_reaches``
+   * - M91
+     - Channel 4 served last in each round
+     - ``top_resv_leftover``
+     - 6,912 against 773,229
+     - Nothing (survives)
+   * - M92
+     - Channel 4 gets half its quantum
+     - ``top_resv_leftover``
+     - 6,912 against 773,229
+     - ``a_jump_reaches`` only
+   * - M93
+     - Channel 2 served last in each round
+     - ``top_resv_drr_held``
+     - 3,904 against 37,404
+     - Nothing (survives)
+   * - M94
+     - Channel 2 gets half its quantum
+     - ``top_resv_drr_held``
+     - 6,760 against 37,404
+     - The 3:1 ratio check and ``a_jump_reaches``
+
+The waits are the ``RESULT`` lines of the same run of ``make mutants``. No
+V_u check caught any of these delays, in the scheduler testbench or at the
+top level, because V_u is 4 to 100 times the worst waits that these
+tests reach. M89 is caught only by the turn-order check of the scheduler
+testbench. M90 and M94 are caught by the share and ratio checks and by the
+round robin's assertion ``a_jump_reaches``, and M92 by that assertion alone.
+M91 and M93 survive and are listed as test gaps in :doc:`known_issues`.
 
 Netlist sign-off
 ----------------
