@@ -16,16 +16,12 @@ Features not built
      - State
    * - Place and route of the whole block
      - The block does not route at 65% and 55% utilization, and a third
-       layout at 35% was stopped unfinished (see Layout under Weaknesses). The
-       first two layouts (``make pnr``) stopped in global routing with
-       13,497 and 23,636 overflowing tracks around the frame-store and
-       engine macros. The four
-       largest units are therefore laid out alone to a routed, filled GDS,
-       because they hold 106 of the 129 macros, about two thirds of the
-       cells and both places of congestion: the frame store, one FFT engine,
-       the detectors and the DMA (``make pnr PNR_TOP=hth_fstore`` and so on,
-       figures in ``syn/pnr/report_hth_*.txt``). The scheduler, registers,
-       trigger, intake, window and the top level are not laid out alone
+       layout at 35% was stopped unfinished (see Layout under Weaknesses).
+       The layout is therefore closed unit by unit. Each of the nine units
+       is laid out alone with unit constraints whose port budgets add up to
+       the period (Timing in the architecture notes), and its figures are in
+       ``syn/pnr/report_hth_*.txt`` (``make pnr PNR_TOP=UNIT``). The
+       top-level wiring and the block's clock tree are not laid out
 
 Failing tests
 -------------
@@ -44,16 +40,18 @@ Targets and figures
    * - Clock at the slow corner
      - 80 MHz (12.5 ns) after place and route
      - Not measured on the whole block, which does not route. Laid out
-       alone, the detectors meet it by 0.90 ns and the engine by 0.57 ns.
-       The frame store misses it by 0.18 ns at one register and the DMA by
-       0.39 ns on four paths from its ports (``make pnr PNR_TOP=...``, see
-       Layout under Weaknesses)
+       alone, the registers meet it by 0.51 ns, the window by 0.45 ns, the
+       trigger by 0.25 ns, the engine by 0.19 ns and the intake by 0.13 ns.
+       The detectors miss by 0.31 ns on 100 registered outputs, the DMA by
+       0.16 ns on 13 paths between registers and the scheduler by 0.12 ns
+       on 10 paths from ``i_frm_desc``. The frame store has no figure,
+       because neither of its layouts finished routing (``make pnr
+       PNR_TOP=...``, see Layout under Weaknesses)
    * - Hold at the fast corner
      - No violation after place and route
-     - Met by the detectors (+0.11 ns), the engine (+0.09 ns) and the frame
-       store (+0.05 ns) laid out alone. The DMA misses by 0.02 ns at one
-       macro data pin. At the slow corner the frame store misses hold by
-       0.008 ns at one register (``make pnr PNR_TOP=...``)
+     - Met by every unit whose layout finished, by 0.03 to 0.27 ns at the
+       fast corner and 0.14 to 0.68 ns at the slow corner (``make pnr
+       PNR_TOP=...``). The frame store has no figure
    * - Stage-1 start after the engine's request (``make test-fs_wheel``)
      - Wheel wait of at most 15 cycles
      - 17 cycles from the request, of which 2 are the request's own
@@ -283,31 +281,100 @@ Layout:
   with 13,497 overflowing tracks. At 55% (a 7.2 mm die, 20 um halos,
   TopMetal1 added) it ended with 23,636, of which 17,361 on TopMetal1,
   which has about a fifth of the tracks of Metal4. Both times the worst
-  places lay by the frame-store macros, and the frame store alone routes
-  only at 35% utilization, which the configuration sets for it. The third
-  layout, at 35% (a 9.0 mm die) with the RTL as of commit 01510a0, ended
-  the iterations of global routing with 9,431 overflowing tracks. It was
-  stopped 44 minutes in, during the repair after global routing, because
-  it could not finish in the time left, so it has no figures.
-- The frame store's one failing path ran from an SRAM macro (6.37 ns from
-  clock to data at the slow corner) through the bank selection into
-  ``win_hi_r`` of a reader, and a hold delay cell on the same path took
-  0.62 ns. The read data is now selected within groups of four banks and
-  registered, at one cycle of read latency. A layout with a register on
-  every bank output did not route, and the frame store has not been laid
-  out with the grouped selection.
-- The DMA's four failing paths start at ``i_static_cfg``. The unit
-  constraints give every port of a unit the block's port budget (4.0 ns
-  in, 4.0 ns out), which is pessimistic for ports that a register of the
-  neighbouring unit drives. Between registers the DMA meets the clock by
-  0.65 ns.
-- The flow repairs hold before and after global routing, not after
-  detailed routing, so the extracted wires leave the DMA 0.02 ns short at
-  one macro data pin.
+  places lay by the frame-store macros. The third layout, at 35% (a 9.0 mm
+  die) with the RTL as of commit 01510a0, ended the iterations of global
+  routing with 9,431 overflowing tracks. It was stopped 44 minutes in,
+  during the repair after global routing, because it could not finish in
+  the time left, so it has no figures.
+- The unit budgets allow 1.0 ns for the top-level wire between two units
+  and 0.5 ns for a top-level gate. These are allowances, not measurements,
+  because the top level is not laid out.
+- The unit budgets are counted from the clock edge at a unit's clock port,
+  so in a unit laid out alone its own clock arrival counts against its
+  outputs and for its inputs. The arrival at the registers ranges from
+  0.39 ns (window) to 2.34 ns (detectors) over the unit layouts. The budgets
+  add up in the block only when every register sees the same clock arrival
+  there. Where a sink's register is clocked later in its unit layout than
+  the source's register in its own, the unit figures overstate the slack of
+  that connection by the difference, up to about 1.8 ns (trigger to
+  detectors). Counting the port budgets from the registers' own clock
+  arrival, for example through a virtual clock with each unit's insertion
+  delay, would remove this, and was not done.
+- Each unit had two layout attempts. Units that still miss:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Unit, commit
+       - Best setup WNS, slow corner
+       - Worst paths
+     * - DMA, 5d72f56 (RTL 51aef31)
+       - -0.156 ns, TNS -1.03 ns, 13 endpoints (the first attempt, at
+         6ff3ad0 with the earlier budgets, had -0.130 ns on the port
+         ``i_rec_valid``)
+       - From ``g_src[0].u_src.stg_beat_r[143]`` into
+         ``u_busy.rec_held_r`` (-0.16 ns), ``u_busy.busy_r`` and the other
+         source's ``count_r`` and ``free_r``, all between registers
+     * - Scheduler, 02c0549
+       - -0.120 ns, TNS -0.54 ns, 10 endpoints (the first attempt, at
+         6ff3ad0, had -0.498 ns on ``o_disp_desc``)
+       - From the port ``i_frm_desc[23]`` into ``u_hold.hold_cnt_r[96]``
+         to ``[123]``, which has the registered input budget (8.2 ns)
+     * - Detectors, 5d72f56 (RTL 89d392f)
+       - -0.313 ns, TNS -5.45 ns, 100 endpoints
+       - From ``g_pipe[1].u_pipe.upd_word_r[21]`` to ``o_trig_pt[859]``
+         (3.31 ns against the registered output share of 3.0 ns), and 97
+         more ``o_trig_pt`` bits and 2 ``o_ul_ready`` bits from
+         ``upd_word_r`` and ``mask_r``. These registers also feed the
+         pipeline, and the clock reaches them up to 2.34 ns after the edge.
+         The second attempt, on f8ea959 with flip-flops that drive only
+         these ports, was still in detailed routing at the release
+         (about 3,000 violations in its sixth iteration)
+     * - Frame store, 02c0549 (RTL acef3af)
+       - No figure
+       - The first attempt, at 0bfbb6d and 35% utilization, kept about
+         28,000 tracks of overflow in global routing and was stopped. The
+         second, at 25% utilization, finished global routing with about
+         1,650 tracks of overflow and was still in detailed routing at the
+         release, with 30 to 65 violations left after 24,973 in its first
+         iteration
+
+- The RTL of three units changed after their last layout, to mend paths
+  that the whole-block synthesis missed, and those changes have no layout
+  and no routed-netlist proof. The DMA's figures are of 51aef31, and
+  dc71554 counts dropped beats and record ends a cycle later, which also
+  splits its failing path. The scheduler's are of 02c0549, and a553d02 and
+  437dd5a change the round robin's deficit cut and register its quanta and
+  banks. The frame store's unfinished layout is of acef3af, and 1a66c74
+  registers the write-buffer grant in front of the bank ports. The
+  detectors' figures are of 89d392f (see the table). For the intake,
+  window, engine, trigger and registers, ``rtl/`` at the release differs
+  from the commit of their last layout only in a comment of
+  ``hth_pkg.sv``.
+- The frame store needs a much sparser die than the other units, which are
+  laid out at 55% utilization. Its 32 macros are 785 um wide and 191 um
+  high and block Metal1 to Metal4, so every vertical wire of its read
+  crossbar must pass between them or on TopMetal1, which has about a
+  thirteenth of the free vertical tracks of Metal4 on that die. The
+  congestion report of its first attempt held 10,000 vertical places
+  against 1,907 horizontal ones, in the middle of the macro field, on the
+  registered bank outputs, the write buffer, ``o_stream`` and the readers'
+  window and delay registers. The grouped read selection (acef3af) halves
+  the registered bank outputs, and the configuration sets 25% utilization
+  and 45% placement density for the frame store.
+- Some handshake outputs between units stay reset-gated (the window's
+  stream valid and last and its coefficient ready, the trigger's job valid
+  and decisions, and the DMA's record and capture readies). Their budget
+  counts the reset's 6.0 ns and one gate, which leaves their sinks 4.2 ns.
+  The window's pass with 0.1 ns to spare at their source.
+- The DMA's hold is closed with a hold repair margin of 0.35 ns in the
+  layout configuration, against 0.2 ns for the other units. The flow
+  repairs hold before and after global routing, not after detailed
+  routing, and with 0.2 ns the routed wires had left the DMA 0.02 ns short
+  at one macro data pin.
 - The clock trees of the whole-block layouts reached 1.17 to 1.19 ns of
   skew (latency 2.4 to 3.9 ns), and hold repair with the 0.2 ns margin then
-  inserted 110,000 to 115,000 buffers (5.5 to 5.9% more cell area). The
-  units alone have 0.61 to 1.55 ns of skew.
+  inserted 110,000 to 115,000 buffers (5.5 to 5.9% more cell area).
 - Every tied macro input (BIST pins, masks) and every register's unused
   reset pin gets its own tie cell, about 97,000 in the whole block.
 - Each engine bank of 1024 words of 36 bits is one SRAM macro of 1024 words
@@ -448,13 +515,14 @@ Verification:
   values, ``o_m_awaddr``, ``o_m_wdata`` and ``o_m_wlast`` stay unknown after
   reset while their valid is low, for the same kind of reason.
 - The whole block has no routed netlist, because its global routing failed,
-  so ``make eqcheck`` proves its synthesized netlist only. Of the units laid
-  out alone, the routed netlists of the DMA, frame store, detectors and
-  engine are proved equal to their RTL through their synthesized netlists
-  (``make eqcheck SIGNOFF_TOP=UNIT ROUTED_NETLIST=...``). The intake,
-  window, scheduler, trigger, registers and the top-level wiring have no
-  routed netlist. Earlier, the block's netlist after clock tree synthesis
-  from the synthesized netlist of commit cabc2f9 was proved equal to that
-  synthesized netlist register by register, by hand with the same job, and
-  that synthesized netlist is byte for byte the one that ``make eqcheck
-  SIGNOFF_REV=cabc2f9`` proved equal to the RTL.
+  so ``make eqcheck`` proves its synthesized netlist only. The routed
+  netlists of the units laid out alone are proved equal to their RTL
+  through their synthesized netlists (``make eqcheck SIGNOFF_TOP=UNIT
+  ROUTED_NETLIST=...``), each at the commit of its layout, which its
+  summary names. The frame store has no routed netlist of its current
+  design, and neither has the top-level wiring. Earlier, the block's
+  netlist after clock tree synthesis from the synthesized netlist of
+  commit cabc2f9 was proved equal to that synthesized netlist register by
+  register, by hand with the same job, and that synthesized netlist is
+  byte for byte the one that ``make eqcheck SIGNOFF_REV=cabc2f9`` proved
+  equal to the RTL.
