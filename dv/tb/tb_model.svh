@@ -59,6 +59,8 @@ import "DPI-C" function int hth_m_adm_admitted();
 import "DPI-C" function int hth_m_adm_used();
 import "DPI-C" function int hth_m_adm_beats();
 import "DPI-C" function int hth_m_adm_used_prior(int ch);
+import "DPI-C" function void hth_m_adm_dispatched(int ch);
+import "DPI-C" function int hth_m_adm_old_sets(int ch);
 import "DPI-C" function int hth_m_adm_beats_prior(int ch);
 import "DPI-C" function int hth_m_adm_reasons();
 import "DPI-C" function int hth_m_adm_cost(int ch);

@@ -1,7 +1,5 @@
 // 8192-point frame tests
 
-import "DPI-C" function void hth_m_adm_dispatched(int ch);
-import "DPI-C" function int hth_m_adm_old_sets(int ch);
 import "DPI-C" function int hth_m_adm_used_settled();
 import "DPI-C" function int hth_m_adm_beats_settled();
 import "DPI-C" function int hth_m_unload(

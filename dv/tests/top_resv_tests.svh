@@ -2,6 +2,8 @@
 
 // Admission requests checked against the model, and reserved channels run without loss
 class tb_resv_base extends tb_test;
+  // Wait for the old sets of earlier commits to end before each commit
+  bit settle_commits = 0;
   tb_setup cfg[8];
   bit [31:0] shadow[8][6];
   int unsigned sample_period[8];
@@ -80,9 +82,58 @@ class tb_resv_base extends tb_test;
     bit [31:0] beats;
     env.apb.rd(R_ADM_USED, used);
     env.apb.rd(R_ADM_BEATS, beats);
+    if (pending_ch < 0 && old_sets_counted() && used == 32'(hth_m_adm_used_settled()) &&
+        beats == 32'(hth_m_adm_beats_settled()))
+      end_old_sets(what);
     tb_log::check_eq(used, 32'(hth_m_adm_used_prior(pending_ch)), $sformatf("%s: ADM_USED", what));
     tb_log::check_eq(beats, 32'(hth_m_adm_beats_prior(pending_ch)), $sformatf("%s: ADM_BEATS", what
                      ));
+  endtask
+
+  // Count the channels whose old set the model still counts
+  function automatic bit old_sets_counted();
+    int sets = 0;
+    for (int ch = 0; ch < 8; ch++) sets += hth_m_adm_old_sets(ch);
+    return sets != 0;
+  endfunction
+
+  // End the old sets in the model once the block shows that they have ended
+  task automatic end_old_sets(string what);
+    tb_log::info($sformatf("%s: the block has dispatched the new sets' first frames", what));
+    for (int ch = 0; ch < 8; ch++) if (hth_m_adm_old_sets(ch) != 0) hth_m_adm_dispatched(ch);
+  endtask
+
+  // Wait until the old sets of earlier commits have ended in the block. An old set ends when the
+  // new set's first frame is dispatched, which the ports do not show, so ADM_USED and ADM_BEATS
+  // are polled until both drop from the model's sums with old sets to those without.
+  task automatic settle_old_sets(string what);
+    bit [31:0] used;
+    bit [31:0] beats;
+    longint start = env.dig.cycle;
+    if (!old_sets_counted()) return;
+    forever begin
+      env.apb.rd(R_ADM_USED, used);
+      env.apb.rd(R_ADM_BEATS, beats);
+      if (used == 32'(hth_m_adm_used_settled()) && beats == 32'(hth_m_adm_beats_settled())) begin
+        end_old_sets(what);
+        return;
+      end
+      // Keep polling while each register shows one of the two sums, because the block may
+      // update the two registers in different cycles when an old set ends
+      if ((used != 32'(hth_m_adm_used()) && used != 32'(hth_m_adm_used_settled())) ||
+          (beats != 32'(hth_m_adm_beats()) && beats != 32'(hth_m_adm_beats_settled()))) begin
+        tb_log::check(0, $sformatf(
+                      "%s: ADM_USED %0d ADM_BEATS %0d, the model gives %0d and %0d with the old sets, %0d and %0d without",
+                      what, used, beats, hth_m_adm_used(), hth_m_adm_beats(),
+                      hth_m_adm_used_settled(), hth_m_adm_beats_settled()));
+        return;
+      end
+      if (env.dig.cycle > start + 200000) begin
+        tb_log::check(0, $sformatf("%s: old sets still counted after 200,000 cycles", what));
+        return;
+      end
+      env.wait_cycles(64);
+    end
   endtask
 
   // Check PSLVERR, the cause event and the admission registers after one request
@@ -238,6 +289,7 @@ class tb_resv_base extends tb_test;
     e.at = env.sb.track[ch].stream_len();
 
     // Any earlier commit has met its frame start by now
+    if (settle_commits) settle_old_sets($sformatf("ch%0d before the commit (%s)", ch, what));
     check_adm_regs($sformatf("ch%0d before the commit (%s)", ch, what));
     foreach (offsets[i]) begin
       env.apb.write_check(ch_addr(ch, offsets[i]), values[i], 0, "shadow field");
@@ -869,6 +921,7 @@ class test_resv_isolation extends tb_resv_base;
   function new(tb_env env);
     super.new(env, "resv_isolation");
     tb_log::watchdog = 64'd3_000_000;
+    settle_commits = 1;
   endfunction
 
   // Stream one frame of channel B, then commit the other size, window and P
