@@ -15,7 +15,10 @@ include tools/signoff.mk
 
 KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
-ci: lint test elab mutants coverage formal
+# Run the proofs beside the coverage run, because the longest proof works on
+# one core for most of the coverage run's length
+ci: lint test elab mutants
+	@$(MAKE) --no-print-directory -j2 coverage formal
 
 .PHONY: all ci lint elab synth pnr test coverage formal mutants clean $(addprefix test-,$(TESTS))
 
