@@ -500,8 +500,9 @@ Verification:
   ``top_drain`` does.
 - The gate-level runs (``make gls``) have no timing. No delays are
   annotated and no timing checks run, so they show the function and the
-  reset behaviour of the netlist only. Only ``top_one_channel``,
-  ``top_capture`` and the reset check run on the netlist, and the
+  reset behaviour of the netlist only. Only the reset check and four
+  top-level tests (``top_one_channel_8192``, ``top_one_channel``,
+  ``top_capture`` and ``top_b2b_8192``) run on the netlist, and the
   gate-level testbench has no service-bound checker.
 - The equivalence proof (``make eqcheck``) takes the three x values of the
   RTL as don't care, lets each power-up state of the netlist stand for one

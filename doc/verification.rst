@@ -897,9 +897,9 @@ is synthesized alone with the unit constraints of the layout and proved the
 same way, for a unit that was laid out alone, and the results go to
 ``tools/results/eqcheck_summary_UNIT.txt``.
 
-Adding the stages leaves the netlist unchanged. This was confirmed once, at
-commit e5c329d, by comparing the netlist byte for byte with that of the
-synthesis script alone. As a deliberate test fault, a copy of the netlist of
+Adding the stages leaves the netlist unchanged. This was confirmed at
+commits e5c329d and 1a66c74, by comparing the netlist byte for byte with that
+of ``make synth``. As a deliberate test fault, a copy of the netlist of
 commit 9850714 in which the AND-OR-invert gate before the interrupt register
 was changed to an OR-AND-invert gate was refused, with the difference found
 at ``o_irq`` (exit 1 after 31 minutes).
@@ -928,21 +928,27 @@ contents start unknown unless a run fills them. The results are in
      - ``dv/gls/tb_gls_reset.sv``
      - The same with the SRAM contents unknown. A payload (address, write
        data, read data) is checked only while it is offered
-   * - ``top_one_channel``, ``top_capture``
+   * - ``top_one_channel_8192``, ``top_one_channel``, ``top_capture``,
+       ``top_b2b_8192``
      - ``dv/gls/tb_gls.sv``
-     - The top-level tests as they stand, with their seeds and scoreboards
+     - The top-level tests as they stand, with their seeds and scoreboards.
+       The two single-channel tests cover every frame size from 64 to 8192
+       points
 
 The gate-level testbench is ``tb_top`` without the service-bound checker,
 which reads nets inside the RTL hierarchy that a flat netlist does not keep.
-Only the two tests above run on the netlist, because each top-level test takes
-minutes at gate level where it takes seconds on the RTL. ``GLS_TESTS``
+Only the four tests above run on the netlist, because each top-level test
+takes minutes at gate level where it takes seconds on the RTL. ``GLS_TESTS``
 chooses others.
 
-At commit 3fc7921, whose RTL last changed in 664c403, the synthesized netlist
-of the block (643,260 cells) was proved equal to the RTL in 571 s with 6
-threads and 13.7 GB, after 170 s of synthesis (``make eqcheck``). The routed
-netlists of the DMA, frame store, detectors and engine, laid out alone, were
-proved equal to their RTL in 42 to 83 s each (``make eqcheck
-SIGNOFF_TOP=UNIT``). On the same netlist of the block, the six reset checks
-(seeds 1 to 3), ``top_one_channel`` (358,115 cycles in 935 s) and
-``top_capture`` (49,736 cycles in 200 s) passed (``make gls``).
+At commit 1a66c74, the frozen RTL of this release, the synthesized netlist of
+the block (680,006 cells, 80,309 registers and 129 SRAM macros) was proved
+equal to the RTL in 515 s with 3 threads and 10.2 GB, after 274 s of synthesis
+with 3 threads (``make eqcheck``). On the same netlist, the six reset checks
+(seeds 1 to 3) and the four tests passed (``make gls``). ``top_one_channel_8192``
+ran 470,451 cycles in 801 s and matched 23 records with the model,
+``top_one_channel`` ran 358,304 cycles in 632 s and matched 98 records,
+``top_capture`` ran 49,630 cycles in 119 s and ``top_b2b_8192`` 107,433 cycles
+in 230 s. The routed netlists of the units laid out alone were proved at the
+earlier commits that their own summaries name (``make eqcheck
+SIGNOFF_TOP=UNIT``).
