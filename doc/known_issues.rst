@@ -44,14 +44,15 @@ Targets and figures
        trigger by 0.25 ns, the engine by 0.19 ns and the intake by 0.13 ns.
        The detectors miss by 0.31 ns on 100 registered outputs, the DMA by
        0.16 ns on 13 paths between registers and the scheduler by 0.12 ns
-       on 10 paths from ``i_frm_desc``. The frame store has no figure,
-       because neither of its layouts finished routing (``make pnr
-       PNR_TOP=...``, see Layout under Weaknesses)
+       on 10 paths from ``i_frm_desc``. The frame store misses by 1.35 ns
+       on 36 paths, most of them from its macros' read data into the
+       bank-group registers and from its capture and stream registers to
+       the ports (``make pnr PNR_TOP=...``, see Layout under Weaknesses)
    * - Hold at the fast corner
      - No violation after place and route
-     - Met by every unit whose layout finished, by 0.03 to 0.27 ns at the
-       fast corner and 0.14 to 0.68 ns at the slow corner (``make pnr
-       PNR_TOP=...``). The frame store has no figure
+     - Met by every unit laid out alone, by 0.03 to 0.27 ns at the fast
+       corner and 0.08 to 0.68 ns at the slow corner (``make pnr
+       PNR_TOP=...``)
    * - Stage-1 start after the engine's request (``make test-fs_wheel``)
      - Wheel wait of at most 15 cycles
      - 17 cycles from the request, of which 2 are the request's own
@@ -331,13 +332,16 @@ Layout:
          these ports, was still in detailed routing at the release
          (about 3,000 violations in its sixth iteration)
      * - Frame store, 02c0549 (RTL acef3af)
-       - No figure
-       - The first attempt, at 0bfbb6d and 35% utilization, kept about
-         28,000 tracks of overflow in global routing and was stopped. The
-         second, at 25% utilization, finished global routing with about
-         1,650 tracks of overflow and was still in detailed routing at the
-         release, with 30 to 65 violations left after 24,973 in its first
-         iteration
+       - -1.349 ns, TNS -6.47 ns, 36 endpoints, at 25% utilization and with
+         every net routed (the first attempt, at 0bfbb6d and 35%, kept about
+         28,000 tracks of overflow in global routing and was stopped)
+       - From a macro's ``A_DOUT`` of bank 6 into ``slot_group_r[186]``
+         (-1.35 ns) and more bits of ``slot_group_r`` and
+         ``cap_group_r``, because the four macros of a group lie up to
+         several millimetres apart on the sparse die. Also 19 ``o_cap`` and
+         9 ``o_stream`` bits, whose registers the clock reaches up to
+         2.53 ns after the edge, and ``A_ADDR``, ``A_REN`` and ``A_DIN`` of
+         some macros from ``wb_r`` and ``wheel_r``
 
 - The RTL of three units changed after their last layout, to mend paths
   that the whole-block synthesis missed, and those changes have no layout
@@ -345,8 +349,8 @@ Layout:
   dc71554 counts dropped beats and record ends a cycle later, which also
   splits its failing path. The scheduler's are of 02c0549, and a553d02 and
   437dd5a change the round robin's deficit cut and register its quanta and
-  banks. The frame store's unfinished layout is of acef3af, and 1a66c74
-  registers the write-buffer grant in front of the bank ports. The
+  banks. The frame store's are of acef3af, and 1a66c74 registers the
+  write-buffer grant in front of the bank ports. The
   detectors' figures are of 89d392f (see the table). For the intake,
   window, engine, trigger and registers, ``rtl/`` at the release differs
   from the commit of their last layout only in a comment of
@@ -361,7 +365,9 @@ Layout:
   registered bank outputs, the write buffer, ``o_stream`` and the readers'
   window and delay registers. The grouped read selection (acef3af) halves
   the registered bank outputs, and the configuration sets 25% utilization
-  and 45% placement density for the frame store.
+  and 45% placement density for the frame store. At 25% every net routed,
+  after 21 iterations of detailed routing that started from 24,973
+  violations, in 92 minutes of layout stages on 3 threads.
 - Some handshake outputs between units stay reset-gated (the window's
   stream valid and last and its coefficient ready, the trigger's job valid
   and decisions, and the DMA's record and capture readies). Their budget
@@ -520,8 +526,7 @@ Verification:
   netlists of the units laid out alone are proved equal to their RTL
   through their synthesized netlists (``make eqcheck SIGNOFF_TOP=UNIT
   ROUTED_NETLIST=...``), each at the commit of its layout, which its
-  summary names. The frame store has no routed netlist of its current
-  design, and neither has the top-level wiring. Earlier, the block's
+  summary names. The top-level wiring has no routed netlist. Earlier, the block's
   netlist after clock tree synthesis from the synthesized netlist of
   commit cabc2f9 was proved equal to that synthesized netlist register by
   register, by hand with the same job, and that synthesized netlist is
