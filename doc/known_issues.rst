@@ -329,8 +329,8 @@ Layout:
          ``upd_word_r`` and ``mask_r``. These registers also feed the
          pipeline, and the clock reaches them up to 2.34 ns after the edge.
          The second attempt, on f8ea959 with flip-flops that drive only
-         these ports, was still in detailed routing at the release
-         (about 3,000 violations in its sixth iteration)
+         these ports, was stopped in detailed routing at the release, with
+         about 2,800 violations in its seventh iteration
      * - Frame store, 02c0549 (RTL acef3af)
        - -1.349 ns, TNS -6.47 ns, 36 endpoints, at 25% utilization and with
          every net routed (the first attempt, at 0bfbb6d and 35%, kept about
