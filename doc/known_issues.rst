@@ -67,10 +67,32 @@ Targets and figures
        (``doc/formal.rst``)
    * - Reserved sum near the 90% limit in drawn eight-channel mixes
      - Mixes near 117,964 engine cycles
-     - Reached only by mixes of small frames. Mixes with 4096-point frames
-       stay between 82,008 and 86,624 (``make test-top_resv_mix0`` to ``top_resv_mix4``),
-       because the blocking term, the sum C and the latency rule of
-       admission refuse more
+     - Reached only by the mixes of small frames (115,112 to 117,928 in
+       ``top_resv_mix0``, ``mix1`` and ``mix4``). The mixes with frames of 2048
+       points or more stay at 89,392 and 82,216 (``make test-top_resv_mix2``,
+       ``top_resv_mix3``), because the blocking term, the sum C and the
+       latency rule of admission refuse more
+   * - Worst setup slack of the whole block at 12.5 ns, synthesis estimate
+       of the layout
+     - Not negative
+     - -0.026 ns at one register (``make synth``, 680,006 cells), on the
+       frame store's capture reader from its length register into its
+       start flag (``u_fstore.u_cap.len_r`` to ``go_r``). Three attempts
+       were made: -0.418 ns on the round robin's quantum, the frame store's
+       write mask and the DMA's ring check, -0.297 ns on the frame store's
+       write lanes, and this one after those were mended. The path was
+       found after the RTL was frozen and is not mended. The previous
+       release met it by 0.62 ns with 643,260 cells
+   * - Layouts of the final RTL
+     - Every unit laid out from the RTL that is released
+     - The intake, window, engine, trigger and registers were laid out from
+       RTL that matches the release. The scheduler, DMA and frame store were
+       changed after their second layout (the round robin's registered
+       quanta, the DMA's ring check and drop count, the frame store's
+       registered write grant), and the detectors' second layout, of their
+       registered trigger-point outputs, was stopped unfinished. Their
+       figures and routed-netlist proofs are of the commits named in the
+       reports, and no third attempt was made
 
 Weaknesses
 ----------
