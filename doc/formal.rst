@@ -35,7 +35,7 @@ missing. You can set these variables:
    * - ``FORMAL_LIMIT``
      - 300
      - Wall-clock limit of one proof in seconds, except
-       ``sched_bound_induct``, which has a limit of 900 s of its own and
+       ``sched_bound_induct``, which has a limit of 1,800 s of its own and
        starts first
    * - ``FORMAL_OUT``
      - ``build/formal``
@@ -224,7 +224,9 @@ default number of jobs on 8 cores, in which the longest proof took 194 s,
 except the four scheduler runs, which were repeated on the current scheduler
 with ``sby`` (see the limits below). Times are wall clock with other proofs
 running alongside. With ``sched_bound_induct`` the suite takes at least as
-long as that proof, about 8.5 minutes.
+long as that proof, which took 400 s in ``make ci`` beside the coverage run
+and 11 to 16 minutes on a machine loaded with other proofs and simulations.
+``make ci`` runs the proofs beside the coverage run.
 
 .. list-table::
    :header-rows: 1
