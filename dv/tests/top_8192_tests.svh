@@ -164,7 +164,8 @@ class test_rate_8192 extends tb_8192_base;
   int hop;
 
   function new(tb_env env, int hop);
-    super.new(env, hop == 4096 ? "rate_8192_50" : "rate_8192_75");
+    super.new(env, "rate_8192_50");
+    if (hop != 4096) name = "rate_8192_75";
     this.hop = hop;
     tb_log::watchdog = 64'd1_400_000;
   endfunction

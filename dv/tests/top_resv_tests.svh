@@ -2419,7 +2419,8 @@ class test_resv_drr_held extends tb_resv_base;
   string tag;
 
   function new(tb_env env);
-    super.new(env, $test$plusargs("big") ? "resv_drr_held_4096" : "resv_drr_held");
+    super.new(env, "resv_drr_held");
+    if ($test$plusargs("big")) name = "resv_drr_held_4096";
     big = $test$plusargs("big");
     tag = name;
     tb_log::watchdog = 64'd10_000_000;
