@@ -413,13 +413,23 @@ Layout:
 
 Verification:
 
-- ``make ci`` (through ``.ci/run``) took 40 minutes on a clean clone with 8
-  cores and an empty home folder, against an aim of ten and within the 45
-  that CI allows. Coverage took 20 minutes of it, because Verilator runs the
-  reserved mixes four to eight times slower than the simulator, the
-  mutants 9 minutes (61 rows, eight at a time, with seven equivalence
-  proofs) and the formal proofs at least the 7 minutes of the scheduler's
-  induction proof, which runs beside the others.
+- ``make ci`` (through ``.ci/run``) took 48 minutes on a clean clone with 8
+  cores and an empty home folder, over the 45 minutes aimed at on this
+  machine and within the 120 that CI allows. The tests took 6 minutes, the
+  mutants 5 (87 rows, eight at a time), and coverage 35, beside which the
+  formal proofs ran (the scheduler's induction proof took 400 s). Coverage
+  spent 22 minutes building its 17 benches, two at a time, and 12 running
+  the 105 tests in Verilator, which runs the reserved mixes four to eight
+  times slower than the simulator. That run stopped at the coverage report,
+  because one waiver no longer matched the twiddle table after its growth
+  to 1025 entries. The waiver was mended (1e035df) and ``make coverage`` was
+  run again alone on that commit. The full ``.ci/run`` was not repeated
+  after the mend
+- Line coverage of the RTL is 99.43%, below the 99.53% of the previous
+  release, and branch coverage 99.20% against 99.16% (``make coverage``).
+  The release asks for coverage at or above the earlier figures. The lines
+  not reached are listed by the coverage run in ``uncovered.txt`` and were
+  not worked through
 
 - The formal proofs are bounded, except the scheduler's service bound with
   one reserved channel. That proof took 8.5 minutes on a loaded machine,
