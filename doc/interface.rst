@@ -437,6 +437,239 @@ decision. At a firing the pin passes to the capture, whose
 samples stay pinned until the reader has taken them. The mask decision of a
 frame follows its last unloaded row by at most ``TRIG_LAT`` = 64 cycles.
 
+Persistence histograms
+----------------------
+
+A channel can count, frame after frame, how often each of its trace points
+falls in each band of level. The counts form a two-dimensional histogram of
+``W x R`` cells of 16 bits, W columns (the channel's P trace points, so W =
+P) and R rows (level bands). Software turns successive histograms into a
+persistence display; the block only counts, and it never decays or colors
+them. With ``HIST_CFG.HIST_EN`` 0 on every channel nothing in this section
+happens and every other part of this specification is unchanged.
+
+Geometry
+~~~~~~~~
+
+The histogram fields are shadowed (``HIST_CFG`` and ``HIST_PERIOD``) and
+are committed with the rest of the shadow set. A histogram has ``R =
+2^LOG2R`` rows with LOG2R 4 to 8, a row height of ``2^STEP`` units of 1/64 dB
+with STEP 0 to 15, the level FLOOR of row 0's lower edge (an unsigned 16-bit
+level like L, see Power and log) and a period of PERIOD frames, 1 to
+65,535. A set with ``HIST_EN`` 1 needs RAW 0 and LOG2P at most 10 (W at most
+1,024).
+
+Each channel with a histogram has a static partition ``HIST_PART`` of the
+65,536-cell histogram store: ``COUNT`` granules of 2,048 cells from granule
+``BASE``. The partition holds two pages, its first and its second half, of
+``1024 * COUNT`` cells each, and a histogram needs ``W * R <= 1024 * COUNT``.
+Records go to the channel's histogram ring (``HIST_RING_BASE``,
+``HIST_RING_CFG``, ``HIST_PROD_IDX``, ``HIST_CONS_IDX``), which follows the rules
+of Rings with its own indices, counters and events.
+
+Counting
+~~~~~~~~
+
+Every frame of a histogram channel that reaches the detectors is given a
+page, in sequence order. A frame given to a page either counts or is
+skipped. A frame that counts adds one to exactly one cell of every column j
+of its page, in row
+
+``row = min(R - 1, max(0, (v_j - FLOOR) >> STEP))``
+
+where ``v_j`` is the live value of trace point j (see Decimation) and the
+difference is signed, so a level below FLOOR counts in row 0 and a level at
+or above ``FLOOR + R * 2^STEP`` in row R - 1. A frame is skipped, and counted
+in ``HIST_SKIPS`` with the ``HIST_SKIP`` event and in the skipped field of
+its page's record, when the unit has no room for its points when they
+arrive, when its pages are being cleared, and when its page already holds
+65,535 counted frames. The detectors never wait for the histogram. In
+every admitted mix no frame is skipped for lack of room (see Histogram
+throughput). Frames dropped before they reach an engine (``FRAME_DROPS``) are
+given no page and are counted nowhere here, so the sequence numbers of a
+channel's histogram records leave a gap exactly where frames were dropped.
+
+Pages and periods
+~~~~~~~~~~~~~~~~~
+
+One page, the active page, takes the frames. Once it has been given PERIOD
+frames, the next frame is given to the other page if that page has been
+read out and cleared, and the active page is then closed. Otherwise the
+frame joins the active page, and so on for every later frame until the other
+page is free, so no frame is lost and a period can hold more than PERIOD
+frames. PERIOD is read at each of these decisions, so a commit that changes
+only PERIOD applies from the next one.
+
+A closed page is read out after every frame given to it has finished its
+update. The readout sweeps it in display order, row R - 1 first and columns
+ascending in each row, eight cells to a 16-byte beat, and writes every cell
+back as zero behind the read, so a page that has been read out is clear.
+The sweep moves at least two cells a clock while the AXI port takes its
+beats. A swept page and the active page are never the same page, so a sweep
+and a point update never meet on one page.
+
+Histogram records
+~~~~~~~~~~~~~~~~~
+
+A page's readout is one record in the channel's histogram ring, a 64-byte
+header and ``2 * W * R`` bytes of cells. The cell of row r and column j is
+the 16-bit value at byte ``64 + 2 * ((R - 1 - r) * W + j)``. The largest page,
+32,768 cells, is a record of 4,100 beats. The slot must hold the record,
+``2^SLOT_LOG2 >= 64 + 2 * W * R``, which the enable and every commit of a set
+with ``HIST_EN`` 1 check (``CFG_ERR``).
+
+.. list-table:: Histogram record header
+   :header-rows: 1
+
+   * - Byte
+     - Size
+     - Field
+   * - 0
+     - 1
+     - Kind: 4 histogram
+   * - 1
+     - 1
+     - Channel
+   * - 2
+     - 1
+     - log2(N) of the last frame given to the page
+   * - 3
+     - 1
+     - log2(W)
+   * - 4
+     - 4
+     - Sequence number of the first frame given to the page
+   * - 8
+     - 8
+     - Time stamp of that frame
+   * - 16
+     - 1
+     - STEP
+   * - 17
+     - 1
+     - log2(R)
+   * - 18
+     - 2
+     - Flags: bit 5 ended early, bit 6 final, other bits 0
+   * - 20
+     - 4
+     - Payload length in bytes, ``2 * W * R``
+   * - 24
+     - 4
+     - Sequence number of the last frame given to the page
+   * - 28
+     - 4
+     - Frames counted
+   * - 32
+     - 8
+     - Time stamp of the last frame given to the page
+   * - 40
+     - 4
+     - Frames skipped (given to the page and not counted)
+   * - 44
+     - 2
+     - FLOOR
+   * - 46
+     - 2
+     - W
+   * - 48
+     - 2
+     - R
+   * - 50
+     - 2
+     - PERIOD in force when the page was closed
+   * - 52
+     - 1
+     - Page, 0 for the first half of the partition and 1 for the second
+   * - 53
+     - 11
+     - 0
+
+The frames given to one page have consecutive sequence numbers apart from
+frames dropped before an engine, and the first frame of a channel's next
+record follows the last frame of its previous one in the same way. The
+counted and skipped fields add up to the frames given. A record is flagged
+ended early when a geometry change closed its page before it held PERIOD
+frames, and final when a disable, or a commit that turns the histogram off,
+closed it.
+
+A record that starts when the histogram ring has no free slot is dropped
+whole and counted in ``HIST_DROPS`` with the ``HIST_DROP`` event, and its page
+is still read out and cleared. A record's last write response advances
+``HIST_PROD_IDX``, counts in ``HIST_RECORDS`` and sets ``HIST_DONE``. A write
+response of SLVERR or DECERR counts in ``AXI_ERRORS`` and raises ``AXI_ERR`` as
+for other records, and the record still completes.
+
+The histogram records share the AXI port with the other records and the
+captures, burst by burst, under the burst, 4 KB and response rules of AXI4
+writes. The port takes the bursts of the two record queues and of the
+captures in turn. A histogram burst is granted when none of those has a
+burst ready, and also once 16 bursts of the others have been granted while
+it had one ready, so histogram records take at most one grant in 17 while
+the others keep the port busy, and a readout ends within a bound even then.
+The unit holds at most one histogram burst ready at a time.
+
+Mode changes
+~~~~~~~~~~~~
+
+- Enabling a channel whose committed set has ``HIST_EN`` 1, and a commit
+  that turns ``HIST_EN`` on for an enabled channel, clear both pages in
+  full and read nothing out. The clearing writes at least four cells a
+  clock. Frames that arrive during the clearing are given to the first
+  page and skipped. No record ever shows cells from
+  before a reset or from an earlier owner of the granules.
+- A commit that changes LOG2R, STEP, FLOOR or LOG2P of a histogram that is
+  counting closes the active page at the commit's frame boundary: the
+  frames of the old set stay on that page, and the first frame of the new
+  set finds both pages being cleared. The closed page is read out as a
+  record flagged ended early unless it already held PERIOD frames, and
+  then both pages are clear before a frame of the new set counts. Frames of
+  the new set that arrive before that are skipped.
+- A commit that changes only PERIOD, or no histogram field, changes
+  nothing in the histogram.
+- While a geometry change of a channel waits for the first frame of its
+  set to reach the unit, a second commit that changes a histogram field
+  stays pending (``CTRL.COMMIT`` and ``STATUS.COMMIT_PENDING`` read 1) and is
+  taken at a later frame start.
+- Disabling a channel, and a commit that turns ``HIST_EN`` off, close the
+  active page once the channel's frames before it have all reached the
+  detectors (for a disable, when draining ends), and it is read out as a
+  record flagged final, also when it holds no frame. Draining ends as
+  described in Disabling a channel and does not wait for this record.
+  ``STATUS.HIST_BUSY`` is set from the disable or commit until that
+  record's last write response or its drop, and then clears with the
+  ``HIST_FREE`` event. While it is set, the channel's histogram partition
+  and ring stay held: an enable of the channel, static writes to its
+  histogram fields and any enable or commit whose histogram partition would
+  overlap it are refused with ``PSLVERR`` and ``CFG_ERR``.
+- A reset clears no page and ends every readout. After a reset the first
+  enable with a histogram clears the pages as above.
+
+Histogram throughput
+~~~~~~~~~~~~~~~~~~~~
+
+A frame's points reach the unit at up to eight a clock. The unit updates at
+least two points a clock for each detector pipeline, and consecutive frames
+of one channel, which alternate between the pipelines, update at the same
+time, so one channel can take up to four points a clock. A frame of P
+points that arrives when the unit's buffer for its pipeline has fewer than
+P free places is skipped whole. Each pipeline's buffer holds 2,048 points
+(two frames of 1,024). In an admitted mix a pipeline's frames come at most
+once every c cycles with c at least ``S * (N/8 + 16) + 32``, and P is at most
+N and at most 1,024, so a pipeline brings less than 1.4 points a clock and
+its buffer drains faster than it fills.
+
+Histogram share in admission
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While some counted channel has ``HIST_EN`` 1 in its committed or pending set,
+or in the set that a request would make, the histogram share is on, and
+admission counts the histogram bursts in the port-sharing terms (see
+Unload and Admission). While it is off, admission is exactly as without
+histograms. An enable, and a commit that turns ``HIST_EN`` on on an enabled
+channel, run the admission check and are refused with ``PSLVERR`` and
+``ADM_REFUSED`` if the share would break another channel's bound.
+
 Reservations and admission
 --------------------------
 
@@ -771,7 +1004,8 @@ little-endian.
      - Field
    * - 0
      - 1
-     - Kind: 1 trace, 2 raw bins, 3 capture
+     - Kind: 1 trace, 2 raw bins, 3 capture (4 histogram, see Persistence
+       histograms)
    * - 1
      - 1
      - Channel
@@ -1010,7 +1244,8 @@ and counters.
      - RO
      - 0
      - Bit 0 ENABLED, bit 1 DRAINING, bit 2 COMMIT_PENDING, bit 3 ARMED, bit 4
-       FIRED, bit 5 CAPTURE_ACTIVE
+       FIRED, bit 5 CAPTURE_ACTIVE, bit 6 HIST_BUSY (see Persistence
+       histograms)
    * - 0x08
      - EVENTS
      - status
@@ -1077,6 +1312,25 @@ and counters.
      - RW
      - 0
      - Bits 15:0 deficit round robin quantum in engine cycles
+   * - 0x34
+     - HIST_PART
+     - static
+     - RW
+     - 0
+     - Bits 4:0 BASE granule of 2,048 histogram cells, bits 13:8 COUNT
+       granules (1 to 32)
+   * - 0x38
+     - HIST_RING_BASE
+     - static
+     - RW
+     - 0
+     - Byte address, a multiple of 64
+   * - 0x3C
+     - HIST_RING_CFG
+     - static
+     - RW
+     - 0
+     - Bits 4:0 SLOT_LOG2 (6 to 20), bits 31:16 SLOT_COUNT (2 to 65535)
    * - 0x40
      - FFT_CFG
      - shadowed
@@ -1115,12 +1369,31 @@ and counters.
      - RW
      - 0
      - Bits 15:0 post-trigger samples
-   * - 0x80 - 0x94
+   * - 0x58
+     - HIST_CFG
+     - shadowed
+     - RW
+     - 0x40
+     - Bit 0 HIST_EN, bits 7:4 LOG2R (4 to 8), bits 11:8 STEP, bits 31:16
+       FLOOR (see Persistence histograms)
+   * - 0x5C
+     - HIST_PERIOD
+     - shadowed
+     - RW
+     - 1
+     - Bits 15:0 PERIOD in frames (1 to 65535)
+   * - 0x80 - 0x9C
      - committed set
      - status
      - RO
      - as shadow
-     - The committed values of 0x40 to 0x54, same layout
+     - The committed values of 0x40 to 0x5C, same layout
+   * - 0xA0
+     - HIST_SKIPS
+     - counter
+     - RO
+     - 0
+     - Frames skipped by the histogram
    * - 0xC0
      - DISCARDS
      - counter
@@ -1193,9 +1466,34 @@ and counters.
      - RO
      - 0
      - Captures skipped
+   * - 0xF0
+     - HIST_PROD_IDX
+     - status
+     - RO
+     - 0
+     - Bits 15:0 producer index of the histogram ring
+   * - 0xF4
+     - HIST_CONS_IDX
+     - control
+     - RW
+     - 0
+     - Bits 15:0 consumer index of the histogram ring
+   * - 0xF8
+     - HIST_RECORDS
+     - counter
+     - RO
+     - 0
+     - Histogram records published
+   * - 0xFC
+     - HIST_DROPS
+     - counter
+     - RO
+     - 0
+     - Histogram records dropped on a full histogram ring
 
 Counters are 32 bits wide and wrap. They are cleared by reset and by enabling
-the channel. Enabling a channel also sets ``PROD_IDX`` and ``CONS_IDX`` to 0.
+the channel. Enabling a channel also sets ``PROD_IDX``, ``CONS_IDX``,
+``HIST_PROD_IDX`` and ``HIST_CONS_IDX`` to 0.
 
 Events
 ~~~~~~
@@ -1244,6 +1542,18 @@ any channel has a bit set in both ``EVENTS`` and ``IRQ_EN``.
    * - 10
      - DISCARD
      - A sample for the disabled channel was discarded
+   * - 11
+     - HIST_DONE
+     - A histogram record was published
+   * - 12
+     - HIST_DROP
+     - A histogram record was dropped on a full histogram ring
+   * - 13
+     - HIST_SKIP
+     - A frame was skipped by the histogram
+   * - 14
+     - HIST_FREE
+     - ``STATUS.HIST_BUSY`` cleared
 
 Enabling a channel
 ~~~~~~~~~~~~~~~~~~
@@ -1259,7 +1569,15 @@ enable is checked and refused with ``PSLVERR`` and ``CFG_ERR`` unless:
 - the committed set is valid (see Commits) and its record fits one slot,
 - an armed committed set has RAW 0, its capture fits ``CAP_SIZE`` (see
   Trigger and capture) and ``N + PRE <= 512 * COUNT``,
-- neither partition overlaps that of another enabled or draining channel.
+- neither partition overlaps that of another enabled or draining channel,
+- a committed set with ``HIST_EN`` 1 meets the histogram checks of Commits,
+  ``HIST_RING_BASE`` is a multiple of 64, the histogram ring has SLOT_LOG2 6
+  to 20, SLOT_COUNT at least 2 and ends at or below 2^32, and ``HIST_PART``
+  has ``1 <= COUNT``, ``BASE + COUNT <= 32`` and does not overlap the
+  histogram partition of another channel that has ``HIST_EN`` 1 in its
+  committed or pending set and is enabled or draining, or whose
+  ``STATUS.HIST_BUSY`` is set,
+- the channel's own ``STATUS.HIST_BUSY`` is clear.
 
 A refused enable leaves the channel disabled. An enable that passes these
 checks is then checked by admission (see Admission) and refused with
@@ -1277,11 +1595,15 @@ most 2, TRACE_MODE is at most 4, AVG_SHIFT is at most 8 in block averaging,
 is even and WIN_BASE is 0, ARM and RAW are not both 1 and, on an enabled
 channel, the record fits one slot, ``P`` fits ``TR_PART.SIZE``, the partition holds at
 least N samples (``N <= 512 * COUNT``) and an armed set's capture fits
-``CAP_SIZE`` and has ``N + PRE <= 512 * COUNT``. These are the enable's checks,
+``CAP_SIZE`` and has ``N + PRE <= 512 * COUNT``. A set with ``HIST_EN`` 1
+also needs LOG2R 4 to 8, PERIOD at least 1, RAW 0 and LOG2P at most 10, and,
+on an enabled channel, ``W * R <= 1024 * HIST_PART.COUNT``, a histogram slot
+of at least ``64 + 2 * W * R`` bytes and the histogram partition and ring
+checks of the enable. These are the enable's checks,
 so a running commit never leaves the channel in a state that its enable
 would refuse. A commit on an
 enabled channel that changes
-N, HOP, RAW, P, ARM or PRE is then checked by admission. A refused commit leaves
+N, HOP, RAW, P, ARM or PRE, or that turns ``HIST_EN`` on, is then checked by admission. A refused commit leaves
 the committed set and the pending state as they were, with ``CFG_ERR`` or
 ``ADM_REFUSED`` as the cause.
 
@@ -1370,6 +1692,21 @@ Where requests meet
        frame order; the order between channels is free
    * - Reset during a stream, APB or AXI transfer
      - The transfer is abandoned, see Reset
+   * - Histogram sweep and point update
+     - Never on one page, see Pages and periods
+   * - Geometry commit on the frame that would swap pages
+     - The page closes at the commit's boundary, flagged ended early only
+       when it holds fewer than PERIOD frames, and both pages are cleared
+       before the new geometry counts
+   * - Commit during a histogram readout
+     - The readout goes on. A geometry change closes the active page, which
+       is read out after the current readout
+   * - Disable during a histogram readout
+     - The readout goes on, then the final record. Draining ends within its
+       bound and ``STATUS.HIST_BUSY`` stays set until the final record is
+       written or dropped
+   * - Enable on histogram granules just released by another channel
+     - Both pages are cleared first, so no record shows the earlier cells
 
 Error cases
 -----------
@@ -1410,3 +1747,9 @@ Error cases
    * - Capture samples no longer stored
      - Capture skipped
      - CAP_SKIPPED
+   * - Histogram ring full at record start
+     - Record dropped, page still cleared
+     - ``HIST_DROPS``, HIST_DROP
+   * - No room for a frame's points, pages being cleared, page full
+     - Frame skipped by the histogram
+     - ``HIST_SKIPS``, HIST_SKIP

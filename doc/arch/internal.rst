@@ -105,3 +105,39 @@ Events
 Each unit drives a ``ch_evt_t`` per channel with one-cycle pulses, and the
 registers add up all units' events of a cycle into the counters and event
 bits.
+
+Histograms
+----------
+
+``hth_regs`` drives per channel the committed histogram fields
+(``o_hist_cfg``, ``hist_cfg_t``) and the static histogram partition and ring
+(``o_hist_static``, ``hist_static_t``). They are not part of
+``shadow_cfg_t`` and travel with no frame descriptor. ``o_hist_take[ch]``
+pulses in the cycle after a commit is taken on an enabled channel, when
+``o_hist_cfg`` already shows the new set and the intake's ``o_arm_seq[ch]``
+gives the sequence number of its first frame. The histogram unit compares
+the new set with the last one it holds, so a take that changes no
+histogram field changes nothing. ``o_commit_req[ch]`` stays low while
+``hth_persist``'s ``o_geom_busy[ch]`` is high and the pending set differs
+from the committed one in HIST_EN, LOG2R, STEP or FLOOR.
+
+A detector pipeline sends the live points of every trace frame (armed or
+not, never a raw frame) on ``o_hist_pt`` as ``trig_pt_t`` beats of eight
+points with no back-pressure, the same beats, values and descriptor as it
+sends the trigger for an armed frame, and with ``last`` on the frame's last
+beat. The frames of one channel arrive in sequence order, and one pipeline
+holds no frame of a channel while the other holds one.
+
+``hth_persist`` sends each histogram record to the DMA as ``rec_beat_t``
+beats with valid and ready (``o_hist_valid``, ``i_hist_ready``, ``o_hist``),
+the payload in address order first and then the four header beats, with
+``ch`` and ``beats`` valid on every beat, as a detector pipeline sends
+records. The DMA decides at the first beat whether the record has a slot in
+the histogram ring and discards the beats of one that has none. It holds at
+most one burst of histogram beats. It pulses ``o_hist_done[ch]`` at a
+histogram record's last write response and at its drop, in record order,
+and drives ``o_hist_evt`` (``record_done``, ``record_drop``) and
+``o_hist_prod_idx``. ``hth_persist`` drives ``o_hist_evt`` (``frame_skip``,
+``freed``), ``o_hist_busy[ch]`` (``STATUS.HIST_BUSY``) and
+``o_geom_busy[ch]``, and takes the block's per-channel ``ch_busy`` to know
+when a disabled channel's frames have all passed the detectors.

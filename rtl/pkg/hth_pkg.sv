@@ -93,6 +93,25 @@ package hth_pkg;
   localparam int unsigned QUANTUM_W = 16;
   localparam int unsigned COST_W = 15;
 
+  // Persistence histograms
+  localparam int unsigned HS_CELLS = 65536;
+  localparam int unsigned HS_BANKS = 16;
+  localparam int unsigned HS_BANK_CELLS = 4096;
+  localparam int unsigned HS_GRAN_CELLS = 2048;
+  localparam int unsigned HS_GRANULES = 32;
+  localparam int unsigned HGRAN_W = 5;
+  localparam int unsigned HGCNT_W = 6;
+  localparam int unsigned HCELL_W = 16;
+  localparam int unsigned HIST_LOG2P_MAX = 10;
+  localparam int unsigned LOG2R_W = 4;
+  localparam int unsigned LOG2R_MIN = 4;
+  localparam int unsigned LOG2R_MAX = 8;
+  localparam int unsigned HSTEP_W = 4;
+  localparam int unsigned HPERIOD_W = 16;
+  localparam int unsigned HFRAMES_MAX = 65535;
+  // A histogram burst is granted at least once in every HIST_SHARE + 1 grants
+  localparam int unsigned HIST_SHARE = 16;
+
   // Samples and complex values
   typedef struct packed {
     logic signed [SAMPLE_W-1:0] i;
@@ -156,6 +175,24 @@ package hth_pkg;
     logic [PERIOD_W-1:0]  period;
     logic [QUANTUM_W-1:0] quantum;
   } resv_cfg_t;
+
+  // Histogram fields, shadowed and committed like shadow_cfg_t but not carried by frames
+  typedef struct packed {
+    logic                 en;
+    logic [LOG2R_W-1:0]   log2r;
+    logic [HSTEP_W-1:0]   step;
+    logic [TVAL_W-1:0]    floor;
+    logic [HPERIOD_W-1:0] period;
+  } hist_cfg_t;
+
+  // Static histogram partition and ring
+  typedef struct packed {
+    logic [HGRAN_W-1:0]     base;
+    logic [HGCNT_W-1:0]     count;
+    logic [AXI_ADDR_W-1:0]  ring_base;
+    logic [SLOT_LOG2_W-1:0] slot_log2;
+    logic [RING_IDX_W-1:0]  slot_count;
+  } hist_static_t;
 
   // Frame descriptor, fixed at the frame's first sample
   typedef struct packed {
@@ -273,7 +310,8 @@ package hth_pkg;
   typedef enum logic [7:0] {
     REC_TRACE   = 8'd1,
     REC_RAW     = 8'd2,
-    REC_CAPTURE = 8'd3
+    REC_CAPTURE = 8'd3,
+    REC_HIST    = 8'd4
   } rec_kind_e;
 
   // Record beat to the DMA; ch and beats hold through the record
@@ -300,6 +338,14 @@ package hth_pkg;
     logic       cap_skipped;
   } ch_evt_t;
 
+  // Per-channel histogram events: frame_skip and freed from hth_persist, the rest from hth_dma
+  typedef struct packed {
+    logic frame_skip;
+    logic freed;
+    logic record_done;
+    logic record_drop;
+  } hist_evt_t;
+
   // Table and mask writes from the registers; entry_en[b] writes entry 2 * pair + b
   typedef struct packed {
     logic [1:0]           table_sel;
@@ -320,6 +366,8 @@ package hth_pkg;
   localparam int unsigned FLAG_RESTART = 2;
   localparam int unsigned FLAG_TRIG_FIRED = 3;
   localparam int unsigned FLAG_CAP_TRUNC = 4;
+  localparam int unsigned FLAG_HIST_EARLY = 5;
+  localparam int unsigned FLAG_HIST_FINAL = 6;
 
   // Capture reading and trigger decision bounds
   localparam int unsigned CAP_INTERVAL = 32;
