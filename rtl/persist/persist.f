@@ -1,0 +1,1 @@
+rtl/persist/hth_persist.sv
