@@ -20,6 +20,15 @@ module hth_dma
     output logic      [NUM_CH-1:0] o_cap_ready,
     input  cap_beat_t              i_cap,
 
+    input  hist_static_t [NUM_CH-1:0]                 i_hist_static,
+    input  logic                                      i_hist_valid,
+    output logic                                      o_hist_ready,
+    input  rec_beat_t                                 i_hist,
+    input  logic         [NUM_CH-1:0][RING_IDX_W-1:0] i_hist_cons_idx,
+    output logic         [NUM_CH-1:0][RING_IDX_W-1:0] o_hist_prod_idx,
+    output logic         [NUM_CH-1:0]                 o_hist_done,
+    output hist_evt_t    [NUM_CH-1:0]                 o_hist_evt,
+
     output logic [NUM_CH-1:0] o_busy,
 
     output logic                  o_m_awvalid,
@@ -613,6 +622,15 @@ module hth_dma
   end
 
   assign o_evt = evt_r;
+
+  // Histogram records, not yet taken
+  logic hist_unused;
+
+  assign o_hist_ready    = 1'b0;
+  assign o_hist_prod_idx = '0;
+  assign o_hist_done     = '0;
+  assign o_hist_evt      = '0;
+  assign hist_unused     = ^{i_hist_static, i_hist_valid, i_hist, i_hist_cons_idx};
 
 `ifndef SYNTHESIS
   logic [AXI_ADDR_W:0] aw_end;

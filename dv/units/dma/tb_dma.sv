@@ -28,6 +28,15 @@ module tb_dma;
   cap_beat_t                                    cap;
   logic        [    NUM_CH-1:0]                 busy;
 
+  hist_static_t [   NUM_CH-1:0]                 hist_scfg;
+  logic                                         hist_valid;
+  logic                                         hist_ready;
+  rec_beat_t                                    hist;
+  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] hist_cons_idx;
+  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] hist_prod_idx;
+  logic        [    NUM_CH-1:0]                 hist_done;
+  hist_evt_t   [    NUM_CH-1:0]                 hist_evt;
+
   logic                                         awvalid;
   logic                                         awready;
   logic        [  AXI_ID_W-1:0]                 awid;
@@ -63,6 +72,14 @@ module tb_dma;
       .i_cap_valid (cap_valid),
       .o_cap_ready (cap_ready),
       .i_cap       (cap),
+      .i_hist_static  (hist_scfg),
+      .i_hist_valid   (hist_valid),
+      .o_hist_ready   (hist_ready),
+      .i_hist         (hist),
+      .i_hist_cons_idx(hist_cons_idx),
+      .o_hist_prod_idx(hist_prod_idx),
+      .o_hist_done    (hist_done),
+      .o_hist_evt     (hist_evt),
       .o_busy      (busy),
       .o_m_awvalid (awvalid),
       .i_m_awready (awready),
@@ -842,6 +859,10 @@ module tb_dma;
     ch_reset = '0;
     rec_valid = '0;
     rec = '0;
+    hist_scfg = '0;
+    hist_valid = 1'b0;
+    hist = '0;
+    hist_cons_idx = '0;
     check_first_cycle = 1'b0;
     n_first_taken = 0;
     n_abandoned_caps = 0;
