@@ -105,3 +105,35 @@ endfunction
 function automatic bit [31:0] ring_cfg_word(int slot_log2, int slot_count);
   return (32'(slot_log2) & 32'h1F) | ((32'(slot_count) & 32'hFFFF) << 16);
 endfunction
+
+// Persistence histogram registers, fields and events
+localparam bit [7:0] C_HIST_PART = 8'h34;
+localparam bit [7:0] C_HIST_RING_BASE = 8'h38;
+localparam bit [7:0] C_HIST_RING_CFG = 8'h3C;
+localparam bit [7:0] C_HIST_CFG = 8'h58;
+localparam bit [7:0] C_HIST_PERIOD = 8'h5C;
+localparam bit [7:0] C_HIST_SKIPS = 8'hA0;
+localparam bit [7:0] C_HIST_PROD_IDX = 8'hF0;
+localparam bit [7:0] C_HIST_CONS_IDX = 8'hF4;
+localparam bit [7:0] C_HIST_RECORDS = 8'hF8;
+localparam bit [7:0] C_HIST_DROPS = 8'hFC;
+
+localparam bit [31:0] HIST_CFG_RESET = 32'h40;
+localparam bit [31:0] HIST_PERIOD_RESET = 32'h1;
+
+localparam int ST_HIST_BUSY = 6;
+
+localparam int EV_HIST_DONE = 11;
+localparam int EV_HIST_DROP = 12;
+localparam int EV_HIST_SKIP = 13;
+localparam int EV_HIST_FREE = 14;
+localparam int EV_ALL_COUNT = 15;
+
+function automatic bit [31:0] hist_cfg_word(bit en, int log2r, int step, int floor);
+  return 32'(en) | ((32'(log2r) & 32'hF) << 4) | ((32'(step) & 32'hF) << 8) |
+      ((32'(floor) & 32'hFFFF) << 16);
+endfunction
+
+function automatic bit [31:0] hist_part_word(int base, int count);
+  return (32'(base) & 32'h1F) | ((32'(count) & 32'h3F) << 8);
+endfunction
