@@ -4,52 +4,61 @@ module hth_regs
   import hth_pkg::*;
   import hth_regs_pkg::*;
 (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic                                         i_psel,
-    input  logic                                         i_penable,
-    input  logic                                         i_pwrite,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic                                          i_psel,
+    input  logic                                          i_penable,
+    input  logic                                          i_pwrite,
     // Address bits 1:0 and the protection type are ignored by the specification
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [APB_ADDR_W-1:0]                 i_paddr,
-    input  logic        [APB_DATA_W-1:0]                 i_pwdata,
-    input  logic        [           3:0]                 i_pstrb,
-    input  logic        [           2:0]                 i_pprot,
+    input  logic         [APB_ADDR_W-1:0]                 i_paddr,
+    input  logic         [APB_DATA_W-1:0]                 i_pwdata,
+    input  logic         [           3:0]                 i_pstrb,
+    input  logic         [           2:0]                 i_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                         o_pready,
-    output logic        [APB_DATA_W-1:0]                 o_prdata,
-    output logic                                         o_pslverr,
-    output logic        [    NUM_CH-1:0]                 o_enable,
-    output static_cfg_t [    NUM_CH-1:0]                 o_static_cfg,
-    output shadow_cfg_t [    NUM_CH-1:0]                 o_shadow_cfg,
-    output shadow_cfg_t [    NUM_CH-1:0]                 o_committed_cfg,
-    output resv_cfg_t   [    NUM_CH-1:0]                 o_resv_cfg,
-    output logic        [    NUM_CH-1:0]                 o_commit_req,
-    input  logic        [    NUM_CH-1:0]                 i_commit_ack,
-    output logic        [    NUM_CH-1:0]                 o_restart_req,
-    output logic        [    NUM_CH-1:0]                 o_ch_reset,
-    output logic        [    NUM_CH-1:0]                 o_rearm,
-    input  logic        [    NUM_CH-1:0]                 i_fired,
-    output logic        [    NUM_CH-1:0][RING_IDX_W-1:0] o_cons_idx,
-    input  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] i_prod_idx,
-    output logic                                         o_coef_wr_valid,
-    input  logic                                         i_coef_wr_ready,
-    output coef_wr_t                                     o_coef_wr,
-    output logic                                         o_mask_wr_valid,
-    input  logic                                         i_mask_wr_ready,
-    output mask_wr_t                                     o_mask_wr,
-    input  ch_evt_t     [    NUM_CH-1:0]                 i_intake_evt,
-    input  ch_evt_t     [    NUM_CH-1:0]                 i_sched_evt,
-    input  ch_evt_t     [    NUM_CH-1:0]                 i_trig_evt,
-    input  ch_evt_t     [    NUM_CH-1:0]                 i_dma_evt,
-    input  ch_evt_t     [    NUM_CH-1:0]                 i_fstore_evt,
-    input  logic        [    NUM_CH-1:0]                 i_ch_busy,
-    input  logic        [    NUM_CH-1:0]                 i_cap_active,
-    input  logic        [    NUM_CH-1:0][     SEQ_W-1:0] i_arm_seq,
-    input  logic        [   NUM_ENG-1:0]                 i_disp_valid,
-    input  logic        [   NUM_ENG-1:0]                 i_disp_ready,
-    input  frame_desc_t [   NUM_ENG-1:0]                 i_disp_desc,
-    output logic                                         o_irq
+    output logic                                          o_pready,
+    output logic         [APB_DATA_W-1:0]                 o_prdata,
+    output logic                                          o_pslverr,
+    output logic         [    NUM_CH-1:0]                 o_enable,
+    output static_cfg_t  [    NUM_CH-1:0]                 o_static_cfg,
+    output shadow_cfg_t  [    NUM_CH-1:0]                 o_shadow_cfg,
+    output shadow_cfg_t  [    NUM_CH-1:0]                 o_committed_cfg,
+    output resv_cfg_t    [    NUM_CH-1:0]                 o_resv_cfg,
+    output logic         [    NUM_CH-1:0]                 o_commit_req,
+    input  logic         [    NUM_CH-1:0]                 i_commit_ack,
+    output logic         [    NUM_CH-1:0]                 o_restart_req,
+    output logic         [    NUM_CH-1:0]                 o_ch_reset,
+    output logic         [    NUM_CH-1:0]                 o_rearm,
+    input  logic         [    NUM_CH-1:0]                 i_fired,
+    output logic         [    NUM_CH-1:0][RING_IDX_W-1:0] o_cons_idx,
+    input  logic         [    NUM_CH-1:0][RING_IDX_W-1:0] i_prod_idx,
+    output logic                                          o_coef_wr_valid,
+    input  logic                                          i_coef_wr_ready,
+    output coef_wr_t                                      o_coef_wr,
+    output logic                                          o_mask_wr_valid,
+    input  logic                                          i_mask_wr_ready,
+    output mask_wr_t                                      o_mask_wr,
+    input  ch_evt_t      [    NUM_CH-1:0]                 i_intake_evt,
+    input  ch_evt_t      [    NUM_CH-1:0]                 i_sched_evt,
+    input  ch_evt_t      [    NUM_CH-1:0]                 i_trig_evt,
+    input  ch_evt_t      [    NUM_CH-1:0]                 i_dma_evt,
+    input  ch_evt_t      [    NUM_CH-1:0]                 i_fstore_evt,
+    input  logic         [    NUM_CH-1:0]                 i_ch_busy,
+    input  logic         [    NUM_CH-1:0]                 i_cap_active,
+    input  logic         [    NUM_CH-1:0][     SEQ_W-1:0] i_arm_seq,
+    input  logic         [   NUM_ENG-1:0]                 i_disp_valid,
+    input  logic         [   NUM_ENG-1:0]                 i_disp_ready,
+    input  frame_desc_t  [   NUM_ENG-1:0]                 i_disp_desc,
+    output hist_cfg_t    [    NUM_CH-1:0]                 o_hist_cfg,
+    output hist_static_t [    NUM_CH-1:0]                 o_hist_static,
+    output logic         [    NUM_CH-1:0]                 o_hist_take,
+    input  logic         [    NUM_CH-1:0]                 i_geom_busy,
+    input  logic         [    NUM_CH-1:0]                 i_hist_busy,
+    output logic         [    NUM_CH-1:0][RING_IDX_W-1:0] o_hist_cons_idx,
+    input  logic         [    NUM_CH-1:0][RING_IDX_W-1:0] i_hist_prod_idx,
+    input  hist_evt_t    [    NUM_CH-1:0]                 i_persist_evt,
+    input  hist_evt_t    [    NUM_CH-1:0]                 i_dma_hist_evt,
+    output logic                                          o_irq
 );
 
   localparam int unsigned RING_END_W = AXI_ADDR_W + 6;
@@ -77,90 +86,108 @@ module hth_regs
   } region_e;
 
   // Configuration registers
-  logic        [    NUM_CH-1:0]                                 enable_r;
-  logic        [    NUM_CH-1:0]                                 pending_r;
-  logic        [    NUM_CH-1:0][     EVT_W-1:0]                 irq_en_r;
-  static_cfg_t [    NUM_CH-1:0]                                 static_r;
-  resv_cfg_t   [    NUM_CH-1:0]                                 resv_r;
-  shadow_cfg_t [    NUM_CH-1:0]                                 shadow_r;
-  shadow_cfg_t [    NUM_CH-1:0]                                 committed_r;
-  logic        [    NUM_CH-1:0][RING_IDX_W-1:0]                 cons_r;
-  logic        [    NUM_CH-1:0]                                 restart_r;
-  logic        [    NUM_CH-1:0]                                 ch_reset_r;
-  logic        [    NUM_CH-1:0]                                 rearm_r;
-  logic                                                         irq_r;
-  logic        [    NUM_CH-1:0]                                 draining;
-  logic        [    NUM_CH-1:0]                                 disable_now;
-  logic        [    NUM_CH-1:0][    GCNT_W-1:0]                 fs_count;
+  logic         [    NUM_CH-1:0]                                 enable_r;
+  logic         [    NUM_CH-1:0]                                 pending_r;
+  logic         [    NUM_CH-1:0][     EVT_W-1:0]                 irq_en_r;
+  static_cfg_t  [    NUM_CH-1:0]                                 static_r;
+  resv_cfg_t    [    NUM_CH-1:0]                                 resv_r;
+  shadow_cfg_t  [    NUM_CH-1:0]                                 shadow_r;
+  shadow_cfg_t  [    NUM_CH-1:0]                                 committed_r;
+  logic         [    NUM_CH-1:0][RING_IDX_W-1:0]                 cons_r;
+  logic         [    NUM_CH-1:0]                                 restart_r;
+  logic         [    NUM_CH-1:0]                                 ch_reset_r;
+  logic         [    NUM_CH-1:0]                                 rearm_r;
+  logic                                                          irq_r;
+  logic         [    NUM_CH-1:0]                                 draining;
+  logic         [    NUM_CH-1:0]                                 disable_now;
+  logic         [    NUM_CH-1:0][    GCNT_W-1:0]                 fs_count;
+
+  // Histogram registers
+  hist_static_t [    NUM_CH-1:0]                                 hist_static_r;
+  hist_cfg_t    [    NUM_CH-1:0]                                 hist_shadow_r;
+  hist_cfg_t    [    NUM_CH-1:0]                                 hist_committed_r;
+  logic         [    NUM_CH-1:0][RING_IDX_W-1:0]                 hist_cons_r;
+  logic         [    NUM_CH-1:0]                                 hist_take_r;
+  logic         [    NUM_CH-1:0]                                 hist_on;
+  logic         [    NUM_CH-1:0]                                 hist_pending_on;
+  logic         [    NUM_CH-1:0]                                 commit_hold;
+  logic         [    NUM_CH-1:0]                                 commit_req;
+  logic                                                          hist_share;
 
   // Events and counters
-  logic        [    NUM_CH-1:0][     EVT_W-1:0]                 events;
-  logic        [    NUM_CH-1:0][   NUM_CNT-1:0][APB_DATA_W-1:0] counters;
-  logic        [    NUM_CH-1:0][     EVT_W-1:0]                 local_set;
-  logic        [    NUM_CH-1:0][     EVT_W-1:0]                 clear_evt;
-  logic        [    NUM_CH-1:0]                                 clear_cnt;
-  logic        [    NUM_CH-1:0]                                 irq_status;
+  logic         [    NUM_CH-1:0][     EVT_W-1:0]                 events;
+  logic         [    NUM_CH-1:0][   NUM_CNT-1:0][APB_DATA_W-1:0] counters;
+  logic         [    NUM_CH-1:0][     EVT_W-1:0]                 local_set;
+  logic         [    NUM_CH-1:0][     EVT_W-1:0]                 clear_evt;
+  logic         [    NUM_CH-1:0]                                 clear_cnt;
+  logic         [    NUM_CH-1:0]                                 irq_status;
 
   // Access in progress
-  acc_state_e                                                   state_r;
-  logic                                                         write_r;
-  logic        [APB_ADDR_W-1:2]                                 addr_r;
-  logic        [APB_DATA_W-1:0]                                 wdata_r;
-  logic        [           3:0]                                 strb_r;
-  logic        [APB_DATA_W-1:0]                                 bytemask;
-  logic        [           1:0]                                 entry_en;
-  region_e                                                      region;
-  logic        [      CH_W-1:0]                                 acc_ch;
-  logic        [           7:0]                                 acc_off;
-  logic                                                         pready_r;
-  logic        [APB_DATA_W-1:0]                                 prdata_r;
-  logic                                                         pslverr_r;
-  logic                                                         coef_valid_r;
-  logic                                                         mask_valid_r;
+  acc_state_e                                                    state_r;
+  logic                                                          write_r;
+  logic         [APB_ADDR_W-1:2]                                 addr_r;
+  logic         [APB_DATA_W-1:0]                                 wdata_r;
+  logic         [           3:0]                                 strb_r;
+  logic         [APB_DATA_W-1:0]                                 bytemask;
+  logic         [           1:0]                                 entry_en;
+  region_e                                                       region;
+  logic         [      CH_W-1:0]                                 acc_ch;
+  logic         [           7:0]                                 acc_off;
+  logic                                                          pready_r;
+  logic         [APB_DATA_W-1:0]                                 prdata_r;
+  logic                                                          pslverr_r;
+  logic                                                          coef_valid_r;
+  logic                                                          mask_valid_r;
 
   // Check pipeline
-  static_cfg_t                                                  chk_static_r;
-  shadow_cfg_t                                                  chk_cfg_r;
-  logic                                                         chk_free_r;
-  logic                                                         chk_changes_r;
-  logic        [RING_END_W-1:0]                                 chk_ring_span_r;
-  logic        [    NUM_CH-1:0]                                 chk_coef_busy_r;
-  logic                                                         cfg_ok;
-  logic                                                         fit_ok;
-  logic                                                         static_ok;
-  logic                                                         cfg_ok_r;
-  logic                                                         fit_ok_r;
-  logic                                                         static_ok_r;
+  static_cfg_t                                                   chk_static_r;
+  shadow_cfg_t                                                   chk_cfg_r;
+  logic                                                          chk_free_r;
+  logic                                                          chk_changes_r;
+  logic         [RING_END_W-1:0]                                 chk_ring_span_r;
+  logic         [    NUM_CH-1:0]                                 chk_coef_busy_r;
+  hist_static_t                                                  chk_hist_static_r;
+  hist_cfg_t                                                     chk_hist_cfg_r;
+  logic         [RING_END_W-1:0]                                 chk_hist_span_r;
+  logic                                                          chk_hist_free_r;
+  logic                                                          chk_hist_turns_on_r;
+  logic                                                          cfg_ok;
+  logic                                                          fit_ok;
+  logic                                                          static_ok;
+  logic                                                          cfg_ok_r;
+  logic                                                          fit_ok_r;
+  logic                                                          static_ok_r;
 
   // Decisions on the latched access
-  logic                                                         ctrl_write;
-  logic                                                         en_bit;
-  logic                                                         commit_bit;
-  logic                                                         enable_refuse;
-  logic                                                         commit_refuse;
-  logic                                                         cfg_refuse;
-  logic                                                         cfg_refuse_r;
-  logic                                                         disabling;
-  logic                                                         disabling_r;
-  logic                                                         acc_draining_r;
-  logic                                                         adm_need;
-  adm_kind_e                                                    adm_kind;
-  logic        [APB_DATA_W-1:0]                                 merged;
-  resv_cfg_t                                                    resv_new;
-  logic                                                         adm_start;
-  logic                                                         adm_ran_r;
-  adm_kind_e                                                    adm_kind_r;
-  logic                                                         adm_busy;
-  logic                                                         adm_done;
-  logic                                                         adm_admit;
-  logic                                                         adm_refuse;
-  logic        [ ADM_SUM_W-1:0]                                 adm_used;
-  logic        [ ADM_SUM_W-1:0]                                 adm_beats;
-  logic        [    NUM_CH-1:0]                                 commit_take;
-  logic        [    NUM_CH-1:0]                                 hold;
-  shadow_cfg_t [    NUM_CH-1:0]                                 old_cfg;
-  logic        [    NUM_CH-1:0][   LOG2N_W-1:0]                 old_nmin;
-  logic        [APB_DATA_W-1:0]                                 read_word;
+  logic                                                          ctrl_write;
+  logic                                                          en_bit;
+  logic                                                          commit_bit;
+  logic                                                          enable_refuse;
+  logic                                                          commit_refuse;
+  logic                                                          cfg_refuse;
+  logic                                                          cfg_refuse_r;
+  logic                                                          disabling;
+  logic                                                          disabling_r;
+  logic                                                          acc_draining_r;
+  logic                                                          acc_hist_busy_r;
+  logic                                                          adm_need;
+  adm_kind_e                                                     adm_kind;
+  logic         [APB_DATA_W-1:0]                                 merged;
+  resv_cfg_t                                                     resv_new;
+  logic                                                          adm_start;
+  logic                                                          adm_ran_r;
+  adm_kind_e                                                     adm_kind_r;
+  logic                                                          adm_busy;
+  logic                                                          adm_done;
+  logic                                                          adm_admit;
+  logic                                                          adm_refuse;
+  logic         [ ADM_SUM_W-1:0]                                 adm_used;
+  logic         [ ADM_SUM_W-1:0]                                 adm_beats;
+  logic         [    NUM_CH-1:0]                                 commit_take;
+  logic         [    NUM_CH-1:0]                                 hold;
+  shadow_cfg_t  [    NUM_CH-1:0]                                 old_cfg;
+  logic         [    NUM_CH-1:0][   LOG2N_W-1:0]                 old_nmin;
+  logic         [APB_DATA_W-1:0]                                 read_word;
 
   // Decode the latched address
   always_comb begin
@@ -257,6 +284,10 @@ module hth_regs
       .i_static(static_r),
       .i_shadow(shadow_r),
       .i_committed(committed_r),
+      .i_hist_static(hist_static_r),
+      .i_hist_shadow(hist_shadow_r),
+      .i_hist_committed(hist_committed_r),
+      .i_hist_busy(i_hist_busy),
       .i_table_sel(addr_r[13:12]),
       .i_pair(addr_r[11:2]),
       .i_entry_en(entry_en),
@@ -265,24 +296,32 @@ module hth_regs
       .o_cfg(chk_cfg_r),
       .o_changes(chk_changes_r),
       .o_free(chk_free_r),
-      .o_coef_busy(chk_coef_busy_r)
+      .o_coef_busy(chk_coef_busy_r),
+      .o_hist_static(chk_hist_static_r),
+      .o_hist_cfg(chk_hist_cfg_r),
+      .o_hist_span(chk_hist_span_r),
+      .o_hist_free(chk_hist_free_r),
+      .o_hist_turns_on(chk_hist_turns_on_r)
   );
 
   hth_regs_check #(
       .RING_END_W(RING_END_W)
   ) u_check (
-      .i_static   (chk_static_r),
-      .i_cfg      (chk_cfg_r),
-      .i_ring_span(chk_ring_span_r),
-      .o_cfg_ok   (cfg_ok),
-      .o_fit_ok   (fit_ok),
-      .o_static_ok(static_ok)
+      .i_static     (chk_static_r),
+      .i_cfg        (chk_cfg_r),
+      .i_ring_span  (chk_ring_span_r),
+      .i_hist_static(chk_hist_static_r),
+      .i_hist_cfg   (chk_hist_cfg_r),
+      .i_hist_span  (chk_hist_span_r),
+      .o_cfg_ok     (cfg_ok),
+      .o_fit_ok     (fit_ok),
+      .o_static_ok  (static_ok)
   );
 
   always_ff @(posedge i_clk) begin
     if (state_r == ACC_CHECK) begin
       cfg_ok_r    <= cfg_ok;
-      fit_ok_r    <= fit_ok;
+      fit_ok_r    <= fit_ok && chk_hist_free_r;
       static_ok_r <= static_ok && chk_free_r;
     end
   end
@@ -293,7 +332,7 @@ module hth_regs
     en_bit = wdata_r[0];
     commit_bit = wdata_r[1];
     enable_refuse = en_bit && !enable_r[acc_ch] &&
-        (!(cfg_ok_r && fit_ok_r && static_ok_r) || draining[acc_ch]);
+        (!(cfg_ok_r && fit_ok_r && static_ok_r) || draining[acc_ch] || i_hist_busy[acc_ch]);
     commit_refuse = commit_bit && (!cfg_ok_r || draining[acc_ch] ||
                                    (enable_r[acc_ch] && (!en_bit || !fit_ok_r)));
     cfg_refuse = enable_refuse || commit_refuse;
@@ -306,17 +345,19 @@ module hth_regs
       cfg_refuse_r    <= 1'b0;
       disabling_r <= 1'b0;
       acc_draining_r  <= 1'b0;
+      acc_hist_busy_r <= 1'b0;
     end else if (state_r == ACC_ADMIT) begin
       cfg_refuse_r    <= cfg_refuse;
       disabling_r <= disabling;
       acc_draining_r  <= draining[acc_ch];
+      acc_hist_busy_r <= i_hist_busy[acc_ch];
     end
   end
 
   // Choose the admission check the access needs
   always_comb begin
-    merged = (static_word(static_r[acc_ch], resv_r[acc_ch], acc_off) & ~bytemask) |
-        (wdata_r & bytemask);
+    merged = ((static_word(static_r[acc_ch], resv_r[acc_ch], acc_off) | hist_static_word(
+               hist_static_r[acc_ch], acc_off)) & ~bytemask) | (wdata_r & bytemask);
     resv_new = resv_merge(resv_r[acc_ch], acc_off, merged);
     adm_need = 1'b0;
     adm_kind = ADM_SUMS;
@@ -331,7 +372,8 @@ module hth_regs
       end else if (ctrl_write && !cfg_refuse && en_bit && !enable_r[acc_ch]) begin
         adm_need = 1'b1;
         adm_kind = ADM_ENABLE;
-      end else if (ctrl_write && !cfg_refuse && en_bit && commit_bit && chk_changes_r) begin
+      end else if (ctrl_write && !cfg_refuse && en_bit && commit_bit &&
+                   (chk_changes_r || chk_hist_turns_on_r)) begin
         adm_need = 1'b1;
         adm_kind = ADM_COMMIT;
       end
@@ -342,34 +384,41 @@ module hth_regs
   assign adm_refuse = adm_ran_r && (adm_kind_r != ADM_SUMS) && !adm_admit;
 
   hth_regs_adm u_adm (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_start        (adm_start),
-      .i_kind         (adm_kind),
-      .i_target       (acc_ch),
-      .i_target_shadow(commit_bit),
-      .i_resv_new     (resv_new),
-      .i_counted      (enable_r | draining),
-      .i_pending      (pending_r),
-      .i_committed    (committed_r),
-      .i_shadow       (shadow_r),
-      .i_resv         (resv_r),
-      .i_fs_count     (fs_count),
-      .i_hold         (hold),
-      .i_old_cfg      (old_cfg),
-      .i_old_nmin     (old_nmin),
-      .o_busy         (adm_busy),
-      .o_done         (adm_done),
-      .o_admit        (adm_admit),
-      .o_used         (adm_used),
-      .o_beats        (adm_beats)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (adm_start),
+      .i_kind           (adm_kind),
+      .i_target         (acc_ch),
+      .i_target_shadow  (commit_bit),
+      .i_resv_new       (resv_new),
+      .i_counted        (enable_r | draining),
+      .i_pending        (pending_r),
+      .i_committed      (committed_r),
+      .i_shadow         (shadow_r),
+      .i_hist_on        (hist_on),
+      .i_hist_pending_on(hist_pending_on),
+      .i_resv           (resv_r),
+      .i_fs_count       (fs_count),
+      .i_hold           (hold),
+      .i_old_cfg        (old_cfg),
+      .i_old_nmin       (old_nmin),
+      .o_busy           (adm_busy),
+      .o_done           (adm_done),
+      .o_admit          (adm_admit),
+      .o_used           (adm_used),
+      .o_beats          (adm_beats)
   );
 
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      fs_count[ch] = static_r[ch].fs_count;
+      fs_count[ch]        = static_r[ch].fs_count;
+      hist_on[ch]         = hist_committed_r[ch].en;
+      hist_pending_on[ch] = hist_shadow_r[ch].en;
     end
   end
+
+  // Share of the port for the COST registers, on while a counted channel has a histogram set
+  assign hist_share = |((enable_r | draining) & (hist_on | (pending_r & hist_pending_on)));
 
   // Start draining on the disable that the access executes
   always_comb begin
@@ -380,8 +429,18 @@ module hth_regs
     end
   end
 
+  // Keep a histogram change pending while the histogram unit rebuilds the channel's pages
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      commit_hold[ch] = i_geom_busy[ch] &&
+          hist_geom_change(hist_shadow_r[ch], hist_committed_r[ch]);
+    end
+  end
+
+  assign commit_req  = pending_r & enable_r & ~commit_hold;
+
   // Count the old set of a running commit until a frame of the new set is dispatched
-  assign commit_take = pending_r & enable_r & i_commit_ack;
+  assign commit_take = commit_req & i_commit_ack;
 
   hth_regs_hold u_hold (
       .i_clk       (i_clk),
@@ -413,23 +472,28 @@ module hth_regs
   // Execute the access on the channel registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enable_r   <= '0;
-      pending_r  <= '0;
-      irq_en_r   <= '0;
-      static_r   <= '0;
-      resv_r     <= '0;
-      cons_r     <= '0;
-      restart_r  <= '0;
-      ch_reset_r <= '0;
-      rearm_r    <= '0;
-      local_set  <= '0;
-      clear_evt  <= '0;
-      clear_cnt  <= '0;
-      pslverr_r  <= 1'b0;
-      prdata_r   <= '0;
+      enable_r      <= '0;
+      pending_r     <= '0;
+      irq_en_r      <= '0;
+      static_r      <= '0;
+      resv_r        <= '0;
+      cons_r        <= '0;
+      restart_r     <= '0;
+      ch_reset_r    <= '0;
+      rearm_r       <= '0;
+      local_set     <= '0;
+      clear_evt     <= '0;
+      clear_cnt     <= '0;
+      pslverr_r     <= 1'b0;
+      prdata_r      <= '0;
+      hist_static_r <= '0;
+      hist_cons_r   <= '0;
+      hist_take_r   <= '0;
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        shadow_r[ch]    <= shadow_reset();
-        committed_r[ch] <= shadow_reset();
+        shadow_r[ch]         <= shadow_reset();
+        committed_r[ch]      <= shadow_reset();
+        hist_shadow_r[ch]    <= hist_reset();
+        hist_committed_r[ch] <= hist_reset();
       end
     end else begin
       restart_r  <= '0;
@@ -440,11 +504,13 @@ module hth_regs
       clear_cnt  <= '0;
 
       // Take a commit at the intake's frame start
+      hist_take_r <= commit_take;
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
         if (commit_take[ch]) begin
-          committed_r[ch] <= shadow_r[ch];
-          pending_r[ch]   <= 1'b0;
-          rearm_r[ch]     <= 1'b1;
+          committed_r[ch]      <= shadow_r[ch];
+          hist_committed_r[ch] <= hist_shadow_r[ch];
+          pending_r[ch]        <= 1'b0;
+          rearm_r[ch]          <= 1'b1;
         end
       end
 
@@ -490,28 +556,35 @@ module hth_regs
 
   // Read any mapped register of the latched address
   hth_regs_read u_read (
-      .i_global    (region == REGION_GLOBAL),
-      .i_channel   (region == REGION_CHANNEL),
-      .i_offset    (acc_off),
-      .i_ch        (acc_ch),
-      .i_enable    (enable_r),
-      .i_draining  (draining),
-      .i_pending   (pending_r),
-      .i_irq_status(irq_status),
-      .i_adm_used  (adm_used),
-      .i_adm_beats (adm_beats),
-      .i_fired     (i_fired),
-      .i_cap_active(i_cap_active),
-      .i_events    (events),
-      .i_irq_en    (irq_en_r),
-      .i_prod_idx  (i_prod_idx),
-      .i_cons_idx  (cons_r),
-      .i_counters  (counters),
-      .i_static    (static_r),
-      .i_resv      (resv_r),
-      .i_shadow    (shadow_r),
-      .i_committed (committed_r),
-      .o_word      (read_word)
+      .i_global        (region == REGION_GLOBAL),
+      .i_channel       (region == REGION_CHANNEL),
+      .i_offset        (acc_off),
+      .i_ch            (acc_ch),
+      .i_enable        (enable_r),
+      .i_draining      (draining),
+      .i_pending       (pending_r),
+      .i_irq_status    (irq_status),
+      .i_adm_used      (adm_used),
+      .i_adm_beats     (adm_beats),
+      .i_fired         (i_fired),
+      .i_cap_active    (i_cap_active),
+      .i_events        (events),
+      .i_irq_en        (irq_en_r),
+      .i_prod_idx      (i_prod_idx),
+      .i_cons_idx      (cons_r),
+      .i_counters      (counters),
+      .i_static        (static_r),
+      .i_resv          (resv_r),
+      .i_shadow        (shadow_r),
+      .i_committed     (committed_r),
+      .i_hist_busy     (i_hist_busy),
+      .i_hist_share    (hist_share),
+      .i_hist_prod_idx (i_hist_prod_idx),
+      .i_hist_cons_idx (hist_cons_r),
+      .i_hist_static   (hist_static_r),
+      .i_hist_shadow   (hist_shadow_r),
+      .i_hist_committed(hist_committed_r),
+      .o_word          (read_word)
   );
 
   // Write one channel register, refusing what the rules forbid
@@ -530,16 +603,18 @@ module hth_regs
         if (ctrl_write && (!cfg_refuse_r || disabling_r)) begin
           enable_r[acc_ch] <= en_bit;
           if (en_bit && !enabled) begin
-            ch_reset_r[acc_ch] <= 1'b1;
-            rearm_r[acc_ch]    <= 1'b1;
-            clear_cnt[acc_ch]  <= 1'b1;
-            cons_r[acc_ch]     <= '0;
+            ch_reset_r[acc_ch]  <= 1'b1;
+            rearm_r[acc_ch]     <= 1'b1;
+            clear_cnt[acc_ch]   <= 1'b1;
+            cons_r[acc_ch]      <= '0;
+            hist_cons_r[acc_ch] <= '0;
           end
           // A commit, or one left pending at a disable, applies at once on a disabled channel
           if ((commit_ok || pending_r[acc_ch]) && !(enabled && en_bit)) begin
-            committed_r[acc_ch] <= shadow_r[acc_ch];
-            pending_r[acc_ch]   <= 1'b0;
-            rearm_r[acc_ch]     <= 1'b1;
+            committed_r[acc_ch]      <= shadow_r[acc_ch];
+            hist_committed_r[acc_ch] <= hist_shadow_r[acc_ch];
+            pending_r[acc_ch]        <= 1'b0;
+            rearm_r[acc_ch]          <= 1'b1;
           end else if (commit_ok) begin
             pending_r[acc_ch] <= 1'b1;
           end
@@ -555,6 +630,19 @@ module hth_regs
       OFF_CONS_IDX: begin
         cons_r[acc_ch] <= RING_IDX_W'((APB_DATA_W'(cons_r[acc_ch]) & ~bytemask) |
                                       (wdata_r & bytemask));
+      end
+      OFF_HIST_CONS_IDX: begin
+        hist_cons_r[acc_ch] <= RING_IDX_W'((APB_DATA_W'(hist_cons_r[acc_ch]) & ~bytemask) |
+                                           (wdata_r & bytemask));
+      end
+      // The histogram partition and ring stay held until the final record is out
+      OFF_HIST_PART, OFF_HIST_RING_BASE, OFF_HIST_RING_CFG: begin
+        if (enabled || acc_draining_r || acc_hist_busy_r) begin
+          pslverr_r <= 1'b1;
+          local_set[acc_ch][EV_CFG_ERR] <= acc_draining_r || acc_hist_busy_r;
+        end else begin
+          hist_static_r[acc_ch] <= hist_static_merge(hist_static_r[acc_ch], acc_off, merged);
+        end
       end
       OFF_FS_PART, OFF_TR_PART, OFF_RING_BASE, OFF_RING_CFG, OFF_CAP_BASE, OFF_CAP_SIZE: begin
         if (enabled || acc_draining_r) begin
@@ -577,6 +665,17 @@ module hth_regs
         if (acc_off >= OFF_SHADOW && acc_off < OFF_COMMITTED) begin
           if (pending_r[acc_ch]) begin
             pslverr_r <= 1'b1;
+          end else if (hist_offset(acc_off)) begin
+            hist_shadow_r[acc_ch] <= hist_merge(
+                hist_shadow_r[acc_ch],
+                hist_period_offset(
+                    acc_off
+                ),
+                (hist_word(
+                    hist_shadow_r[acc_ch],
+                    hist_period_offset(
+                        acc_off)) & ~bytemask) | (wdata_r & bytemask)
+            );
           end else begin
             shadow_r[acc_ch] <= shadow_merge(
                 shadow_r[acc_ch],
@@ -591,18 +690,20 @@ module hth_regs
   endtask
 
   hth_regs_evt u_evt (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_intake_evt(i_intake_evt),
-      .i_sched_evt (i_sched_evt),
-      .i_trig_evt  (i_trig_evt),
-      .i_dma_evt   (i_dma_evt),
-      .i_fstore_evt(i_fstore_evt),
-      .i_local_set (local_set),
-      .i_clear_evt (clear_evt),
-      .i_clear_cnt (clear_cnt),
-      .o_events    (events),
-      .o_counters  (counters)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_intake_evt  (i_intake_evt),
+      .i_sched_evt   (i_sched_evt),
+      .i_trig_evt    (i_trig_evt),
+      .i_dma_evt     (i_dma_evt),
+      .i_fstore_evt  (i_fstore_evt),
+      .i_persist_evt (i_persist_evt),
+      .i_dma_hist_evt(i_dma_hist_evt),
+      .i_local_set   (local_set),
+      .i_clear_evt   (clear_evt),
+      .i_clear_cnt   (clear_cnt),
+      .o_events      (events),
+      .o_counters    (counters)
   );
 
   // Interrupt
@@ -629,12 +730,16 @@ module hth_regs
   assign o_shadow_cfg    = shadow_r;
   assign o_committed_cfg = committed_r;
   assign o_resv_cfg      = resv_r;
-  assign o_commit_req    = pending_r & enable_r;
+  assign o_commit_req    = commit_req;
   assign o_restart_req   = restart_r;
   assign o_ch_reset      = ch_reset_r;
   assign o_rearm         = rearm_r;
   assign o_cons_idx      = cons_r;
   assign o_irq           = irq_r;
+  assign o_hist_cfg      = hist_committed_r;
+  assign o_hist_static   = hist_static_r;
+  assign o_hist_take     = hist_take_r;
+  assign o_hist_cons_idx = hist_cons_r;
   assign o_coef_wr_valid = coef_valid_r;
   assign o_mask_wr_valid = mask_valid_r;
 
@@ -685,6 +790,22 @@ module hth_regs
     $error(
         "hth_regs: access without a checked write not completed within %0d cycles", PLAIN_CYCLES_MAX
     );
+  a_commit_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_commit_req & commit_hold) == '0)
+  else $error("hth_regs: histogram change requested while the pages are rebuilt");
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_take_check
+    a_take_after_commit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit_take[ch] |=> o_hist_take[ch] && o_hist_cfg[ch] == $past(
+        hist_shadow_r[ch]
+    ))
+    else $error("hth_regs: histogram take of channel %0d without the new set", ch);
+    a_take_pulse :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hist_take[ch] |-> $past(
+        commit_take[ch]
+    ))
+    else $error("hth_regs: histogram take of channel %0d without a taken commit", ch);
+  end
   a_admit_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) adm_busy |-> state_r == ACC_WAIT)
   else $error("hth_regs: admission engine busy outside a checked access");

@@ -17,6 +17,8 @@ module hth_regs_adm
     input  logic        [   NUM_CH-1:0]              i_pending,
     input  shadow_cfg_t [   NUM_CH-1:0]              i_committed,
     input  shadow_cfg_t [   NUM_CH-1:0]              i_shadow,
+    input  logic        [   NUM_CH-1:0]              i_hist_on,
+    input  logic        [   NUM_CH-1:0]              i_hist_pending_on,
     input  resv_cfg_t   [   NUM_CH-1:0]              i_resv,
     input  logic        [   NUM_CH-1:0][ GCNT_W-1:0] i_fs_count,
     input  logic        [   NUM_CH-1:0]              i_hold,
@@ -61,6 +63,8 @@ module hth_regs_adm
   logic                          target_shadow_r;
   resv_cfg_t                     resv_new_r;
   logic       [      NUM_CH-1:0] counted_r;
+  logic                          share;
+  logic                          share_r;
   logic       [      STEP_W-1:0] step_r;
   logic       [             2:0] phase_r;
   logic       [          CH_W:0] chan_r;
@@ -280,6 +284,28 @@ module hth_regs_adm
     end
   end
 
+  // Turn the histogram share on when a counted channel has a histogram in a set it may use
+  always_comb begin
+    share = 1'b0;
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      logic counted;
+      logic on;
+      counted = i_counted[ch];
+      on = i_hist_on[ch] || (i_pending[ch] && i_hist_pending_on[ch]);
+      if (CH_W'(ch) == i_target) begin
+        case (i_kind)
+          ADM_ENABLE: begin
+            counted = 1'b1;
+            on = i_target_shadow ? i_hist_pending_on[ch] : i_hist_on[ch];
+          end
+          ADM_COMMIT: on = i_hist_on[ch] || i_hist_pending_on[ch];
+          default: on = on;
+        endcase
+      end
+      share = share || (counted && on);
+    end
+  end
+
   // Hold the request for the whole check
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -288,12 +314,14 @@ module hth_regs_adm
       target_shadow_r <= 1'b0;
       resv_new_r      <= '0;
       counted_r       <= '0;
+      share_r         <= 1'b0;
     end else if (state_r == ADM_IDLE && i_start) begin
       kind_r          <= i_kind;
       target_r        <= i_target;
       target_shadow_r <= i_target_shadow;
       resv_new_r      <= i_resv_new;
       counted_r       <= i_counted;
+      share_r         <= share;
       if (i_kind == ADM_ENABLE) begin
         counted_r[i_target] <= 1'b1;
       end
@@ -316,7 +344,9 @@ module hth_regs_adm
   always_ff @(posedge i_clk) begin
     if (state_r == ADM_MIN) begin
       nmin8_r <= UNLOAD_W'((N_W'(1) << nmin) >> 3);
-      umax_r  <= umax_raw_max ? UNLOAD_W'(RAW_UNLOAD_MAX) : UNLOAD_W'(N_W'(1) << umax_log);
+      umax_r <= umax_raw_max ? unload_of(
+          LOG2N_W'(LOG2N_MAX), 1'b1, share_r
+      ) : UNLOAD_W'(N_W'(1) << umax_log);
     end
     if (sel_go) begin
       sel_r    <= cand[sel_ch];
@@ -334,6 +364,7 @@ module hth_regs_adm
       .i_sel_ch   (sel_ch_r),
       .i_nmin8    (nmin8_r),
       .i_umax     (umax_r),
+      .i_share    (share_r),
       .o_term     (term_r)
   );
 

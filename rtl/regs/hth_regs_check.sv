@@ -6,13 +6,18 @@ module hth_regs_check
     parameter int unsigned RING_END_W = AXI_ADDR_W + 6
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
-    input  static_cfg_t                  i_static,
-    input  shadow_cfg_t                  i_cfg,
+    input  static_cfg_t                   i_static,
+    input  shadow_cfg_t                   i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [RING_END_W-1:0] i_ring_span,
-    output logic                         o_cfg_ok,
-    output logic                         o_fit_ok,
-    output logic                         o_static_ok
+    input  logic         [RING_END_W-1:0] i_ring_span,
+    input  hist_static_t                  i_hist_static,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hist_cfg_t                     i_hist_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [RING_END_W-1:0] i_hist_span,
+    output logic                          o_cfg_ok,
+    output logic                          o_fit_ok,
+    output logic                          o_static_ok
 );
 
   localparam int unsigned N_W = LOG2N_MAX + 1;
@@ -31,6 +36,14 @@ module hth_regs_check
   logic [           31:0] cap_bytes;
   logic [           16:0] pin_reach;
   logic [           16:0] part_samples;
+  logic                   hist_cfg_ok;
+  logic                   hist_fit_ok;
+  logic [            4:0] cells_log2;
+  logic [           20:0] cells;
+  logic [           22:0] hist_record_bytes;
+  logic [           31:0] hist_slot_bytes;
+  logic [      HGCNT_W:0] hist_part_end;
+  logic [ RING_END_W-1:0] hist_ring_end;
 
   // Sizes of the configured frame and trace
   always_comb begin
@@ -74,14 +87,40 @@ module hth_regs_check
         (i_cfg.log2p <= 4'(LOG2P_MAX)) && (i_cfg.det_mode <= DET_AVERAGE) &&
         (i_cfg.trace_mode <= TRACE_MIN) &&
         ((i_cfg.trace_mode != TRACE_BLOCK) || (i_cfg.avg_shift <= 4'd8)) && win_ok &&
-        !(i_cfg.arm && i_cfg.out_raw);
+        !(i_cfg.arm && i_cfg.out_raw) && hist_cfg_ok;
   end
 
   // Record fits a slot, the trace and the frame their partitions, and an armed capture its window
   assign o_fit_ok = (32'(record_bytes) <= slot_bytes) &&
       (32'(i_static.tr_size) >= 32'(p_points)) &&
       (17'(n_samples) <= part_samples) &&
-      (!i_cfg.arm || ((cap_bytes <= i_static.cap_size) && (pin_reach <= part_samples)));
+      (!i_cfg.arm || ((cap_bytes <= i_static.cap_size) && (pin_reach <= part_samples))) &&
+      hist_fit_ok;
+
+  // Histogram set on its own: rows, period, trace output and at most 1,024 columns
+  always_comb begin
+    hist_cfg_ok = !i_hist_cfg.en ||
+        ((i_hist_cfg.log2r >= 4'(LOG2R_MIN)) && (i_hist_cfg.log2r <= 4'(LOG2R_MAX)) &&
+         (i_hist_cfg.period != '0) && !i_cfg.out_raw && (i_cfg.log2p <= 4'(HIST_LOG2P_MAX)));
+  end
+
+  // Pages, histogram record and histogram ring of a histogram set
+  always_comb begin
+    cells_log2 = 5'(i_cfg.log2p) + 5'(i_hist_cfg.log2r);
+    cells = (cells_log2 <= 5'd20) ? (21'd1 << cells_log2) : '1;
+    hist_record_bytes = 23'(HDR_BYTES) + (23'(cells) << 1);
+    hist_slot_bytes = (i_hist_static.slot_log2 <= 5'd20) ? (32'd1 << i_hist_static.slot_log2) :
+        32'd0;
+    hist_part_end = (HGCNT_W + 1)'(i_hist_static.base) + (HGCNT_W + 1)'(i_hist_static.count);
+    hist_ring_end = RING_END_W'(i_hist_static.ring_base) + i_hist_span;
+    hist_fit_ok = !i_hist_cfg.en ||
+        ((32'(cells) <= (32'(i_hist_static.count) << 10)) &&
+         (32'(hist_record_bytes) <= hist_slot_bytes) &&
+         (i_hist_static.count != '0) && (32'(hist_part_end) <= HS_GRANULES) &&
+         (i_hist_static.ring_base[5:0] == 6'd0) && (i_hist_static.slot_log2 >= 5'd6) &&
+         (i_hist_static.slot_log2 <= 5'd20) && (i_hist_static.slot_count >= 16'd2) &&
+         (hist_ring_end <= (RING_END_W'(1) << AXI_ADDR_W)));
+  end
 
   // Static fields checked on enable
   always_comb begin

@@ -4,31 +4,35 @@ module hth_regs_evt
   import hth_pkg::*;
   import hth_regs_pkg::*;
 (
-    input  logic                                              i_clk,
-    input  logic                                              i_rst_n,
-    input  ch_evt_t [NUM_CH-1:0]                              i_intake_evt,
-    input  ch_evt_t [NUM_CH-1:0]                              i_sched_evt,
-    input  ch_evt_t [NUM_CH-1:0]                              i_trig_evt,
-    input  ch_evt_t [NUM_CH-1:0]                              i_dma_evt,
-    input  ch_evt_t [NUM_CH-1:0]                              i_fstore_evt,
-    input  logic    [NUM_CH-1:0][  EVT_W-1:0]                 i_local_set,
-    input  logic    [NUM_CH-1:0][  EVT_W-1:0]                 i_clear_evt,
-    input  logic    [NUM_CH-1:0]                              i_clear_cnt,
-    output logic    [NUM_CH-1:0][  EVT_W-1:0]                 o_events,
-    output logic    [NUM_CH-1:0][NUM_CNT-1:0][APB_DATA_W-1:0] o_counters
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  ch_evt_t   [NUM_CH-1:0]                              i_intake_evt,
+    input  ch_evt_t   [NUM_CH-1:0]                              i_sched_evt,
+    input  ch_evt_t   [NUM_CH-1:0]                              i_trig_evt,
+    input  ch_evt_t   [NUM_CH-1:0]                              i_dma_evt,
+    input  ch_evt_t   [NUM_CH-1:0]                              i_fstore_evt,
+    input  hist_evt_t [NUM_CH-1:0]                              i_persist_evt,
+    input  hist_evt_t [NUM_CH-1:0]                              i_dma_hist_evt,
+    input  logic      [NUM_CH-1:0][  EVT_W-1:0]                 i_local_set,
+    input  logic      [NUM_CH-1:0][  EVT_W-1:0]                 i_clear_evt,
+    input  logic      [NUM_CH-1:0]                              i_clear_cnt,
+    output logic      [NUM_CH-1:0][  EVT_W-1:0]                 o_events,
+    output logic      [NUM_CH-1:0][NUM_CNT-1:0][APB_DATA_W-1:0] o_counters
 );
 
   localparam int unsigned INC_W = 5;
 
   localparam int unsigned NUM_UNITS = 5;
+  localparam int unsigned NUM_HIST_UNITS = 2;
 
-  ch_evt_t [NUM_CH-1:0][NUM_UNITS-1:0]                 unit_evt;
-  logic    [NUM_CH-1:0][  NUM_CNT-1:0][     INC_W-1:0] inc_nxt;
-  logic    [NUM_CH-1:0][  NUM_CNT-1:0][     INC_W-1:0] inc_r;
-  logic    [NUM_CH-1:0][    EVT_W-1:0]                 set_nxt;
-  logic    [NUM_CH-1:0][    EVT_W-1:0]                 set_r;
-  logic    [NUM_CH-1:0][    EVT_W-1:0]                 events_r;
-  logic    [NUM_CH-1:0][  NUM_CNT-1:0][APB_DATA_W-1:0] counters_r;
+  ch_evt_t   [NUM_CH-1:0][     NUM_UNITS-1:0]                 unit_evt;
+  hist_evt_t [NUM_CH-1:0][NUM_HIST_UNITS-1:0]                 hist_evt;
+  logic      [NUM_CH-1:0][       NUM_CNT-1:0][     INC_W-1:0] inc_nxt;
+  logic      [NUM_CH-1:0][       NUM_CNT-1:0][     INC_W-1:0] inc_r;
+  logic      [NUM_CH-1:0][         EVT_W-1:0]                 set_nxt;
+  logic      [NUM_CH-1:0][         EVT_W-1:0]                 set_r;
+  logic      [NUM_CH-1:0][         EVT_W-1:0]                 events_r;
+  logic      [NUM_CH-1:0][       NUM_CNT-1:0][APB_DATA_W-1:0] counters_r;
 
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -37,6 +41,8 @@ module hth_regs_evt
       unit_evt[ch][2] = i_trig_evt[ch];
       unit_evt[ch][3] = i_dma_evt[ch];
       unit_evt[ch][4] = i_fstore_evt[ch];
+      hist_evt[ch][0] = i_persist_evt[ch];
+      hist_evt[ch][1] = i_dma_hist_evt[ch];
     end
   end
 
@@ -66,6 +72,15 @@ module hth_regs_evt
         set_nxt[ch][EV_DISCARD] |= unit_evt[ch][u].discard;
         set_nxt[ch][EV_CAP_DONE] |= unit_evt[ch][u].cap_done;
         set_nxt[ch][EV_CAP_SKIPPED] |= unit_evt[ch][u].cap_skipped;
+      end
+      for (int unsigned u = 0; u < NUM_HIST_UNITS; u++) begin
+        inc_nxt[ch][CNT_HIST_SKIPS] += INC_W'(hist_evt[ch][u].frame_skip);
+        inc_nxt[ch][CNT_HIST_RECORDS] += INC_W'(hist_evt[ch][u].record_done);
+        inc_nxt[ch][CNT_HIST_DROPS] += INC_W'(hist_evt[ch][u].record_drop);
+        set_nxt[ch][EV_HIST_DONE] |= hist_evt[ch][u].record_done;
+        set_nxt[ch][EV_HIST_DROP] |= hist_evt[ch][u].record_drop;
+        set_nxt[ch][EV_HIST_SKIP] |= hist_evt[ch][u].frame_skip;
+        set_nxt[ch][EV_HIST_FREE] |= hist_evt[ch][u].freed;
       end
     end
   end

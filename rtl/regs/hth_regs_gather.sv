@@ -5,32 +5,49 @@ module hth_regs_gather
 #(
     parameter int unsigned RING_END_W = AXI_ADDR_W + 6
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_load,
-    input  logic        [      CH_W-1:0] i_acc_ch,
-    input  logic                         i_plain_enable,
-    input  logic        [    NUM_CH-1:0] i_in_use,
-    input  logic        [    NUM_CH-1:0] i_pending,
-    input  static_cfg_t [    NUM_CH-1:0] i_static,
-    input  shadow_cfg_t [    NUM_CH-1:0] i_shadow,
-    input  shadow_cfg_t [    NUM_CH-1:0] i_committed,
-    input  logic        [           1:0] i_table_sel,
-    input  logic        [ WIN_IDX_W-2:0] i_pair,
-    input  logic        [           1:0] i_entry_en,
-    output static_cfg_t                  o_static,
-    output logic        [RING_END_W-1:0] o_ring_span,
-    output shadow_cfg_t                  o_cfg,
-    output logic                         o_changes,
-    output logic                         o_free,
-    output logic        [    NUM_CH-1:0] o_coef_busy
+    input  logic                          i_clk,
+    input  logic                          i_load,
+    input  logic         [      CH_W-1:0] i_acc_ch,
+    input  logic                          i_plain_enable,
+    input  logic         [    NUM_CH-1:0] i_in_use,
+    input  logic         [    NUM_CH-1:0] i_pending,
+    input  static_cfg_t  [    NUM_CH-1:0] i_static,
+    input  shadow_cfg_t  [    NUM_CH-1:0] i_shadow,
+    input  shadow_cfg_t  [    NUM_CH-1:0] i_committed,
+    input  hist_static_t [    NUM_CH-1:0] i_hist_static,
+    input  hist_cfg_t    [    NUM_CH-1:0] i_hist_shadow,
+    input  hist_cfg_t    [    NUM_CH-1:0] i_hist_committed,
+    input  logic         [    NUM_CH-1:0] i_hist_busy,
+    input  logic         [           1:0] i_table_sel,
+    input  logic         [ WIN_IDX_W-2:0] i_pair,
+    input  logic         [           1:0] i_entry_en,
+    output static_cfg_t                   o_static,
+    output logic         [RING_END_W-1:0] o_ring_span,
+    output shadow_cfg_t                   o_cfg,
+    output logic                          o_changes,
+    output logic                          o_free,
+    output logic         [    NUM_CH-1:0] o_coef_busy,
+    output hist_static_t                  o_hist_static,
+    output hist_cfg_t                     o_hist_cfg,
+    output logic         [RING_END_W-1:0] o_hist_span,
+    output logic                          o_hist_free,
+    output logic                          o_hist_turns_on
 );
 
-  static_cfg_t                  static_r;
-  logic        [RING_END_W-1:0] ring_span_r;
-  shadow_cfg_t                  cfg_r;
-  logic                         changes_r;
-  logic                         free_r;
-  logic        [    NUM_CH-1:0] coef_busy_r;
+  static_cfg_t                   static_r;
+  logic         [RING_END_W-1:0] ring_span_r;
+  shadow_cfg_t                   cfg_r;
+  logic                          changes_r;
+  logic                          free_r;
+  logic         [    NUM_CH-1:0] coef_busy_r;
+  hist_static_t                  hist_static_r;
+  hist_cfg_t                     hist_cfg_r;
+  logic         [RING_END_W-1:0] hist_span_r;
+  logic                          hist_free_r;
+  logic                          hist_turns_on_r;
+  hist_cfg_t                     hist_sel;
+  logic         [    NUM_CH-1:0] hist_holder;
+  logic         [    NUM_CH-1:0] hist_overlap;
 
   // Whether a set's half-window covers an enabled entry of a coefficient pair
   /* verilator lint_off UNUSEDSIGNAL */
@@ -54,6 +71,24 @@ module hth_regs_gather
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Find the histogram partitions that another channel holds and that overlap the addressed one
+  always_comb begin
+    hist_sel = i_plain_enable ? i_hist_committed[i_acc_ch] : i_hist_shadow[i_acc_ch];
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      logic [HGCNT_W:0] lo_a;
+      logic [HGCNT_W:0] hi_a;
+      logic [HGCNT_W:0] lo_b;
+      logic [HGCNT_W:0] hi_b;
+      lo_a = (HGCNT_W + 1)'(i_hist_static[i_acc_ch].base);
+      hi_a = lo_a + (HGCNT_W + 1)'(i_hist_static[i_acc_ch].count);
+      lo_b = (HGCNT_W + 1)'(i_hist_static[ch].base);
+      hi_b = lo_b + (HGCNT_W + 1)'(i_hist_static[ch].count);
+      hist_holder[ch] = i_hist_busy[ch] ||
+          (i_in_use[ch] && (i_hist_committed[ch].en || (i_pending[ch] && i_hist_shadow[ch].en)));
+      hist_overlap[ch] = (32'(i_acc_ch) != ch) && hist_holder[ch] && (lo_a < hi_b) && (lo_b < hi_a);
+    end
+  end
+
   // Register the addressed channel's fields, its partition overlaps and the coefficient users
   always_ff @(posedge i_clk) begin
     if (i_load) begin
@@ -69,6 +104,12 @@ module hth_regs_gather
           (i_shadow[i_acc_ch].arm != i_committed[i_acc_ch].arm) ||
           (i_shadow[i_acc_ch].pre != i_committed[i_acc_ch].pre);
       free_r <= 1'b1;
+      hist_static_r <= i_hist_static[i_acc_ch];
+      hist_span_r <= RING_END_W'(i_hist_static[i_acc_ch].slot_count) <<
+          i_hist_static[i_acc_ch].slot_log2;
+      hist_cfg_r <= hist_sel;
+      hist_free_r <= !hist_sel.en || (hist_overlap == '0);
+      hist_turns_on_r <= i_hist_shadow[i_acc_ch].en && !i_hist_committed[i_acc_ch].en;
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
         logic [GCNT_W:0] fs_lo_a;
         logic [GCNT_W:0] fs_hi_a;
@@ -100,11 +141,16 @@ module hth_regs_gather
     end
   end
 
-  assign o_static    = static_r;
-  assign o_ring_span = ring_span_r;
-  assign o_cfg       = cfg_r;
-  assign o_changes   = changes_r;
-  assign o_free      = free_r;
-  assign o_coef_busy = coef_busy_r;
+  assign o_static        = static_r;
+  assign o_ring_span     = ring_span_r;
+  assign o_cfg           = cfg_r;
+  assign o_changes       = changes_r;
+  assign o_free          = free_r;
+  assign o_coef_busy     = coef_busy_r;
+  assign o_hist_static   = hist_static_r;
+  assign o_hist_cfg      = hist_cfg_r;
+  assign o_hist_span     = hist_span_r;
+  assign o_hist_free     = hist_free_r;
+  assign o_hist_turns_on = hist_turns_on_r;
 
 endmodule

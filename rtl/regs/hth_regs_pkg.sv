@@ -3,8 +3,8 @@
 package hth_regs_pkg;
   import hth_pkg::*;
 
-  localparam int unsigned EVT_W = 11;
-  localparam int unsigned NUM_CNT = 10;
+  localparam int unsigned EVT_W = 15;
+  localparam int unsigned NUM_CNT = 13;
 
   // Event bits
   localparam int unsigned EV_REC_DONE = 0;
@@ -18,6 +18,10 @@ package hth_regs_pkg;
   localparam int unsigned EV_ADM_REFUSED = 8;
   localparam int unsigned EV_CAP_SKIPPED = 9;
   localparam int unsigned EV_DISCARD = 10;
+  localparam int unsigned EV_HIST_DONE = 11;
+  localparam int unsigned EV_HIST_DROP = 12;
+  localparam int unsigned EV_HIST_SKIP = 13;
+  localparam int unsigned EV_HIST_FREE = 14;
 
   // Counter positions
   localparam int unsigned CNT_DISCARDS = 0;
@@ -30,6 +34,9 @@ package hth_regs_pkg;
   localparam int unsigned CNT_FRAMES = 7;
   localparam int unsigned CNT_CAPTURES = 8;
   localparam int unsigned CNT_CAP_SKIPS = 9;
+  localparam int unsigned CNT_HIST_SKIPS = 10;
+  localparam int unsigned CNT_HIST_RECORDS = 11;
+  localparam int unsigned CNT_HIST_DROPS = 12;
 
   // Channel register offsets
   localparam logic [7:0] OFF_CTRL = 8'h00;
@@ -45,15 +52,25 @@ package hth_regs_pkg;
   localparam logic [7:0] OFF_RESERVE = 8'h28;
   localparam logic [7:0] OFF_PERIOD = 8'h2C;
   localparam logic [7:0] OFF_QUANTUM = 8'h30;
+  localparam logic [7:0] OFF_HIST_PART = 8'h34;
+  localparam logic [7:0] OFF_HIST_RING_BASE = 8'h38;
+  localparam logic [7:0] OFF_HIST_RING_CFG = 8'h3C;
   localparam logic [7:0] OFF_SHADOW = 8'h40;
-  localparam logic [7:0] OFF_SHADOW_LAST = 8'h54;
+  localparam logic [7:0] OFF_HIST_CFG = 8'h58;
+  localparam logic [7:0] OFF_HIST_PERIOD = 8'h5C;
+  localparam logic [7:0] OFF_SHADOW_LAST = 8'h5C;
   localparam logic [7:0] OFF_COMMITTED = 8'h80;
-  localparam logic [7:0] OFF_COMMITTED_LAST = 8'h94;
+  localparam logic [7:0] OFF_COMMITTED_LAST = 8'h9C;
+  localparam logic [7:0] OFF_HIST_SKIPS = 8'hA0;
   localparam logic [7:0] OFF_COUNTERS = 8'hC0;
   localparam logic [7:0] OFF_PROD_IDX = 8'hE0;
   localparam logic [7:0] OFF_CONS_IDX = 8'hE4;
   localparam logic [7:0] OFF_CAPTURES = 8'hE8;
   localparam logic [7:0] OFF_CAP_SKIPS = 8'hEC;
+  localparam logic [7:0] OFF_HIST_PROD_IDX = 8'hF0;
+  localparam logic [7:0] OFF_HIST_CONS_IDX = 8'hF4;
+  localparam logic [7:0] OFF_HIST_RECORDS = 8'hF8;
+  localparam logic [7:0] OFF_HIST_DROPS = 8'hFC;
 
   // Global register offsets
   localparam logic [7:0] OFF_ID = 8'h00;
@@ -76,6 +93,8 @@ package hth_regs_pkg;
   // A raw 8192-point record is twice its output queue, so its unload is charged for the port
   // shared three ways and for the stall it leaves to the next unload on its engine.
   localparam int unsigned RAW_UNLOAD_MAX = 7808;
+  localparam int unsigned RAW_UNLOAD_MAX_SHARE = 7808;
+  localparam int unsigned HIST_LATENCY = 0;
 
   // Widths of the admission terms, with room above the largest 8192-point raw-bin figures
   localparam int unsigned ADM_WIDE_W = 32;
@@ -289,12 +308,100 @@ package hth_regs_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Charged unload of a frame
+  // Reset value of a histogram shadow or committed set
+  function automatic hist_cfg_t hist_reset();
+    hist_cfg_t cfg;
+    cfg        = '0;
+    cfg.log2r  = LOG2R_W'(LOG2R_MIN);
+    cfg.period = HPERIOD_W'(1);
+    return cfg;
+  endfunction
+
+  // Pack HIST_CFG (sel 0) or HIST_PERIOD (sel 1)
+  function automatic logic [APB_DATA_W-1:0] hist_word(input hist_cfg_t cfg, input logic sel);
+    logic [APB_DATA_W-1:0] word;
+    word = '0;
+    if (sel) begin
+      word[HPERIOD_W-1:0] = cfg.period;
+    end else begin
+      word[0]     = cfg.en;
+      word[7:4]   = cfg.log2r;
+      word[11:8]  = cfg.step;
+      word[31:16] = cfg.floor;
+    end
+    return word;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hist_cfg_t hist_merge(input hist_cfg_t cfg, input logic sel,
+                                           input logic [APB_DATA_W-1:0] word);
+    hist_cfg_t result;
+    result = cfg;
+    if (sel) begin
+      result.period = word[HPERIOD_W-1:0];
+    end else begin
+      result.en    = word[0];
+      result.log2r = word[7:4];
+      result.step  = word[11:8];
+      result.floor = word[31:16];
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pack the static histogram partition and ring into their register words
+  function automatic logic [APB_DATA_W-1:0] hist_static_word(input hist_static_t cfg,
+                                                             input logic [7:0] offset);
+    logic [APB_DATA_W-1:0] word;
+    word = '0;
+    case (offset)
+      OFF_HIST_PART: begin
+        word[4:0]  = cfg.base;
+        word[13:8] = cfg.count;
+      end
+      OFF_HIST_RING_BASE: word = cfg.ring_base;
+      OFF_HIST_RING_CFG: begin
+        word[4:0]   = cfg.slot_log2;
+        word[31:16] = cfg.slot_count;
+      end
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hist_static_t hist_static_merge(
+      input hist_static_t cfg, input logic [7:0] offset, input logic [APB_DATA_W-1:0] word);
+    hist_static_t result;
+    result = cfg;
+    case (offset)
+      OFF_HIST_PART: begin
+        result.base  = word[4:0];
+        result.count = word[13:8];
+      end
+      OFF_HIST_RING_BASE: result.ring_base = word;
+      OFF_HIST_RING_CFG: begin
+        result.slot_log2  = word[4:0];
+        result.slot_count = word[31:16];
+      end
+      default: result = cfg;
+    endcase
+    return result;
+  endfunction
+
+  // A change of these fields makes the histogram unit rebuild its pages
+  function automatic logic hist_geom_change(input hist_cfg_t next, input hist_cfg_t prev);
+    return (next.en != prev.en) || (next.log2r != prev.log2r) || (next.step != prev.step) ||
+        (next.floor != prev.floor);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Charged unload of a frame, with the histogram share of the port off or on
   function automatic logic [UNLOAD_W-1:0] unload_of(input logic [LOG2N_W-1:0] log2n,
-                                                    input logic raw);
+                                                    input logic raw, input logic share);
     logic [UNLOAD_W-1:0] unload;
     if (raw && log2n == LOG2N_W'(LOG2N_MAX)) begin
-      unload = UNLOAD_W'(RAW_UNLOAD_MAX);
+      unload = UNLOAD_W'(share ? RAW_UNLOAD_MAX_SHARE : RAW_UNLOAD_MAX);
     end else if (raw) begin
       unload = UNLOAD_W'(1) << (log2n - LOG2N_W'(1));
     end else begin
@@ -303,15 +410,21 @@ package hth_regs_pkg;
     return unload;
   endfunction
 
+  // Latency cycles that histogram bursts add to a record while the share is on
+  function automatic logic [ADM_WIDE_W-1:0] hist_latency_of(input logic share);
+    return share ? ADM_WIDE_W'(HIST_LATENCY) : '0;
+  endfunction
+
   // Charged engine cost of a trace frame and of a raw frame
-  function automatic logic [APB_DATA_W-1:0] cost_word(input logic [LOG2N_W-1:0] log2n);
+  function automatic logic [APB_DATA_W-1:0] cost_word(input logic [LOG2N_W-1:0] log2n,
+                                                      input logic share);
     logic [APB_DATA_W-1:0] word;
     logic [    COST_W-1:0] trace_cost;
     trace_cost = cost_of(log2n);
     word = '0;
     word[COST_W-1:0] = trace_cost;
-    word[16+:COST_W] = trace_cost + COST_W'(unload_of(log2n, 1'b1)) -
-        COST_W'(unload_of(log2n, 1'b0));
+    word[16+:COST_W] = trace_cost + COST_W'(unload_of(log2n, 1'b1, share)) -
+        COST_W'(unload_of(log2n, 1'b0, share));
     return word;
   endfunction
 
@@ -342,14 +455,42 @@ package hth_regs_pkg;
   endfunction
 
   function automatic logic channel_mapped(input logic [7:0] offset);
-    return (offset <= OFF_QUANTUM) || ((offset >= OFF_SHADOW) && (offset <= OFF_SHADOW_LAST)) ||
+    return (offset <= OFF_SHADOW_LAST) ||
         ((offset >= OFF_COMMITTED) && (offset <= OFF_COMMITTED_LAST)) ||
-        ((offset >= OFF_COUNTERS) && (offset <= OFF_CAP_SKIPS));
+        (offset == OFF_HIST_SKIPS) || (offset >= OFF_COUNTERS);
   endfunction
 
-  // Counters sit at 0xC0 to 0xDC and, after the ring indices, at 0xE8 and 0xEC
+  // HIST_CFG and HIST_PERIOD close both the shadow and the committed block
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic hist_offset(input logic [7:0] offset);
+    return offset[4:3] == OFF_HIST_CFG[4:3];
+  endfunction
+
+  function automatic logic hist_period_offset(input logic [7:0] offset);
+    return offset[2] == OFF_HIST_PERIOD[2];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Counters sit at 0xA0, at 0xC0 to 0xDC, at 0xE8 and 0xEC, and at 0xF8 and 0xFC
   function automatic logic [3:0] counter_index(input logic [7:0] offset);
-    return (offset >= OFF_CAPTURES) ? (4'd8 + 4'(offset[2])) : 4'(offset[4:2]);
+    logic [3:0] index;
+    if (offset == OFF_HIST_SKIPS) begin
+      index = 4'(CNT_HIST_SKIPS);
+    end else if (offset >= OFF_HIST_RECORDS) begin
+      index = 4'(CNT_HIST_RECORDS) + 4'(offset[2]);
+    end else if (offset >= OFF_CAPTURES) begin
+      index = 4'(CNT_CAPTURES) + 4'(offset[2]);
+    end else begin
+      index = 4'(offset[4:2]);
+    end
+    return index;
+  endfunction
+
+  function automatic logic counter_mapped(input logic [7:0] offset);
+    return (offset == OFF_HIST_SKIPS) ||
+        ((offset >= OFF_COUNTERS) && (offset < OFF_PROD_IDX)) ||
+        (offset == OFF_CAPTURES) || (offset == OFF_CAP_SKIPS) ||
+        (offset == OFF_HIST_RECORDS) || (offset == OFF_HIST_DROPS);
   endfunction
 
 endpackage

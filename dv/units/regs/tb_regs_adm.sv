@@ -15,46 +15,55 @@ module tb_regs_adm;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  logic                                         psel;
-  logic                                         penable;
-  logic                                         pwrite;
-  logic        [APB_ADDR_W-1:0]                 paddr;
-  logic        [APB_DATA_W-1:0]                 pwdata;
-  logic        [           3:0]                 pstrb;
-  logic                                         pready;
-  logic        [APB_DATA_W-1:0]                 prdata;
-  logic                                         pslverr;
-  logic        [    NUM_CH-1:0]                 enable;
-  static_cfg_t [    NUM_CH-1:0]                 static_cfg;
-  shadow_cfg_t [    NUM_CH-1:0]                 shadow_cfg;
-  shadow_cfg_t [    NUM_CH-1:0]                 committed_cfg;
-  resv_cfg_t   [    NUM_CH-1:0]                 resv_cfg;
-  logic        [    NUM_CH-1:0]                 commit_req;
-  logic        [    NUM_CH-1:0]                 commit_ack;
-  logic        [    NUM_CH-1:0]                 restart_req;
-  logic        [    NUM_CH-1:0]                 ch_reset;
-  logic        [    NUM_CH-1:0]                 rearm;
-  logic        [    NUM_CH-1:0]                 fired;
-  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] cons_idx;
-  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] prod_idx;
-  logic                                         coef_wr_valid;
-  logic                                         coef_wr_ready;
-  coef_wr_t                                     coef_wr;
-  logic                                         mask_wr_valid;
-  logic                                         mask_wr_ready;
-  mask_wr_t                                     mask_wr;
-  ch_evt_t     [    NUM_CH-1:0]                 intake_evt;
-  ch_evt_t     [    NUM_CH-1:0]                 sched_evt;
-  ch_evt_t     [    NUM_CH-1:0]                 trig_evt;
-  ch_evt_t     [    NUM_CH-1:0]                 dma_evt;
-  ch_evt_t     [    NUM_CH-1:0]                 fstore_evt;
-  logic        [    NUM_CH-1:0]                 ch_busy;
-  logic        [    NUM_CH-1:0]                 cap_active;
-  logic        [    NUM_CH-1:0][     SEQ_W-1:0] arm_seq;
-  logic        [   NUM_ENG-1:0]                 disp_valid;
-  logic        [   NUM_ENG-1:0]                 disp_ready;
-  frame_desc_t [   NUM_ENG-1:0]                 disp_desc;
-  logic                                         irq;
+  logic                                          psel;
+  logic                                          penable;
+  logic                                          pwrite;
+  logic         [APB_ADDR_W-1:0]                 paddr;
+  logic         [APB_DATA_W-1:0]                 pwdata;
+  logic         [           3:0]                 pstrb;
+  logic                                          pready;
+  logic         [APB_DATA_W-1:0]                 prdata;
+  logic                                          pslverr;
+  logic         [    NUM_CH-1:0]                 enable;
+  static_cfg_t  [    NUM_CH-1:0]                 static_cfg;
+  shadow_cfg_t  [    NUM_CH-1:0]                 shadow_cfg;
+  shadow_cfg_t  [    NUM_CH-1:0]                 committed_cfg;
+  resv_cfg_t    [    NUM_CH-1:0]                 resv_cfg;
+  logic         [    NUM_CH-1:0]                 commit_req;
+  logic         [    NUM_CH-1:0]                 commit_ack;
+  logic         [    NUM_CH-1:0]                 restart_req;
+  logic         [    NUM_CH-1:0]                 ch_reset;
+  logic         [    NUM_CH-1:0]                 rearm;
+  logic         [    NUM_CH-1:0]                 fired;
+  logic         [    NUM_CH-1:0][RING_IDX_W-1:0] cons_idx;
+  logic         [    NUM_CH-1:0][RING_IDX_W-1:0] prod_idx;
+  logic                                          coef_wr_valid;
+  logic                                          coef_wr_ready;
+  coef_wr_t                                      coef_wr;
+  logic                                          mask_wr_valid;
+  logic                                          mask_wr_ready;
+  mask_wr_t                                      mask_wr;
+  ch_evt_t      [    NUM_CH-1:0]                 intake_evt;
+  ch_evt_t      [    NUM_CH-1:0]                 sched_evt;
+  ch_evt_t      [    NUM_CH-1:0]                 trig_evt;
+  ch_evt_t      [    NUM_CH-1:0]                 dma_evt;
+  ch_evt_t      [    NUM_CH-1:0]                 fstore_evt;
+  logic         [    NUM_CH-1:0]                 ch_busy;
+  logic         [    NUM_CH-1:0]                 cap_active;
+  logic         [    NUM_CH-1:0][     SEQ_W-1:0] arm_seq;
+  logic         [   NUM_ENG-1:0]                 disp_valid;
+  logic         [   NUM_ENG-1:0]                 disp_ready;
+  frame_desc_t  [   NUM_ENG-1:0]                 disp_desc;
+  hist_cfg_t    [    NUM_CH-1:0]                 hist_cfg;
+  hist_static_t [    NUM_CH-1:0]                 hist_static;
+  logic         [    NUM_CH-1:0]                 hist_take;
+  logic         [    NUM_CH-1:0]                 geom_busy;
+  logic         [    NUM_CH-1:0]                 hist_busy;
+  logic         [    NUM_CH-1:0][RING_IDX_W-1:0] hist_cons_idx;
+  logic         [    NUM_CH-1:0][RING_IDX_W-1:0] hist_prod_idx;
+  hist_evt_t    [    NUM_CH-1:0]                 persist_evt;
+  hist_evt_t    [    NUM_CH-1:0]                 dma_hist_evt;
+  logic                                          irq;
 
   hth_regs dut (
       .i_clk          (clk),
@@ -99,6 +108,15 @@ module tb_regs_adm;
       .i_disp_valid   (disp_valid),
       .i_disp_ready   (disp_ready),
       .i_disp_desc    (disp_desc),
+      .o_hist_cfg     (hist_cfg),
+      .o_hist_static  (hist_static),
+      .o_hist_take    (hist_take),
+      .i_geom_busy    (geom_busy),
+      .i_hist_busy    (hist_busy),
+      .o_hist_cons_idx(hist_cons_idx),
+      .i_hist_prod_idx(hist_prod_idx),
+      .i_persist_evt  (persist_evt),
+      .i_dma_hist_evt (dma_hist_evt),
       .o_irq          (irq)
   );
 
@@ -114,6 +132,7 @@ module tb_regs_adm;
   logic        [   NUM_CH-1:0]              wide_hold;
   shadow_cfg_t [   NUM_CH-1:0]              wide_old_cfg;
   logic        [   NUM_CH-1:0][LOG2N_W-1:0] wide_old_nmin;
+  logic        [   NUM_CH-1:0]              wide_hist_on;
   logic                                     wide_busy;
   logic                                     wide_done;
   logic                                     wide_admit;
@@ -123,27 +142,29 @@ module tb_regs_adm;
   hth_regs_adm #(
       .ENGINE_LIMIT(WIDE_ENGINE_LIMIT)
   ) u_wide (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_start        (wide_start),
-      .i_kind         (ADM_RESV),
-      .i_target       (wide_target),
-      .i_target_shadow(1'b0),
-      .i_resv_new     (wide_resv_new),
-      .i_counted      (wide_counted),
-      .i_pending      ('0),
-      .i_committed    (wide_cfg),
-      .i_shadow       (wide_cfg),
-      .i_resv         (wide_resv),
-      .i_fs_count     (wide_fs_count),
-      .i_hold         (wide_hold),
-      .i_old_cfg      (wide_old_cfg),
-      .i_old_nmin     (wide_old_nmin),
-      .o_busy         (wide_busy),
-      .o_done         (wide_done),
-      .o_admit        (wide_admit),
-      .o_used         (wide_used),
-      .o_beats        (wide_beats)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_start          (wide_start),
+      .i_kind           (ADM_RESV),
+      .i_target         (wide_target),
+      .i_target_shadow  (1'b0),
+      .i_resv_new       (wide_resv_new),
+      .i_counted        (wide_counted),
+      .i_pending        ('0),
+      .i_committed      (wide_cfg),
+      .i_shadow         (wide_cfg),
+      .i_hist_on        (wide_hist_on),
+      .i_hist_pending_on('0),
+      .i_resv           (wide_resv),
+      .i_fs_count       (wide_fs_count),
+      .i_hold           (wide_hold),
+      .i_old_cfg        (wide_old_cfg),
+      .i_old_nmin       (wide_old_nmin),
+      .o_busy           (wide_busy),
+      .o_done           (wide_done),
+      .o_admit          (wide_admit),
+      .o_used           (wide_used),
+      .o_beats          (wide_beats)
   );
 
   // Third engine at the specification's limit, driven with the same whole states
@@ -154,27 +175,29 @@ module tb_regs_adm;
   logic [ADM_SUM_W-1:0] spec_beats;
 
   hth_regs_adm u_spec (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_start        (wide_start),
-      .i_kind         (ADM_RESV),
-      .i_target       (wide_target),
-      .i_target_shadow(1'b0),
-      .i_resv_new     (wide_resv_new),
-      .i_counted      (wide_counted),
-      .i_pending      ('0),
-      .i_committed    (wide_cfg),
-      .i_shadow       (wide_cfg),
-      .i_resv         (wide_resv),
-      .i_fs_count     (wide_fs_count),
-      .i_hold         (wide_hold),
-      .i_old_cfg      (wide_old_cfg),
-      .i_old_nmin     (wide_old_nmin),
-      .o_busy         (spec_busy),
-      .o_done         (spec_done),
-      .o_admit        (spec_admit_seen),
-      .o_used         (spec_used),
-      .o_beats        (spec_beats)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_start          (wide_start),
+      .i_kind           (ADM_RESV),
+      .i_target         (wide_target),
+      .i_target_shadow  (1'b0),
+      .i_resv_new       (wide_resv_new),
+      .i_counted        (wide_counted),
+      .i_pending        ('0),
+      .i_committed      (wide_cfg),
+      .i_shadow         (wide_cfg),
+      .i_hist_on        (wide_hist_on),
+      .i_hist_pending_on('0),
+      .i_resv           (wide_resv),
+      .i_fs_count       (wide_fs_count),
+      .i_hold           (wide_hold),
+      .i_old_cfg        (wide_old_cfg),
+      .i_old_nmin       (wide_old_nmin),
+      .o_busy           (spec_busy),
+      .o_done           (spec_done),
+      .o_admit          (spec_admit_seen),
+      .o_used           (spec_used),
+      .o_beats          (spec_beats)
   );
 
   // Testbench view of one channel
@@ -2405,6 +2428,12 @@ module tb_regs_adm;
     ch_busy = '0;
     cap_active = '0;
     prod_idx = '0;
+    geom_busy = '0;
+    hist_busy = '0;
+    hist_prod_idx = '0;
+    persist_evt = '0;
+    dma_hist_evt = '0;
+    wide_hist_on = '0;
     wide_start = 1'b0;
     wide_target = '0;
     wide_resv_new = '0;
