@@ -62,29 +62,6 @@ module hth_fstore_cap
     logic [15:0]        post;
   } hdr_t;
 
-  function automatic logic [STEP_W-1:0] steps_of(input logic [LEN_W-1:0] len,
-                                                 input logic [1:0] rot);
-    if (len == '0) return '0;
-    return STEP_W'(((LEN_W + 1)'(len) + (LEN_W + 1)'(3)) >> 2) + STEP_W'(rot != 2'd0);
-  endfunction
-
-  function automatic logic [STEP_W-1:0] reads_of(input logic [LEN_W-1:0] len,
-                                                 input logic [1:0] rot);
-    if (len == '0) return '0;
-    return STEP_W'(((LEN_W + 1)'(len) + (LEN_W + 1)'(rot) - 1'b1) >> 2) + 1'b1;
-  endfunction
-
-  // A word is read once full, and a disabled channel's last word once its partial write is in
-  function automatic logic [NEED_W-1:0] need_of(input logic [STEP_W-1:0] step,
-                                                input logic [LEN_W-1:0] len, input logic [1:0] rot,
-                                                input logic partial);
-    logic [NEED_W-1:0] whole;
-    logic [NEED_W-1:0] tail;
-    whole = {step, 2'b00} + NEED_W'(4);
-    tail  = NEED_W'(len) + NEED_W'(rot);
-    return (partial && (tail < whole)) ? tail : whole;
-  endfunction
-
   // Enable history and the write offset of each channel's next sample
   logic [NUM_CH-1:0]                 en_d1_r;
   logic [NUM_CH-1:0]                 en_d2_r;
@@ -580,6 +557,32 @@ module hth_fstore_cap
     end
   end
 
+  // Compare the step with the capture's length
+  // Both step limits are compared as four times the step against the length plus the lane
+  // term, not as step counts, because counting the steps first put two adders in front of the
+  // compare on the path from len_r into go_r, which missed the clock.
+  logic [NUM_CH-1:0] steps_left;
+  logic [NUM_CH-1:0] reads_over;
+  logic [NUM_CH-1:0] word_in;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic [       1:0] rot;
+      logic [NEED_W-1:0] step4;
+      logic [NEED_W-1:0] tail;
+      logic [NEED_W-1:0] span;
+      rot = first_r[c][1:0];
+      step4 = NEED_W'({step_r[c], 2'b00});
+      tail = NEED_W'(len_r[c]) + NEED_W'(rot);
+      span = NEED_W'(len_r[c]) + NEED_W'({rot != 2'd0, 2'b00});
+      steps_left[c] = (len_r[c] != '0) && (step4 < span);
+      reads_over[c] = (len_r[c] == '0) || (step4 >= tail);
+      // Read a word once full, and a disabled channel's last word once its partial write is in
+      word_in[c] = (STEP_W'(avail_r[c][LEN_W-1:2]) > step_r[c])
+          || (partial_ok[c] && (NEED_W'(avail_r[c]) >= tail));
+    end
+  end
+
   // Slot state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -591,19 +594,10 @@ module hth_fstore_cap
       hdr_idx_r    <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
-        logic [STEP_W-1:0] steps;
-        logic [STEP_W-1:0] reads;
-        logic [1:0] rot;
-        rot   = first_r[c][1:0];
-        steps = steps_of(len_r[c], rot);
-        reads = reads_of(len_r[c], rot);
-        go_r[c]         <= act_r[c] && (step_r[c] < steps)
-            && ((step_r[c] >= reads) || (NEED_W'(avail_r[c]) >= need_of(
-            step_r[c], len_r[c], rot, partial_ok[c]
-        )));
-        flush_r[c] <= step_r[c] >= reads;
-        done_r[c] <= act_r[c] && (step_r[c] >= steps);
-        reads_done_r[c] <= act_r[c] && (step_r[c] >= reads);
+        go_r[c]         <= act_r[c] && steps_left[c] && (reads_over[c] || word_in[c]);
+        flush_r[c]      <= reads_over[c];
+        done_r[c]       <= act_r[c] && !steps_left[c];
+        reads_done_r[c] <= act_r[c] && reads_over[c];
         if (out_load && (out_ch == CH_W'(c)) && hdr_phase[c]) begin
           hdr_idx_r[c] <= hdr_idx_r[c] + 1'b1;
           if (hdr_idx_r[c] == 2'd3) begin
