@@ -16,3 +16,10 @@ regs_adm_s3_TOP   := tb_regs_adm
 regs_adm_s3_FILES := -f rtl/common.f -f rtl/regs/regs.f dv/units/regs/tb_regs_adm.sv
 regs_adm_s3_SEED  := 3
 regs_adm_s3_DUT   := hth_regs
+
+# Register unit test of the histogram registers, checks, commit hold, take pulse and events
+TESTS += regs_hist
+regs_hist_TOP   := tb_regs_hist
+regs_hist_FILES := -f rtl/common.f -f rtl/regs/regs.f dv/units/regs/tb_regs_hist.sv
+regs_hist_SEED  := 1
+regs_hist_DUT   := hth_regs
