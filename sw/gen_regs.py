@@ -36,6 +36,10 @@ EVENT_BITS = [
     ("ADM_REFUSED", 8),
     ("CAP_SKIPPED", 9),
     ("DISCARD", 10),
+    ("HIST_DONE", 11),
+    ("HIST_DROP", 12),
+    ("HIST_SKIP", 13),
+    ("HIST_FREE", 14),
 ]
 EVENT_FIELDS = [(name, bit, 1) for name, bit in EVENT_BITS]
 
@@ -45,12 +49,15 @@ DET_CFG_FIELDS = [("LOG2P", 0, 4), ("DETECTOR", 4, 2), ("TRACE_MODE", 8, 3), ("A
 TRIG_CFG_FIELDS = [("ARM", 0, 1)]
 PRE_FIELDS = [("PRE", 0, 15)]
 POST_FIELDS = [("POST", 0, 16)]
+HIST_CFG_FIELDS = [("HIST_EN", 0, 1), ("LOG2R", 4, 4), ("STEP", 8, 4), ("FLOOR", 16, 16)]
+HIST_PERIOD_FIELDS = [("PERIOD", 0, 16)]
 
 # Channel registers, offsets within a channel block
 CHANNEL_REGS = [
     ("CTRL", 0x00, [("ENABLE", 0, 1), ("COMMIT", 1, 1), ("RESTART", 2, 1)]),
     ("STATUS", 0x04, [("ENABLED", 0, 1), ("DRAINING", 1, 1), ("COMMIT_PENDING", 2, 1),
-                      ("ARMED", 3, 1), ("FIRED", 4, 1), ("CAPTURE_ACTIVE", 5, 1)]),
+                      ("ARMED", 3, 1), ("FIRED", 4, 1), ("CAPTURE_ACTIVE", 5, 1),
+                      ("HIST_BUSY", 6, 1)]),
     ("EVENTS", 0x08, EVENT_FIELDS),
     ("IRQ_EN", 0x0C, EVENT_FIELDS),
     ("FS_PART", 0x10, [("BASE", 0, 6), ("COUNT", 8, 7)]),
@@ -62,18 +69,26 @@ CHANNEL_REGS = [
     ("RESERVE", 0x28, [("FRAMES", 0, 11)]),
     ("PERIOD", 0x2C, [("CYCLES", 0, 20)]),
     ("QUANTUM", 0x30, [("CYCLES", 0, 16)]),
+    ("HIST_PART", 0x34, [("BASE", 0, 5), ("COUNT", 8, 6)]),
+    ("HIST_RING_BASE", 0x38, [("ADDR", 0, 32)]),
+    ("HIST_RING_CFG", 0x3C, [("SLOT_LOG2", 0, 5), ("SLOT_COUNT", 16, 16)]),
     ("FFT_CFG", 0x40, FFT_CFG_FIELDS),
     ("HOP", 0x44, HOP_FIELDS),
     ("DET_CFG", 0x48, DET_CFG_FIELDS),
     ("TRIG_CFG", 0x4C, TRIG_CFG_FIELDS),
     ("PRE", 0x50, PRE_FIELDS),
     ("POST", 0x54, POST_FIELDS),
+    ("HIST_CFG", 0x58, HIST_CFG_FIELDS),
+    ("HIST_PERIOD", 0x5C, HIST_PERIOD_FIELDS),
     ("FFT_CFG_COMMITTED", 0x80, FFT_CFG_FIELDS),
     ("HOP_COMMITTED", 0x84, HOP_FIELDS),
     ("DET_CFG_COMMITTED", 0x88, DET_CFG_FIELDS),
     ("TRIG_CFG_COMMITTED", 0x8C, TRIG_CFG_FIELDS),
     ("PRE_COMMITTED", 0x90, PRE_FIELDS),
     ("POST_COMMITTED", 0x94, POST_FIELDS),
+    ("HIST_CFG_COMMITTED", 0x98, HIST_CFG_FIELDS),
+    ("HIST_PERIOD_COMMITTED", 0x9C, HIST_PERIOD_FIELDS),
+    ("HIST_SKIPS", 0xA0, []),
     ("DISCARDS", 0xC0, []),
     ("SAMPLE_DROPS", 0xC4, []),
     ("FRAME_DROPS", 0xC8, []),
@@ -86,6 +101,10 @@ CHANNEL_REGS = [
     ("CONS_IDX", 0xE4, [("IDX", 0, 16)]),
     ("CAPTURES", 0xE8, []),
     ("CAP_SKIPS", 0xEC, []),
+    ("HIST_PROD_IDX", 0xF0, [("IDX", 0, 16)]),
+    ("HIST_CONS_IDX", 0xF4, [("IDX", 0, 16)]),
+    ("HIST_RECORDS", 0xF8, []),
+    ("HIST_DROPS", 0xFC, []),
 ]
 
 # Address map
@@ -116,6 +135,12 @@ VALUES = [
     ("TRACE_MODE_BLOCK", 2),
     ("TRACE_MODE_MAX", 3),
     ("TRACE_MODE_MIN", 4),
+    ("HIST_LOG2R_MIN_VALUE", 4),
+    ("HIST_LOG2R_MAX_VALUE", 8),
+    ("HIST_LOG2P_MAX_VALUE", 10),
+    ("HIST_GRANULES", 32),
+    ("HIST_GRANULE_CELLS", 2048),
+    ("HIST_RECORD_KIND", 4),
 ]
 
 
