@@ -31,17 +31,16 @@ export ADDITIONAL_FAST_LIBS = $(foreach cell,$(SRAM_CELLS),$(SRAM_DIR)/lib/$(cel
 export CORNERS = slow fast
 
 # Floorplan
-# The frame store's 32 macros are 785 um wide and block Metal1 to Metal4, so
-# the vertical wires of its read crossbar crowd the few gaps between them and
-# TopMetal1. At 35% utilization global routing kept 28,000 tracks of overflow,
-# and its congestion report held 10,000 vertical places against 1,907
-# horizontal ones, so the die is sparser and the cells are spread.
+# The frame store's macros are placed in rows of tiles around a central band
+# (fstore_macros.tcl), so that its read data runs along the channels and over
+# the macros on Metal5 rather than across them on TopMetal1. The die is wider
+# than high to leave the band about 600 um beside four macro widths.
 ifeq ($(DESIGN_NAME),hth_fstore)
-  export CORE_UTILIZATION ?= 25
-  export PLACE_DENSITY ?= 0.45
+  export CORE_ASPECT_RATIO ?= 0.79
+  export MACRO_PLACEMENT_TCL = $(PNR_DIR)/fstore_macros.tcl
 endif
 export CORE_UTILIZATION ?= 55
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO ?= 1
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
 
