@@ -51,86 +51,90 @@ module hth_regs_adm
   typedef enum logic [2:0] {
     ADM_IDLE  = 3'd0,
     ADM_MIN   = 3'd1,
+    ADM_UMAX  = 3'd5,
     ADM_SUM   = 3'd2,
     ADM_BOUND = 3'd3,
     ADM_END   = 3'd4
   } adm_state_e;
 
 
-  adm_state_e                    state_r;
-  adm_kind_e                     kind_r;
-  logic       [        CH_W-1:0] target_r;
-  logic                          target_shadow_r;
-  resv_cfg_t                     resv_new_r;
-  logic       [      NUM_CH-1:0] counted_r;
-  logic                          share;
-  logic                          share_r;
-  logic       [      STEP_W-1:0] step_r;
-  logic       [             2:0] phase_r;
-  logic       [          CH_W:0] chan_r;
-  logic       [        CH_W-1:0] sel_ch;
-  logic       [        CH_W-1:0] sel_ch_r;
-  logic                          sel_go;
-  logic       [  SUM_PHASES-1:0] sum_tok_r;
-  logic       [BOUND_PHASES-1:0] bound_tok_r;
+  adm_state_e                                  state_r;
+  adm_kind_e                                   kind_r;
+  logic       [        CH_W-1:0]               target_r;
+  logic                                        target_shadow_r;
+  resv_cfg_t                                   resv_new_r;
+  logic       [      NUM_CH-1:0]               counted_r;
+  logic                                        share;
+  logic                                        share_r;
+  logic       [      STEP_W-1:0]               step_r;
+  logic       [             2:0]               phase_r;
+  logic       [          CH_W:0]               chan_r;
+  logic       [        CH_W-1:0]               sel_ch;
+  logic       [        CH_W-1:0]               sel_ch_r;
+  logic                                        sel_go;
+  logic       [  SUM_PHASES-1:0]               sum_tok_r;
+  logic       [BOUND_PHASES-1:0]               bound_tok_r;
 
-  adm_ch_t    [      NUM_CH-1:0] cand;
-  logic       [     LOG2N_W-1:0] nmin;
-  logic       [     LOG2N_W-1:0] umax_log;
-  logic       [    UNLOAD_W-1:0] nmin8_r;
-  logic       [    UNLOAD_W-1:0] umax_r;
-  logic                          umax_raw_max;
+  adm_ch_t    [      NUM_CH-1:0]               cand;
+  logic       [     LOG2N_W-1:0]               nmin;
+  logic       [      NUM_CH-1:0][UNLOAD_W-1:0] ch_unload;
+  logic       [      NUM_CH-1:0][UNLOAD_W-1:0] ch_unload_r;
+  logic       [             3:0][UNLOAD_W-1:0] umax_pair;
+  logic       [             1:0][UNLOAD_W-1:0] umax_quad;
+  logic       [    UNLOAD_W-1:0]               umax_all;
+  logic       [    UNLOAD_W-1:0]               nmin8_r;
+  logic       [    UNLOAD_W-1:0]               umax_r;
   // The smallest N of the selected channel is used only in the first pass
   /* verilator lint_off UNUSEDSIGNAL */
-  adm_ch_t                       sel_r;
+  adm_ch_t                                     sel_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  adm_term_t                     term_r;
+  adm_term_t                                   term_r;
 
   // Multipliers and their operands
-  logic       [      OP_A_W-1:0] op0_a_r;
-  logic       [      OP_B_W-1:0] op0_b_r;
-  logic       [      OP_A_W-1:0] op1_a_r;
-  logic       [      OP_B_W-1:0] op1_b_r;
-  logic       [      PROD_W-1:0] prod0_r;
-  logic       [      PROD_W-1:0] prod1_r;
+  logic       [      OP_A_W-1:0]               op0_a_r;
+  logic       [      OP_B_W-1:0]               op0_b_r;
+  logic       [      OP_A_W-1:0]               op1_a_r;
+  logic       [      OP_B_W-1:0]               op1_b_r;
+  logic       [      PROD_W-1:0]               prod0_r;
+  logic       [      PROD_W-1:0]               prod1_r;
 
   // Sums and their pipeline tags
-  logic                          ops_counted_r;
-  logic                          ops_reserved_r;
-  logic       [        CH_W-1:0] ops_chan_r;
-  logic       [      COST_W-1:0] ops_cost_r;
-  logic       [      COST_W-1:0] ops_busy_r;
-  logic       [  ADM_BEAT_W-1:0] ops_beats_r;
-  logic                          prod_counted_r;
-  logic                          prod_reserved_r;
-  logic       [        CH_W-1:0] prod_chan_r;
-  logic       [      COST_W-1:0] prod_cost_r;
-  logic       [      COST_W-1:0] prod_busy_r;
-  logic       [  ADM_BEAT_W-1:0] prod_beats_r;
-  logic       [         A_W-1:0] sum_a_r;
-  logic       [         Q_W-1:0] sum_q_r;
-  logic       [         C_W-1:0] sum_c_r;
-  logic       [      COST_W-1:0] busy_max_r;
-  logic       [        CH_W-1:0] busy_max_ch_r;
-  logic       [      COST_W-1:0] busy_next_r;
-  logic       [  ADM_BEAT_W-1:0] beats_max_r;
+  logic                                        ops_counted_r;
+  logic                                        ops_reserved_r;
+  logic       [        CH_W-1:0]               ops_chan_r;
+  logic       [      COST_W-1:0]               ops_cost_r;
+  logic       [      COST_W-1:0]               ops_busy_r;
+  logic       [  ADM_BEAT_W-1:0]               ops_beats_r;
+  logic                                        prod_counted_r;
+  logic                                        prod_reserved_r;
+  logic       [        CH_W-1:0]               prod_chan_r;
+  logic       [      COST_W-1:0]               prod_cost_r;
+  logic       [      COST_W-1:0]               prod_busy_r;
+  logic       [  ADM_BEAT_W-1:0]               prod_beats_r;
+  logic       [         A_W-1:0]               sum_a_r;
+  logic       [         Q_W-1:0]               sum_q_r;
+  logic       [         C_W-1:0]               sum_c_r;
+  logic       [      COST_W-1:0]               busy_max_r;
+  logic       [        CH_W-1:0]               busy_max_ch_r;
+  logic       [      COST_W-1:0]               busy_next_r;
+  logic       [  ADM_BEAT_W-1:0]               beats_max_r;
 
   // Bounds of the channel in flight
-  logic       [    OTHERS_W-1:0] others;
-  logic       [      COST_W-1:0] blocking;
-  logic       [         B_W-1:0] bound_r;
-  logic       [         B_W-1:0] ceil_term;
-  logic       [      PROD_W-1:0] rate_need;
-  logic       [       B_W+1-1:0] latency;
-  logic       [       B_W+1-1:0] hold_time;
-  logic                          fail_rate_r;
-  logic                          fail_bound_r;
-  logic                          bound_resv_r;
-  logic                          refuse_r;
-  logic                          admit_r;
-  logic                          done_r;
-  logic       [   ADM_SUM_W-1:0] used_r;
-  logic       [   ADM_SUM_W-1:0] beats_r;
+  logic       [    OTHERS_W-1:0]               others;
+  logic       [      COST_W-1:0]               blocking;
+  logic       [         B_W-1:0]               bound_r;
+  logic       [         B_W-1:0]               ceil_term;
+  logic       [      PROD_W-1:0]               rate_need;
+  logic       [       B_W+1-1:0]               latency;
+  logic       [       B_W+1-1:0]               hold_time;
+  logic                                        fail_rate_r;
+  logic                                        fail_bound_r;
+  logic                                        bound_resv_r;
+  logic                                        refuse_r;
+  logic                                        admit_r;
+  logic                                        done_r;
+  logic       [   ADM_SUM_W-1:0]               used_r;
+  logic       [   ADM_SUM_W-1:0]               beats_r;
 
   // Admission view of one set
   /* verilator lint_off UNUSEDSIGNAL */
@@ -198,35 +202,32 @@ module hth_regs_adm
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Find the smallest counted frame size and the largest counted unload. Every unload is a power
-  // of two except the raw 8192-point one, which is larger than all the others.
+  // Find the smallest counted frame size and each channel's larger unload of its two sets
   always_comb begin
     nmin = LOG2N_W'(LOG2N_MAX);
-    umax_log = '0;
-    umax_raw_max = 1'b0;
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      logic [LOG2N_W-1:0] unload_log;
-      logic [LOG2N_W-1:0] old_log;
-      unload_log = cand[ch].cur.out_raw ? cand[ch].cur.log2n - LOG2N_W'(1) :
-          cand[ch].cur.log2n - LOG2N_W'(3);
-      old_log = cand[ch].old.out_raw ? cand[ch].old.log2n - LOG2N_W'(1) :
-          cand[ch].old.log2n - LOG2N_W'(3);
+      logic [UNLOAD_W-1:0] cur_unload;
+      logic [UNLOAD_W-1:0] old_unload;
+      cur_unload = unload_of(cand[ch].cur.log2n, cand[ch].cur.out_raw, share_r);
+      old_unload = cand[ch].has_old ? unload_of(cand[ch].old.log2n, cand[ch].old.out_raw, share_r) :
+          '0;
       if (cand[ch].counted && cand[ch].nmin_log < nmin) begin
         nmin = cand[ch].nmin_log;
       end
-      if (cand[ch].counted && unload_log > umax_log) begin
-        umax_log = unload_log;
-      end
-      if (cand[ch].has_old && old_log > umax_log) begin
-        umax_log = old_log;
-      end
-      if (cand[ch].counted && cand[ch].cur.out_raw && cand[ch].cur.log2n == LOG2N_W'(LOG2N_MAX)) begin
-        umax_raw_max = 1'b1;
-      end
-      if (cand[ch].has_old && cand[ch].old.out_raw && cand[ch].old.log2n == LOG2N_W'(LOG2N_MAX)) begin
-        umax_raw_max = 1'b1;
-      end
+      ch_unload[ch] = !cand[ch].counted ? '0 : (old_unload > cur_unload) ? old_unload : cur_unload;
     end
+  end
+
+  // Take the largest unload of the mix through a tree of compares, a cycle later
+  always_comb begin
+    for (int unsigned k = 0; k < 4; k++) begin
+      umax_pair[k] = (ch_unload_r[2*k+1] > ch_unload_r[2*k]) ? ch_unload_r[2*k+1] :
+          ch_unload_r[2*k];
+    end
+    for (int unsigned k = 0; k < 2; k++) begin
+      umax_quad[k] = (umax_pair[2*k+1] > umax_pair[2*k]) ? umax_pair[2*k+1] : umax_pair[2*k];
+    end
+    umax_all = (umax_quad[1] > umax_quad[0]) ? umax_quad[1] : umax_quad[0];
   end
 
   // Step the passes
@@ -249,7 +250,8 @@ module hth_regs_adm
             state_r <= ADM_MIN;
           end
         end
-        ADM_MIN: begin
+        ADM_MIN: state_r <= ADM_UMAX;
+        ADM_UMAX: begin
           state_r <= ADM_SUM;
           step_r  <= '0;
           phase_r <= '0;
@@ -343,10 +345,11 @@ module hth_regs_adm
 
   always_ff @(posedge i_clk) begin
     if (state_r == ADM_MIN) begin
-      nmin8_r <= UNLOAD_W'((N_W'(1) << nmin) >> 3);
-      umax_r <= umax_raw_max ? unload_of(
-          LOG2N_W'(LOG2N_MAX), 1'b1, share_r
-      ) : UNLOAD_W'(N_W'(1) << umax_log);
+      nmin8_r     <= UNLOAD_W'((N_W'(1) << nmin) >> 3);
+      ch_unload_r <= ch_unload;
+    end
+    if (state_r == ADM_UMAX) begin
+      umax_r <= umax_all;
     end
     if (sel_go) begin
       sel_r    <= cand[sel_ch];
@@ -531,6 +534,10 @@ module hth_regs_adm
   assign o_beats = beats_r;
 
 `ifndef SYNTHESIS
+  initial begin
+    if (NUM_CH != 8) $error("hth_regs_adm: the unload compare tree is built for eight channels");
+  end
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ADM_IDLE)
   else $error("hth_regs_adm: start while a check runs");

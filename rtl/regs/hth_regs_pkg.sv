@@ -93,7 +93,28 @@ package hth_regs_pkg;
   // A raw 8192-point record is twice its output queue, so its unload is charged for the port
   // shared three ways and for the stall it leaves to the next unload on its engine.
   localparam int unsigned RAW_UNLOAD_MAX = 7808;
-  localparam int unsigned RAW_UNLOAD_MAX_SHARE = 7808;
+
+  // Raw unload of each N from 64 to 8192 points, without and with the histogram share
+  localparam int unsigned RAW_UNLOAD[LOG2N_MIN:LOG2N_MAX] = '{
+      32,
+      64,
+      128,
+      256,
+      512,
+      1024,
+      2048,
+      RAW_UNLOAD_MAX
+  };
+  localparam int unsigned RAW_UNLOAD_SHARE[LOG2N_MIN:LOG2N_MAX] = '{
+      32,
+      64,
+      128,
+      256,
+      512,
+      1024,
+      2048,
+      RAW_UNLOAD_MAX
+  };
   localparam int unsigned HIST_LATENCY = 0;
 
   // Widths of the admission terms, with room above the largest 8192-point raw-bin figures
@@ -400,12 +421,11 @@ package hth_regs_pkg;
   function automatic logic [UNLOAD_W-1:0] unload_of(input logic [LOG2N_W-1:0] log2n,
                                                     input logic raw, input logic share);
     logic [UNLOAD_W-1:0] unload;
-    if (raw && log2n == LOG2N_W'(LOG2N_MAX)) begin
-      unload = UNLOAD_W'(share ? RAW_UNLOAD_MAX_SHARE : RAW_UNLOAD_MAX);
-    end else if (raw) begin
-      unload = UNLOAD_W'(1) << (log2n - LOG2N_W'(1));
-    end else begin
-      unload = UNLOAD_W'(1) << (log2n - LOG2N_W'(3));
+    unload = UNLOAD_W'(1) << (log2n - LOG2N_W'(3));
+    for (int unsigned k = LOG2N_MIN; k <= LOG2N_MAX; k++) begin
+      if (raw && log2n == LOG2N_W'(k)) begin
+        unload = UNLOAD_W'(share ? RAW_UNLOAD_SHARE[k] : RAW_UNLOAD[k]);
+      end
     end
     return unload;
   endfunction
