@@ -10,6 +10,10 @@ module tb_regs_adm;
   localparam longint SPEC_ADM_LIMIT = 117964;
   localparam longint SPEC_BEATS_LIMIT = 58982;
   localparam longint WIDE_ENGINE_LIMIT = 262143;
+  // Raw unload of each N, from the Unload table, without and with the histogram share
+  localparam longint SPEC_RAW_UNLOAD[6:13] = '{32, 64, 128, 256, 512, 1024, 2048, 7808};
+  localparam longint SPEC_RAW_UNLOAD_SHARE[6:13] = '{32, 64, 128, 256, 512, 1024, 2048, 7808};
+  localparam longint SPEC_HIST_LATENCY = 0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -225,6 +229,8 @@ module tb_regs_adm;
     int old_hop;
     bit old_arm;
     int old_pre;
+    // HIST_EN of the set in force or pending, which turns the histogram share on
+    bit hist;
   } chan_t;
 
   // Admission terms of one set
@@ -319,18 +325,18 @@ module tb_regs_adm;
   endtask
 
   // Charged unload of a set, from the Unload table of the specification
-  function automatic longint unload_cycles(int log2n, bit raw);
-    if (raw && log2n == 13) return 7808;
-    return raw ? (64'd1 << log2n) / 2 : (64'd1 << log2n) / 8;
+  function automatic longint unload_cycles(int log2n, bit raw, bit share = 0);
+    if (raw) return share ? SPEC_RAW_UNLOAD_SHARE[log2n] : SPEC_RAW_UNLOAD[log2n];
+    return (64'd1 << log2n) / 8;
   endfunction
 
   function automatic set_cost_t set_cost(int log2n, bit raw, int log2p, int hop, bit arm, int pre,
-                                         longint nmin, longint umax);
+                                         longint nmin, longint umax, bit share);
     set_cost_t t;
     longint    a;
     t.n    = 64'd1 << log2n;
     t.s    = (log2n + 1) / 2;
-    t.u    = unload_cycles(log2n, raw);
+    t.u    = unload_cycles(log2n, raw, share);
     t.c    = t.s * (t.n / 8 + 16) + 32 + ((t.u > nmin / 8) ? t.u - nmin / 8 : 0);
     t.g    = t.c + ((umax > t.n / 8) ? umax - t.n / 8 : 0);
     t.b    = raw ? 4 + t.n / 2 : 4 + (64'd1 << log2p) / 8;
@@ -356,6 +362,7 @@ module tb_regs_adm;
     longint    b_max;
     bit        any;
     bit        ok;
+    bit        share;
     ok    = 1;
     why   = "";
     a_sum = 0;
@@ -365,14 +372,18 @@ module tb_regs_adm;
     nmin  = 8192;
     umax  = 0;
     any   = 0;
+    share = 0;
+    for (int j = 0; j < NUM_CH; j++) begin
+      if ((st[j].enabled || st[j].draining) && st[j].hist) share = 1;
+    end
     for (int j = 0; j < NUM_CH; j++) begin
       if (st[j].enabled || st[j].draining) begin
         any  = 1;
         nmin = (64'd1 << st[j].log2n) < nmin ? (64'd1 << st[j].log2n) : nmin;
-        umax = max2(umax, unload_cycles(st[j].log2n, st[j].raw));
+        umax = max2(umax, unload_cycles(st[j].log2n, st[j].raw, share));
         if (st[j].has_old) begin
           nmin = (64'd1 << st[j].old_nmin) < nmin ? (64'd1 << st[j].old_nmin) : nmin;
-          umax = max2(umax, unload_cycles(st[j].old_log2n, st[j].old_raw));
+          umax = max2(umax, unload_cycles(st[j].old_log2n, st[j].old_raw, share));
         end
       end
     end
@@ -381,7 +392,7 @@ module tb_regs_adm;
     for (int j = 0; j < NUM_CH; j++) begin
       if (!(st[j].enabled || st[j].draining)) continue;
       t[j] = set_cost(st[j].log2n, st[j].raw, st[j].log2p, st[j].hop, st[j].arm, st[j].pre, nmin,
-                      umax);
+                      umax, share);
       if (st[j].has_old) begin
         set_cost_t o;
         o = set_cost(
@@ -392,7 +403,8 @@ module tb_regs_adm;
             st[j].old_arm,
             st[j].old_pre,
             nmin,
-            umax
+            umax,
+            share
         );
         t[j].u = max2(t[j].u, o.u);
         t[j].c = max2(t[j].c, o.c);
@@ -437,7 +449,8 @@ module tb_regs_adm;
         ok  = 0;
         why = {why, $sformatf(" rate%0d", i)};
       end
-      latency = bound + t[i].c + t[i].u + 64 + 3 * (b_max + t[i].b);
+      latency = bound + t[i].c + t[i].u + 64 + 3 * (b_max + t[i].b) +
+          (share ? SPEC_HIST_LATENCY : 0);
       if (latency > 2 * p + 4000) begin
         ok  = 0;
         why = {why, $sformatf(" latency%0d", i)};
@@ -526,6 +539,7 @@ module tb_regs_adm;
       wide_resv[ch].quantum    = QUANTUM_W'(st[ch].quantum);
       wide_fs_count[ch]        = GCNT_W'(st[ch].fs_count);
       wide_hold[ch]            = st[ch].has_old;
+      wide_hist_on[ch]         = st[ch].hist;
       wide_old_cfg[ch]         = shadow_reset();
       wide_old_cfg[ch].log2n   = LOG2N_W'(st[ch].old_log2n);
       wide_old_cfg[ch].out_raw = st[ch].old_raw;
@@ -690,6 +704,7 @@ module tb_regs_adm;
     c.old_hop = 64;
     c.old_arm = 0;
     c.old_pre = 0;
+    c.hist = 0;
     return c;
   endfunction
 
@@ -718,6 +733,7 @@ module tb_regs_adm;
     wr(ch_addr(ch, 'h4C), 32'(c.arm));
     wr(ch_addr(ch, 'h50), 32'(c.pre));
     wr(ch_addr(ch, 'h54), 32'(c.post));
+    wr(ch_addr(ch, 'h58), 32'(c.hist) | 32'h40);
   endtask
 
   // Configure a disabled channel in full: static fields, committed set and reservation
@@ -728,6 +744,10 @@ module tb_regs_adm;
     wr(ch_addr(ch, 'h1C), 32'd16 | (32'd4 << 16));
     wr(ch_addr(ch, 'h20), (32'(ch) << 24) | 32'h0080_0000);
     wr(ch_addr(ch, 'h24), 32'h0010_0000);
+    // Four histogram granules and a ring of 64 KB slots for 256 columns of 16 rows
+    wr(ch_addr(ch, 'h34), 32'(4 * ch) | (32'd4 << 8));
+    wr(ch_addr(ch, 'h38), (32'(ch) << 24) | 32'h0040_0000);
+    wr(ch_addr(ch, 'h3C), 32'd16 | (32'd4 << 16));
     write_shadow(ch, c);
     wr(ch_addr(ch, 'h00), 32'h2);
     wr(ch_addr(ch, 'h28), 32'(c.frames));
@@ -825,9 +845,11 @@ module tb_regs_adm;
     cand[ch].pre = c.pre;
     cand[ch].post = c.post;
     cand[ch] = open_old(model[ch], cand[ch]);
+    // The committed set stays in force until the commit is taken, so either HIST_EN counts
+    cand[ch].hist = c.hist || model[ch].hist;
     changes = (c.log2n != model[ch].log2n) || (c.raw != model[ch].raw) ||
         (c.log2p != model[ch].log2p) || (c.hop != model[ch].hop) || (c.arm != model[ch].arm) ||
-        (c.pre != model[ch].pre);
+        (c.pre != model[ch].pre) || (c.hist && !model[ch].hist);
     why = "";
     fits = spec_fits(cand[ch]);
     admit = (changes ? spec_admit(cand, a_sum, q_sum, why) : 1'b1) && fits;
@@ -853,6 +875,7 @@ module tb_regs_adm;
       if (!commit_req[ch]) fail($sformatf("no commit request on channel %0d", ch));
       take_commit(ch);
       model = cand;
+      model[ch].hist = c.hist;
       if (cand[ch].has_old && !model[ch].has_old) fail("old set lost at a commit");
       // Dispatch the first frame of the new set at once, unless the case keeps the old set
       if (!keep_old && model[ch].has_old) dispatch(ch, first_seq[ch], $urandom_range(1));
@@ -957,6 +980,7 @@ module tb_regs_adm;
     if ($urandom_range(3) == 0) c.frames = 0;
     if ($urandom_range(15) == 0) c.period = 0;
     c.quantum = $urandom_range(65535);
+    c.hist = !c.raw && c.log2p <= 8 && ($urandom_range(5) == 0);
     return c;
   endfunction
 
@@ -2050,7 +2074,7 @@ module tb_regs_adm;
       longint trace;
       n = 64'd1 << log2n;
       trace = ((log2n + 1) / 2) * (n / 8 + 16) + 32;
-      rd_expect(16'h0020 + 16'(4 * (log2n - 6)), 32'(trace) | (32'(trace + unload_cycles(log2n, 1
+      rd_expect(16'h0020 + 16'(4 * (log2n - 6)), 32'(trace) | (32'(trace + unload_cycles(log2n, 1, 0
                 ) - n / 8) << 16), $sformatf("COST of %0d points", n));
     end
     rd_expect(16'h003C, 32'h3710_1C90, "COST of 8192 points, 7,312 and 14,096");
@@ -2336,6 +2360,7 @@ module tb_regs_adm;
           c.old_arm   = ($urandom_range(3) == 0);
           c.old_pre   = c.old_arm ? $urandom_range(32767) : 0;
         end
+        c.hist = ($urandom_range(4) == 0);
         if (c.enabled && (c.log2n == 13 || (c.has_old && c.old_log2n == 13))) big = 1;
         st[ch] = c;
       end
