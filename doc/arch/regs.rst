@@ -2,8 +2,8 @@ Registers
 =========
 
 The register block (``hth_regs``) is the APB4 slave. It holds every channel's
-enable, draining state, static fields, shadow and committed sets, reservation
-fields, event bits and counters. It checks enables, commits and reservations,
+enable, draining state, static fields, shadow and committed sets (with their
+histogram fields), reservation fields, event bits and counters. It checks enables, commits and reservations,
 including admission, and forwards coefficient and mask writes. The register
 map and its rules are those of the interface specification. This page covers
 how the block implements them.
@@ -18,9 +18,10 @@ how the block implements them.
    * - ``hth_regs_pkg``
      - Offsets, event and counter positions, packing of register words
    * - ``hth_regs_gather``
-     - The addressed channel's fields, partition overlap and coefficient users
+     - The addressed channel's fields, partition overlap (frame store, trace
+       store and histogram store) and coefficient users
    * - ``hth_regs_check``
-     - Configuration checks of an enable or commit
+     - Configuration checks of an enable or commit, with the histogram checks
    * - ``hth_regs_adm``
      - Admission engine and the sums shown in ``ADM_USED`` and ``ADM_BEATS``
    * - ``hth_regs_adm_terms``
@@ -47,7 +48,7 @@ or mask write waits in addition for ``i_coef_wr_ready`` or
 
 An enable, a commit, a reservation write or a read of ``ADM_USED`` or
 ``ADM_BEATS`` that needs the engine waits for it before it executes. A read
-of the sums completes in 22 cycles and a checked write in 82, as measured by
+of the sums completes in 23 cycles and a checked write in 83, as measured by
 ``make test-regs_adm`` (``regs_adm_sums_read_max`` and
 ``regs_adm_checked_access_max``). Assertions in ``hth_regs`` require every
 access to complete within 160 cycles and every access other than a checked
@@ -194,10 +195,13 @@ pass.
 Unload and widths
 ~~~~~~~~~~~~~~~~~
 
-Every unload is a power of two except that of a raw 8192-point frame, whose
-charge is 7,808 cycles (``RAW_UNLOAD_MAX`` in ``hth_regs_pkg``). It is
-larger than every other unload, so the smallest-N pass finds ``U_max`` as
-the largest power of two and a flag for a counted raw 8192-point set.
+A trace unload is N/8 cycles. The raw unload of each N is a table in
+``hth_regs_pkg``, one for the histogram share off (``RAW_UNLOAD``) and one
+for it on (``RAW_UNLOAD_SHARE``), because the specification gives the raw
+unload of every N with and without the share. The smallest-N pass looks up
+each counted channel's unload, keeps the larger of its two sets, and
+registers the eight values. The next cycle takes ``U_max`` from them through
+a tree of three levels of compares, so any table entry can be the largest.
 
 .. list-table:: Admission fields
    :header-rows: 1
@@ -250,8 +254,10 @@ bound fits its field.
      - Work
    * - Smallest N
      - 1
-     - The smallest counted N and the largest counted unload ``U_max``, from
-       trees of compares on their powers of two
+     - The smallest counted N, and the larger unload of each channel's sets
+   * - Largest unload
+     - 1
+     - ``U_max`` from the eight channel unloads through a tree of compares
    * - Sums
      - 13
      - One channel a cycle: cost c, cost with unload wait g, record beats b,
@@ -279,12 +285,31 @@ so two channels of equal largest g each take the other's. The rate rule ``(R - 1
 ready. The cross-multiplied compares need no division. The round-up of
 ``P (A - R c) / 65536`` is an add and a shift. When ``A - R c`` exceeds 17
 bits, A is over its limit anyway, so the engine clamps it to keep the
-multiplier narrow. The longest checked access is 82 cycles. The compare ``512 COUNT P >= (N + a PRE) P + HOP T`` is
+multiplier narrow. The longest checked access is 83 cycles. The compare ``512 COUNT P >= (N + a PRE) P + HOP T`` is
 formed as ``(512 COUNT - N - a PRE) P >= HOP T``, and a negative left factor
 refuses the channel.
 
 ``ADM_USED`` and ``ADM_BEATS`` saturate at 2^17 - 1. A check writes neither,
 because an admitted commit is not in force until the intake takes it.
+
+Histogram share
+~~~~~~~~~~~~~~~
+
+The engine takes the histogram share as one bit when a check starts and
+holds it to the end. The share is on when a counted channel has HIST_EN 1 in
+its committed set, or in its shadow set while a commit is pending. The
+target of a commit counts with either of its sets, because the committed set
+stays in force until the intake takes the commit, and the target of an
+enable counts with the set that the enable checks. A read of ``ADM_USED`` or
+``ADM_BEATS`` takes the share of the state in force in the same way, and so
+do the ``COST`` registers. The share selects the raw unload table in the
+smallest-N pass and in ``hth_regs_adm_terms``, and adds the histogram term
+to the latency constant ``c + U + 64 + 3b``.
+
+An enable always runs the engine. A commit on an enabled channel runs it
+when it changes N, HOP, RAW, P, ARM or PRE, and also when it turns HIST_EN
+on, because the share can then turn on for every counted channel. A commit
+that turns HIST_EN off is not checked, because it can only lower the terms.
 
 The engine limit is the parameter ``ENGINE_LIMIT`` of ``hth_regs_adm``, whose
 default is the specification's 117,964. The clamp of ``A - R c`` and the
@@ -333,6 +358,74 @@ RAM bit masks. A write that enables no entry is not forwarded and completes
 without an error. The in-use check of a coefficient write looks only at the
 enabled entries.
 
+Histograms
+----------
+
+The histogram fields are kept beside the frame's fields, not in them. Each
+channel has a shadow and a committed ``hist_cfg_t`` (``HIST_CFG`` and
+``HIST_PERIOD``), a static ``hist_static_t`` (``HIST_PART``,
+``HIST_RING_BASE`` and ``HIST_RING_CFG``) and ``HIST_CONS_IDX``, so
+``shadow_cfg_t`` and the frame descriptor keep their width. Every commit
+copies both sets on the same edge, and ``o_hist_cfg`` and ``o_hist_static``
+are the committed and static registers. ``HIST_CONS_IDX`` is cleared by an
+enable, like ``CONS_IDX``.
+
+.. list-table:: Histogram ports
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``o_hist_cfg``, ``o_hist_static``
+     - Committed histogram set and static histogram fields
+   * - ``o_hist_take``
+     - One-cycle pulse in the cycle after the intake takes a commit of an
+       enabled channel, when ``o_hist_cfg`` already shows the new set
+   * - ``i_geom_busy``
+     - Holds ``o_commit_req`` low while the pending set differs from the
+       committed one in HIST_EN, LOG2R, STEP or FLOOR
+   * - ``i_hist_busy``
+     - ``STATUS.HIST_BUSY``, which holds the channel's histogram partition
+       and ring
+   * - ``o_hist_cons_idx``, ``i_hist_prod_idx``
+     - Indices of the histogram ring
+   * - ``i_persist_evt``, ``i_dma_hist_evt``
+     - Histogram events and counts
+
+``o_commit_req`` is the pending bit of an enabled channel with this hold, so
+it is a pass from ``i_geom_busy`` to the output. The commit is taken only
+when the intake's acknowledge meets a raised request, and a held commit stays
+pending, with ``CTRL.COMMIT`` and ``STATUS.COMMIT_PENDING`` reading 1. A
+change of PERIOD alone, or of fields outside the histogram, is not held. A
+disable applies a held commit at once, as it does any pending commit, and
+gives no take pulse. ``o_hist_take`` is registered from the taken commit, in
+the same cycle as ``o_rearm``.
+
+Assertions in ``hth_regs`` require that no request is raised while it is
+held and that every take pulse follows a taken commit with the new set on
+``o_hist_cfg``.
+
+The histogram checks run beside the other configuration checks in the same
+cycle, on the set that the access checks (the committed set for a plain
+enable, the shadow set otherwise), so they add no cycle. A set with
+HIST_EN 1 needs LOG2R 4 to 8, PERIOD at least 1, RAW 0 and LOG2P at most 10
+at every commit and enable. At an enable, and at a commit on an enabled
+channel, it also needs ``W R <= 1024 COUNT``, a histogram slot of at least
+``64 + 2 W R`` bytes, a valid histogram partition and ring, and no overlap
+with the histogram partition of another channel that holds one. A channel
+holds its partition while its ``STATUS.HIST_BUSY`` is set, and while it is
+enabled or draining with HIST_EN 1 in its committed set or in a pending one.
+``hth_regs_gather`` compares the partitions in the gather cycle, as it does
+for the frame store and trace store. An enable is refused while the
+channel's own ``STATUS.HIST_BUSY`` is set, with or without a histogram.
+Every refusal gets ``PSLVERR`` and ``CFG_ERR``, and a set without HIST_EN is
+not checked against any histogram field.
+
+A write to ``HIST_PART``, ``HIST_RING_BASE`` or ``HIST_RING_CFG`` is refused
+like any static write, with ``PSLVERR`` alone on an enabled channel and with
+``CFG_ERR`` while the channel drains. It is also refused with ``PSLVERR`` and
+``CFG_ERR`` while ``STATUS.HIST_BUSY`` is set. ``STATUS.HIST_BUSY`` is
+sampled with the draining state in the decision cycle.
+
 Events and counters
 -------------------
 
@@ -362,10 +455,23 @@ same cycle. ``o_irq`` is registered.
        refused table write (on every channel that uses the entries)
    * - ADM_REFUSED
      - A reservation write, enable or commit refused by admission
+   * - HIST_DONE, HIST_DROP
+     - ``record_done`` and ``record_drop`` of either ``hist_evt_t`` source
+       (the DMA sends them)
+   * - HIST_SKIP
+     - ``frame_skip`` of either ``hist_evt_t`` source (the histogram unit
+       sends it)
+   * - HIST_FREE
+     - ``freed`` of either ``hist_evt_t`` source (the histogram unit sends it)
 
+The histogram events come on two ``hist_evt_t`` inputs, ``i_persist_evt``
+and ``i_dma_hist_evt``, added up like the other sources. ``HIST_SKIPS``,
+``HIST_RECORDS`` and ``HIST_DROPS`` count ``frame_skip``, ``record_done`` and
+``record_drop``, and they are cleared by an enable like the other counters.
 ``CAPTURES`` counts ``cap_done`` and ``CAP_SKIPS`` counts ``cap_skipped``.
 ``STATUS.ARMED`` reads 1 while the channel is enabled, its committed ARM is 1
-and ``i_fired`` is low. ``STATUS.CAPTURE_ACTIVE`` is ``i_cap_active``. A
+and ``i_fired`` is low. ``STATUS.CAPTURE_ACTIVE`` is ``i_cap_active`` and
+``STATUS.HIST_BUSY`` is ``i_hist_busy``. A
 write to a read-only register in the map completes without an error and
 changes nothing.
 
