@@ -26,6 +26,7 @@ typedef struct {
   longint unsigned aw_cycle;
   longint unsigned data_cycle;
   longint unsigned resp_cycle;
+  longint unsigned stalls_at_aw;
   bit [1:0] resp;
   bit complete;
   bit responded;
@@ -264,6 +265,7 @@ class tb_axi_mem;
           entry.aw_cycle = cycle;
           entry.data_cycle = 0;
           entry.resp_cycle = 0;
+          entry.stalls_at_aw = stall_cycles;
           entry.resp = 2'b00;
           entry.complete = 0;
           entry.responded = 0;
