@@ -77,6 +77,7 @@ class tb_env;
   tb_digitizer dig;
   tb_axi_mem mem;
   tb_sb sb;
+  tb_hist hist;
   tb_setup setup[8];
   int unsigned port_errors_base = 0;
   virtual tb_stream_if stream_vif;
@@ -93,6 +94,7 @@ class tb_env;
     dig = new(stream_vif);
     mem = new(axi_vif);
     sb = new(apb, mem, dig);
+    hist = new(apb, mem, dig, sb);
     apb.idle();
     dig.idle();
     mem.idle();
@@ -108,6 +110,7 @@ class tb_env;
       dig.run();
       mem.run();
       sb.poll();
+      hist.run();
     join_none
   endtask
 
@@ -123,6 +126,7 @@ class tb_env;
     dig.abandon();
     hth_m_reset();
     sb.reset();
+    hist.reset();
     mem.clear_regions();
     ctl.cb.rst_n <= 1;
     @(ctl.cb);
@@ -132,6 +136,7 @@ class tb_env;
                           string what = "");
     apb.write_check(ch_addr(ch, offset), value, expect_err, what);
     if (!expect_err) hth_m_reg_write(ch, int'(offset), int'(value));
+    if (!expect_err && offset == C_POST) hist.auto_fields(ch, setup[ch]);
   endtask
 
   task automatic ch_read(int ch, bit [7:0] offset, output bit [31:0] value);
@@ -243,6 +248,7 @@ class tb_env;
     dig.stop(ch);
     dig.wait_quiet(ch);
     apb.wr(ch_addr(ch, C_CTRL), 32'h0);
+    hist.expect_final(ch);
     hth_m_disable(ch);
     do begin
       sb.check_ring(ch);
@@ -289,6 +295,7 @@ class tb_env;
   endtask
 
   task automatic finish();
+    hist.close_all();
     tb_log::close(port_errors());
     $finish;
   endtask

@@ -10,5 +10,6 @@ package tb_pkg;
   `include "tb_digitizer.svh"
   `include "tb_axi_mem.svh"
   `include "tb_sb.svh"
+  `include "tb_hist.svh"
   `include "tb_env.svh"
 endpackage
