@@ -1,7 +1,7 @@
 # Top-level tests
 
 TOP_TB_FILES := -f rtl/hth_rtsa.f -f dv/tb/tb.f
-TOP_TB_C     := dv/model/hth_model.c
+TOP_TB_C     := dv/model/hth_model.c dv/model/hth_model_hist.c
 
 TESTS += top_one_channel
 top_one_channel_TOP   := tb_top
@@ -506,3 +506,141 @@ top_square_8192_C     := $(TOP_TB_C)
 top_square_8192_SEED  := 95
 top_square_8192_DUT   := hth_rtsa
 top_square_8192_ARGS  := +test=square_8192
+
+# Persistence histograms
+
+TESTS += top_hist_periods
+top_hist_periods_TOP   := tb_top
+top_hist_periods_FILES := $(TOP_TB_FILES)
+top_hist_periods_C     := $(TOP_TB_C)
+top_hist_periods_SEED  := 121
+top_hist_periods_DUT   := hth_rtsa
+top_hist_periods_ARGS  := +test=hist_periods
+
+TESTS += top_hist_rate_1024_50
+top_hist_rate_1024_50_TOP   := tb_top
+top_hist_rate_1024_50_FILES := $(TOP_TB_FILES)
+top_hist_rate_1024_50_C     := $(TOP_TB_C)
+top_hist_rate_1024_50_SEED  := 122
+top_hist_rate_1024_50_DUT   := hth_rtsa
+top_hist_rate_1024_50_ARGS  := +test=hist_rate_1024 +overlap=50
+
+TESTS += top_hist_rate_1024_75
+top_hist_rate_1024_75_TOP   := tb_top
+top_hist_rate_1024_75_FILES := $(TOP_TB_FILES)
+top_hist_rate_1024_75_C     := $(TOP_TB_C)
+top_hist_rate_1024_75_SEED  := 123
+top_hist_rate_1024_75_DUT   := hth_rtsa
+top_hist_rate_1024_75_ARGS  := +test=hist_rate_1024 +overlap=75
+
+TESTS += top_hist_eight_64
+top_hist_eight_64_TOP   := tb_top
+top_hist_eight_64_FILES := $(TOP_TB_FILES)
+top_hist_eight_64_C     := $(TOP_TB_C)
+top_hist_eight_64_SEED  := 124
+top_hist_eight_64_DUT   := hth_rtsa
+top_hist_eight_64_ARGS  := +test=hist_eight_64
+
+TESTS += top_hist_isolation
+top_hist_isolation_TOP   := tb_top
+top_hist_isolation_FILES := $(TOP_TB_FILES)
+top_hist_isolation_C     := $(TOP_TB_C)
+top_hist_isolation_SEED  := 125
+top_hist_isolation_DUT   := hth_rtsa
+top_hist_isolation_ARGS  := +test=hist_isolation
+
+TESTS += top_hist_mix
+top_hist_mix_TOP   := tb_top
+top_hist_mix_FILES := $(TOP_TB_FILES)
+top_hist_mix_C     := $(TOP_TB_C)
+top_hist_mix_SEED  := 126
+top_hist_mix_DUT   := hth_rtsa
+top_hist_mix_ARGS  := +test=hist_mix +first_mix=0 +mixes=1
+
+TESTS += top_hist_port_busy
+top_hist_port_busy_TOP   := tb_top
+top_hist_port_busy_FILES := $(TOP_TB_FILES)
+top_hist_port_busy_C     := $(TOP_TB_C)
+top_hist_port_busy_SEED  := 127
+top_hist_port_busy_DUT   := hth_rtsa
+top_hist_port_busy_ARGS  := +test=hist_port_busy
+
+TESTS += top_hist_pages
+top_hist_pages_TOP   := tb_top
+top_hist_pages_FILES := $(TOP_TB_FILES)
+top_hist_pages_C     := $(TOP_TB_C)
+top_hist_pages_SEED  := 128
+top_hist_pages_DUT   := hth_rtsa
+top_hist_pages_ARGS  := +test=hist_pages
+
+TESTS += top_hist_floor_step
+top_hist_floor_step_TOP   := tb_top
+top_hist_floor_step_FILES := $(TOP_TB_FILES)
+top_hist_floor_step_C     := $(TOP_TB_C)
+top_hist_floor_step_SEED  := 129
+top_hist_floor_step_DUT   := hth_rtsa
+top_hist_floor_step_ARGS  := +test=hist_floor_step
+
+TESTS += top_hist_geometry
+top_hist_geometry_TOP   := tb_top
+top_hist_geometry_FILES := $(TOP_TB_FILES)
+top_hist_geometry_C     := $(TOP_TB_C)
+top_hist_geometry_SEED  := 130
+top_hist_geometry_DUT   := hth_rtsa
+top_hist_geometry_ARGS  := +test=hist_geometry
+
+TESTS += top_hist_commit_readout
+top_hist_commit_readout_TOP   := tb_top
+top_hist_commit_readout_FILES := $(TOP_TB_FILES)
+top_hist_commit_readout_C     := $(TOP_TB_C)
+top_hist_commit_readout_SEED  := 131
+top_hist_commit_readout_DUT   := hth_rtsa
+top_hist_commit_readout_ARGS  := +test=hist_commit_readout
+
+TESTS += top_hist_disable_readout
+top_hist_disable_readout_TOP   := tb_top
+top_hist_disable_readout_FILES := $(TOP_TB_FILES)
+top_hist_disable_readout_C     := $(TOP_TB_C)
+top_hist_disable_readout_SEED  := 132
+top_hist_disable_readout_DUT   := hth_rtsa
+top_hist_disable_readout_ARGS  := +test=hist_disable_readout
+
+TESTS += top_hist_ring_full
+top_hist_ring_full_TOP   := tb_top
+top_hist_ring_full_FILES := $(TOP_TB_FILES)
+top_hist_ring_full_C     := $(TOP_TB_C)
+top_hist_ring_full_SEED  := 133
+top_hist_ring_full_DUT   := hth_rtsa
+top_hist_ring_full_ARGS  := +test=hist_ring_full
+
+TESTS += top_hist_axi_error
+top_hist_axi_error_TOP   := tb_top
+top_hist_axi_error_FILES := $(TOP_TB_FILES)
+top_hist_axi_error_C     := $(TOP_TB_C)
+top_hist_axi_error_SEED  := 134
+top_hist_axi_error_DUT   := hth_rtsa
+top_hist_axi_error_ARGS  := +test=hist_axi_error
+
+TESTS += top_hist_reset
+top_hist_reset_TOP   := tb_top
+top_hist_reset_FILES := $(TOP_TB_FILES)
+top_hist_reset_C     := $(TOP_TB_C)
+top_hist_reset_SEED  := 135
+top_hist_reset_DUT   := hth_rtsa
+top_hist_reset_ARGS  := +test=hist_reset
+
+TESTS += top_hist_admission
+top_hist_admission_TOP   := tb_top
+top_hist_admission_FILES := $(TOP_TB_FILES)
+top_hist_admission_C     := $(TOP_TB_C)
+top_hist_admission_SEED  := 136
+top_hist_admission_DUT   := hth_rtsa
+top_hist_admission_ARGS  := +test=hist_admission
+
+TESTS += top_hist_registers
+top_hist_registers_TOP   := tb_top
+top_hist_registers_FILES := $(TOP_TB_FILES)
+top_hist_registers_C     := $(TOP_TB_C)
+top_hist_registers_SEED  := 137
+top_hist_registers_DUT   := hth_rtsa
+top_hist_registers_ARGS  := +test=hist_registers

@@ -2757,6 +2757,7 @@ package tb_tests;
   `include "dv/tests/top_capture_tests.svh"
   `include "dv/tests/top_resv_tests.svh"
   `include "dv/tests/top_8192_tests.svh"
+  `include "dv/tests/top_hist_tests.svh"
 
   task automatic run(string name, tb_env env);
     tb_test test;
@@ -2983,6 +2984,70 @@ package tb_tests;
       end
       "square_8192": begin
         test_square_8192 t = new(env);
+        test = t;
+      end
+      "hist_periods": begin
+        test_hist_periods t = new(env);
+        test = t;
+      end
+      "hist_rate_1024": begin
+        test_hist_rate_1024 t = new(env);
+        test = t;
+      end
+      "hist_eight_64": begin
+        test_hist_eight_64 t = new(env);
+        test = t;
+      end
+      "hist_isolation": begin
+        test_hist_isolation t = new(env);
+        test = t;
+      end
+      "hist_mix": begin
+        test_hist_mix t = new(env);
+        test = t;
+      end
+      "hist_port_busy": begin
+        test_hist_port_busy t = new(env);
+        test = t;
+      end
+      "hist_pages": begin
+        test_hist_pages t = new(env);
+        test = t;
+      end
+      "hist_floor_step": begin
+        test_hist_floor_step t = new(env);
+        test = t;
+      end
+      "hist_geometry": begin
+        test_hist_geometry t = new(env);
+        test = t;
+      end
+      "hist_commit_readout": begin
+        test_hist_commit_readout t = new(env);
+        test = t;
+      end
+      "hist_disable_readout": begin
+        test_hist_disable_readout t = new(env);
+        test = t;
+      end
+      "hist_ring_full": begin
+        test_hist_ring_full t = new(env);
+        test = t;
+      end
+      "hist_axi_error": begin
+        test_hist_axi_error t = new(env);
+        test = t;
+      end
+      "hist_reset": begin
+        test_hist_reset t = new(env);
+        test = t;
+      end
+      "hist_admission": begin
+        test_hist_admission t = new(env);
+        test = t;
+      end
+      "hist_registers": begin
+        test_hist_registers t = new(env);
         test = t;
       end
       default: begin

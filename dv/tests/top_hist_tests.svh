@@ -1,0 +1,1081 @@
+// Persistence histogram tests
+
+// Histogram channels set up, streamed, committed and closed, every record checked by tb_hist
+class tb_hist_base extends tb_resv_base;
+  int unsigned drops_expected[8];
+  bit [7:0] no_offsets[$];
+  bit [31:0] no_values[$];
+
+  function new(tb_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // A histogram set sized for W columns, with a ring slot that holds its record
+  function tb_hist_set hist_set(int ch, int log2w, int log2r, int step, int floor, int period,
+                                int base, int count);
+    tb_hist_set h = new(ch);
+    int bytes = 64 + 2 * (1 << log2w) * (1 << log2r);
+    h.log2r = log2r;
+    h.step = step;
+    h.floor = floor;
+    h.period = period;
+    h.base = base;
+    h.count = count;
+    h.slot_log2 = clog2(bytes) < 6 ? 6 : clog2(bytes);
+    h.slot_count = 8;
+    return h;
+  endfunction
+
+  // Write the histogram fields, then prepare and enable the channel against the model
+  task automatic start_hist(int ch, tb_setup s, tb_hist_set h, int unsigned sp, int unsigned res = 0,
+                            int unsigned per = 0, bit expect_ok = 1);
+    bit ok;
+    env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FFF);
+    env.hist.setup(ch, h);
+    set_stream(ch, sp);
+    prepare(ch, s, res, per);
+    enable(ch, expect_ok, ok);
+    tb_log::info($sformatf("ch%0d: %s, %s, one sample every %0d cycles", ch, s.describe(),
+                           h.describe(), sp));
+  endtask
+
+  // A running commit; histogram fields go with it and the histogram follows at its frame start
+  task automatic hist_commit(int ch, bit [7:0] offsets[$], bit [31:0] values[$], bit [31:0] cfg_value,
+                             int period_value, bit expect_err = 0);
+    bit was_on = env.hist.shadow_cfg[ch][0];
+    offsets.push_back(C_HIST_CFG);
+    values.push_back(cfg_value);
+    offsets.push_back(C_HIST_PERIOD);
+    values.push_back(period_value);
+    env.commit_running(ch, offsets, values, expect_err);
+    if (expect_err) return;
+    env.hist.queue_commit(ch, cfg_value, period_value);
+    if (was_on && !cfg_value[0]) env.hist.expect_final(ch);
+  endtask
+
+  // Stream whole frames: the first call of a channel gives N samples for its first frame
+  task automatic stream_frames(int ch, tb_setup s, int frames);
+    int unsigned have;
+    if (env.sb.track[ch] == null || !env.sb.active[ch]) begin
+      tb_log::error($sformatf("ch%0d: no frames streamed into a channel that is not running", ch));
+      return;
+    end
+    have = env.sb.track[ch].stream_len();
+    env.stream(ch, have == 0 ? (1 << s.log2n) + (frames - 1) * s.hop : frames * s.hop);
+  endtask
+
+  // Wait for the trace records of every streamed frame, so every frame has reached the detectors
+  task automatic wait_traces(int ch, int unsigned limit = 400000);
+    if (env.sb.track[ch] == null) return;
+    env.sb.track[ch].advance();
+    env.wait_records(ch, env.sb.track[ch].records_expected, limit);
+  endtask
+
+  task automatic wait_hist(int ch, int unsigned count, int unsigned limit = 400000);
+    int unsigned waited = 0;
+    while (env.hist.records[ch] < count && waited < limit) begin
+      env.hist.check_ring(ch);
+      env.wait_cycles(100);
+      waited += 100;
+    end
+    tb_log::check(env.hist.records[ch] >= count, $sformatf(
+                  "ch%0d: %0d histogram records after %0d cycles, expected %0d",
+                  ch,
+                  env.hist.records[ch],
+                  waited,
+                  count
+                  ));
+  endtask
+
+  // Bursts of a histogram ring that still wait for data or a response
+  function int unsigned hist_busy_bursts(int ch);
+    tb_hist_set h = env.hist.cfg[ch];
+    return env.mem.pending_in(h.ring_base, longint'(h.slot_count) << h.slot_log2);
+  endfunction
+
+  // Wait until a histogram burst of the channel is in flight
+  task automatic wait_readout(int ch, int unsigned limit, output bit seen);
+    int unsigned waited = 0;
+    seen = 0;
+    while (waited < limit) begin
+      if (hist_busy_bursts(ch) != 0) begin
+        seen = 1;
+        return;
+      end
+      env.wait_cycles(1);
+      waited++;
+    end
+  endtask
+
+  // Histogram counters and events against the records read
+  task automatic check_hist_counters(int ch, string what);
+    int unsigned skipped = 0;
+    bit [31:0] events;
+    bit [31:0] value;
+    foreach (env.hist.recs[ch][i]) skipped += env.hist.recs[ch][i].skipped;
+    expect_counter(ch, C_HIST_RECORDS, env.hist.records[ch], {what, " HIST_RECORDS"});
+    expect_counter(ch, C_HIST_DROPS, drops_expected[ch], {what, " HIST_DROPS"});
+    env.read_counter(ch, C_HIST_SKIPS, value);
+    tb_log::check(value == skipped || env.hist.gaps_allowed[ch], $sformatf(
+                  "%s ch%0d: HIST_SKIPS %0d, records give %0d", what, ch, value, skipped));
+    env.ch_read(ch, C_EVENTS, events);
+    tb_log::check(events[EV_HIST_DONE] == (env.hist.records[ch] != 0), $sformatf(
+                  "%s ch%0d: HIST_DONE %0d after %0d records", what, ch, events[EV_HIST_DONE],
+                  env.hist.records[ch]));
+    tb_log::check(events[EV_HIST_SKIP] == (value != 0), $sformatf(
+                  "%s ch%0d: HIST_SKIP %0d with HIST_SKIPS %0d", what, ch, events[EV_HIST_SKIP],
+                  value));
+    tb_log::check(events[EV_HIST_DROP] == (drops_expected[ch] != 0), $sformatf(
+                  "%s ch%0d: HIST_DROP %0d", what, ch, events[EV_HIST_DROP]));
+  endtask
+
+  // Disable, drain, wait for the final record and HIST_BUSY to clear, then check the counters
+  task automatic finish_hist(int ch, string what, int unsigned limit = 300000);
+    longint unsigned waited;
+    bit [31:0] events;
+    env.disable_channel(ch);
+    env.hist.wait_final(ch, limit, waited);
+    env.ch_read(ch, C_EVENTS, events);
+    tb_log::check(events[EV_HIST_FREE], $sformatf("%s ch%0d: no HIST_FREE after the final record",
+                                                  what, ch));
+    check_hist_counters(ch, what);
+    env.hist.stop(ch);
+    tb_log::check(env.hist.records[ch] != 0 && env.hist.mismatched[ch] == 0, $sformatf(
+                  "%s ch%0d: %0d histogram records, %0d differ", what, ch, env.hist.records[ch],
+                  env.hist.mismatched[ch]));
+  endtask
+
+  // Smallest sample period, in cycles, at which the model admits a reserved channel alone or
+  // beside the trial channels already set
+  function int fastest(int ch, int log2n, bit raw, int log2p, int hop, output int granules);
+    granules = 64;
+    for (int sp = 1; sp <= 256; sp++) begin
+      trial_set(ch, log2n, raw, log2p, hop, 64, sp * hop);
+      if (trial_fit()) begin
+        granules = trial_granules[ch];
+        return sp;
+      end
+    end
+    trial_on[ch] = 0;
+    return -1;
+  endfunction
+
+  function void hist_results(string tag, int chans[$]);
+    int unsigned clear = 0;
+    int unsigned other = 0;
+    int unsigned count = 0;
+    int ext = 0;
+    longint unsigned readout = 0;
+    longint unsigned latency = 0;
+    foreach (chans[i]) begin
+      int ch = chans[i];
+      clear += env.hist.skipped_clear[ch];
+      other += env.hist.skipped_other[ch];
+      count += env.hist.records[ch];
+      if (env.hist.extension_max[ch] > ext) ext = env.hist.extension_max[ch];
+      if (env.hist.readout_max[ch] > readout) readout = env.hist.readout_max[ch];
+      if (env.hist.latency_max[ch] > latency) latency = env.hist.latency_max[ch];
+    end
+    tb_log::result({tag, "_hist_records"}, $sformatf("%0d", count), "records", "all match");
+    tb_log::result({tag, "_skipped_after_clearing"}, $sformatf("%0d", other), "frames", "0");
+    tb_log::result({tag, "_skipped_in_clearing"}, $sformatf("%0d", clear), "frames",
+                   "frames that complete within the clearing");
+    tb_log::result({tag, "_period_extension"}, $sformatf("%0d", ext), "frames", "none set");
+    tb_log::result({tag, "_readout_max"}, $sformatf("%0d", readout), "cycles", "none set");
+    tb_log::result({tag, "_hist_latency_max"}, $sformatf("%0d", latency), "cycles", "none set");
+  endfunction
+endclass
+
+// Consecutive records over consecutive frames, periods of at least PERIOD frames, exact cells
+class test_hist_periods extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "hist_periods");
+    tb_log::watchdog = 64'd2_000_000;
+  endfunction
+
+  task automatic body();
+    tb_setup s0 = make_setup(0, 8, 0, 6, 128, 4, 0);
+    tb_setup s1 = make_setup(1, 10, 0, 8, 1024, 8, 8);
+    int chans[$] = '{0, 1};
+    env.load_window(0, 0, 10, 1);
+    s1.detector = 2;
+    s1.trace_mode = 3;
+    start_hist(0, s0, hist_set(0, 6, 4, 6, 1500, 5, 0, 1), 4);
+    start_hist(1, s1, hist_set(1, 8, 5, 7, 1000, 3, 4, 8), 2);
+
+    // Run both, then shorten ch0's PERIOD, which applies from the next decision
+    env.dig.start(1, (1 << 10) + 24 * 1024);
+    stream_frames(0, s0, 30);
+    wait_traces(0);
+    hist_commit(0, no_offsets, no_values, hist_cfg_word(1, 4, 6, 1500), 2);
+    stream_frames(0, s0, 30);
+    env.dig.wait_quiet(1);
+    wait_traces(0);
+    wait_traces(1);
+    finish_hist(0, "hist_periods");
+    finish_hist(1, "hist_periods");
+    hist_results("hist_periods", chans);
+    tb_log::check(env.hist.records[0] >= 15 && env.hist.records[1] >= 6, $sformatf(
+                  "hist_periods: %0d and %0d records", env.hist.records[0], env.hist.records[1]));
+  endtask
+endclass
+
+// One 1024-point channel with P = 1024 at its highest admitted rate: no skip after the clearing
+class test_hist_rate_1024 extends tb_hist_base;
+  int overlap = 50;
+
+  function new(tb_env env);
+    super.new(env, "hist_rate_1024");
+    tb_log::watchdog = 64'd3_000_000;
+    void'($value$plusargs("overlap=%d", overlap));
+  endfunction
+
+  task automatic body();
+    int hop = overlap == 75 ? 256 : 512;
+    int granules;
+    int sp = fastest(0, 10, 0, 10, hop, granules);
+    tb_setup s = make_setup(0, 10, 0, 10, hop, granules, 0);
+    int frames = 160;
+    int chans[$] = '{0};
+    string tag = $sformatf("hist_rate_1024_%0d", overlap);
+    if (sp < 0) begin
+      tb_log::error({tag, ": the model admits no rate"});
+      return;
+    end
+    s.tr_size = 1024;
+    s.slot_log2 = 12;
+    env.load_window(0, 0, 10, 1);
+    tb_log::info($sformatf("%s: RESERVE %0d PERIOD %0d, %0.2f MS/s", tag, trial_reserve[0],
+                           trial_period[0], 80.0 / sp));
+    start_hist(0, s, hist_set(0, 10, 4, 7, 1200, 16, 0, 16), sp, trial_reserve[0],
+               trial_period[0]);
+    wait_window();
+    stream_frames(0, s, frames);
+    wait_traces(0);
+    expect_lossless(0, tag);
+    measure_latency(0, 1 << 10);
+    check_latency_bound(0, tag);
+    finish_hist(0, tag);
+    tb_log::check_eq(env.hist.skipped_other[0], 0, {tag, ": frames skipped after the clearing"});
+    hist_results(tag, chans);
+    tb_log::result({tag, "_rate"}, $sformatf("%0.2f", 80.0 / sp), "MS/s", "highest admitted");
+  endtask
+endclass
+
+// Eight 64-point channels at 75% overlap with histograms: no skip after the clearing
+class test_hist_eight_64 extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "hist_eight_64");
+    tb_log::watchdog = 64'd3_000_000;
+  endfunction
+
+  task automatic body();
+    int chans[$];
+    int sp = -1;
+    int fs = 0;
+    env.load_window(0, 0, 10, 1);
+
+    // Find the fastest common rate the model admits for all eight
+    for (int try_sp = 1; try_sp <= 256 && sp < 0; try_sp++) begin
+      foreach (trial_on[ch]) trial_set(ch, 6, 0, 6, 16, 64, try_sp * 16);
+      if (trial_fit()) sp = try_sp;
+    end
+    if (sp < 0) begin
+      tb_log::error("hist_eight_64: the model admits no common rate");
+      return;
+    end
+    for (int ch = 0; ch < 8; ch++) begin
+      tb_setup s = make_setup(ch, 6, 0, 6, 16, trial_granules[ch], fs);
+      fs += trial_granules[ch];
+      start_hist(ch, s, hist_set(ch, 6, 4, 6 + ch % 3, 1000 + 200 * ch, 8, ch, 1), sp,
+                 trial_reserve[ch], trial_period[ch]);
+      chans.push_back(ch);
+    end
+    wait_window();
+    for (int ch = 0; ch < 8; ch++) env.dig.start(ch, 64 + 199 * 16);
+    for (int ch = 0; ch < 8; ch++) env.dig.wait_quiet(ch);
+    for (int ch = 0; ch < 8; ch++) begin
+      wait_traces(ch);
+      expect_lossless(ch, "hist_eight_64");
+    end
+    for (int ch = 0; ch < 8; ch++) finish_hist(ch, "hist_eight_64");
+    foreach (chans[i])
+      tb_log::check_eq(env.hist.skipped_other[chans[i]], 0, $sformatf(
+                       "hist_eight_64 ch%0d: frames skipped after the clearing", chans[i]));
+    hist_results("hist_eight_64", chans);
+    tb_log::result("hist_eight_64_rate", $sformatf("%0.2f", 80.0 / sp), "MS/s per channel",
+                   "highest admitted");
+  endtask
+endclass
+
+// The isolation test with a histogram on every channel that can have one
+class test_hist_isolation extends test_resv_isolation;
+  function new(tb_env env);
+    super.new(env);
+    name = "hist_isolation";
+    env.hist.auto_all = 1;
+
+    // Channel 1 commits a new P every frame, and a geometry change holds the next commit until
+    // its first frame reaches the histogram, which the isolation test's model does not follow
+    env.hist.auto_skip = 8'b0000_0010;
+  endfunction
+endclass
+
+// A drawn eight-channel mix with a histogram on every channel that can have one
+class test_hist_mix extends test_resv_mixes;
+  function new(tb_env env);
+    super.new(env);
+    name = "hist_mix";
+    env.hist.auto_all = 1;
+  endfunction
+endclass
+
+// The port kept busy by raw records with 20% write stalls: pages swap on time, nothing skipped
+class test_hist_port_busy extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "hist_port_busy");
+    tb_log::watchdog = 64'd4_000_000;
+  endfunction
+
+  task automatic body();
+    tb_setup s0, s1, s2;
+    int chans[$] = '{1};
+    int unsigned bound_fail = 0;
+    longint unsigned stall_start;
+    bit ok;
+
+    // Two unreserved raw channels keep the port busy beside a reserved histogram channel
+    env.load_window(0, 0, 12, 1);
+    trial_set(0, 10, 1, 8, 1024, 8, 0);
+    trial_set(2, 11, 1, 8, 2048, 8, 0);
+    trial_set(1, 10, 0, 10, 1024, 16, 4096);
+    if (!trial_fit()) begin
+      tb_log::error("hist_port_busy: the model refuses the mix");
+      return;
+    end
+    s0 = make_setup(0, 10, 1, 8, 1024, 8, 0);
+    s2 = make_setup(2, 11, 1, 8, 2048, 8, 8);
+    s1 = make_setup(1, 10, 0, 10, 1024, trial_granules[1], 16);
+    set_stream(0, 1);
+    prepare(0, s0, 0, 0);
+    enable(0, 1, ok);
+    set_stream(2, 2);
+    prepare(2, s2, 0, 0);
+    enable(2, 1, ok);
+    start_hist(1, s1, hist_set(1, 10, 5, 7, 1500, 24, 0, 32), 4, trial_reserve[1],
+               trial_period[1]);
+    env.mem.w_stall_pct = 20;
+    wait_window();
+    stall_start = env.mem.stall_cycles;
+    env.dig.start(0, (1 << 10) + 299 * 1024);
+    env.dig.start(2, (1 << 11) + 149 * 2048);
+    stream_frames(1, s1, 24 * 3 + 2);
+    env.dig.wait_quiet(0);
+    env.dig.wait_quiet(2);
+    wait_traces(1, 1000000);
+    expect_lossless(1, "hist_port_busy");
+    measure_latency(1, 1 << 10);
+    tb_log::check(latency_max[1] <= longint'(hth_m_adm_latency(1)) + sweep_max + 400 +
+                  (env.mem.stall_cycles - stall_start), $sformatf(
+                  "hist_port_busy: latency %0d over L %0d plus the stalled cycles",
+                  latency_max[1], hth_m_adm_latency(1)));
+    tb_log::check(latency_max[1] <= 2 * 4096 + 4000 + (env.mem.stall_cycles - stall_start),
+                  $sformatf("hist_port_busy: latency %0d over two periods plus 4000 and stalls",
+                            latency_max[1]));
+    begin
+      bit [31:0] drops0, drops2;
+      env.read_counter(0, C_FRAME_DROPS, drops0);
+      env.read_counter(2, C_FRAME_DROPS, drops2);
+      tb_log::info($sformatf("hist_port_busy: unreserved raw channels dropped %0d and %0d frames, %0d raw records read",
+                             drops0, drops2, env.sb.published[0] + env.sb.published[2]));
+    end
+
+    // Each readout within one grant in 17 of 16-beat bursts, plus the stalled cycles
+    foreach (env.hist.recs[1][i]) begin
+      tb_hist_rec r = env.hist.recs[1][i];
+      longint unsigned bound = longint'(r.bursts) * 17 * 16 + r.stalls + 500;
+      if (r.readout_cycles > bound) bound_fail++;
+      if (r.readout_cycles > bound || i == 0)
+        tb_log::info($sformatf(
+                     "hist_port_busy: record %0d readout %0d cycles for %0d bursts, bound %0d",
+                     i,
+                     r.readout_cycles,
+                     r.bursts,
+                     bound
+                     ));
+      if (!r.flags[6])
+        tb_log::check(r.given == r.period, $sformatf(
+                      "hist_port_busy: record %0d holds %0d frames, PERIOD %0d", i, r.given,
+                      r.period));
+    end
+    tb_log::check_eq(bound_fail, 0, "hist_port_busy: readouts over their bound");
+    finish_hist(1, "hist_port_busy");
+    env.disable_channel(0);
+    env.disable_channel(2);
+    tb_log::check_eq(env.hist.skipped_other[1], 0, "hist_port_busy: frames skipped");
+    hist_results("hist_port_busy", chans);
+    tb_log::result("hist_port_busy_stalls", $sformatf("%0d", env.mem.stall_cycles - stall_start),
+                   "cycles", "20% of write beats");
+    tb_log::result("hist_port_busy_latency_ch1", $sformatf("%0d", latency_max[1]), "cycles",
+                   $sformatf("<= L %0d + sweep", hth_m_adm_latency(1)));
+  endtask
+endclass
+
+// The largest page at PERIOD 1, and the smallest geometry
+class test_hist_pages extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "hist_pages");
+    tb_log::watchdog = 64'd2_000_000;
+  endfunction
+
+  task automatic body();
+    tb_setup s0 = make_setup(0, 10, 0, 10, 1024, 8, 0);
+    tb_setup s1 = make_setup(1, 6, 0, 3, 64, 1, 8);
+    int chans[$] = '{0, 1};
+    env.load_window(0, 0, 10, 1);
+    s0.slot_log2 = 12;
+    start_hist(0, s0, hist_set(0, 10, 5, 6, 1400, 1, 0, 32), 4);
+    stream_frames(0, s0, 10);
+    wait_traces(0);
+    finish_hist(0, "hist_pages");
+    foreach (env.hist.recs[0][i])
+      tb_log::check_eq(env.hist.recs[0][i].beats, 4100, $sformatf(
+                       "hist_pages: beats of largest record %0d", i));
+
+    // The smallest geometry on the granule the largest page has released
+    start_hist(1, s1, hist_set(1, 3, 4, 5, 1800, 1, 0, 1), 8);
+    stream_frames(1, s1, 40);
+    wait_traces(1);
+    finish_hist(1, "hist_pages");
+    foreach (env.hist.recs[1][i])
+      tb_log::check_eq(env.hist.recs[1][i].beats, 20, $sformatf(
+                       "hist_pages: beats of smallest record %0d", i));
+    hist_results("hist_pages", chans);
+  endtask
+endclass
+
+// FLOOR and STEP that place points below the first row and above the last
+class test_hist_floor_step extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "hist_floor_step");
+    tb_log::watchdog = 64'd2_000_000;
+  endfunction
+
+  task automatic body();
+    tb_setup s0 = make_setup(0, 8, 0, 7, 256, 4, 0);
+    tb_setup s1 = make_setup(1, 9, 0, 6, 256, 4, 4);
+    tb_setup s2 = make_setup(2, 8, 0, 5, 128, 4, 8);
+    int chans[$] = '{0, 1, 2};
+    env.load_window(0, 0, 10, 1);
+    s0.detector = 1;
+    start_hist(0, s0, hist_set(0, 7, 4, 2, 3000, 3, 0, 2), 2);
+    start_hist(1, s1, hist_set(1, 6, 8, 15, 65535, 2, 2, 16), 2);
+    start_hist(2, s2, hist_set(2, 5, 6, 0, 3500, 4, 18, 2), 2);
+    fork
+      stream_frames(0, s0, 24);
+      stream_frames(1, s1, 16);
+      stream_frames(2, s2, 24);
+    join
+    for (int ch = 0; ch < 3; ch++) wait_traces(ch);
+    for (int ch = 0; ch < 3; ch++) finish_hist(ch, "hist_floor_step");
+    for (int ch = 0; ch < 3; ch++)
+      tb_log::info($sformatf(
+                   "hist_floor_step ch%0d: %0d points below FLOOR, %0d above the last row",
+                   ch,
+                   env.hist.below_floor[ch],
+                   env.hist.above_top[ch]
+                   ));
+    tb_log::check(env.hist.below_floor[0] != 0 && env.hist.above_top[0] != 0,
+                  "hist_floor_step: ch0 has points both below FLOOR and above the last row");
+    tb_log::check(env.hist.below_floor[1] != 0, "hist_floor_step: ch1 has points below FLOOR");
+    tb_log::check(env.hist.below_floor[2] != 0 && env.hist.above_top[2] != 0,
+                  "hist_floor_step: ch2 has points both below FLOOR and above the last row");
+    hist_results("hist_floor_step", chans);
+  endtask
+endclass
+
+// Geometry commits at a period's end and inside one, a PERIOD-only commit, HIST_EN off and on
+class test_hist_geometry extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "hist_geometry");
+    tb_log::watchdog = 64'd2_000_000;
+  endfunction
+
+  task automatic body();
+    tb_setup s = make_setup(0, 8, 0, 6, 256, 4, 0);
+    int chans[$] = '{0};
+    bit [31:0] status;
+    bit [31:0] events;
+    int n;
+    env.load_window(0, 0, 10, 1);
+    start_hist(0, s, hist_set(0, 6, 4, 6, 1500, 4, 0, 4), 4);
+
+    // Eight frames are two whole periods, so the commit lands on the frame that would swap
+    stream_frames(0, s, 8);
+    wait_traces(0);
+    hist_commit(0, no_offsets, no_values, hist_cfg_word(1, 5, 5, 1400), 4);
+    stream_frames(0, s, 6);
+    wait_traces(0);
+    wait_hist(0, 2);
+    n = env.hist.recs[0].size();
+    tb_log::check(n >= 2 && env.hist.recs[0][1].last == 7 && !env.hist.recs[0][1].flags[5],
+                  "hist_geometry: the page closed on the period's last frame is not ended early");
+
+    // Two frames into a period: ended early
+    hist_commit(0, '{C_DET_CFG}, '{det_cfg_word(5, 0, 0, 0)}, hist_cfg_word(1, 5, 5, 1400), 4);
+    stream_frames(0, s, 7);
+    wait_traces(0);
+    wait_hist(0, 4);
+    begin
+      bit found = 0;
+      foreach (env.hist.recs[0][i])
+        if (env.hist.recs[0][i].last == 13) begin
+          found = 1;
+          tb_log::check(env.hist.recs[0][i].flags[5], $sformatf(
+                        "hist_geometry: the page closed after %0d frames is not ended early",
+                        env.hist.recs[0][i].given));
+        end
+      tb_log::check(found, "hist_geometry: no record ends at frame 13, the commit's boundary");
+    end
+
+    // PERIOD only: no close, no clearing
+    hist_commit(0, no_offsets, no_values, hist_cfg_word(1, 5, 5, 1400), 3);
+    stream_frames(0, s, 9);
+    wait_traces(0);
+
+    // HIST_EN off closes a final record and holds HIST_BUSY until it is written
+    hist_commit(0, no_offsets, no_values, hist_cfg_word(0, 5, 5, 1400), 3);
+    stream_frames(0, s, 4);
+    wait_traces(0);
+    begin
+      longint unsigned waited;
+      env.hist.wait_final(0, 200000, waited);
+      env.ch_read(0, C_EVENTS, events);
+      tb_log::check(events[EV_HIST_FREE], "hist_geometry: no HIST_FREE after HIST_EN off");
+      env.apb.wr(ch_addr(0, C_EVENTS), 32'd1 << EV_HIST_FREE);
+    end
+
+    // HIST_EN on again clears both pages and starts on page 0
+    hist_commit(0, no_offsets, no_values, hist_cfg_word(1, 4, 6, 1600), 2);
+    stream_frames(0, s, 8);
+    wait_traces(0);
+    finish_hist(0, "hist_geometry");
+    hist_results("hist_geometry", chans);
+  endtask
+endclass
+
+// A geometry commit while the previous page is read out
+class test_hist_commit_readout extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "hist_commit_readout");
+    tb_log::watchdog = 64'd2_000_000;
+  endfunction
+
+  task automatic body();
+    tb_setup s = make_setup(0, 10, 0, 10, 1024, 8, 0);
+    int chans[$] = '{0};
+    bit seen;
+    s.slot_log2 = 12;
+    env.load_window(0, 0, 10, 1);
+    start_hist(0, s, hist_set(0, 10, 5, 6, 1400, 2, 0, 32), 1);
+    stream_frames(0, s, 3);
+    wait_readout(0, 200000, seen);
+    tb_log::check(seen, "hist_commit_readout: no readout began");
+    hist_commit(0, no_offsets, no_values, hist_cfg_word(1, 4, 7, 1200), 2);
+    tb_log::check(hist_busy_bursts(0) != 0 || env.hist.records[0] == 0,
+                  "hist_commit_readout: the readout was over before the commit");
+    stream_frames(0, s, 6);
+    wait_traces(0);
+    finish_hist(0, "hist_commit_readout");
+    hist_results("hist_commit_readout", chans);
+  endtask
+endclass
+
+// Disable during the readout of the largest page: drain in bound, overlapping enables refused
+class test_hist_disable_readout extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "hist_disable_readout");
+    tb_log::watchdog = 64'd2_000_000;
+  endfunction
+
+  task automatic body();
+    tb_setup s0 = make_setup(0, 10, 0, 10, 1024, 8, 0);
+    tb_setup s1 = make_setup(1, 8, 0, 6, 256, 4, 8);
+    int chans[$] = '{0, 1};
+    bit seen;
+    bit err;
+    bit [31:0] status;
+    bit [31:0] events;
+    longint unsigned t_disable, t_drained = 0, t_free = 0;
+    longint unsigned stall_start;
+    int unsigned refusals = 0;
+    s0.slot_log2 = 12;
+    env.load_window(0, 0, 10, 1);
+    start_hist(0, s0, hist_set(0, 10, 5, 6, 1400, 1, 0, 32), 2);
+    stream_frames(0, s0, 2);
+    wait_readout(0, 200000, seen);
+    tb_log::check(seen, "hist_disable_readout: no readout began");
+
+    // Channel 1 waits, prepared, with a partition inside channel 0's
+    env.hist.setup(1, hist_set(1, 6, 4, 6, 1500, 2, 5, 2));
+    set_stream(1, 2);
+    prepare(1, s1, 0, 0);
+
+    // Disable during the readout
+    env.dig.stop(0);
+    env.dig.wait_quiet(0);
+    stall_start = env.mem.stall_cycles;
+    env.apb.wr(ch_addr(0, C_CTRL), 32'h0);
+    t_disable = env.dig.cycle;
+    env.hist.expect_final(0);
+    hth_m_disable(0);
+    forever begin
+      env.sb.check_ring(0);
+      env.hist.check_ring(0);
+      env.ch_status(0, status);
+      if (!status[ST_DRAINING] && t_drained == 0) t_drained = env.dig.cycle;
+      if (!status[ST_HIST_BUSY]) begin
+        t_free = env.dig.cycle;
+        break;
+      end
+
+      // Both enables are refused while HIST_BUSY holds the partition
+      if (!status[ST_DRAINING]) begin
+        env.apb.write(ch_addr(0, C_CTRL), 32'h1, err);
+        tb_log::check(err, "hist_disable_readout: ch0 enabled while HIST_BUSY");
+        env.apb.write(ch_addr(1, C_CTRL), 32'h1, err);
+        tb_log::check(err, "hist_disable_readout: ch1 enabled on a held partition");
+        env.ch_read(1, C_EVENTS, events);
+        tb_log::check(events[EV_CFG_ERR], "hist_disable_readout: ch1 refusal without CFG_ERR");
+        env.apb.wr(ch_addr(1, C_EVENTS), 32'd1 << EV_CFG_ERR);
+        env.apb.write(ch_addr(0, C_HIST_PART), hist_part_word(0, 32), err);
+        tb_log::check(err, "hist_disable_readout: static histogram write while HIST_BUSY");
+        refusals++;
+      end
+      if (env.dig.cycle - t_disable > 400000) break;
+      env.wait_cycles(200);
+    end
+    tb_log::check(t_drained != 0 && t_drained - t_disable <= 32768 + env.mem.stall_cycles -
+                  stall_start + 400, $sformatf(
+                  "hist_disable_readout: draining took %0d cycles", t_drained - t_disable));
+    tb_log::check(t_free != 0, "hist_disable_readout: HIST_BUSY never cleared");
+    tb_log::check(refusals != 0, "hist_disable_readout: no enable tried while HIST_BUSY");
+    hth_m_drained(0);
+    env.sb.active[0] = 0;
+    env.hist.check_ring(0);
+    tb_log::check(env.hist.final_seen[0], "hist_disable_readout: no final record");
+    env.ch_read(0, C_EVENTS, events);
+    tb_log::check(events[EV_HIST_FREE], "hist_disable_readout: no HIST_FREE");
+    check_hist_counters(0, "hist_disable_readout");
+    env.hist.stop(0);
+
+    // Now the overlapping enable passes, and its first record starts from zero
+    begin
+      bit ok;
+      enable(1, 1, ok);
+    end
+    stream_frames(1, s1, 10);
+    wait_traces(1);
+    finish_hist(1, "hist_disable_readout");
+    tb_log::result("hist_disable_drain", $sformatf("%0d", t_drained - t_disable), "cycles",
+                   "<= 32768 + stalled cycles");
+    tb_log::result("hist_disable_busy", $sformatf("%0d", t_free - t_disable), "cycles", "none set");
+    hist_results("hist_disable_readout", chans);
+  endtask
+endclass
+
+// A full histogram ring drops whole records and still clears their pages
+class test_hist_ring_full extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "hist_ring_full");
+    tb_log::watchdog = 64'd2_000_000;
+  endfunction
+
+  task automatic body();
+    tb_setup s = make_setup(0, 8, 0, 6, 256, 4, 0);
+    tb_hist_set h = hist_set(0, 6, 4, 6, 1500, 1, 0, 1);
+    int chans[$] = '{0};
+    bit [31:0] drops;
+    int unsigned given = 0;
+    h.slot_count = 2;
+    env.load_window(0, 0, 10, 1);
+    start_hist(0, s, h, 4);
+    env.hist.auto_poll = 0;
+    env.hist.gaps_allowed[0] = 1;
+    stream_frames(0, s, 12);
+    wait_traces(0);
+    env.wait_cycles(5000);
+    env.read_counter(0, C_HIST_DROPS, drops);
+    tb_log::check(drops != 0, "hist_ring_full: no record dropped on a full ring");
+    drops_expected[0] = drops;
+    env.hist.auto_poll = 1;
+    stream_frames(0, s, 10);
+    wait_traces(0);
+    finish_hist(0, "hist_ring_full");
+    foreach (env.hist.recs[0][i]) given += env.hist.recs[0][i].given;
+    tb_log::info($sformatf("hist_ring_full: %0d records dropped, %0d read with %0d frames, %0d frames in gaps",
+                           drops, env.hist.records[0], given, env.hist.gaps[0]));
+    tb_log::check(env.hist.gaps[0] != 0, "hist_ring_full: no gap in the frames after the drops");
+    hist_results("hist_ring_full", chans);
+  endtask
+endclass
+
+// SLVERR and DECERR on histogram bursts: counted, and the records still complete
+class test_hist_axi_error extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "hist_axi_error");
+    tb_log::watchdog = 64'd2_000_000;
+  endfunction
+
+  task automatic body();
+    tb_setup s = make_setup(0, 8, 0, 6, 256, 4, 0);
+    tb_hist_set h = hist_set(0, 6, 5, 6, 1500, 2, 0, 2);
+    int chans[$] = '{0};
+    bit [31:0] events;
+    env.load_window(0, 0, 10, 1);
+    start_hist(0, s, h, 4);
+    env.mem.fail_in(h.ring_base, longint'(h.slot_count) << h.slot_log2, 2'b10, 1);
+    stream_frames(0, s, 8);
+    wait_traces(0);
+    wait_hist(0, 3);
+    env.mem.fail_in(h.ring_base, longint'(h.slot_count) << h.slot_log2, 2'b11, 1);
+    stream_frames(0, s, 8);
+    wait_traces(0);
+    finish_hist(0, "hist_axi_error");
+    expect_counter(0, C_AXI_ERRORS, env.mem.errors_sent[0], "AXI_ERRORS");
+    tb_log::check_eq(env.mem.errors_sent_total, 2, "hist_axi_error: error responses sent");
+    env.ch_read(0, C_EVENTS, events);
+    tb_log::check(events[EV_AXI_ERR], "hist_axi_error: no AXI_ERR event");
+    hist_results("hist_axi_error", chans);
+  endtask
+endclass
+
+// Reset during a readout, then enables on those granules start from zero
+class test_hist_reset extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "hist_reset");
+    tb_log::watchdog = 64'd2_000_000;
+  endfunction
+
+  task automatic body();
+    tb_setup s0 = make_setup(0, 10, 0, 10, 1024, 8, 0);
+    tb_setup s1 = make_setup(1, 8, 0, 6, 256, 4, 8);
+    int chans[$] = '{0, 1};
+    bit seen;
+    s0.slot_log2 = 12;
+    env.load_window(0, 0, 10, 1);
+    start_hist(0, s0, hist_set(0, 10, 5, 6, 1400, 1, 0, 32), 2);
+    stream_frames(0, s0, 3);
+    wait_readout(0, 200000, seen);
+    tb_log::check(seen, "hist_reset: no readout began");
+    env.wait_cycles(300);
+    tb_log::info("hist_reset: reset during the readout");
+    env.reset();
+    env.load_window(0, 0, 10, 1);
+
+    // The same channel and granules after the reset
+    s0 = make_setup(0, 10, 0, 10, 1024, 8, 0);
+    s0.slot_log2 = 12;
+    start_hist(0, s0, hist_set(0, 10, 5, 6, 1400, 1, 0, 32), 2);
+    stream_frames(0, s0, 4);
+    wait_traces(0);
+    finish_hist(0, "hist_reset");
+
+    // Another channel on granules that channel 0 has released
+    start_hist(1, s1, hist_set(1, 6, 4, 6, 1500, 2, 3, 1), 4);
+    stream_frames(1, s1, 10);
+    wait_traces(1);
+    finish_hist(1, "hist_reset");
+    hist_results("hist_reset", chans);
+  endtask
+endclass
+
+// Admission with the histogram share: the raw 8192-point limit unchanged with histograms off,
+// and a histogram-on commit refused at that limit
+class test_hist_admission extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "hist_admission");
+    tb_log::watchdog = 64'd1_000_000;
+  endfunction
+
+  // Smallest PERIOD, in cycles, that the model admits for the raw channel beside the trial mix
+  function int smallest_period(int from, output int res);
+    for (int per = from; per <= from + 20000; per++) begin
+      trial_set(0, 13, 1, 8, 4096, 64, per);
+      if (trial_fit()) begin
+        res = trial_reserve[0];
+        return per;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic body();
+    tb_setup s0 = make_setup(0, 13, 1, 8, 4096, 32, 0);
+    tb_setup s1 = make_setup(1, 13, 0, 10, 8192, 16, 32);
+    int per, res;
+    bit ok;
+    bit err;
+    bit [31:0] value;
+    bit [31:0] events;
+    s0.slot_log2 = 17;
+    s1.slot_log2 = 12;
+
+    // Histograms off: a raw 8192-point channel alone at its smallest PERIOD and one below
+    per = smallest_period(28000, res);
+    tb_log::info($sformatf("hist_admission: raw 8192 alone, smallest PERIOD %0d with RESERVE %0d",
+                           per, res));
+    tb_log::check_eq(per, 28652, "hist_admission: smallest PERIOD of a raw 8192-point channel");
+    tb_log::result("hist_admission_raw8192_period", $sformatf("%0d", per), "cycles", "28652");
+    s0.fs_count = trial_granules[0];
+    prepare(0, s0, res, per - 1);
+    enable(0, 0, ok);
+    prepare(0, s0, res, per);
+    enable(0, 1, ok);
+    env.disable_channel(0);
+
+    // Beside an 8192-point trace channel whose histogram is off, at the pair's smallest PERIOD
+    trial_set(1, 13, 0, 10, 8192, 16, 0);
+    per = smallest_period(35000, res);
+    tb_log::info($sformatf("hist_admission: raw 8192 beside a trace channel, smallest PERIOD %0d",
+                           per));
+    s0.fs_count = trial_granules[0];
+    env.hist.setup(1, hist_set(1, 10, 4, 6, 1500, 2, 0, 16));
+    env.apb.wr(ch_addr(1, C_HIST_CFG), hist_cfg_word(0, 4, 6, 1500));
+    env.hist.shadow_cfg[1] = hist_cfg_word(0, 4, 6, 1500);
+    set_stream(1, 2);
+    prepare(1, s1, 0, 0);
+    enable(1, 1, ok);
+    prepare(0, s0, res, per);
+    enable(0, 1, ok);
+
+    // The histogram-on commit would put the share on at the raw channel's latency limit
+    env.apb.write(ch_addr(1, C_HIST_CFG), hist_cfg_word(1, 4, 6, 1500), err);
+    tb_log::check(!err, "hist_admission: shadow HIST_CFG write refused");
+    env.apb.write(ch_addr(1, C_CTRL), 32'h3, err);
+    env.ch_read(1, C_EVENTS, events);
+    tb_log::check(err && events[EV_ADM_REFUSED], $sformatf(
+                  "hist_admission: histogram-on commit at the raw limit: PSLVERR %0d ADM_REFUSED %0d",
+                  err, events[EV_ADM_REFUSED]));
+    env.ch_read(1, C_COMMITTED + 8'h18, value);
+    tb_log::check(!value[0], "hist_admission: HIST_EN committed after a refused commit");
+    env.ch_status(1, value);
+    tb_log::check(!value[ST_COMMIT_PENDING], "hist_admission: commit pending after a refusal");
+    env.apb.wr(ch_addr(1, C_EVENTS), 32'h7FFF);
+    check_adm_regs("hist_admission: after the refused commit");
+
+    // With the raw channel gone the same commit is admitted
+    env.hist.stop(1);
+    env.disable_channel(0);
+    env.apb.write(ch_addr(1, C_CTRL), 32'h3, err);
+    tb_log::check(!err, "hist_admission: histogram-on commit refused with the raw channel gone");
+    env.wait_cycles(1000);
+    env.ch_read(1, C_COMMITTED + 8'h18, value);
+    tb_log::check(value[0], "hist_admission: HIST_EN not committed with the raw channel gone");
+    env.apb.wr(ch_addr(1, C_CTRL), 32'h0);
+    env.wait_cycles(40000);
+    env.ch_status(1, value);
+    tb_log::check(!value[ST_DRAINING] && !value[ST_HIST_BUSY], $sformatf(
+                  "hist_admission: ch1 STATUS 0x%0h after its disable", value));
+  endtask
+endclass
+
+// Reset values, field masks, refusals, W1C and IRQ_EN of the histogram registers and events
+class test_hist_registers extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "hist_registers");
+    tb_log::watchdog = 64'd1_000_000;
+  endfunction
+
+  task automatic expect_rw(int ch, bit [7:0] offset, bit [31:0] mask, string what);
+    env.apb.write_check(ch_addr(ch, offset), 32'hFFFF_FFFF, 0, what);
+    env.apb.read_check(ch_addr(ch, offset), mask, '1, {what, " all ones"});
+    env.apb.write_check(ch_addr(ch, offset), 32'h0, 0, what);
+    env.apb.read_check(ch_addr(ch, offset), 0, '1, {what, " zero"});
+  endtask
+
+  // A commit or enable refused with CFG_ERR, and the event cleared again
+  task automatic expect_refused(int ch, bit [31:0] ctrl, string what);
+    bit err;
+    bit [31:0] events;
+    bit [31:0] status;
+    env.apb.write(ch_addr(ch, C_CTRL), ctrl, err);
+    env.ch_read(ch, C_EVENTS, events);
+    env.ch_status(ch, status);
+    tb_log::check(err && events[EV_CFG_ERR], $sformatf(
+                  "hist_registers ch%0d: %s: PSLVERR %0d CFG_ERR %0d", ch, what, err,
+                  events[EV_CFG_ERR]));
+    tb_log::check(!status[ST_ENABLED] || ctrl == 32'h3, $sformatf(
+                  "hist_registers ch%0d: %s: enabled", ch, what));
+    env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FFF);
+  endtask
+
+  // Write a histogram set and commit it on a disabled channel, expecting the outcome
+  task automatic commit_set(int ch, bit [31:0] cfg_value, int period_value, bit refuse, string what);
+    bit err;
+    env.apb.wr(ch_addr(ch, C_HIST_CFG), cfg_value);
+    env.apb.wr(ch_addr(ch, C_HIST_PERIOD), period_value);
+    if (refuse) expect_refused(ch, 32'h2, what);
+    else begin
+      env.apb.write(ch_addr(ch, C_CTRL), 32'h2, err);
+      tb_log::check(!err, $sformatf("hist_registers ch%0d: %s refused", ch, what));
+    end
+  endtask
+
+  task automatic body();
+    bit [31:0] value;
+    bit err;
+    tb_setup s = make_setup(2, 8, 0, 6, 256, 4, 0);
+    tb_setup s3 = make_setup(3, 8, 0, 6, 256, 4, 8);
+    bit [7:0] read_only[4] = '{C_HIST_SKIPS, C_HIST_PROD_IDX, C_HIST_RECORDS, C_HIST_DROPS};
+    bit ok;
+    env.load_window(0, 0, 10, 1);
+
+    // Reset values
+    for (int ch = 0; ch < 8; ch++) begin
+      env.apb.read_check(ch_addr(ch, C_HIST_PART), 0, '1, "HIST_PART after reset");
+      env.apb.read_check(ch_addr(ch, C_HIST_RING_BASE), 0, '1, "HIST_RING_BASE after reset");
+      env.apb.read_check(ch_addr(ch, C_HIST_RING_CFG), 0, '1, "HIST_RING_CFG after reset");
+      env.apb.read_check(ch_addr(ch, C_HIST_CFG), HIST_CFG_RESET, '1, "HIST_CFG after reset");
+      env.apb.read_check(ch_addr(ch, C_HIST_PERIOD), HIST_PERIOD_RESET, '1,
+                         "HIST_PERIOD after reset");
+      env.apb.read_check(ch_addr(ch, C_COMMITTED + 8'h18), HIST_CFG_RESET, '1,
+                         "committed HIST_CFG after reset");
+      env.apb.read_check(ch_addr(ch, C_COMMITTED + 8'h1C), HIST_PERIOD_RESET, '1,
+                         "committed HIST_PERIOD after reset");
+      env.apb.read_check(ch_addr(ch, C_HIST_SKIPS), 0, '1, "HIST_SKIPS after reset");
+      env.apb.read_check(ch_addr(ch, C_HIST_PROD_IDX), 0, '1, "HIST_PROD_IDX after reset");
+      env.apb.read_check(ch_addr(ch, C_HIST_CONS_IDX), 0, '1, "HIST_CONS_IDX after reset");
+      env.apb.read_check(ch_addr(ch, C_HIST_RECORDS), 0, '1, "HIST_RECORDS after reset");
+      env.apb.read_check(ch_addr(ch, C_HIST_DROPS), 0, '1, "HIST_DROPS after reset");
+    end
+
+    // Field masks of the read-write registers, and read-only ones left alone
+    expect_rw(0, C_HIST_PART, 32'h0000_3F1F, "HIST_PART");
+    expect_rw(0, C_HIST_RING_BASE, 32'hFFFF_FFFF, "HIST_RING_BASE");
+    expect_rw(0, C_HIST_RING_CFG, 32'hFFFF_001F, "HIST_RING_CFG");
+    expect_rw(0, C_HIST_CFG, 32'hFFFF_0FF1, "HIST_CFG");
+    expect_rw(0, C_HIST_PERIOD, 32'h0000_FFFF, "HIST_PERIOD");
+    expect_rw(0, C_HIST_CONS_IDX, 32'h0000_FFFF, "HIST_CONS_IDX");
+    foreach (read_only[i]) begin
+      env.apb.write_check(ch_addr(1, read_only[i]), 32'hFFFF_FFFF, 0, "read-only histogram register");
+      env.apb.read_check(ch_addr(1, read_only[i]), 0, '1, "read-only histogram register after a write");
+    end
+    env.apb.read_check(ch_addr(1, C_COMMITTED + 8'h18), HIST_CFG_RESET, '1,
+                       "committed HIST_CFG after a write");
+    env.apb.wr(ch_addr(0, C_HIST_CFG), HIST_CFG_RESET);
+    env.apb.wr(ch_addr(0, C_HIST_PERIOD), 1);
+
+    // Commit checks of a histogram set on a disabled channel
+    env.hist.setup(2, hist_set(2, 6, 4, 6, 1500, 2, 0, 1));
+    prepare(2, s, 0, 0);
+    commit_set(2, hist_cfg_word(1, 3, 6, 1500), 2, 1, "LOG2R 3");
+    commit_set(2, hist_cfg_word(1, 9, 6, 1500), 2, 1, "LOG2R 9");
+    commit_set(2, hist_cfg_word(1, 4, 6, 1500), 0, 1, "PERIOD 0");
+    env.apb.wr(ch_addr(2, C_FFT_CFG), fft_cfg_word(8, 1, 0, 0));
+    commit_set(2, hist_cfg_word(1, 4, 6, 1500), 2, 1, "RAW with HIST_EN");
+    env.apb.wr(ch_addr(2, C_FFT_CFG), fft_cfg_word(12, 0, 0, 0));
+    env.apb.wr(ch_addr(2, C_DET_CFG), det_cfg_word(11, 0, 0, 0));
+    commit_set(2, hist_cfg_word(1, 4, 6, 1500), 2, 1, "LOG2P 11 with HIST_EN");
+    env.apb.wr(ch_addr(2, C_FFT_CFG), s.fft_cfg());
+    env.apb.wr(ch_addr(2, C_DET_CFG), s.det_cfg());
+    commit_set(2, hist_cfg_word(1, 4, 6, 1500), 2, 0, "valid set");
+
+    // Enable checks of the static histogram fields
+    env.apb.wr(ch_addr(2, C_HIST_PART), hist_part_word(0, 0));
+    expect_refused(2, 32'h1, "HIST_PART COUNT 0");
+    env.apb.wr(ch_addr(2, C_HIST_PART), hist_part_word(31, 2));
+    expect_refused(2, 32'h1, "HIST_PART past granule 32");
+    env.apb.wr(ch_addr(2, C_HIST_PART), hist_part_word(0, 1));
+    env.apb.wr(ch_addr(2, C_HIST_RING_BASE), 32'hC200_0020);
+    expect_refused(2, 32'h1, "HIST_RING_BASE not a multiple of 64");
+    env.apb.wr(ch_addr(2, C_HIST_RING_BASE), 32'hC200_0000);
+    env.apb.wr(ch_addr(2, C_HIST_RING_CFG), ring_cfg_word(5, 8));
+    expect_refused(2, 32'h1, "histogram SLOT_LOG2 5");
+    env.apb.wr(ch_addr(2, C_HIST_RING_CFG), ring_cfg_word(21, 8));
+    expect_refused(2, 32'h1, "histogram SLOT_LOG2 21");
+    env.apb.wr(ch_addr(2, C_HIST_RING_CFG), ring_cfg_word(11, 1));
+    expect_refused(2, 32'h1, "histogram SLOT_COUNT 1");
+    env.apb.wr(ch_addr(2, C_HIST_RING_CFG), ring_cfg_word(10, 8));
+    expect_refused(2, 32'h1, "histogram slot smaller than the record");
+    env.apb.wr(ch_addr(2, C_HIST_RING_BASE), 32'hFFFF_C000);
+    env.apb.wr(ch_addr(2, C_HIST_RING_CFG), ring_cfg_word(11, 8));
+    expect_refused(2, 32'h1, "histogram ring past 2^32");
+    env.apb.wr(ch_addr(2, C_HIST_RING_BASE), 32'hC200_0000);
+    env.apb.wr(ch_addr(2, C_HIST_RING_CFG), ring_cfg_word(13, 8));
+    env.apb.wr(ch_addr(2, C_HIST_CFG), hist_cfg_word(1, 5, 6, 1500));
+    env.apb.wr(ch_addr(2, C_CTRL), 32'h2);
+    expect_refused(2, 32'h1, "W x R over 1024 x COUNT");
+    env.apb.wr(ch_addr(2, C_HIST_CFG), hist_cfg_word(1, 4, 6, 1500));
+    env.apb.wr(ch_addr(2, C_CTRL), 32'h2);
+
+    // A valid enable, then static and pending-commit refusals on the enabled channel
+    env.hist.setup(2, hist_set(2, 6, 4, 6, 1500, 2, 0, 1));
+    enable(2, 1, ok);
+    env.apb.write(ch_addr(2, C_HIST_PART), hist_part_word(1, 1), err);
+    tb_log::check(err, "hist_registers: HIST_PART written on an enabled channel");
+    env.apb.write(ch_addr(2, C_HIST_RING_CFG), ring_cfg_word(12, 8), err);
+    tb_log::check(err, "hist_registers: HIST_RING_CFG written on an enabled channel");
+    env.apb.write(ch_addr(2, C_HIST_RING_BASE), 32'hC300_0000, err);
+    tb_log::check(err, "hist_registers: HIST_RING_BASE written on an enabled channel");
+    env.apb.write(ch_addr(2, C_HIST_PERIOD), 3, err);
+    tb_log::check(!err, "hist_registers: HIST_PERIOD shadow write refused");
+    env.apb.write(ch_addr(2, C_CTRL), 32'h3, err);
+    tb_log::check(!err, "hist_registers: PERIOD commit refused");
+    env.apb.write(ch_addr(2, C_HIST_CFG), hist_cfg_word(1, 4, 7, 1500), err);
+    tb_log::check(err, "hist_registers: HIST_CFG written while a commit is pending");
+    env.hist.queue_commit(2, hist_cfg_word(1, 4, 6, 1500), 3);
+    begin
+      tb_cfg_event e = new();
+      e.at = env.sb.track[2].stream_len();
+      e.commit = 1;
+      env.sb.track[2].events.push_back(e);
+    end
+
+    // An overlapping partition is refused beside an enabled histogram and allowed with HIST_EN 0
+    env.hist.setup(3, hist_set(3, 6, 4, 6, 1500, 2, 0, 1));
+    prepare(3, s3, 0, 0);
+    expect_refused(3, 32'h1, "histogram partition overlapping an enabled one");
+    env.apb.wr(ch_addr(3, C_HIST_CFG), hist_cfg_word(0, 4, 6, 1500));
+    env.apb.wr(ch_addr(3, C_CTRL), 32'h2);
+    env.hist.shadow_cfg[3] = hist_cfg_word(0, 4, 6, 1500);
+    enable(3, 1, ok);
+    tb_log::check(ok, "hist_registers: overlapping partition refused with HIST_EN 0");
+
+    // Events: HIST_DONE and the interrupt, W1C, IRQ_EN
+    env.apb.wr(ch_addr(2, C_IRQ_EN), 32'h0);
+    env.apb.wr(ch_addr(2, C_EVENTS), 32'h7FFF);
+    stream_frames(2, s, 8);
+    wait_traces(2);
+    wait_hist(2, 1);
+    env.ch_read(2, C_EVENTS, value);
+    tb_log::check(value[EV_HIST_DONE], "hist_registers: HIST_DONE not set by a record");
+    tb_log::check(!env.ctl.irq, "hist_registers: o_irq high with IRQ_EN 0");
+    env.apb.wr(ch_addr(2, C_IRQ_EN), 32'd1 << EV_HIST_DONE);
+    env.wait_cycles(4);
+    tb_log::check(env.ctl.irq, "hist_registers: o_irq low with HIST_DONE enabled");
+    env.apb.read_check(R_IRQ_STATUS, 32'd1 << 2, 32'h0000_00FF, "IRQ_STATUS with HIST_DONE");
+    env.apb.wr(ch_addr(2, C_EVENTS), 32'd1 << EV_HIST_DONE);
+    env.ch_read(2, C_EVENTS, value);
+    tb_log::check(!value[EV_HIST_DONE], "hist_registers: HIST_DONE not cleared by W1C");
+    env.wait_cycles(4);
+    tb_log::check(!env.ctl.irq, "hist_registers: o_irq high after W1C");
+    env.apb.wr(ch_addr(2, C_IRQ_EN), 32'hFFFF_FFFF);
+    env.apb.read_check(ch_addr(2, C_IRQ_EN), 32'h0000_7FFF, '1, "IRQ_EN all ones");
+    env.apb.wr(ch_addr(2, C_IRQ_EN), 32'd1 << EV_HIST_FREE);
+    env.disable_channel(2);
+    begin
+      longint unsigned waited;
+      env.hist.wait_final(2, 200000, waited);
+    end
+    env.ch_read(2, C_EVENTS, value);
+    tb_log::check(value[EV_HIST_FREE], "hist_registers: HIST_FREE not set");
+    env.wait_cycles(4);
+    tb_log::check(env.ctl.irq, "hist_registers: o_irq low with HIST_FREE enabled");
+    env.apb.wr(ch_addr(2, C_EVENTS), 32'h7FFF);
+    env.apb.wr(ch_addr(2, C_IRQ_EN), 32'h0);
+    check_hist_counters(2, "hist_registers");
+    env.hist.stop(2);
+    env.disable_channel(3);
+  endtask
+endclass
