@@ -12,6 +12,7 @@
 #define LOG2W_MAX 10
 #define LOG2R_MAX 8
 #define CELLS_MAX ((1 << LOG2W_MAX) << LOG2R_MAX)
+#define EXCLUDE_MAX 64
 
 typedef struct {
   int seq;
@@ -30,6 +31,21 @@ static uint32_t page[CELLS_MAX];
 static int page_w;
 static int page_r;
 static int page_present;
+static int excluded[EXCLUDE_MAX];
+static int excluded_count;
+
+static int is_excluded(int seq) {
+  int i;
+  for (i = 0; i < excluded_count; i++)
+    if (excluded[i] == seq) return 1;
+  return 0;
+}
+
+void hth_mh_exclude_clear(void) { excluded_count = 0; }
+
+void hth_mh_exclude(int seq) {
+  if (excluded_count < EXCLUDE_MAX) excluded[excluded_count++] = seq;
+}
 
 static hist_chan_t *chan_at(int ch) { return (ch >= 0 && ch < CHANNELS) ? &chans[ch] : 0; }
 
@@ -64,6 +80,7 @@ void hth_mh_reset(void) {
   page_w = 0;
   page_r = 0;
   page_present = 0;
+  excluded_count = 0;
 }
 
 int hth_mh_take_frame(int ch, int seq, int log2p) {
@@ -137,13 +154,15 @@ int hth_mh_build(int ch, int first, int last, int skip_lead, int skip_tail, int 
 
   /* Count the frames of the range first, so trailing skips can be placed */
   for (i = 0; i < c->count; i++)
-    if (c->frames[i].seq >= first && c->frames[i].seq <= last) present++;
+    if (c->frames[i].seq >= first && c->frames[i].seq <= last && !is_excluded(c->frames[i].seq))
+      present++;
   page_present = present;
-  if (present != last - first + 1) return -1;
+  for (i = first; i <= last; i++)
+    if (!is_excluded(i) && !find(c, i)) return -1;
 
   for (i = 0; i < c->count; i++) {
     hist_frame_t *f = &c->frames[i];
-    if (f->seq < first || f->seq > last) continue;
+    if (f->seq < first || f->seq > last || is_excluded(f->seq)) continue;
     if (f->points != width) return -1;
 
     /* Skip the frames given while the pages were cleared or the page was full */

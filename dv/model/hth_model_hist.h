@@ -33,14 +33,19 @@ int hth_mh_row(int v, int floor, int step, int log2r);
 
 /*
  * Build the expected page over the stored frames first .. last of channel
- * ch that are present, with W = 2^log2w columns and R = 2^log2r rows. The
- * first skip_lead and the last skip_tail of those frames are given to the
- * page without counting. Returns the number of frames counted, or -1 when a
- * frame of the range is missing or has another width.
+ * ch, less the excluded ones, with W = 2^log2w columns and R = 2^log2r rows.
+ * The first skip_lead and the last skip_tail of those frames are given to
+ * the page without counting. Returns the number of frames counted, or -1
+ * when a frame of the range that is not excluded is missing or has another
+ * width.
  */
 int hth_mh_build(int ch, int first, int last, int skip_lead, int skip_tail, int log2w, int log2r,
                  int step, int floor);
 int hth_mh_present(void);        /* frames of the range found by the last build */
+
+/* Frames that a build leaves out, because they were dropped before an engine */
+void hth_mh_exclude_clear(void);
+void hth_mh_exclude(int seq);
 int hth_mh_cell(int r, int j);   /* expected cell of row r and column j */
 int hth_mh_byte(int i);          /* byte i of the expected payload, display order */
 
