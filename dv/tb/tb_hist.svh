@@ -40,6 +40,8 @@ import "DPI-C" function int hth_mh_build(
   int floor
 );
 import "DPI-C" function int hth_mh_present();
+import "DPI-C" function void hth_mh_exclude_clear();
+import "DPI-C" function void hth_mh_exclude(int seq);
 import "DPI-C" function int hth_mh_cell(
   int r,
   int j
@@ -137,6 +139,8 @@ class tb_hist;
   bit closing[8];
   bit final_seen[8];
   bit gaps_allowed[8];
+  bit drops_ok[8];
+  int unsigned dropped_inside[8];
   semaphore ring_lock[8];
 
   // Frames by sequence number
@@ -199,6 +203,8 @@ class tb_hist;
       closing[ch] = 0;
       final_seen[ch] = 0;
       gaps_allowed[ch] = 0;
+      drops_ok[ch] = 0;
+      dropped_inside[ch] = 0;
       shadow_cfg[ch] = HIST_CFG_RESET;
       shadow_period[ch] = 1;
       pend_cfg[ch].delete();
@@ -301,6 +307,7 @@ class tb_hist;
     h.slot_log2 = clog2(64 + 2 * (1 << s.log2p) * 16);
     if (h.slot_log2 < 6) h.slot_log2 = 6;
     setup(ch, h);
+    drops_ok[ch] = 1;
     tb_log::info($sformatf("ch%0d: %s", ch, h.describe()));
   endtask
 
@@ -417,13 +424,64 @@ class tb_hist;
     r.readout_cycles = last_resp > first_aw ? last_resp - first_aw : 0;
   endfunction
 
+  // Count the cells of a record that differ from the model's last build
+  function int cells_differ(string tag, bit [31:0] addr, int payload, int log2w, int log2r,
+                            int print);
+    int bad = 0;
+    for (int i = 0; i < payload && i < 2 * 32768; i += 2) begin
+      int seen_cell = word_at(addr + 64 + i, 2);
+      int want_cell = hth_mh_byte(i) | (hth_mh_byte(i + 1) << 8);
+      if (seen_cell != want_cell) begin
+        bad++;
+        if (bad <= print) begin
+          int position = i / 2;
+          tb_log::info($sformatf(
+                       "  %s: row %0d column %0d holds %0d, expected %0d",
+                       tag,
+                       (1 << log2r) - 1 - position / (1 << log2w),
+                       position % (1 << log2w),
+                       seen_cell,
+                       want_cell
+                       ));
+        end
+      end
+    end
+    return bad;
+  endfunction
+
+  // Find the frames dropped before an engine inside a record's range: candidates are the frames
+  // whose trace record the scoreboard has not seen, and up to three are tried in every choice
+  function bit place_drops(int ch, tb_hist_rec r, bit [31:0] addr, int payload, int count,
+                           int lead, int tail, int log2w, int log2r, int step, int floor);
+    int unsigned cands[$];
+    bit known = sb.active[ch] && sb.last_seq[ch] >= longint'(r.last);
+    for (int unsigned s = r.first; s <= r.last; s++)
+      if (!known || !sb.seen_at[ch].exists(s)) cands.push_back(s);
+    if (count > 3 || count > cands.size()) return 0;
+    foreach (cands[a]) begin
+      for (int b = (count > 1 ? a + 1 : cands.size() - 1); b < cands.size(); b++) begin
+        for (int c = (count > 2 ? b + 1 : cands.size() - 1); c < cands.size(); c++) begin
+          hth_mh_exclude_clear();
+          hth_mh_exclude(int'(cands[a]));
+          if (count > 1) hth_mh_exclude(int'(cands[b]));
+          if (count > 2) hth_mh_exclude(int'(cands[c]));
+          if (hth_mh_build(ch, int'(r.first), int'(r.last), lead, tail, log2w, log2r, step, floor) ==
+              int'(r.counted) && cells_differ("", addr, payload, log2w, log2r, 0) == 0)
+            return 1;
+        end
+      end
+    end
+    hth_mh_exclude_clear();
+    return 0;
+  endfunction
+
   // Check one record against the frames it names and the model
   function void check_record(int ch, int slot, bit [31:0] addr, longint unsigned seen);
     tb_hist_rec r = new();
     string tag;
     int log2n, log2w, log2r, step, floor, width, rows, period, payload, kind;
     bit [63:0] stamp_first, stamp_last;
-    int lead, tail, counted_model, bad;
+    int lead, tail, counted_model, bad, dropped;
     longint expect_first;
     bit next_given, geometry_close, final_flag, early_flag;
     int geo;
@@ -474,14 +532,19 @@ class tb_hist;
       mismatched[ch]++;
       return;
     end
-    r.given = r.last - r.first + 1;
-    tb_log::check(r.counted + r.skipped == r.given, $sformatf(
-                  "%s: %0d counted and %0d skipped, %0d frames given",
+    r.given = r.counted + r.skipped;
+    dropped = int'(r.last - r.first + 1) - int'(r.given);
+    tb_log::check(dropped == 0 || (drops_ok[ch] && dropped > 0), $sformatf(
+                  "%s: %0d counted and %0d skipped over %0d frames",
                   tag,
                   r.counted,
                   r.skipped,
-                  r.given
+                  r.last - r.first + 1
                   ));
+    if (dropped < 0) begin
+      mismatched[ch]++;
+      return;
+    end
 
     // Frames of the range and their sets
     for (int unsigned s = r.first; s <= r.last; s++) begin
@@ -522,8 +585,13 @@ class tb_hist;
         break;
       end
     end
-    if (gaps_allowed[ch] && longint'(r.first) > expect_first) begin
+    if ((gaps_allowed[ch] || drops_ok[ch]) && expect_first >= 0 &&
+        longint'(r.first) > expect_first) begin
       gaps[ch] += r.first - int'(expect_first);
+      if (!gaps_allowed[ch])
+        for (longint s = expect_first; s < longint'(r.first); s++)
+          tb_log::check(!sb.seen_at[ch].exists(int'(s)), $sformatf(
+                        "%s: frame %0d reached the ring but no histogram record", tag, s));
     end else begin
       tb_log::check(longint'(r.first) == expect_first, $sformatf(
                     "%s: first frame %0d, expected %0d", tag, r.first, expect_first));
@@ -590,30 +658,20 @@ class tb_hist;
           above_top[ch]++;
       end
 
-    // Cells against the model
+    // Cells against the model, placing frames dropped inside the range when there are some
+    hth_mh_exclude_clear();
+    if (dropped > 0) begin
+      bit placed = place_drops(ch, r, addr, payload, dropped, lead, tail, log2w, log2r, step, floor);
+      tb_log::check(placed, $sformatf(
+                    "%s: no choice of %0d dropped frames inside the range gives the cells", tag,
+                    dropped));
+      if (placed) dropped_inside[ch] += dropped;
+    end
     counted_model = hth_mh_build(ch, int'(r.first), int'(r.last), lead, tail, log2w, log2r, step,
                                  floor);
     tb_log::check(counted_model == int'(r.counted), $sformatf(
                   "%s: the model counts %0d frames, the record %0d", tag, counted_model, r.counted));
-    bad = 0;
-    for (int i = 0; i < payload && i < 2 * 32768; i += 2) begin
-      int seen_cell = word_at(addr + 64 + i, 2);
-      int want_cell = hth_mh_byte(i) | (hth_mh_byte(i + 1) << 8);
-      if (seen_cell != want_cell) begin
-        bad++;
-        if (bad <= 6) begin
-          int position = i / 2;
-          tb_log::info($sformatf(
-                       "  %s: row %0d column %0d holds %0d, expected %0d",
-                       tag,
-                       (1 << log2r) - 1 - position / (1 << log2w),
-                       position % (1 << log2w),
-                       seen_cell,
-                       want_cell
-                       ));
-        end
-      end
-    end
+    bad = cells_differ(tag, addr, payload, log2w, log2r, 6);
     r.matched = bad == 0;
     tb_log::check(bad == 0, $sformatf(
                   "%s: %0d of %0d cells differ (%0d counted, %0d skipped)",

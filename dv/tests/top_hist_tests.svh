@@ -314,10 +314,6 @@ class test_hist_isolation extends test_resv_isolation;
     super.new(env);
     name = "hist_isolation";
     env.hist.auto_all = 1;
-
-    // Channel 1 commits a new P every frame, and a geometry change holds the next commit until
-    // its first frame reaches the histogram, which the isolation test's model does not follow
-    env.hist.auto_skip = 8'b0000_0010;
   endfunction
 endclass
 
