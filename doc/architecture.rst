@@ -7,7 +7,9 @@ store, and cuts each channel's stream into overlapping frames. A frame is
 windowed on its way into one of two memory-based radix-4 FFT engines. Each
 engine unloads its spectrum into its own detector pipeline, which writes one
 record per frame into an output queue. The DMA writes the records into
-per-channel rings in external memory over a 128-bit AXI4 master. The block
+per-channel rings in external memory over a 128-bit AXI4 master. A channel
+can also count the live levels of its trace points, frame after frame, into
+a density histogram whose pages the DMA writes to a second ring. The block
 runs in one 80 MHz clock domain with one synchronous active-low reset.
 
 ::
@@ -16,6 +18,7 @@ runs in one 80 MHz clock domain with one synchronous active-low reset.
                     |  ^          ^                 \--> engine 1 --> detector 1 --+
                     v  |          |                                  |             v
                  scheduler -------+ (dispatch)           trigger <---+        DMA --> AXI4
+                                                       histograms <--+--------^
    APB4 --> registers --> every unit (configuration, events, interrupt)
 
 Units
@@ -52,9 +55,13 @@ Units
    * - Trigger
      - ``hth_trigger``
      - Mask comparison and firing
+   * - Histograms
+     - ``hth_persist``
+     - Point buffers, 64K-cell histogram store in 16 banks, page swaps,
+       readout into histogram records
    * - Result DMA
      - ``hth_dma``
-     - Output queues, rings, AXI4 write master
+     - Output queues, rings, histogram rings, AXI4 write master
    * - Registers
      - ``hth_regs``
      - APB4 slave, shadow and committed sets, counters, events, interrupt
@@ -70,6 +77,7 @@ each unit's design in its own section:
    arch/engine
    arch/sched
    arch/output
+   arch/persist
    arch/regs
 
 Memories
@@ -100,6 +108,8 @@ kept in flip-flops.
    * - Ready queues
      - 64 descriptors per channel, each with the frame's whole shadowed
        configuration
+   * - Histogram store
+     - 16 banks of 4,096 cells of 16 bits, 65,536 cells in 32 granules
 
 Budgets
 -------

@@ -6,6 +6,7 @@
 -f rtl/engine/engine.f
 -f rtl/detect/detect.f
 -f rtl/trigger/trigger.f
+-f rtl/persist/persist.f
 -f rtl/dma/dma.f
 -f rtl/regs/regs.f
 rtl/top/hth_rtsa.sv

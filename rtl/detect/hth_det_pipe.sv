@@ -30,9 +30,10 @@ module hth_det_pipe
     output logic                     o_busy,
     output logic [         CH_W-1:0] o_busy_ch,
 
-    // Trigger
+    // Trigger and histogram
     output trig_pt_t  o_trig_pt,
     input  trig_res_t i_trig_res,
+    output trig_pt_t  o_hist_pt,
 
     // Records
     output logic                      o_rec_valid,
@@ -170,6 +171,7 @@ module hth_det_pipe
   logic                                                 beat_ready_nxt;
   trig_pt_t                                             trig_pt;
   trig_pt_t                                             trig_pt_r;
+  logic                                                 hist_valid_r;
 
   // Record output stage
   logic                                                 beat_valid;
@@ -510,6 +512,20 @@ module hth_det_pipe
   end
 
   assign o_trig_pt = trig_pt_r;
+
+  // Offer the points of every trace frame to the histogram from the same register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_valid_r <= 1'b0;
+    end else begin
+      hist_valid_r <= upd_valid_r;
+    end
+  end
+
+  always_comb begin
+    o_hist_pt       = trig_pt_r;
+    o_hist_pt.valid = hist_valid_r;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

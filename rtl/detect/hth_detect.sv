@@ -17,6 +17,7 @@ module hth_detect
 
     output trig_pt_t  [NUM_ENG-1:0] o_trig_pt,
     input  trig_res_t [NUM_ENG-1:0] i_trig_res,
+    output trig_pt_t  [NUM_ENG-1:0] o_hist_pt,
 
     output logic      [NUM_ENG-1:0]                o_rec_valid,
     input  logic      [NUM_ENG-1:0]                i_rec_ready,
@@ -155,6 +156,7 @@ module hth_detect
         .o_busy_ch    (busy_ch[p]),
         .o_trig_pt    (o_trig_pt[p]),
         .i_trig_res   (i_trig_res[p]),
+        .o_hist_pt    (o_hist_pt[p]),
         .o_rec_valid  (o_rec_valid[p]),
         .i_rec_ready  (i_rec_ready[p]),
         .o_rec        (o_rec[p]),

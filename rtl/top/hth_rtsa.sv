@@ -51,92 +51,107 @@ module hth_rtsa
 );
 
   // Configuration from the registers
-  logic        [ NUM_CH-1:0]                 enable;
-  static_cfg_t [ NUM_CH-1:0]                 static_cfg;
-  shadow_cfg_t [ NUM_CH-1:0]                 shadow_cfg;
-  shadow_cfg_t [ NUM_CH-1:0]                 committed_cfg;
-  resv_cfg_t   [ NUM_CH-1:0]                 resv_cfg;
-  logic        [ NUM_CH-1:0]                 commit_req;
-  logic        [ NUM_CH-1:0]                 commit_ack;
-  logic        [ NUM_CH-1:0]                 restart_req;
-  logic        [ NUM_CH-1:0]                 ch_reset;
-  logic        [ NUM_CH-1:0]                 rearm;
-  logic        [ NUM_CH-1:0][     SEQ_W-1:0] arm_seq;
-  logic        [ NUM_CH-1:0]                 fired;
-  logic        [ NUM_CH-1:0][RING_IDX_W-1:0] cons_idx;
-  logic        [ NUM_CH-1:0][RING_IDX_W-1:0] prod_idx;
+  logic         [ NUM_CH-1:0]                 enable;
+  static_cfg_t  [ NUM_CH-1:0]                 static_cfg;
+  shadow_cfg_t  [ NUM_CH-1:0]                 shadow_cfg;
+  shadow_cfg_t  [ NUM_CH-1:0]                 committed_cfg;
+  resv_cfg_t    [ NUM_CH-1:0]                 resv_cfg;
+  logic         [ NUM_CH-1:0]                 commit_req;
+  logic         [ NUM_CH-1:0]                 commit_ack;
+  logic         [ NUM_CH-1:0]                 restart_req;
+  logic         [ NUM_CH-1:0]                 ch_reset;
+  logic         [ NUM_CH-1:0]                 rearm;
+  logic         [ NUM_CH-1:0][     SEQ_W-1:0] arm_seq;
+  logic         [ NUM_CH-1:0]                 fired;
+  logic         [ NUM_CH-1:0][RING_IDX_W-1:0] cons_idx;
+  logic         [ NUM_CH-1:0][RING_IDX_W-1:0] prod_idx;
 
-  logic                                      coef_wr_valid;
-  logic                                      coef_wr_ready;
-  coef_wr_t                                  coef_wr;
-  logic                                      mask_wr_valid;
-  logic                                      mask_wr_ready;
-  mask_wr_t                                  mask_wr;
+  logic                                       coef_wr_valid;
+  logic                                       coef_wr_ready;
+  coef_wr_t                                   coef_wr;
+  logic                                       mask_wr_valid;
+  logic                                       mask_wr_ready;
+  mask_wr_t                                   mask_wr;
 
   // Per-unit events
-  ch_evt_t     [ NUM_CH-1:0]                 intake_evt;
-  ch_evt_t     [ NUM_CH-1:0]                 sched_evt;
-  ch_evt_t     [ NUM_CH-1:0]                 trig_evt;
-  ch_evt_t     [ NUM_CH-1:0]                 dma_evt;
+  ch_evt_t      [ NUM_CH-1:0]                 intake_evt;
+  ch_evt_t      [ NUM_CH-1:0]                 sched_evt;
+  ch_evt_t      [ NUM_CH-1:0]                 trig_evt;
+  ch_evt_t      [ NUM_CH-1:0]                 dma_evt;
 
   // Intake to frame store and scheduler
-  logic                                      fs_wr_valid;
-  fs_wr_t                                    fs_wr;
-  logic                                      frm_valid;
-  frame_desc_t                               frm_desc;
-  logic        [ NUM_CH-1:0]                 hold_valid;
-  logic        [ NUM_CH-1:0][    SCNT_W-1:0] hold_cnt;
+  logic                                       fs_wr_valid;
+  fs_wr_t                                     fs_wr;
+  logic                                       frm_valid;
+  frame_desc_t                                frm_desc;
+  logic         [ NUM_CH-1:0]                 hold_valid;
+  logic         [ NUM_CH-1:0][    SCNT_W-1:0] hold_cnt;
 
   // Frame store, window and engines
-  rd_prog_t    [NUM_ENG-1:0]                 rd_prog;
-  logic        [NUM_ENG-1:0]                 s1_req_valid;
-  logic        [NUM_ENG-1:0]                 s1_req_ready;
-  s1_req_t     [NUM_ENG-1:0]                 s1_req;
-  fs_stream_t  [NUM_ENG-1:0]                 fs_stream;
-  s1_stream_t  [NUM_ENG-1:0]                 s1_stream;
+  rd_prog_t     [NUM_ENG-1:0]                 rd_prog;
+  logic         [NUM_ENG-1:0]                 s1_req_valid;
+  logic         [NUM_ENG-1:0]                 s1_req_ready;
+  s1_req_t      [NUM_ENG-1:0]                 s1_req;
+  fs_stream_t   [NUM_ENG-1:0]                 fs_stream;
+  s1_stream_t   [NUM_ENG-1:0]                 s1_stream;
 
   // Dispatch
-  logic        [NUM_ENG-1:0]                 disp_valid;
-  logic        [NUM_ENG-1:0]                 disp_ready;
-  frame_desc_t [NUM_ENG-1:0]                 disp_desc;
-  eng_stat_t   [NUM_ENG-1:0]                 eng_stat;
+  logic         [NUM_ENG-1:0]                 disp_valid;
+  logic         [NUM_ENG-1:0]                 disp_ready;
+  frame_desc_t  [NUM_ENG-1:0]                 disp_desc;
+  eng_stat_t    [NUM_ENG-1:0]                 eng_stat;
 
   // Unload to detectors
-  logic        [NUM_ENG-1:0]                 ul_valid;
-  logic        [NUM_ENG-1:0]                 ul_ready;
-  cplx_t       [NUM_ENG-1:0][     LANES-1:0] ul_row;
-  logic        [NUM_ENG-1:0]                 ul_first;
-  logic        [NUM_ENG-1:0]                 ul_last;
-  ul_info_t    [NUM_ENG-1:0]                 ul_info;
+  logic         [NUM_ENG-1:0]                 ul_valid;
+  logic         [NUM_ENG-1:0]                 ul_ready;
+  cplx_t        [NUM_ENG-1:0][     LANES-1:0] ul_row;
+  logic         [NUM_ENG-1:0]                 ul_first;
+  logic         [NUM_ENG-1:0]                 ul_last;
+  ul_info_t     [NUM_ENG-1:0]                 ul_info;
 
   // Trigger and records
-  trig_pt_t    [NUM_ENG-1:0]                 trig_pt;
-  trig_res_t   [NUM_ENG-1:0]                 trig_res;
-  logic        [NUM_ENG-1:0]                 rec_valid;
-  logic        [NUM_ENG-1:0]                 rec_ready;
-  rec_beat_t   [NUM_ENG-1:0]                 rec;
-  logic        [NUM_ENG-1:0][ REC_BEATS_W:0] fifo_free;
+  trig_pt_t     [NUM_ENG-1:0]                 trig_pt;
+  trig_res_t    [NUM_ENG-1:0]                 trig_res;
+  logic         [NUM_ENG-1:0]                 rec_valid;
+  logic         [NUM_ENG-1:0]                 rec_ready;
+  rec_beat_t    [NUM_ENG-1:0]                 rec;
+  logic         [NUM_ENG-1:0][ REC_BEATS_W:0] fifo_free;
   // Capture path
-  logic        [ NUM_CH-1:0][    SCNT_W-1:0] wr_cnt;
-  logic                                      cap_job_valid;
-  logic                                      cap_job_ready;
-  cap_job_t                                  cap_job;
-  logic        [ NUM_CH-1:0]                 decided;
-  logic        [ NUM_CH-1:0]                 cap_active;
-  logic        [ NUM_CH-1:0]                 cap_end;
-  logic        [ NUM_CH-1:0]                 cap_hold_valid;
-  logic        [ NUM_CH-1:0][    SCNT_W-1:0] cap_hold_cnt;
-  logic                                      cap_valid;
-  logic        [ NUM_CH-1:0]                 cap_ready;
-  cap_beat_t                                 cap;
-  ch_evt_t     [ NUM_CH-1:0]                 fstore_evt;
+  logic         [ NUM_CH-1:0][    SCNT_W-1:0] wr_cnt;
+  logic                                       cap_job_valid;
+  logic                                       cap_job_ready;
+  cap_job_t                                   cap_job;
+  logic         [ NUM_CH-1:0]                 decided;
+  logic         [ NUM_CH-1:0]                 cap_active;
+  logic         [ NUM_CH-1:0]                 cap_end;
+  logic         [ NUM_CH-1:0]                 cap_hold_valid;
+  logic         [ NUM_CH-1:0][    SCNT_W-1:0] cap_hold_cnt;
+  logic                                       cap_valid;
+  logic         [ NUM_CH-1:0]                 cap_ready;
+  cap_beat_t                                  cap;
+  ch_evt_t      [ NUM_CH-1:0]                 fstore_evt;
+  // Histograms
+  hist_cfg_t    [ NUM_CH-1:0]                 hist_cfg;
+  hist_static_t [ NUM_CH-1:0]                 hist_static;
+  logic         [ NUM_CH-1:0]                 hist_take;
+  trig_pt_t     [NUM_ENG-1:0]                 hist_pt;
+  logic                                       hist_valid;
+  logic                                       hist_ready;
+  rec_beat_t                                  hist;
+  logic         [ NUM_CH-1:0]                 hist_done;
+  logic         [ NUM_CH-1:0]                 geom_busy;
+  logic         [ NUM_CH-1:0]                 hist_busy;
+  logic         [ NUM_CH-1:0][RING_IDX_W-1:0] hist_cons_idx;
+  logic         [ NUM_CH-1:0][RING_IDX_W-1:0] hist_prod_idx;
+  hist_evt_t    [ NUM_CH-1:0]                 persist_evt;
+  hist_evt_t    [ NUM_CH-1:0]                 dma_hist_evt;
   // Channel activity for draining
-  logic        [ NUM_CH-1:0]                 intake_busy;
-  logic        [ NUM_CH-1:0]                 sched_busy;
-  logic        [NUM_ENG-1:0][    NUM_CH-1:0] eng_busy;
-  logic        [ NUM_CH-1:0]                 det_busy;
-  logic        [ NUM_CH-1:0]                 dma_busy;
-  logic        [ NUM_CH-1:0]                 ch_busy;
+  logic         [ NUM_CH-1:0]                 intake_busy;
+  logic         [ NUM_CH-1:0]                 sched_busy;
+  logic         [NUM_ENG-1:0][    NUM_CH-1:0] eng_busy;
+  logic         [ NUM_CH-1:0]                 det_busy;
+  logic         [ NUM_CH-1:0]                 dma_busy;
+  logic         [ NUM_CH-1:0]                 ch_busy;
 
   // Combine the activity of every unit
   always_comb begin
@@ -278,6 +293,7 @@ module hth_rtsa
       .i_ul_info      (ul_info),
       .o_trig_pt      (trig_pt),
       .i_trig_res     (trig_res),
+      .o_hist_pt      (hist_pt),
       .o_rec_valid    (rec_valid),
       .i_rec_ready    (rec_ready),
       .o_rec          (rec),
@@ -306,43 +322,71 @@ module hth_rtsa
       .o_evt          (trig_evt)
   );
 
+  // Persistence histograms
+  hth_persist u_persist (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_enable     (enable),
+      .i_ch_busy    (ch_busy),
+      .i_hist_cfg   (hist_cfg),
+      .i_hist_static(hist_static),
+      .i_hist_take  (hist_take),
+      .i_arm_seq    (arm_seq),
+      .i_hist_pt    (hist_pt),
+      .o_hist_valid (hist_valid),
+      .i_hist_ready (hist_ready),
+      .o_hist       (hist),
+      .i_hist_done  (hist_done),
+      .o_geom_busy  (geom_busy),
+      .o_hist_busy  (hist_busy),
+      .o_evt        (persist_evt)
+  );
+
   // Result DMA
   hth_dma u_dma (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_static_cfg(static_cfg),
-      .i_ch_reset  (ch_reset),
-      .i_rec_valid (rec_valid),
-      .o_rec_ready (rec_ready),
-      .i_rec       (rec),
-      .o_fifo_free (fifo_free),
-      .i_cons_idx  (cons_idx),
-      .o_prod_idx  (prod_idx),
-      .i_cap_valid (cap_valid),
-      .o_cap_ready (cap_ready),
-      .i_cap       (cap),
-      .o_busy      (dma_busy),
-      .o_m_awvalid (o_m_awvalid),
-      .i_m_awready (i_m_awready),
-      .o_m_awid    (o_m_awid),
-      .o_m_awaddr  (o_m_awaddr),
-      .o_m_awlen   (o_m_awlen),
-      .o_m_awsize  (o_m_awsize),
-      .o_m_awburst (o_m_awburst),
-      .o_m_awlock  (o_m_awlock),
-      .o_m_awcache (o_m_awcache),
-      .o_m_awprot  (o_m_awprot),
-      .o_m_awqos   (o_m_awqos),
-      .o_m_wvalid  (o_m_wvalid),
-      .i_m_wready  (i_m_wready),
-      .o_m_wdata   (o_m_wdata),
-      .o_m_wstrb   (o_m_wstrb),
-      .o_m_wlast   (o_m_wlast),
-      .i_m_bvalid  (i_m_bvalid),
-      .o_m_bready  (o_m_bready),
-      .i_m_bid     (i_m_bid),
-      .i_m_bresp   (i_m_bresp),
-      .o_evt       (dma_evt)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_static_cfg   (static_cfg),
+      .i_ch_reset     (ch_reset),
+      .i_rec_valid    (rec_valid),
+      .o_rec_ready    (rec_ready),
+      .i_rec          (rec),
+      .o_fifo_free    (fifo_free),
+      .i_cons_idx     (cons_idx),
+      .o_prod_idx     (prod_idx),
+      .i_cap_valid    (cap_valid),
+      .o_cap_ready    (cap_ready),
+      .i_cap          (cap),
+      .i_hist_static  (hist_static),
+      .i_hist_valid   (hist_valid),
+      .o_hist_ready   (hist_ready),
+      .i_hist         (hist),
+      .i_hist_cons_idx(hist_cons_idx),
+      .o_hist_prod_idx(hist_prod_idx),
+      .o_hist_done    (hist_done),
+      .o_hist_evt     (dma_hist_evt),
+      .o_busy         (dma_busy),
+      .o_m_awvalid    (o_m_awvalid),
+      .i_m_awready    (i_m_awready),
+      .o_m_awid       (o_m_awid),
+      .o_m_awaddr     (o_m_awaddr),
+      .o_m_awlen      (o_m_awlen),
+      .o_m_awsize     (o_m_awsize),
+      .o_m_awburst    (o_m_awburst),
+      .o_m_awlock     (o_m_awlock),
+      .o_m_awcache    (o_m_awcache),
+      .o_m_awprot     (o_m_awprot),
+      .o_m_awqos      (o_m_awqos),
+      .o_m_wvalid     (o_m_wvalid),
+      .i_m_wready     (i_m_wready),
+      .o_m_wdata      (o_m_wdata),
+      .o_m_wstrb      (o_m_wstrb),
+      .o_m_wlast      (o_m_wlast),
+      .i_m_bvalid     (i_m_bvalid),
+      .o_m_bready     (o_m_bready),
+      .i_m_bid        (i_m_bid),
+      .i_m_bresp      (i_m_bresp),
+      .o_evt          (dma_evt)
   );
 
   // Registers
@@ -389,6 +433,15 @@ module hth_rtsa
       .i_fstore_evt   (fstore_evt),
       .i_ch_busy      (ch_busy),
       .i_cap_active   (cap_active),
+      .o_hist_cfg     (hist_cfg),
+      .o_hist_static  (hist_static),
+      .o_hist_take    (hist_take),
+      .i_geom_busy    (geom_busy),
+      .i_hist_busy    (hist_busy),
+      .o_hist_cons_idx(hist_cons_idx),
+      .i_hist_prod_idx(hist_prod_idx),
+      .i_persist_evt  (persist_evt),
+      .i_dma_hist_evt (dma_hist_evt),
       .o_irq          (o_irq)
   );
 

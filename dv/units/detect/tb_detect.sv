@@ -36,6 +36,11 @@ module tb_detect;
   logic        [ NUM_CH-1:0]                cap_active;
   logic        [ NUM_CH-1:0]                cap_end;
 
+  trig_pt_t [NUM_ENG-1:0] hist_pt;
+  int unsigned hist_beats[NUM_ENG];
+  int unsigned n_hist_frames;
+  int unsigned n_hist_armed_beats;
+
   hth_detect dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -48,6 +53,7 @@ module tb_detect;
       .i_ul_info      (ul_info),
       .o_trig_pt      (trig_pt),
       .i_trig_res     (trig_res),
+      .o_hist_pt      (hist_pt),
       .o_rec_valid    (rec_valid),
       .i_rec_ready    (rec_ready),
       .o_rec          (rec),
@@ -79,6 +85,34 @@ module tb_detect;
   always @(posedge clk) cap_end <= rst_n ? (cap_active & ~cap_end) : '0;
 
   // Clock and watchdog
+  // Check the histogram points: every trace frame, P/8 beats, the trigger's values when armed
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_ENG; p++) begin
+        if (hist_pt[p].valid) begin
+          if (hist_pt[p].desc.cfg.out_raw) fail($sformatf("pipeline %0d sent histogram points of a raw frame", p));
+          if (hist_pt[p].live != '1) fail($sformatf("pipeline %0d histogram beat with idle lanes", p));
+          hist_beats[p]++;
+          if (hist_pt[p].last) begin
+            if (hist_beats[p] != (1 << hist_pt[p].desc.cfg.log2p) / 8)
+              fail($sformatf("pipeline %0d histogram frame seq %0d: %0d beats, expected %0d", p,
+                             hist_pt[p].desc.seq, hist_beats[p], (1 << hist_pt[p].desc.cfg.log2p) / 8));
+            hist_beats[p] = 0;
+            n_hist_frames++;
+          end
+        end
+        if (trig_pt[p].valid) begin
+          n_hist_armed_beats++;
+          if (!hist_pt[p].valid || hist_pt[p].value != trig_pt[p].value ||
+              hist_pt[p].last != trig_pt[p].last || hist_pt[p].desc != trig_pt[p].desc)
+            fail($sformatf("pipeline %0d histogram beat differs from the trigger beat", p));
+        end
+      end
+    end else begin
+      hist_beats = '{default: 0};
+    end
+  end
+
   initial begin
     clk = 1'b0;
     forever #5 clk = !clk;
@@ -1150,6 +1184,9 @@ module tb_detect;
     $display(
         "trigger point descriptors checked: %0d, busy checks: %0d, frames without a record: %0d",
         n_desc_checked, n_busy_checked, n_busy_norec);
+    $display("histogram points: %0d frames, %0d armed beats compared with the trigger's",
+             n_hist_frames, n_hist_armed_beats);
+    if (n_hist_frames == 0 || n_hist_armed_beats == 0) fail("no histogram points checked");
     if (errors == 0) $display("TEST PASSED detect: %0d records compared beat by beat", n_records);
     else $display("TEST FAILED detect: %0d errors", errors);
     $finish;
