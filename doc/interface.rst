@@ -516,7 +516,7 @@ header and ``2 * W * R`` bytes of cells. The cell of row r and column j is
 the 16-bit value at byte ``64 + 2 * ((R - 1 - r) * W + j)``. The largest page,
 32,768 cells, is a record of 4,100 beats. The slot must hold the record,
 ``2^SLOT_LOG2 >= 64 + 2 * W * R``, which the enable and every commit of a set
-with ``HIST_EN`` 1 check (``CFG_ERR``).
+with ``HIST_EN`` 1 on an enabled channel check (``CFG_ERR``).
 
 .. list-table:: Histogram record header
    :header-rows: 1
@@ -630,7 +630,9 @@ Mode changes
 - While a geometry change of a channel waits for the first frame of its
   set to reach the unit, a second commit that changes a histogram field
   stays pending (``CTRL.COMMIT`` and ``STATUS.COMMIT_PENDING`` read 1) and is
-  taken at a later frame start.
+  taken at a later frame start. A commit that turns ``HIST_EN`` on while the
+  channel's own ``STATUS.HIST_BUSY`` is set stays pending in the same way
+  until the bit clears.
 - Disabling a channel, and a commit that turns ``HIST_EN`` off, close the
   active page once the channel's frames before it have all reached the
   detectors (for a disable, when draining ends), and it is read out as a
@@ -663,7 +665,8 @@ Histogram share in admission
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 While some counted channel has ``HIST_EN`` 1 in its committed or pending set,
-or in the set that a request would make, the histogram share is on, and
+or in the set that a request would make, or some channel has
+``STATUS.HIST_BUSY`` set, the histogram share is on, and
 admission counts the histogram bursts in the port-sharing terms (see
 Unload and Admission). While it is off, admission is exactly as without
 histograms. An enable, and a commit that turns ``HIST_EN`` on on an enabled
