@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second review of the plan added cases
-R2-1 to R2-6, and the review of the plan for 8192-point frames added DR-10
-to DR-14. Each row gives the failing case, its severity, what was done
+R2-1 to R2-6, the review of the plan for 8192-point frames added DR-10
+to DR-14, and the review of the plan for persistence histograms added DR-15
+to DR-19. Each row gives the failing case, its severity, what was done
 about it and the test or run that covers it. A row that names no test says
 so.
 
@@ -180,6 +181,67 @@ so.
        records of 65,600 bytes in a 128 KB slot
      - ``regs_adm`` (the 8192-point costs), ``top_rate_8192_50`` and
        ``top_rate_8192_75``
+   * - DR-15
+     - One channel at 1024 points and P = 1024 brings a frame every 512
+       cycles at 80 MS/s and 50% overlap, and its 1,024 points take 512
+       update cycles plus the read-to-write-back latency when each frame
+       waits for the previous frame's last write-back, so the backlog grows
+       and frames are skipped. At 75% overlap an admitted channel brings
+       2.4 points a clock against 2
+     - Histogram frames lost in an admitted mix, wrong budget
+     - Consecutive frames of one channel update at the same time on both
+       pipelines, a later frame's update of a column waits only for the
+       earlier frame's write-back of that column, pages are given in
+       sequence order, and the point buffer depth is argued per pipeline
+       and per channel (specification, Histogram throughput)
+     - ``top_hist_rate_1024_50``, ``top_hist_rate_1024_75``,
+       ``top_hist_eight_64``, the histogram unit's own testbench and its
+       proof that no increment is lost or duplicated
+   * - DR-16
+     - A channel with 32,768-cell pages is disabled in the cycle its first
+       page starts a 16,384-cycle readout. The final record of the second
+       page follows it, so draining would end after about 32,777 cycles,
+       past the specification's draining bound
+     - Specified bound missed, resources held
+     - Draining ends as before. The histogram partition and ring stay held
+       under ``STATUS.HIST_BUSY`` until the final record's last response or
+       its drop, and an enable that would overlap them is refused meanwhile
+     - ``top_hist_disable_readout``
+   * - DR-17
+     - A reserved 64-point histogram channel beside an unreserved raw channel
+       that keeps a pipeline queue always holding a beat under 20% write
+       stalls: a histogram source that takes only leftover cycles is never
+       served, no page swaps, the page reaches 65,535 frames and later frames
+       are skipped, and a disabled histogram channel never ends its hold
+     - Deadlock of the hold, isolation missed
+     - The histogram source holds at most one ready burst and is granted at
+       least once in 17 grants. The share is counted in the port-sharing
+       rules while a counted channel has a histogram on
+     - ``top_hist_port_busy`` and the DMA testbench's share test
+   * - DR-18
+     - The histogram term in the latency bound either changes today's
+       admitted figures (a raw 8192-point channel at exactly 2P + 4,000
+       would be refused), or, counted only while histograms are on, a commit
+       that turns one on runs no admission check and breaks an admitted
+       channel's latency bound by 16 cycles
+     - Latency target missed in an accepted state, wrong budget
+     - The term counts only while a counted channel has a histogram on in
+       its committed or pending set (or a final histogram record is held),
+       and an enable or a commit that turns a histogram on runs the
+       admission check
+     - ``regs_adm`` and the register block's histogram test,
+       ``top_hist_admission``
+   * - DR-19
+     - After a reset in mid-readout, enabling the histogram again would read
+       the active page out as an early record with stale cells and no frames.
+       The first enable after power-up would emit uninitialized SRAM, and an
+       enable on granules just released would emit the old owner's cells
+     - Data corruption in records
+     - An enable and a commit that turns a histogram on only clear both
+       pages and read nothing out. The early readout applies only to a
+       geometry change of a histogram that is already counting
+     - ``top_hist_reset`` (reset in mid-readout then enable, and enable on
+       granules released by another channel, first record from zero)
    * - R2-1
      - A channel disabled during its capture stops writing, so its capture
        never reaches POST, the channel drains for ever and the single capture
