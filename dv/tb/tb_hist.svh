@@ -387,6 +387,15 @@ class tb_hist;
       f_done[ch][s] = dig.taken_at[ch][start+(1<<log2n)-1];
       if (!given) continue;
       void'(hth_mh_take_frame(ch, int'(s), log2p));
+
+      // Count the points that the row formula clamps to row 0 and to row R - 1
+      for (int j = 0; j < (1 << log2p); j++) begin
+        int v = hth_m_frame_point(ch, j);
+        if (v < int'(cur_cfg[ch][31:16])) below_floor[ch]++;
+        if (longint'(v) >= longint'(cur_cfg[ch][31:16]) +
+            (longint'(1 << cur_cfg[ch][7:4]) << cur_cfg[ch][11:8]))
+          above_top[ch]++;
+      end
       geo = geometry(cur_cfg[ch], log2p);
 
       // A clearing starts at the session's first frame, at HIST_EN on and at a geometry change
@@ -422,6 +431,11 @@ class tb_hist;
     r.stalls = stall_last - stall_first;
     r.readout_start  = first_aw;
     r.readout_cycles = last_resp > first_aw ? last_resp - first_aw : 0;
+  endfunction
+
+  function bit cells_zero(bit [31:0] addr, int payload);
+    for (int i = 0; i < payload && i < 2 * 32768; i++) if (mem.read_byte(addr + 64 + i) != 0) return 0;
+    return 1;
   endfunction
 
   // Count the cells of a record that differ from the model's last build
@@ -527,6 +541,16 @@ class tb_hist;
     tb_log::check(r.page <= 1, $sformatf("%s: page %0d", tag, r.page));
     for (int i = 53; i < 64; i++)
       tb_log::check_eq(byte_at(addr + i), 0, $sformatf("%s: reserved byte %0d", tag, i));
+    // A final record of a page that was given no frame carries zero cells
+    if (r.counted == 0 && r.skipped == 0) begin
+      tb_log::check(final_flag, $sformatf("%s: a record of no frame that is not final", tag));
+      tb_log::check(cells_zero(addr, payload), $sformatf("%s: a record of no frame with cells", tag));
+      if (final_flag) final_seen[ch] = 1;
+      prev_final[ch] = final_flag;
+      recs[ch].push_back(r);
+      matched[ch]++;
+      return;
+    end
     tb_log::check(r.last >= r.first, $sformatf("%s: last frame before first", tag));
     if (r.last < r.first || r.last - r.first > 200000) begin
       mismatched[ch]++;
@@ -648,15 +672,6 @@ class tb_hist;
                     ));
     end
     counted_total[ch] += r.counted;
-
-    // Points that the row formula clamps to row 0 and to row R - 1
-    for (int unsigned s = r.first + lead; s + tail <= r.last; s++)
-      for (int j = 0; j < (1 << log2w); j++) begin
-        int v = hth_mh_point(ch, int'(s), j);
-        if (v >= 0 && v < floor) below_floor[ch]++;
-        if (v >= 0 && longint'(v) >= longint'(floor) + (longint'(1 << log2r) << step))
-          above_top[ch]++;
-      end
 
     // Cells against the model, placing frames dropped inside the range when there are some
     hth_mh_exclude_clear();

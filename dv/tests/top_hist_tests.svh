@@ -464,9 +464,14 @@ class test_hist_floor_step extends tb_hist_base;
     int chans[$] = '{0, 1, 2};
     env.load_window(0, 0, 10, 1);
     s0.detector = 1;
-    start_hist(0, s0, hist_set(0, 7, 4, 2, 3000, 3, 0, 2), 2);
+    start_hist(0, s0, hist_set(0, 7, 4, 5, 4000, 3, 0, 2), 2);
     start_hist(1, s1, hist_set(1, 6, 8, 15, 65535, 2, 2, 16), 2);
     start_hist(2, s2, hist_set(2, 5, 6, 0, 3500, 4, 18, 2), 2);
+
+    // A tone over low noise gives levels far below and far above the rows
+    env.dig.cfg[0].pattern = PAT_TONE;
+    env.dig.cfg[2].pattern = PAT_TONE;
+    env.dig.cfg[2].amplitude = 12000;
     fork
       stream_frames(0, s0, 24);
       stream_frames(1, s1, 16);
@@ -1068,9 +1073,9 @@ class test_hist_registers extends tb_hist_base;
     tb_log::check(value[EV_HIST_FREE], "hist_registers: HIST_FREE not set");
     env.wait_cycles(4);
     tb_log::check(env.ctl.irq, "hist_registers: o_irq low with HIST_FREE enabled");
+    check_hist_counters(2, "hist_registers");
     env.apb.wr(ch_addr(2, C_EVENTS), 32'h7FFF);
     env.apb.wr(ch_addr(2, C_IRQ_EN), 32'h0);
-    check_hist_counters(2, "hist_registers");
     env.hist.stop(2);
     env.disable_channel(3);
   endtask
