@@ -272,12 +272,13 @@ module hth_persist_chan
       if (owe_r) begin
         fin_req_nxt = 1'b1;
       end
-      if (pend_valid_r && pend_r.en) begin
-        pend_valid_nxt = 1'b0;
-        cur_en_nxt     = 1'b1;
-        cur_log2r_nxt  = pend_r.log2r;
-        cur_step_nxt   = pend_r.step;
-        cur_floor_nxt  = pend_r.floor;
+      // Drop a geometry that no frame reached, and take a histogram that was to turn on
+      pend_valid_nxt = 1'b0;
+      if (pend_valid_r && pend_r.en && !cur_en_r) begin
+        cur_en_nxt    = 1'b1;
+        cur_log2r_nxt = pend_r.log2r;
+        cur_step_nxt  = pend_r.step;
+        cur_floor_nxt = pend_r.floor;
       end
     end
 
@@ -289,6 +290,7 @@ module hth_persist_chan
       fin_closed_nxt = 1'b1;
       owe_nxt        = 1'b0;
       cur_en_nxt     = 1'b0;
+      fresh          = 1'b1;
     end
 
     // Start a fresh record
@@ -320,12 +322,10 @@ module hth_persist_chan
 
     // Hand the closed page to the readout
     if (close) begin
-      page_busy_nxt[acc_r.page]  = 1'b1;
-      page_read_nxt[acc_r.page]  = 1'b0;
+      page_busy_nxt[acc_r.page] = 1'b1;
+      page_read_nxt[acc_r.page] = 1'b0;
       page_ready_nxt[acc_r.page] = 1'b0;
-      if (!page_busy_r[!acc_r.page]) begin
-        older_nxt = acc_r.page;
-      end
+      older_nxt = page_busy_r[!acc_r.page] ? !acc_r.page : acc_r.page;
       open_nxt = open_nxt + 1'b1;
     end
     if (i_job_grant) begin
@@ -361,7 +361,7 @@ module hth_persist_chan
     end
 
     // Release the partition after the final record
-    if (hist_busy_r && fin_closed_r && open_r == '0) begin
+    if (hist_busy_r && fin_closed_r && open_r == '0 && !owe_r && !fin_req_r) begin
       hist_busy_nxt  = 1'b0;
       fin_closed_nxt = 1'b0;
       freed_evt_nxt  = 1'b1;
@@ -508,6 +508,10 @@ module hth_persist_chan
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_hist_done && open_r == '0) && !(close && open_r == '1))
   else $error("hth_persist_chan: record count of channel %0d out of range", CH);
+  a_page_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count |-> (32'd1 << (frame.log2p + new_log2r)) <= (32'(i_part_count) << 10))
+  else $error("hth_persist_chan: histogram of channel %0d larger than its page", CH);
   a_grant_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_grant |-> o_job_req)
   else $error("hth_persist_chan: readout granted without a request");
