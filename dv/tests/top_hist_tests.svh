@@ -334,40 +334,36 @@ class test_hist_port_busy extends tb_hist_base;
   endfunction
 
   task automatic body();
-    tb_setup s0, s1, s2;
+    tb_setup s0, s1;
     int chans[$] = '{1};
     int unsigned bound_fail = 0;
     longint unsigned stall_start;
     bit ok;
 
-    // Two unreserved raw channels keep the port busy beside a reserved histogram channel
+    // An unreserved raw channel at 75% overlap keeps the port busy beside a reserved histogram
+    // channel: its records would need about one beat a cycle
     env.load_window(0, 0, 12, 1);
-    trial_set(0, 10, 1, 8, 1024, 8, 0);
-    trial_set(2, 11, 1, 8, 2048, 8, 0);
+    trial_set(0, 10, 1, 8, 256, 40, 0);
     trial_set(1, 10, 0, 10, 1024, 16, 4096);
     if (!trial_fit()) begin
       tb_log::error("hist_port_busy: the model refuses the mix");
       return;
     end
-    s0 = make_setup(0, 10, 1, 8, 1024, 8, 0);
-    s2 = make_setup(2, 11, 1, 8, 2048, 8, 8);
-    s1 = make_setup(1, 10, 0, 10, 1024, trial_granules[1], 16);
-    set_stream(0, 1);
+    // The raw channel's partition outlasts its ready queue, so it drops frames, never samples
+    s0 = make_setup(0, 10, 1, 8, 256, 40, 0);
+    s1 = make_setup(1, 10, 0, 10, 1024, trial_granules[1], 40);
+    set_stream(0, 2);
     prepare(0, s0, 0, 0);
     enable(0, 1, ok);
-    set_stream(2, 2);
-    prepare(2, s2, 0, 0);
-    enable(2, 1, ok);
-    start_hist(1, s1, hist_set(1, 10, 5, 7, 1500, 24, 0, 32), 4, trial_reserve[1],
+    start_hist(1, s1, hist_set(1, 10, 5, 7, 1500, 32, 0, 32), 4, trial_reserve[1],
                trial_period[1]);
     env.mem.w_stall_pct = 20;
     wait_window();
     stall_start = env.mem.stall_cycles;
-    env.dig.start(0, (1 << 10) + 299 * 1024);
-    env.dig.start(2, (1 << 11) + 149 * 2048);
-    stream_frames(1, s1, 24 * 3 + 2);
+    env.dig.start(0);
+    stream_frames(1, s1, 32 * 3 + 2);
+    env.dig.stop(0);
     env.dig.wait_quiet(0);
-    env.dig.wait_quiet(2);
     wait_traces(1, 1000000);
     expect_lossless(1, "hist_port_busy");
     measure_latency(1, 1 << 10);
@@ -379,11 +375,11 @@ class test_hist_port_busy extends tb_hist_base;
                   $sformatf("hist_port_busy: latency %0d over two periods plus 4000 and stalls",
                             latency_max[1]));
     begin
-      bit [31:0] drops0, drops2;
+      bit [31:0] drops0;
       env.read_counter(0, C_FRAME_DROPS, drops0);
-      env.read_counter(2, C_FRAME_DROPS, drops2);
-      tb_log::info($sformatf("hist_port_busy: unreserved raw channels dropped %0d and %0d frames, %0d raw records read",
-                             drops0, drops2, env.sb.published[0] + env.sb.published[2]));
+      tb_log::info($sformatf(
+                   "hist_port_busy: the unreserved raw channel dropped %0d frames, %0d raw records read",
+                   drops0, env.sb.published[0]));
     end
 
     // Each readout within one grant in 17 of 16-beat bursts, plus the stalled cycles
@@ -407,7 +403,6 @@ class test_hist_port_busy extends tb_hist_base;
     tb_log::check_eq(bound_fail, 0, "hist_port_busy: readouts over their bound");
     finish_hist(1, "hist_port_busy");
     env.disable_channel(0);
-    env.disable_channel(2);
     tb_log::check_eq(env.hist.skipped_other[1], 0, "hist_port_busy: frames skipped");
     hist_results("hist_port_busy", chans);
     tb_log::result("hist_port_busy_stalls", $sformatf("%0d", env.mem.stall_cycles - stall_start),
