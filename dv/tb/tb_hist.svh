@@ -160,6 +160,7 @@ class tb_hist;
   int prev_page[8];
   bit prev_final[8];
   int unsigned records[8];
+  int unsigned session_records[8];
   int unsigned matched[8];
   int unsigned mismatched[8];
   int unsigned skipped_clear[8];
@@ -345,6 +346,8 @@ class tb_hist;
     prev_last[ch] = -1;
     prev_page[ch] = -1;
     prev_final[ch] = 0;
+    session_records[ch] = 0;
+    recs[ch].delete();
     cons[ch] = 0;
     slot_mark[ch].delete();
     enable_cycle[ch] = dig.cycle;
@@ -527,6 +530,7 @@ class tb_hist;
     tag = $sformatf("ch%0d histogram record %0d (frames %0d to %0d)", ch, records[ch], r.first,
                     r.last);
     records[ch]++;
+    session_records[ch]++;
 
     // Fixed fields
     tb_log::check_eq(kind, 4, {tag, ": kind"});
@@ -702,9 +706,12 @@ class tb_hist;
     // Timing of the readout and of the record
     readout_time(ch, slot, addr, r);
     if (r.readout_cycles > readout_max[ch]) readout_max[ch] = r.readout_cycles;
-    if (seen > f_done[ch][r.last] && seen - f_done[ch][r.last] > latency_max[ch])
+    if (!final_flag && seen > f_done[ch][r.last] && seen - f_done[ch][r.last] > latency_max[ch])
       latency_max[ch] = seen - f_done[ch][r.last];
 
+    tb_log::info($sformatf(
+                 "%s: page %0d, %0d counted, %0d skipped, PERIOD %0d, flags 0x%02h, %0d bursts read out in %0d cycles",
+                 tag, r.page, r.counted, r.skipped, period, r.flags, r.bursts, r.readout_cycles));
     prev_last[ch] = r.last;
     prev_page[ch] = r.page;
     prev_final[ch] = final_flag;
@@ -775,7 +782,7 @@ class tb_hist;
 
   // A disable or a commit that turns the histogram off: a final record will close the page
   function void expect_final(int ch);
-    if (follow[ch]) closing[ch] = 1;
+    if (follow[ch] && cur_cfg[ch][0]) closing[ch] = 1;
   endfunction
 
   // Poll until the final record is read and STATUS.HIST_BUSY clears

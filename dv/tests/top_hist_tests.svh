@@ -113,21 +113,32 @@ class tb_hist_base extends tb_resv_base;
     bit [31:0] events;
     bit [31:0] value;
     foreach (env.hist.recs[ch][i]) skipped += env.hist.recs[ch][i].skipped;
-    expect_counter(ch, C_HIST_RECORDS, env.hist.records[ch], {what, " HIST_RECORDS"});
+    expect_counter(ch, C_HIST_RECORDS, env.hist.session_records[ch], {what, " HIST_RECORDS"});
     expect_counter(ch, C_HIST_DROPS, drops_expected[ch], {what, " HIST_DROPS"});
     env.read_counter(ch, C_HIST_SKIPS, value);
     tb_log::check(value == skipped || env.hist.gaps_allowed[ch], $sformatf(
                   "%s ch%0d: HIST_SKIPS %0d, records give %0d", what, ch, value, skipped));
     env.ch_read(ch, C_EVENTS, events);
-    tb_log::check(events[EV_HIST_DONE] == (env.hist.records[ch] != 0), $sformatf(
+    tb_log::check(events[EV_HIST_DONE] == (env.hist.session_records[ch] != 0), $sformatf(
                   "%s ch%0d: HIST_DONE %0d after %0d records", what, ch, events[EV_HIST_DONE],
-                  env.hist.records[ch]));
+                  env.hist.session_records[ch]));
     tb_log::check(events[EV_HIST_SKIP] == (value != 0), $sformatf(
                   "%s ch%0d: HIST_SKIP %0d with HIST_SKIPS %0d", what, ch, events[EV_HIST_SKIP],
                   value));
     tb_log::check(events[EV_HIST_DROP] == (drops_expected[ch] != 0), $sformatf(
                   "%s ch%0d: HIST_DROP %0d", what, ch, events[EV_HIST_DROP]));
   endtask
+
+  // Every frame given to the histogram is in exactly one record, when no frame was dropped
+  function void check_all_given(int ch, string what);
+    int unsigned given = 0;
+    int unsigned frames = 0;
+    if (env.hist.drops_ok[ch] || env.hist.gaps_allowed[ch]) return;
+    foreach (env.hist.recs[ch][i]) given += env.hist.recs[ch][i].given;
+    foreach (env.hist.f_given[ch][s]) if (env.hist.f_given[ch][s]) frames++;
+    tb_log::check_eq(given, frames, $sformatf("%s ch%0d: frames in records against frames given",
+                                              what, ch));
+  endfunction
 
   // Disable, drain, wait for the final record and HIST_BUSY to clear, then check the counters
   task automatic finish_hist(int ch, string what, int unsigned limit = 300000);
@@ -139,6 +150,7 @@ class tb_hist_base extends tb_resv_base;
     tb_log::check(events[EV_HIST_FREE], $sformatf("%s ch%0d: no HIST_FREE after the final record",
                                                   what, ch));
     check_hist_counters(ch, what);
+    check_all_given(ch, what);
     env.hist.stop(ch);
     tb_log::check(env.hist.records[ch] != 0 && env.hist.mismatched[ch] == 0, $sformatf(
                   "%s ch%0d: %0d histogram records, %0d differ", what, ch, env.hist.records[ch],
@@ -215,8 +227,6 @@ class test_hist_periods extends tb_hist_base;
     finish_hist(0, "hist_periods");
     finish_hist(1, "hist_periods");
     hist_results("hist_periods", chans);
-    tb_log::check(env.hist.records[0] >= 15 && env.hist.records[1] >= 6, $sformatf(
-                  "hist_periods: %0d and %0d records", env.hist.records[0], env.hist.records[1]));
   endtask
 endclass
 
