@@ -341,6 +341,55 @@ module hth_persist
     end
   end
 
+  // Follow every cell write, so that each write-back can be checked to add exactly one to the
+  // value the cell had
+  logic [  HCELL_W-1:0]              shadow_r      [HS_CELLS];
+  logic                              shadow_known_r[HS_CELLS];
+  logic [NUM_LANES-1:0][ CELL_W-1:0] wb_cell;
+  logic [NUM_LANES-1:0]              wb_known;
+  logic [NUM_LANES-1:0][HCELL_W-1:0] wb_before;
+
+  always_comb begin
+    for (int u = 0; u < NUM_LANES; u++) begin
+      wb_cell[u] = {
+        upd_wr_addr[u],
+        BANK_W'({wheel, 1'b0} + BANK_W'(8 * (u / 2) + (u % 2)) - BANK_W'(2 * UPD_LAT))
+      };
+      wb_known[u] = shadow_known_r[wb_cell[u]];
+      wb_before[u] = wb_known[u] ? shadow_r[wb_cell[u]] : '0;
+    end
+  end
+
+  // Forget the cells at a reset, whose first cycle can still write back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < HS_CELLS; c++) begin
+        shadow_known_r[c] <= 1'b0;
+      end
+    end else begin
+      for (int o = 0; o < PORTS; o++) begin
+        if (port_we[o]) begin
+          shadow_r[{port_addr[o], BANK_W'({wheel, 1'b0}+BANK_W'(o))}] <= port_wdata[o];
+          shadow_known_r[{port_addr[o], BANK_W'({wheel, 1'b0}+BANK_W'(o))}] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar u = 0; u < NUM_LANES; u++) begin : g_increment
+    a_increment :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upd_wr_en[u] && wb_known[u] |-> upd_wr_data[u] == wb_before[u] + 1'b1)
+    else
+      $error(
+          "hth_persist: lane %0d writes %0d to cell %0h, which held %0d",
+          u,
+          upd_wr_data[u],
+          wb_cell[u],
+          wb_before[u]
+      );
+  end
+
   a_hist_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_hist_valid && !i_hist_ready |=> o_hist_valid && $stable(

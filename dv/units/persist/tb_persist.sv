@@ -1095,6 +1095,35 @@ module tb_persist;
     wait_idle(100000);
   endtask
 
+  // A page that reaches 65,535 counted frames while the other page is held skips the rest
+  task automatic test_cap();
+    $display("case cap: 65,535 counted frames on a page while the other page is held");
+    set_static(3, 30, 1);
+    frame_log2p[3] = 3;
+    frame_log2n[3] = 6;
+    enable_ch(3, 1, 4, 0, 100, HFRAMES_MAX);
+    wait_cycles(600);
+    for (int k = 0; k < HFRAMES_MAX; k++) begin
+      send_frame(k % 2, 3, 1, 0);
+      wait_cycles(6);
+    end
+    ready_pct = 0;
+    for (int k = 0; k < HFRAMES_MAX + 3; k++) begin
+      send_frame(k % 2, 3, 1, 0);
+      wait_cycles(6);
+      if (k % 16384 == 0) $display("cycle %0d: %0d frames on the second page", cycle, k);
+    end
+    if (!hist_busy[3] && dut.g_ch[3].u_chan.page_busy_r != 2'b01) begin
+      fail("cap: first page not held by the stalled readout");
+    end
+    ready_pct = 100;
+    wait_cycles(2000);
+    send_frame(0, 3, 1, 0);
+    wait_cycles(200);
+    disable_ch(3);
+    wait_idle(40000);
+  endtask
+
   // Throughput of the update lanes, the readout and the clearing
   int unsigned rate_cycles;
   int unsigned rate_points;
@@ -1248,6 +1277,7 @@ module tb_persist;
     if (name == "directed" || name == "all_ch") test_all_ch(300);
     if (name == "directed" || name == "reset_mid") test_reset_mid();
     if (name == "rate") test_rate();
+    if (name == "cap") test_cap();
     if (name == "random") test_random(12);
     check_quiet_end();
     $display(

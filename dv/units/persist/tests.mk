@@ -18,3 +18,10 @@ persist_rate_FILES := $(persist_directed_FILES)
 persist_rate_SEED  := 3
 persist_rate_DUT   := hth_persist
 persist_rate_ARGS  := +case=rate
+
+TESTS += persist_cap
+persist_cap_TOP   := tb_persist
+persist_cap_FILES := $(persist_directed_FILES)
+persist_cap_SEED  := 4
+persist_cap_DUT   := hth_persist
+persist_cap_ARGS  := +case=cap
