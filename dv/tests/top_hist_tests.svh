@@ -344,8 +344,8 @@ class test_hist_port_busy extends tb_hist_base;
   endfunction
 
   task automatic body();
-    tb_setup s0, s1;
-    int chans[$] = '{1};
+    tb_setup s0, s1, s2;
+    int chans[$] = '{1, 2};
     int unsigned bound_fail = 0;
     longint unsigned stall_start;
     bit ok;
@@ -355,6 +355,7 @@ class test_hist_port_busy extends tb_hist_base;
     env.load_window(0, 0, 12, 1);
     trial_set(0, 10, 1, 8, 256, 40, 0);
     trial_set(1, 10, 0, 10, 1024, 16, 4096);
+    trial_set(2, 6, 0, 6, 64, 1, 1024);
     if (!trial_fit()) begin
       tb_log::error("hist_port_busy: the model refuses the mix");
       return;
@@ -362,21 +363,33 @@ class test_hist_port_busy extends tb_hist_base;
     // The raw channel's partition outlasts its ready queue, so it drops frames, never samples
     s0 = make_setup(0, 10, 1, 8, 256, 40, 0);
     s1 = make_setup(1, 10, 0, 10, 1024, trial_granules[1], 40);
+    s2 = make_setup(2, 6, 0, 6, 64, trial_granules[2], 40 + trial_granules[1]);
     set_stream(0, 2);
     prepare(0, s0, 0, 0);
     enable(0, 1, ok);
-    start_hist(1, s1, hist_set(1, 10, 5, 7, 1500, 32, 0, 32), 4, trial_reserve[1],
+    start_hist(1, s1, hist_set(1, 10, 4, 7, 1500, 32, 0, 16), 4, trial_reserve[1],
                trial_period[1]);
+    start_hist(2, s2, hist_set(2, 6, 4, 6, 1500, 64, 16, 1), 16, trial_reserve[2],
+               trial_period[2]);
     env.mem.w_stall_pct = 20;
     wait_window();
     stall_start = env.mem.stall_cycles;
     env.dig.start(0);
+    env.dig.start(2, 64 + 64 * 64 * 6);
     stream_frames(1, s1, 32 * 3 + 2);
+    env.dig.wait_quiet(2);
     env.dig.stop(0);
     env.dig.wait_quiet(0);
     wait_traces(1, 1000000);
+    wait_traces(2, 1000000);
     expect_lossless(1, "hist_port_busy");
+    expect_lossless(2, "hist_port_busy");
     measure_latency(1, 1 << 10);
+    measure_latency(2, 1 << 6);
+    tb_log::check(latency_max[2] <= longint'(hth_m_adm_latency(2)) + sweep_max + 400 +
+                  (env.mem.stall_cycles - stall_start), $sformatf(
+                  "hist_port_busy: ch2 latency %0d over L %0d plus the stalled cycles",
+                  latency_max[2], hth_m_adm_latency(2)));
     tb_log::check(latency_max[1] <= longint'(hth_m_adm_latency(1)) + sweep_max + 400 +
                   (env.mem.stall_cycles - stall_start), $sformatf(
                   "hist_port_busy: latency %0d over L %0d plus the stalled cycles",
@@ -393,13 +406,15 @@ class test_hist_port_busy extends tb_hist_base;
     end
 
     // Each readout within one grant in 17 of 16-beat bursts, plus the stalled cycles
-    foreach (env.hist.recs[1][i]) begin
-      tb_hist_rec r = env.hist.recs[1][i];
+    foreach (chans[c])
+    foreach (env.hist.recs[chans[c]][i]) begin
+      tb_hist_rec r = env.hist.recs[chans[c]][i];
       longint unsigned bound = longint'(r.bursts) * 17 * 16 + r.stalls + 500;
       if (r.readout_cycles > bound) bound_fail++;
       if (r.readout_cycles > bound || i == 0)
         tb_log::info($sformatf(
-                     "hist_port_busy: record %0d readout %0d cycles for %0d bursts, bound %0d",
+                     "hist_port_busy: ch%0d record %0d readout %0d cycles for %0d bursts, bound %0d",
+                     chans[c],
                      i,
                      r.readout_cycles,
                      r.bursts,
@@ -407,18 +422,22 @@ class test_hist_port_busy extends tb_hist_base;
                      ));
       if (!r.flags[6])
         tb_log::check(r.given == r.period, $sformatf(
-                      "hist_port_busy: record %0d holds %0d frames, PERIOD %0d", i, r.given,
-                      r.period));
+                      "hist_port_busy: ch%0d record %0d holds %0d frames, PERIOD %0d", chans[c], i,
+                      r.given, r.period));
     end
     tb_log::check_eq(bound_fail, 0, "hist_port_busy: readouts over their bound");
     finish_hist(1, "hist_port_busy");
+    finish_hist(2, "hist_port_busy");
     env.disable_channel(0);
-    tb_log::check_eq(env.hist.skipped_other[1], 0, "hist_port_busy: frames skipped");
+    tb_log::check_eq(env.hist.skipped_other[1] + env.hist.skipped_other[2], 0,
+                     "hist_port_busy: frames skipped");
     hist_results("hist_port_busy", chans);
     tb_log::result("hist_port_busy_stalls", $sformatf("%0d", env.mem.stall_cycles - stall_start),
                    "cycles", "20% of write beats");
     tb_log::result("hist_port_busy_latency_ch1", $sformatf("%0d", latency_max[1]), "cycles",
-                   $sformatf("<= L %0d + sweep", hth_m_adm_latency(1)));
+                   $sformatf("<= L %0d + sweep + stalls", hth_m_adm_latency(1)));
+    tb_log::result("hist_port_busy_latency_ch2", $sformatf("%0d", latency_max[2]), "cycles",
+                   $sformatf("<= L %0d + sweep + stalls", hth_m_adm_latency(2)));
   endtask
 endclass
 
@@ -439,9 +458,15 @@ class test_hist_pages extends tb_hist_base;
     stream_frames(0, s0, 10);
     wait_traces(0);
     finish_hist(0, "hist_pages");
-    foreach (env.hist.recs[0][i])
+    foreach (env.hist.recs[0][i]) begin
       tb_log::check_eq(env.hist.recs[0][i].beats, 4100, $sformatf(
                        "hist_pages: beats of largest record %0d", i));
+
+      // The sweep moves at least two cells a clock while the port takes every beat
+      tb_log::check(env.hist.recs[0][i].readout_cycles <= 16384 + 64, $sformatf(
+                    "hist_pages: largest record %0d read out in %0d cycles, over 16,384 and 64",
+                    i, env.hist.recs[0][i].readout_cycles));
+    end
 
     // The smallest geometry on the granule the largest page has released
     start_hist(1, s1, hist_set(1, 3, 4, 5, 1800, 1, 0, 1), 8);
