@@ -130,7 +130,8 @@ module hth_persist_chan
   logic                                              freed_evt_r;
   logic                                              skip_evt_nxt;
   logic                                              freed_evt_nxt;
-  hist_cfg_t                                         cfg_ref;
+  hist_cfg_t                                         held_r;
+  logic                                              take_change;
 
   // Select this channel's first beat
   always_comb begin
@@ -155,13 +156,9 @@ module hth_persist_chan
   assign geo_change = (new_log2r != cur_log2r_r) || (new_step != cur_step_r) ||
       (new_floor != cur_floor_r) || (w_known_r && frame.log2p != log2w_r);
   assign size_ok = frame.log2p >= LOG2P_W'(LOG2P_MIN) && frame.log2p <= LOG2P_W'(HIST_LOG2P_MAX);
-  assign cfg_ref = pend_valid_r ? pend_r : '{
-          en: cur_en_r,
-          log2r: cur_log2r_r,
-          step: cur_step_r,
-          floor: cur_floor_r,
-          period: i_hist_cfg.period
-      };
+  assign take_change = i_enable && i_hist_take && (i_hist_cfg.en != held_r.en ||
+      i_hist_cfg.log2r != held_r.log2r || i_hist_cfg.step != held_r.step ||
+      i_hist_cfg.floor != held_r.floor);
 
   // Check the tickets of closed pages against the lanes' write-backs
   always_comb begin
@@ -262,8 +259,10 @@ module hth_persist_chan
     // Leave a histogram that turns off when the channel has no frame left
     if (pend_valid_r && !pend_r.en && quiet && !hit) begin
       pend_valid_nxt = 1'b0;
-      cur_en_nxt     = 1'b0;
-      fin_req_nxt    = 1'b1;
+      if (cur_en_r) begin
+        cur_en_nxt  = 1'b0;
+        fin_req_nxt = 1'b1;
+      end
     end
 
     // End the drain of a disable
@@ -343,20 +342,17 @@ module hth_persist_chan
       open_nxt = open_nxt - 1'b1;
     end
 
-    // Take a commit that changes the histogram
-    if (i_enable && i_hist_take) begin
-      if (i_hist_cfg.en != cfg_ref.en || (i_hist_cfg.en && (i_hist_cfg.log2r != cfg_ref.log2r ||
-          i_hist_cfg.step != cfg_ref.step || i_hist_cfg.floor != cfg_ref.floor))) begin
-        pend_valid_nxt = 1'b1;
-        pend_seq_nxt   = i_arm_seq;
-        pend_nxt       = i_hist_cfg;
-        if (i_hist_cfg.en && !cfg_ref.en) begin
-          clear_req_nxt = 1'b1;
-        end
-        if (!i_hist_cfg.en && cfg_ref.en) begin
-          owe_nxt       = 1'b1;
-          hist_busy_nxt = 1'b1;
-        end
+    // Take a commit that changes a histogram field other than PERIOD
+    if (take_change) begin
+      pend_valid_nxt = 1'b1;
+      pend_seq_nxt   = i_arm_seq;
+      pend_nxt       = i_hist_cfg;
+      if (i_hist_cfg.en && !held_r.en) begin
+        clear_req_nxt = 1'b1;
+      end
+      if (!i_hist_cfg.en && held_r.en) begin
+        owe_nxt       = 1'b1;
+        hist_busy_nxt = 1'b1;
       end
     end
 
@@ -452,6 +448,15 @@ module hth_persist_chan
     end
   end
 
+  // Keep the last set taken, against which a take is compared
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else if ((i_enable && !en_prev_r) || take_change) begin
+      held_r <= i_hist_cfg;
+    end
+  end
+
   // Snapshot the header and the tickets of a closing page
   always_ff @(posedge i_clk) begin
     if (close) begin
@@ -470,7 +475,7 @@ module hth_persist_chan
 
   // The frame's channel is known, and the period is read live
   logic ref_unused;
-  assign ref_unused = ^{frame.valid, frame.ch, cfg_ref.period};
+  assign ref_unused = ^{frame.valid, frame.ch, held_r.period};
 
   // Decision to the frame's pipeline
   assign o_dec.count = count;
@@ -495,11 +500,11 @@ module hth_persist_chan
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(mine))
   else $error("hth_persist_chan: frames of channel %0d start on both pipelines", CH);
   a_one_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_hist_take && pend_valid_r && !(hit && apply) |-> i_hist_cfg.en == pend_r.en &&
-        (!i_hist_cfg.en || (i_hist_cfg.log2r == pend_r.log2r && i_hist_cfg.step == pend_r.step &&
-        i_hist_cfg.floor == pend_r.floor)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_change |-> !pend_valid_r)
   else $error("hth_persist_chan: second histogram change taken while one waits");
+  a_geom_busy_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_change |=> o_geom_busy)
+  else $error("hth_persist_chan: channel %0d geometry busy not raised after a take", CH);
   a_enable_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_enable && !en_prev_r |-> !hist_busy_r && page_busy_r == '0)

@@ -96,6 +96,7 @@ module tb_persist;
 
   // Reference state of each channel
   hist_cfg_t          ref_cfg          [ NUM_CH];
+  hist_cfg_t          held             [ NUM_CH];
   bit                 ref_pend_valid   [ NUM_CH];
   logic        [31:0] ref_pend_seq     [ NUM_CH];
   hist_cfg_t          ref_pend         [ NUM_CH];
@@ -555,13 +556,15 @@ module tb_persist;
     if (rst_n) begin
       for (int c = 0; c < NUM_CH; c++) begin
         quiet_cycles[c] = ch_busy[c] ? 0 : quiet_cycles[c] + 1;
-        if (ref_pend_valid[c] && !ref_pend[c].en && ref_cfg[c].en && quiet_cycles[c] >= 3 &&
+        if (ref_pend_valid[c] && !ref_pend[c].en && quiet_cycles[c] >= 3 &&
             cycle > ref_pend_cycle[c]) begin
-          frame_c m;
-          m = new();
-          m.final_mark = 1'b1;
-          m.ch = c;
-          given_q[c].push_back(m);
+          if (ref_cfg[c].en) begin
+            frame_c m;
+            m = new();
+            m.final_mark = 1'b1;
+            m.ch = c;
+            given_q[c].push_back(m);
+          end
           ref_cfg[c] = ref_pend[c];
           ref_pend_valid[c] = 1'b0;
           ref_pend_cycle[c] = cycle;
@@ -710,6 +713,7 @@ module tb_persist;
     next_seq[ch] = 0;
     @(posedge clk);
     ref_cfg[ch] = hcfg[ch];
+    held[ch] = hcfg[ch];
     ref_pend_valid[ch] = 1'b0;
     ref_live[ch] = 1'b1;
     ref_have_last[ch] = 1'b0;
@@ -768,6 +772,7 @@ module tb_persist;
                         int unsigned floor_v, int unsigned period, int unsigned ahead);
     hist_cfg_t n;
     hist_cfg_t r;
+    bit changed;
     n = hcfg[ch];
     n.en = en;
     n.log2r = log2r;
@@ -775,6 +780,7 @@ module tb_persist;
     n.floor = floor_v;
     n.period = period;
     r = ref_pend_valid[ch] ? ref_pend[ch] : ref_cfg[ch];
+    changed = 1'b0;
     @(negedge clk);
     period_prev[ch] = hcfg[ch].period;
     hcfg[ch] = n;
@@ -783,8 +789,10 @@ module tb_persist;
     @(posedge clk);
     period_from[ch].push_back(cycle);
     period_val[ch].push_back(period);
-    if (n.en != r.en || (n.en && (n.log2r != r.log2r || n.step != r.step || n.floor != r.floor)))
-    begin
+    if (n.en != held[ch].en || n.log2r != held[ch].log2r || n.step != held[ch].step ||
+        n.floor != held[ch].floor) begin
+      held[ch] = n;
+      changed = 1'b1;
       ref_pend_valid[ch] = 1'b1;
       ref_pend_seq[ch] = arm_seq[ch];
       ref_pend[ch] = n;
@@ -801,6 +809,9 @@ module tb_persist;
     end
     @(negedge clk);
     take[ch] = 1'b0;
+    @(posedge clk);
+    if (changed && !geom_busy[ch])
+      fail($sformatf("channel %0d: geometry busy not raised after a take", ch));
   endtask
 
   task automatic wait_idle(int unsigned limit);
@@ -1014,6 +1025,9 @@ module tb_persist;
       wait_cycles(30);
     end
     wait_cycles(3000);
+    commit(2, 0, 5, 5, 4200, 6, 0);
+    wait_cycles(20);
+    if (geom_busy[2]) fail("geom: geometry busy held for a histogram that stays off");
     wait (!exp_busy[2]);
     commit(2, 1, 6, 2, 3900, 3, 1);
     for (int k = 0; k < 12; k++) begin
