@@ -46,92 +46,93 @@ module hth_persist_chan
   localparam logic [HCELL_W-1:0] COUNT_MAX = HCELL_W'(HFRAMES_MAX);
 
   // Committed and pending histogram sets
-  logic                                              en_prev_r;
-  logic                                              cur_en_r;
-  logic                                              cur_en_nxt;
-  logic        [LOG2R_W-1:0]                         cur_log2r_r;
-  logic        [LOG2R_W-1:0]                         cur_log2r_nxt;
-  logic        [HSTEP_W-1:0]                         cur_step_r;
-  logic        [HSTEP_W-1:0]                         cur_step_nxt;
-  logic        [ TVAL_W-1:0]                         cur_floor_r;
-  logic        [ TVAL_W-1:0]                         cur_floor_nxt;
-  logic        [LOG2P_W-1:0]                         log2w_r;
-  logic        [LOG2P_W-1:0]                         log2w_nxt;
-  logic                                              w_known_r;
-  logic                                              w_known_nxt;
-  logic                                              pend_valid_r;
-  logic                                              pend_valid_nxt;
-  logic        [  SEQ_W-1:0]                         pend_seq_r;
-  logic        [  SEQ_W-1:0]                         pend_seq_nxt;
-  hist_cfg_t                                         pend_r;
-  hist_cfg_t                                         pend_nxt;
+  logic                                                en_prev_r;
+  logic                                                cur_en_r;
+  logic                                                cur_en_nxt;
+  logic        [  LOG2R_W-1:0]                         cur_log2r_r;
+  logic        [  LOG2R_W-1:0]                         cur_log2r_nxt;
+  logic        [  HSTEP_W-1:0]                         cur_step_r;
+  logic        [  HSTEP_W-1:0]                         cur_step_nxt;
+  logic        [   TVAL_W-1:0]                         cur_floor_r;
+  logic        [   TVAL_W-1:0]                         cur_floor_nxt;
+  logic        [  LOG2P_W-1:0]                         log2w_r;
+  logic        [  LOG2P_W-1:0]                         log2w_nxt;
+  logic                                                w_known_r;
+  logic                                                w_known_nxt;
+  logic                                                pend_valid_r;
+  logic                                                pend_valid_nxt;
+  logic        [    SEQ_W-1:0]                         pend_seq_r;
+  logic        [    SEQ_W-1:0]                         pend_seq_nxt;
+  hist_cfg_t                                           pend_r;
+  hist_cfg_t                                           pend_nxt;
 
   // Mode state
-  logic                                              drain_r;
-  logic                                              drain_nxt;
-  logic                                              owe_r;
-  logic                                              owe_nxt;
-  logic                                              fin_req_r;
-  logic                                              fin_req_nxt;
-  logic                                              fin_closed_r;
-  logic                                              fin_closed_nxt;
-  logic                                              hist_busy_r;
-  logic                                              hist_busy_nxt;
-  logic                                              clear_req_r;
-  logic                                              clear_req_nxt;
-  logic                                              wait_r;
-  logic                                              wait_nxt;
-  logic        [        1:0]                         busy_d_r;
+  logic                                                drain_r;
+  logic                                                drain_nxt;
+  logic                                                owe_r;
+  logic                                                owe_nxt;
+  logic                                                fin_req_r;
+  logic                                                fin_req_nxt;
+  logic                                                fin_closed_r;
+  logic                                                fin_closed_nxt;
+  logic                                                hist_busy_r;
+  logic                                                hist_busy_nxt;
+  logic                                                clear_req_r;
+  logic                                                clear_req_nxt;
+  logic                                                wait_r;
+  logic                                                wait_nxt;
+  logic        [          1:0]                         busy_d_r;
 
   // Active page
-  hist_hdr_t                                         acc_r;
-  hist_hdr_t                                         acc_nxt;
-  logic        [GIVEN_W-1:0]                         given_r;
-  logic        [GIVEN_W-1:0]                         given_nxt;
+  hist_hdr_t                                           acc_r;
+  hist_hdr_t                                           acc_nxt;
+  logic        [  GIVEN_W-1:0]                         given_r;
+  logic        [  GIVEN_W-1:0]                         given_nxt;
 
   // Closed pages
-  logic        [        1:0]                         page_busy_r;
-  logic        [        1:0]                         page_busy_nxt;
-  logic        [        1:0]                         page_read_r;
-  logic        [        1:0]                         page_read_nxt;
-  logic        [        1:0]                         page_ready_r;
-  logic        [        1:0]                         page_ready_nxt;
-  logic                                              older_r;
-  logic                                              older_nxt;
-  hist_hdr_t   [        1:0]                         snap_r;
-  logic        [        1:0][NUM_ENG-1:0][ENT_W-1:0] ticket_r;
-  logic        [        3:0]                         open_r;
-  logic        [        3:0]                         open_nxt;
+  logic        [          1:0]                         page_busy_r;
+  logic        [          1:0]                         page_busy_nxt;
+  logic        [          1:0]                         page_read_r;
+  logic        [          1:0]                         page_read_nxt;
+  logic        [          1:0]                         page_ready_r;
+  logic        [          1:0]                         page_ready_nxt;
+  logic                                                older_r;
+  logic                                                older_nxt;
+  hist_hdr_t   [          1:0]                         snap_r;
+  logic        [          1:0][NUM_ENG-1:0][ENT_W-1:0] ticket_r;
+  logic        [          3:0]                         open_r;
+  logic        [          3:0]                         open_nxt;
 
   // Decision of this cycle
-  logic        [NUM_ENG-1:0]                         mine;
-  hist_first_t                                       frame;
-  logic                                              hit;
-  logic                                              room;
-  logic                                              quiet;
-  logic                                              live;
-  logic                                              apply;
-  logic                                              new_en;
-  logic        [LOG2R_W-1:0]                         new_log2r;
-  logic        [HSTEP_W-1:0]                         new_step;
-  logic        [ TVAL_W-1:0]                         new_floor;
-  logic                                              geo_change;
-  logic                                              size_ok;
-  logic                                              given;
-  logic                                              count;
-  logic                                              fresh;
-  logic                                              fresh_page;
-  logic                                              close;
-  logic                                              close_early;
-  logic                                              close_final;
-  logic                                              cand;
-  logic        [        1:0]                         met;
-  logic                                              skip_evt_r;
-  logic                                              freed_evt_r;
-  logic                                              skip_evt_nxt;
-  logic                                              freed_evt_nxt;
-  hist_cfg_t                                         held_r;
-  logic                                              take_change;
+  logic        [  NUM_ENG-1:0]                         mine;
+  hist_first_t                                         frame;
+  logic                                                hit;
+  logic                                                room;
+  logic                                                quiet;
+  logic                                                live;
+  logic                                                apply;
+  logic                                                new_en;
+  logic        [  LOG2R_W-1:0]                         new_log2r;
+  logic        [  HSTEP_W-1:0]                         new_step;
+  logic        [   TVAL_W-1:0]                         new_floor;
+  logic                                                geo_change;
+  logic                                                size_ok;
+  logic                                                given;
+  logic                                                count;
+  logic                                                fresh;
+  logic                                                fresh_page;
+  logic                                                close;
+  logic                                                close_early;
+  logic                                                close_final;
+  logic                                                cand;
+  logic        [          1:0]                         met;
+  logic                                                skip_evt_r;
+  logic                                                freed_evt_r;
+  logic                                                skip_evt_nxt;
+  logic                                                freed_evt_nxt;
+  hist_cfg_t                                           held_r;
+  logic        [HPERIOD_W-1:0]                         period_r;
+  logic                                                take_change;
 
   // Select this channel's first beat
   always_comb begin
@@ -242,10 +243,10 @@ module hth_persist_chan
           fresh = 1'b1;
         end else if (geo_change && !clear_req_r && !wait_r && given_r != '0) begin
           close       = 1'b1;
-          close_early = given_r < GIVEN_W'(i_hist_cfg.period);
+          close_early = given_r < GIVEN_W'(period_r);
           fresh       = 1'b1;
           wait_nxt    = 1'b1;
-        end else if (!clear_req_r && !wait_r && given_r >= GIVEN_W'(i_hist_cfg.period) &&
+        end else if (!clear_req_r && !wait_r && given_r >= GIVEN_W'(period_r) &&
                      !page_busy_r[!acc_r.page]) begin
           close      = 1'b1;
           fresh      = 1'b1;
@@ -448,6 +449,15 @@ module hth_persist_chan
     end
   end
 
+  // Register PERIOD, which every swap decision reads
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      period_r <= '0;
+    end else begin
+      period_r <= i_hist_cfg.period;
+    end
+  end
+
   // Keep the last set taken, against which a take is compared
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -466,7 +476,7 @@ module hth_persist_chan
       snap_r[acc_r.page].floor     <= cur_floor_r;
       snap_r[acc_r.page].log2w     <= log2w_r;
       snap_r[acc_r.page].w_known   <= w_known_r;
-      snap_r[acc_r.page].period    <= i_hist_cfg.period;
+      snap_r[acc_r.page].period    <= period_r;
       snap_r[acc_r.page].early     <= close_early;
       snap_r[acc_r.page].final_rec <= close_final;
       ticket_r[acc_r.page]         <= i_resv_ent;

@@ -42,22 +42,27 @@ module hth_persist_in
   logic        [    COL_W-1:0]                col_r;
   logic        [    COL_W-1:0]                col;
 
-  // Row of each point
+  // Band of each point
   logic                                       s2_valid_r;
   hist_dec_t                                  s2_ctx_r;
   logic        [    COL_W-1:0]                s2_col_r;
   logic        [    LANES-1:0][   TVAL_W-1:0] s2_value_r;
-  logic        [    LANES-1:0][ROW_MAX_W-1:0] row;
+  logic        [    LANES-1:0][   TVAL_W-1:0] band;
 
-  // Cell of each point
+  // Line and cell of each point
   logic                                       s3_valid_r;
   hist_dec_t                                  s3_ctx_r;
   logic        [    COL_W-1:0]                s3_col_r;
-  logic        [    LANES-1:0][ROW_MAX_W-1:0] s3_row_r;
+  logic        [    LANES-1:0][   TVAL_W-1:0] s3_band_r;
+  logic        [    LANES-1:0][ROW_MAX_W-1:0] line;
+  logic                                       s4_valid_r;
+  hist_dec_t                                  s4_ctx_r;
+  logic        [    COL_W-1:0]                s4_col_r;
+  logic        [    LANES-1:0][ROW_MAX_W-1:0] s4_line_r;
   logic        [    LANES-1:0][  CELL_AW-1:0] cell_addr;
 
-  logic                                       s4_valid_r;
-  logic        [    LANES-1:0][  CELL_AW-1:0] s4_cell_r;
+  logic                                       s5_valid_r;
+  logic        [    LANES-1:0][  CELL_AW-1:0] s5_cell_r;
 
   // Reservation
   logic        [    ENT_W-1:0]                resv_r;
@@ -130,10 +135,12 @@ module hth_persist_in
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
       s4_valid_r <= 1'b0;
+      s5_valid_r <= 1'b0;
     end else begin
       s2_valid_r <= s1_valid_r && ctx.count;
       s3_valid_r <= s2_valid_r;
       s4_valid_r <= s3_valid_r;
+      s5_valid_r <= s4_valid_r;
     end
   end
 
@@ -143,46 +150,55 @@ module hth_persist_in
     s2_value_r <= s1_value_r;
   end
 
-  // Find each point's row: below FLOOR counts in row 0, above the top in row R - 1
+  // Find each point's band above FLOOR, zero below it
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      logic [  TVAL_W:0] diff;
-      logic [TVAL_W-1:0] band;
-      logic [TVAL_W-1:0] top;
+      logic [TVAL_W:0] diff;
       diff = {1'b0, s2_value_r[i]} - {1'b0, s2_ctx_r.floor};
-      band = diff[TVAL_W] ? '0 : diff[TVAL_W-1:0] >> s2_ctx_r.step;
-      top = (TVAL_W'(1) << s2_ctx_r.log2r) - 1'b1;
-      row[i] = (band > top) ? ROW_MAX_W'(top) : ROW_MAX_W'(band);
+      band[i] = diff[TVAL_W] ? '0 : diff[TVAL_W-1:0] >> s2_ctx_r.step;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s3_ctx_r <= s2_ctx_r;
-    s3_col_r <= s2_col_r;
-    s3_row_r <= row;
+    s3_ctx_r  <= s2_ctx_r;
+    s3_col_r  <= s2_col_r;
+    s3_band_r <= band;
   end
 
-  // Place row R - 1 first: the cell is page base + (R - 1 - row) * W + column
+  // Clamp to row R - 1 and count lines from the top, line = R - 1 - row
+  always_comb begin
+    logic [TVAL_W-1:0] top;
+    top = (TVAL_W'(1) << s3_ctx_r.log2r) - 1'b1;
+    for (int i = 0; i < LANES; i++) begin
+      line[i] = (s3_band_r[i] > top) ? '0 : ROW_MAX_W'(top) - ROW_MAX_W'(s3_band_r[i]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s4_ctx_r  <= s3_ctx_r;
+    s4_col_r  <= s3_col_r;
+    s4_line_r <= line;
+  end
+
+  // Place the cell at page base + line * W + column
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      logic [ROW_MAX_W-1:0] line;
-      logic [  CELL_AW-1:0] offset;
-      line = ROW_MAX_W'((9'(1) << s3_ctx_r.log2r) - 9'(1)) - s3_row_r[i];
-      offset = (CELL_AW'(line) << s3_ctx_r.log2w) + CELL_AW'(s3_col_r) + CELL_AW'(i);
-      cell_addr[i] = CELL_AW'(s3_ctx_r.page_base) + offset;
+      logic [CELL_AW-1:0] offset;
+      offset = (CELL_AW'(s4_line_r[i]) << s4_ctx_r.log2w) + CELL_AW'(s4_col_r) + CELL_AW'(i);
+      cell_addr[i] = CELL_AW'(s4_ctx_r.page_base) + offset;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s4_cell_r <= cell_addr;
+    s5_cell_r <= cell_addr;
   end
 
   // Split even and odd columns between the two lanes
   always_comb begin
     for (int l = 0; l < LANES_UPD; l++) begin
-      o_lane_wr[l] = s4_valid_r;
+      o_lane_wr[l] = s5_valid_r;
       for (int k = 0; k < 4; k++) begin
-        o_lane_cells[l][k] = s4_cell_r[2*k+l];
+        o_lane_cells[l][k] = s5_cell_r[2*k+l];
       end
     end
   end
@@ -190,8 +206,8 @@ module hth_persist_in
   // Beat fields that the histogram does not use
   logic pt_unused;
   assign pt_unused = ^{i_pt.ch, i_pt.armed, i_pt.mask, s1_desc_r.start_cnt, s1_desc_r.start_off,
-                       s1_desc_r.disc, s1_desc_r.restart, s1_desc_r.cfg, s3_ctx_r.count,
-                       s3_ctx_r.floor, s3_ctx_r.step};
+                       s1_desc_r.disc, s1_desc_r.restart, s1_desc_r.cfg, s3_ctx_r, s4_ctx_r.count,
+                       s4_ctx_r.floor, s4_ctx_r.step, s4_ctx_r.log2r};
 
 `ifndef SYNTHESIS
   a_live :
