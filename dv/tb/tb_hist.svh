@@ -136,6 +136,7 @@ class tb_hist;
   int unsigned cons[8];
   int unsigned slot_mark[8][int unsigned];
   longint unsigned enable_cycle[8];
+  bit on_at_enable[8];
   bit closing[8];
   bit final_seen[8];
   bit gaps_allowed[8];
@@ -152,6 +153,7 @@ class tb_hist;
   bit [63:0] f_stamp[8][int unsigned];
   longint unsigned f_done[8][int unsigned];
   int clear_kind[8][int unsigned];
+  longint unsigned clear_start[8][int unsigned];
   longint last_given[8];
 
   // Records and what they showed
@@ -224,6 +226,7 @@ class tb_hist;
     f_stamp[ch].delete();
     f_done[ch].delete();
     clear_kind[ch].delete();
+    clear_start[ch].delete();
     last_given[ch] = -1;
     hth_mh_clear(ch);
   endfunction
@@ -339,6 +342,7 @@ class tb_hist;
     final_seen[ch] = 0;
     cur_cfg[ch] = shadow_cfg[ch];
     cur_period[ch] = shadow_period[ch];
+    on_at_enable[ch] = shadow_cfg[ch][0];
     pend_cfg[ch].delete();
     pend_period[ch].delete();
     applied_seen[ch] = t.commits_applied;
@@ -403,7 +407,11 @@ class tb_hist;
 
       // A clearing starts at the session's first frame, at HIST_EN on and at a geometry change
       if (last_given[ch] < 0 || !f_given[ch].exists(s - 1) || !f_given[ch][s-1]) begin
-        if (last_given[ch] < 0 || longint'(s) != last_given[ch] + 1) clear_kind[ch][s] = 1;
+        if (last_given[ch] < 0 || longint'(s) != last_given[ch] + 1) begin
+          clear_kind[ch][s] = 1;
+          clear_start[ch][s] = last_given[ch] < 0 && on_at_enable[ch] ? enable_cycle[ch] :
+              dig.taken_at[ch][start];
+        end
       end else if (geometry(f_cfg[ch][s-1], f_log2p[ch][s-1]) != geo) begin
         clear_kind[ch][s] = 2;
       end
@@ -429,7 +437,7 @@ class tb_hist;
         stall_first = b.stalls_at_aw;
       end
       if (b.responded && b.resp_cycle > last_resp) last_resp = b.resp_cycle;
-      if (b.stalls_at_aw > stall_last) stall_last = b.stalls_at_aw;
+      if (b.responded && b.stalls_at_resp > stall_last) stall_last = b.stalls_at_resp;
     end
     r.stalls = stall_last - stall_first;
     r.readout_start  = first_aw;
@@ -666,7 +674,7 @@ class tb_hist;
       else if (r.counted != 65535) skipped_other[ch] += r.skipped;
     end
     if (r.clearing && clear_kind[ch][r.first] == 1 && lead != 0 && cfg[ch] != null) begin
-      longint unsigned limit = enable_cycle[ch] + 512 * cfg[ch].count + 200;
+      longint unsigned limit = clear_start[ch][r.first] + 512 * cfg[ch].count + 200;
       tb_log::check(f_done[ch][r.first+lead-1] <= limit, $sformatf(
                     "%s: frame %0d skipped, completed at cycle %0d after the clearing bound %0d",
                     tag,
