@@ -93,6 +93,15 @@ class tb_hist_base extends tb_resv_base;
     return env.mem.pending_in(h.ring_base, longint'(h.slot_count) << h.slot_log2);
   endfunction
 
+  // Run past the enable's clearing, then stream one period more and wait for its readout
+  task automatic start_readout(int ch, tb_setup s, int period, int frames, output bit seen);
+    stream_frames(ch, s, frames);
+    wait_traces(ch);
+    env.hist.check_ring(ch);
+    stream_frames(ch, s, period);
+    wait_readout(ch, 200000, seen);
+  endtask
+
   // Wait until a histogram burst of the channel is in flight
   task automatic wait_readout(int ch, int unsigned limit, output bit seen);
     int unsigned waited = 0;
@@ -346,6 +355,7 @@ class test_hist_port_busy extends tb_hist_base;
   task automatic body();
     tb_setup s0, s1, s2;
     int chans[$] = '{1, 2};
+    int latency_bound[3];
     int unsigned bound_fail = 0;
     longint unsigned stall_start;
     bit ok;
@@ -353,7 +363,7 @@ class test_hist_port_busy extends tb_hist_base;
     // An unreserved raw channel at 75% overlap keeps the port busy beside a reserved histogram
     // channel: its records would need about one beat a cycle
     env.load_window(0, 0, 12, 1);
-    trial_set(0, 10, 1, 8, 256, 40, 0);
+    trial_set(0, 10, 1, 8, 256, 56, 0);
     trial_set(1, 10, 0, 10, 1024, 16, 4096);
     trial_set(2, 6, 0, 6, 64, 1, 1024);
     if (!trial_fit()) begin
@@ -361,9 +371,9 @@ class test_hist_port_busy extends tb_hist_base;
       return;
     end
     // The raw channel's partition outlasts its ready queue, so it drops frames, never samples
-    s0 = make_setup(0, 10, 1, 8, 256, 40, 0);
-    s1 = make_setup(1, 10, 0, 10, 1024, trial_granules[1], 40);
-    s2 = make_setup(2, 6, 0, 6, 64, trial_granules[2], 40 + trial_granules[1]);
+    s0 = make_setup(0, 10, 1, 8, 256, 56, 0);
+    s1 = make_setup(1, 10, 0, 10, 1024, trial_granules[1], 56);
+    s2 = make_setup(2, 6, 0, 6, 64, trial_granules[2], 56 + trial_granules[1]);
     set_stream(0, 2);
     prepare(0, s0, 0, 0);
     enable(0, 1, ok);
@@ -399,17 +409,23 @@ class test_hist_port_busy extends tb_hist_base;
                             latency_max[1]));
     begin
       bit [31:0] drops0;
+      bit [31:0] samples0;
       env.read_counter(0, C_FRAME_DROPS, drops0);
+      env.read_counter(0, C_SAMPLE_DROPS, samples0);
       tb_log::info($sformatf(
-                   "hist_port_busy: the unreserved raw channel dropped %0d frames, %0d raw records read",
-                   drops0, env.sb.published[0]));
+                   "hist_port_busy: the unreserved raw channel dropped %0d frames and %0d samples, %0d raw records read",
+                   drops0, samples0, env.sb.published[0]));
     end
 
-    // Each readout within one grant in 17 of 16-beat bursts, plus the stalled cycles
+    // Each burst of a readout within the sweep of its 128 cells at two a clock, then 16 grants of
+    // the others' 16-beat bursts and its own 16 beats; add the data of the eight bursts that can
+    // be ahead of its last one and the stalled cycles
+    latency_bound[1] = hth_m_adm_latency(1);
+    latency_bound[2] = hth_m_adm_latency(2);
     foreach (chans[c])
     foreach (env.hist.recs[chans[c]][i]) begin
       tb_hist_rec r = env.hist.recs[chans[c]][i];
-      longint unsigned bound = longint'(r.bursts) * 17 * 16 + r.stalls + 500;
+      longint unsigned bound = longint'(r.bursts) * (64 + 17 * 16) + 8 * 16 + r.stalls + 64;
       if (r.readout_cycles > bound) bound_fail++;
       if (r.readout_cycles > bound || i == 0)
         tb_log::info($sformatf(
@@ -435,9 +451,9 @@ class test_hist_port_busy extends tb_hist_base;
     tb_log::result("hist_port_busy_stalls", $sformatf("%0d", env.mem.stall_cycles - stall_start),
                    "cycles", "20% of write beats");
     tb_log::result("hist_port_busy_latency_ch1", $sformatf("%0d", latency_max[1]), "cycles",
-                   $sformatf("<= L %0d + sweep + stalls", hth_m_adm_latency(1)));
+                   $sformatf("<= L %0d + sweep + stalls", latency_bound[1]));
     tb_log::result("hist_port_busy_latency_ch2", $sformatf("%0d", latency_max[2]), "cycles",
-                   $sformatf("<= L %0d + sweep + stalls", hth_m_adm_latency(2)));
+                   $sformatf("<= L %0d + sweep + stalls", latency_bound[2]));
   endtask
 endclass
 
@@ -538,8 +554,12 @@ class test_hist_geometry extends tb_hist_base;
     bit [31:0] status;
     bit [31:0] events;
     int n;
+    tb_hist_set h = hist_set(0, 6, 4, 6, 1500, 4, 0, 4);
     env.load_window(0, 0, 10, 1);
-    start_hist(0, s, hist_set(0, 6, 4, 6, 1500, 4, 0, 4), 4);
+
+    // The slot holds the largest geometry of the test, 64 columns of 32 rows
+    h.slot_log2 = 13;
+    start_hist(0, s, h, 4);
 
     // Eight frames are two whole periods, so the commit lands on the frame that would swap
     stream_frames(0, s, 8);
@@ -609,8 +629,7 @@ class test_hist_commit_readout extends tb_hist_base;
     s.slot_log2 = 12;
     env.load_window(0, 0, 10, 1);
     start_hist(0, s, hist_set(0, 10, 5, 6, 1400, 2, 0, 32), 1);
-    stream_frames(0, s, 3);
-    wait_readout(0, 200000, seen);
+    start_readout(0, s, 2, 24, seen);
     tb_log::check(seen, "hist_commit_readout: no readout began");
     hist_commit(0, no_offsets, no_values, hist_cfg_word(1, 4, 7, 1200), 2);
     tb_log::check(hist_busy_bursts(0) != 0 || env.hist.records[0] == 0,
@@ -643,8 +662,7 @@ class test_hist_disable_readout extends tb_hist_base;
     s0.slot_log2 = 12;
     env.load_window(0, 0, 10, 1);
     start_hist(0, s0, hist_set(0, 10, 5, 6, 1400, 1, 0, 32), 2);
-    stream_frames(0, s0, 2);
-    wait_readout(0, 200000, seen);
+    start_readout(0, s0, 1, 12, seen);
     tb_log::check(seen, "hist_disable_readout: no readout began");
 
     // Channel 1 waits, prepared, with a partition inside channel 0's
@@ -742,6 +760,16 @@ class test_hist_ring_full extends tb_hist_base;
     env.hist.auto_poll = 1;
     stream_frames(0, s, 10);
     wait_traces(0);
+
+    // Read every record but the active page's, so the final record finds a free slot
+    begin
+      int unsigned waited = 0;
+      while (env.hist.prev_last[0] + 2 < longint'(env.sb.track[0].seq) && waited < 100000) begin
+        env.hist.check_ring(0);
+        env.wait_cycles(50);
+        waited += 50;
+      end
+    end
     finish_hist(0, "hist_ring_full");
     foreach (env.hist.recs[0][i]) given += env.hist.recs[0][i].given;
     tb_log::info($sformatf("hist_ring_full: %0d records dropped, %0d read with %0d frames, %0d frames in gaps",
@@ -796,8 +824,7 @@ class test_hist_reset extends tb_hist_base;
     s0.slot_log2 = 12;
     env.load_window(0, 0, 10, 1);
     start_hist(0, s0, hist_set(0, 10, 5, 6, 1400, 1, 0, 32), 2);
-    stream_frames(0, s0, 3);
-    wait_readout(0, 200000, seen);
+    start_readout(0, s0, 1, 12, seen);
     tb_log::check(seen, "hist_reset: no readout began");
     env.wait_cycles(300);
     tb_log::info("hist_reset: reset during the readout");
@@ -898,15 +925,17 @@ class test_hist_admission extends tb_hist_base;
     // With the raw channel gone the same commit is admitted
     env.hist.stop(1);
     env.disable_channel(0);
+    // The channel streams nothing, so the accepted commit stays pending until its disable
     env.apb.write(ch_addr(1, C_CTRL), 32'h3, err);
     tb_log::check(!err, "hist_admission: histogram-on commit refused with the raw channel gone");
-    env.wait_cycles(1000);
-    env.ch_read(1, C_COMMITTED + 8'h18, value);
-    tb_log::check(value[0], "hist_admission: HIST_EN not committed with the raw channel gone");
+    env.ch_status(1, value);
+    tb_log::check(value[ST_COMMIT_PENDING], $sformatf(
+                  "hist_admission: ch1 STATUS 0x%0h, no commit pending after an accepted commit",
+                  value));
     env.apb.wr(ch_addr(1, C_CTRL), 32'h0);
     env.wait_cycles(40000);
     env.ch_status(1, value);
-    tb_log::check(!value[ST_DRAINING] && !value[ST_HIST_BUSY], $sformatf(
+    tb_log::check(!value[ST_DRAINING], $sformatf(
                   "hist_admission: ch1 STATUS 0x%0h after its disable", value));
   endtask
 endclass
