@@ -58,8 +58,13 @@ module hth_dma
   localparam int unsigned NUM_REC = NUM_ENG;
   localparam int unsigned NUM_SRC = NUM_ENG + 1;
   localparam int unsigned CAP_SRC = NUM_ENG;
-  localparam int unsigned SRC_W = $clog2(NUM_SRC);
+  localparam int unsigned HIST_SRC = NUM_ENG + 1;
+  localparam int unsigned SRC_W = $clog2(NUM_SRC + 1);
   localparam int unsigned SRC_SLOTS = 1 << SRC_W;
+  localparam int unsigned SHARE_W = $clog2(HIST_SHARE + 1);
+  // Records of a channel that can complete ahead of its oldest unpublished one
+  localparam int unsigned REORDER = 256;
+  localparam int unsigned POS_W = $clog2(REORDER);
   localparam int unsigned HELD_W = 11;
   localparam int unsigned WDATA_DEPTH = 4;
   localparam int unsigned WDATA_CNT_W = $clog2(WDATA_DEPTH + 1);
@@ -67,10 +72,12 @@ module hth_dma
 
   // Burst bookkeeping, in issue order
   typedef struct packed {
-    logic [CH_W-1:0] ch;
-    logic            cap;
-    logic            last;
-    logic            no_resp;
+    logic [CH_W-1:0]  ch;
+    logic [POS_W-1:0] pos;
+    logic             cap;
+    logic             hist;
+    logic             last;
+    logic             no_resp;
   } resp_ent_t;
 
   typedef struct packed {
@@ -90,10 +97,16 @@ module hth_dma
   logic        [             NUM_CH-1:0][   AXI_ADDR_W:0] ring_span_r;
   logic        [             NUM_CH-1:0][ RING_IDX_W-1:0] resv_idx_r;
   logic        [             NUM_CH-1:0][ RING_IDX_W-1:0] resv_idx_nxt;
-  logic        [             NUM_CH-1:0][ RING_IDX_W-1:0] issue_idx_r;
-  logic        [             NUM_CH-1:0][ RING_IDX_W-1:0] issue_idx_nxt;
   logic        [             NUM_CH-1:0][ RING_IDX_W-1:0] prod_idx_r;
   logic        [             NUM_CH-1:0][ RING_IDX_W-1:0] prod_idx_nxt;
+  logic        [             NUM_CH-1:0][      POS_W-1:0] resv_pos_r;
+  logic        [             NUM_CH-1:0][      POS_W-1:0] resv_pos_nxt;
+  logic        [             NUM_CH-1:0][      POS_W-1:0] pub_pos_r;
+  logic        [             NUM_CH-1:0][    REORDER-1:0] done_r;
+  logic        [             NUM_CH-1:0][    REORDER-1:0] done_nxt;
+  logic        [             NUM_CH-1:0]                  pub_direct;
+  logic        [             NUM_CH-1:0]                  pub_flagged;
+  logic        [             NUM_CH-1:0]                  rec_pub;
 
   // Slot decisions
   logic        [            NUM_REC-1:0]                  stg_first;
@@ -101,6 +114,7 @@ module hth_dma
   logic        [            NUM_REC-1:0][REC_BEATS_W-1:0] stg_beats;
   logic        [            NUM_REC-1:0]                  stg_keep;
   logic        [            NUM_REC-1:0][ RING_IDX_W-1:0] stg_idx;
+  logic        [            NUM_REC-1:0][      POS_W-1:0] stg_pos;
   logic        [            NUM_REC-1:0]                  stg_full;
   logic        [            NUM_REC-1:0]                  stg_big;
   logic        [            NUM_REC-1:0][ RING_IDX_W-1:0] stg_count;
@@ -114,8 +128,11 @@ module hth_dma
   logic        [          SRC_SLOTS-1:0][ AXI_ADDR_W-1:0] cand_addr;
   logic        [          SRC_SLOTS-1:0][            4:0] cand_len;
   logic        [          SRC_SLOTS-1:0][       CH_W-1:0] cand_ch;
-  logic        [          SRC_SLOTS-1:0][ RING_IDX_W-1:0] cand_idx;
-  logic        [          SRC_SLOTS-1:0][ RING_IDX_W-1:0] cand_next_idx;
+  logic        [          SRC_SLOTS-1:0][      POS_W-1:0] cand_pos;
+  logic        [            NUM_REC-1:0][       CH_W-1:0] cand_ch_nxt;
+  logic        [            NUM_REC-1:0][ RING_IDX_W-1:0] cand_idx_nxt;
+  logic        [            NUM_REC-1:0]                  win_ok_r;
+  logic        [            NUM_REC-1:0]                  win_ok_nxt;
   logic        [          SRC_SLOTS-1:0]                  cand_last;
   logic        [          SRC_SLOTS-1:0]                  cand_in_bounds;
   logic        [            NUM_REC-1:0]                  drop_end;
@@ -123,10 +140,15 @@ module hth_dma
   logic        [          SRC_SLOTS-1:0]                  eligible;
   logic        [          SRC_SLOTS-1:0]                  grant;
   logic        [              SRC_W-1:0]                  rr_r;
+  logic        [              SRC_W-1:0]                  rr_pick;
+  logic                                                   others_ready;
+  logic                                                   hist_force;
+  logic        [            SHARE_W-1:0]                  share_r;
   logic                                                   issue_room;
   logic                                                   issue;
   logic        [              SRC_W-1:0]                  issue_src;
   logic                                                   issue_cap;
+  logic                                                   issue_hist;
 
   // Address channel
   logic                                                   aw_valid_r;
@@ -134,6 +156,7 @@ module hth_dma
   logic        [                    7:0]                  aw_len_r;
   logic        [               CH_W-1:0]                  aw_ch_r;
   logic                                                   aw_cap_r;
+  logic                                                   aw_hist_r;
 
   // Response tracking
   resp_ent_t                                              resp_in;
@@ -176,6 +199,9 @@ module hth_dma
   logic        [            NUM_REC-1:0]                  rec_take;
   logic                                                   rec_retire;
   logic                                                   cap_retire;
+  logic                                                   hist_retire;
+  logic                                                   hist_cfg_err;
+  logic        [               CH_W-1:0]                  hist_cfg_err_ch;
 
   ch_evt_t     [             NUM_CH-1:0]                  evt_r;
   ch_evt_t     [             NUM_CH-1:0]                  evt_nxt;
@@ -215,7 +241,9 @@ module hth_dma
 
   // Record sources
   for (genvar s = 0; s < NUM_REC; s++) begin : g_src
-    hth_dma_src u_src (
+    hth_dma_src #(
+        .POS_W(POS_W)
+    ) u_src (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_rec_valid    (i_rec_valid[s]),
@@ -229,17 +257,19 @@ module hth_dma
         .o_drop_ch      (drop_ch[s]),
         .i_stg_keep     (stg_keep[s]),
         .i_stg_idx      (stg_idx[s]),
+        .i_stg_pos      (stg_pos[s]),
         .i_static_cfg   (static_cfg_r),
         .i_ring_end     (ring_end_r),
         .o_cand_valid   (cand_valid[s]),
         .o_cand_addr    (cand_addr[s]),
         .o_cand_len     (cand_len[s]),
         .o_cand_ch      (cand_ch[s]),
-        .o_cand_idx     (cand_idx[s]),
-        .o_cand_next_idx(cand_next_idx[s]),
+        .o_cand_pos     (cand_pos[s]),
         .o_cand_rec_last(cand_last[s]),
         .o_cand_in_ring (cand_in_bounds[s]),
         .i_cand_grant   (grant[s]),
+        .o_cand_ch_nxt  (cand_ch_nxt[s]),
+        .o_cand_idx_nxt (cand_idx_nxt[s]),
         .i_rd_en        (rd_en[s]),
         .o_rd_data      (rd_data[s])
     );
@@ -264,21 +294,36 @@ module hth_dma
       .o_rd_data       (rd_data[CAP_SRC])
   );
 
-  assign cand_idx[CAP_SRC] = '0;
-  assign cand_next_idx[CAP_SRC] = '0;
+  assign cand_pos[CAP_SRC] = '0;
 
-  // Tie off the spare source slot, so that every source index selects a defined value
-  for (genvar s = NUM_SRC; s < SRC_SLOTS; s++) begin : g_spare
-    assign cand_valid[s]     = 1'b0;
-    assign cand_addr[s]      = '0;
-    assign cand_len[s]       = '0;
-    assign cand_ch[s]        = '0;
-    assign cand_idx[s]       = '0;
-    assign cand_next_idx[s]  = '0;
-    assign cand_last[s]      = 1'b0;
-    assign cand_in_bounds[s] = 1'b0;
-    assign rd_data[s]        = '0;
-  end
+  // Histogram source
+  hth_dma_hist u_hist (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_hist_static (i_hist_static),
+      .i_ch_reset    (i_ch_reset),
+      .i_hist_valid  (i_hist_valid),
+      .o_hist_ready  (o_hist_ready),
+      .i_hist        (i_hist),
+      .i_cons_idx    (i_hist_cons_idx),
+      .o_prod_idx    (o_hist_prod_idx),
+      .o_done        (o_hist_done),
+      .o_evt         (o_hist_evt),
+      .o_cfg_err     (hist_cfg_err),
+      .o_cfg_err_ch  (hist_cfg_err_ch),
+      .o_cand_valid  (cand_valid[HIST_SRC]),
+      .o_cand_addr   (cand_addr[HIST_SRC]),
+      .o_cand_len    (cand_len[HIST_SRC]),
+      .o_cand_ch     (cand_ch[HIST_SRC]),
+      .o_cand_last   (cand_last[HIST_SRC]),
+      .o_cand_in_ring(cand_in_bounds[HIST_SRC]),
+      .i_cand_grant  (grant[HIST_SRC]),
+      .i_rd_en       (rd_en[HIST_SRC]),
+      .o_rd_data     (rd_data[HIST_SRC]),
+      .i_retire      (hist_retire)
+  );
+
+  assign cand_pos[HIST_SRC] = '0;
 
   // Reserve slots. Source 1 sees the slot that source 0 takes in the same cycle, so its
   // decision is formed for both cases and picked by the outcome of source 0.
@@ -309,10 +354,47 @@ module hth_dma
     end
   end
 
-  // Pick one burst per cycle, the sources in turn after the last one granted
+  // Number the kept records of each channel, which places them in the channel's reorder window
+  always_comb begin
+    stg_pos[0]   = resv_pos_r[stg_ch[0]];
+    stg_pos[1]   = resv_pos_r[stg_ch[1]] + POS_W'(stg_shared);
+    resv_pos_nxt = resv_pos_r;
+    if (stg_first[0] && stg_keep[0]) begin
+      resv_pos_nxt[stg_ch[0]] = stg_pos[0] + 1'b1;
+    end
+    if (stg_first[1] && stg_keep[1]) begin
+      resv_pos_nxt[stg_ch[1]] = stg_pos[1] + 1'b1;
+    end
+  end
+
+  // Keep a record's last burst back only while the record is REORDER or more slots ahead of
+  // its channel's oldest unpublished record, so that its completion has a place in the window.
+  // The check is made a cycle ahead on the burst loaded next, against a producer index that
+  // can be a cycle old, which only errs towards waiting.
   always_comb begin
     for (int s = 0; s < NUM_REC; s++) begin
-      eligible[s] = cand_valid[s] && (!cand_last[s] || (cand_idx[s] == issue_idx_r[cand_ch[s]]));
+      logic [RING_IDX_W:0] ahead;
+      ahead = {1'b0, cand_idx_nxt[s]} - {1'b0, prod_idx_r[cand_ch_nxt[s]]};
+      if (ahead[RING_IDX_W]) begin
+        ahead = ahead + {1'b0, static_cfg_r[cand_ch_nxt[s]].slot_count};
+      end
+      win_ok_nxt[s] = (ahead < (RING_IDX_W + 1)'(REORDER));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_ok_r <= '0;
+    end else begin
+      win_ok_r <= win_ok_nxt;
+    end
+  end
+
+  // Pick one burst per cycle, the record queues and the captures in turn after the last one
+  // granted
+  always_comb begin
+    for (int s = 0; s < NUM_REC; s++) begin
+      eligible[s] = cand_valid[s] && (!cand_last[s] || win_ok_r[s]);
     end
     for (int s = NUM_REC; s < SRC_SLOTS; s++) begin
       eligible[s] = cand_valid[s];
@@ -325,17 +407,33 @@ module hth_dma
     for (int i = 1; i < NUM_SRC; i++) begin
       order[i] = src_next(order[i-1]);
     end
-    issue_src = order[0];
+    rr_pick = order[0];
     for (int i = NUM_SRC - 1; i >= 0; i--) begin
       if (eligible[order[i]]) begin
-        issue_src = order[i];
+        rr_pick = order[i];
       end
     end
   end
 
-  assign issue_room = resp_ready && wbeat_ready && (!aw_valid_r || i_m_awready);
-  assign issue      = issue_room && (eligible != '0);
-  assign issue_cap  = (32'(issue_src) == CAP_SRC);
+  // Grant the histogram burst when no other source has one, and ahead of them once they have
+  // taken HIST_SHARE grants while it waited
+  assign others_ready = (eligible[NUM_SRC-1:0] != '0);
+  assign hist_force   = eligible[HIST_SRC] && (32'(share_r) == HIST_SHARE);
+  assign issue_src    = (hist_force || !others_ready) ? SRC_W'(HIST_SRC) : rr_pick;
+  assign issue_room   = resp_ready && wbeat_ready && (!aw_valid_r || i_m_awready);
+  assign issue        = issue_room && (others_ready || eligible[HIST_SRC]);
+  assign issue_cap    = (32'(issue_src) == CAP_SRC);
+  assign issue_hist   = (32'(issue_src) == HIST_SRC);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      share_r <= '0;
+    end else if (issue && issue_hist) begin
+      share_r <= '0;
+    end else if (issue && eligible[HIST_SRC]) begin
+      share_r <= share_r + 1'b1;
+    end
+  end
 
   always_comb begin
     grant = '0;
@@ -344,19 +442,10 @@ module hth_dma
     end
   end
 
-  // Hold a record's last burst until the channel's older records have issued theirs,
-  // so that in-order responses complete records in slot order
-  always_comb begin
-    issue_idx_nxt = issue_idx_r;
-    if (issue && !issue_cap && cand_last[issue_src]) begin
-      issue_idx_nxt[cand_ch[issue_src]] = cand_next_idx[issue_src];
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rr_r <= SRC_W'(NUM_SRC - 1);
-    end else if (issue) begin
+    end else if (issue && !issue_hist) begin
       rr_r <= issue_src;
     end
   end
@@ -378,6 +467,7 @@ module hth_dma
       aw_len_r  <= 8'(cand_len[issue_src] - 1'b1);
       aw_ch_r   <= cand_ch[issue_src];
       aw_cap_r  <= issue_cap;
+      aw_hist_r <= issue_hist;
     end
   end
 
@@ -397,7 +487,9 @@ module hth_dma
   // entry retires without a response.
   assign resp_push   = issue;
   assign resp_in.ch  = cand_ch[issue_src];
+  assign resp_in.pos = cand_pos[issue_src];
   assign resp_in.cap = issue_cap;
+  assign resp_in.hist = issue_hist;
   assign resp_in.last = cand_last[issue_src];
   assign resp_in.no_resp = !cand_in_bounds[issue_src];
 
@@ -436,41 +528,64 @@ module hth_dma
     end
   end
 
-  assign o_m_bready = bready_r && i_rst_n;
-  assign b_take     = i_m_bvalid && o_m_bready;
+  assign o_m_bready  = bready_r && i_rst_n;
+  assign b_take      = i_m_bvalid && o_m_bready;
 
   // Retire a burst without a response once its discarded beats are read, so that no record
   // or capture retires while the DMA still holds its beats. Both queues keep issue order, so
   // the head has been read when fewer bursts wait to be read than to retire.
-  assign head_read  = (wbeat_count < resp_count);
-  assign resp_pop   = resp_valid && (resp_head.no_resp ? head_read : b_take);
-  assign rec_retire = resp_pop && resp_head.last && !resp_head.cap;
-  assign cap_retire = resp_pop && resp_head.last && resp_head.cap;
+  assign head_read   = (wbeat_count < resp_count);
+  assign resp_pop    = resp_valid && (resp_head.no_resp ? head_read : b_take);
+  assign rec_retire  = resp_pop && resp_head.last && !resp_head.cap && !resp_head.hist;
+  assign cap_retire  = resp_pop && resp_head.last && resp_head.cap;
+  assign hist_retire = resp_pop && resp_head.last && resp_head.hist;
 
-  // Publish a record after its last response
+  // Publish each channel's records in slot order. A record whose last response comes while
+  // it is the oldest unpublished one is published at once, and any other is marked done in
+  // the window and published when its turn comes, one record a channel a cycle.
   always_comb begin
-    prod_idx_nxt = prod_idx_r;
-    if (rec_retire) begin
-      prod_idx_nxt[resp_head.ch] =
-          ring_next(prod_idx_r[resp_head.ch], static_cfg_r[resp_head.ch].slot_count);
+    done_nxt = done_r;
+    for (int c = 0; c < NUM_CH; c++) begin
+      pub_direct[c] = rec_retire && (resp_head.ch == CH_W'(c)) && (resp_head.pos == pub_pos_r[c]);
+      pub_flagged[c] = done_r[c][pub_pos_r[c]];
+      rec_pub[c] = pub_direct[c] || pub_flagged[c];
+      if (pub_flagged[c]) begin
+        done_nxt[c][pub_pos_r[c]] = 1'b0;
+      end
+    end
+    if (rec_retire && !pub_direct[resp_head.ch]) begin
+      done_nxt[resp_head.ch][resp_head.pos] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      prod_idx_nxt[c] = rec_pub[c] ? ring_next(prod_idx_r[c], static_cfg_r[c].slot_count) :
+          prod_idx_r[c];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      resv_idx_r  <= '0;
-      issue_idx_r <= '0;
-      prod_idx_r  <= '0;
+      resv_idx_r <= '0;
+      prod_idx_r <= '0;
+      resv_pos_r <= '0;
+      pub_pos_r  <= '0;
+      done_r     <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         if (i_ch_reset[c]) begin
-          resv_idx_r[c]  <= '0;
-          issue_idx_r[c] <= '0;
-          prod_idx_r[c]  <= '0;
+          resv_idx_r[c] <= '0;
+          prod_idx_r[c] <= '0;
+          resv_pos_r[c] <= '0;
+          pub_pos_r[c]  <= '0;
+          done_r[c]     <= '0;
         end else begin
-          resv_idx_r[c]  <= resv_idx_nxt[c];
-          issue_idx_r[c] <= issue_idx_nxt[c];
-          prod_idx_r[c]  <= prod_idx_nxt[c];
+          resv_idx_r[c] <= resv_idx_nxt[c];
+          prod_idx_r[c] <= prod_idx_nxt[c];
+          resv_pos_r[c] <= resv_pos_nxt[c];
+          pub_pos_r[c]  <= pub_pos_r[c] + POS_W'(rec_pub[c]);
+          done_r[c]     <= done_nxt[c];
         end
       end
     end
@@ -583,7 +698,7 @@ module hth_dma
       .i_cap_ch    (i_cap.ch),
       .i_drop_end  (drop_end),
       .i_drop_ch   (drop_ch),
-      .i_rec_retire(rec_retire),
+      .i_rec_pub   (rec_pub),
       .i_cap_retire(cap_retire),
       .i_retire_ch (resp_head.ch),
       .o_busy      (o_busy)
@@ -602,11 +717,16 @@ module hth_dma
     if (issue && !cand_in_bounds[issue_src]) begin
       evt_nxt[cand_ch[issue_src]].cfg_err = 1'b1;
     end
+    if (hist_cfg_err) begin
+      evt_nxt[hist_cfg_err_ch].cfg_err = 1'b1;
+    end
     if (b_take && ((i_m_bresp == 2'd2) || (i_m_bresp == 2'd3))) begin
       evt_nxt[resp_head.ch].axi_err = 1'b1;
     end
-    if (rec_retire) begin
-      evt_nxt[resp_head.ch].record_done = 1'b1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (rec_pub[c]) begin
+        evt_nxt[c].record_done = 1'b1;
+      end
     end
     if (cap_retire) begin
       evt_nxt[resp_head.ch].cap_done = 1'b1;
@@ -622,15 +742,6 @@ module hth_dma
   end
 
   assign o_evt = evt_r;
-
-  // Histogram records, not yet taken
-  logic hist_unused;
-
-  assign o_hist_ready    = 1'b0;
-  assign o_hist_prod_idx = '0;
-  assign o_hist_done     = '0;
-  assign o_hist_evt      = '0;
-  assign hist_unused     = ^{i_hist_static, i_hist_valid, i_hist, i_hist_cons_idx};
 
 `ifndef SYNTHESIS
   logic [AXI_ADDR_W:0] aw_end;
@@ -653,9 +764,15 @@ module hth_dma
   else $error("hth_dma: burst at %h crosses a 4 KB boundary", aw_addr_r);
   a_aw_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_awvalid && !aw_cap_r |->
+    o_m_awvalid && !aw_cap_r && !aw_hist_r |->
       aw_addr_r >= static_cfg_r[aw_ch_r].ring_base && aw_end <= ring_end_r[aw_ch_r])
   else $error("hth_dma: burst at %h outside the ring of channel %0d", aw_addr_r, aw_ch_r);
+  a_aw_in_hist_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_awvalid && aw_hist_r |-> aw_addr_r >= i_hist_static[aw_ch_r].ring_base &&
+      aw_end <= {1'b0, i_hist_static[aw_ch_r].ring_base} +
+      ((AXI_ADDR_W + 1)'(i_hist_static[aw_ch_r].slot_count) << i_hist_static[aw_ch_r].slot_log2))
+  else $error("hth_dma: burst at %h outside the histogram ring of channel %0d", aw_addr_r, aw_ch_r);
   a_aw_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_awvalid && aw_cap_r |-> aw_addr_r >= static_cfg_r[aw_ch_r].cap_base &&
@@ -686,10 +803,19 @@ module hth_dma
   a_wbeat_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wbeat_count <= resp_count)
   else $error("hth_dma: more bursts being read than outstanding");
-  a_spare_idle :
+  a_hist_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(share_r) <= HIST_SHARE)
+  else $error("hth_dma: %0d grants counted against the histogram share", share_r);
+  a_hist_forced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && hist_force |-> grant[HIST_SRC])
+  else $error("hth_dma: histogram burst passed over after its share");
+  a_reorder_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    grant[SRC_SLOTS-1] == 1'b0 && rd_en[SRC_SLOTS-1] == 1'b0)
-  else $error("hth_dma: spare source slot used");
+    rec_retire && !pub_direct[resp_head.ch] |-> !done_r[resp_head.ch][resp_head.pos])
+  else
+    $error(
+        "hth_dma: channel %0d record %0d completed twice in the window", resp_head.ch, resp_head.pos
+    );
   a_same_ch_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stg_first[0] && stg_first[1] |-> stg_ch[0] != stg_ch[1])

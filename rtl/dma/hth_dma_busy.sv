@@ -14,10 +14,10 @@ module hth_dma_busy
     input logic                    i_cap_take,
     input logic      [   CH_W-1:0] i_cap_ch,
 
-    // Records dropped after their last beat, records and captures retired
+    // Records dropped after their last beat, records published and captures retired
     input logic [NUM_ENG-1:0]           i_drop_end,
     input logic [NUM_ENG-1:0][CH_W-1:0] i_drop_ch,
-    input logic                         i_rec_retire,
+    input logic [ NUM_CH-1:0]           i_rec_pub,
     input logic                         i_cap_retire,
     input logic [   CH_W-1:0]           i_retire_ch,
 
@@ -44,7 +44,7 @@ module hth_dma_busy
     end
   end
 
-  // Count records from their first beat to their drop or their last response
+  // Count records from their first beat to their drop or their publication
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       rec_held_nxt[c] = rec_held_r[c];
@@ -56,7 +56,7 @@ module hth_dma_busy
           rec_held_nxt[c] = rec_held_nxt[c] - 1'b1;
         end
       end
-      if (i_rec_retire && i_retire_ch == CH_W'(c)) begin
+      if (i_rec_pub[c]) begin
         rec_held_nxt[c] = rec_held_nxt[c] - 1'b1;
       end
     end
@@ -92,10 +92,11 @@ module hth_dma_busy
   assign o_busy = busy_r;
 
 `ifndef SYNTHESIS
-  a_rec_retire_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rec_retire |-> rec_held_r[i_retire_ch] != '0)
-  else $error("hth_dma_busy: record of channel %0d retired but none held", i_retire_ch);
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_pub_check
+    a_rec_pub_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_pub[c] |-> rec_held_r[c] != '0)
+    else $error("hth_dma_busy: record of channel %0d published but none held", c);
+  end
   a_cap_retire_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cap_retire |-> cap_open_r[i_retire_ch])
   else $error("hth_dma_busy: capture of channel %0d retired but none held", i_retire_ch);

@@ -4,7 +4,8 @@ module hth_dma_src
   import hth_pkg::*;
 #(
     parameter int unsigned DEPTH      = 2048,
-    parameter int unsigned DESC_DEPTH = 512
+    parameter int unsigned DESC_DEPTH = 512,
+    parameter int unsigned POS_W      = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -22,6 +23,7 @@ module hth_dma_src
     output logic [       CH_W-1:0] o_drop_ch,
     input  logic                   i_stg_keep,
     input  logic [ RING_IDX_W-1:0] i_stg_idx,
+    input  logic [      POS_W-1:0] i_stg_pos,
 
     input static_cfg_t [NUM_CH-1:0]               i_static_cfg,
     input logic        [NUM_CH-1:0][AXI_ADDR_W:0] i_ring_end,
@@ -31,11 +33,14 @@ module hth_dma_src
     output logic [AXI_ADDR_W-1:0] o_cand_addr,
     output logic [           4:0] o_cand_len,
     output logic [      CH_W-1:0] o_cand_ch,
-    output logic [RING_IDX_W-1:0] o_cand_idx,
-    output logic [RING_IDX_W-1:0] o_cand_next_idx,
+    output logic [     POS_W-1:0] o_cand_pos,
     output logic                  o_cand_rec_last,
     output logic                  o_cand_in_ring,
     input  logic                  i_cand_grant,
+
+    // Channel and slot of the burst offered in the next cycle
+    output logic [      CH_W-1:0] o_cand_ch_nxt,
+    output logic [RING_IDX_W-1:0] o_cand_idx_nxt,
 
     // Beat reads, data one cycle later
     input  logic                  i_rd_en,
@@ -46,12 +51,13 @@ module hth_dma_src
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam int unsigned DPTR_W = $clog2(DESC_DEPTH);
   localparam int unsigned DCNT_W = $clog2(DESC_DEPTH + 1);
-  localparam int unsigned DESC_W = CH_W + RING_IDX_W + REC_BEATS_W;
+  localparam int unsigned DESC_W = CH_W + RING_IDX_W + POS_W + REC_BEATS_W;
   localparam int unsigned ROOM_W = AXI_ADDR_W + 2;
 
   typedef struct packed {
     logic [CH_W-1:0]        ch;
     logic [RING_IDX_W-1:0]  idx;
+    logic [POS_W-1:0]       pos;
     logic [REC_BEATS_W-1:0] beats;
   } desc_t;
 
@@ -100,7 +106,7 @@ module hth_dma_src
   logic                          rec_active_r;
   logic        [       CH_W-1:0] cur_ch_r;
   logic        [ RING_IDX_W-1:0] cur_idx_r;
-  logic        [ RING_IDX_W-1:0] cur_next_idx_r;
+  logic        [      POS_W-1:0] cur_pos_r;
   logic        [REC_BEATS_W-1:0] cur_beats_r;
   logic        [ AXI_ADDR_W-1:0] slot_off_r;
   logic        [ AXI_ADDR_W-1:0] slot_addr_r;
@@ -116,7 +122,7 @@ module hth_dma_src
   logic        [            4:0] cand_len_r;
   logic        [       CH_W-1:0] cand_ch_r;
   logic        [ RING_IDX_W-1:0] cand_idx_r;
-  logic        [ RING_IDX_W-1:0] cand_next_idx_r;
+  logic        [      POS_W-1:0] cand_pos_r;
   logic                          cand_rec_last_r;
   logic                          cand_in_ring_r;
   logic                          cand_load;
@@ -200,6 +206,7 @@ module hth_dma_src
     if (o_stg_first && i_stg_keep) begin
       desc_wdata.ch    <= stg_beat_r.ch;
       desc_wdata.idx   <= i_stg_idx;
+      desc_wdata.pos   <= i_stg_pos;
       desc_wdata.beats <= stg_beat_r.beats;
     end
   end
@@ -395,16 +402,14 @@ module hth_dma_src
     if (load_state_r == LD_READ) begin
       cur_ch_r    <= desc_out.ch;
       cur_idx_r   <= desc_out.idx;
+      cur_pos_r   <= desc_out.pos;
       cur_beats_r <= desc_out.beats;
     end
     // Latch the channel's ring bounds once, so that no burst path reads the shared configuration
     if (load_state_r == LD_OFFSET) begin
-      slot_off_r <= AXI_ADDR_W'(cur_idx_r) << i_static_cfg[cur_ch_r].slot_log2;
-      // Find the slot after this one here, which keeps the ring step off the issue path
-      cur_next_idx_r <= (cur_idx_r == i_static_cfg[cur_ch_r].slot_count - 1'b1) ? '0 :
-          cur_idx_r + 1'b1;
+      slot_off_r  <= AXI_ADDR_W'(cur_idx_r) << i_static_cfg[cur_ch_r].slot_log2;
       ring_base_r <= i_static_cfg[cur_ch_r].ring_base;
-      ring_end_r <= i_ring_end[cur_ch_r];
+      ring_end_r  <= i_ring_end[cur_ch_r];
     end
     if (load_state_r == LD_BASE) begin
       slot_addr_r <= ring_base_r + slot_off_r;
@@ -444,7 +449,7 @@ module hth_dma_src
       cand_len_r      <= burst_len;
       cand_ch_r       <= cur_ch_r;
       cand_idx_r      <= cur_idx_r;
-      cand_next_idx_r <= cur_next_idx_r;
+      cand_pos_r      <= cur_pos_r;
       cand_rec_last_r <= seg_end && seg_header_r;
       cand_in_ring_r  <= burst_in_ring;
     end
@@ -454,8 +459,9 @@ module hth_dma_src
   assign o_cand_addr     = cand_addr_r;
   assign o_cand_len      = cand_len_r;
   assign o_cand_ch       = cand_ch_r;
-  assign o_cand_idx      = cand_idx_r;
-  assign o_cand_next_idx = cand_next_idx_r;
+  assign o_cand_pos      = cand_pos_r;
+  assign o_cand_ch_nxt   = cand_load ? cur_ch_r : cand_ch_r;
+  assign o_cand_idx_nxt  = cand_load ? cur_idx_r : cand_idx_r;
   assign o_cand_rec_last = cand_rec_last_r;
   assign o_cand_in_ring  = cand_in_ring_r;
 
@@ -503,11 +509,6 @@ module hth_dma_src
   a_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cand_grant |-> o_cand_valid)
   else $error("hth_dma_src: grant without a burst");
-  a_next_idx :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cand_valid |-> cand_next_idx_r ==
-      ((cand_idx_r == i_static_cfg[cand_ch_r].slot_count - 1'b1) ? '0 : cand_idx_r + 1'b1))
-  else $error("hth_dma_src: next slot %0d after slot %0d", cand_next_idx_r, cand_idx_r);
   a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_active_r |-> room_r == $signed(
       {1'b0, ring_end_r}

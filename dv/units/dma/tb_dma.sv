@@ -8,70 +8,70 @@ module tb_dma;
   localparam int unsigned NUM_SRC = NUM_ENG;
   localparam int unsigned WATCHDOG = 3_000_000;
 
-  logic                                         clk;
-  logic                                         rst_n;
+  logic                                          clk;
+  logic                                          rst_n;
 
-  static_cfg_t [    NUM_CH-1:0]                 scfg;
-  static_cfg_t [    NUM_CH-1:0]                 scfg_dut;
-  logic        [    NUM_CH-1:0][AXI_ADDR_W-1:0] cap_base;
-  logic        [    NUM_CH-1:0][AXI_ADDR_W-1:0] cap_size;
-  logic        [    NUM_CH-1:0]                 ch_reset;
-  logic        [   NUM_SRC-1:0]                 rec_valid;
-  logic        [   NUM_SRC-1:0]                 rec_ready;
-  rec_beat_t   [   NUM_SRC-1:0]                 rec;
-  logic        [   NUM_SRC-1:0][ REC_BEATS_W:0] fifo_free;
-  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] cons_idx;
-  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] prod_idx;
-  ch_evt_t     [    NUM_CH-1:0]                 evt;
-  logic                                         cap_valid;
-  logic        [    NUM_CH-1:0]                 cap_ready;
-  cap_beat_t                                    cap;
-  logic        [    NUM_CH-1:0]                 busy;
+  static_cfg_t  [    NUM_CH-1:0]                 scfg;
+  static_cfg_t  [    NUM_CH-1:0]                 scfg_dut;
+  logic         [    NUM_CH-1:0][AXI_ADDR_W-1:0] cap_base;
+  logic         [    NUM_CH-1:0][AXI_ADDR_W-1:0] cap_size;
+  logic         [    NUM_CH-1:0]                 ch_reset;
+  logic         [   NUM_SRC-1:0]                 rec_valid;
+  logic         [   NUM_SRC-1:0]                 rec_ready;
+  rec_beat_t    [   NUM_SRC-1:0]                 rec;
+  logic         [   NUM_SRC-1:0][ REC_BEATS_W:0] fifo_free;
+  logic         [    NUM_CH-1:0][RING_IDX_W-1:0] cons_idx;
+  logic         [    NUM_CH-1:0][RING_IDX_W-1:0] prod_idx;
+  ch_evt_t      [    NUM_CH-1:0]                 evt;
+  logic                                          cap_valid;
+  logic         [    NUM_CH-1:0]                 cap_ready;
+  cap_beat_t                                     cap;
+  logic         [    NUM_CH-1:0]                 busy;
 
-  hist_static_t [   NUM_CH-1:0]                 hist_scfg;
-  logic                                         hist_valid;
-  logic                                         hist_ready;
-  rec_beat_t                                    hist;
-  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] hist_cons_idx;
-  logic        [    NUM_CH-1:0][RING_IDX_W-1:0] hist_prod_idx;
-  logic        [    NUM_CH-1:0]                 hist_done;
-  hist_evt_t   [    NUM_CH-1:0]                 hist_evt;
+  hist_static_t [    NUM_CH-1:0]                 hist_scfg;
+  logic                                          hist_valid;
+  logic                                          hist_ready;
+  rec_beat_t                                     hist;
+  logic         [    NUM_CH-1:0][RING_IDX_W-1:0] hist_cons_idx;
+  logic         [    NUM_CH-1:0][RING_IDX_W-1:0] hist_prod_idx;
+  logic         [    NUM_CH-1:0]                 hist_done;
+  hist_evt_t    [    NUM_CH-1:0]                 hist_evt;
 
-  logic                                         awvalid;
-  logic                                         awready;
-  logic        [  AXI_ID_W-1:0]                 awid;
-  logic        [AXI_ADDR_W-1:0]                 awaddr;
-  logic        [           7:0]                 awlen;
-  logic        [           2:0]                 awsize;
-  logic        [           1:0]                 awburst;
-  logic                                         awlock;
-  logic        [           3:0]                 awcache;
-  logic        [           2:0]                 awprot;
-  logic        [           3:0]                 awqos;
-  logic                                         wvalid;
-  logic                                         wready;
-  logic        [AXI_DATA_W-1:0]                 wdata;
-  logic        [AXI_STRB_W-1:0]                 wstrb;
-  logic                                         wlast;
-  logic                                         bvalid;
-  logic                                         bready;
-  logic        [  AXI_ID_W-1:0]                 bid;
-  logic        [           1:0]                 bresp;
+  logic                                          awvalid;
+  logic                                          awready;
+  logic         [  AXI_ID_W-1:0]                 awid;
+  logic         [AXI_ADDR_W-1:0]                 awaddr;
+  logic         [           7:0]                 awlen;
+  logic         [           2:0]                 awsize;
+  logic         [           1:0]                 awburst;
+  logic                                          awlock;
+  logic         [           3:0]                 awcache;
+  logic         [           2:0]                 awprot;
+  logic         [           3:0]                 awqos;
+  logic                                          wvalid;
+  logic                                          wready;
+  logic         [AXI_DATA_W-1:0]                 wdata;
+  logic         [AXI_STRB_W-1:0]                 wstrb;
+  logic                                          wlast;
+  logic                                          bvalid;
+  logic                                          bready;
+  logic         [  AXI_ID_W-1:0]                 bid;
+  logic         [           1:0]                 bresp;
 
   hth_dma dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_static_cfg(scfg_dut),
-      .i_ch_reset  (ch_reset),
-      .i_rec_valid (rec_valid),
-      .o_rec_ready (rec_ready),
-      .i_rec       (rec),
-      .o_fifo_free (fifo_free),
-      .i_cons_idx  (cons_idx),
-      .o_prod_idx  (prod_idx),
-      .i_cap_valid (cap_valid),
-      .o_cap_ready (cap_ready),
-      .i_cap       (cap),
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_static_cfg   (scfg_dut),
+      .i_ch_reset     (ch_reset),
+      .i_rec_valid    (rec_valid),
+      .o_rec_ready    (rec_ready),
+      .i_rec          (rec),
+      .o_fifo_free    (fifo_free),
+      .i_cons_idx     (cons_idx),
+      .o_prod_idx     (prod_idx),
+      .i_cap_valid    (cap_valid),
+      .o_cap_ready    (cap_ready),
+      .i_cap          (cap),
       .i_hist_static  (hist_scfg),
       .i_hist_valid   (hist_valid),
       .o_hist_ready   (hist_ready),
@@ -80,28 +80,28 @@ module tb_dma;
       .o_hist_prod_idx(hist_prod_idx),
       .o_hist_done    (hist_done),
       .o_hist_evt     (hist_evt),
-      .o_busy      (busy),
-      .o_m_awvalid (awvalid),
-      .i_m_awready (awready),
-      .o_m_awid    (awid),
-      .o_m_awaddr  (awaddr),
-      .o_m_awlen   (awlen),
-      .o_m_awsize  (awsize),
-      .o_m_awburst (awburst),
-      .o_m_awlock  (awlock),
-      .o_m_awcache (awcache),
-      .o_m_awprot  (awprot),
-      .o_m_awqos   (awqos),
-      .o_m_wvalid  (wvalid),
-      .i_m_wready  (wready),
-      .o_m_wdata   (wdata),
-      .o_m_wstrb   (wstrb),
-      .o_m_wlast   (wlast),
-      .i_m_bvalid  (bvalid),
-      .o_m_bready  (bready),
-      .i_m_bid     (bid),
-      .i_m_bresp   (bresp),
-      .o_evt       (evt)
+      .o_busy         (busy),
+      .o_m_awvalid    (awvalid),
+      .i_m_awready    (awready),
+      .o_m_awid       (awid),
+      .o_m_awaddr     (awaddr),
+      .o_m_awlen      (awlen),
+      .o_m_awsize     (awsize),
+      .o_m_awburst    (awburst),
+      .o_m_awlock     (awlock),
+      .o_m_awcache    (awcache),
+      .o_m_awprot     (awprot),
+      .o_m_awqos      (awqos),
+      .o_m_wvalid     (wvalid),
+      .i_m_wready     (wready),
+      .o_m_wdata      (wdata),
+      .o_m_wstrb      (wstrb),
+      .o_m_wlast      (wlast),
+      .i_m_bvalid     (bvalid),
+      .o_m_bready     (bready),
+      .i_m_bid        (bid),
+      .i_m_bresp      (bresp),
+      .o_evt          (evt)
   );
 
   // Clock and watchdog
@@ -150,14 +150,21 @@ module tb_dma;
     end
   endtask
 
+  function automatic int unsigned ring_next(int unsigned idx, int unsigned count);
+    return (idx + 1 == count) ? 0 : idx + 1;
+  endfunction
+
+  logic        [NUM_CH-1:0] ch_reset_seen;
+
+
   // Test knobs
-  int unsigned n_records;
-  int unsigned aw_ready_pct;
-  int unsigned w_ready_pct;
-  int unsigned b_delay_max;
-  int unsigned err_pct;
-  int unsigned cons_pct;
-  logic        stop_sources;
+  int unsigned              n_records;
+  int unsigned              aw_ready_pct;
+  int unsigned              w_ready_pct;
+  int unsigned              b_delay_max;
+  int unsigned              err_pct;
+  int unsigned              cons_pct;
+  logic                     stop_sources;
 
   // Expected layout of accepted records
   typedef struct {
@@ -195,10 +202,6 @@ module tb_dma;
     return {id[31:0], b[31:0], h, ~h ^ 32'h5A5A_0000};
   endfunction
 
-  function automatic int unsigned ring_next(int unsigned idx, int unsigned count);
-    return (idx + 1 == count) ? 0 : idx + 1;
-  endfunction
-
   function automatic int ch_of_addr(logic [31:0] addr);
     if (u_caps.owns(addr)) return u_caps.ch_of_region(addr);
     for (int c = 0; c < NUM_CH; c++) begin
@@ -206,7 +209,7 @@ module tb_dma;
       longint unsigned hi = lo + (longint'(scfg[c].slot_count) << scfg[c].slot_log2);
       if (addr >= lo && addr < hi) return c;
     end
-    return -1;
+    return hist_ch_of_addr(addr);
   endfunction
 
   // Ring configuration: rings near 4 KB boundaries with few slots
@@ -349,9 +352,10 @@ module tb_dma;
     int unsigned len;
   } b_ent_t;
 
-  aw_ent_t     aw_q        [$];
-  w_ent_t      w_q         [$];
-  b_ent_t      b_q         [$];
+  int unsigned n_hist_axierr;
+  aw_ent_t     aw_q          [$];
+  w_ent_t      w_q           [$];
+  b_ent_t      b_q           [$];
   int unsigned outstanding;
 
   always @(posedge clk) begin
@@ -438,6 +442,7 @@ module tb_dma;
         bq = b_q.pop_front();
         outstanding--;
         if (bq.resp[1]) n_axierr_model[ch_of_addr(bq.addr)]++;
+        if (bq.resp[1] && hist_owns(bq.addr)) n_hist_axierr++;
         if (u_caps.owns(bq.addr)) u_caps.ack(bq.addr, bq.len);
         else for (int i = 0; i < int'(bq.len); i++) exp_acked[bq.addr+16*i] = 1'b1;
       end
@@ -456,7 +461,6 @@ module tb_dma;
 
   // Publication monitor and events
   logic [NUM_CH-1:0][RING_IDX_W-1:0] prod_seen;
-  logic [NUM_CH-1:0] ch_reset_seen;
   always @(posedge clk) begin
     ch_reset_seen <= ch_reset;
     if (rst_n && ch_reset_seen == '0) begin
@@ -555,7 +559,8 @@ module tb_dma;
     t0 = cycle;
     while ((pending[0].size() + pending[1].size() + pending[2].size() + pending[3].size() +
             pending[4].size() + pending[5].size() + pending[6].size() + pending[7].size()) != 0 ||
-           aw_q.size() != 0 || b_q.size() != 0 || !u_caps.idle()) begin
+           aw_q.size() != 0 || b_q.size() != 0 || !u_caps.idle() || hist_in_flight() != 0 ||
+           hist_valid) begin
       @(posedge clk);
       if (cycle - t0 > 200000) begin
         fail("records not published after the sources stopped");
@@ -771,20 +776,23 @@ module tb_dma;
   localparam int unsigned STAGES_2_TO_6 = 5 * (512 + 8);
   localparam int unsigned RAW_4096_BEATS = 2052;
   int unsigned held_cycles;
+  int unsigned n_flagged_pubs;
+
+
   int unsigned hold_lag = 800;
 
 
   // Queue 0 takes a raw 8192-point record, then a short record of channel 5 and, after the
   // stages of a 4096-point frame, a raw 4096-point record, as engine 0 would unload them.
   // Queue 1 takes a raw 8192-point record that starts later and then the older record of
-  // channel 5, so queue 0's header of channel 5 waits for queue 1's tail. A second pass sends
-  // channel 6 instead of 5, which waits for nothing.
+  // channel 5, so queue 0's record of channel 5 is ready to complete while the older one still
+  // sits behind queue 1's tail. A second pass sends channel 6 instead of 5.
   task automatic hold_pass(int unsigned pass, output int unsigned unload, output int unsigned span,
                            output int unsigned held);
     bit older_sent;
     older_sent = 1'b0;
     u_caps.stop_plans = 1'b0;
-    // Count the cycles in which queue 0's last burst may not issue
+    // Count the cycles in which queue 0's last burst is kept back
     fork
       forever begin
         @(posedge clk);
@@ -820,7 +828,7 @@ module tb_dma;
   endtask
 
   task automatic port_hold();
-    int unsigned unload[2], span[2], held[2];
+    int unsigned unload[2], span[2], held[2], flagged[2];
     aw_ready_pct = 100;
     w_ready_pct = 100;
     b_delay_max = 0;
@@ -830,13 +838,27 @@ module tb_dma;
     u_caps.avail_pct = 100;
     void'($value$plusargs("hold_lag=%d", hold_lag));
     $display("port hold: queue 1 starts %0d cycles after queue 0", hold_lag);
-    for (int pass = 0; pass < 2; pass++) hold_pass(pass, unload[pass], span[pass], held[pass]);
+    for (int pass = 0; pass < 2; pass++) begin
+      int unsigned flagged_before;
+      flagged_before = n_flagged_pubs;
+      hold_pass(pass, unload[pass], span[pass], held[pass]);
+      flagged[pass] = n_flagged_pubs - flagged_before;
+    end
 
-    // Check that only the first pass waited. Engine 0 idles while its record of channel 5
-    // waits for queue 1, where a scheduler would give it other work, so only the difference
-    // between the passes measures the wait.
-    if (held[0] == 0) fail("queue 0 never waited for queue 1");
-    if (held[1] != 0) fail("queue 0 waited without a record of its channel in queue 1");
+    // Check that no pass waited: queue 0's record of channel 5 issues its header ahead of the
+    // older one in queue 1, completes first and is published after it from the window
+    if (held[0] != 0 || held[1] != 0)
+      fail($sformatf("queue 0 kept a header back for %0d and %0d cycles", held[0], held[1]));
+    if (flagged[0] == 0) fail("the record of channel 5 did not complete ahead of the older one");
+    if (flagged[1] != 0) fail("a record completed ahead of an older one without a reason");
+    for (int c = 0; c < NUM_CH; c++)
+      if (n_drop_evt[c] != 0) fail($sformatf("ch %0d dropped %0d records", c, n_drop_evt[c]));
+    if (unload[0] > unload[1])
+      fail($sformatf(
+           "raw 4096-point unload of %0d cycles after the record of channel 5, %0d without",
+           unload[0],
+           unload[1]
+           ));
     if (n_published != n_accepted)
       fail($sformatf("%0d records published, %0d accepted", n_published, n_accepted));
     if (exp_mem.size() != 0) fail($sformatf("%0d expected beats never published", exp_mem.size()));
@@ -844,13 +866,457 @@ module tb_dma;
       fail($sformatf("%0d captures done of %0d started", u_caps.n_done, u_caps.n_started));
     errors += u_caps.errors;
     $display(
-        "RESULT dma_raw4096_unload_held %0d cycles to the last row, %0d without the wait (no target)",
+        "RESULT dma_raw4096_unload_held %0d cycles to the last row behind the record of channel 5 (target at most %0d, the pass without it)",
         unload[0], unload[1]);
-    $display(
-        "RESULT dma_hold_added %0d cycles that the wait adds to the end of the raw 4096-point unload (no target)",
-        int'(span[0]) - int'(span[1]));
+    $display("RESULT dma_hold_cycles %0d cycles for which a header was kept back (target 0)",
+             held[0] + held[1]);
     if (errors == 0) $display("TEST PASSED dma port hold: %0d records checked", n_published);
     else $display("TEST FAILED dma port hold: %0d errors", errors);
+  endtask
+
+
+  `include "dv/units/dma/tb_dma_hist.svh"
+
+
+  // Histogram records: alone, beside records and captures with stalls and errors, and
+  // against saturated record queues and captures for the share
+
+  localparam int unsigned SHARE_CYCLES = 60000;
+
+  task automatic hist_phase(string name, int unsigned records, int unsigned hist_records,
+                            bit with_others);
+    n_records = records;
+    sent[0] = 0;
+    sent[1] = 0;
+    hist_sent = 0;
+    hist_n_records = hist_records;
+    stop_sources = 1'b0;
+    hist_stop = 1'b0;
+    $display(
+        "phase %s: %0d histogram records, %0d records per source, %0d captures, AW %0d%% W %0d%% ready, B delay <= %0d, %0d%% errors",
+        name, hist_records, with_others ? records : 0, with_others ? n_caps : 0, aw_ready_pct,
+        w_ready_pct, b_delay_max, err_pct);
+    if (with_others) begin
+      fork
+        run_source(0);
+        run_source(1);
+        u_caps.run(n_caps);
+        run_hist();
+      join
+    end else begin
+      run_hist();
+    end
+    cons_pct = 100;
+    hist_cons_pml = 1000;
+    hist_stall_low = 1'b0;
+    drain();
+    $display("phase %s: done at cycle %0d, %0d histogram records published, %0d done pulses", name,
+             cycle, hist_published, hist_done_pulses);
+  endtask
+
+  bit hist_busy_check;
+
+  task automatic hist_test();
+    int unsigned drops, bigs, outside, share_x100;
+    u_caps.no_top = 1'b1;
+    configure_hist(1'b0);
+    hist_reset_model();
+    ch_reset <= '1;
+    @(posedge clk);
+    ch_reset <= '0;
+    repeat (4) @(posedge clk);
+
+    // Histogram records alone, quick memory, small rings
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_delay_max = 0;
+    err_pct = 0;
+    cons_pct = 100;
+    hist_cons_pml = 300;
+    hist_gap_pct = 10;
+    hist_ch_lo = 0;
+    hist_ch_hi = NUM_CH - 1;
+    hist_busy_check = 1'b1;
+    hist_phase("histogram alone", 0, 150, 1'b0);
+    hist_busy_check = 1'b0;
+
+    // Beside records and captures, with stalls, error responses and a slow consumer
+    aw_ready_pct = 50;
+    w_ready_pct = 60;
+    b_delay_max = 40;
+    err_pct = 8;
+    cons_pct = 20;
+    hist_cons_pml = 100;
+    hist_stall_low = 1'b1;
+    hist_gap_pct = 20;
+    n_caps = 20;
+    u_caps.start_pct = 2;
+    u_caps.avail_pct = 70;
+    hist_phase("histogram with records", 80, 200, 1'b1);
+
+    // Restart every histogram ring from slot 0
+    for (int c = 0; c < NUM_CH; c++) hist_resv_model[c] = 0;
+    ch_reset <= '1;
+    @(posedge clk);
+    ch_reset <= '0;
+    repeat (2) @(posedge clk);
+    for (int c = 0; c < NUM_CH; c++)
+      if (hist_prod_idx[c] != 0)
+        fail($sformatf(
+             "ch %0d histogram producer index %0d after the channel reset", c, hist_prod_idx[c]));
+
+    // Counts of the first two phases
+    drops = 0;
+    bigs = 0;
+    outside = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (hist_drop_evt[c] != hist_drop_model[c])
+        fail($sformatf(
+             "ch %0d histogram drops %0d, expected %0d", c, hist_drop_evt[c], hist_drop_model[c]));
+      if (n_cfgerr_evt[c] != n_big_model[c] + hist_big_model[c] + hist_outside[c] +
+          u_caps.n_cfgerr_model[c])
+        fail($sformatf(
+             "ch %0d cfg errors %0d, expected %0d oversized records, %0d oversized histogram records, %0d bursts outside the histogram ring and %0d capture bursts",
+             c,
+             n_cfgerr_evt[c],
+             n_big_model[c],
+             hist_big_model[c],
+             hist_outside[c],
+             u_caps.n_cfgerr_model[c]
+             ));
+      if (n_axierr_evt[c] != n_axierr_model[c])
+        fail($sformatf("ch %0d AXI errors %0d, expected %0d", c, n_axierr_evt[c], n_axierr_model[c]
+             ));
+      drops += hist_drop_model[c];
+      bigs += hist_big_model[c];
+      outside += hist_outside[c];
+    end
+    if (hist_published != hist_accepted)
+      fail($sformatf("%0d histogram records published, %0d accepted", hist_published, hist_accepted
+           ));
+    if (hist_done_pulses != hist_accepted + drops + bigs)
+      fail($sformatf(
+           "%0d done pulses for %0d published, %0d dropped and %0d oversized records",
+           hist_done_pulses,
+           hist_accepted,
+           drops,
+           bigs
+           ));
+    if (drops == 0) fail("no histogram record was dropped on a full ring");
+    if (bigs == 0) fail("no oversized histogram record was exercised");
+    if (outside == 0) fail("no histogram burst fell outside its ring");
+    if (hist_page_cuts == 0) fail("no histogram burst was cut at a 4 KB boundary");
+    if (hist_max_beats != 4100) fail("no histogram record of 4,100 beats was sent");
+    if (n_hist_axierr == 0) fail("no error response to a histogram burst");
+    $display(
+        "histogram: %0d published, %0d dropped on a full ring, %0d oversized, %0d bursts outside the ring, %0d cut at 4 KB, %0d error responses",
+        hist_published, drops, bigs, outside, hist_page_cuts, n_hist_axierr);
+
+    // Share: queues streaming raw 8192-point records, captures at their full share and
+    // histogram records back to back
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_delay_max = 0;
+    err_pct = 0;
+    cons_pct = 100;
+    hist_cons_pml = 1000;
+    hist_gap_pct = 0;
+    configure_hist(1'b1);
+    scfg[0].slot_count = RING_IDX_W'(8);
+    scfg[1].slot_count = RING_IDX_W'(8);
+    for (int c = 0; c < NUM_CH; c++) begin
+      resv_model[c] = 0;
+      hist_resv_model[c] = 0;
+    end
+    repeat (4) @(posedge clk);
+    ch_reset <= '1;
+    @(posedge clk);
+    ch_reset <= '0;
+    repeat (2) @(posedge clk);
+    u_caps.full_share = 1'b1;
+    u_caps.start_pct = 100;
+    u_caps.avail_pct = 100;
+    u_caps.stop_plans = 1'b0;
+    stop_stream = 1'b0;
+    hist_stop = 1'b0;
+    hist_sent = 0;
+    hist_n_records = 1 << 20;
+    hist_ch_lo = 0;
+    hist_ch_hi = NUM_CH - 1;
+    $display(
+        "phase share: raw 8192-point records on both queues, captures at their full share, histogram records back to back");
+    fork
+      u_caps.run(1 << 20);
+      while (!stop_stream) send_unload(0, 0, 4100, 0);
+      while (!stop_stream) send_unload(1, 1, 4100, 0);
+      run_hist();
+      begin
+        repeat (2000) @(posedge clk);
+        share_count = 1'b1;
+        repeat (SHARE_CYCLES) @(posedge clk);
+        share_count = 1'b0;
+        stop_stream = 1'b1;
+        u_caps.stop_plans = 1'b1;
+        hist_stop = 1'b1;
+      end
+    join
+    drain();
+    if (n_published != n_accepted)
+      fail($sformatf("%0d records published, %0d accepted", n_published, n_accepted));
+    if (hist_published != hist_accepted)
+      fail($sformatf("%0d histogram records published, %0d accepted", hist_published, hist_accepted
+           ));
+    if (exp_mem.size() != 0) fail($sformatf("%0d expected beats never published", exp_mem.size()));
+    if (u_caps.n_done != u_caps.n_started)
+      fail($sformatf("%0d captures done of %0d started", u_caps.n_done, u_caps.n_started));
+    errors += u_caps.errors;
+    share_x100 = 100 * share_closed / share_hist_grants;
+    $display(
+        "share: %0d histogram grants, %0d others (%0d of them while a histogram burst waited), longest run of others while it waited %0d",
+        share_hist_grants, share_other_grants, share_contended, share_run_max);
+    $display(
+        "RESULT dma_hist_share_run %0d grants of other sources in a row while a histogram burst waited (target at most %0d)",
+        share_run_max, HIST_SHARE);
+    $display(
+        "RESULT dma_hist_share %0d.%02d other grants while a histogram burst waited, on average before its grant (target at most %0d, one grant in %0d)",
+        share_x100 / 100, share_x100 % 100, HIST_SHARE, HIST_SHARE + 1);
+    if (share_run_max > HIST_SHARE)
+      fail($sformatf("%0d other grants in a row while a histogram burst waited", share_run_max));
+    if (share_closed > share_hist_grants * HIST_SHARE)
+      fail("histogram records took less than one grant in 17 while they waited");
+    if (share_contended < share_other_grants * 9 / 10)
+      fail($sformatf(
+           "a histogram burst waited at only %0d of %0d other grants",
+           share_contended,
+           share_other_grants
+           ));
+    if (errors == 0)
+      $display(
+          "TEST PASSED dma histogram: %0d histogram records and %0d records checked",
+          hist_published,
+          n_published
+      );
+    else $display("TEST FAILED dma histogram: %0d errors", errors);
+  endtask
+
+  // Worst raw unloads: queue 0 full of raw 64-point records, queue 1 streaming raw
+  // 8192-point records and the captures taking their full third of the port
+
+  // Charged unload U of a raw frame by smallest counted N (first index) and N, and the part of
+  // it that covers a trace frame's wait for room after it, with the histogram share off and on,
+  // as printed by dv/units/dma/raw_unload.py --sv
+  localparam int unsigned RAW_UNLOAD_OFF[6:13][6:13] = '{
+      '{236, 342, 586, 1001, 1911, 3467, 6852, 9672},
+      '{0, 255, 452, 773, 1496, 2678, 5313, 8133},
+      '{0, 0, 387, 657, 1278, 2255, 4481, 7301},
+      '{0, 0, 0, 568, 1135, 2005, 4018, 6837},
+      '{0, 0, 0, 0, 1112, 1959, 3926, 6746},
+      '{0, 0, 0, 0, 0, 1936, 3879, 6699},
+      '{0, 0, 0, 0, 0, 0, 3856, 6676},
+      '{0, 0, 0, 0, 0, 0, 0, 6664}
+  };
+  localparam int unsigned TRACE_WAIT_OFF[6:13] = '{90, 50, 36, 0, 0, 0, 0, 0};
+  localparam int unsigned RAW_UNLOAD_ON[6:13][6:13] = '{
+      '{323, 439, 704, 1162, 2158, 3885, 7611, 10840},
+      '{0, 314, 528, 883, 1674, 2991, 5897, 9126},
+      '{0, 0, 456, 755, 1434, 2528, 4987, 8216},
+      '{0, 0, 0, 637, 1257, 2234, 4459, 7688},
+      '{0, 0, 0, 0, 1232, 2184, 4359, 7587},
+      '{0, 0, 0, 0, 0, 2158, 4308, 7537},
+      '{0, 0, 0, 0, 0, 0, 4282, 7511},
+      '{0, 0, 0, 0, 0, 0, 0, 7498}
+  };
+  localparam int unsigned TRACE_WAIT_ON[6:13] = '{150, 76, 60, 0, 0, 0, 0, 0};
+
+  localparam int unsigned CHAIN_CH = 0;
+  localparam int unsigned MEASURE_CH = 1;
+  localparam int unsigned STREAM_CH = 2;
+
+  bit chain_share;
+  bit stop_stream;
+
+  function automatic int unsigned stages_of_n(int unsigned log2n);
+    return (log2n + 1) / 2;
+  endfunction
+
+  // Rings of the chain test: raw 64-point records in 4 KB slots whose payload crosses a page,
+  // raw records of every N in 128 KB slots, raw 8192-point records on queue 1
+  task automatic configure_chain();
+    scfg[CHAIN_CH].ring_base = 32'h1000_0000 + 32'd3584;
+    scfg[CHAIN_CH].slot_log2 = SLOT_LOG2_W'(12);
+    scfg[CHAIN_CH].slot_count = RING_IDX_W'(1000);
+    scfg[MEASURE_CH].ring_base = 32'h1100_0000 + 32'd64 * ($urandom % 64);
+    scfg[MEASURE_CH].slot_log2 = SLOT_LOG2_W'(17);
+    scfg[MEASURE_CH].slot_count = RING_IDX_W'(100);
+    scfg[STREAM_CH].ring_base = 32'h1200_0000;
+    scfg[STREAM_CH].slot_log2 = SLOT_LOG2_W'(17);
+    scfg[STREAM_CH].slot_count = RING_IDX_W'(6);
+  endtask
+
+  // Offer a record at a beat a cycle and count from the offer of its first beat, as the engine
+  // offers its first row, to the take of the first beat of its last row
+  task automatic send_from_offer(int s, int unsigned ch, int unsigned beats,
+                                 output int unsigned to_row, output int unsigned to_last);
+    int unsigned id, offered_at;
+    id = next_id++;
+    offered_at = 0;
+    for (int b = 0; b < int'(beats); b++) begin
+      @(negedge clk);
+      rec_valid[s] = 1'b1;
+      rec[s].ch    = CH_W'(ch);
+      rec[s].beats = REC_BEATS_W'(beats);
+      rec[s].first = (b == 0);
+      rec[s].last  = (b == int'(beats) - 1);
+      rec[s].data  = beat_data(id, ch, b);
+      if (b == 0) offered_at = cycle;
+      #1;
+      while (!rec_ready[s]) begin
+        @(negedge clk);
+        #1;
+      end
+      @(posedge clk);
+      if (b == int'(beats) - 8) to_row = cycle - offered_at + 1;
+    end
+    to_last = cycle - offered_at + 1;
+    @(negedge clk);
+    rec_valid[s] = 1'b0;
+  endtask
+
+  // Fill queue 0 with a chain of raw frames until it is full at the end of an unload and holds
+  // no record of the other channel
+  task automatic fill_chain(int unsigned ch, int unsigned beats, int unsigned gap,
+                            int unsigned other_ch);
+    int unsigned full_ends, unused, took;
+    full_ends = 0;
+    while (full_ends < 3) begin
+      send_from_offer(0, ch, beats, unused, took);
+      if (took > beats && pending[other_ch].size() == 0) full_ends++;
+      else full_ends = 0;
+      repeat (gap) @(posedge clk);
+    end
+  endtask
+
+  // Measure a raw frame of 2^log2n points and a trace frame's wait for room behind a queue that
+  // was full of raw frames of 2^log2m points, for each phase
+  task automatic chain_sweep(int unsigned log2m, int unsigned log2n, int unsigned phases[],
+                             output int unsigned raw_worst, output int unsigned trace_worst);
+    int unsigned n, m, gap, gap_m, fill_ch, other_ch, unload, unused, wait_start;
+    n = 1 << log2n;
+    m = 1 << log2m;
+    gap = (stages_of_n(log2n) - 1) * (n / 8 + 8);
+    gap_m = (stages_of_n(log2m) - 1) * (m / 8 + 8);
+    fill_ch = (log2m == 6) ? CHAIN_CH : MEASURE_CH;
+    other_ch = (log2m == 6) ? MEASURE_CH : CHAIN_CH;
+    raw_worst = 0;
+    trace_worst = 0;
+    foreach (phases[i]) begin
+      // Raw frame: its stages 2 to S after the last full unload, then its unload
+      fill_chain(fill_ch, m / 2 + 4, gap_m, other_ch);
+      repeat (gap + phases[i] - gap_m) @(posedge clk);
+      send_from_offer(0, MEASURE_CH, n / 2 + 4, unload, unused);
+      if (unload > raw_worst) raw_worst = unload;
+      // Trace frame of P = N points: its stages, then the wait for room for P/8 + 4 beats
+      fill_chain(fill_ch, m / 2 + 4, gap_m, other_ch);
+      repeat (gap + phases[i] - gap_m) @(posedge clk);
+      wait_start = cycle;
+      while (int'(fifo_free[0]) < int'(((n > 4096) ? 4096 : n) / 8 + 4)) @(posedge clk);
+      if (cycle - wait_start > trace_worst) trace_worst = cycle - wait_start;
+    end
+  endtask
+
+  task automatic port_chain();
+    int unsigned phases_full[10] = '{0, 3, 7, 11, 16, 19, 23, 30, 37, 45};
+    int unsigned phases_self[ 3] = '{0, 11, 30};
+    int unsigned raw_worst[2][6:13], trace_worst[2][6:13];
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_delay_max = 0;
+    err_pct = 0;
+    cons_pct = 100;
+    u_caps.start_pct = 100;
+    u_caps.avail_pct = 100;
+    u_caps.full_share = 1'b1;
+    u_caps.stop_plans = 1'b0;
+    stop_stream = 1'b0;
+    hist_stop = !chain_share;
+    hist_sent = 0;
+    hist_n_records = 1 << 20;
+    hist_gap_pct = 0;
+    hist_ch_lo = 0;
+    hist_ch_hi = NUM_CH - 1;
+    $display("port chain: queue 1 streaming raw 8192-point records, captures at their full share%s",
+             chain_share ? ", histogram records back to back" : "");
+    fork
+      u_caps.run(1 << 20);
+      while (!stop_stream) send_unload(1, STREAM_CH, 4100, 0);
+      run_hist();
+      begin
+        // Behind a queue full of raw 64-point records, the costliest content per beat
+        for (int log2n = 6; log2n <= 13; log2n++) begin
+          chain_sweep(6, log2n, phases_full, raw_worst[0][log2n], trace_worst[0][log2n]);
+          $display(
+              "port chain: N = %0d behind raw 64-point records, raw unload %0d cycles to the last row, trace wait for room %0d cycles",
+              1 << log2n, raw_worst[0][log2n], trace_worst[0][log2n]);
+        end
+        // Behind a queue full of raw records of the same N
+        for (int log2n = 7; log2n <= 13; log2n++) begin
+          chain_sweep(log2n, log2n, phases_self, raw_worst[1][log2n], trace_worst[1][log2n]);
+          $display(
+              "port chain: N = %0d behind records of its own size, raw unload %0d cycles to the last row, trace wait for room %0d cycles",
+              1 << log2n, raw_worst[1][log2n], trace_worst[1][log2n]);
+        end
+        stop_stream = 1'b1;
+        u_caps.stop_plans = 1'b1;
+        hist_stop = 1'b1;
+      end
+    join
+    drain();
+    if (chain_share && hist_published == 0)
+      fail("no histogram record was written beside the unloads");
+    if (n_published != n_accepted)
+      fail($sformatf("%0d records published, %0d accepted", n_published, n_accepted));
+    if (exp_mem.size() != 0) fail($sformatf("%0d expected beats never published", exp_mem.size()));
+    if (u_caps.n_done != u_caps.n_started)
+      fail($sformatf("%0d captures done of %0d started", u_caps.n_done, u_caps.n_started));
+    errors += u_caps.errors;
+    for (int c = 0; c < NUM_CH; c++)
+      if (n_drop_evt[c] != 0) fail($sformatf("ch %0d dropped %0d records", c, n_drop_evt[c]));
+
+    // Check each unload against the charge less the trace follower's part, and each trace wait
+    // against that part
+    for (int k = 0; k < 2; k++) begin
+      for (int log2n = 6 + k; log2n <= 13; log2n++) begin
+        int unsigned log2m, charge, follower;
+        log2m = (k == 0) ? 6 : log2n;
+        charge = chain_share ? RAW_UNLOAD_ON[log2m][log2n] : RAW_UNLOAD_OFF[log2m][log2n];
+        follower = chain_share ? TRACE_WAIT_ON[log2m] : TRACE_WAIT_OFF[log2m];
+        $display(
+            "RESULT dma_raw%0d_unload_min%0d%s %0d cycles to the last row behind a full queue (target at most %0d of the charge of %0d)",
+            1 << log2n, 1 << log2m, chain_share ? "_share" : "", raw_worst[k][log2n],
+            charge - follower, charge);
+        $display(
+            "RESULT dma_trace%0d_wait_min%0d%s %0d cycles for room behind a full queue (target at most %0d)",
+            1 << log2n, 1 << log2m, chain_share ? "_share" : "", trace_worst[k][log2n], follower);
+        if (raw_worst[k][log2n] > charge - follower)
+          fail($sformatf(
+               "raw %0d-point unload of %0d cycles beside %0d points above %0d",
+               1 << log2n,
+               raw_worst[k][log2n],
+               1 << log2m,
+               charge - follower
+               ));
+        if (trace_worst[k][log2n] > follower)
+          fail($sformatf(
+               "trace %0d-point wait of %0d cycles beside %0d points above %0d",
+               1 << log2n,
+               trace_worst[k][log2n],
+               1 << log2m,
+               follower
+               ));
+      end
+    end
+    if (errors == 0) $display("TEST PASSED dma port chain: %0d records checked", n_published);
+    else $display("TEST FAILED dma port chain: %0d errors", errors);
   endtask
 
   initial begin
@@ -862,7 +1328,20 @@ module tb_dma;
     hist_scfg = '0;
     hist_valid = 1'b0;
     hist = '0;
-    hist_cons_idx = '0;
+    hist_reset_model();
+    hist_next_id = 1;
+    hist_cons_pml = 1000;
+    hist_stall_low = 1'b0;
+    hist_gap_pct = 0;
+    share_count = 1'b0;
+    share_run = 0;
+    share_run_max = 0;
+    share_hist_grants = 0;
+    share_other_grants = 0;
+    share_contended = 0;
+    share_closed = 0;
+    hist_busy_check = 1'b0;
+    n_hist_axierr = 0;
     check_first_cycle = 1'b0;
     n_first_taken = 0;
     n_abandoned_caps = 0;
@@ -880,6 +1359,13 @@ module tb_dma;
       n_done_evt[c] = 0;
     end
     configure();
+    if ($test$plusargs("port_chain")) configure_chain();
+    // Give the channels of the hold test room for both of their records
+    if ($test$plusargs("port_hold")) begin
+      for (int c = 0; c < NUM_CH; c++) scfg[c].slot_count = RING_IDX_W'(8);
+    end
+    if ($test$plusargs("hist_share")) configure_hist(1'b1);
+    chain_share = $test$plusargs("hist_share");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -894,6 +1380,14 @@ module tb_dma;
     end
     if ($test$plusargs("port_hold")) begin
       port_hold();
+      $finish;
+    end
+    if ($test$plusargs("port_chain")) begin
+      port_chain();
+      $finish;
+    end
+    if ($test$plusargs("hist")) begin
+      hist_test();
       $finish;
     end
 
@@ -949,7 +1443,8 @@ module tb_dma;
       if (n_drop_evt[c] != n_dropped_model[c])
         fail($sformatf("ch %0d record drops %0d, expected %0d", c, n_drop_evt[c], n_dropped_model[c]
              ));
-      if (n_cfgerr_evt[c] != n_big_model[c] + u_caps.n_cfgerr_model[c])
+      if (n_cfgerr_evt[c] != n_big_model[c] + hist_big_model[c] + hist_outside[c] +
+          u_caps.n_cfgerr_model[c])
         fail($sformatf(
              "ch %0d cfg errors %0d, expected %0d records and %0d capture bursts",
              c,
@@ -1005,5 +1500,9 @@ module tb_dma;
     else $display("TEST FAILED dma: %0d errors", errors);
     $finish;
   end
+
+  // Monitors added with the histogram source, after the main process so that the earlier
+  // processes keep their random streams
+  `include "dv/units/dma/tb_dma_hist_mon.svh"
 
 endmodule

@@ -58,6 +58,8 @@ module tb_dma_caps
   int unsigned                  avail_pct;
   int unsigned                  rr;
   bit                           stop_plans;
+  bit                           full_share;
+  bit                           no_top;
 
   function automatic void fail(input string msg);
     errors++;
@@ -73,7 +75,7 @@ module tb_dma_caps
 
   function automatic int ch_of_region(logic [31:0] addr);
     if (addr >= REGION && addr < REGION + (NUM_CH << 24)) return int'((addr - REGION) >> 24);
-    if (addr >= TOP_REGION) return NUM_CH - 1;
+    if (addr >= TOP_REGION && !no_top) return NUM_CH - 1;
     return -1;
   endfunction
 
@@ -163,9 +165,15 @@ module tb_dma_caps
     if (kind < 5) size += 16 * ($urandom % 64);
     else if (kind < 9 && p.beats > 0) size = 64 + 16 * ($urandom % p.beats);
     else if (kind == 9) size = 32;
+    // For a full share, long captures whose payload starts on a page, so every burst is 16 beats
+    if (full_share) begin
+      p.beats = 4000 + 16 * ($urandom % 16);
+      p.base  = REGION + (c << 24) + 4096 - 64;
+      size    = 64 + 16 * p.beats;
+    end
     // The last channel's window sometimes runs past the top of the address space, with half
     // of the payload above it
-    if (c == NUM_CH - 1 && ($urandom % 3) == 0) begin
+    if (c == NUM_CH - 1 && !no_top && ($urandom % 3) == 0) begin
       p.base = ADDR_TOP - 64 * (1 + ($urandom % 8)) - 16 * (p.beats / 2);
       size   = 64 + 16 * p.beats + (($urandom % 2) ? 4096 : 0);
       n_top++;
@@ -344,6 +352,8 @@ module tb_dma_caps
     cap = '0;
     start_pct = 2;
     avail_pct = 70;
+    full_share = 1'b0;
+    no_top = 1'b0;
     rr = 0;
     next_id = 1;
     for (int c = 0; c < NUM_CH; c++) begin

@@ -17,3 +17,24 @@ dma_port_hold_FILES := $(dma_rings_FILES)
 dma_port_hold_SEED  := 3
 dma_port_hold_DUT   := hth_dma
 dma_port_hold_ARGS  := +port_hold
+
+TESTS += dma_port_chain
+dma_port_chain_TOP   := tb_dma
+dma_port_chain_FILES := $(dma_rings_FILES)
+dma_port_chain_SEED  := 4
+dma_port_chain_DUT   := hth_dma
+dma_port_chain_ARGS  := +port_chain
+
+TESTS += dma_hist
+dma_hist_TOP   := tb_dma
+dma_hist_FILES := $(dma_rings_FILES)
+dma_hist_SEED  := 5
+dma_hist_DUT   := hth_dma
+dma_hist_ARGS  := +hist
+
+TESTS += dma_port_chain_share
+dma_port_chain_share_TOP   := tb_dma
+dma_port_chain_share_FILES := $(dma_rings_FILES)
+dma_port_chain_share_SEED  := 6
+dma_port_chain_share_DUT   := hth_dma
+dma_port_chain_share_ARGS  := +port_chain +hist_share
