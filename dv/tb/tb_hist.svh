@@ -644,7 +644,7 @@ class tb_hist;
     next_given = f_given[ch].exists(r.last + 1) && f_given[ch][r.last+1];
     geometry_close = next_given && geometry(f_cfg[ch][r.last+1], f_log2p[ch][r.last+1]) != geo;
     if (final_flag) begin
-      tb_log::check(closing[ch] || (f_given[ch].exists(r.last + 1) && !f_given[ch][r.last+1]),
+      tb_log::check(closed(ch) || (f_given[ch].exists(r.last + 1) && !f_given[ch][r.last+1]),
                     $sformatf("%s: flagged final with no disable and no HIST_EN off", tag));
       tb_log::check(!early_flag, $sformatf("%s: flagged both final and ended early", tag));
     end else if (geometry_close) begin
@@ -788,6 +788,11 @@ class tb_hist;
     join_none
   endtask
 
+  // Closed by a disable made through env.disable_channel or told to the model directly
+  function bit closed(int ch);
+    return closing[ch] || (follow[ch] && cur_cfg[ch][0] && (hth_m_status(ch) & 1) == 0);
+  endfunction
+
   // A disable or a commit that turns the histogram off: a final record will close the page
   function void expect_final(int ch);
     if (follow[ch] && cur_cfg[ch][0]) closing[ch] = 1;
@@ -829,7 +834,7 @@ class tb_hist;
     longint unsigned readout = 0;
     for (int ch = 0; ch < 8; ch++) begin
       longint unsigned waited;
-      if (follow[ch] && closing[ch] && !final_seen[ch]) wait_final(ch, 200000, waited);
+      if (follow[ch] && closed(ch) && !final_seen[ch]) wait_final(ch, 200000, waited);
       if (follow[ch] || records[ch] != 0) begin
         check_ring(ch);
         tb_log::info($sformatf(
