@@ -835,9 +835,10 @@ class test_hist_reset extends tb_hist_base;
     s0 = make_setup(0, 10, 0, 10, 1024, 8, 0);
     s0.slot_log2 = 12;
     start_hist(0, s0, hist_set(0, 10, 5, 6, 1400, 1, 0, 32), 2);
-    stream_frames(0, s0, 4);
+    stream_frames(0, s0, 14);
     wait_traces(0);
     finish_hist(0, "hist_reset");
+    tb_log::check(env.hist.counted_total[0] != 0, "hist_reset: no frame counted after the reset");
 
     // Another channel on granules that channel 0 has released
     start_hist(1, s1, hist_set(1, 6, 4, 6, 1500, 2, 3, 1), 4);
