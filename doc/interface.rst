@@ -667,9 +667,10 @@ Histogram share in admission
 While some counted channel has ``HIST_EN`` 1 in its committed or pending set,
 or in the set that a request would make, or some channel has
 ``STATUS.HIST_BUSY`` set, the histogram share is on, and
-admission counts the histogram bursts in the port-sharing terms (see
-Unload and Admission). While it is off, admission is exactly as without
-histograms. An enable, and a commit that turns ``HIST_EN`` on on an enabled
+admission counts the histogram bursts in the port-sharing terms. The raw
+unloads then take the figures for the share on (see Unload), and the latency
+bound adds the term H (see Admission). While it is off, admission is exactly
+as without histograms. An enable, and a commit that turns ``HIST_EN`` on on an enabled
 channel, run the admission check and are refused with ``PSLVERR`` and
 ``ADM_REFUSED`` if the share would break another channel's bound.
 
@@ -855,10 +856,16 @@ busy with a frame that took it before i's head became eligible, including
 the stage-2 wait of a frame that took the engine during an unload. Its
 frame-to-record latency bound is
 
-``L_i = B_i + c_i + U_i + 64 + 3 * (b_max + b_i)``
+``L_i = B_i + c_i + U_i + 64 + 3 * (b_max + b_i) + H_i``
 
 for a memory that takes every beat and response at once. The stall cycles of
-the memory add to it. Admission refuses a state unless:
+the memory add to it. ``H_i = 16 * ceil(3 * (b_max + b_i) / 256)`` while the
+histogram share is on and 0 while it is off. The term before it counts the
+drain of the records ahead of i's record and of its own, ``3 * (b_max +
+b_i)`` cycles with the other sources sending bursts of 16 beats. In that
+time the sources take at most ``3 * (b_max + b_i) / 16`` grants, and a
+histogram burst of 16 cycles comes at most once in every 16 of them. For two
+small records (``b_max + b_i`` up to 85 beats) H is 16 cycles. Admission refuses a state unless:
 
 - ``A <= 117964`` (``ADM_LIMIT``, 90% of two engines) and ``Q <= 58982`` (90% of
   the AXI port). With the charged costs of this block the beats limit is
@@ -892,35 +899,229 @@ The access that runs the check completes within 160 cycles.
 Unload
 ^^^^^^
 
-The unload U of a frame is the time from its first row leaving the engine to
-its last, for a memory that takes every beat at once.
+The unload U of a frame is the time from the engine offering its first row
+to its last row being taken, for a memory that takes every beat at once. A
+trace frame has ``U = N/8`` for every N, with the histogram share off and
+on. A raw frame has the U of the tables below, where ``N_min`` is the
+smallest N of the counted channels, as in the charged cost. ``N_min`` is
+never larger than the frame's own N.
 
-.. list-table:: Unload U in engine cycles
+.. list-table:: Raw unload U in engine cycles, histogram share off
    :header-rows: 1
 
-   * - N
-     - Trace output
-     - Raw bins
-   * - 64 to 4096
-     - N/8
-     - N/2
-   * - 8192
-     - 1,024
-     - 7,808
+   * - N_min
+     - N = 64
+     - N = 128
+     - N = 256
+     - N = 512
+     - N = 1,024
+     - N = 2,048
+     - N = 4,096
+     - N = 8,192
+   * - 64
+     - 236
+     - 342
+     - 586
+     - 1,001
+     - 1,911
+     - 3,467
+     - 6,852
+     - 9,672
+   * - 128
+     - 
+     - 255
+     - 452
+     - 773
+     - 1,496
+     - 2,678
+     - 5,313
+     - 8,133
+   * - 256
+     - 
+     - 
+     - 387
+     - 657
+     - 1,278
+     - 2,255
+     - 4,481
+     - 7,301
+   * - 512
+     - 
+     - 
+     - 
+     - 568
+     - 1,135
+     - 2,005
+     - 4,018
+     - 6,837
+   * - 1,024
+     - 
+     - 
+     - 
+     - 
+     - 1,112
+     - 1,959
+     - 3,926
+     - 6,746
+   * - 2,048
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 1,936
+     - 3,879
+     - 6,699
+   * - 4,096
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 3,856
+     - 6,676
+   * - 8,192
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 6,664
 
-A raw 8192-point record has 4,100 beats, twice the 2,048-beat output queue of
-its pipeline. The AXI port is shared by both pipelines and the capture path
-in turn, one burst of up to 16 beats each, so while the other two sources
-keep bursts ready a queue sends 16 beats in every 48 cycles. The queue is
-empty when such an unload starts, because stages 2 to 7 of the frame drain
-it, and then fills at two thirds of a beat a cycle. Once it is full the
-unload runs at the queue's rate, so it takes up to 6,200 cycles. The beats that it
-leaves in the queue can also stall the unload of the next frame on the same
-engine, by up to about 1,600 cycles for a raw 4096-point frame. The 7,808
-cycles cover both, so the charged cost of a raw 8192-point frame is 14,096
-cycles beside channels of 8192 points and 15,112 beside a 64-point channel.
-For every other frame U is the unload at one row a cycle, as in the first
-release of this block.
+.. list-table:: Raw unload U in engine cycles, histogram share on
+   :header-rows: 1
+
+   * - N_min
+     - N = 64
+     - N = 128
+     - N = 256
+     - N = 512
+     - N = 1,024
+     - N = 2,048
+     - N = 4,096
+     - N = 8,192
+   * - 64
+     - 323
+     - 439
+     - 704
+     - 1,162
+     - 2,158
+     - 3,885
+     - 7,611
+     - 10,840
+   * - 128
+     - 
+     - 314
+     - 528
+     - 883
+     - 1,674
+     - 2,991
+     - 5,897
+     - 9,126
+   * - 256
+     - 
+     - 
+     - 456
+     - 755
+     - 1,434
+     - 2,528
+     - 4,987
+     - 8,216
+   * - 512
+     - 
+     - 
+     - 
+     - 637
+     - 1,257
+     - 2,234
+     - 4,459
+     - 7,688
+   * - 1,024
+     - 
+     - 
+     - 
+     - 
+     - 1,232
+     - 2,184
+     - 4,359
+     - 7,587
+   * - 2,048
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 2,158
+     - 4,308
+     - 7,537
+   * - 4,096
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 4,282
+     - 7,511
+   * - 8,192
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 7,498
+
+The record queue of each pipeline holds 2,048 beats, and the AXI port takes
+a burst of up to 16 beats from the two queues and the capture path in turn.
+Between two grants to one queue the other two sources take at most 32 beats.
+While the histogram share is on, a histogram burst of 16 beats is granted at
+most once in every 16 grants of the other three sources, which adds 3 cycles
+to every grant of the queue on average. With q = 32 cycles a grant (35 with
+the share on), a raw record of N points, ``b(N) = N/2 + 4`` beats in
+``g(N) = N/32 + ceil(N/512) + 1`` grants (bursts of 16 beats, one more burst
+at each 4 KB boundary in its payload, and the header), holds the port for
+``k(N) = (b(N) + q * g(N)) / b(N)`` cycles per beat of the queue while the
+other sources keep bursts ready. k is largest for the smallest records,
+41/9 at 64 points with the share off, and every record in a queue is at
+least as large as a raw record of ``N_min`` points.
+
+A raw unload takes a beat a cycle, and it checks no room before it starts.
+So a chain of raw frames on one engine, beside raw frames on the other
+engine and captures that take their full share, can leave the queue full at
+the end of every unload. Stages 2 to S of the next frame take ``G(N) = (S - 1)
+* (N/8 + 8)`` cycles, and the frame's last row can be taken once the queue
+has freed N/2 places since the previous unload ended. The first 2,048 of
+them belong to older records and the rest, at 8192 points only, to the
+frame's own record, so with e = 32 cycles for the position in the turn (48
+with the share on)
+
+``T = k(N_min) * min(N/2, 2048) + max(0, N/2 - 2048) * k(N) + e``
+
+``U_raw = max(N/2, ceil(T) - G(N))``
+
+A trace frame starts its unload only when the queue has room for its record,
+``P/8 + 4`` beats, so behind a queue that a raw frame left full it waits up
+to
+
+``W_t = max(0, ceil(min(N'/8 + 4, 516) * k(N_min) + e - G(N')))``
+
+over every N' from ``N_min`` up. Because the raw frame left the queue full,
+this wait is charged to the raw frame, and the tables hold ``U = U_raw +
+W_t``. W_t is 0 from ``N_min`` = 512 on. The script
+``dv/units/dma/raw_unload.py`` computes both tables.
+
+A record never waits for a record of the other queue. The DMA publishes the
+records of a channel in slot order whichever queue completes them first, so
+a queue keeps draining while an older record of its channel is still in the
+other queue. ``make test-dma_port_chain`` and ``make
+test-dma_port_chain_share`` measure the unloads of every N behind a queue
+full of raw 64-point records and behind one full of records of the same N,
+with the histogram share off and on, and check each against the tables.
 
 Sets in flight
 ^^^^^^^^^^^^^^
