@@ -397,6 +397,7 @@ module hth_regs
       .i_shadow         (shadow_r),
       .i_hist_on        (hist_on),
       .i_hist_pending_on(hist_pending_on),
+      .i_hist_busy      (i_hist_busy),
       .i_resv           (resv_r),
       .i_fs_count       (fs_count),
       .i_hold           (hold),
@@ -418,7 +419,8 @@ module hth_regs
   end
 
   // Share of the port for the COST registers, on while a counted channel has a histogram set
-  assign hist_share = |((enable_r | draining) & (hist_on | (pending_r & hist_pending_on)));
+  assign hist_share = |((enable_r | draining) & (hist_on | (pending_r & hist_pending_on))) ||
+      |i_hist_busy;
 
   // Start draining on the disable that the access executes
   always_comb begin
@@ -430,12 +432,17 @@ module hth_regs
   end
 
   // Keep a histogram change pending while the histogram unit rebuilds the channel's pages
-  always_comb begin
-    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      commit_hold[ch] = i_geom_busy[ch] &&
-          hist_geom_change(hist_shadow_r[ch], hist_committed_r[ch]);
-    end
-  end
+  hth_regs_hist_hold u_hist_hold (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_enable   (enable_r),
+      .i_take     (commit_take),
+      .i_shadow   (hist_shadow_r),
+      .i_committed(hist_committed_r),
+      .i_geom_busy(i_geom_busy),
+      .i_hist_busy(i_hist_busy),
+      .o_block    (commit_hold)
+  );
 
   assign commit_req  = pending_r & enable_r & ~commit_hold;
 

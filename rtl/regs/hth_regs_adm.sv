@@ -19,6 +19,7 @@ module hth_regs_adm
     input  shadow_cfg_t [   NUM_CH-1:0]              i_shadow,
     input  logic        [   NUM_CH-1:0]              i_hist_on,
     input  logic        [   NUM_CH-1:0]              i_hist_pending_on,
+    input  logic        [   NUM_CH-1:0]              i_hist_busy,
     input  resv_cfg_t   [   NUM_CH-1:0]              i_resv,
     input  logic        [   NUM_CH-1:0][ GCNT_W-1:0] i_fs_count,
     input  logic        [   NUM_CH-1:0]              i_hold,
@@ -49,12 +50,13 @@ module hth_regs_adm
   localparam int unsigned CHECK_CYCLES_MAX = 80;
 
   typedef enum logic [2:0] {
-    ADM_IDLE  = 3'd0,
-    ADM_MIN   = 3'd1,
-    ADM_UMAX  = 3'd5,
-    ADM_SUM   = 3'd2,
+    ADM_IDLE = 3'd0,
+    ADM_MIN = 3'd1,
+    ADM_UMAX = 3'd5,
+    ADM_UNLOAD = 3'd6,
+    ADM_SUM = 3'd2,
     ADM_BOUND = 3'd3,
-    ADM_END   = 3'd4
+    ADM_END = 3'd4
   } adm_state_e;
 
 
@@ -83,6 +85,7 @@ module hth_regs_adm
   logic       [             1:0][UNLOAD_W-1:0] umax_quad;
   logic       [    UNLOAD_W-1:0]               umax_all;
   logic       [    UNLOAD_W-1:0]               nmin8_r;
+  logic       [     LOG2N_W-1:0]               nmin_r;
   logic       [    UNLOAD_W-1:0]               umax_r;
   // The smallest N of the selected channel is used only in the first pass
   /* verilator lint_off UNUSEDSIGNAL */
@@ -126,6 +129,7 @@ module hth_regs_adm
   logic       [         B_W-1:0]               ceil_term;
   logic       [      PROD_W-1:0]               rate_need;
   logic       [       B_W+1-1:0]               latency;
+  logic       [  ADM_HLAT_W-1:0]               hist_lat_r;
   logic       [       B_W+1-1:0]               hold_time;
   logic                                        fail_rate_r;
   logic                                        fail_bound_r;
@@ -202,18 +206,24 @@ module hth_regs_adm
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Find the smallest counted frame size and each channel's larger unload of its two sets
+  // Find the smallest counted frame size
   always_comb begin
     nmin = LOG2N_W'(LOG2N_MAX);
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      logic [UNLOAD_W-1:0] cur_unload;
-      logic [UNLOAD_W-1:0] old_unload;
-      cur_unload = unload_of(cand[ch].cur.log2n, cand[ch].cur.out_raw, share_r);
-      old_unload = cand[ch].has_old ? unload_of(cand[ch].old.log2n, cand[ch].old.out_raw, share_r) :
-          '0;
       if (cand[ch].counted && cand[ch].nmin_log < nmin) begin
         nmin = cand[ch].nmin_log;
       end
+    end
+  end
+
+  // Look up each channel's larger unload of its two sets, which depends on the smallest N
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      logic [UNLOAD_W-1:0] cur_unload;
+      logic [UNLOAD_W-1:0] old_unload;
+      cur_unload = unload_of(cand[ch].cur.log2n, cand[ch].cur.out_raw, nmin_r, share_r);
+      old_unload = cand[ch].has_old ?
+          unload_of(cand[ch].old.log2n, cand[ch].old.out_raw, nmin_r, share_r) : '0;
       ch_unload[ch] = !cand[ch].counted ? '0 : (old_unload > cur_unload) ? old_unload : cur_unload;
     end
   end
@@ -250,7 +260,8 @@ module hth_regs_adm
             state_r <= ADM_MIN;
           end
         end
-        ADM_MIN: state_r <= ADM_UMAX;
+        ADM_MIN: state_r <= ADM_UNLOAD;
+        ADM_UNLOAD: state_r <= ADM_UMAX;
         ADM_UMAX: begin
           state_r <= ADM_SUM;
           step_r  <= '0;
@@ -286,9 +297,10 @@ module hth_regs_adm
     end
   end
 
-  // Turn the histogram share on when a counted channel has a histogram in a set it may use
+  // Turn the histogram share on when a counted channel has a histogram in a set it may use, or
+  // while any channel's last histogram record is still held
   always_comb begin
-    share = 1'b0;
+    share = |i_hist_busy;
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       logic counted;
       logic on;
@@ -345,7 +357,10 @@ module hth_regs_adm
 
   always_ff @(posedge i_clk) begin
     if (state_r == ADM_MIN) begin
-      nmin8_r     <= UNLOAD_W'((N_W'(1) << nmin) >> 3);
+      nmin8_r <= UNLOAD_W'((N_W'(1) << nmin) >> 3);
+      nmin_r  <= nmin;
+    end
+    if (state_r == ADM_UNLOAD) begin
       ch_unload_r <= ch_unload;
     end
     if (state_r == ADM_UMAX) begin
@@ -367,6 +382,7 @@ module hth_regs_adm
       .i_sel_ch   (sel_ch_r),
       .i_nmin8    (nmin8_r),
       .i_umax     (umax_r),
+      .i_nmin     (nmin_r),
       .i_share    (share_r),
       .o_term     (term_r)
   );
@@ -477,8 +493,15 @@ module hth_regs_adm
     ceil_term = B_W'((prod0_r + PROD_W'(WINDOW_CYCLES - 1)) >> 16);
     rate_need = PROD_W'(WINDOW_CYCLES) + PROD_W'(bound_r) + PROD_W'(term_r.period);
     latency   = (B_W + 1)'(bound_r) + (B_W + 1)'(term_r.lat_const) +
-        (B_W + 1)'(3) * (B_W + 1)'(beats_max_r);
+        (B_W + 1)'(3) * (B_W + 1)'(beats_max_r) + (B_W + 1)'(hist_lat_r);
     hold_time = (B_W + 1)'(bound_r) + (B_W + 1)'(term_r.hold_const);
+  end
+
+  // Add the histogram bursts' share of the latency, from the largest record and the channel's own
+  always_ff @(posedge i_clk) begin
+    if (bound_tok_r[3]) begin
+      hist_lat_r <= ADM_HLAT_W'(hist_latency_of(share_r, beats_max_r, term_r.beats));
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -574,6 +597,11 @@ module hth_regs_adm
     sum_tok_r[4] && prod_reserved_r |->
         sum_a_wide < (64'd1 << A_W) && sum_q_wide < (64'd1 << Q_W) && sum_c_wide < (64'd1 << C_W))
   else $error("hth_regs_adm: a reserved sum left its field");
+  a_hist_latency_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bound_tok_r[3] |-> hist_latency_of(
+      share_r, beats_max_r, term_r.beats
+  ) < (1 << ADM_HLAT_W))
+  else $error("hth_regs_adm: histogram latency term too wide");
   a_bound_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bound_tok_r[6] |-> bound_wide < (64'd1 << B_W))

@@ -15,6 +15,7 @@ module hth_regs_adm_terms
     input  logic      [    CH_W-1:0] i_sel_ch,
     input  logic      [UNLOAD_W-1:0] i_nmin8,
     input  logic      [UNLOAD_W-1:0] i_umax,
+    input  logic      [ LOG2N_W-1:0] i_nmin,
     input  logic                     i_share,
     output adm_term_t                o_term
 );
@@ -36,7 +37,8 @@ module hth_regs_adm_terms
   // Terms of one set against the smallest N and the largest unload of the mix
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic adm_set_wide_t set_terms(input adm_set_t set, input logic [UNLOAD_W-1:0] nmin8,
-                                              input logic [UNLOAD_W-1:0] umax, input logic share);
+                                              input logic [UNLOAD_W-1:0] umax,
+                                              input logic [LOG2N_W-1:0] nmin, input logic share);
     adm_set_wide_t                  wide;
     logic          [ADM_WIDE_W-1:0] n_samples;
     logic          [ADM_WIDE_W-1:0] n8;
@@ -45,7 +47,7 @@ module hth_regs_adm_terms
     n_samples   = ADM_WIDE_W'(1) << set.log2n;
     n8          = n_samples >> 3;
     stage_count = ADM_WIDE_W'(stages_of(set.log2n));
-    wide.unload = ADM_WIDE_W'(unload_of(set.log2n, set.out_raw, share));
+    wide.unload = ADM_WIDE_W'(unload_of(set.log2n, set.out_raw, nmin, share));
     extra       = (wide.unload > ADM_WIDE_W'(nmin8)) ? (wide.unload - ADM_WIDE_W'(nmin8)) : '0;
     wide.cost   = ADM_WIDE_W'(cost_of(set.log2n)) + extra;
     // A frame that holds an engine can also wait in stage 2 for the longest unload of the mix
@@ -83,8 +85,8 @@ module hth_regs_adm_terms
 
   // Derive the terms of each set of the selected channel
   always_comb begin
-    cur_wide = set_terms(i_sel.cur, i_nmin8, i_umax, i_share);
-    old_wide = set_terms(i_sel.old, i_nmin8, i_umax, i_share);
+    cur_wide = set_terms(i_sel.cur, i_nmin8, i_umax, i_nmin, i_share);
+    old_wide = set_terms(i_sel.old, i_nmin8, i_umax, i_nmin, i_share);
   end
 
   always_ff @(posedge i_clk) begin
@@ -122,7 +124,7 @@ module hth_regs_adm_terms
     term_nxt.beats = merged.beats;
     term_nxt.own_wait = merged.own_wait;
     term_nxt.lat_const  = ADM_LCONST_W'(merged.cost) + ADM_LCONST_W'(merged.unload) + ADM_LCONST_W'(64) +
-        ADM_LCONST_W'(3) * ADM_LCONST_W'(merged.beats) + ADM_LCONST_W'(hist_latency_of(i_share));
+        ADM_LCONST_W'(3) * ADM_LCONST_W'(merged.beats);
     term_nxt.hold_const = merged.hold_const;
     term_nxt.slack = $signed(set_fs_r - ADM_SLACK_W'(merged.pin));
     term_nxt.frames = set_frames_r;
@@ -149,8 +151,7 @@ module hth_regs_adm_terms
   logic [63:0] lat_wide;
 
   always_comb begin
-    lat_wide = 64'(merged.cost) + 64'(merged.unload) + 64'd64 + 64'd3 * 64'(merged.beats) +
-        64'(hist_latency_of(i_share));
+    lat_wide = 64'(merged.cost) + 64'(merged.unload) + 64'd64 + 64'd3 * 64'(merged.beats);
   end
 
   a_set_terms_fit :

@@ -90,32 +90,35 @@ package hth_regs_pkg;
   localparam int unsigned ADM_SUM_W = 17;
   localparam int unsigned BEATS_LIMIT = 58982;
   localparam int unsigned UNLOAD_W = 14;
-  // A raw 8192-point record is twice its output queue, so its unload is charged for the port
-  // shared three ways and for the stall it leaves to the next unload on its engine.
-  localparam int unsigned RAW_UNLOAD_MAX = 7808;
+  // Raw unload of N points (column) in a mix whose smallest N is N_min (row), in engine cycles,
+  // without and with the histogram share. It covers the output queue's wait for the shared port
+  // and the stall that the unload leaves to the next frame on its engine. N is never below N_min.
+  // verilog_format: off
+  localparam int unsigned RAW_UNLOAD[LOG2N_MIN:LOG2N_MAX][LOG2N_MIN:LOG2N_MAX] = '{
+      '{236, 342, 586, 1001, 1911, 3467, 6852, 9672},
+      '{  0, 255, 452,  773, 1496, 2678, 5313, 8133},
+      '{  0,   0, 387,  657, 1278, 2255, 4481, 7301},
+      '{  0,   0,   0,  568, 1135, 2005, 4018, 6837},
+      '{  0,   0,   0,    0, 1112, 1959, 3926, 6746},
+      '{  0,   0,   0,    0,    0, 1936, 3879, 6699},
+      '{  0,   0,   0,    0,    0,    0, 3856, 6676},
+      '{  0,   0,   0,    0,    0,    0,    0, 6664}
+  };
+  localparam int unsigned RAW_UNLOAD_SHARE[LOG2N_MIN:LOG2N_MAX][LOG2N_MIN:LOG2N_MAX] = '{
+      '{323, 439, 704, 1162, 2158, 3885, 7611, 10840},
+      '{  0, 314, 528,  883, 1674, 2991, 5897,  9126},
+      '{  0,   0, 456,  755, 1434, 2528, 4987,  8216},
+      '{  0,   0,   0,  637, 1257, 2234, 4459,  7688},
+      '{  0,   0,   0,    0, 1232, 2184, 4359,  7587},
+      '{  0,   0,   0,    0,    0, 2158, 4308,  7537},
+      '{  0,   0,   0,    0,    0,    0, 4282,  7511},
+      '{  0,   0,   0,    0,    0,    0,    0,  7498}
+  };
+  // verilog_format: on
 
-  // Raw unload of each N from 64 to 8192 points, without and with the histogram share
-  localparam int unsigned RAW_UNLOAD[LOG2N_MIN:LOG2N_MAX] = '{
-      32,
-      64,
-      128,
-      256,
-      512,
-      1024,
-      2048,
-      RAW_UNLOAD_MAX
-  };
-  localparam int unsigned RAW_UNLOAD_SHARE[LOG2N_MIN:LOG2N_MAX] = '{
-      32,
-      64,
-      128,
-      256,
-      512,
-      1024,
-      2048,
-      RAW_UNLOAD_MAX
-  };
-  localparam int unsigned HIST_LATENCY = 0;
+  // Histogram bursts lengthen a record's latency by 16 cycles per 256 beats of the two records
+  localparam int unsigned HIST_LAT_BEATS = 256;
+  localparam int unsigned HIST_LAT_CYCLES = 16;
 
   // Widths of the admission terms, with room above the largest 8192-point raw-bin figures
   localparam int unsigned ADM_WIDE_W = 32;
@@ -124,6 +127,7 @@ package hth_regs_pkg;
   localparam int unsigned ADM_LCONST_W = 17;
   localparam int unsigned ADM_TCONST_W = 16;
   localparam int unsigned ADM_SLACK_W = 18;
+  localparam int unsigned ADM_HLAT_W = 11;
 
   // One set of a channel
   typedef struct packed {
@@ -417,25 +421,34 @@ package hth_regs_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Charged unload of a frame, with the histogram share of the port off or on
+  // Charged unload of a frame in a mix of smallest N 2^nmin, with the histogram share off or on
   function automatic logic [UNLOAD_W-1:0] unload_of(input logic [LOG2N_W-1:0] log2n,
-                                                    input logic raw, input logic share);
+                                                    input logic raw, input logic [LOG2N_W-1:0] nmin,
+                                                    input logic share);
     logic [UNLOAD_W-1:0] unload;
     unload = UNLOAD_W'(1) << (log2n - LOG2N_W'(3));
     for (int unsigned k = LOG2N_MIN; k <= LOG2N_MAX; k++) begin
-      if (raw && log2n == LOG2N_W'(k)) begin
-        unload = UNLOAD_W'(share ? RAW_UNLOAD_SHARE[k] : RAW_UNLOAD[k]);
+      for (int unsigned m = LOG2N_MIN; m <= k; m++) begin
+        if (raw && log2n == LOG2N_W'(k) && nmin == LOG2N_W'(m)) begin
+          unload = UNLOAD_W'(share ? RAW_UNLOAD_SHARE[m][k] : RAW_UNLOAD[m][k]);
+        end
       end
     end
     return unload;
   endfunction
 
-  // Latency cycles that histogram bursts add to a record while the share is on
-  function automatic logic [ADM_WIDE_W-1:0] hist_latency_of(input logic share);
-    return share ? ADM_WIDE_W'(HIST_LATENCY) : '0;
+  // Latency that histogram bursts add to a record while the share is on, from the beats of the
+  // largest record of the mix and of the channel's own
+  function automatic logic [ADM_WIDE_W-1:0] hist_latency_of(input logic share,
+                                                            input logic [ADM_BEAT_W-1:0] beats_max,
+                                                            input logic [ADM_BEAT_W-1:0] beats);
+    logic [ADM_WIDE_W-1:0] both;
+    both = ADM_WIDE_W'(3) * (ADM_WIDE_W'(beats_max) + ADM_WIDE_W'(beats));
+    both = (both + ADM_WIDE_W'(HIST_LAT_BEATS - 1)) >> $clog2(HIST_LAT_BEATS);
+    return share ? ADM_WIDE_W'(HIST_LAT_CYCLES) * both : '0;
   endfunction
 
-  // Charged engine cost of a trace frame and of a raw frame
+  // Charged engine cost of a trace frame and of a raw frame, each in a mix of smallest N this N
   function automatic logic [APB_DATA_W-1:0] cost_word(input logic [LOG2N_W-1:0] log2n,
                                                       input logic share);
     logic [APB_DATA_W-1:0] word;
@@ -443,8 +456,8 @@ package hth_regs_pkg;
     trace_cost = cost_of(log2n);
     word = '0;
     word[COST_W-1:0] = trace_cost;
-    word[16+:COST_W] = trace_cost + COST_W'(unload_of(log2n, 1'b1, share)) -
-        COST_W'(unload_of(log2n, 1'b0, share));
+    word[16+:COST_W] = trace_cost + COST_W'(unload_of(log2n, 1'b1, log2n, share)) -
+        COST_W'(unload_of(log2n, 1'b0, log2n, share));
     return word;
   endfunction
 

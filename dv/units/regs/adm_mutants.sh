@@ -2,7 +2,7 @@
 # Deliberate test bugs of the 8192-point register rules, each applied to a copy of rtl/regs
 #
 #   name            file                     deliberate bug
-#   raw_unload      hth_regs_pkg.sv          raw 8192-point unload charged 4,096 cycles
+#   raw_unload      hth_regs_pkg.sv          raw 8192-point unload beside 64 points charged 7,808 cycles
 #   cost13          hth_regs_adm_terms.sv    cost term cut to 13 bits
 #   beats12         hth_regs_pkg.sv          beat field of 12 bits
 #   no_old          hth_regs_adm.sv          old set after a taken commit not counted
@@ -51,7 +51,8 @@ PY
   fi
 }
 
-run raw_unload hth_regs_pkg.sv "RAW_UNLOAD_MAX = 7808" "RAW_UNLOAD_MAX = 4096"
+run raw_unload hth_regs_pkg.sv "'{236, 342, 586, 1001, 1911, 3467, 6852, 9672}," \
+  "'{236, 342, 586, 1001, 1911, 3467, 6852, 7808},"
 run cost13 hth_regs_adm_terms.sv "term.cost       = COST_W'(wide.cost);" \
   "term.cost       = COST_W'(wide.cost[12:0]);"
 run beats12 hth_regs_pkg.sv "ADM_BEAT_W = REC_BEATS_W;" "ADM_BEAT_W = 12;"

@@ -10,10 +10,30 @@ module tb_regs_adm;
   localparam longint SPEC_ADM_LIMIT = 117964;
   localparam longint SPEC_BEATS_LIMIT = 58982;
   localparam longint WIDE_ENGINE_LIMIT = 262143;
-  // Raw unload of each N, from the Unload table, without and with the histogram share
-  localparam longint SPEC_RAW_UNLOAD[6:13] = '{32, 64, 128, 256, 512, 1024, 2048, 7808};
-  localparam longint SPEC_RAW_UNLOAD_SHARE[6:13] = '{32, 64, 128, 256, 512, 1024, 2048, 7808};
-  localparam longint SPEC_HIST_LATENCY = 0;
+  // Raw unload of N points (column) beside a smallest N of N_min (row), without and with the
+  // histogram share, as admission takes it
+  // verilog_format: off
+  localparam longint SPEC_RAW_UNLOAD[6:13][6:13] = '{
+      '{236, 342, 586, 1001, 1911, 3467, 6852, 9672},
+      '{ -1, 255, 452,  773, 1496, 2678, 5313, 8133},
+      '{ -1,  -1, 387,  657, 1278, 2255, 4481, 7301},
+      '{ -1,  -1,  -1,  568, 1135, 2005, 4018, 6837},
+      '{ -1,  -1,  -1,   -1, 1112, 1959, 3926, 6746},
+      '{ -1,  -1,  -1,   -1,   -1, 1936, 3879, 6699},
+      '{ -1,  -1,  -1,   -1,   -1,   -1, 3856, 6676},
+      '{ -1,  -1,  -1,   -1,   -1,   -1,   -1, 6664}
+  };
+  localparam longint SPEC_RAW_UNLOAD_SHARE[6:13][6:13] = '{
+      '{323, 439, 704, 1162, 2158, 3885, 7611, 10840},
+      '{ -1, 314, 528,  883, 1674, 2991, 5897,  9126},
+      '{ -1,  -1, 456,  755, 1434, 2528, 4987,  8216},
+      '{ -1,  -1,  -1,  637, 1257, 2234, 4459,  7688},
+      '{ -1,  -1,  -1,   -1, 1232, 2184, 4359,  7587},
+      '{ -1,  -1,  -1,   -1,   -1, 2158, 4308,  7537},
+      '{ -1,  -1,  -1,   -1,   -1,   -1, 4282,  7511},
+      '{ -1,  -1,  -1,   -1,   -1,   -1,   -1,  7498}
+  };
+  // verilog_format: on
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -137,6 +157,7 @@ module tb_regs_adm;
   shadow_cfg_t [   NUM_CH-1:0]              wide_old_cfg;
   logic        [   NUM_CH-1:0][LOG2N_W-1:0] wide_old_nmin;
   logic        [   NUM_CH-1:0]              wide_hist_on;
+  logic        [   NUM_CH-1:0]              wide_hist_busy;
   logic                                     wide_busy;
   logic                                     wide_done;
   logic                                     wide_admit;
@@ -159,6 +180,7 @@ module tb_regs_adm;
       .i_shadow         (wide_cfg),
       .i_hist_on        (wide_hist_on),
       .i_hist_pending_on('0),
+      .i_hist_busy      (wide_hist_busy),
       .i_resv           (wide_resv),
       .i_fs_count       (wide_fs_count),
       .i_hold           (wide_hold),
@@ -192,6 +214,7 @@ module tb_regs_adm;
       .i_shadow         (wide_cfg),
       .i_hist_on        (wide_hist_on),
       .i_hist_pending_on('0),
+      .i_hist_busy      (wide_hist_busy),
       .i_resv           (wide_resv),
       .i_fs_count       (wide_fs_count),
       .i_hold           (wide_hold),
@@ -231,6 +254,8 @@ module tb_regs_adm;
     int old_pre;
     // HIST_EN of the set in force or pending, which turns the histogram share on
     bit hist;
+    // STATUS.HIST_BUSY, which turns the share on also for a channel that is not counted
+    bit hist_busy;
   } chan_t;
 
   // Admission terms of one set
@@ -274,6 +299,8 @@ module tb_regs_adm;
   int unsigned big_states = 0;
   int unsigned held_refusals = 0;
   int unsigned releases = 0;
+  int unsigned share_checks = 0;
+  int unsigned share_refusals = 0;
   bit          keep_old = 0;
   int          next_seq              [NUM_CH];
   int          first_seq             [NUM_CH];
@@ -309,6 +336,25 @@ module tb_regs_adm;
     end
   end
 
+  // Histogram unit model: a rebuild of three cycles after each take that changes the geometry
+  hist_cfg_t   [NUM_CH-1:0] hist_before;
+  int unsigned              geom_left   [NUM_CH];
+
+  always @(posedge clk) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (rst_n && hist_take[ch] && (hist_cfg[ch].en != hist_before[ch].en ||
+          hist_cfg[ch].log2r != hist_before[ch].log2r || hist_cfg[ch].step != hist_before[ch].step ||
+          hist_cfg[ch].floor != hist_before[ch].floor)) begin
+        geom_busy[ch] <= 1'b1;
+        geom_left[ch] = 3;
+      end else if (geom_left[ch] > 0) begin
+        geom_left[ch]--;
+        if (geom_left[ch] == 0) geom_busy[ch] <= 1'b0;
+      end
+    end
+    hist_before = hist_cfg;
+  end
+
   always @(posedge clk) begin
     coef_wr_ready <= coef_wr_valid && !coef_wr_ready;
     mask_wr_ready <= mask_wr_valid && !mask_wr_ready;
@@ -325,9 +371,12 @@ module tb_regs_adm;
   endtask
 
   // Charged unload of a set, from the Unload table of the specification
-  function automatic longint unload_cycles(int log2n, bit raw, bit share = 0);
-    if (raw) return share ? SPEC_RAW_UNLOAD_SHARE[log2n] : SPEC_RAW_UNLOAD[log2n];
-    return (64'd1 << log2n) / 8;
+  function automatic longint unload_cycles(int log2n, bit raw, int nmin_log, bit share);
+    longint u;
+    if (!raw) return (64'd1 << log2n) / 8;
+    u = share ? SPEC_RAW_UNLOAD_SHARE[nmin_log][log2n] : SPEC_RAW_UNLOAD[nmin_log][log2n];
+    if (u < 0) $fatal(1, "no raw unload of %0d points beside %0d", 1 << log2n, 1 << nmin_log);
+    return u;
   endfunction
 
   function automatic set_cost_t set_cost(int log2n, bit raw, int log2p, int hop, bit arm, int pre,
@@ -336,7 +385,7 @@ module tb_regs_adm;
     longint    a;
     t.n    = 64'd1 << log2n;
     t.s    = (log2n + 1) / 2;
-    t.u    = unload_cycles(log2n, raw, share);
+    t.u    = unload_cycles(log2n, raw, $clog2(nmin), share);
     t.c    = t.s * (t.n / 8 + 16) + 32 + ((t.u > nmin / 8) ? t.u - nmin / 8 : 0);
     t.g    = t.c + ((umax > t.n / 8) ? umax - t.n / 8 : 0);
     t.b    = raw ? 4 + t.n / 2 : 4 + (64'd1 << log2p) / 8;
@@ -372,18 +421,22 @@ module tb_regs_adm;
     nmin  = 8192;
     umax  = 0;
     any   = 0;
-    share = 0;
-    for (int j = 0; j < NUM_CH; j++) begin
-      if ((st[j].enabled || st[j].draining) && st[j].hist) share = 1;
-    end
+    share = share_of(st);
     for (int j = 0; j < NUM_CH; j++) begin
       if (st[j].enabled || st[j].draining) begin
         any  = 1;
         nmin = (64'd1 << st[j].log2n) < nmin ? (64'd1 << st[j].log2n) : nmin;
-        umax = max2(umax, unload_cycles(st[j].log2n, st[j].raw, share));
         if (st[j].has_old) begin
           nmin = (64'd1 << st[j].old_nmin) < nmin ? (64'd1 << st[j].old_nmin) : nmin;
-          umax = max2(umax, unload_cycles(st[j].old_log2n, st[j].old_raw, share));
+        end
+      end
+    end
+    // The raw unload depends on the smallest N, so the largest unload follows it
+    for (int j = 0; j < NUM_CH; j++) begin
+      if (st[j].enabled || st[j].draining) begin
+        umax = max2(umax, unload_cycles(st[j].log2n, st[j].raw, $clog2(nmin), share));
+        if (st[j].has_old) begin
+          umax = max2(umax, unload_cycles(st[j].old_log2n, st[j].old_raw, $clog2(nmin), share));
         end
       end
     end
@@ -450,7 +503,7 @@ module tb_regs_adm;
         why = {why, $sformatf(" rate%0d", i)};
       end
       latency = bound + t[i].c + t[i].u + 64 + 3 * (b_max + t[i].b) +
-          (share ? SPEC_HIST_LATENCY : 0);
+          (share ? 16 * ((3 * (b_max + t[i].b) + 255) / 256) : 0);
       if (latency > 2 * p + 4000) begin
         ok  = 0;
         why = {why, $sformatf(" latency%0d", i)};
@@ -515,6 +568,44 @@ module tb_regs_adm;
         (!c.arm || ((1 << c.log2n) + c.pre <= 512 * c.fs_count));
   endfunction
 
+  // The histogram share of a state: a counted channel with HIST_EN in a set it may use
+  function automatic bit share_of(input state_t st);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (((st[ch].enabled || st[ch].draining) && st[ch].hist) || st[ch].hist_busy) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic count_share(input state_t st, input bit refused_now);
+    if (share_of(st)) begin
+      share_checks++;
+      if (refused_now) share_refusals++;
+    end
+  endtask
+
+  // Smallest PERIOD of channel ch that admission takes in a state, or -1 when none is
+  function automatic int period_edge(input state_t st, input int ch);
+    state_t probe;
+    longint a_sum;
+    longint q_sum;
+    string  why;
+    int     lo;
+    int     hi;
+    probe = st;
+    lo = 1;
+    hi = (1 << PERIOD_W) - 1;
+    probe[ch].period = hi;
+    if (!spec_admit(probe, a_sum, q_sum, why)) return -1;
+    while (lo < hi) begin
+      int mid;
+      mid = (lo + hi) / 2;
+      probe[ch].period = mid;
+      if (spec_admit(probe, a_sum, q_sum, why)) hi = mid;
+      else lo = mid + 1;
+    end
+    return lo;
+  endfunction
+
   // Run a whole state through the second engine and compare it with the formulas at its limit
   task automatic wide_check(input state_t st, input int target, input int want = -1,
                             input string want_why = "");
@@ -524,6 +615,7 @@ module tb_regs_adm;
     bit          admit;
     int unsigned waited;
     admit = spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT);
+    count_share(st, 0);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       wide_counted[ch]         = st[ch].enabled || st[ch].draining;
       wide_cfg[ch]             = shadow_reset();
@@ -540,6 +632,7 @@ module tb_regs_adm;
       wide_fs_count[ch]        = GCNT_W'(st[ch].fs_count);
       wide_hold[ch]            = st[ch].has_old;
       wide_hist_on[ch]         = st[ch].hist;
+      wide_hist_busy[ch]       = st[ch].hist_busy;
       wide_old_cfg[ch]         = shadow_reset();
       wide_old_cfg[ch].log2n   = LOG2N_W'(st[ch].old_log2n);
       wide_old_cfg[ch].out_raw = st[ch].old_raw;
@@ -705,6 +798,7 @@ module tb_regs_adm;
     c.old_arm = 0;
     c.old_pre = 0;
     c.hist = 0;
+    c.hist_busy = 0;
     return c;
   endfunction
 
@@ -778,6 +872,7 @@ module tb_regs_adm;
     admit  = model[ch].enabled ? spec_admit(cand, a_sum, q_sum, why) : !model[ch].draining;
     last_cand   = cand;
     last_target = ch;
+    count_share(cand, model[ch].enabled && !admit);
     if (want >= 0)
       expect_eq($sformatf(
                 "specification decision on %0d to 0x%02h of channel %0d", value, offset, ch), admit,
@@ -813,6 +908,7 @@ module tb_regs_adm;
     admit = spec_admit(cand, a_sum, q_sum, why) && fits;
     last_cand = cand;
     last_target = ch;
+    count_share(cand, fits && !admit);
     if (!fits) why = " frame or N + PRE above the partition";
     if (want >= 0)
       expect_eq($sformatf("specification decision on the enable of channel %0d", ch), admit, want);
@@ -855,6 +951,7 @@ module tb_regs_adm;
     admit = (changes ? spec_admit(cand, a_sum, q_sum, why) : 1'b1) && fits;
     last_cand = cand;
     last_target = ch;
+    if (changes) count_share(cand, fits && !admit);
     if (!fits) why = " frame or N + PRE above the partition";
     if (want >= 0)
       expect_eq($sformatf("specification decision on the commit of channel %0d", ch), admit, want);
@@ -1030,8 +1127,8 @@ module tb_regs_adm;
     c.raw = 1;
     c.log2p = 3;
     c.hop = 4096;
-    c.frames = 8;
-    c.period = 40960;
+    c.frames = 4;
+    c.period = 60000;
     c.fs_base = 0;
     c.fs_count = 24;
     setup_channel(0, c);
@@ -1052,7 +1149,8 @@ module tb_regs_adm;
     checks++;
     if (spec_admit(
             probe, a_sum, q_sum, why
-        ) || a_sum > SPEC_ADM_LIMIT || why != " rate2 latency2 queue2") begin
+        ) || a_sum > SPEC_ADM_LIMIT ||
+            why != " latency0 latency1 rate2 latency2 queue2 partition2") begin
       fail($sformatf(
            "64-point case is not refused by its rate, latency and queue: A %0d,%s", a_sum, why));
     end
@@ -1083,37 +1181,49 @@ module tb_regs_adm;
     req_disable(0);
     release_channel(0);
 
-    $display("regs_adm: beats sum at its largest reachable value");
+    $display("regs_adm: beats sum of the most raw 4096-point frames admitted");
+    c = blank_channel(0);
+    c.log2n = 12;
+    c.raw = 1;
+    c.log2p = 3;
+    c.hop = 4096;
+    c.frames = 18;
+    c.period = 14000;
+    c.fs_count = 16;
+    setup_channel(0, c);
+    req_enable(0, 1);
+    rd_expect(16'h0018, 32'd36936, "ADM_BEATS of 18 raw 4096-point frames");
+    rd_expect(16'h0010, 32'd117792, "ADM_USED of 18 raw 4096-point frames");
+    req_resv(0, 0, 19, 0);
+    req_disable(0);
+    release_channel(0);
+
+    $display("regs_adm: rate edge of a raw 1024-point channel, (R - 1) P = 65536 + B");
     c = blank_channel(0);
     c.log2n = 10;
     c.raw = 1;
     c.log2p = 3;
     c.hop = 1024;
-    c.frames = 103;
-    c.period = 4000;
+    c.frames = 17;
+    c.period = 8000;
     c.fs_count = 16;
     setup_channel(0, c);
     req_enable(0, 1);
-    rd_expect(16'h0018, 32'd53148, "ADM_BEATS of 103 raw 1024-point frames");
-    rd_expect(16'h0010, 32'd117008, "ADM_USED of 103 raw 1024-point frames");
-    req_resv(0, 0, 104, 0);
-
-    $display("regs_adm: rate edge of a raw 1024-point channel, (R - 1) P = 65536 + B");
-    req_resv(0, 1, 4159, 1);
-    req_resv(0, 0, 17, 1);
-    expect_eq("rate margin at RESERVE 17 and PERIOD 4159", rate_margin[0], 0);
+    req_resv(0, 1, 4234, 1);
+    expect_eq("rate margin at RESERVE 17 and PERIOD 4234", rate_margin[0], 0);
     probe = model;
-    probe[0].period = 4158;
+    probe[0].period = 4233;
     checks++;
     if (spec_admit(probe, a_sum, q_sum, why) || why != " rate0") begin
       fail($sformatf("rate edge is not refused by the rate alone:%s", why));
     end
-    req_resv(0, 1, 4158, 0);
+    req_resv(0, 1, 4233, 0);
     req_resv(0, 0, 16, 0);
 
     $display("regs_adm: latency edge found by the testbench's own formulas");
     req_resv(0, 1, 8000, 1);
-    req_resv(0, 0, 103, 1);
+    req_resv(0, 0, 67, 1);
+    req_resv(0, 0, 68, 0);
     edge_value = 8000;
     probe = model;
     while (edge_value > 700) begin
@@ -1303,30 +1413,16 @@ module tb_regs_adm;
     add_case(st, 0, 1, "");
     st[0].frames = 115;
     add_case(st, 0, 0, " beats");
-    // Two channels put Q one beat above the limit, and one frame less four below it
-    st[0].frames = 113;
-    st[1].enabled = 1;
-    st[1].log2n = 10;
-    st[1].hop = 256;
-    st[1].frames = 134;
-    st[1].period = 1000000;
+    // Two raw channels share the frames, so that each one's latency bound holds the other's work
+    st[0].frames = 57;
+    st[1] = st[0];
     st[1].fs_base = 16;
-    st[1].fs_count = 16;
     void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
-    expect_eq("Q below the beats limit", q_sum, 58978);
+    expect_eq("Q of two channels of 57 raw 1024-point frames", q_sum, 58824);
     add_case(st, 1, 1, "");
-    st[1].frames = 135;
+    st[1].frames = 58;
     void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
-    expect_eq("Q above the beats limit", q_sum, 58983);
-    add_case(st, 1, 0, " beats");
-    // Six-beat records bring Q to two below the limit
-    st[0].frames = 114;
-    st[1].log2p  = 4;
-    st[1].frames = 26;
-    void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
-    expect_eq("Q two beats below the beats limit", q_sum, 58980);
-    add_case(st, 1, 1, "");
-    st[1].frames = 27;
+    expect_eq("Q of 57 and 58 raw 1024-point frames", q_sum, 59340);
     add_case(st, 1, 0, " beats");
 
     // Raw 8192-point records of 4,100 beats, which a 12-bit beat count would hold as 4
@@ -1343,7 +1439,7 @@ module tb_regs_adm;
     add_case(st, 0, 1, "");
     st[0].frames = 15;
     void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
-    expect_eq("A of 15 raw 8192-point frames", a_sum, 211440);
+    expect_eq("A of 15 raw 8192-point frames", a_sum, 194280);
     add_case(st, 0, 0, " beats");
 
     $display("regs_adm: queue bound with the engine limit raised to %0d", WIDE_ENGINE_LIMIT);
@@ -1402,8 +1498,8 @@ module tb_regs_adm;
     c.raw = 1;
     c.log2p = 3;
     c.hop = 1024;
-    c.frames = 60;
-    c.period = 4000;
+    c.frames = 40;
+    c.period = 6000;
     c.fs_count = 16;
     setup_channel(0, c);
     c = blank_channel(1);
@@ -1411,7 +1507,7 @@ module tb_regs_adm;
     c.log2p = 7;
     c.hop = 1024;
     c.frames = 40;
-    c.period = 4000;
+    c.period = 6000;
     c.fs_base = 16;
     setup_channel(1, c);
     req_enable(0, 1);
@@ -1965,16 +2061,16 @@ module tb_regs_adm;
     release_channel(0);
     release_channel(1);
 
-    // Each raw frame can hold an engine for its cost and 1536 cycles of unload wait (g = 6272),
-    // which puts the latency of both channels 760 cycles over their bound
+    // Each raw frame can hold an engine for its cost and 3,344 cycles of unload wait (g = 9,888),
+    // which puts the latency of both channels 510 cycles over their bound
     $display("regs_adm: two raw 4096-point channels blocked by each other's unload wait");
     for (int ch = 0; ch < 2; ch++) begin
       c = blank_channel(ch);
       c.log2n = 12;
       c.raw = 1;
       c.hop = 4096;
-      c.frames = 8;
-      c.period = 20480;
+      c.frames = 6;
+      c.period = 30000;
       c.fs_base = 20 * ch;
       c.fs_count = 20;
       setup_channel(ch, c);
@@ -1985,12 +2081,12 @@ module tb_regs_adm;
     checks++;
     if (spec_admit(
             probe, a_sum, q_sum, why
-        ) || why != " latency0 latency1" || blocking_term[1] != 6272 || lat_margin[1] != 760) begin
+        ) || why != " latency0 latency1" || blocking_term[1] != 9888 || lat_margin[1] != 510) begin
       fail($sformatf("raw pair not refused by the latency of both: k %0d,%s", blocking_term[1], why
            ));
     end
     req_enable(1, 0);
-    rd_expect(16'h0010, 32'd37888, "ADM_USED after the refused raw channel");
+    rd_expect(16'h0010, 32'd39264, "ADM_USED after the refused raw channel");
     req_disable(0);
     release_channel(0);
   endtask
@@ -2074,10 +2170,10 @@ module tb_regs_adm;
       longint trace;
       n = 64'd1 << log2n;
       trace = ((log2n + 1) / 2) * (n / 8 + 16) + 32;
-      rd_expect(16'h0020 + 16'(4 * (log2n - 6)), 32'(trace) | (32'(trace + unload_cycles(log2n, 1, 0
-                ) - n / 8) << 16), $sformatf("COST of %0d points", n));
+      rd_expect(16'h0020 + 16'(4 * (log2n - 6)), 32'(trace) | (32'(trace + unload_cycles(
+                log2n, 1, log2n, 0) - n / 8) << 16), $sformatf("COST of %0d points", n));
     end
-    rd_expect(16'h003C, 32'h3710_1C90, "COST of 8192 points, 7,312 and 14,096");
+    rd_expect(16'h003C, 32'h3298_1C90, "COST of 8192 points, 7,312 and 12,952");
 
     $display("regs_adm: 8192-point trace channel beside a 64-point channel, cost 8,328");
     c = blank_channel(2);
@@ -2106,17 +2202,130 @@ module tb_regs_adm;
     release_channel(0);
 
     $display(
-        "regs_adm: raw 8192-point channel beside a 64-point channel, cost 15,112, 4,100 beats");
+        "regs_adm: raw 8192-point channel beside a 64-point channel, cost 16,976, 4,100 beats");
     c.raw = 1;
     c.log2p = 3;
     c.frames = 4;
-    c.period = 34000;
+    c.period = 40000;
     setup_channel(0, c);
     wr(ch_addr(0, 'h1C), 32'd17 | (32'd4 << 16));
     req_enable(0, 1);
-    rd_expect(16'h0010, 32'd60864, "ADM_USED of 4 raw 8192-point frames and 4 of 104");
+    rd_expect(16'h0010, 32'd68320, "ADM_USED of 4 raw 8192-point frames and 4 of 104");
     rd_expect(16'h0018, 32'd16420, "ADM_BEATS of 4 records of 4,100 beats and 4 of 5");
     req_resv(0, 0, 8, 0);
+    req_disable(0);
+    req_disable(2);
+    release_channel(0);
+    release_channel(2);
+  endtask
+
+  // Read the COST registers of every N for a mix with the histogram share off or on
+  task automatic check_cost_table(bit share, string what);
+    for (int log2n = 6; log2n <= 13; log2n++) begin
+      longint n;
+      longint trace;
+      n = 64'd1 << log2n;
+      trace = ((log2n + 1) / 2) * (n / 8 + 16) + 32;
+      rd_expect(16'h0020 + 16'(4 * (log2n - 6)), 32'(trace) | (32'(trace + unload_cycles(
+                log2n, 1, log2n, share) - n / 8) << 16), $sformatf("%s: COST of %0d points", what, n
+                ));
+    end
+  endtask
+
+  // A histogram turned on beside a raw 8192-point channel admitted at the edge of its bounds
+  task automatic hist_share_cases();
+    state_t probe;
+    chan_t  c;
+    chan_t  h;
+    chan_t  t;
+    int     edge_off;
+    int     edge_on;
+    $display("regs_adm: histogram share beside a raw 8192-point channel at its limit");
+    c = blank_channel(2);
+    c.frames = 4;
+    c.period = 70000;
+    c.fs_base = 40;
+    c.fs_count = 1;
+    setup_channel(2, c);
+    req_enable(2, 1);
+
+    // The raw channel's smallest PERIOD with the share off and on
+    c = blank_channel(0);
+    c.log2n = 13;
+    c.raw = 1;
+    c.log2p = 3;
+    c.hop = 4096;
+    c.frames = 4;
+    c.fs_base = 0;
+    c.fs_count = 32;
+    probe = model;
+    probe[0] = c;
+    probe[0].enabled = 1;
+    edge_off = period_edge(probe, 0);
+    probe[2].hist = 1;
+    edge_on = period_edge(probe, 0);
+    $display(
+        "regs_adm: raw 8192-point channel with RESERVE 4 admitted from PERIOD %0d, %0d with the share",
+        edge_off, edge_on);
+    checks++;
+    if (edge_off < 1 || edge_on <= edge_off) begin
+      fail("the histogram share does not raise the raw 8192-point channel's smallest PERIOD");
+    end
+
+    // Histograms off: the figures of the 8192-point case stand, and the edge is exact
+    c.period = edge_off - 1;
+    setup_channel(0, c);
+    wr(ch_addr(0, 'h1C), 32'd17 | (32'd4 << 16));
+    req_enable(0, 0);
+    c.period = edge_off;
+    setup_channel(0, c);
+    wr(ch_addr(0, 'h1C), 32'd17 | (32'd4 << 16));
+    req_enable(0, 1);
+    rd_expect(16'h0010, 32'd68320,
+              "ADM_USED of 4 raw 8192-point frames and 4 of 104, no histogram");
+    rd_expect(16'h0018, 32'd16420, "ADM_BEATS with no histogram");
+    check_cost_table(0, "no histogram");
+
+    // Turning a histogram on at this edge is refused, at a commit and at an enable
+    h = model[2];
+    h.hist = 1;
+    req_commit(2, h, 0);
+    rd_expect(ch_addr(2, 'h98), 32'h40, "committed HIST_CFG after the refused commit");
+    check_sums("after the refused histogram commit");
+    t = blank_channel(3);
+    t.fs_base = 56;
+    t.hist = 1;
+    setup_channel(3, t);
+    req_enable(3, 0);
+    t.hist = 0;
+    setup_channel(3, t);
+    req_enable(3, 1);
+    req_disable(3);
+    release_channel(3);
+
+    // At the share's edge the histogram commit is admitted, and one cycle less is refused
+    req_resv(0, 1, edge_on, 1);
+    req_commit(2, h, 1);
+    rd_expect(ch_addr(2, 'h98), 32'h41, "committed HIST_CFG after the admitted commit");
+    check_sums("with the histogram share");
+    check_cost_table(1, "with the histogram share");
+    req_resv(0, 1, edge_on - 1, 0);
+    req_resv(0, 0, 5, -1);
+
+    // A commit that turns the histogram off again is not checked. The share stays on while the
+    // final record holds HIST_BUSY, and ends when it clears.
+    h.hist = 0;
+    req_commit(2, h, 1);
+    hist_busy[2] = 1'b1;
+    model[2].hist_busy = 1;
+    check_sums("while the final histogram record is held");
+    check_cost_table(1, "while the final histogram record is held");
+    req_resv(0, 1, edge_off, 0);
+    hist_busy[2] = 1'b0;
+    model[2].hist_busy = 0;
+    check_sums("after the histogram is turned off");
+    check_cost_table(0, "after the histogram is turned off");
+    req_resv(0, 1, edge_off, 1);
     req_disable(0);
     req_disable(2);
     release_channel(0);
@@ -2151,17 +2360,17 @@ module tb_regs_adm;
 
     // Its new set alone meets the latency bound, the larger of the two sets' terms does not
     probe = model;
-    probe[0].log2n = 11;
+    probe[0].log2n = 10;
     probe[0].raw = 1;
     probe[0].log2p = 3;
-    probe[0].hop = 2048;
+    probe[0].hop = 1024;
     checks++;
     if (!spec_admit(probe, a_sum, q_sum, why))
-      fail($sformatf("raw 2048 set alone refused:%s", why));
-    c.log2n = 11;
+      fail($sformatf("raw 1024 set alone refused:%s", why));
+    c.log2n = 10;
     c.raw   = 1;
     c.log2p = 3;
-    c.hop   = 2048;
+    c.hop   = 1024;
     req_commit(0, c, 0);
     c.raw = 0;
     c.log2n = 6;
@@ -2361,6 +2570,7 @@ module tb_regs_adm;
           c.old_pre   = c.old_arm ? $urandom_range(32767) : 0;
         end
         c.hist = ($urandom_range(4) == 0);
+        c.hist_busy = ($urandom_range(19) == 0);
         if (c.enabled && (c.log2n == 13 || (c.has_old && c.old_log2n == 13))) big = 1;
         st[ch] = c;
       end
@@ -2459,6 +2669,7 @@ module tb_regs_adm;
     persist_evt = '0;
     dma_hist_evt = '0;
     wide_hist_on = '0;
+    wide_hist_busy = '0;
     wide_start = 1'b0;
     wide_target = '0;
     wide_resv_new = '0;
@@ -2492,6 +2703,7 @@ module tb_regs_adm;
     old_set_sequence();
     window_tables_8192();
     trace_fit_4096();
+    hist_share_cases();
     draining_rules();
     drain_end_race();
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -2534,7 +2746,7 @@ module tb_regs_adm;
         "regs_adm: raised-limit engine %0d states, %0d refused, %0d for beats alone, %0d for the queue alone",
         wide_checks, wide_refusals, wide_beats_only, wide_queue_only);
     checks++;
-    if (wide_beats_only < 4 || wide_queue_only < 2) begin
+    if (wide_beats_only < 3 || wide_queue_only < 2) begin
       fail("too few states refused by the beats limit or the queue bound alone");
     end
     $display(
@@ -2547,6 +2759,12 @@ module tb_regs_adm;
     checks++;
     if (held_checks < 20 || held_refusals < 3 || releases < 20) begin
       fail("too few checks with an old set, refusals with one, or ends of one");
+    end
+    $display("regs_adm: %0d checks with the histogram share, %0d requests refused with it",
+             share_checks, share_refusals);
+    checks++;
+    if (share_checks < 50 || share_refusals < 5) begin
+      fail("too few checks or refusals with the histogram share");
     end
     $display("regs_adm: %0d requests refused while draining", drain_refusals);
     checks++;

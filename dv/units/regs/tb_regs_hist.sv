@@ -75,6 +75,8 @@ module tb_regs_hist;
   hist_static_t [    NUM_CH-1:0]                 hist_static;
   logic         [    NUM_CH-1:0]                 hist_take;
   logic         [    NUM_CH-1:0]                 geom_busy;
+  logic         [    NUM_CH-1:0]                 geom_manual;
+  logic         [    NUM_CH-1:0]                 geom_auto;
   logic         [    NUM_CH-1:0]                 hist_busy;
   logic         [    NUM_CH-1:0][RING_IDX_W-1:0] hist_cons_idx;
   logic         [    NUM_CH-1:0][RING_IDX_W-1:0] hist_prod_idx;
@@ -206,6 +208,50 @@ module tb_regs_hist;
     end else begin
       take_due = '0;
     end
+  end
+
+  // Histogram unit model: a take that changes HIST_EN, LOG2R, STEP or FLOOR raises the rebuild
+  // busy in the next cycle for geom_cycles cycles
+  int unsigned geom_cycles = 6;
+  int unsigned geom_left[NUM_CH];
+  int unsigned rebuilds = 0;
+  hist_cfg_t [NUM_CH-1:0] cfg_before;
+  logic [NUM_CH-1:0] geom_busy_q = '0;
+  logic [NUM_CH-1:0] guard = '0;
+
+  assign geom_busy = geom_manual | geom_auto;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      geom_auto <= '0;
+      for (int ch = 0; ch < NUM_CH; ch++) geom_left[ch] = 0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        bit changes;
+        changes = hist_cfg[ch].en != cfg_before[ch].en ||
+            hist_cfg[ch].log2r != cfg_before[ch].log2r ||
+            hist_cfg[ch].step != cfg_before[ch].step || hist_cfg[ch].floor != cfg_before[ch].floor;
+        // A request while the rebuild that follows a geometry take is pending must be held
+        if (commit_req[ch] && guard[ch] && (dut.hist_shadow_r[ch].en != hist_cfg[ch].en ||
+            dut.hist_shadow_r[ch].log2r != hist_cfg[ch].log2r ||
+            dut.hist_shadow_r[ch].step != hist_cfg[ch].step ||
+            dut.hist_shadow_r[ch].floor != hist_cfg[ch].floor)) begin
+          fail($sformatf("channel %0d: geometry change requested during a rebuild", ch));
+        end
+        if (hist_take[ch] && changes) begin
+          geom_auto[ch] <= 1'b1;
+          geom_left[ch] = geom_cycles;
+          guard[ch] = 1'b1;
+          rebuilds++;
+        end else if (geom_left[ch] > 0) begin
+          geom_left[ch]--;
+          if (geom_left[ch] == 0) geom_auto[ch] <= 1'b0;
+        end
+        if (geom_busy_q[ch] && !geom_busy[ch]) guard[ch] = 1'b0;
+      end
+      geom_busy_q = geom_busy;
+    end
+    cfg_before = hist_cfg;
   end
 
   function automatic logic [15:0] ch_addr(int ch, int offset);
@@ -774,6 +820,41 @@ module tb_regs_hist;
     expect_eq("HIST_PART written", hist_static[6].base, 1);
   endtask
 
+  // Wait until the channel's rebuild, as the model raises it after a take, has ended
+  task automatic wait_rebuild(int ch);
+    int unsigned waited;
+    waited = 0;
+    while ((geom_auto[ch] || geom_left[ch] != 0) && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(posedge clk);
+  endtask
+
+  // Write a set and CTRL, then expect the commit held for the given cycles
+  task automatic expect_held(int ch, int cycles, string what);
+    for (int k = 0; k < cycles; k++) begin
+      @(posedge clk);
+      #1;
+      checks++;
+      if (commit_req[ch]) begin
+        fail($sformatf("%s: commit requested while held", what));
+        break;
+      end
+    end
+  endtask
+
+  // After a release, the request must rise within two cycles
+  task automatic expect_released(int ch, string what);
+    for (int k = 0; k < 3; k++) begin
+      @(posedge clk);
+      #1;
+      if (commit_req[ch]) return;
+    end
+    checks++;
+    fail($sformatf("%s: commit not requested after the release", what));
+  endtask
+
   // A histogram change stays pending while the histogram unit rebuilds the pages
   task automatic commit_gating();
     hset_t h;
@@ -784,79 +865,103 @@ module tb_regs_hist;
     base = good_set();
     write_hist_set(7, base);
     ctrl(7, 32'h3, 0, "enable of channel 7");
-    geom_busy[7] = 1'b1;
+    geom_cycles = 300;
 
-    for (int field = 0; field < 5; field++) begin
+    // A geometry change taken, then a second change of each geometry field held by the rebuild
+    for (int field = 0; field < 4; field++) begin
       h = base;
       case (field)
-        0: h.en = 0;
-        1: h.log2r = 5;
-        2: h.step = 3;
-        3: h.floor = 16'h1001;
-        default: h.period = 9;
+        0: h.log2r = 5;
+        1: h.step = 3;
+        2: h.floor = 16'h1001;
+        default: h.en = 0;
       endcase
       write_hist_set(7, h);
       wr(ch_addr(7, CTRL), 32'h3);
-      repeat (20) @(posedge clk);
-      checks++;
-      if (field < 4) begin
-        if (commit_req[7]) fail($sformatf("commit of field %0d requested while rebuilding", field));
-        rd_expect(ch_addr(7, CTRL), 32'h3, "held commit reads as pending");
-        rd_expect(ch_addr(7, STATUS), 32'h5, "held commit in STATUS");
-        geom_busy[7] = 1'b0;
+      take_commit(7);
+      write_hist_set(7, base);
+      wr(ch_addr(7, CTRL), 32'h3);
+      rd_expect(ch_addr(7, CTRL), 32'h3, "held commit reads as pending");
+      rd_expect(ch_addr(7, STATUS), 32'h5, "held commit in STATUS");
+      // An acknowledge offered while the commit is held is not taken
+      commit_ack[7] <= 1'b1;
+      expect_held(7, 10, $sformatf("second change after field %0d", field));
+      commit_ack[7] <= 1'b0;
+      expect_eq("committed set kept while held", hist_cfg[7], {
+                h.en, 4'(h.log2r), 4'(h.step), 16'(h.floor), 16'(h.period)});
+      while (geom_auto[7]) begin
         @(posedge clk);
         #1;
         checks++;
-        if (!commit_req[7])
-          fail($sformatf("commit of field %0d not requested after the rebuild", field));
-        take_commit(7);
-        geom_busy[7] = 1'b1;
-        // Put the base set back
-        write_hist_set(7, base);
-        geom_busy[7] = 1'b0;
-        wr(ch_addr(7, CTRL), 32'h3);
-        take_commit(7);
-        geom_busy[7] = 1'b1;
-      end else begin
-        if (!commit_req[7]) fail("commit of PERIOD alone held while rebuilding");
-        take_commit(7);
-        expect_eq("PERIOD taken while rebuilding", hist_cfg[7].period, 9);
+        if (commit_req[7]) fail($sformatf("commit of field %0d requested in the rebuild", field));
       end
+      expect_released(7, $sformatf("second change after field %0d", field));
+      take_commit(7);
+      wait_rebuild(7);
     end
 
-    // Changes of other fields are not held
-    wr(ch_addr(7, HOP), 32'd512);
-    wr(ch_addr(7, CTRL), 32'h3);
-    repeat (2) @(posedge clk);
-    checks++;
-    if (!commit_req[7]) fail("commit of HOP held while rebuilding");
-    take_commit(7);
-
-    // The acknowledge in the cycle in which the rebuild starts is not taken
+    // PERIOD alone, and fields outside the histogram, are not held by the rebuild
     h = base;
-    h.step = 7;
-    geom_busy[7] = 1'b0;
+    h.step = 5;
     write_hist_set(7, h);
     wr(ch_addr(7, CTRL), 32'h3);
-    @(posedge clk);
-    geom_busy[7]  <= 1'b1;
-    commit_ack[7] <= 1'b1;
-    @(posedge clk);
-    commit_ack[7] <= 1'b0;
-    @(posedge clk);
-    rd_expect(ch_addr(7, CTRL), 32'h3, "acknowledge during a rebuild leaves the commit pending");
-    expect_eq("committed STEP kept", hist_cfg[7].step, base.step);
-    geom_busy[7] = 1'b0;
     take_commit(7);
-    expect_eq("committed STEP after the rebuild", hist_cfg[7].step, 7);
+    h.period = 9;
+    write_hist_set(7, h);
+    wr(ch_addr(7, CTRL), 32'h3);
+    checks++;
+    if (!geom_auto[7]) fail("rebuild over before the PERIOD commit");
+    #1;
+    if (!commit_req[7]) fail("commit of PERIOD alone held while rebuilding");
+    take_commit(7);
+    expect_eq("PERIOD taken while rebuilding", hist_cfg[7].period, 9);
+    wr(ch_addr(7, HOP), 32'd512);
+    wr(ch_addr(7, CTRL), 32'h3);
+    checks++;
+    if (!geom_auto[7]) fail("rebuild over before the HOP commit");
+    #1;
+    if (!commit_req[7]) fail("commit of HOP held while rebuilding");
+    take_commit(7);
+    wait_rebuild(7);
+
+    // A rebuild that the block did not start, as at an enable, holds a change too
+    geom_manual[7] = 1'b1;
+    h.step = 6;
+    write_hist_set(7, h);
+    wr(ch_addr(7, CTRL), 32'h3);
+    expect_held(7, 20, "change during a rebuild of the histogram unit's own");
+    geom_manual[7] = 1'b0;
+    expect_released(7, "change after a rebuild of the histogram unit's own");
+    take_commit(7);
+    wait_rebuild(7);
+
+    // A histogram turned on while the channel's last record is held waits for HIST_BUSY
+    h.en = 0;
+    write_hist_set(7, h);
+    wr(ch_addr(7, CTRL), 32'h3);
+    take_commit(7);
+    hist_busy[7] = 1'b1;
+    wait_rebuild(7);
+    h.en = 1;
+    write_hist_set(7, h);
+    wr(ch_addr(7, CTRL), 32'h3);
+    rd_expect(ch_addr(7, STATUS), 32'h45, "histogram turned on while HIST_BUSY");
+    expect_held(7, 40, "histogram turned on while HIST_BUSY");
+    hist_busy[7] = 1'b0;
+    expect_released(7, "histogram turned on after HIST_BUSY");
+    take_commit(7);
+    expect_eq("histogram on after HIST_BUSY", hist_cfg[7].en, 1);
+    wait_rebuild(7);
 
     // A disable applies a held commit at once, with no take pulse
-    write_hist_set(7, base);
-    geom_busy[7] = 1'b1;
+    h = base;
+    write_hist_set(7, h);
+    geom_manual[7] = 1'b1;
     wr(ch_addr(7, CTRL), 32'h3);
     wr(ch_addr(7, CTRL), 32'h0);
     expect_eq("held commit applied by the disable", hist_cfg[7].step, base.step);
-    geom_busy[7] = 1'b0;
+    geom_manual[7] = 1'b0;
+    geom_cycles = 6;
     repeat (12) @(posedge clk);
   endtask
 
@@ -984,7 +1089,7 @@ module tb_regs_hist;
     pstrb = '0;
     commit_ack = '0;
     ch_busy = '0;
-    geom_busy = '0;
+    geom_manual = '0;
     hist_busy = '0;
     hist_prod_idx = '0;
     persist_evt = '0;
@@ -1004,7 +1109,7 @@ module tb_regs_hist;
     counters_events();
     set_over_clear();
 
-    $display("regs_hist: %0d take pulses, %0d refusals", takes, refusals);
+    $display("regs_hist: %0d take pulses, %0d rebuilds, %0d refusals", takes, rebuilds, refusals);
     checks++;
     if (takes < 10) fail("too few take pulses seen");
     checks++;
