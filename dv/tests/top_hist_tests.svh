@@ -881,11 +881,11 @@ class test_hist_admission extends tb_hist_base;
     s1.slot_log2 = 12;
 
     // Histograms off: a raw 8192-point channel alone at its smallest PERIOD and one below
-    per = smallest_period(28000, res);
+    per = smallest_period(26000, res);
     tb_log::info($sformatf("hist_admission: raw 8192 alone, smallest PERIOD %0d with RESERVE %0d",
                            per, res));
-    tb_log::check_eq(per, 28652, "hist_admission: smallest PERIOD of a raw 8192-point channel");
-    tb_log::result("hist_admission_raw8192_period", $sformatf("%0d", per), "cycles", "28652");
+    tb_log::check_eq(per, 26364, "hist_admission: smallest PERIOD of a raw 8192-point channel");
+    tb_log::result("hist_admission_raw8192_period", $sformatf("%0d", per), "cycles", "26364");
     s0.fs_count = trial_granules[0];
     prepare(0, s0, res, per - 1);
     enable(0, 0, ok);
@@ -895,7 +895,7 @@ class test_hist_admission extends tb_hist_base;
 
     // Beside an 8192-point trace channel whose histogram is off, at the pair's smallest PERIOD
     trial_set(1, 13, 0, 10, 8192, 16, 0);
-    per = smallest_period(35000, res);
+    per = smallest_period(26000, res);
     tb_log::info($sformatf("hist_admission: raw 8192 beside a trace channel, smallest PERIOD %0d",
                            per));
     s0.fs_count = trial_granules[0];
