@@ -93,6 +93,15 @@ module tb_regs;
       .i_disp_valid   ('0),
       .i_disp_ready   ('0),
       .i_disp_desc    ('0),
+      .o_hist_cfg     (),
+      .o_hist_static  (),
+      .o_hist_take    (),
+      .i_geom_busy    ('0),
+      .i_hist_busy    ('0),
+      .o_hist_cons_idx(),
+      .i_hist_prod_idx('0),
+      .i_persist_evt  ('0),
+      .i_dma_hist_evt ('0),
       .o_irq          (irq)
   );
 
@@ -252,9 +261,10 @@ module tb_regs;
               data & {{16{want_en[1]}}, {16{want_en[0]}}});
   endtask
 
-  // Unload U of raw bins from the Admission table of unloads
+  // Unload U of raw bins in a mix whose smallest N is the same N, histogram share off
   function automatic int unsigned raw_unload(int unsigned log2n);
-    return (log2n == 13) ? 7808 : (1 << log2n) / 2;
+    int unsigned unload[6:13] = '{236, 255, 387, 568, 1112, 1936, 3856, 6664};
+    return unload[log2n];
   endfunction
 
   // Charged cost of a trace frame from the specification's formula
@@ -314,8 +324,8 @@ module tb_regs;
     rd_expect(16'h001C, 32'h0, 1);
     rd_expect(16'h0040, 32'h0, 1);
     rd_expect(16'h0100, 32'h0, 1);
-    rd_expect(16'h1034, 32'h0, 1);
-    rd_expect(16'h10F0, 32'h0, 1);
+    rd_expect(16'h10A4, 32'h0, 1);
+    rd_expect(16'h10BC, 32'h0, 1);
     rd_expect(16'h1800, 32'h0, 1);
     rd_expect(16'h3000, 32'h0, 1);
     rd_expect(16'hC000, 32'h0, 1);
