@@ -492,8 +492,8 @@ module hth_regs_adm
     blocking = (term_r.chan == busy_max_ch_r) ? busy_next_r : busy_max_r;
     ceil_term = B_W'((prod0_r + PROD_W'(WINDOW_CYCLES - 1)) >> 16);
     rate_need = PROD_W'(WINDOW_CYCLES) + PROD_W'(bound_r) + PROD_W'(term_r.period);
-    latency   = (B_W + 1)'(bound_r) + (B_W + 1)'(term_r.lat_const) +
-        (B_W + 1)'(3) * (B_W + 1)'(beats_max_r) + (B_W + 1)'(hist_lat_r);
+    latency   = (B_W + 1)'(bound_r) + (B_W + 1)'(term_r.lat_const) + (B_W + 1)'(hist_lat_r) +
+        (B_W + 1)'(3) * (B_W + 1)'(beats_max_r);
     hold_time = (B_W + 1)'(bound_r) + (B_W + 1)'(term_r.hold_const);
   end
 
