@@ -625,6 +625,9 @@ Mode changes
   record flagged ended early unless it already held PERIOD frames, and
   then both pages are clear before a frame of the new set counts. Frames of
   the new set that arrive before that are skipped.
+- A geometry change that reaches the unit while its pages are being
+  cleared, or before any frame has been given to the active page, closes no
+  page.
 - A commit that changes only PERIOD, or no histogram field, changes
   nothing in the histogram.
 - While a geometry change of a channel waits for the first frame of its
@@ -643,7 +646,12 @@ Mode changes
   ``HIST_FREE`` event. While it is set, the channel's histogram partition
   and ring stay held: an enable of the channel, static writes to its
   histogram fields and any enable or commit whose histogram partition would
-  overlap it are refused with ``PSLVERR`` and ``CFG_ERR``.
+  overlap it are refused with ``PSLVERR`` and ``CFG_ERR``. A final record of a
+  page that was given no frame has the sequence numbers, time stamps and
+  log2(N) 0, and W 0 with no payload when the channel has given no frame
+  since it was enabled. A histogram change that no frame has reached when
+  the channel is disabled does not change the final record, except that a
+  change turning ``HIST_EN`` on makes a final record of no frame.
 - A reset clears no page and ends every readout. After a reset the first
   enable with a histogram clears the pages as above.
 
@@ -651,7 +659,8 @@ Histogram throughput
 ~~~~~~~~~~~~~~~~~~~~
 
 A frame's points reach the unit at up to eight a clock. The unit updates at
-least two points a clock for each detector pipeline, and consecutive frames
+least two points a clock for each detector pipeline for traces of 16 or more
+points, and an 8-point trace within 32 clocks. Consecutive frames
 of one channel, which alternate between the pipelines, update at the same
 time, so one channel can take up to four points a clock. A frame of P
 points that arrives when the unit's buffer for its pipeline has fewer than
@@ -754,10 +763,11 @@ With ``Q_j`` the ``QUANTUM`` of channel j and ``c_j`` the largest charged cost
 of its frames, the deficit of channel j stays within ``-(Q_j + c_j)`` and
 ``Q_j + c_j`` for any run length, because a frame is charged only to a
 deficit of at least ``-Q_j`` and an addition stops at ``Q_j + c_j``. The
-largest charged cost of any frame is 15,112 cycles (raw bins of 8192 points
-beside 64-point frames), so no deficit leaves plus or minus 80,647. When
-``QUANTUM`` is lowered, a larger deficit is cut at once to the new
-``QUANTUM`` plus 15,112 and comes within the bound as the channel is served.
+largest charged cost of any frame is 18,144 cycles (raw bins of 8192 points
+beside 64-point frames with the histogram share on), so no deficit leaves
+plus or minus 83,679. When ``QUANTUM`` is lowered, a larger deficit is cut at
+once to the new ``QUANTUM`` plus 18,144 and comes within the bound as the
+channel is served.
 The deficit saturates at plus and minus 2^17 as a safeguard, which these
 bounds never reach.
 
@@ -869,8 +879,8 @@ small records (``b_max + b_i`` up to 85 beats) H is 16 cycles. Admission refuses
 
 - ``A <= 117964`` (``ADM_LIMIT``, 90% of two engines) and ``Q <= 58982`` (90% of
   the AXI port). With the charged costs of this block the beats limit is
-  never reached before the engine limit (raw 1024-point frames have the
-  most beats per engine cycle, 516 for 1,136), so it refuses nothing on its
+  never reached before the engine limit (raw 8192-point frames have the
+  most beats per engine cycle, 4,100 for 12,952), so it refuses nothing on its
   own,
 - every reserved channel has ``PERIOD >= 1`` and ``(R_i - 1) * P_i >= 65536 + B_i``.
   Credit is taken at dispatch, so the frames dispatched in one window can
@@ -1156,7 +1166,7 @@ its 64-point cost while its 8192-point frames still wait in the queues.
 ^^^^^^^^^^^^^^^^^^^
 
 A channel of 8192 points alone has ``c = 7 * (1024 + 16) + 32 = 7312`` for a
-trace and 14,096 for raw bins. Admission gives it at most 16 reserved trace
+trace and 12,952 for raw bins (13,786 with the histogram share on). Admission gives it at most 16 reserved trace
 frames a window, and 14 beside a 64-point channel (c = 8,328). With no
 other channel counted, ``B = W = 1168`` and the rate rule at ``R = 16`` needs
 ``PERIOD >= 66704 / 15``. The sample rate is ``80 MHz * HOP / PERIOD``, and the
@@ -1187,7 +1197,7 @@ partition sizes below are for an unarmed channel.
 At 80 MS/s and 50% overlap a frame arrives every 4,096 cycles, and the rate
 rule needs ``R >= 18``, so ``A = 131616`` and the enable is refused. A raw
 8192-point channel alone is limited by its latency bound to a PERIOD of at
-least 28,652 cycles (11.4 MS/s at 50% overlap).
+least 26,364 cycles (12.4 MS/s at 50% overlap) with the histogram share off.
 
 Records
 -------
