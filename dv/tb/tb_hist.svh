@@ -482,7 +482,19 @@ class tb_hist;
     bit known = sb.active[ch] && sb.last_seq[ch] >= longint'(r.last);
     for (int unsigned s = r.first; s <= r.last; s++)
       if (!known || !sb.seen_at[ch].exists(s)) cands.push_back(s);
-    if (count > 3 || count > cands.size()) return 0;
+    if (count > cands.size()) return 0;
+
+    // The frames with no trace record are exactly the dropped ones
+    if (known && count == cands.size()) begin
+      hth_mh_exclude_clear();
+      foreach (cands[a]) hth_mh_exclude(int'(cands[a]));
+      if (hth_mh_build(ch, int'(r.first), int'(r.last), lead, tail, log2w, log2r, step, floor) ==
+          int'(r.counted) && cells_differ("", addr, payload, log2w, log2r, 0) == 0)
+        return 1;
+      hth_mh_exclude_clear();
+      return 0;
+    end
+    if (count > 3) return 0;
     foreach (cands[a]) begin
       for (int b = (count > 1 ? a + 1 : cands.size() - 1); b < cands.size(); b++) begin
         for (int c = (count > 2 ? b + 1 : cands.size() - 1); c < cands.size(); c++) begin
@@ -760,6 +772,15 @@ class tb_hist;
     capture(ch);
     while (cons[ch] != prod[15:0] && follow[ch]) begin
       bit [31:0] addr = cfg[ch].ring_base + (cons[ch] << cfg[ch].slot_log2);
+      longint last = longint'(word_at(addr + 24, 4));
+      longint given = longint'(word_at(addr + 28, 4)) + longint'(word_at(addr + 40, 4));
+
+      // A record with frames dropped inside waits until the trace records of its frames are read
+      if (drops_ok[ch] && sb.active[ch] && last - longint'(word_at(addr + 4, 4)) + 1 > given &&
+          sb.last_seq[ch] < last) begin
+        sb.check_ring(ch);
+        if (sb.last_seq[ch] < last) break;
+      end
       check_record(ch, cons[ch], addr, read_at);
       mem.poison(addr, 1 << cfg[ch].slot_log2);
       slot_mark[ch][cons[ch]] = mem.bursts;
