@@ -644,3 +644,11 @@ top_hist_registers_C     := $(TOP_TB_C)
 top_hist_registers_SEED  := 137
 top_hist_registers_DUT   := hth_rtsa
 top_hist_registers_ARGS  := +test=hist_registers
+
+TESTS += top_hist_rate_1024_75_engine
+top_hist_rate_1024_75_engine_TOP   := tb_top
+top_hist_rate_1024_75_engine_FILES := $(TOP_TB_FILES)
+top_hist_rate_1024_75_engine_C     := $(TOP_TB_C)
+top_hist_rate_1024_75_engine_SEED  := 138
+top_hist_rate_1024_75_engine_DUT   := hth_rtsa
+top_hist_rate_1024_75_engine_ARGS  := +test=hist_rate_1024 +overlap=75 +engine_rate=1

@@ -242,12 +242,35 @@ endclass
 // One 1024-point channel with P = 1024 at its highest admitted rate: no skip after the clearing
 class test_hist_rate_1024 extends tb_hist_base;
   int overlap = 50;
+  int engine_rate = 0;
 
   function new(tb_env env);
     super.new(env, "hist_rate_1024");
     tb_log::watchdog = 64'd3_000_000;
     void'($value$plusargs("overlap=%d", overlap));
+    void'($value$plusargs("engine_rate=%d", engine_rate));
   endfunction
+
+  // Unreserved at 80 MS/s, the channel brings frames as fast as both engines take them, about
+  // 2.7 points a clock, more than any admitted rate and within the four a clock of one channel
+  task automatic body_engine_rate();
+    int hop = overlap == 75 ? 256 : 512;
+    tb_setup s = make_setup(0, 10, 0, 10, hop, 48, 0);
+    int chans[$] = '{0};
+    string tag = $sformatf("hist_rate_1024_%0d_engine", overlap);
+    env.load_window(0, 0, 10, 1);
+    start_hist(0, s, hist_set(0, 10, 4, 7, 1200, 16, 0, 16), 1);
+    env.hist.drops_ok[0] = 1;
+    stream_frames(0, s, 400);
+    wait_traces(0);
+    finish_hist(0, tag);
+    tb_log::check_eq(env.hist.skipped_other[0], 0, {tag, ": frames skipped after the clearing"});
+    hist_results(tag, chans);
+    tb_log::result({tag, "_counted"}, $sformatf("%0d", env.hist.counted_total[0]), "frames",
+                   "every frame that reached the detectors after the clearing");
+    tb_log::result({tag, "_dropped_inside"}, $sformatf("%0d", env.hist.dropped_inside[0]),
+                   "frames", "dropped before an engine, placed in their records");
+  endtask
 
   task automatic body();
     int hop = overlap == 75 ? 256 : 512;
@@ -257,6 +280,10 @@ class test_hist_rate_1024 extends tb_hist_base;
     int frames = 160;
     int chans[$] = '{0};
     string tag = $sformatf("hist_rate_1024_%0d", overlap);
+    if (engine_rate != 0) begin
+      body_engine_rate();
+      return;
+    end
     if (sp < 0) begin
       tb_log::error({tag, ": the model admits no rate"});
       return;
