@@ -32,9 +32,9 @@ export CORNERS = slow fast
 
 # Floorplan
 # The frame store's macros are placed in rows of tiles around a central band
-# (fstore_macros.tcl), so that its read data runs along the channels and over
-# the macros on Metal5 rather than across them on TopMetal1. The die is wider
-# than high to leave the band about 600 um beside four macro widths.
+# (fstore_macros.tcl), so that every macro's read data reaches its group's
+# select within one channel. The die is wider than high to leave the band
+# about 580 um beside four macro widths.
 ifeq ($(DESIGN_NAME),hth_fstore)
   export CORE_ASPECT_RATIO ?= 0.79
   export MACRO_PLACEMENT_TCL = $(PNR_DIR)/fstore_macros.tcl

@@ -2,13 +2,12 @@
 
 # Bank b belongs to read group b / 4 and sits at place b mod 4 in it. Each
 # bank is two macros, g_full[0] with word bits 0 to 63 and g_full[1] with bits
-# 64 to 127. The die holds one row of tiles per group, and a central band
-# between the columns of every row. A tile is two rows of macros with their
-# pins facing a channel between them, so the four macros that one read select
-# takes (one half of the four banks of a group) lie within one macro width of
-# each other around that channel. The halves lie on either side of the band,
-# which holds the write buffer and the readers, so every group channel meets
-# the band along its own row and no read data crosses a macro.
+# 64 to 127. Each group has a row of tiles, one each side of a central band.
+# A tile is two rows of macros with their pins facing a channel between them,
+# so the four macros that one read select takes (one half of the four banks
+# of a group) lie within one macro width of each other, facing that channel.
+# The band joins the four channels and leaves room for the write buffer and
+# the readers, which every group reaches along its own row.
 
 set block [ord::get_db_block]
 set core [$block getCoreArea]
