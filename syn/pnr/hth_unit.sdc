@@ -132,7 +132,7 @@ switch -- $design {
   }
   hth_dma {
     block_ports [port_group i_m_*] [port_group o_m_*]
-    leave [port_group o_rec_ready* o_cap_ready*] $by_gated
+    leave [port_group o_rec_ready* o_cap_ready* o_hist_ready] $by_gated
     # These valids and the response ready are reset-gated, as in the block's constraints
     set_false_path -from [get_ports i_rst_n] -to [get_ports {o_m_awvalid o_m_wvalid o_m_bready}]
   }
@@ -145,6 +145,14 @@ switch -- $design {
     arrive [port_group i_ch_busy*] $at_busy
     # The ready is reset-gated, as in the block's constraints
     set_false_path -from [get_ports i_rst_n] -to [get_ports o_pready]
+  }
+  hth_persist {
+    # Busy reaches the unit through the top-level OR of every unit's busy
+    arrive [port_group i_ch_busy*] $at_busy
+    # The arm sequence passes on from the registers' outputs through the intake
+    arrive [port_group i_arm_seq*] $at_passed
+    # The DMA's histogram ready is reset-gated
+    arrive [port_group i_hist_ready] $at_gated
   }
   default {
     error "pnr: no unit budgets for $design"
