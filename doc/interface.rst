@@ -929,59 +929,59 @@ never larger than the frame's own N.
      - N = 4,096
      - N = 8,192
    * - 64
-     - 236
-     - 342
-     - 586
-     - 1,001
-     - 1,911
-     - 3,467
-     - 6,852
-     - 9,672
+     - 300
+     - 406
+     - 650
+     - 1,065
+     - 1,975
+     - 3,531
+     - 6,916
+     - 9,736
    * - 128
      - 
-     - 255
-     - 452
-     - 773
-     - 1,496
-     - 2,678
-     - 5,313
-     - 8,133
+     - 319
+     - 516
+     - 837
+     - 1,560
+     - 2,742
+     - 5,377
+     - 8,197
    * - 256
      - 
      - 
-     - 387
-     - 657
-     - 1,278
-     - 2,255
-     - 4,481
-     - 7,301
+     - 451
+     - 721
+     - 1,342
+     - 2,319
+     - 4,545
+     - 7,365
    * - 512
      - 
      - 
      - 
-     - 568
-     - 1,135
-     - 2,005
-     - 4,018
-     - 6,837
+     - 600
+     - 1,167
+     - 2,037
+     - 4,050
+     - 6,869
    * - 1,024
      - 
      - 
      - 
      - 
-     - 1,112
-     - 1,959
-     - 3,926
-     - 6,746
+     - 1,144
+     - 1,991
+     - 3,958
+     - 6,778
    * - 2,048
      - 
      - 
      - 
      - 
      - 
-     - 1,936
-     - 3,879
-     - 6,699
+     - 1,968
+     - 3,911
+     - 6,731
    * - 4,096
      - 
      - 
@@ -989,8 +989,8 @@ never larger than the frame's own N.
      - 
      - 
      - 
-     - 3,856
-     - 6,676
+     - 3,888
+     - 6,708
    * - 8,192
      - 
      - 
@@ -999,7 +999,7 @@ never larger than the frame's own N.
      - 
      - 
      - 
-     - 6,664
+     - 6,696
 
 .. list-table:: Raw unload U in engine cycles, histogram share on
    :header-rows: 1
@@ -1014,59 +1014,59 @@ never larger than the frame's own N.
      - N = 4,096
      - N = 8,192
    * - 64
-     - 323
-     - 439
-     - 704
-     - 1,162
-     - 2,158
-     - 3,885
-     - 7,611
-     - 10,840
+     - 399
+     - 515
+     - 780
+     - 1,238
+     - 2,234
+     - 3,961
+     - 7,687
+     - 10,916
    * - 128
      - 
-     - 314
-     - 528
-     - 883
-     - 1,674
-     - 2,991
-     - 5,897
-     - 9,126
+     - 390
+     - 604
+     - 959
+     - 1,750
+     - 3,067
+     - 5,973
+     - 9,202
    * - 256
      - 
      - 
-     - 456
-     - 755
-     - 1,434
-     - 2,528
-     - 4,987
-     - 8,216
+     - 532
+     - 831
+     - 1,510
+     - 2,604
+     - 5,063
+     - 8,292
    * - 512
      - 
      - 
      - 
-     - 637
-     - 1,257
-     - 2,234
-     - 4,459
-     - 7,688
+     - 706
+     - 1,326
+     - 2,303
+     - 4,528
+     - 7,757
    * - 1,024
      - 
      - 
      - 
      - 
-     - 1,232
-     - 2,184
-     - 4,359
-     - 7,587
+     - 1,270
+     - 2,222
+     - 4,397
+     - 7,625
    * - 2,048
      - 
      - 
      - 
      - 
      - 
-     - 2,158
-     - 4,308
-     - 7,537
+     - 2,196
+     - 4,346
+     - 7,575
    * - 4,096
      - 
      - 
@@ -1074,8 +1074,8 @@ never larger than the frame's own N.
      - 
      - 
      - 
-     - 4,282
-     - 7,511
+     - 4,320
+     - 7,549
    * - 8,192
      - 
      - 
@@ -1084,7 +1084,7 @@ never larger than the frame's own N.
      - 
      - 
      - 
-     - 7,498
+     - 7,536
 
 The record queue of each pipeline holds 2,048 beats, and the AXI port takes
 a burst of up to 16 beats from the two queues and the capture path in turn.
@@ -1107,8 +1107,8 @@ the end of every unload. Stages 2 to S of the next frame take ``G(N) = (S - 1)
 * (N/8 + 8)`` cycles, and the frame's last row can be taken once the queue
 has freed N/2 places since the previous unload ended. The first 2,048 of
 them belong to older records and the rest, at 8192 points only, to the
-frame's own record, so with e = 32 cycles for the position in the turn (48
-with the share on)
+frame's own record, so with e = 64 cycles for the position in the turn and
+the alignment of short bursts (86 with the share on)
 
 ``T = k(N_min) * min(N/2, 2048) + max(0, N/2 - 2048) * k(N) + e``
 
