@@ -163,13 +163,13 @@ int hth_mh_build(int ch, int first, int last, int skip_lead, int skip_tail, int 
   for (i = 0; i < c->count; i++) {
     hist_frame_t *f = &c->frames[i];
     if (f->seq < first || f->seq > last || is_excluded(f->seq)) continue;
-    if (f->points != width) return -1;
 
     /* Skip the frames given while the pages were cleared or the page was full */
     if (index < skip_lead || index >= present - skip_tail) {
       index++;
       continue;
     }
+    if (f->points != width) return -1;
     for (j = 0; j < width; j++) page[hth_mh_row(f->live[j], floor, step, log2r) * width + j]++;
     counted++;
     index++;

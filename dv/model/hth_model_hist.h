@@ -35,9 +35,9 @@ int hth_mh_row(int v, int floor, int step, int log2r);
  * Build the expected page over the stored frames first .. last of channel
  * ch, less the excluded ones, with W = 2^log2w columns and R = 2^log2r rows.
  * The first skip_lead and the last skip_tail of those frames are given to
- * the page without counting. Returns the number of frames counted, or -1
- * when a frame of the range that is not excluded is missing or has another
- * width.
+ * the page without counting, and only counted frames need W points.
+ * Returns the number of frames counted, or -1 when a frame of the range that
+ * is not excluded is missing or a counted one has another width.
  */
 int hth_mh_build(int ch, int first, int last, int skip_lead, int skip_tail, int log2w, int log2r,
                  int step, int floor);
