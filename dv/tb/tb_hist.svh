@@ -479,7 +479,8 @@ class tb_hist;
   function bit place_drops(int ch, tb_hist_rec r, bit [31:0] addr, int payload, int count,
                            int lead, int tail, int log2w, int log2r, int step, int floor);
     int unsigned cands[$];
-    bit known = sb.active[ch] && sb.last_seq[ch] >= longint'(r.last);
+    bit known = sb.track[ch] == tracked[ch] &&
+        (sb.last_seq[ch] >= longint'(r.last) || !sb.active[ch]);
     for (int unsigned s = r.first; s <= r.last; s++)
       if (!known || !sb.seen_at[ch].exists(s)) cands.push_back(s);
     if (count > cands.size()) return 0;
@@ -552,6 +553,34 @@ class tb_hist;
     records[ch]++;
     session_records[ch]++;
 
+    // A final record of a page that was given no frame: numbers, stamps and log2(N) 0, and W 0
+    // with no payload when no frame was given since the enable, zero cells otherwise
+    if (r.counted == 0 && r.skipped == 0) begin
+      tb_log::check_eq(kind, 4, {tag, ": kind"});
+      tb_log::check_eq(byte_at(addr + 1), ch, {tag, ": channel"});
+      tb_log::check(final_flag, $sformatf("%s: a record of no frame that is not final", tag));
+      tb_log::check(r.first == 0 && r.last == 0 && stamp_first == 0 && stamp_last == 0 &&
+                    log2n == 0, $sformatf(
+                    "%s: a record of no frame with sequence numbers, time stamps or log2(N)", tag));
+      if (width == 0) begin
+        tb_log::check(last_given[ch] < 0, $sformatf(
+                      "%s: W 0 after frames were given since the enable", tag));
+        tb_log::check_eq(payload, 0, {tag, ": payload length of a record of no frame and W 0"});
+      end else begin
+        tb_log::check_eq(width, 1 << log2w, {tag, ": W"});
+        tb_log::check_eq(rows, 1 << log2r, {tag, ": R"});
+        tb_log::check_eq(payload, 2 * width * rows, {tag, ": payload length"});
+        tb_log::check(cells_zero(addr, payload), $sformatf("%s: a record of no frame with cells",
+                                                           tag));
+      end
+      tb_log::info($sformatf("%s: a final record of no frame, W %0d", tag, width));
+      if (final_flag) final_seen[ch] = 1;
+      prev_final[ch] = final_flag;
+      recs[ch].push_back(r);
+      matched[ch]++;
+      return;
+    end
+
     // Fixed fields
     tb_log::check_eq(kind, 4, {tag, ": kind"});
     tb_log::check_eq(byte_at(addr + 1), ch, {tag, ": channel"});
@@ -565,16 +594,6 @@ class tb_hist;
     tb_log::check(r.page <= 1, $sformatf("%s: page %0d", tag, r.page));
     for (int i = 53; i < 64; i++)
       tb_log::check_eq(byte_at(addr + i), 0, $sformatf("%s: reserved byte %0d", tag, i));
-    // A final record of a page that was given no frame carries zero cells
-    if (r.counted == 0 && r.skipped == 0) begin
-      tb_log::check(final_flag, $sformatf("%s: a record of no frame that is not final", tag));
-      tb_log::check(cells_zero(addr, payload), $sformatf("%s: a record of no frame with cells", tag));
-      if (final_flag) final_seen[ch] = 1;
-      prev_final[ch] = final_flag;
-      recs[ch].push_back(r);
-      matched[ch]++;
-      return;
-    end
     tb_log::check(r.last >= r.first, $sformatf("%s: last frame before first", tag));
     if (r.last < r.first || r.last - r.first > 200000) begin
       mismatched[ch]++;
@@ -602,15 +621,18 @@ class tb_hist;
         return;
       end
     end
-    geo = geometry(f_cfg[ch][r.first], f_log2p[ch][r.first]);
-    for (int unsigned s = r.first + 1; s <= r.last; s++)
-      tb_log::check(geometry(f_cfg[ch][s], f_log2p[ch][s]) == geo, $sformatf(
-                    "%s: frame %0d has another geometry than frame %0d", tag, s, r.first));
+    // A geometry change that reaches the unit while it clears closes no page, so frames of the
+    // old geometry can lead a record, all of them skipped
+    geo = geometry(f_cfg[ch][r.last], f_log2p[ch][r.last]);
+    for (int unsigned s = r.first; s <= r.last; s++)
+      tb_log::check(geometry(f_cfg[ch][s], f_log2p[ch][s]) == geo || s - r.first < r.skipped,
+                    $sformatf("%s: frame %0d has another geometry than frame %0d and counts", tag,
+                              s, r.last));
     tb_log::check_eq(log2n, f_log2n[ch][r.last], {tag, ": log2(N) of the last frame"});
-    tb_log::check_eq(log2w, f_log2p[ch][r.first], {tag, ": log2(W)"});
-    tb_log::check_eq(log2r, f_cfg[ch][r.first][7:4], {tag, ": log2(R)"});
-    tb_log::check_eq(step, f_cfg[ch][r.first][11:8], {tag, ": STEP"});
-    tb_log::check_eq(floor, f_cfg[ch][r.first][31:16], {tag, ": FLOOR"});
+    tb_log::check_eq(log2w, f_log2p[ch][r.last], {tag, ": log2(W)"});
+    tb_log::check_eq(log2r, f_cfg[ch][r.last][7:4], {tag, ": log2(R)"});
+    tb_log::check_eq(step, f_cfg[ch][r.last][11:8], {tag, ": STEP"});
+    tb_log::check_eq(floor, f_cfg[ch][r.last][31:16], {tag, ": FLOOR"});
     tb_log::check_eq(stamp_first, f_stamp[ch][r.first], {tag, ": time stamp of the first frame"});
     tb_log::check_eq(stamp_last, f_stamp[ch][r.last], {tag, ": time stamp of the last frame"});
     tb_log::check(
