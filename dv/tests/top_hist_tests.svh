@@ -262,7 +262,24 @@ class test_hist_rate_1024 extends tb_hist_base;
     start_hist(0, s, hist_set(0, 10, 4, 7, 1200, 16, 0, 16), 1);
     env.hist.drops_ok[0] = 1;
     stream_frames(0, s, 400);
-    wait_traces(0);
+
+    // Wait until every frame is either published or counted as dropped
+    begin
+      bit [31:0] drops;
+      int unsigned waited = 0;
+      env.sb.track[0].advance();
+      do begin
+        env.sb.check_ring(0);
+        env.read_counter(0, C_FRAME_DROPS, drops);
+        env.wait_cycles(200);
+        waited += 200;
+      end while (env.sb.published[0] + drops < env.sb.track[0].frames_run && waited < 400000);
+      tb_log::check(env.sb.published[0] + drops == env.sb.track[0].frames_run, $sformatf(
+                    "%s: %0d records and %0d drops for %0d frames", tag, env.sb.published[0],
+                    drops, env.sb.track[0].frames_run));
+      tb_log::result({tag, "_frame_drops"}, $sformatf("%0d", drops), "frames",
+                     "dropped before an engine, beyond the admitted rate");
+    end
     finish_hist(0, tag);
     tb_log::check_eq(env.hist.skipped_other[0], 0, {tag, ": frames skipped after the clearing"});
     hist_results(tag, chans);
@@ -1165,5 +1182,19 @@ class test_hist_registers extends tb_hist_base;
     env.apb.wr(ch_addr(2, C_IRQ_EN), 32'h0);
     env.hist.stop(2);
     env.disable_channel(3);
+
+    // A channel disabled before any frame: a final record of no frame, W 0 and no payload
+    begin
+      tb_setup s4 = make_setup(4, 8, 0, 6, 256, 4, 16);
+      longint unsigned waited;
+      start_hist(4, s4, hist_set(4, 6, 4, 6, 1500, 2, 8, 1), 4);
+      env.disable_channel(4);
+      env.hist.wait_final(4, 100000, waited);
+      tb_log::check(env.hist.recs[4].size() == 1 && env.hist.recs[4][0].given == 0, $sformatf(
+                    "hist_registers: ch4 gave %0d records after a disable before any frame",
+                    env.hist.recs[4].size()));
+      expect_counter(4, C_HIST_RECORDS, 1, "HIST_RECORDS after a final record of no frame");
+      env.hist.stop(4);
+    end
   endtask
 endclass
