@@ -52,6 +52,7 @@ module hth_regs
     output hist_cfg_t    [    NUM_CH-1:0]                 o_hist_cfg,
     output hist_static_t [    NUM_CH-1:0]                 o_hist_static,
     output logic         [    NUM_CH-1:0]                 o_hist_take,
+    output logic                                          o_hist_share,
     input  logic         [    NUM_CH-1:0]                 i_geom_busy,
     input  logic         [    NUM_CH-1:0]                 i_hist_busy,
     output logic         [    NUM_CH-1:0][RING_IDX_W-1:0] o_hist_cons_idx,
@@ -112,7 +113,7 @@ module hth_regs
   logic         [    NUM_CH-1:0]                                 hist_pending_on;
   logic         [    NUM_CH-1:0]                                 commit_hold;
   logic         [    NUM_CH-1:0]                                 commit_req;
-  logic                                                          hist_share;
+  logic                                                          hist_share_r;
 
   // Events and counters
   logic         [    NUM_CH-1:0][     EVT_W-1:0]                 events;
@@ -418,9 +419,15 @@ module hth_regs
     end
   end
 
-  // Share of the port for the COST registers, on while a counted channel has a histogram set
-  assign hist_share = |((enable_r | draining) & (hist_on | (pending_r & hist_pending_on))) ||
-      |i_hist_busy;
+  // Register the histogram share in force, for the scheduler's charges and the COST registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_share_r <= 1'b0;
+    end else begin
+      hist_share_r <= |((enable_r | draining) & (hist_on | (pending_r & hist_pending_on))) ||
+          |i_hist_busy;
+    end
+  end
 
   // Start draining on the disable that the access executes
   always_comb begin
@@ -585,7 +592,7 @@ module hth_regs
       .i_shadow        (shadow_r),
       .i_committed     (committed_r),
       .i_hist_busy     (i_hist_busy),
-      .i_hist_share    (hist_share),
+      .i_hist_share    (hist_share_r),
       .i_hist_prod_idx (i_hist_prod_idx),
       .i_hist_cons_idx (hist_cons_r),
       .i_hist_static   (hist_static_r),
@@ -746,6 +753,7 @@ module hth_regs
   assign o_hist_cfg      = hist_committed_r;
   assign o_hist_static   = hist_static_r;
   assign o_hist_take     = hist_take_r;
+  assign o_hist_share    = hist_share_r;
   assign o_hist_cons_idx = hist_cons_r;
   assign o_coef_wr_valid = coef_valid_r;
   assign o_mask_wr_valid = mask_valid_r;

@@ -81,6 +81,7 @@ module tb_regs_adm;
   hist_cfg_t    [    NUM_CH-1:0]                 hist_cfg;
   hist_static_t [    NUM_CH-1:0]                 hist_static;
   logic         [    NUM_CH-1:0]                 hist_take;
+  logic                                          hist_share;
   logic         [    NUM_CH-1:0]                 geom_busy;
   logic         [    NUM_CH-1:0]                 hist_busy;
   logic         [    NUM_CH-1:0][RING_IDX_W-1:0] hist_cons_idx;
@@ -135,6 +136,7 @@ module tb_regs_adm;
       .o_hist_cfg     (hist_cfg),
       .o_hist_static  (hist_static),
       .o_hist_take    (hist_take),
+      .o_hist_share   (hist_share),
       .i_geom_busy    (geom_busy),
       .i_hist_busy    (hist_busy),
       .o_hist_cons_idx(hist_cons_idx),
@@ -771,6 +773,7 @@ module tb_regs_adm;
     void'(spec_admit(model, a_sum, q_sum, why));
     rd_expect(16'h0010, 32'(a_sum > 131071 ? 131071 : a_sum), {what, ": ADM_USED"});
     rd_expect(16'h0018, 32'(q_sum > 131071 ? 131071 : q_sum), {what, ": ADM_BEATS"});
+    expect_eq({what, ": o_hist_share"}, hist_share, share_of(model));
   endtask
 
   function automatic chan_t blank_channel(int ch);

@@ -74,6 +74,7 @@ module tb_regs_hist;
   hist_cfg_t    [    NUM_CH-1:0]                 hist_cfg;
   hist_static_t [    NUM_CH-1:0]                 hist_static;
   logic         [    NUM_CH-1:0]                 hist_take;
+  logic                                          hist_share;
   logic         [    NUM_CH-1:0]                 geom_busy;
   logic         [    NUM_CH-1:0]                 geom_manual;
   logic         [    NUM_CH-1:0]                 geom_auto;
@@ -130,6 +131,7 @@ module tb_regs_hist;
       .o_hist_cfg     (hist_cfg),
       .o_hist_static  (hist_static),
       .o_hist_take    (hist_take),
+      .o_hist_share   (hist_share),
       .i_geom_busy    (geom_busy),
       .i_hist_busy    (hist_busy),
       .o_hist_cons_idx(hist_cons_idx),
@@ -499,11 +501,14 @@ module tb_regs_hist;
     expect_eq("o_hist_cfg after a commit", hist_cfg[2], {1'b1, 4'd8, 4'd15, 16'hFEDC, 16'hFFFF});
     rd_expect(ch_addr(2, CTRL), 32'h0, "CTRL after a commit on a disabled channel");
 
-    // HIST_BUSY in STATUS
+    // HIST_BUSY in STATUS, and the histogram share that it turns on for a disabled channel
+    expect_eq("o_hist_share with no histogram", hist_share, 0);
     hist_busy[2] = 1'b1;
     rd_expect(ch_addr(2, STATUS), 32'h40, "STATUS.HIST_BUSY");
+    expect_eq("o_hist_share while HIST_BUSY", hist_share, 1);
     hist_busy[2] = 1'b0;
     rd_expect(ch_addr(2, STATUS), 32'h0, "STATUS after HIST_BUSY");
+    expect_eq("o_hist_share after HIST_BUSY", hist_share, 0);
   endtask
 
   // Each check of an enable with a histogram set, refused alone and accepted at its edge
@@ -973,6 +978,7 @@ module tb_regs_hist;
     write_hist_part(0, good_part(0));
     write_hist_set(0, good_set());
     ctrl(0, 32'h3, 0, "enable of channel 0");
+    expect_eq("o_hist_share with a histogram enabled", hist_share, 1);
     wr(ch_addr(0, IRQ_EN), 32'hFFFF_FFFF);
     rd_expect(ch_addr(0, IRQ_EN), 32'h7FFF, "IRQ_EN fields");
     wr(ch_addr(0, IRQ_EN), 32'h0);
@@ -1036,6 +1042,7 @@ module tb_regs_hist;
     disable_and_drain(0);
     // The interrupt sweep added one skip
     rd_expect(ch_addr(0, HIST_SKIPS), 32'd5, "HIST_SKIPS kept over a disable");
+    expect_eq("o_hist_share once the channel has drained", hist_share, 0);
     ctrl(0, 32'h1, 0, "enable of channel 0 again");
     rd_expect(ch_addr(0, HIST_SKIPS), 32'd0, "HIST_SKIPS cleared by the enable");
     rd_expect(ch_addr(0, HIST_RECORDS), 32'd0, "HIST_RECORDS cleared by the enable");

@@ -96,6 +96,7 @@ module tb_regs;
       .o_hist_cfg     (),
       .o_hist_static  (),
       .o_hist_take    (),
+      .o_hist_share   (),
       .i_geom_busy    ('0),
       .i_hist_busy    ('0),
       .o_hist_cons_idx(),
