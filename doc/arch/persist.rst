@@ -29,7 +29,8 @@ access ever waits for another.
      - One per channel: committed and pending sets, the active page's
        record, closed pages and their tickets, clearing and HIST_BUSY
    * - ``hth_persist_banks``
-     - The wheel counter, the 16 banks and the port-to-bank crossbar
+     - The wheel counter, the 16 banks, the port-to-bank crossbar and the
+       cell slices of the bank words
    * - ``hth_persist_clear``
      - Clearing of one partition, four cells a clock
    * - ``hth_persist_rdout``
@@ -79,7 +80,9 @@ Cell mapping
 ------------
 
 Cell c of the store (0 to 65,535) lies in bank ``c mod 16`` at bank row
-``c / 16``. A channel's partition starts at cell ``2048 * BASE``, its first
+``c / 16``. A bank is 1,024 words of four cells (a 1024 x 64 macro), so bank
+row k is 16-bit slice ``k mod 4`` of word ``k / 4``, and a write masks in the
+one cell it changes. A channel's partition starts at cell ``2048 * BASE``, its first
 page there and its second page ``1024 * COUNT`` cells later. The cell of row
 r and column j of a page is at page offset ``(R - 1 - r) * W + j``, which is
 also the cell's place in the record, so the readout is a linear sweep. Every
@@ -324,9 +327,16 @@ still out, HIST_BUSY and ``freed``, and ``o_geom_busy``.
      - 4.00
      - ``make test-persist_rate`` (``persist_clear_rate``)
 
+Synthesis of the unit alone at the slow corner under the unit constraints of
+the layout flow, the synthesis step that ``make pnr PNR_TOP=hth_persist``
+runs, gave a worst slack of +0.85 ns at 12.5 ns on the path from a first
+beat through a channel's page decision. It maps the banks to 16 macros of
+1024 x 64 and the lane buffers to 8 two-port macros of 256 x 32. The layout
+was not run.
+
 The proof ``dv/formal/persist.sby`` (task ``update``) takes the four update
-lanes and the bank wheel with four rows a bank and lane buffers of four
-rows, free cells of each lane's parity written into the buffers, and one
+lanes and the bank wheel with eight cells a bank (two words) and lane
+buffers of four rows, free cells of each lane's parity written into the buffers, and one
 cell chosen by the solver. It proves that every write-back of that cell adds
 exactly one to the value last written to it, that at most one update of it
 is between read and write-back, and that no write-back comes without its

@@ -4,7 +4,7 @@ module hth_formal_persist
   import hth_pkg::*;
   import hth_persist_pkg::*;
 #(
-    parameter int unsigned ROW_W   = 2,
+    parameter int unsigned ROW_W   = 3,
     parameter int unsigned LB      = 4,
     parameter int unsigned CELL_AW = ROW_W + BANK_W
 ) (

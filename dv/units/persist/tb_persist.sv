@@ -16,13 +16,19 @@ module tb_persist;
   logic         [ NUM_CH-1:0]            take;
   logic         [ NUM_CH-1:0][SEQ_W-1:0] arm_seq;
   trig_pt_t     [NUM_ENG-1:0]            pt;
-  logic                                  hist_valid;
-  logic                                  hist_ready;
-  rec_beat_t                             hist;
-  logic         [ NUM_CH-1:0]            hist_done;
-  logic         [ NUM_CH-1:0]            geom_busy;
-  logic         [ NUM_CH-1:0]            hist_busy;
-  hist_evt_t    [ NUM_CH-1:0]            evt;
+  // Each pipeline's beat is driven by one frame sender at a time
+  trig_pt_t                              pt_drv  [NUM_ENG];
+
+  always_comb begin
+    for (int p = 0; p < NUM_ENG; p++) pt[p] = pt_drv[p];
+  end
+  logic                   hist_valid;
+  logic                   hist_ready;
+  rec_beat_t              hist;
+  logic      [NUM_CH-1:0] hist_done;
+  logic      [NUM_CH-1:0] geom_busy;
+  logic      [NUM_CH-1:0] hist_busy;
+  hist_evt_t [NUM_CH-1:0] evt;
 
   hth_persist dut (
       .i_clk        (clk),
@@ -646,6 +652,7 @@ module tb_persist;
     int unsigned n;
     int unsigned seed;
     frame_desc_t desc;
+    trig_pt_t beat;
     outstanding[ch]++;
     while (ch_lock[ch] || pipe_lock[p]) @(negedge clk);
     ch_lock[ch] = 1'b1;
@@ -662,25 +669,26 @@ module tb_persist;
     seed = $urandom;
     for (int b = 0; b < n / 8; b++) begin
       @(negedge clk);
-      pt[p] <= '0;
-      pt[p].valid <= 1'b1;
-      pt[p].ch <= ch;
-      pt[p].last <= (b == n / 8 - 1);
-      pt[p].live <= '1;
-      pt[p].desc <= desc;
-      for (int i = 0; i < LANES; i++) pt[p].value[i] <= pick_value(ch, mode, 8 * b + i, seed);
+      beat = '0;
+      beat.valid = 1'b1;
+      beat.ch = ch;
+      beat.last = (b == n / 8 - 1);
+      beat.live = '1;
+      beat.desc = desc;
+      for (int i = 0; i < LANES; i++) beat.value[i] = pick_value(ch, mode, 8 * b + i, seed);
+      pt_drv[p] <= beat;
       if (gap_max != 0 && b != n / 8 - 1) begin
         int unsigned g;
         g = $urandom_range(gap_max);
         if (g != 0) begin
           @(negedge clk);
-          pt[p] <= '0;
+          pt_drv[p] <= '0;
           repeat (g - 1) @(negedge clk);
         end
       end
     end
     @(negedge clk);
-    pt[p] <= '0;
+    pt_drv[p] <= '0;
     ch_lock[ch]  = 1'b0;
     pipe_lock[p] = 1'b0;
     repeat (2) @(negedge clk);
@@ -848,10 +856,10 @@ module tb_persist;
   endtask
 
   task automatic reset_all();
-    rst_n = 1'b0;
+    rst_n  = 1'b0;
     enable = '0;
-    take = '0;
-    pt = '0;
+    take   = '0;
+    for (int p = 0; p < NUM_ENG; p++) pt_drv[p] = '0;
     wait_cycles(4);
     for (int c = 0; c < NUM_CH; c++) begin
       given_q[c].delete();
@@ -887,8 +895,16 @@ module tb_persist;
     wait_idle(20000);
   endtask
 
+  // Count the clocks in which both pipelines update cells
+  int unsigned both_updating;
+  always @(posedge clk) begin
+    if (rst_n && |dut.upd_rd_en[1:0] && |dut.upd_rd_en[3:2]) both_updating++;
+  end
+
   task automatic test_b2b();
+    int unsigned both0;
     $display("case b2b: frames of one channel alternate pipelines and update together");
+    both0 = both_updating;
     set_static(5, 0, 16);
     frame_log2p[5] = 10;
     frame_log2n[5] = 10;
@@ -901,7 +917,14 @@ module tb_persist;
       wait_cycles(admitted_gap(5) / 2);
     end
     wait (outstanding[5] == 0);
+    if (both_updating - both0 < 1000) begin
+      fail($sformatf(
+           "b2b: both pipelines updated together in only %0d clocks", both_updating - both0));
+    end
+    $display("b2b: both pipelines updated together in %0d clocks", both_updating - both0);
     frame_log2p[5] = 8;
+    send_frame(0, 5, 1, 0);
+    wait_cycles(18000);
     for (int k = 0; k < 24; k++) begin
       fork
         send_frame(k % 2, 5, 1, 0);
@@ -1257,10 +1280,10 @@ module tb_persist;
 
   initial begin
     string name;
-    rst_n = 1'b0;
+    rst_n  = 1'b0;
     enable = '0;
-    take = '0;
-    pt = '0;
+    take   = '0;
+    for (int p = 0; p < NUM_ENG; p++) pt_drv[p] = '0;
     hcfg = '0;
     hst = '0;
     arm_seq = '0;
