@@ -228,24 +228,25 @@ kind.
      - 1.0 + 1.5 + 1.0
      - 5.7
      - 12.2
-     - ``o_commit_ack`` and ``o_arm_seq`` of the intake into the registers
-       and the trigger, and ``o_mask_wr_ready`` of the detectors, which looks
-       at the written pair, into the registers
+     - ``o_commit_ack`` and ``o_arm_seq`` of the intake into the registers,
+       the trigger and the histogram unit, and ``o_mask_wr_ready`` of the
+       detectors, which looks at the written pair, into the registers
    * - Reset-gated handshake
      - 6.0 + 1.0
      - 1.0
      - 4.2
      - 12.2
      - ``o_s1`` and ``o_coef_wr_ready`` of the window, ``o_cap_job_valid``
-       and ``o_decided`` of the trigger, ``o_rec_ready`` and ``o_cap_ready``
-       of the DMA
+       and ``o_decided`` of the trigger, ``o_rec_ready``, ``o_cap_ready``
+       and ``o_hist_ready`` of the DMA
    * - Busy into the registers
      - 8.5
      - 0.5 + 1.0
      - 2.2
      - 12.2
      - ``o_busy`` of the intake, scheduler, engines and detectors, through
-       the top-level OR into ``i_ch_busy``
+       the top-level OR into ``i_ch_busy`` of the registers and the
+       histogram unit
    * - Capture end
      - 3.0
      - 1.0 + 0.5
