@@ -14,9 +14,9 @@ from fractions import Fraction
 LOG2N = range(6, 14)
 QUEUE_BEATS = 2048
 TRACE_BEATS_MAX = 516
-# Others' cycles per grant of a queue and the phase allowance, without and with the
-# histogram share
-TERMS = {"off": (32, 32), "on": (35, 48)}
+# Cycles of the other sources per grant of a queue, and the allowance for the position in
+# the turn and the alignment of short bursts, without and with the histogram share
+TERMS = {"off": (32, 64), "on": (35, 86)}
 
 
 def stages(log2n):

@@ -663,8 +663,8 @@ module tb_dma;
   // Raw 8192-point unloads through the shared port
 
   localparam int unsigned RAW_8192_BEATS = 4100;
-  // Unload U of a raw 8192-point frame in the specification's admission rules
-  localparam int unsigned RAW_8192_CHARGE = 7808;
+  // Unload U of a raw 8192-point frame beside channels of 8192 points, histogram share off
+  localparam int unsigned RAW_8192_CHARGE = 6696;
   // Stages 2 to 7 of an 8192-point frame at the engine's stage gap of 8 cycles
   localparam int unsigned STAGES_2_TO_7 = 6 * (1024 + 8);
   // Share of the port below which the captures did not compete
@@ -1106,27 +1106,27 @@ module tb_dma;
   // it that covers a trace frame's wait for room after it, with the histogram share off and on,
   // as printed by dv/units/dma/raw_unload.py --sv
   localparam int unsigned RAW_UNLOAD_OFF[6:13][6:13] = '{
-      '{236, 342, 586, 1001, 1911, 3467, 6852, 9672},
-      '{0, 255, 452, 773, 1496, 2678, 5313, 8133},
-      '{0, 0, 387, 657, 1278, 2255, 4481, 7301},
-      '{0, 0, 0, 568, 1135, 2005, 4018, 6837},
-      '{0, 0, 0, 0, 1112, 1959, 3926, 6746},
-      '{0, 0, 0, 0, 0, 1936, 3879, 6699},
-      '{0, 0, 0, 0, 0, 0, 3856, 6676},
-      '{0, 0, 0, 0, 0, 0, 0, 6664}
+      '{300, 406, 650, 1065, 1975, 3531, 6916, 9736},
+      '{0, 319, 516, 837, 1560, 2742, 5377, 8197},
+      '{0, 0, 451, 721, 1342, 2319, 4545, 7365},
+      '{0, 0, 0, 600, 1167, 2037, 4050, 6869},
+      '{0, 0, 0, 0, 1144, 1991, 3958, 6778},
+      '{0, 0, 0, 0, 0, 1968, 3911, 6731},
+      '{0, 0, 0, 0, 0, 0, 3888, 6708},
+      '{0, 0, 0, 0, 0, 0, 0, 6696}
   };
-  localparam int unsigned TRACE_WAIT_OFF[6:13] = '{90, 50, 36, 0, 0, 0, 0, 0};
+  localparam int unsigned TRACE_WAIT_OFF[6:13] = '{122, 82, 68, 0, 0, 0, 0, 0};
   localparam int unsigned RAW_UNLOAD_ON[6:13][6:13] = '{
-      '{323, 439, 704, 1162, 2158, 3885, 7611, 10840},
-      '{0, 314, 528, 883, 1674, 2991, 5897, 9126},
-      '{0, 0, 456, 755, 1434, 2528, 4987, 8216},
-      '{0, 0, 0, 637, 1257, 2234, 4459, 7688},
-      '{0, 0, 0, 0, 1232, 2184, 4359, 7587},
-      '{0, 0, 0, 0, 0, 2158, 4308, 7537},
-      '{0, 0, 0, 0, 0, 0, 4282, 7511},
-      '{0, 0, 0, 0, 0, 0, 0, 7498}
+      '{399, 515, 780, 1238, 2234, 3961, 7687, 10916},
+      '{0, 390, 604, 959, 1750, 3067, 5973, 9202},
+      '{0, 0, 532, 831, 1510, 2604, 5063, 8292},
+      '{0, 0, 0, 706, 1326, 2303, 4528, 7757},
+      '{0, 0, 0, 0, 1270, 2222, 4397, 7625},
+      '{0, 0, 0, 0, 0, 2196, 4346, 7575},
+      '{0, 0, 0, 0, 0, 0, 4320, 7549},
+      '{0, 0, 0, 0, 0, 0, 0, 7536}
   };
-  localparam int unsigned TRACE_WAIT_ON[6:13] = '{150, 76, 60, 0, 0, 0, 0, 0};
+  localparam int unsigned TRACE_WAIT_ON[6:13] = '{188, 114, 98, 31, 0, 0, 0, 0};
 
   localparam int unsigned CHAIN_CH = 0;
   localparam int unsigned MEASURE_CH = 1;
@@ -1291,7 +1291,7 @@ module tb_dma;
         charge = chain_share ? RAW_UNLOAD_ON[log2m][log2n] : RAW_UNLOAD_OFF[log2m][log2n];
         follower = chain_share ? TRACE_WAIT_ON[log2m] : TRACE_WAIT_OFF[log2m];
         $display(
-            "RESULT dma_raw%0d_unload_min%0d%s %0d cycles to the last row behind a full queue (target at most %0d of the charge of %0d)",
+            "RESULT dma_raw%0d_unload_min%0d%s %0d cycles to the last row behind a full queue (target at most %0d, the unload %0d less its trace-wait part)",
             1 << log2n, 1 << log2m, chain_share ? "_share" : "", raw_worst[k][log2n],
             charge - follower, charge);
         $display(
