@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Worst-case unload of records through one pipeline's output queue with the port shared three ways."""
+"""Worst-case unload of records through one pipeline's output queue with the port shared three ways.
+
+The raw unload charges that it checks are those of admission with the histogram share off, by N
+and by the smallest N of the mix. The share adds the histogram bursts, which this model leaves out.
+"""
 
 import argparse
 import sys
@@ -12,6 +16,18 @@ HDR_BEATS = 4
 # While a queue holds a ready burst, each of the two other sources sends at most one burst of
 # 16 beats between two of its bursts
 OTHERS_CYCLES = 2 * BURST_BEATS
+
+# Charged raw unload by log2(smallest N) and log2(N), histogram share off
+RAW_UNLOAD = {
+    6: {6: 236, 7: 342, 8: 586, 9: 1001, 10: 1911, 11: 3467, 12: 6852, 13: 9672},
+    7: {7: 255, 8: 452, 9: 773, 10: 1496, 11: 2678, 12: 5313, 13: 8133},
+    8: {8: 387, 9: 657, 10: 1278, 11: 2255, 12: 4481, 13: 7301},
+    9: {9: 568, 10: 1135, 11: 2005, 12: 4018, 13: 6837},
+    10: {10: 1112, 11: 1959, 12: 3926, 13: 6746},
+    11: {11: 1936, 12: 3879, 13: 6699},
+    12: {12: 3856, 13: 6676},
+    13: {13: 6664},
+}
 
 
 def bursts_of(payload_beats):
@@ -90,8 +106,12 @@ def stages_between(log2n):
     return (stages - 1) * ((1 << log2n) // 8)
 
 
-def follower_cases(raw_charge):
-    """Each frame kind after a raw 8192-point unload on the same engine, starting from an empty queue."""
+def follower_cases():
+    """Each frame kind after a raw 8192-point unload on the same engine, starting from an empty queue.
+
+    The mix holds both frames, so its smallest N is the follower's N. Each row gives the cycles that
+    the leading frame's charge must cover and the charge that admission gives it.
+    """
     rows = []
     for log2n in range(6, 14):
         n_points = 1 << log2n
@@ -102,19 +122,21 @@ def follower_cases(raw_charge):
             gap = stages_between(log2n)
             _, end = unload(queue, lead_end + gap, raw, n_points, p_points)
             if raw:
-                own = raw_charge if log2n == 13 else n_points // 2 + HDR_BEATS
+                own = RAW_UNLOAD[log2n][log2n]
             else:
                 own = n_points // 8 + HDR_BEATS
             # Charge that the leading frame needs for the follower to end as if unstalled
             need = end - lead_start - gap - own
-            rows.append((need, "raw" if raw else f"trace P={p_points}", n_points))
+            charge = RAW_UNLOAD[log2n][13]
+            rows.append((need - charge, need, charge, "raw" if raw else f"trace P={p_points}",
+                         n_points))
     return rows
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--charge", type=int, default=7808, help="charged raw 8192-point unload")
-    args = parser.parse_args()
+    parser.parse_args()
+    alone = RAW_UNLOAD[13][13]
 
     queue = Queue()
     start, end = unload(queue, 0, 1, 8192, 0)
@@ -122,10 +144,10 @@ def main():
     print(f"unload_model: raw 8192 from an empty queue, unload {end - start} cycles, "
           f"last beat out after {queue.deq[-1] - start}")
 
-    rows = follower_cases(args.charge)
+    rows = follower_cases()
     worst = max(rows)
-    print(f"unload_model: {len(rows)} follower kinds, worst needs {worst[0]} cycles "
-          f"({worst[1]} at {worst[2]} points)")
+    print(f"unload_model: {len(rows)} follower kinds, closest needs {worst[1]} cycles of a charge "
+          f"of {worst[2]} ({worst[3]} at {worst[4]} points)")
 
     # Draining: stages 2 to 7 at their longest, 1,024 rows and a gap of 16 each
     queue = Queue()
@@ -137,8 +159,9 @@ def main():
     print(f"unload_model: raw 8192 behind another raw 8192 unload, last beat out {queue.deq[-1]} "
           f"cycles after the first unload started (draining bound 32768)")
 
-    ok = end - start <= args.charge and worst[0] <= args.charge
-    print(f"unload_model: charge {args.charge} {'covers' if ok else 'does not cover'} both")
+    ok = end - start <= alone and worst[0] <= 0
+    print(f"unload_model: the charges {'cover' if ok else 'do not cover'} the unload alone "
+          f"({end - start} of {alone}) and every follower")
     return 0 if ok else 1
 
 
