@@ -196,7 +196,7 @@ The deficits therefore stay within ``QUANTUM + c`` of zero, c being the
 channel's largest charged cost, and never within 50,000 cycles of the
 saturation at plus and minus 2^17, which stays as a safeguard. A second cut
 in every cycle, at ``QUANTUM`` plus the largest charged cost of the block
-(15,112), acts only after ``QUANTUM`` is lowered, so the bound holds at once.
+(18,144), acts only after ``QUANTUM`` is lowered, so the bound holds at once.
 Assertions check both bounds, that the saturation is never reached, that
 every charge finds a deficit of at least ``-QUANTUM`` and that an addition
 raises no deficit past its cut. The formal harness of the service bound also
@@ -207,11 +207,13 @@ the harness's small frames only.
 
 The charged cost is registered for every head from its size and format and
 from N_min, following the Admission formula with the stage gap and setup of
-the cost model. Raw bins of 8192 points are charged the unload of 7,808
-cycles that Admission gives them, while the order rule below times their
-unload at four cycles a row. The largest charge is 15,112 cycles and the
-largest time estimate 11,408, both within the 14-bit fields, which an
-assertion checks, as it checks every charge and estimate. The scheduler takes N_min as the smallest N among the last
+the cost model. Raw bins are charged the unload that Admission gives them
+(``charged_unload`` in the package, from N, N_min and the histogram share,
+which the registers drive on ``i_hist_share``), while the order rule below
+times their unload at four cycles a row. The largest charge is 18,144 cycles
+within the 15-bit charge field and the largest time estimate 11,408 within
+the 14-bit time fields, which an assertion checks, as it checks every charge
+and estimate. The scheduler takes N_min as the smallest N among the last
 frames pushed by the channels that are enabled or still have frames in the
 scheduler. A channel enabled without a frame yet is left out, and after a
 commit that changes N the new N counts from the channel's first frame with
@@ -541,7 +543,7 @@ The testbench checks:
   before the offer,
 - every deficit in every cycle: at least minus ``QUANTUM`` and the largest
   charge of the channel's last round-robin frame, at most ``QUANTUM`` plus
-  the largest charged cost (15,112), and at most ``QUANTUM + c`` while the
+  the largest charged cost (18,144), and at most ``QUANTUM + c`` while the
   mix is fixed (phases 5 to 7 and the two cases),
 - in the held case, the engine cycles of channels 2 and 3 within 5% of 1:3
   over the whole run and over its last quarter, at least 640 frames of 1024

@@ -89,6 +89,7 @@ module hth_formal_sched
       .i_rst_n     (rst_n),
       .i_enable    (enable),
       .i_resv_cfg  (resv_cfg),
+      .i_hist_share(1'b0),
       .i_frm_valid (i_push),
       .i_frm_desc  (push_desc),
       .o_disp_valid(disp_valid),

@@ -373,6 +373,53 @@ package hth_pkg;
   localparam int unsigned CAP_INTERVAL = 32;
   localparam int unsigned TRIG_LAT = 64;
 
+  // Raw unload of N points (column) in a mix whose smallest N is N_min (row), in engine cycles,
+  // without and with the histogram share. It covers the output queue's wait for the shared port
+  // and the stall that the unload leaves to the next frame on its engine. N is never below N_min.
+  // verilog_format: off
+  localparam int unsigned RAW_UNLOAD_OFF[LOG2N_MIN:LOG2N_MAX][LOG2N_MIN:LOG2N_MAX] = '{
+      '{236, 342, 586, 1001, 1911, 3467, 6852, 9672},
+      '{  0, 255, 452,  773, 1496, 2678, 5313, 8133},
+      '{  0,   0, 387,  657, 1278, 2255, 4481, 7301},
+      '{  0,   0,   0,  568, 1135, 2005, 4018, 6837},
+      '{  0,   0,   0,    0, 1112, 1959, 3926, 6746},
+      '{  0,   0,   0,    0,    0, 1936, 3879, 6699},
+      '{  0,   0,   0,    0,    0,    0, 3856, 6676},
+      '{  0,   0,   0,    0,    0,    0,    0, 6664}
+  };
+  localparam int unsigned RAW_UNLOAD_ON[LOG2N_MIN:LOG2N_MAX][LOG2N_MIN:LOG2N_MAX] = '{
+      '{323, 439, 704, 1162, 2158, 3885, 7611, 10840},
+      '{  0, 314, 528,  883, 1674, 2991, 5897,  9126},
+      '{  0,   0, 456,  755, 1434, 2528, 4987,  8216},
+      '{  0,   0,   0,  637, 1257, 2234, 4459,  7688},
+      '{  0,   0,   0,    0, 1232, 2184, 4359,  7587},
+      '{  0,   0,   0,    0,    0, 2158, 4308,  7537},
+      '{  0,   0,   0,    0,    0,    0, 4282,  7511},
+      '{  0,   0,   0,    0,    0,    0,    0,  7498}
+  };
+  // verilog_format: on
+  localparam int unsigned RAW_UNLOAD_TOP = 10840;
+  localparam int unsigned CHARGED_UNLOAD_W = 14;
+
+  // Charged unload U of a frame in a mix of smallest N 2^nmin, histogram share off or on
+  function automatic logic [CHARGED_UNLOAD_W-1:0] charged_unload(input logic [LOG2N_W-1:0] log2n,
+                                                         input logic raw,
+                                                         input logic [LOG2N_W-1:0] nmin,
+                                                         input logic share);
+    logic [CHARGED_UNLOAD_W-1:0] unload;
+    logic [         LOG2N_W-1:0] row;
+    unload = CHARGED_UNLOAD_W'(1) << (log2n - LOG2N_W'(3));
+    row    = (nmin > log2n) ? log2n : nmin;
+    for (int unsigned k = LOG2N_MIN; k <= LOG2N_MAX; k++) begin
+      for (int unsigned m = LOG2N_MIN; m <= k; m++) begin
+        if (raw && log2n == LOG2N_W'(k) && row == LOG2N_W'(m)) begin
+          unload = CHARGED_UNLOAD_W'(share ? RAW_UNLOAD_ON[m][k] : RAW_UNLOAD_OFF[m][k]);
+        end
+      end
+    end
+    return unload;
+  endfunction
+
   // Stage count for a frame size
   function automatic logic [2:0] stages_of(input logic [LOG2N_W-1:0] log2n);
     return 3'((log2n + 4'd1) >> 1);

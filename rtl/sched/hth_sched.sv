@@ -8,13 +8,13 @@ module hth_sched
     parameter int unsigned ROW_SHIFT      = 3,
     parameter int unsigned GAP            = STAGE_GAP_MAX,
     parameter int unsigned SETUP          = FRAME_SETUP,
-    parameter int unsigned ARM_DEPTH      = 4,
-    parameter int unsigned RAW_UNLOAD_MAX = 7808
+    parameter int unsigned ARM_DEPTH      = 4
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
     input  logic        [ NUM_CH-1:0]             i_enable,
     input  resv_cfg_t   [ NUM_CH-1:0]             i_resv_cfg,
+    input  logic                                  i_hist_share,
     input  logic                                  i_frm_valid,
     input  frame_desc_t                           i_frm_desc,
     output logic        [NUM_ENG-1:0]             o_disp_valid,
@@ -37,7 +37,7 @@ module hth_sched
   // Largest charged cost, raw bins of the largest N beside frames of the smallest N
   localparam int unsigned ROWS_MAX = 1 << (LOG2N_MAX - ROW_SHIFT);
   localparam int unsigned CHARGE_MAX = ((LOG2N_MAX + 1) / 2) * (ROWS_MAX + GAP) + SETUP +
-      RAW_UNLOAD_MAX - (1 << (LOG2N_MIN - ROW_SHIFT));
+      RAW_UNLOAD_TOP - (1 << (LOG2N_MIN - ROW_SHIFT));
   localparam int unsigned ESTIMATE_MAX = ((LOG2N_MAX + 1) / 2) * (ROWS_MAX + GAP) + SETUP +
       4 * ROWS_MAX;
 
@@ -123,15 +123,16 @@ module hth_sched
   logic        [ NUM_CH-1:0]              settled;
   logic        [ NUM_CH-1:0]              take;
   logic        [ NUM_CH-1:0]              charge;
-  logic        [ NUM_CH-1:0][  REM_W-1:0] charge_cost;
-  logic        [ NUM_CH-1:0][  REM_W-1:0] charge_r;
-  logic        [NUM_ENG-1:0][  REM_W-1:0] accept_cost;
+  logic        [ NUM_CH-1:0][ COST_W-1:0] charge_cost;
+  logic        [ NUM_CH-1:0][ COST_W-1:0] charge_r;
+  logic        [NUM_ENG-1:0][ COST_W-1:0] accept_cost;
   logic        [NUM_ENG-1:0]              bill_valid_r;
   logic        [NUM_ENG-1:0][   CH_W-1:0] bill_ch_r;
-  logic        [NUM_ENG-1:0][  REM_W-1:0] bill_cost_r;
+  logic        [NUM_ENG-1:0][ COST_W-1:0] bill_cost_r;
   logic        [ NUM_CH-1:0][LOG2N_W-1:0] last_log2n_r;
   logic        [ NUM_CH-1:0]              seen_r;
   logic        [LOG2N_W-1:0]              nmin_r;
+  logic                                   share_r;
   logic        [ NUM_CH-1:0]              drr_head;
   logic        [ NUM_CH-1:0]              armed_full;
   logic        [ NUM_CH-1:0]              hold_busy;
@@ -255,24 +256,33 @@ module hth_sched
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      share_r <= 1'b0;
+    end else begin
+      share_r <= i_hist_share;
+    end
+  end
+
   // Register the charged cost of every head
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       charge_r <= '0;
     end else begin
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        logic [REM_W-1:0] unload;
-        logic [REM_W-1:0] overlap;
-        unload  = unload_of(head_desc[ch].cfg.log2n, head_desc[ch].cfg.out_raw);
-        overlap = stage1_of(nmin_r);
+        logic [COST_W-1:0] unload;
+        logic [COST_W-1:0] overlap;
 
-        // Charge raw bins of the largest N the unload of the shared port, as Admission does
-        if (head_desc[ch].cfg.out_raw && head_desc[ch].cfg.log2n == LOG2N_W'(LOG2N_MAX)) begin
-          unload = REM_W'(RAW_UNLOAD_MAX);
+        // Charge the unload of Admission, which for raw bins pays for the shared port
+        if (head_desc[ch].cfg.out_raw) begin
+          unload = COST_W'(charged_unload(head_desc[ch].cfg.log2n, 1'b1, nmin_r, share_r));
+        end else begin
+          unload = COST_W'(unload_of(head_desc[ch].cfg.log2n, 1'b0));
         end
-        charge_r[ch] <= cost_local(
+        overlap = COST_W'(stage1_of(nmin_r));
+        charge_r[ch] <= COST_W'(cost_local(
             head_desc[ch].cfg.log2n
-        ) + ((unload > overlap) ? unload - overlap : '0);
+        )) + ((unload > overlap) ? unload - overlap : '0);
       end
     end
   end
@@ -353,7 +363,7 @@ module hth_sched
   end
 
   hth_sched_drr #(
-      .CHARGE_W  (REM_W),
+      .CHARGE_W  (COST_W),
       .CHARGE_MAX(CHARGE_MAX)
   ) u_drr (
       .i_clk        (i_clk),
@@ -618,7 +628,7 @@ module hth_sched
     else $error("hth_sched: channel %0d holds frames and is not busy", ch);
   end
   a_widths_fit :
-  assert property (@(posedge i_clk) CHARGE_MAX < (1 << REM_W) && ESTIMATE_MAX < (1 << REM_W) &&
+  assert property (@(posedge i_clk) CHARGE_MAX < (1 << COST_W) && ESTIMATE_MAX < (1 << REM_W) &&
     ROWS_MAX < (1 << UL_ROWS_W))
   else $error("hth_sched: a charge or time estimate does not fit %0d bits", REM_W);
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check_charge

@@ -134,6 +134,7 @@ module hth_rtsa
   hist_cfg_t    [ NUM_CH-1:0]                 hist_cfg;
   hist_static_t [ NUM_CH-1:0]                 hist_static;
   logic         [ NUM_CH-1:0]                 hist_take;
+  logic                                       hist_share;
   trig_pt_t     [NUM_ENG-1:0]                 hist_pt;
   logic                                       hist_valid;
   logic                                       hist_ready;
@@ -242,6 +243,7 @@ module hth_rtsa
       .i_rst_n     (i_rst_n),
       .i_enable    (enable),
       .i_resv_cfg  (resv_cfg),
+      .i_hist_share(hist_share),
       .i_frm_valid (frm_valid),
       .i_frm_desc  (frm_desc),
       .o_disp_valid(disp_valid),
@@ -436,6 +438,7 @@ module hth_rtsa
       .o_hist_cfg     (hist_cfg),
       .o_hist_static  (hist_static),
       .o_hist_take    (hist_take),
+      .o_hist_share   (hist_share),
       .i_geom_busy    (geom_busy),
       .i_hist_busy    (hist_busy),
       .o_hist_cons_idx(hist_cons_idx),

@@ -10,9 +10,19 @@ module tb_sched;
   localparam int unsigned TIME_MASK = 32'h00FF_FFFF;
   localparam int unsigned IDLE_SLACK = 12;
   localparam int unsigned DIP_ROUNDS = 6;
-  localparam int unsigned RAW_UNLOAD_MAX = 7808;
+  // Raw unload of the Admission section with the histogram share off, N (column) by N_min (row)
+  localparam int unsigned RAW_U[8][8] = '{
+      '{236, 342, 586, 1001, 1911, 3467, 6852, 9672},
+      '{  0, 255, 452,  773, 1496, 2678, 5313, 8133},
+      '{  0,   0, 387,  657, 1278, 2255, 4481, 7301},
+      '{  0,   0,   0,  568, 1135, 2005, 4018, 6837},
+      '{  0,   0,   0,    0, 1112, 1959, 3926, 6746},
+      '{  0,   0,   0,    0,    0, 1936, 3879, 6699},
+      '{  0,   0,   0,    0,    0,    0, 3856, 6676},
+      '{  0,   0,   0,    0,    0,    0,    0, 6664}
+  };
   localparam int unsigned CHARGE_TOP = (LOG2N_MAX + 1) / 2 * ((1 << LOG2N_MAX) / 8 + STAGE_GAP_MAX) +
-      FRAME_SETUP + RAW_UNLOAD_MAX - (1 << LOG2N_MIN) / 8;
+      FRAME_SETUP + 10840 - (1 << LOG2N_MIN) / 8;
 
   // Frame record kept by the scoreboard
   typedef struct {
@@ -59,6 +69,7 @@ module tb_sched;
       .i_rst_n     (rst_n),
       .i_enable    (enable),
       .i_resv_cfg  (resv_cfg),
+      .i_hist_share(1'b0),
       .i_frm_valid (frm_valid),
       .i_frm_desc  (frm_desc),
       .o_disp_valid(disp_valid),
@@ -291,17 +302,19 @@ module tb_sched;
     return stages(log2n) * ((1 << log2n) / 8 + STAGE_GAP_MAX) + FRAME_SETUP;
   endfunction
 
-  // Unload U of the Admission section, raw bins of 8192 points paying for the shared port
-  function automatic int unsigned unload_cycles(int unsigned log2n, bit raw);
-    if (raw && log2n == LOG2N_MAX) return RAW_UNLOAD_MAX;
-    return raw ? (1 << log2n) / 2 : (1 << log2n) / 8;
+  // Unload U of the Admission section, raw bins paying for the shared port
+  function automatic int unsigned unload_cycles(int unsigned log2n, bit raw, int unsigned nmin);
+    int unsigned row;
+    row = (nmin > log2n) ? log2n : nmin;
+    if (raw) return RAW_U[row-LOG2N_MIN][log2n-LOG2N_MIN];
+    return (1 << log2n) / 8;
   endfunction
 
   // Charged cost of the Admission formula for a mix whose smallest N is 2^nmin
   function automatic int unsigned charged(int unsigned log2n, bit raw, int unsigned nmin);
     int unsigned u;
     int unsigned overlap;
-    u = unload_cycles(log2n, raw);
+    u = unload_cycles(log2n, raw, nmin);
     overlap = (1 << nmin) / 8;
     return cost(log2n) + ((u > overlap) ? u - overlap : 0);
   endfunction
@@ -375,8 +388,11 @@ module tb_sched;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (!counted[ch]) continue;
       if (mix_log2n[ch] < nmin) nmin = mix_log2n[ch];
-      if (unload_cycles(mix_log2n[ch], raw_always[ch]) > u_max)
-        u_max = unload_cycles(mix_log2n[ch], raw_always[ch]);
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!counted[ch]) continue;
+      if (unload_cycles(mix_log2n[ch], raw_always[ch], nmin) > u_max)
+        u_max = unload_cycles(mix_log2n[ch], raw_always[ch], nmin);
     end
     for (int ch = 0; ch < NUM_CH; ch++) begin
       int unsigned stage1;
@@ -402,7 +418,7 @@ module tb_sched;
       free_bound_of_ch[ch] = 0;
       bank_of[ch] = quantum_of(ch) + c_of[ch];
       if (!counted[ch]) continue;
-      w = c_of[ch] + unload_cycles(mix_log2n[ch], raw_always[ch]) -
+      w = c_of[ch] + unload_cycles(mix_log2n[ch], raw_always[ch], nmin) -
           stages(mix_log2n[ch]) * ((1 << mix_log2n[ch]) / 8);
       k = 0;
       others = 0.0;
