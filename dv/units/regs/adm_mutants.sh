@@ -51,8 +51,8 @@ PY
   fi
 }
 
-run raw_unload hth_regs_pkg.sv "'{236, 342, 586, 1001, 1911, 3467, 6852, 9672}," \
-  "'{236, 342, 586, 1001, 1911, 3467, 6852, 7808},"
+run raw_unload hth_regs_pkg.sv "'{300, 406, 650, 1065, 1975, 3531, 6916, 9736}," \
+  "'{300, 406, 650, 1065, 1975, 3531, 6916, 7808},"
 run cost13 hth_regs_adm_terms.sv "term.cost       = COST_W'(wide.cost);" \
   "term.cost       = COST_W'(wide.cost[12:0]);"
 run beats12 hth_regs_pkg.sv "ADM_BEAT_W = REC_BEATS_W;" "ADM_BEAT_W = 12;"

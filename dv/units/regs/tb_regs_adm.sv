@@ -14,24 +14,24 @@ module tb_regs_adm;
   // histogram share, as admission takes it
   // verilog_format: off
   localparam longint SPEC_RAW_UNLOAD[6:13][6:13] = '{
-      '{236, 342, 586, 1001, 1911, 3467, 6852, 9672},
-      '{ -1, 255, 452,  773, 1496, 2678, 5313, 8133},
-      '{ -1,  -1, 387,  657, 1278, 2255, 4481, 7301},
-      '{ -1,  -1,  -1,  568, 1135, 2005, 4018, 6837},
-      '{ -1,  -1,  -1,   -1, 1112, 1959, 3926, 6746},
-      '{ -1,  -1,  -1,   -1,   -1, 1936, 3879, 6699},
-      '{ -1,  -1,  -1,   -1,   -1,   -1, 3856, 6676},
-      '{ -1,  -1,  -1,   -1,   -1,   -1,   -1, 6664}
+      '{300, 406, 650, 1065, 1975, 3531, 6916, 9736},
+      '{ -1, 319, 516,  837, 1560, 2742, 5377, 8197},
+      '{ -1,  -1, 451,  721, 1342, 2319, 4545, 7365},
+      '{ -1,  -1,  -1,  600, 1167, 2037, 4050, 6869},
+      '{ -1,  -1,  -1,   -1, 1144, 1991, 3958, 6778},
+      '{ -1,  -1,  -1,   -1,   -1, 1968, 3911, 6731},
+      '{ -1,  -1,  -1,   -1,   -1,   -1, 3888, 6708},
+      '{ -1,  -1,  -1,   -1,   -1,   -1,   -1, 6696}
   };
   localparam longint SPEC_RAW_UNLOAD_SHARE[6:13][6:13] = '{
-      '{323, 439, 704, 1162, 2158, 3885, 7611, 10840},
-      '{ -1, 314, 528,  883, 1674, 2991, 5897,  9126},
-      '{ -1,  -1, 456,  755, 1434, 2528, 4987,  8216},
-      '{ -1,  -1,  -1,  637, 1257, 2234, 4459,  7688},
-      '{ -1,  -1,  -1,   -1, 1232, 2184, 4359,  7587},
-      '{ -1,  -1,  -1,   -1,   -1, 2158, 4308,  7537},
-      '{ -1,  -1,  -1,   -1,   -1,   -1, 4282,  7511},
-      '{ -1,  -1,  -1,   -1,   -1,   -1,   -1,  7498}
+      '{399, 515, 780, 1238, 2234, 3961, 7687, 10916},
+      '{ -1, 390, 604,  959, 1750, 3067, 5973,  9202},
+      '{ -1,  -1, 532,  831, 1510, 2604, 5063,  8292},
+      '{ -1,  -1,  -1,  706, 1326, 2303, 4528,  7757},
+      '{ -1,  -1,  -1,   -1, 1270, 2222, 4397,  7625},
+      '{ -1,  -1,  -1,   -1,   -1, 2196, 4346,  7575},
+      '{ -1,  -1,  -1,   -1,   -1,   -1, 4320,  7549},
+      '{ -1,  -1,  -1,   -1,   -1,   -1,   -1,  7536}
   };
   // verilog_format: on
 
@@ -1190,14 +1190,14 @@ module tb_regs_adm;
     c.raw = 1;
     c.log2p = 3;
     c.hop = 4096;
-    c.frames = 18;
+    c.frames = 17;
     c.period = 14000;
     c.fs_count = 16;
     setup_channel(0, c);
     req_enable(0, 1);
-    rd_expect(16'h0018, 32'd36936, "ADM_BEATS of 18 raw 4096-point frames");
-    rd_expect(16'h0010, 32'd117792, "ADM_USED of 18 raw 4096-point frames");
-    req_resv(0, 0, 19, 0);
+    rd_expect(16'h0018, 32'd34884, "ADM_BEATS of 17 raw 4096-point frames");
+    rd_expect(16'h0010, 32'd111792, "ADM_USED of 17 raw 4096-point frames");
+    req_resv(0, 0, 18, 0);
     req_disable(0);
     release_channel(0);
 
@@ -1212,21 +1212,21 @@ module tb_regs_adm;
     c.fs_count = 16;
     setup_channel(0, c);
     req_enable(0, 1);
-    req_resv(0, 1, 4234, 1);
-    expect_eq("rate margin at RESERVE 17 and PERIOD 4234", rate_margin[0], 0);
+    req_resv(0, 1, 4238, 1);
+    expect_eq("rate margin at RESERVE 17 and PERIOD 4238", rate_margin[0], 0);
     probe = model;
-    probe[0].period = 4233;
+    probe[0].period = 4237;
     checks++;
     if (spec_admit(probe, a_sum, q_sum, why) || why != " rate0") begin
       fail($sformatf("rate edge is not refused by the rate alone:%s", why));
     end
-    req_resv(0, 1, 4233, 0);
+    req_resv(0, 1, 4237, 0);
     req_resv(0, 0, 16, 0);
 
     $display("regs_adm: latency edge found by the testbench's own formulas");
     req_resv(0, 1, 8000, 1);
-    req_resv(0, 0, 67, 1);
-    req_resv(0, 0, 68, 0);
+    req_resv(0, 0, 66, 1);
+    req_resv(0, 0, 67, 0);
     edge_value = 8000;
     probe = model;
     while (edge_value > 700) begin
@@ -1442,7 +1442,7 @@ module tb_regs_adm;
     add_case(st, 0, 1, "");
     st[0].frames = 15;
     void'(spec_admit(st, a_sum, q_sum, why, WIDE_ENGINE_LIMIT));
-    expect_eq("A of 15 raw 8192-point frames", a_sum, 194280);
+    expect_eq("A of 15 raw 8192-point frames", a_sum, 194760);
     add_case(st, 0, 0, " beats");
 
     $display("regs_adm: queue bound with the engine limit raised to %0d", WIDE_ENGINE_LIMIT);
@@ -1509,7 +1509,7 @@ module tb_regs_adm;
     c.log2n = 10;
     c.log2p = 7;
     c.hop = 1024;
-    c.frames = 40;
+    c.frames = 41;
     c.period = 6000;
     c.fs_base = 16;
     setup_channel(1, c);
@@ -2064,8 +2064,8 @@ module tb_regs_adm;
     release_channel(0);
     release_channel(1);
 
-    // Each raw frame can hold an engine for its cost and 3,344 cycles of unload wait (g = 9,888),
-    // which puts the latency of both channels 510 cycles over their bound
+    // Each raw frame can hold an engine for its cost and 3,376 cycles of unload wait (g = 9,952),
+    // which puts the latency of both channels 822 cycles over their bound
     $display("regs_adm: two raw 4096-point channels blocked by each other's unload wait");
     for (int ch = 0; ch < 2; ch++) begin
       c = blank_channel(ch);
@@ -2084,12 +2084,12 @@ module tb_regs_adm;
     checks++;
     if (spec_admit(
             probe, a_sum, q_sum, why
-        ) || why != " latency0 latency1" || blocking_term[1] != 9888 || lat_margin[1] != 510) begin
+        ) || why != " latency0 latency1" || blocking_term[1] != 9952 || lat_margin[1] != 822) begin
       fail($sformatf("raw pair not refused by the latency of both: k %0d,%s", blocking_term[1], why
            ));
     end
     req_enable(1, 0);
-    rd_expect(16'h0010, 32'd39264, "ADM_USED after the refused raw channel");
+    rd_expect(16'h0010, 32'd39456, "ADM_USED after the refused raw channel");
     req_disable(0);
     release_channel(0);
   endtask
@@ -2176,7 +2176,7 @@ module tb_regs_adm;
       rd_expect(16'h0020 + 16'(4 * (log2n - 6)), 32'(trace) | (32'(trace + unload_cycles(
                 log2n, 1, log2n, 0) - n / 8) << 16), $sformatf("COST of %0d points", n));
     end
-    rd_expect(16'h003C, 32'h3298_1C90, "COST of 8192 points, 7,312 and 12,952");
+    rd_expect(16'h003C, 32'h32B8_1C90, "COST of 8192 points, 7,312 and 12,984");
 
     $display("regs_adm: 8192-point trace channel beside a 64-point channel, cost 8,328");
     c = blank_channel(2);
@@ -2205,7 +2205,7 @@ module tb_regs_adm;
     release_channel(0);
 
     $display(
-        "regs_adm: raw 8192-point channel beside a 64-point channel, cost 16,976, 4,100 beats");
+        "regs_adm: raw 8192-point channel beside a 64-point channel, cost 17,040, 4,100 beats");
     c.raw = 1;
     c.log2p = 3;
     c.frames = 4;
@@ -2213,7 +2213,7 @@ module tb_regs_adm;
     setup_channel(0, c);
     wr(ch_addr(0, 'h1C), 32'd17 | (32'd4 << 16));
     req_enable(0, 1);
-    rd_expect(16'h0010, 32'd68320, "ADM_USED of 4 raw 8192-point frames and 4 of 104");
+    rd_expect(16'h0010, 32'd68576, "ADM_USED of 4 raw 8192-point frames and 4 of 104");
     rd_expect(16'h0018, 32'd16420, "ADM_BEATS of 4 records of 4,100 beats and 4 of 5");
     req_resv(0, 0, 8, 0);
     req_disable(0);
@@ -2284,7 +2284,7 @@ module tb_regs_adm;
     setup_channel(0, c);
     wr(ch_addr(0, 'h1C), 32'd17 | (32'd4 << 16));
     req_enable(0, 1);
-    rd_expect(16'h0010, 32'd68320,
+    rd_expect(16'h0010, 32'd68576,
               "ADM_USED of 4 raw 8192-point frames and 4 of 104, no histogram");
     rd_expect(16'h0018, 32'd16420, "ADM_BEATS with no histogram");
     check_cost_table(0, "no histogram");

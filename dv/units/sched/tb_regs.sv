@@ -264,7 +264,7 @@ module tb_regs;
 
   // Unload U of raw bins in a mix whose smallest N is the same N, histogram share off
   function automatic int unsigned raw_unload(int unsigned log2n);
-    int unsigned unload[6:13] = '{236, 255, 387, 568, 1112, 1936, 3856, 6664};
+    int unsigned unload[6:13] = '{300, 319, 451, 600, 1144, 1968, 3888, 6696};
     return unload[log2n];
   endfunction
 
