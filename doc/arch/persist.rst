@@ -340,7 +340,12 @@ buffers of four rows, free cells of each lane's parity written into the buffers,
 cell chosen by the solver. It proves that every write-back of that cell adds
 exactly one to the value last written to it, that at most one update of it
 is between read and write-back, and that no write-back comes without its
-read. It is bounded at 32 clocks, four turns of the wheel. Task
+read. It is bounded at 32 clocks, four turns of the wheel, and took 151 s
+with ABC's BMC on one core. Two deliberate faults in copies of the RTL were
+found by it: pipeline 1 reading two ports behind pipeline 0 instead of
+eight (``a_one_in_flight`` at step 7), and a write-back that adds two
+(``a_increment`` at step 12). Task
 ``update_cover`` reaches both pipelines updating the watched cell. An
-unbounded attempt with PDR did not finish in 15 minutes and is not part of
-the suite.
+unbounded attempt with ABC's PDR, on the harness before the banks held four
+cells a word, was stopped undecided after 15 minutes and is not part of the
+suite.

@@ -9,7 +9,7 @@ cov: mode cover
 cov: depth 32
 
 [engines]
-bmc: smtbmc bitwuzla
+bmc: abc bmc3
 cov: smtbmc yices
 
 [script]
