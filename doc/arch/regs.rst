@@ -48,7 +48,7 @@ or mask write waits in addition for ``i_coef_wr_ready`` or
 
 An enable, a commit, a reservation write or a read of ``ADM_USED`` or
 ``ADM_BEATS`` that needs the engine waits for it before it executes. A read
-of the sums completes in 23 cycles and a checked write in 83, as measured by
+of the sums completes in 24 cycles and a checked write in 84, as measured by
 ``make test-regs_adm`` (``regs_adm_sums_read_max`` and
 ``regs_adm_checked_access_max``). Assertions in ``hth_regs`` require every
 access to complete within 160 cycles and every access other than a checked
@@ -195,13 +195,18 @@ pass.
 Unload and widths
 ~~~~~~~~~~~~~~~~~
 
-A trace unload is N/8 cycles. The raw unload of each N is a table in
-``hth_regs_pkg``, one for the histogram share off (``RAW_UNLOAD``) and one
-for it on (``RAW_UNLOAD_SHARE``), because the specification gives the raw
-unload of every N with and without the share. The smallest-N pass looks up
-each counted channel's unload, keeps the larger of its two sets, and
-registers the eight values. The next cycle takes ``U_max`` from them through
-a tree of three levels of compares, so any table entry can be the largest.
+A trace unload is N/8 cycles. The raw unload depends on N, on the smallest
+N of the mix and on the histogram share, and it is a pair of tables in
+``hth_regs_pkg`` (``RAW_UNLOAD`` with the share off and ``RAW_UNLOAD_SHARE``
+with it on), indexed by ``log2(N_min)`` and ``log2(N)``. The values are those
+of the admission rules that the DMA's port model gives, and
+``dv/units/dma/raw_unload.py`` prints them. Because every unload depends on
+``N_min``, the engine finds ``N_min`` in its first cycle, looks up each
+counted channel's unload with it in the second, keeping the larger of the
+channel's two sets, and takes ``U_max`` from the eight registered values in
+the third through a tree of three levels of compares. ``hth_regs_adm_terms``
+looks up the unload of the selected channel with the registered ``N_min``
+and share.
 
 .. list-table:: Admission fields
    :header-rows: 1
@@ -210,38 +215,42 @@ a tree of three levels of compares, so any table entry can be the largest.
      - Largest value
      - Field width
    * - c (COST register fields, ``COST_W``)
-     - 15,112
+     - 18,220
      - 15
    * - g
-     - 21,896
+     - 28,112
      - 15
    * - W
-     - 15,752
+     - 21,968
      - 15
    * - U
-     - 7,808
+     - 10,916
      - 14
    * - b
      - 4,100
      - 13
    * - Latency constant ``c + U + 64 + 3b``
-     - 35,284
+     - 41,500
      - 17
+   * - Histogram term of the latency
+     - 1,552
+     - 11
    * - Hold time constant, of an envelope with RAW and ARM
-     - 24,072
+     - 30,288
      - 16
    * - A, sum of ``R c``
-     - 247,474,112
+     - 298,370,720
      - 29
    * - Q, sum of ``R b``
      - 67,141,600
      - 28
    * - C, sum of c
-     - 120,896
+     - 145,760
      - 18
 
 The largest values are those of 8192-point raw frames beside a 64-point
-channel, with ``RESERVE`` 2047 on all eight channels for the sums. Each term
+channel with the histogram share on, with ``RESERVE`` 2047 on all eight
+channels for the sums. Each term
 is computed 32 bits wide and narrowed, and assertions in
 ``hth_regs_adm_terms`` and ``hth_regs_adm`` check that every term, sum and
 bound fits its field.
@@ -254,7 +263,10 @@ bound fits its field.
      - Work
    * - Smallest N
      - 1
-     - The smallest counted N, and the larger unload of each channel's sets
+     - The smallest counted N
+   * - Unloads
+     - 1
+     - The larger unload of each channel's two sets, by that N and the share
    * - Largest unload
      - 1
      - ``U_max`` from the eight channel unloads through a tree of compares
@@ -282,10 +294,13 @@ channel holds the largest, and the largest otherwise, with ``g = c +
 max(0, U_max - N/8)``. A value equal to the largest moves into second place,
 so two channels of equal largest g each take the other's. The rate rule ``(R - 1) P >= 65536 + B`` is compared as ``R P
 >= 65536 + B + P``, because R P is still in the second product when B is
-ready. The cross-multiplied compares need no division. The round-up of
+ready. The histogram term of the latency, ``16 * ceil(3 (b_max + b) / 256)``
+while the share is on, is registered in the fourth cycle of a channel's
+bound pipeline from the largest record and the channel's own, with an add
+and shifts. The cross-multiplied compares need no division. The round-up of
 ``P (A - R c) / 65536`` is an add and a shift. When ``A - R c`` exceeds 17
 bits, A is over its limit anyway, so the engine clamps it to keep the
-multiplier narrow. The longest checked access is 83 cycles. The compare ``512 COUNT P >= (N + a PRE) P + HOP T`` is
+multiplier narrow. The longest checked access is 84 cycles. The compare ``512 COUNT P >= (N + a PRE) P + HOP T`` is
 formed as ``(512 COUNT - N - a PRE) P >= HOP T``, and a negative left factor
 refuses the channel.
 
@@ -297,14 +312,19 @@ Histogram share
 
 The engine takes the histogram share as one bit when a check starts and
 holds it to the end. The share is on when a counted channel has HIST_EN 1 in
-its committed set, or in its shadow set while a commit is pending. The
-target of a commit counts with either of its sets, because the committed set
-stays in force until the intake takes the commit, and the target of an
-enable counts with the set that the enable checks. A read of ``ADM_USED`` or
-``ADM_BEATS`` takes the share of the state in force in the same way, and so
-do the ``COST`` registers. The share selects the raw unload table in the
-smallest-N pass and in ``hth_regs_adm_terms``, and adds the histogram term
-to the latency constant ``c + U + 64 + 3b``.
+its committed set, or in its shadow set while a commit is pending, and while
+any channel, counted or not, has ``STATUS.HIST_BUSY`` set, because its last
+histogram record still takes the port. The target of a commit counts with
+either of its sets, because the committed set stays in force until the
+intake takes the commit, and the target of an enable counts with the set
+that the enable checks. A read of ``ADM_USED`` or ``ADM_BEATS`` takes the
+share of the state in force in the same way. The share selects the raw
+unload table and adds the histogram term to the latency.
+
+``o_hist_share`` is the share of the state in force, registered, for the
+scheduler's charges. The ``COST`` registers read with the same register, so
+they show the raw cost of the share in force, each for a mix whose smallest
+N is its own N.
 
 An enable always runs the engine. A commit on an enabled channel runs it
 when it changes N, HOP, RAW, P, ARM or PRE, and also when it turns HIST_EN
@@ -340,11 +360,16 @@ within about 12,400 cycles of its unload's start. A beat-by-beat model of
 the arbitration described in the output path notes, with both other
 sources always holding a burst, puts the last beat at 24,809 cycles after
 the disable, which leaves about 7,900 cycles for the last response and the
-eight quiet cycles. The model is ``dv/units/regs/unload_model.py``, which
-also gives the two figures behind the raw 8192-point unload charge (6,197
-and 7,797 cycles). It is not part of the test suite, and no simulation
-drains a channel at 8192 points from this unit. The head-of-line hold of the DMA (see the known issues)
-can add up to about 4,100 cycles, which still fits.
+eight quiet cycles. The model is ``dv/units/regs/unload_model.py``. It
+also checks the raw unload charges of admission with the histogram share off
+against its own unloads: a raw 8192-point unload from an empty queue takes
+6,197 cycles against a charge of 6,696, and every frame kind that follows it
+on the same engine ends within the leading frame's charge for the mix of the
+two. It is not part of the test suite, and no simulation drains a channel at
+8192 points from this unit. The model has no histogram bursts. With the
+histogram share on, the port grants a histogram burst at most once in 17
+grants, which lengthens the other sources' turns by up to about a sixteenth,
+and this bound was not recomputed for it.
 
 Table and mask writes
 ---------------------
@@ -380,25 +405,43 @@ enable, like ``CONS_IDX``.
    * - ``o_hist_take``
      - One-cycle pulse in the cycle after the intake takes a commit of an
        enabled channel, when ``o_hist_cfg`` already shows the new set
+   * - ``o_hist_share``
+     - Histogram share in force, registered (see Admission)
    * - ``i_geom_busy``
-     - Holds ``o_commit_req`` low while the pending set differs from the
-       committed one in HIST_EN, LOG2R, STEP or FLOOR
+     - The histogram unit's rebuild of a channel's pages, which holds a
+       pending change of HIST_EN, LOG2R, STEP or FLOOR
    * - ``i_hist_busy``
      - ``STATUS.HIST_BUSY``, which holds the channel's histogram partition
-       and ring
+       and ring, and a commit that turns HIST_EN on
    * - ``o_hist_cons_idx``, ``i_hist_prod_idx``
      - Indices of the histogram ring
    * - ``i_persist_evt``, ``i_dma_hist_evt``
      - Histogram events and counts
 
-``o_commit_req`` is the pending bit of an enabled channel with this hold, so
-it is a pass from ``i_geom_busy`` to the output. The commit is taken only
-when the intake's acknowledge meets a raised request, and a held commit stays
-pending, with ``CTRL.COMMIT`` and ``STATUS.COMMIT_PENDING`` reading 1. A
-change of PERIOD alone, or of fields outside the histogram, is not held. A
-disable applies a held commit at once, as it does any pending commit, and
-gives no take pulse. ``o_hist_take`` is registered from the taken commit, in
-the same cycle as ``o_rearm``.
+``hth_regs_hist_hold`` holds a commit with registers of its own, so that
+``o_commit_req`` stays a function of registers and no path runs from
+``i_geom_busy`` to it. It registers ``i_geom_busy`` and ``i_hist_busy``. When
+the intake takes a commit that changes HIST_EN, LOG2R, STEP or FLOOR, a wait
+flag of the channel is set, and it clears once the registered rebuild busy
+has been seen high and then low. The histogram unit raises its busy within
+two cycles of the take pulse, and an assertion requires it, so the flag
+covers the cycles before the registered copy rises. The flag also clears if
+the copy stays low for four cycles after the take, so that a missing rebuild
+cannot hold commits for ever. While the flag or the registered busy is high,
+``o_commit_req`` is low for a pending set that differs from the committed
+one in those fields. A pending set that turns HIST_EN on is held in the same
+way while the registered ``STATUS.HIST_BUSY`` of its channel is set.
+
+A held commit stays pending, with ``CTRL.COMMIT`` and
+``STATUS.COMMIT_PENDING`` reading 1, and it is taken only when the intake's
+acknowledge meets a raised request. A change of PERIOD alone, or of fields
+outside the histogram, is not held. A disable applies a held commit at once,
+as it does any pending commit, and gives no take pulse, and it clears the
+wait flag. ``o_hist_take`` is registered from the taken commit, in the same
+cycle as ``o_rearm``. Because a new histogram change needs a shadow write
+after the take, which takes at least six cycles, the wait flag holds no
+commit that the registered busy would not hold as well, as long as the
+histogram unit keeps its two-cycle promise.
 
 Assertions in ``hth_regs`` require that no request is raised while it is
 held and that every take pulse follows a taken commit with the new set on
@@ -500,6 +543,41 @@ points with its armed set kept, and accepted once it has two granules. It
 reports ``regs_access_max`` (target 32 cycles or less) and
 ``regs_checked_access_max`` (target 160 or less).
 
+``dv/units/regs/tb_regs_hist.sv`` (``make test-regs_hist``) checks the
+histogram registers. It covers the reset values, reserved bits and byte
+strobes of every histogram register, the committed copies, ``HIST_PROD_IDX``
+and ``HIST_CONS_IDX``, writes to read-only registers, unmapped offsets from
+0xA4 to 0xBC and a commit on a disabled channel. Each enable check of a set
+with HIST_EN 1 is refused alone, with every other field in range, and
+accepted at its edge where the rule has one: LOG2R 3 and 9, PERIOD 0, RAW 1,
+LOG2P 11 of a 4096-point set and 10 accepted, ``W R`` one granule over the
+partition and equal to it, a slot of 8 KB for a record of 8,256 bytes,
+COUNT 0, ``BASE + COUNT`` of 33 and of 32, a ring base off 64 bytes,
+SLOT_LOG2 5 and 21, SLOT_COUNT 1, and a ring past 2^32 and one ending at
+it. A set without HIST_EN is accepted with bad histogram fields. The
+partition overlap is checked against an enabled channel, at the partition's
+first granule and at both neighbours, against a pending set with HIST_EN,
+against another channel's HIST_BUSY and against its own, at enables and at
+running commits. Running commits refused for the set and fit checks keep
+the committed set and leave nothing pending, and the fit checks do not apply
+on a disabled channel. Shadow writes are refused while a commit is pending,
+and static histogram writes while enabled (``PSLVERR`` alone), draining and
+HIST_BUSY. A model of the histogram unit raises ``i_geom_busy`` after each
+take that changes the geometry. The commit hold is checked for a second
+change of each of LOG2R, STEP, FLOOR and HIST_EN after a taken one, with an
+acknowledge offered during the hold, for PERIOD and HOP, which are not
+held, for a rebuild of the histogram unit's own, for a commit turning
+HIST_EN on while HIST_BUSY is set and for a held commit applied by a
+disable. A monitor compares ``o_hist_take`` in every cycle with the taken
+commit of the cycle before and checks ``o_hist_cfg`` and ``o_rearm`` beside
+it, and another fails any geometry change requested during a rebuild that
+follows a take. The test also covers the three counters with both sources in
+one cycle, each histogram event bit with its own interrupt enable, a set that
+meets its clear, the clearing of the counters and ``HIST_CONS_IDX`` at an
+enable, ``STATUS.HIST_BUSY`` and ``o_hist_share``. It reports
+``regs_hist_access_max`` and ``regs_hist_checked_access_max`` (targets 32
+and 160 cycles).
+
 ``dv/units/regs/tb_regs_adm.sv`` (``make test-regs_adm``, with seeds 2 and 3
 in ``regs_adm_s2`` and ``regs_adm_s3``) compares every admission decision and
 every read of ``ADM_USED`` and ``ADM_BEATS`` with its own implementation of
@@ -508,13 +586,17 @@ engine's widths. It runs these cases:
 
 - the engine limit, admitted at A = 117960 and refused one frame later,
 - a 64-point channel with a 200-cycle period beside two 4096-point raw
-  channels reserving 8 frames each, refused,
+  channels reserving 4 frames each, refused with A within its limit,
 - a 4096-point raw channel at 80 MS/s and 50% overlap reserving 32 frames,
   refused,
-- the largest reachable beats sum (see below),
+- the beats sum of the most raw 4096-point frames that the engine limit
+  admits, ``ADM_BEATS`` 34,884 and ``ADM_USED`` 111,792 at RESERVE 17, and
+  RESERVE 18 refused,
 - the rate rule ``(R - 1) P >= 65536 + B`` met with no cycle to spare and
-  missed, on a raw 1024-point channel, a 64-point channel and a 4096-point
-  trace channel, and a period of 0,
+  missed, on a raw 1024-point channel (RESERVE 17, PERIOD 4,238), a 64-point
+  channel and a 4096-point trace channel, and a period of 0,
+- the latency edge of a raw 1024-point channel with RESERVE 66, found by the
+  testbench's formulas, and RESERVE 67 refused by the engine limit,
 - a 4096-point trace channel with HOP 2048, PERIOD 2048 and RESERVE 34,
   admitted with 11 granules and refused with 10, and refused by the rate
   rule with RESERVE 33,
@@ -522,9 +604,9 @@ engine's widths. It runs these cases:
   blocked by an unreserved 1024-point channel (g = 1136, its cost of 752
   and 384 cycles of the 4096-point unload), that channel blocked by the
   4096-point one, in both channel orders, and two channels of equal cost,
-- two raw 4096-point channels with RESERVE 8 and PERIOD 20480, where the
-  second enable is refused because g = 6272 puts both latencies 760 cycles
-  over their bound, and ``ADM_USED`` stays 37,888,
+- two raw 4096-point channels with RESERVE 6 and PERIOD 30000, where the
+  second enable is refused because g = 9,952 puts both latencies 822 cycles
+  over their bound, and ``ADM_USED`` stays 39,456,
 - the latency bound met with no cycle to spare and missed by one cycle,
 - the queue bound, refused together with the rate rule,
 - the partition bound edged by COUNT, by HOP, by PRE in a commit that
@@ -547,14 +629,14 @@ engine's widths. It runs these cases:
   their decision. An accepted enable must have waited for the engine,
 - a reset in the middle of a check while another channel drains, followed by
   an access that starts in the first cycle after the reset,
-- the COST registers of every N, 0x03C reading 7,312 and 14,096,
+- the COST registers of every N, 0x03C reading 7,312 and 12,984,
 - an 8192-point trace channel with RESERVE 14 beside a 64-point channel,
   ``ADM_USED`` 117,008, and RESERVE 15 and 16 refused (a 13-bit cost field
-  would hold 8,328 as 136), then a raw 8192-point channel with RESERVE 4,
-  ``ADM_USED`` 60,864 and ``ADM_BEATS`` 16,420 (4,100-beat records), and
-  RESERVE 8 refused,
+  would hold 8,328 as 136), then a raw 8192-point channel with RESERVE 4
+  and PERIOD 40,000, ``ADM_USED`` 68,576 and ``ADM_BEATS`` 16,420
+  (4,100-beat records), and RESERVE 8 refused,
 - the old-set sequence: with that trace channel beside the 64-point one, a
-  commit to raw 2048 points refused although its new set alone is admitted,
+  commit to raw 1024 points refused although its new set alone is admitted,
   a commit to 64 points admitted and taken, ``ADM_USED`` staying 117,008,
   a raise of the 64-point channel's RESERVE from 4 to 20 refused, still
   refused after two old frames are dispatched, refused when the first new
@@ -571,15 +653,37 @@ engine's widths. It runs these cases:
   and with ``TR_PART.SIZE`` 4,095, accepted in a 16 KB slot with 4,096
   points, and refused as a running commit into an 8 KB slot, as is LOG2P
   13,
-- 600 random whole states with N up to 8192 and random old sets, run on the
-  second engine and on a third engine at the specification's limit, both
-  driven directly, with their decisions, A and Q compared,
+- the histogram share beside a raw 8192-point channel with RESERVE 4 and
+  HOP 4096 and a 64-point channel with RESERVE 4. The testbench finds the
+  raw channel's smallest admitted PERIOD with the share off (38,615) and on
+  (42,353), and the case fails if the share does not raise it. At the first
+  PERIOD the enable is admitted and one cycle less refused, with
+  ``ADM_USED`` 68,576, ``ADM_BEATS`` 16,420 and the COST registers as
+  without histograms. A commit that turns HIST_EN on for the 64-point
+  channel is then refused with ``ADM_REFUSED`` and the committed set kept,
+  as is the enable of a third channel with HIST_EN 1, while the same enable
+  without it is admitted. After a PERIOD raise to the second edge the
+  commit is admitted, the sums and every COST register take the share's
+  figures, and one cycle less is refused. A commit that turns HIST_EN off
+  again is not checked. While the channel's final record holds HIST_BUSY the
+  share stays on and the first PERIOD is refused, and once HIST_BUSY clears
+  it is admitted again,
+- 600 random whole states with N up to 8192, random old sets, HIST_EN in
+  one channel in five and HIST_BUSY in one in twenty, run on the second
+  engine and on a third engine at the specification's limit, both driven
+  directly, with their decisions, A and Q compared,
 - 700 random reservation writes, enables, commits, disables, reads,
   dispatches of old and new frames and requests to draining channels. One
   random commit in four keeps an N that may exceed the channel's partition,
-  and half of the admitted commits keep their old set until a later
-  dispatch. The testbench's old set of each channel is compared with the
-  block's after every commit, dispatch and disable.
+  half of the admitted commits keep their old set until a later dispatch,
+  and one trace set in six of at most 256 points has HIST_EN 1. The
+  testbench's old set of each channel is compared with the block's after
+  every commit, dispatch and disable, and ``o_hist_share`` with the
+  testbench's share at every read of the sums.
+
+A small model of the histogram unit in the testbench raises
+``i_geom_busy`` for three cycles after each take that changes the
+histogram's geometry, as the histogram unit must.
 
 The testbench's own model refuses a set with ``N > 512 * COUNT``, and an
 armed set with ``N + PRE > 512 * COUNT``, for its configuration before it
@@ -588,13 +692,13 @@ refused requests of each kind, two enables and two commits refused for the
 partition, five commits refused for N alone, 20 requests refused while
 draining, 20 admitted whole states and 100 with an 8192-point set, and 20
 checks with an old set, three of them refused, and 20 old sets ended by a
-dispatch. It reports ``regs_adm_checked_access_max`` (target 160 cycles or
-less). The simulator prints assertion failures without failing the test,
-so the testbench also checks, each cycle, that no old set ends during a
-check. ``dv/units/regs/adm_mutants.sh`` applies nine deliberate test bugs
-of the 8192-point rules, one at a time, to copies of the register RTL and
-runs ``regs_adm`` on each. Every copy fails it (run on the register RTL of
-commit 50960ab with the testbench as committed with the script).
+dispatch, and 50 checks with the histogram share on, five of them refused.
+It reports ``regs_adm_checked_access_max`` (target 160 cycles or less). The
+testbench also checks, each cycle, that no old set ends during a check.
+``dv/units/regs/adm_mutants.sh`` applies nine deliberate test bugs of the
+8192-point rules, one at a time, to copies of the register RTL and runs
+``regs_adm`` on each. Every copy fails it (run on the register RTL of
+commit 5f62fb9 with the testbench as committed with it).
 
 Within the engine limit of the specification, the beats limit and the queue
 bound never refuse a request on their own (see Known limits). The testbench
@@ -613,14 +717,12 @@ the edges of the two terms:
    * - Raw 1024-point channel alone
      - RESERVE 114, Q = 58,824
      - RESERVE 115, Q = 59,340, beats alone
-   * - Raw 1024-point channel with RESERVE 113 beside a 1024-point trace
-       channel of 5-beat records
-     - RESERVE 134, Q = 58,978
-     - RESERVE 135, Q = 58,983, beats alone
-   * - Raw 1024-point channel with RESERVE 114 beside a 1024-point trace
-       channel of 6-beat records
-     - RESERVE 26, Q = 58,980
-     - RESERVE 27, Q = 58,986, beats alone
+   * - Two raw 1024-point channels, one with RESERVE 57
+     - RESERVE 57 of the other, Q = 58,824
+     - RESERVE 58, Q = 59,340, beats alone
+   * - Raw 8192-point channel alone
+     - RESERVE 14, Q = 57,400
+     - RESERVE 15, Q = 61,500, beats alone
    * - 64-point channel with RESERVE 1140 and PERIOD 62, a second 64-point
        channel with PERIOD 100,000 and an unreserved 4096-point channel
      - RESERVE 101 of the second channel, ``B = 63 P`` exactly
@@ -631,10 +733,12 @@ the edges of the two terms:
 
 The channels of the beats cases have PERIOD 1,000,000, so that the latency
 rule admits a share of the other channels' work close to two windows. The
-acceptance edge of the beats limit is two beats below it. Every record size
-other than 5 and 6 beats is a multiple of 4 and 58,982 is not, and a search
-over two-channel mixes with PERIOD 1,000,000, run while the cases were
-chosen, found no admitted state with Q of 58,981 or 58,982. The run requires
+latency rule limits every reserved channel's view of the others' work to
+about 131,072 engine cycles, and the raw unloads of admission make raw
+frames dear, so a reserved channel of small records cannot bring Q to within
+a few beats of the limit beside the raw ones. The cases of the first release
+that did so, at Q of 58,978, 58,980 and 58,983, are therefore gone, and the
+acceptance edge is shown only at the coarser steps above. The run requires
 three states refused by the beats limit alone and two by the queue bound
 alone, and reports how many states the second engine checked.
 
@@ -643,11 +747,12 @@ Known limits
 
 - The beats limit ``Q <= 58982`` never refuses a request that the engine
   limit admits. A raw record of N points has ``4 + N/2`` beats and a charged
-  cost of at least ``S (N/8 + 16) + 32 + U - N/8``, because ``N_min <= N``.
-  Over the eight sizes the ratio is largest at 1024 points, 516 beats for
-  1,136 cycles (4,100 for 14,096 at 8192 points). A trace record has at most ``4 + N/8`` beats for at least
-  ``S (N/8 + 16) + 32`` cycles, less than a third. So ``Q <= 516 A / 1136``,
-  and ``A <= 117964`` keeps Q at or below 53,582. The check is kept for the
+  cost of at least ``S (N/8 + 16) + 32 + U - N_min/8``, which is least at
+  ``N_min = N`` with the share off. Over the eight sizes the ratio is then
+  largest at 8192 points, 4,100 beats for 12,984 cycles. A trace record has
+  at most ``4 + N/8`` beats for at least ``S (N/8 + 16) + 32`` cycles, less
+  than a third. So ``Q <= 4100 A / 12984``, and ``A <= 117964`` keeps Q at
+  or below 37,250. The check is kept for the
   AXI port's own limit, and the second engine of the admission testbench
   shows that it works.
 - The queue bound ``B <= 63 P`` never refuses a request on its own either.
@@ -676,8 +781,21 @@ Known limits
   either set, so it adds no new case. The g of each of the sixteen frame
   kinds at each possible ``U_max`` was listed by a short script while this
   was written, again for the 8192-point kinds, and the argument holds only
-  for the bounds of the specification as they stand.
+  for the bounds of the specification as they stood. It uses the raw
+  unloads of the first release, and it was not redone for the raw unload
+  tables by smallest N and histogram share, nor for the histogram term of
+  the latency, so it is not known to hold now.
   The second engine of the admission testbench shows that the check works.
+- The histogram share is one bit for the whole mix. A channel that turns
+  its histogram on raises the raw charges of every counted channel, and
+  admission refuses it when another channel's bound would break, but the
+  figures in force change only when the intake takes the commit. The share
+  of a read of ``ADM_USED`` and of ``o_hist_share`` follows the registers a
+  cycle later.
+- The wait flag of the commit hold cannot hold a commit that the registered
+  rebuild busy would not hold too, while the histogram unit raises its busy
+  within two cycles of the take. A copy of the RTL without the flag passes
+  ``regs_hist``.
 - A channel's old set stops counting only when a frame of its new set is
   dispatched or the channel is disabled. If the stream stops after the
   commit, or every new frame is dropped, the channel stays counted with
