@@ -114,7 +114,9 @@ module hth_dma
   logic        [            NUM_REC-1:0][REC_BEATS_W-1:0] stg_beats;
   logic        [            NUM_REC-1:0]                  stg_keep;
   logic        [            NUM_REC-1:0][ RING_IDX_W-1:0] stg_idx;
-  logic        [            NUM_REC-1:0][      POS_W-1:0] stg_pos;
+  logic        [            NUM_REC-1:0]                  kept_r;
+  logic        [            NUM_REC-1:0][       CH_W-1:0] kept_ch_r;
+  logic        [            NUM_REC-1:0][      POS_W-1:0] push_pos;
   logic        [            NUM_REC-1:0]                  stg_full;
   logic        [            NUM_REC-1:0]                  stg_big;
   logic        [            NUM_REC-1:0][ RING_IDX_W-1:0] stg_count;
@@ -129,10 +131,13 @@ module hth_dma
   logic        [          SRC_SLOTS-1:0][            4:0] cand_len;
   logic        [          SRC_SLOTS-1:0][       CH_W-1:0] cand_ch;
   logic        [          SRC_SLOTS-1:0][      POS_W-1:0] cand_pos;
-  logic        [            NUM_REC-1:0][       CH_W-1:0] cand_ch_nxt;
-  logic        [            NUM_REC-1:0][ RING_IDX_W-1:0] cand_idx_nxt;
-  logic        [            NUM_REC-1:0]                  win_ok_r;
-  logic        [            NUM_REC-1:0]                  win_ok_nxt;
+  logic        [            NUM_REC-1:0][ RING_IDX_W-1:0] cand_idx;
+  logic        [            NUM_REC-1:0][       CH_W-1:0] cur_ch;
+  logic        [            NUM_REC-1:0][ RING_IDX_W-1:0] cur_idx;
+  logic        [            NUM_REC-1:0]                  cand_fresh;
+  logic        [            NUM_REC-1:0]                  cur_ok_r;
+  logic        [            NUM_REC-1:0]                  cand_ok_r;
+  logic        [            NUM_REC-1:0]                  win_ok;
   logic        [          SRC_SLOTS-1:0]                  cand_last;
   logic        [          SRC_SLOTS-1:0]                  cand_in_bounds;
   logic        [            NUM_REC-1:0]                  drop_end;
@@ -257,7 +262,7 @@ module hth_dma
         .o_drop_ch      (drop_ch[s]),
         .i_stg_keep     (stg_keep[s]),
         .i_stg_idx      (stg_idx[s]),
-        .i_stg_pos      (stg_pos[s]),
+        .i_push_pos     (push_pos[s]),
         .i_static_cfg   (static_cfg_r),
         .i_ring_end     (ring_end_r),
         .o_cand_valid   (cand_valid[s]),
@@ -268,8 +273,10 @@ module hth_dma
         .o_cand_rec_last(cand_last[s]),
         .o_cand_in_ring (cand_in_bounds[s]),
         .i_cand_grant   (grant[s]),
-        .o_cand_ch_nxt  (cand_ch_nxt[s]),
-        .o_cand_idx_nxt (cand_idx_nxt[s]),
+        .o_cand_idx     (cand_idx[s]),
+        .o_cur_ch       (cur_ch[s]),
+        .o_cur_idx      (cur_idx[s]),
+        .o_cand_fresh   (cand_fresh[s]),
         .i_rd_en        (rd_en[s]),
         .o_rd_data      (rd_data[s])
     );
@@ -354,47 +361,74 @@ module hth_dma
     end
   end
 
-  // Number the kept records of each channel, which places them in the channel's reorder window
-  always_comb begin
-    stg_pos[0]   = resv_pos_r[stg_ch[0]];
-    stg_pos[1]   = resv_pos_r[stg_ch[1]] + POS_W'(stg_shared);
-    resv_pos_nxt = resv_pos_r;
-    if (stg_first[0] && stg_keep[0]) begin
-      resv_pos_nxt[stg_ch[0]] = stg_pos[0] + 1'b1;
+  // Number the kept records of each channel, which places them in the channel's reorder window.
+  // It is done in the cycle after the slot decision, as the descriptor is written, which keeps
+  // the numbering off the decision's path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kept_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_REC; s++) begin
+        kept_r[s] <= stg_first[s] && stg_keep[s];
+      end
     end
-    if (stg_first[1] && stg_keep[1]) begin
-      resv_pos_nxt[stg_ch[1]] = stg_pos[1] + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    kept_ch_r <= stg_ch;
+  end
+
+  always_comb begin
+    push_pos[0]  = resv_pos_r[kept_ch_r[0]];
+    push_pos[1]  = resv_pos_r[kept_ch_r[1]] + POS_W'(kept_r[0] && (kept_ch_r[0] == kept_ch_r[1]));
+    resv_pos_nxt = resv_pos_r;
+    if (kept_r[0]) begin
+      resv_pos_nxt[kept_ch_r[0]] = push_pos[0] + 1'b1;
+    end
+    if (kept_r[1]) begin
+      resv_pos_nxt[kept_ch_r[1]] = push_pos[1] + 1'b1;
     end
   end
 
   // Keep a record's last burst back only while the record is REORDER or more slots ahead of
   // its channel's oldest unpublished record, so that its completion has a place in the window.
-  // The check is made a cycle ahead on the burst loaded next, against a producer index that
-  // can be a cycle old, which only errs towards waiting.
-  always_comb begin
-    for (int s = 0; s < NUM_REC; s++) begin
-      logic [RING_IDX_W:0] ahead;
-      ahead = {1'b0, cand_idx_nxt[s]} - {1'b0, prod_idx_r[cand_ch_nxt[s]]};
-      if (ahead[RING_IDX_W]) begin
-        ahead = ahead + {1'b0, static_cfg_r[cand_ch_nxt[s]].slot_count};
-      end
-      win_ok_nxt[s] = (ahead < (RING_IDX_W + 1)'(REORDER));
+  // Check both the record being formed and the offered burst from registers, against a
+  // producer index that can be a cycle old, which only errs towards waiting. A burst loaded
+  // in the last cycle came from the record being formed, whose check is then the current one.
+  function automatic logic in_window(input logic [RING_IDX_W-1:0] idx,
+                                     input logic [RING_IDX_W-1:0] prod,
+                                     input logic [RING_IDX_W-1:0] count);
+    logic [RING_IDX_W:0] ahead;
+    ahead = {1'b0, idx} - {1'b0, prod};
+    if (ahead[RING_IDX_W]) begin
+      ahead = ahead + {1'b0, count};
     end
-  end
+    return ahead < (RING_IDX_W + 1)'(REORDER);
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      win_ok_r <= '0;
+      cur_ok_r  <= '0;
+      cand_ok_r <= '0;
     end else begin
-      win_ok_r <= win_ok_nxt;
+      for (int s = 0; s < NUM_REC; s++) begin
+        cur_ok_r[s] <= in_window(
+            cur_idx[s], prod_idx_r[cur_ch[s]], static_cfg_r[cur_ch[s]].slot_count
+        );
+        cand_ok_r[s] <= in_window(
+            cand_idx[s], prod_idx_r[cand_ch[s]], static_cfg_r[cand_ch[s]].slot_count
+        );
+      end
     end
   end
+
+  assign win_ok = (cand_fresh & cur_ok_r) | (~cand_fresh & cand_ok_r);
 
   // Pick one burst per cycle, the record queues and the captures in turn after the last one
   // granted
   always_comb begin
     for (int s = 0; s < NUM_REC; s++) begin
-      eligible[s] = cand_valid[s] && (!cand_last[s] || win_ok_r[s]);
+      eligible[s] = cand_valid[s] && (!cand_last[s] || win_ok[s]);
     end
     for (int s = NUM_REC; s < SRC_SLOTS; s++) begin
       eligible[s] = cand_valid[s];

@@ -59,8 +59,6 @@ module hth_dma_hist
 
   // Ring set-up, registered at the port
   hist_static_t [     NUM_CH-1:0]                 static_r;
-  logic         [     NUM_CH-1:0][  AXI_ADDR_W:0] ring_span_r;
-  logic         [     NUM_CH-1:0][  AXI_ADDR_W:0] ring_end_r;
   logic         [     NUM_CH-1:0][RING_IDX_W-1:0] resv_idx_r;
   logic         [     NUM_CH-1:0][RING_IDX_W-1:0] prod_idx_r;
 
@@ -94,6 +92,7 @@ module hth_dma_hist
   logic                                           seg_header_r;
   logic         [       CH_W-1:0]                 form_ch_r;
   logic         [ AXI_ADDR_W-1:0]                 form_base_r;
+  logic         [   AXI_ADDR_W:0]                 form_span_r;
   logic         [   AXI_ADDR_W:0]                 form_end_r;
   logic                                           form_beat;
   logic         [ AXI_ADDR_W-1:0]                 form_addr;
@@ -143,13 +142,9 @@ module hth_dma_hist
     return (idx == count - 1'b1) ? '0 : idx + 1'b1;
   endfunction
 
-  // Register the static fields, then shift and add the ring ends in separate cycles
+  // Register the static fields at the port, so that no path starts at another unit
   always_ff @(posedge i_clk) begin
     static_r <= i_hist_static;
-    for (int c = 0; c < NUM_CH; c++) begin
-      ring_span_r[c] <= (AXI_ADDR_W + 1)'(static_r[c].slot_count) << static_r[c].slot_log2;
-      ring_end_r[c]  <= {1'b0, static_r[c].ring_base} + ring_span_r[c];
-    end
   end
 
   assign o_hist_ready = i_rst_n && ready_r;
@@ -206,11 +201,16 @@ module hth_dma_hist
     if (state_r == ST_DECIDE) begin
       slot_idx_r <= dec_base;
     end
+    // Shift for the slot offset and the ring's span, then add for the ring end
     if (state_r == ST_OFFSET) begin
-      slot_off_r  <= AXI_ADDR_W'(slot_idx_r) << static_r[first_ch_r].slot_log2;
+      slot_off_r <= AXI_ADDR_W'(slot_idx_r) << static_r[first_ch_r].slot_log2;
+      form_span_r <= (AXI_ADDR_W + 1)'(static_r[first_ch_r].slot_count) <<
+          static_r[first_ch_r].slot_log2;
       form_base_r <= static_r[first_ch_r].ring_base;
-      form_end_r  <= ring_end_r[first_ch_r];
-      form_ch_r   <= first_ch_r;
+      form_ch_r <= first_ch_r;
+    end
+    if (state_r == ST_BASE) begin
+      form_end_r <= {1'b0, form_base_r} + form_span_r;
     end
   end
 

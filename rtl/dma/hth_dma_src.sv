@@ -23,7 +23,8 @@ module hth_dma_src
     output logic [       CH_W-1:0] o_drop_ch,
     input  logic                   i_stg_keep,
     input  logic [ RING_IDX_W-1:0] i_stg_idx,
-    input  logic [      POS_W-1:0] i_stg_pos,
+    // Reorder position of the record whose descriptor is written in this cycle
+    input  logic [      POS_W-1:0] i_push_pos,
 
     input static_cfg_t [NUM_CH-1:0]               i_static_cfg,
     input logic        [NUM_CH-1:0][AXI_ADDR_W:0] i_ring_end,
@@ -38,9 +39,12 @@ module hth_dma_src
     output logic                  o_cand_in_ring,
     input  logic                  i_cand_grant,
 
-    // Channel and slot of the burst offered in the next cycle
-    output logic [      CH_W-1:0] o_cand_ch_nxt,
-    output logic [RING_IDX_W-1:0] o_cand_idx_nxt,
+    // Slot of the offered burst and of the record being formed, and whether the offered
+    // burst was loaded in the last cycle
+    output logic [RING_IDX_W-1:0] o_cand_idx,
+    output logic [      CH_W-1:0] o_cur_ch,
+    output logic [RING_IDX_W-1:0] o_cur_idx,
+    output logic                  o_cand_fresh,
 
     // Beat reads, data one cycle later
     input  logic                  i_rd_en,
@@ -97,7 +101,10 @@ module hth_dma_src
   logic        [     DCNT_W-1:0] desc_count_r;
   logic                          desc_push;
   logic                          desc_pop;
-  desc_t                         desc_wdata;
+  logic        [       CH_W-1:0] desc_ch_r;
+  logic        [ RING_IDX_W-1:0] desc_idx_r;
+  logic        [REC_BEATS_W-1:0] desc_beats_r;
+  desc_t                         desc_in;
   logic        [     DESC_W-1:0] desc_rdata;
   desc_t                         desc_out;
 
@@ -126,6 +133,7 @@ module hth_dma_src
   logic                          cand_rec_last_r;
   logic                          cand_in_ring_r;
   logic                          cand_load;
+  logic                          cand_fresh_r;
   logic        [            8:0] to_page;
   logic        [            4:0] burst_len;
   logic                          seg_end;
@@ -204,10 +212,9 @@ module hth_dma_src
       wr_data_r <= stg_beat_r.data;
     end
     if (o_stg_first && i_stg_keep) begin
-      desc_wdata.ch    <= stg_beat_r.ch;
-      desc_wdata.idx   <= i_stg_idx;
-      desc_wdata.pos   <= i_stg_pos;
-      desc_wdata.beats <= stg_beat_r.beats;
+      desc_ch_r    <= stg_beat_r.ch;
+      desc_idx_r   <= i_stg_idx;
+      desc_beats_r <= stg_beat_r.beats;
     end
   end
 
@@ -295,7 +302,14 @@ module hth_dma_src
     end
   end
 
-  // Descriptor queue
+  // Descriptor queue, the reorder position joining in the write cycle
+  always_comb begin
+    desc_in.ch    = desc_ch_r;
+    desc_in.idx   = desc_idx_r;
+    desc_in.pos   = i_push_pos;
+    desc_in.beats = desc_beats_r;
+  end
+
   assign desc_pop = (load_state_r == LD_IDLE) && !rec_active_r && (desc_count_r != '0);
   assign desc_out = desc_t'(desc_rdata);
 
@@ -309,7 +323,7 @@ module hth_dma_src
       .o_rdata(desc_rdata),
       .i_we   (desc_push),
       .i_waddr(desc_wr_ptr_r),
-      .i_wdata(desc_wdata)
+      .i_wdata(desc_in)
   );
 
   always_ff @(posedge i_clk) begin
@@ -373,6 +387,7 @@ module hth_dma_src
       load_state_r <= LD_IDLE;
       rec_active_r <= 1'b0;
       cand_valid_r <= 1'b0;
+      cand_fresh_r <= 1'b0;
     end else begin
       case (load_state_r)
         LD_IDLE: begin
@@ -390,6 +405,7 @@ module hth_dma_src
       if (cand_load && seg_end && seg_header_r) begin
         rec_active_r <= 1'b0;
       end
+      cand_fresh_r <= cand_load;
       if (cand_load) begin
         cand_valid_r <= 1'b1;
       end else if (i_cand_grant) begin
@@ -460,8 +476,10 @@ module hth_dma_src
   assign o_cand_len      = cand_len_r;
   assign o_cand_ch       = cand_ch_r;
   assign o_cand_pos      = cand_pos_r;
-  assign o_cand_ch_nxt   = cand_load ? cur_ch_r : cand_ch_r;
-  assign o_cand_idx_nxt  = cand_load ? cur_idx_r : cand_idx_r;
+  assign o_cand_idx      = cand_idx_r;
+  assign o_cur_ch        = cur_ch_r;
+  assign o_cur_idx       = cur_idx_r;
+  assign o_cand_fresh    = cand_fresh_r;
   assign o_cand_rec_last = cand_rec_last_r;
   assign o_cand_in_ring  = cand_in_ring_r;
 

@@ -916,6 +916,80 @@ module tb_dma;
 
   bit hist_busy_check;
 
+
+  // Reset with histogram records in flight: nothing offered or pulsed in reset, every index
+  // at 0 after it, and a first beat offered in the first cycle after it taken
+  task automatic hist_reset_phase();
+    int unsigned taken_first;
+    hist_sent = 0;
+    hist_n_records = 1 << 20;
+    hist_stop = 1'b0;
+    hist_gap_pct = 0;
+    aw_ready_pct = 60;
+    w_ready_pct = 60;
+    b_delay_max = 20;
+    err_pct = 0;
+    fork
+      run_hist();
+      repeat (3000) @(posedge clk);
+    join_any
+    disable fork;
+    @(negedge clk);
+    $display("reset: at cycle %0d with %0d histogram records in flight", cycle,
+             hist_in_flight());
+    if (hist_in_flight() == 0) fail("the histogram reset found no record in flight");
+    rst_n = 1'b0;
+    hist_valid = 1'b1;
+    hist.ch = 3'd2;
+    hist.beats = REC_BEATS_W'(20);
+    hist.first = 1'b1;
+    hist.last = 1'b0;
+    hist.data = hist_beat_data(hist_next_id, 2, 0);
+    for (int i = 0; i < 6; i++) begin
+      #1;
+      if (hist_ready) fail($sformatf("histogram ready high in reset cycle %0d", i));
+      @(posedge clk);
+      #1;
+      if (i > 0 && (hist_done != '0 || hist_evt != '0 || hist_prod_idx != '0))
+        fail($sformatf("histogram outputs active in reset cycle %0d", i));
+    end
+    // Forget what the models expected of the abandoned records
+    for (int c = 0; c < NUM_CH; c++) hist_accepted -= hist_pending[c].size();
+    hist_reset_model();
+    exp_mem.delete();
+    exp_written.delete();
+    exp_acked.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    taken_first = hist_ready;
+    @(posedge clk);
+    @(negedge clk);
+    hist_valid = 1'b0;
+    if (!taken_first) fail("histogram beat not taken in the first cycle after the reset");
+    // Send the rest of that record, then a short phase
+    for (int b = 1; b < 20; b++) begin
+      @(negedge clk);
+      hist_valid = 1'b1;
+      hist.first = 1'b0;
+      hist.last = (b == 19);
+      hist.data = hist_beat_data(hist_next_id, 2, b);
+      #1;
+      while (!hist_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(posedge clk);
+    end
+    @(negedge clk);
+    hist_valid = 1'b0;
+    hist_next_id++;
+    hist_phase("histogram after reset", 0, 40, 1'b0);
+    if (hist_published != hist_accepted)
+      fail($sformatf("%0d histogram records published after the reset, %0d accepted",
+                     hist_published, hist_accepted));
+  endtask
+
   task automatic hist_test();
     int unsigned drops, bigs, outside, share_x100;
     u_caps.no_top = 1'b1;
@@ -1011,6 +1085,11 @@ module tb_dma;
     $display(
         "histogram: %0d published, %0d dropped on a full ring, %0d oversized, %0d bursts outside the ring, %0d cut at 4 KB, %0d error responses",
         hist_published, drops, bigs, outside, hist_page_cuts, n_hist_axierr);
+
+    // Reset in mid-traffic
+    hist_published = 0;
+    hist_accepted = 0;
+    hist_reset_phase();
 
     // Share: queues streaming raw 8192-point records, captures at their full share and
     // histogram records back to back
