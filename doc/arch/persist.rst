@@ -210,7 +210,9 @@ Mode changes
        both pages have been read out, whose zero writes clear them
    * - Take that turns HIST_EN off, and a disable
      - Close the active page as the final record at the new set's first frame,
-       or once ``i_ch_busy`` has been low for three clocks. HIST_BUSY is set
+       or once ``i_ch_busy`` has been low in three clocks in a row. The unit
+       reads ``i_ch_busy`` only through registers, because it arrives late
+       in the clock. HIST_BUSY is set
        from the take or disable until ``i_hist_done`` of that record, then
        ``freed`` pulses
    * - Take that changes only PERIOD
@@ -218,6 +220,13 @@ Mode changes
    * - Reset
      - Ends every readout and clearing. The pages keep their cells until the
        next enable clears them
+
+One clearing runs at a time, at four cells a clock, and the channels that
+wait are taken round robin after the channel cleared last. A clearing
+therefore starts at once when no other one runs, and otherwise waits at
+most for the other channels' partitions, which hold at most 32 granules in
+all together with its own, so every clearing ends within 16,400 clocks of
+its request.
 
 The clearing after a geometry change is done by the readouts: every cell
 outside the old geometry's cells is already zero, because a page is cleared
@@ -260,9 +269,9 @@ Latencies
      - 2
    * - Read to write-back of a cell
      - 3
-   * - Closed page's readout start after its ticket is met and the readout
-       is free
-     - 1 to 9 (wheel alignment)
+   * - Closed page's first read after its ticket is met and the readout is
+       free
+     - 3 to 10 (job load and wheel alignment)
    * - Sweep of a page of n cells with the DMA taking every beat
      - n/2, then four header beats
    * - Clearing of a partition of COUNT granules

@@ -165,12 +165,14 @@ module hth_persist
     );
   end
 
-  // Clear one channel's partition at a time, lowest channel first
+  // Clear one channel's partition at a time, round robin after the channel cleared last
   always_comb begin
-    clr_pick = '0;
-    for (int c = NUM_CH - 1; c >= 0; c--) begin
+    clr_pick = clr_ch_r;
+    for (int k = NUM_CH; k >= 1; k--) begin
+      logic [CH_W-1:0] c;
+      c = clr_ch_r + CH_W'(k);
       if (clear_req[c]) begin
-        clr_pick = CH_W'(c);
+        clr_pick = c;
       end
     end
   end

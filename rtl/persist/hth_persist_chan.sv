@@ -81,7 +81,7 @@ module hth_persist_chan
   logic                                                clear_req_nxt;
   logic                                                wait_r;
   logic                                                wait_nxt;
-  logic        [          1:0]                         busy_d_r;
+  logic        [          2:0]                         busy_d_r;
 
   // Active page
   hist_hdr_t                                           acc_r;
@@ -147,7 +147,8 @@ module hth_persist_chan
 
   assign hit = |mine;
   assign room = |(mine & i_room);
-  assign quiet = !i_ch_busy && busy_d_r == '0;
+  // Take the block's activity from registers only, because it arrives late in the cycle
+  assign quiet = busy_d_r == '0;
   assign live = i_enable || drain_r;
   assign apply = pend_valid_r && seq_ge(frame.seq, pend_seq_r);
   assign new_en = apply ? pend_r.en : cur_en_r;
@@ -436,7 +437,7 @@ module hth_persist_chan
       hist_busy_r  <= hist_busy_nxt;
       clear_req_r  <= clear_req_nxt;
       wait_r       <= wait_nxt;
-      busy_d_r     <= {busy_d_r[0], i_ch_busy};
+      busy_d_r     <= {busy_d_r[1:0], i_ch_busy};
       acc_r        <= acc_nxt;
       given_r      <= given_nxt;
       page_busy_r  <= page_busy_nxt;

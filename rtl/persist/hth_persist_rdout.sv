@@ -39,13 +39,16 @@ module hth_persist_rdout
 
   typedef enum logic [1:0] {
     RO_IDLE   = 2'd0,
-    RO_SWEEP  = 2'd1,
-    RO_HEADER = 2'd2
+    RO_LOAD   = 2'd1,
+    RO_SWEEP  = 2'd2,
+    RO_HEADER = 2'd3
   } ro_state_e;
 
   ro_state_e                                state_r;
   logic      [       CH_W-1:0]              ch_r;
   hist_hdr_t                                hdr_r;
+  logic      [    HGRAN_W-1:0]              part_base_r;
+  logic      [    HGCNT_W-1:0]              part_count_r;
   logic      [      ROW_W-1:0]              row_r;
   logic      [     ROWS_W-1:0]              left_r;
   logic      [REC_BEATS_W-1:0]              beats_r;
@@ -66,14 +69,14 @@ module hth_persist_rdout
   rec_beat_t                                push_beat;
   logic                                     fifo_ready;
   logic      [      CNT_W-1:0]              fifo_count;
-  logic      [          127:0]              header     [HDR_BEATS];
+  logic      [          127:0]              header       [HDR_BEATS];
   logic      [           15:0]              width;
   logic      [           15:0]              height;
   logic      [     ROWS_W+3:0]              cells;
 
   // Size the record at the start of a job
-  assign width = i_hdr.w_known ? (16'd1 << i_hdr.log2w) : 16'd0;
-  assign cells = (ROWS_W + 4)'(width) << i_hdr.log2r;
+  assign width = hdr_r.w_known ? (16'd1 << hdr_r.log2w) : 16'd0;
+  assign cells = (ROWS_W + 4)'(width) << hdr_r.log2r;
 
   // Start a revolution when the read ports reach bank 0 and the queue has room for two beats,
   // deciding in the cycle before
@@ -97,10 +100,13 @@ module hth_persist_rdout
       case (state_r)
         RO_IDLE: begin
           if (i_start) begin
-            state_r <= RO_SWEEP;
-            left_r  <= ROWS_W'(cells >> 4);
-            first_r <= 1'b1;
+            state_r <= RO_LOAD;
           end
+        end
+        RO_LOAD: begin
+          state_r <= RO_SWEEP;
+          left_r  <= ROWS_W'(cells >> 4);
+          first_r <= 1'b1;
         end
         RO_SWEEP: begin
           if (run_r) begin
@@ -139,9 +145,13 @@ module hth_persist_rdout
   // Keep the job; the row advances after each revolution
   always_ff @(posedge i_clk) begin
     if (state_r == RO_IDLE && i_start) begin
-      ch_r    <= i_ch;
-      hdr_r   <= i_hdr;
-      row_r   <= ROW_W'(page_base_of(i_part_base, i_part_count, i_hdr.page) >> BANK_W);
+      ch_r         <= i_ch;
+      hdr_r        <= i_hdr;
+      part_base_r  <= i_part_base;
+      part_count_r <= i_part_count;
+    end
+    if (state_r == RO_LOAD) begin
+      row_r   <= ROW_W'(page_base_of(part_base_r, part_count_r, hdr_r.page) >> BANK_W);
       beats_r <= REC_BEATS_W'(cells >> 3) + REC_BEATS_W'(HDR_BEATS);
     end else if (rev_end) begin
       row_r <= row_r + 1'b1;

@@ -789,6 +789,8 @@ module tb_persist;
     n.period = period;
     r = ref_pend_valid[ch] ? ref_pend[ch] : ref_cfg[ch];
     changed = 1'b0;
+    // Hold the channel busy around the take, as the frame that takes a commit is open then
+    outstanding[ch]++;
     @(negedge clk);
     period_prev[ch] = hcfg[ch].period;
     hcfg[ch] = n;
@@ -817,6 +819,12 @@ module tb_persist;
     end
     @(negedge clk);
     take[ch] = 1'b0;
+    fork
+      begin
+        repeat (4) @(negedge clk);
+        outstanding[ch]--;
+      end
+    join_none
     @(posedge clk);
     if (changed && !geom_busy[ch])
       fail($sformatf("channel %0d: geometry busy not raised after a take", ch));
