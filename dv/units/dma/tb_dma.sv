@@ -1210,6 +1210,11 @@ module tb_dma;
   localparam int unsigned CHAIN_CH = 0;
   localparam int unsigned MEASURE_CH = 1;
   localparam int unsigned STREAM_CH = 2;
+  localparam int unsigned TRACE_CH = 3;
+  // 64-point trace of 64 points: 12 beats, and the engine's time between its unloads (stages
+  // 2 and 3, eight rows and the detector's turn-around)
+  localparam int unsigned TRACE64_BEATS = 12;
+  localparam int unsigned TRACE64_GAP = 2 * (8 + 8) + 8 + 24;
 
   bit chain_share;
   bit stop_stream;
@@ -1227,6 +1232,9 @@ module tb_dma;
     scfg[MEASURE_CH].ring_base = 32'h1100_0000 + 32'd64 * ($urandom % 64);
     scfg[MEASURE_CH].slot_log2 = SLOT_LOG2_W'(17);
     scfg[MEASURE_CH].slot_count = RING_IDX_W'(100);
+    scfg[TRACE_CH].ring_base = 32'h1300_0000 + 32'd3968;
+    scfg[TRACE_CH].slot_log2 = SLOT_LOG2_W'(12);
+    scfg[TRACE_CH].slot_count = RING_IDX_W'(1000);
     scfg[STREAM_CH].ring_base = 32'h1200_0000;
     scfg[STREAM_CH].slot_log2 = SLOT_LOG2_W'(17);
     scfg[STREAM_CH].slot_count = RING_IDX_W'(6);
@@ -1303,10 +1311,38 @@ module tb_dma;
     end
   endtask
 
+  // Fill queue 0 with 64-point trace records, each sent once the queue has room for it as the
+  // detector does, until it is full after three records in a row; then measure a further
+  // trace frame's wait for room and a raw 4096-point unload behind such a queue
+  task automatic trace_chain(output int unsigned trace_wait, output int unsigned raw_unload);
+    int unsigned full_ends, unused, took, wait_start;
+    for (int k = 0; k < 2; k++) begin
+      full_ends = 0;
+      while (full_ends < 3) begin
+        repeat (TRACE64_GAP) @(posedge clk);
+        while (int'(fifo_free[0]) < int'(TRACE64_BEATS)) @(posedge clk);
+        send_from_offer(0, TRACE_CH, TRACE64_BEATS, unused, took);
+        if (int'(fifo_free[0]) < int'(TRACE64_BEATS) && pending[MEASURE_CH].size() == 0)
+          full_ends++;
+        else full_ends = 0;
+      end
+      if (k == 0) begin
+        repeat (TRACE64_GAP) @(posedge clk);
+        wait_start = cycle;
+        while (int'(fifo_free[0]) < int'(TRACE64_BEATS)) @(posedge clk);
+        trace_wait = cycle - wait_start;
+      end else begin
+        repeat (5 * (512 + 8)) @(posedge clk);
+        send_from_offer(0, MEASURE_CH, 2052, raw_unload, unused);
+      end
+    end
+  endtask
+
   task automatic port_chain();
     int unsigned phases_full[10] = '{0, 3, 7, 11, 16, 19, 23, 30, 37, 45};
     int unsigned phases_self[ 3] = '{0, 11, 30};
     int unsigned raw_worst[2][6:13], trace_worst[2][6:13];
+    int unsigned trace64_wait, raw4096_behind_trace;
     aw_ready_pct = 100;
     w_ready_pct = 100;
     b_delay_max = 0;
@@ -1344,12 +1380,23 @@ module tb_dma;
               "port chain: N = %0d behind records of its own size, raw unload %0d cycles to the last row, trace wait for room %0d cycles",
               1 << log2n, raw_worst[1][log2n], trace_worst[1][log2n]);
         end
+        // Behind a queue full of 64-point trace records, which the charges do not cover
+        trace_chain(trace64_wait, raw4096_behind_trace);
+        $display(
+            "port chain: behind 64-point trace records, trace wait for room %0d cycles, raw 4096-point unload %0d cycles to the last row",
+            trace64_wait, raw4096_behind_trace);
         stop_stream = 1'b1;
         u_caps.stop_plans = 1'b1;
         hist_stop = 1'b1;
       end
     join
     drain();
+    $display(
+        "RESULT dma_trace64_wait_behind_traces%s %0d cycles for room behind 64-point trace records (no target, not covered by the charges)",
+        chain_share ? "_share" : "", trace64_wait);
+    $display(
+        "RESULT dma_raw4096_unload_behind_traces%s %0d cycles to the last row behind 64-point trace records (no target, not covered by the charges)",
+        chain_share ? "_share" : "", raw4096_behind_trace);
     if (chain_share && hist_published == 0)
       fail("no histogram record was written beside the unloads");
     if (n_published != n_accepted)
