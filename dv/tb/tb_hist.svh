@@ -244,8 +244,10 @@ class tb_hist;
     mem.add_region(s.ring_base, longint'(s.slot_count) << s.slot_log2, ch, "histogram ring");
   endtask
 
+  // Write a histogram field and, when the block takes it, the model's copy
   task automatic write_checked(int ch, bit [7:0] offset, bit [31:0] value, bit expect_err);
     apb.write_check(ch_addr(ch, offset), value, expect_err, $sformatf("ch%0d histogram field", ch));
+    if (!expect_err) hth_m_reg_write(ch, int'(offset), int'(value));
   endtask
 
   // An accepted running commit of histogram fields, taken at the frame start the model takes it
