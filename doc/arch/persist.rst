@@ -34,8 +34,9 @@ access ever waits for another.
    * - ``hth_persist_clear``
      - Clearing of one partition, four cells a clock
    * - ``hth_persist_rdout``
-     - Sweep of one page, zero writes, beat assembly, header and the
-       eight-beat output queue
+     - Sweep of one page, zero writes, beat assembly, header, the
+       eight-beat output queue and the two-entry output register
+       (``hth_skid``) that drives ``o_hist_valid`` and ``o_hist`` from flops
 
 Ports
 -----

@@ -69,6 +69,9 @@ module hth_persist_rdout
   rec_beat_t                                push_beat;
   logic                                     fifo_ready;
   logic      [      CNT_W-1:0]              fifo_count;
+  logic                                     head_valid;
+  logic                                     head_ready;
+  rec_beat_t                                head_beat;
   logic      [          127:0]              header       [HDR_BEATS];
   logic      [           15:0]              width;
   logic      [           15:0]              height;
@@ -225,10 +228,24 @@ module hth_persist_rdout
       .i_valid(push),
       .o_ready(fifo_ready),
       .i_data (push_beat),
+      .o_valid(head_valid),
+      .i_ready(head_ready),
+      .o_data (head_beat),
+      .o_count(fifo_count)
+  );
+
+  // Drive the beats to the DMA straight from a register
+  hth_skid #(
+      .WIDTH($bits(rec_beat_t))
+  ) u_port (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(head_valid),
+      .o_ready(head_ready),
+      .i_data (head_beat),
       .o_valid(o_valid),
       .i_ready(i_ready),
-      .o_data (o_beat),
-      .o_count(fifo_count)
+      .o_data (o_beat)
   );
 
   // The page is clear once the sweep has written its last zero
