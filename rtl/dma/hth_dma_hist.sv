@@ -74,6 +74,7 @@ module hth_dma_hist
   logic                                           accept;
   logic                                           take_first;
   logic                                           take_run;
+  logic                                           no_payload;
   logic         [ RING_IDX_W-1:0]                 dec_count;
   logic         [ RING_IDX_W-1:0]                 dec_base;
   logic         [ RING_IDX_W-1:0]                 dec_next;
@@ -242,17 +243,19 @@ module hth_dma_hist
   // at 16 beats, before a 4 KB boundary or at the end of its segment.
   assign form_beat = (take_run && !drop_r) || (state_r == ST_FIRST && !burst_wait);
   assign form_addr = (burst_len_r == '0) ? cur_addr_r : burst_addr_r;
+  assign no_payload = (first_beats_r == REC_BEATS_W'(HDR_BEATS));
   assign form_len = burst_len_r + 1'b1;
   assign form_seg_last = (seg_left_r == REC_BEATS_W'(1));
   assign form_close = (form_len == 5'(AXI_MAX_BURST)) || (cur_addr_r[11:4] == 8'hFF) ||
       form_seg_last;
 
   always_ff @(posedge i_clk) begin
+    // A record without payload, a final record of no frame, starts with its header
     if (state_r == ST_BASE) begin
-      slot_addr_r  <= form_base_r + slot_off_r;
-      cur_addr_r   <= form_base_r + slot_off_r + AXI_ADDR_W'(HDR_BYTES);
-      seg_left_r   <= first_beats_r - REC_BEATS_W'(HDR_BEATS);
-      seg_header_r <= 1'b0;
+      slot_addr_r <= form_base_r + slot_off_r;
+      cur_addr_r <= form_base_r + slot_off_r + (no_payload ? '0 : AXI_ADDR_W'(HDR_BYTES));
+      seg_left_r <= no_payload ? REC_BEATS_W'(HDR_BEATS) : first_beats_r - REC_BEATS_W'(HDR_BEATS);
+      seg_header_r <= no_payload;
     end else if (form_beat) begin
       if (form_seg_last && !seg_header_r) begin
         cur_addr_r   <= slot_addr_r;
@@ -465,7 +468,7 @@ module hth_dma_hist
   else $error("hth_dma_hist: last flag at beat %0d of %0d", in_rec_cnt_r, i_hist.beats);
   a_min_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept && i_hist.first |-> i_hist.beats > REC_BEATS_W'(HDR_BEATS))
+    accept && i_hist.first |-> i_hist.beats >= REC_BEATS_W'(HDR_BEATS))
   else $error("hth_dma_hist: record of %0d beats", i_hist.beats);
   a_run_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> state_r == ST_RUN)

@@ -1081,10 +1081,11 @@ module tb_dma;
     if (outside == 0) fail("no histogram burst fell outside its ring");
     if (hist_page_cuts == 0) fail("no histogram burst was cut at a 4 KB boundary");
     if (hist_max_beats != 4100) fail("no histogram record of 4,100 beats was sent");
+    if (hist_n_empty == 0) fail("no histogram record without payload was kept");
     if (n_hist_axierr == 0) fail("no error response to a histogram burst");
     $display(
-        "histogram: %0d published, %0d dropped on a full ring, %0d oversized, %0d bursts outside the ring, %0d cut at 4 KB, %0d error responses",
-        hist_published, drops, bigs, outside, hist_page_cuts, n_hist_axierr);
+        "histogram: %0d published, %0d without payload, %0d dropped on a full ring, %0d oversized, %0d bursts outside the ring, %0d cut at 4 KB, %0d error responses",
+        hist_published, hist_n_empty, drops, bigs, outside, hist_page_cuts, n_hist_axierr);
 
     // Reset in mid-traffic
     hist_published = 0;
@@ -1456,6 +1457,7 @@ module tb_dma;
     hist = '0;
     hist_reset_model();
     hist_next_id = 1;
+    hist_n_empty = 0;
     hist_cons_pml = 1000;
     hist_stall_low = 1'b0;
     hist_gap_pct = 0;

@@ -39,6 +39,7 @@
   int unsigned hist_done_pulses;
   int unsigned hist_page_cuts;
   int unsigned hist_max_beats;
+  int unsigned hist_n_empty;
 
   function automatic logic [AXI_DATA_W-1:0] hist_beat_data(int unsigned id, int unsigned ch,
                                                            int unsigned b);
@@ -120,6 +121,8 @@
       ch = hist_ch_lo + ($urandom % (hist_ch_hi - hist_ch_lo + 1));
       payload = 16 << ($urandom % 9);
       if (($urandom % 3) == 0) payload = 16 << ($urandom % 3);
+      // A final record of no frame has no payload
+      if (($urandom % 16) == 0) payload = 0;
       beats = payload + HDR_BEATS;
       if (beats > hist_max_beats) hist_max_beats = beats;
       id = hist_next_id++;

@@ -40,6 +40,7 @@
               exp_acked[32'(a)] = 1'b0;
             end
           end
+          if (e.beats == HDR_BEATS) hist_n_empty++;
           hist_pending[c].push_back(e);
           hist_outcome[c].push_back(1'b1);
           hist_resv_model[c] = ring_next(hist_resv_model[c], hist_scfg[c].slot_count);
