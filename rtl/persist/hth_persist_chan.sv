@@ -484,7 +484,7 @@ module hth_persist_chan
     end
   end
 
-  // The frame's channel is known, and the period is read live
+  // Fields that the decision does not use
   logic ref_unused;
   assign ref_unused = ^{frame.valid, frame.ch, held_r.period};
 

@@ -81,9 +81,8 @@ module hth_persist_rdout
   assign width = hdr_r.w_known ? (16'd1 << hdr_r.log2w) : 16'd0;
   assign cells = (ROWS_W + 4)'(width) << hdr_r.log2r;
 
-  // Start a revolution when the read ports reach bank 0 and the queue has room for two beats,
-  // deciding in the cycle before
-  // of the next cycle
+  // Start a revolution when the read ports reach bank 0 in the next cycle and the queue has
+  // room for two beats
   assign aligned = ({i_wheel + 1'b1, 1'b0} + OFF_RO_RD) == '0;
   assign rev_end = run_r && step_r == 3'd7;
   assign rev_start = (state_r == RO_SWEEP) && aligned && (left_r != ROWS_W'(rev_end)) &&
