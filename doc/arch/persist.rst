@@ -340,8 +340,7 @@ still out, HIST_BUSY and ``freed``, and ``o_geom_busy``.
 Synthesis of the unit alone at the slow corner under the unit constraints of
 the layout flow, the synthesis step that ``make pnr PNR_TOP=hth_persist``
 runs, gave a worst slack of +1.46 ns at 12.5 ns, from ``i_hist_ready`` to
-the output register. The paths from a first beat through a channel's page
-decision come next. It maps the banks to 16 macros of
+the output register. It maps the banks to 16 macros of
 1024 x 64 and the lane buffers to 8 two-port macros of 256 x 32. The layout
 was not run.
 
