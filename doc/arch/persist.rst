@@ -170,9 +170,8 @@ cells into each lane buffer. Row and cell need a subtract, a shift, a clamp,
 a shift by log2(W) and two adds, with no multiply.
 
 Once the active page has been given PERIOD frames (PERIOD is registered
-once in the unit and read at each decision), the
-next frame swaps to the other page if that page is not closed, and the old
-page closes. A closed page keeps a snapshot of its header and a ticket, the
+once in the unit and read at each decision), the next frame swaps to the
+other page if that page is not closed, and the old page closes. A closed page keeps a snapshot of its header and a ticket, the
 reserved-entry count of both pipelines at the close. It is read out when
 every lane's write-back count has passed the ticket, which means every frame
 given to the page has finished its update. A channel offers its older closed
