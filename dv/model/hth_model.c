@@ -37,10 +37,12 @@
 #define R_TRIG_CFG 0x4C
 #define R_PRE 0x50
 #define R_POST 0x54
+#define R_HIST_CFG 0x58
+#define R_HIST_PERIOD 0x5C
 #define R_COMMITTED 0x80
 #define R_CONS_IDX 0xE4
 
-#define SHADOW_REGS 6
+#define SHADOW_REGS 8
 #define STATIC_REGS 9
 
 enum { KIND_TRACE = 1, KIND_RAW = 2, KIND_CAPTURE = 3 };
@@ -54,7 +56,8 @@ enum { KIND_TRACE = 1, KIND_RAW = 2, KIND_CAPTURE = 3 };
 #define TRIG_LAT 64
 #define CAP_INTERVAL 32
 #define ADM_VERDICTS 16
-#define RAW_UNLOAD_MAX 7808
+#define RAW_QUEUE_BEATS 2048
+#define TRACE_BEATS_MAX 516
 #define LATE_MAX 32
 #define CAP_MAX (0x7FFF + 0xFFFF)
 
@@ -69,8 +72,9 @@ enum {
 enum { MODE_CLEAR, MODE_EXP, MODE_BLOCK, MODE_MAX, MODE_MIN };
 
 static const uint32_t shadow_mask[SHADOW_REGS] = {0x003F031Fu, 0x00003FFFu, 0x0000F73Fu,
-                                                   0x00000001u, 0x00007FFFu, 0x0000FFFFu};
-static const uint32_t shadow_reset[SHADOW_REGS] = {0x6u, 64u, 0x3u, 0u, 0u, 0u};
+                                                   0x00000001u, 0x00007FFFu, 0x0000FFFFu,
+                                                   0xFFFF0FF1u, 0x0000FFFFu};
+static const uint32_t shadow_reset[SHADOW_REGS] = {0x6u, 64u, 0x3u, 0u, 0u, 0u, 0x40u, 1u};
 static const uint32_t static_mask[STATIC_REGS] = {0x00007F3Fu, 0x3FFF1FFFu, 0xFFFFFFFFu,
                                                    0xFFFF001Fu, 0xFFFFFFFFu, 0xFFFFFFFFu,
                                                    0x000007FFu, 0x000FFFFFu, 0x0000FFFFu};
@@ -163,6 +167,7 @@ static int32_t logt[1024];
 static uint16_t win_table[TABLES][TABLE_SIZE];
 static uint16_t mask_mem[MASK_POINTS];
 static chan_t chan[CHANNELS];
+static int hist_busy[CHANNELS];
 
 /* Floor shift, independent of how the compiler shifts negative values */
 static int64_t asr(int64_t v, int k) {
@@ -418,6 +423,7 @@ static void channel_reset(chan_t *c) {
 void hth_m_reset(void) {
   int ch;
   build_tables();
+  memset(hist_busy, 0, sizeof(hist_busy));
   for (ch = 0; ch < CHANNELS; ch++) channel_reset(&chan[ch]);
 }
 
@@ -444,7 +450,7 @@ void hth_m_reg_write(int ch, int offset, int value) {
   if (offset >= R_FS_PART && offset <= R_QUANTUM && (offset & 3) == 0) {
     int i = (offset - R_FS_PART) / 4;
     c->stat[i] = word & static_mask[i];
-  } else if (offset >= R_FFT_CFG && offset <= R_POST && (offset & 3) == 0) {
+  } else if (offset >= R_FFT_CFG && offset <= R_HIST_PERIOD && (offset & 3) == 0) {
     int i = (offset - R_FFT_CFG) / 4;
     c->shadow[i] = word & shadow_mask[i];
   } else if (offset == R_CONS_IDX) {
@@ -457,9 +463,9 @@ int hth_m_reg_read(int ch, int offset) {
   if (!c) return 0;
   if (offset >= R_FS_PART && offset <= R_QUANTUM && (offset & 3) == 0)
     return (int)c->stat[(offset - R_FS_PART) / 4];
-  if (offset >= R_FFT_CFG && offset <= R_POST && (offset & 3) == 0)
+  if (offset >= R_FFT_CFG && offset <= R_HIST_PERIOD && (offset & 3) == 0)
     return (int)c->shadow[(offset - R_FFT_CFG) / 4];
-  if (offset >= R_COMMITTED && offset <= R_COMMITTED + R_POST - R_FFT_CFG && (offset & 3) == 0)
+  if (offset >= R_COMMITTED && offset <= R_COMMITTED + R_HIST_PERIOD - R_FFT_CFG && (offset & 3) == 0)
     return (int)c->committed[(offset - R_COMMITTED) / 4];
   if (offset == R_CONS_IDX) return (int)c->cons_idx;
   return 0;
@@ -553,6 +559,7 @@ enum {
 typedef struct {
   int counted;
   int log2n, raw, log2p, hop, arm, pre;
+  int hist, busy;
   int granules;
   int64_t reserve, period, quantum;
   int in_flight;
@@ -565,6 +572,7 @@ typedef struct {
   int64_t gcost[CHANNELS], wait[CHANNELS];
   int reasons;
   int first_channel;
+  int share;
 } adm_result_t;
 
 static adm_result_t adm_last;
@@ -581,6 +589,7 @@ static void load_set(adm_chan_t *a, const uint32_t *set) {
   a->hop = cfg.hop;
   a->arm = cfg.arm;
   a->pre = cfg.pre;
+  a->hist = (int)(set[6] & 1);
 }
 
 /* The set of a channel as an envelope of one set */
@@ -621,6 +630,8 @@ static void gather(adm_chan_t *mix) {
     const chan_t *c = &chan[ch];
     adm_chan_t *a = &mix[ch];
     load_set(a, c->adm_set);
+    a->hist |= (int)(c->committed[6] & 1);
+    a->busy = hist_busy[ch];
     a->in_flight = c->old_valid;
     a->old = c->adm_old;
     a->counted = c->enabled || c->draining;
@@ -633,13 +644,63 @@ static void gather(adm_chan_t *mix) {
 
 static int64_t ceil_div(int64_t num, int64_t den) { return num <= 0 ? 0 : (num + den - 1) / den; }
 
-/* Unload cycles U of a frame */
-static int64_t unload_cycles(int log2n, int raw) {
-  int64_t n_points = (int64_t)1 << log2n;
+/* Port-sharing terms of the raw unload: others' cycles per grant and the phase allowance */
+static const int64_t share_per_grant[2] = {32, 35};
+static const int64_t share_phase[2] = {64, 86};
 
-  /* A raw 8192-point record is twice its output queue, so its unload runs at the shared port's rate */
-  if (raw && n_points == NMAX) return RAW_UNLOAD_MAX;
-  return raw ? n_points / 2 : n_points / 8;
+static int64_t raw_beats(int64_t n_points) { return n_points / 2 + 4; }
+static int64_t raw_grants(int64_t n_points) { return n_points / 32 + (n_points + 511) / 512 + 1; }
+
+/* Cycles of the frame's stages after the first, which overlap its unload */
+static int64_t later_stages(int log2n) {
+  int64_t n_points = (int64_t)1 << log2n;
+  return ((log2n + 1) / 2 - 1) * (n_points / 8 + 8);
+}
+
+/* Stage-2 wait that a trace record left in the queue can cause, beside a smallest N of 2^log2m */
+static int64_t trace_wait(int log2m, int64_t per_grant, int64_t phase) {
+  int64_t b_m = raw_beats((int64_t)1 << log2m);
+  int64_t per = b_m + per_grant * raw_grants((int64_t)1 << log2m);
+  int64_t worst = 0;
+  int log2n;
+  for (log2n = log2m; log2n <= LOG2NMAX; log2n++) {
+    int64_t record = ((int64_t)1 << log2n) / 8 + 4;
+    int64_t wait;
+    if (record > TRACE_BEATS_MAX) record = TRACE_BEATS_MAX;
+    wait = (record * per + b_m - 1) / b_m + phase - later_stages(log2n);
+    if (wait > worst) worst = wait;
+  }
+  return worst;
+}
+
+/*
+ * Unload cycles U of a frame (Unload). A trace frame unloads at a row a cycle. A raw frame's
+ * queue drains at the port's shared rate, whose cost per beat k(M) = (b(M) + q g(M)) / b(M)
+ * follows from the smallest N of the mix, and beyond a full queue from its own N.
+ */
+static int64_t unload_terms(int log2n, int raw, int log2m, int64_t per_grant, int64_t phase) {
+  int64_t n_points = (int64_t)1 << log2n;
+  int64_t half = n_points / 2, first, rest, b_m, b_n, per_m, per_n, num, den, own;
+  if (!raw) return n_points / 8;
+  if (log2m > log2n) log2m = log2n;
+  first = half < RAW_QUEUE_BEATS ? half : RAW_QUEUE_BEATS;
+  rest = half > RAW_QUEUE_BEATS ? half - RAW_QUEUE_BEATS : 0;
+  b_m = raw_beats((int64_t)1 << log2m);
+  b_n = raw_beats(n_points);
+  per_m = b_m + per_grant * raw_grants((int64_t)1 << log2m);
+  per_n = b_n + per_grant * raw_grants(n_points);
+
+  /* Round the sum of the two ratios up once */
+  num = per_m * first * b_n + per_n * rest * b_m;
+  den = b_m * b_n;
+  own = (num + den - 1) / den + phase - later_stages(log2n);
+  if (own < half) own = half;
+  return own + trace_wait(log2m, per_grant, phase);
+}
+
+static int64_t unload_cycles(int log2n, int raw, int log2m, int share) {
+  share = share ? 1 : 0;
+  return unload_terms(log2n, raw, log2m, share_per_grant[share], share_phase[share]);
 }
 
 /* Set v of a counted channel: 0 its set in force, 1 its old set while one is in flight */
@@ -686,7 +747,7 @@ static int64_t wait_bound(const adm_chan_t *mix, const adm_result_t *r, const in
 static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
   int64_t unload[CHANNELS], beats[CHANNELS], own[CHANNELS];
   int64_t n_min = 0, sum_cost = 0, b_max = 0, u_max = 0;
-  int i, j, v;
+  int i, j, v, log2m = LOG2NMAX, share = 0;
 
   memset(r, 0, sizeof(*r));
   r->first_channel = -1;
@@ -694,7 +755,13 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
   /* Smallest N of the counted channels, both N of a channel with sets in flight */
   for (j = 0; j < CHANNELS; j++)
     for (v = 0; v < sets_of(&mix[j]); v++)
-      if (n_min == 0 || (1 << set_of(&mix[j], v).log2n_min) < n_min) n_min = 1 << set_of(&mix[j], v).log2n_min;
+      if (set_of(&mix[j], v).log2n_min < log2m) log2m = set_of(&mix[j], v).log2n_min;
+  n_min = (int64_t)1 << log2m;
+
+  /* The histogram share is on while a counted channel has a histogram or any channel is busy */
+  for (j = 0; j < CHANNELS; j++)
+    if ((mix[j].counted && mix[j].hist) || mix[j].busy) share = 1;
+  r->share = share;
 
   /* Charged costs, unloads, own waits and record beats, the larger of the old and new sets */
   for (j = 0; j < CHANNELS; j++) {
@@ -704,7 +771,7 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
       adm_env_t set = set_of(&mix[j], v);
       int64_t n_points = (int64_t)1 << set.log2n;
       int64_t set_stages = (set.log2n + 1) / 2;
-      int64_t set_unload = unload_cycles(set.log2n, set.raw);
+      int64_t set_unload = unload_cycles(set.log2n, set.raw, log2m, share);
       int64_t wait = set_unload - n_min / 8;
       int64_t cost = set_stages * (n_points / 8 + 16) + 32 + (wait > 0 ? wait : 0);
       int64_t set_beats = set.raw ? 4 + n_points / 2 : 4 + ((int64_t)1 << set.log2p) / 8;
@@ -729,7 +796,7 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
     for (v = 0; v < sets_of(&mix[j]); v++) {
       adm_env_t set = set_of(&mix[j], v);
       int64_t n_points = (int64_t)1 << set.log2n;
-      int64_t wait = unload_cycles(set.log2n, set.raw) - n_min / 8;
+      int64_t wait = unload_cycles(set.log2n, set.raw, log2m, share) - n_min / 8;
       int64_t extra = u_max - n_points / 8;
       int64_t g = ((set.log2n + 1) / 2) * (n_points / 8 + 16) + 32 + (wait > 0 ? wait : 0);
       g += extra > 0 ? extra : 0;
@@ -757,6 +824,9 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
     spread = ceil_div(a->period * (r->used - a->reserve * r->cost[i]), ADM_WINDOW);
     bound = own[i] + other_max + (sum_cost - r->cost[i]) + spread;
     latency = bound + r->cost[i] + unload[i] + 64 + 3 * (b_max + beats[i]);
+
+    /* While the share is on, a histogram burst can take one grant in 17 of the writes */
+    if (share) latency += 16 * ((3 * (b_max + beats[i]) + 255) / 256);
     r->bound[i] = bound;
     r->latency[i] = latency;
 
@@ -769,11 +839,12 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
     for (v = 0; v < sets_of(a); v++) {
       adm_env_t set = set_of(a, v);
       int64_t n_points = (int64_t)1 << set.log2n;
-      int64_t wait = unload_cycles(set.log2n, set.raw) - n_min / 8;
+      int64_t set_unload = unload_cycles(set.log2n, set.raw, log2m, share);
+      int64_t wait = set_unload - n_min / 8;
       int64_t cost = ((set.log2n + 1) / 2) * (n_points / 8 + 16) + 32 + (wait > 0 ? wait : 0);
       int64_t span = n_points + (set.arm ? set.pre : 0);
       int64_t extra = n_points / 8 + 32;
-      if (set.arm) extra += cost + unload_cycles(set.log2n, set.raw) + TRIG_LAT + CAP_INTERVAL;
+      if (set.arm) extra += cost + set_unload + TRIG_LAT + CAP_INTERVAL;
       if (span > frame_span) frame_span = span;
       if (set.hop > hop_max) hop_max = set.hop;
       if (extra > hold_extra) hold_extra = extra;
@@ -863,6 +934,8 @@ int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg
   set[3] = (uint32_t)trig_cfg;
   set[4] = (uint32_t)pre;
   set[5] = (uint32_t)post;
+  set[6] = c->shadow[6];
+  set[7] = c->shadow[7];
   for (i = 0; i < SHADOW_REGS; i++) set[i] &= shadow_mask[i];
 
   if (c->draining || !set_valid(set) || (c->enabled && !set_fits(c, set))) {
@@ -871,15 +944,18 @@ int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg
     adm_chan_t mix[CHANNELS];
     adm_chan_t now;
     adm_result_t result;
-    int regrid;
+    int regrid, hist_on;
     gather(mix);
     now = mix[ch];
     load_set(&mix[ch], set);
+    hist_on = (set[6] & 1) && !(c->adm_set[6] & 1);
+    mix[ch].hist |= (int)(c->committed[6] & 1);
 
     /* A change of N, HOP or RAW counts the set in force, and any old set, beside the new one */
     regrid = now.log2n != mix[ch].log2n || now.hop != mix[ch].hop || now.raw != mix[ch].raw;
     if (regrid) add_old(&mix[ch], env_of(&now));
-    if (regrid || now.log2p != mix[ch].log2p || now.arm != mix[ch].arm || now.pre != mix[ch].pre) {
+    if (regrid || hist_on || now.log2p != mix[ch].log2p || now.arm != mix[ch].arm ||
+        now.pre != mix[ch].pre) {
       adm_request_rules = adm_eval(mix, &result) ? 0 : result.reasons;
       if (adm_request_rules != 0) verdict = REFUSED_ADM;
     }
@@ -936,12 +1012,30 @@ int hth_m_adm_beats_settled(void) {
   return (int)r.beats;
 }
 
-int hth_m_unload(int log2n, int raw) { return (int)unload_cycles(log2n, raw); }
+int hth_m_unload_in(int log2n, int raw, int log2n_min, int share) {
+  if (log2n < 6 || log2n > LOG2NMAX || log2n_min < 6) return 0;
+  return (int)unload_cycles(log2n, raw, log2n_min, share);
+}
 
-int hth_m_cost(int log2n, int raw, int log2n_min) {
+int hth_m_unload(int log2n, int raw) { return hth_m_unload_in(log2n, raw, log2n, 0); }
+
+int hth_m_cost_in(int log2n, int raw, int log2n_min, int share) {
   int64_t n_points = (int64_t)1 << log2n;
-  int64_t wait = unload_cycles(log2n, raw) - ((int64_t)1 << log2n_min) / 8;
+  int64_t wait;
+  if (log2n < 6 || log2n > LOG2NMAX || log2n_min < 6) return 0;
+  wait = unload_cycles(log2n, raw, log2n_min, share) - ((int64_t)1 << log2n_min) / 8;
   return (int)(((log2n + 1) / 2) * (n_points / 8 + 16) + 32 + (wait > 0 ? wait : 0));
+}
+
+int hth_m_cost(int log2n, int raw, int log2n_min) { return hth_m_cost_in(log2n, raw, log2n_min, 0); }
+
+void hth_m_hist_busy(int ch, int busy) {
+  if (ch >= 0 && ch < CHANNELS) hist_busy[ch] = busy ? 1 : 0;
+}
+
+int hth_m_adm_share(void) {
+  adm_state_eval();
+  return adm_last.share;
 }
 
 /* Follow the block after it decided a request differently, so later checks stay meaningful */
@@ -1041,6 +1135,16 @@ void hth_m_mix_old(int ch, int log2n, int raw, int log2p, int hop) {
   old.log2n_min = log2n;
   add_old(&mix_chan[ch], old);
 }
+
+void hth_m_mix_hist(int ch, int on) {
+  if (ch >= 0 && ch < CHANNELS) mix_chan[ch].hist = on ? 1 : 0;
+}
+
+void hth_m_mix_busy(int ch, int busy) {
+  if (ch >= 0 && ch < CHANNELS) mix_chan[ch].busy = busy ? 1 : 0;
+}
+
+int hth_m_mix_share(void) { return mix_last.share; }
 
 void hth_m_mix_quantum(int ch, int quantum) {
   if (ch >= 0 && ch < CHANNELS) mix_chan[ch].quantum = quantum;

@@ -48,11 +48,11 @@ int hth_m_mask_read(int point);                   /* mask point as stored */
 
 /*
  * offset is the channel register offset of the register map (0x10 to 0x30
- * static and reservation, 0x40 to 0x54 shadowed, 0xE4 CONS_IDX). The value
+ * static and reservation, 0x40 to 0x5C shadowed, 0xE4 CONS_IDX). The value
  * is the whole 32-bit word with reserved bits ignored. A write is applied
  * as given: the model leaves PSLVERR timing (static field of an enabled
  * channel, shadow write while a commit is pending) to the caller.
- * hth_m_reg_read also returns the committed set at 0x80 to 0x94.
+ * hth_m_reg_read also returns the committed set at 0x80 to 0x9C.
  */
 void hth_m_reg_write(int ch, int offset, int value);
 int hth_m_reg_read(int ch, int offset);
@@ -114,8 +114,24 @@ int hth_m_adm_old_sets(int ch); /* old sets still counted for the channel */
 int hth_m_adm_used_settled(void);  /* ADM_USED once every old set has been dispatched */
 int hth_m_adm_beats_settled(void); /* ADM_BEATS the same way */
 
-int hth_m_unload(int log2n, int raw);              /* unload cycles U of a frame */
-int hth_m_cost(int log2n, int raw, int log2n_min); /* charged cost c in a mix whose smallest N is 2^log2n_min */
+/*
+ * Unload U and charged cost c of a frame in a mix whose smallest N is 2^log2n_min, with the
+ * histogram share off (0) or on (1). hth_m_unload gives U of a frame alone with the share off,
+ * and hth_m_cost c with the share off.
+ */
+int hth_m_unload_in(int log2n, int raw, int log2n_min, int share);
+int hth_m_cost_in(int log2n, int raw, int log2n_min, int share);
+int hth_m_unload(int log2n, int raw);
+int hth_m_cost(int log2n, int raw, int log2n_min);
+
+/*
+ * STATUS.HIST_BUSY of a channel, which turns the histogram share on while it is set. The model
+ * has no time, so the caller sets and clears it. HIST_EN comes from HIST_CFG (0x58) of the
+ * committed and pending sets, written with hth_m_reg_write and committed with the rest of the
+ * shadow set.
+ */
+void hth_m_hist_busy(int ch, int busy);
+int hth_m_adm_share(void); /* 1 while the histogram share is on in the current state */
 
 /*
  * Make the model follow the block's decision on an enable (1 enabled, 0
@@ -142,6 +158,9 @@ void hth_m_mix_clear(void);
 void hth_m_mix_set(int ch, int log2n, int raw, int log2p, int hop, int arm, int pre, int granules,
                    int reserve, int period);
 void hth_m_mix_quantum(int ch, int quantum); /* QUANTUM of a trial channel, 0 after hth_m_mix_clear */
+void hth_m_mix_hist(int ch, int on);         /* HIST_EN of a trial channel, 0 after hth_m_mix_clear */
+void hth_m_mix_busy(int ch, int busy);       /* STATUS.HIST_BUSY of a trial channel */
+int hth_m_mix_share(void);                   /* histogram share of the last evaluated mix */
 void hth_m_mix_drop(int ch);
 void hth_m_mix_old(int ch, int log2n, int raw, int log2p, int hop); /* an old set in flight, after hth_m_mix_set */
 int hth_m_mix_eval(void);     /* 1 when admitted */

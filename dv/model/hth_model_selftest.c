@@ -921,6 +921,38 @@ static void test_8192(void) {
  * Admission on mixes whose figures were worked out by hand from the rules
  * of Admission in the interface specification.
  */
+/* Raw unload tables of Unload, histogram share off and on, rows N_min 64 to 8192 */
+static const int raw_unload_table[2][8][8] = {
+    {{300, 406, 650, 1065, 1975, 3531, 6916, 9736},
+     {0, 319, 516, 837, 1560, 2742, 5377, 8197},
+     {0, 0, 451, 721, 1342, 2319, 4545, 7365},
+     {0, 0, 0, 600, 1167, 2037, 4050, 6869},
+     {0, 0, 0, 0, 1144, 1991, 3958, 6778},
+     {0, 0, 0, 0, 0, 1968, 3911, 6731},
+     {0, 0, 0, 0, 0, 0, 3888, 6708},
+     {0, 0, 0, 0, 0, 0, 0, 6696}},
+    {{399, 515, 780, 1238, 2234, 3961, 7687, 10916},
+     {0, 390, 604, 959, 1750, 3067, 5973, 9202},
+     {0, 0, 532, 831, 1510, 2604, 5063, 8292},
+     {0, 0, 0, 706, 1326, 2303, 4528, 7757},
+     {0, 0, 0, 0, 1270, 2222, 4397, 7625},
+     {0, 0, 0, 0, 0, 2196, 4346, 7575},
+     {0, 0, 0, 0, 0, 0, 4320, 7549},
+     {0, 0, 0, 0, 0, 0, 0, 7536}}};
+
+static void test_unload(void) {
+  int share, log2m, log2n;
+  for (share = 0; share < 2; share++)
+    for (log2m = 6; log2m <= 13; log2m++)
+      for (log2n = log2m; log2n <= 13; log2n++) {
+        int want = raw_unload_table[share][log2m - 6][log2n - 6];
+        int seen = hth_m_unload_in(log2n, 1, log2m, share);
+        CHECK(seen == want, "raw unload of N %d beside N_min %d, share %d: %d, expected %d", 1 << log2n,
+              1 << log2m, share, seen, want);
+        CHECK(hth_m_unload_in(log2n, 0, log2m, share) == (1 << log2n) / 8, "trace unload of N %d", 1 << log2n);
+      }
+}
+
 static void test_admission(void) {
   /* 4096-point trace, P = 1024, HOP 2048 at a sample a cycle, 34 frames */
   hth_m_mix_clear();
@@ -942,19 +974,19 @@ static void test_admission(void) {
   hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 11, 34, 0);
   CHECK(!hth_m_mix_eval() && (hth_m_mix_reasons() & 0x4), "PERIOD 0 admitted");
 
-  /* The same as raw bins: over both engine and beat limits */
+  /* The same as raw bins: over both engine and beat limits, U 3888 alone */
   hth_m_mix_set(0, 12, 1, 12, 2048, 0, 0, 64, 32, 2048);
   CHECK(!hth_m_mix_eval() && (hth_m_mix_reasons() & 3) == 3, "80 MS/s raw: rules 0x%x, expected 0x3 set",
         hth_m_mix_reasons());
-  CHECK(hth_m_mix_cost(0) == 4736 && hth_m_mix_used() == 151552 && hth_m_mix_beats() == 65664,
+  CHECK(hth_m_mix_cost(0) == 3200 + 3888 - 512 && hth_m_mix_used() == 32 * 6576 && hth_m_mix_beats() == 65664,
         "raw: c %d A %d Q %d", hth_m_mix_cost(0), hth_m_mix_used(), hth_m_mix_beats());
 
-  /* A 64-point channel lowers N_min and raises the cost of a raw neighbour */
+  /* A 64-point channel lowers N_min and raises the unload and cost of a raw neighbour */
   hth_m_mix_clear();
   hth_m_mix_set(0, 12, 1, 12, 4096, 0, 0, 16, 8, 32768);
   hth_m_mix_set(1, 6, 0, 3, 64, 0, 0, 1, 0, 0);
   hth_m_mix_eval();
-  CHECK(hth_m_mix_cost(0) == 3200 + 2048 - 8 && hth_m_mix_cost(1) == 104, "costs %d and %d",
+  CHECK(hth_m_mix_cost(0) == 3200 + 6916 - 8 && hth_m_mix_cost(1) == 104, "costs %d and %d",
         hth_m_mix_cost(0), hth_m_mix_cost(1));
 
   /* Unreserved channels only: always admitted, nothing used */
@@ -1100,22 +1132,50 @@ static void test_admission(void) {
   hth_m_mix_old(0, 13, 0, 12, 8192);
   hth_m_mix_old(0, 7, 1, 7, 128);
   hth_m_mix_eval();
-  CHECK(hth_m_mix_cost(0) == 7312 + 7808 - 8 && hth_m_mix_beats() == 2 * 4100,
+  CHECK(hth_m_mix_cost(0) == 7312 + 9736 - 8 && hth_m_mix_beats() == 2 * 4100,
         "envelope of 8192-point trace and 128-point raw: c %d Q %d", hth_m_mix_cost(0), hth_m_mix_beats());
 
-  /* Raw 8192-point frames: U 7808, c 14096 alone and 15112 beside a 64-point channel */
+  /*
+   * Raw 8192-point frames alone: U 6696, c 12984, B = W = 12984 + 6696 - 7168 and
+   * L = 12512 + 12984 + 6696 + 64 + 3 * 8200, which needs 2 * PERIOD + 4000 >= 56856
+   */
   hth_m_mix_clear();
-  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 28652);
-  CHECK(hth_m_mix_eval(), "raw 8192 points at PERIOD 28652 refused, rules 0x%x", hth_m_mix_reasons());
-  CHECK(hth_m_mix_cost(0) == 14096 && hth_m_mix_bound(0) == 14736 && hth_m_mix_latency(0) == 61304,
+  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 26428);
+  CHECK(hth_m_mix_eval(), "raw 8192 points at PERIOD 26428 refused, rules 0x%x", hth_m_mix_reasons());
+  CHECK(hth_m_mix_cost(0) == 12984 && hth_m_mix_bound(0) == 12512 && hth_m_mix_latency(0) == 56856,
         "raw 8192 points: c %d B %d L %d", hth_m_mix_cost(0), hth_m_mix_bound(0), hth_m_mix_latency(0));
-  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 28651);
-  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x8, "raw 8192 points at PERIOD 28651: rules 0x%x",
+  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 26427);
+  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x8, "raw 8192 points at PERIOD 26427: rules 0x%x",
         hth_m_mix_reasons());
-  CHECK(hth_m_unload(13, 1) == 7808 && hth_m_unload(13, 0) == 1024 && hth_m_unload(12, 1) == 2048,
+  CHECK(hth_m_unload(13, 1) == 6696 && hth_m_unload(13, 0) == 1024 && hth_m_unload(12, 1) == 3888,
         "unloads %d %d %d", hth_m_unload(13, 1), hth_m_unload(13, 0), hth_m_unload(12, 1));
-  CHECK(hth_m_cost(13, 1, 13) == 14096 && hth_m_cost(13, 1, 6) == 15112 && hth_m_cost(13, 0, 6) == 8328,
+  CHECK(hth_m_cost(13, 1, 13) == 12984 && hth_m_cost(13, 1, 6) == 17040 && hth_m_cost(13, 0, 6) == 8328,
         "raw 8192-point costs %d and %d", hth_m_cost(13, 1, 13), hth_m_cost(13, 1, 6));
+  CHECK(hth_m_cost_in(13, 1, 13, 1) == 13824 && hth_m_cost_in(13, 1, 6, 1) == 18220,
+        "raw 8192-point costs with the histogram share %d and %d", hth_m_cost_in(13, 1, 13, 1),
+        hth_m_cost_in(13, 1, 6, 1));
+
+  /* The histogram share raises the raw unload to 7536 and adds H = 16 * ceil(3 * 8200 / 256) to L */
+  hth_m_mix_busy(5, 1);
+  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 28884);
+  CHECK(hth_m_mix_eval() && hth_m_mix_share() == 1, "raw 8192 points with the share at PERIOD 28884: rules 0x%x",
+        hth_m_mix_reasons());
+  CHECK(hth_m_mix_cost(0) == 13824 && hth_m_mix_bound(0) == 13824 + 7536 - 7168 &&
+            hth_m_mix_latency(0) == 14192 + 13824 + 7536 + 64 + 24600 + 1552,
+        "raw 8192 points with the share: c %d B %d L %d", hth_m_mix_cost(0), hth_m_mix_bound(0),
+        hth_m_mix_latency(0));
+  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 28883);
+  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x8, "raw 8192 points with the share at PERIOD 28883: 0x%x",
+        hth_m_mix_reasons());
+  hth_m_mix_busy(5, 0);
+  hth_m_mix_hist(3, 1);
+  hth_m_mix_eval();
+  CHECK(hth_m_mix_share() == 0, "share on for a histogram of a channel that is not counted");
+  hth_m_mix_set(3, 8, 0, 5, 256, 0, 0, 2, 0, 0);
+  hth_m_mix_hist(3, 1);
+  hth_m_mix_eval();
+  CHECK(hth_m_mix_share() == 1 && hth_m_mix_cost(0) == 7312 + 8292 - 32, "share of a counted histogram: c %d",
+        hth_m_mix_cost(0));
   hth_m_mix_set(0, 13, 0, 12, 4096, 0, 0, 64, 14, 100000);
   hth_m_mix_set(1, 6, 0, 3, 64, 0, 0, 1, 0, 0);
   CHECK(hth_m_mix_eval() && hth_m_mix_used() == 14 * 8328, "14 frames of 8192 points beside 64: A %d rules 0x%x",
@@ -1137,6 +1197,27 @@ static void test_admission(void) {
   CHECK(hth_m_commit_request(2, 8, 256, 5, 1, 769, 0) == 1, "PRE 769 past the partition not refused by the checks");
   CHECK(hth_m_commit_request(2, 8, 256, 5, 1, 752, 0) == 2, "PRE 752 commit not refused by admission");
   CHECK(hth_m_commit_request(2, 8, 256, 5, 1, 700, 0) == 0, "PRE 700 commit refused");
+
+  /* HIST_CFG is shadowed and committed, and a busy histogram turns the share on */
+  hth_m_reset();
+  CHECK(hth_m_reg_read(4, 0x58) == 0x40 && hth_m_reg_read(4, 0x5C) == 1 && hth_m_reg_read(4, 0x98) == 0x40,
+        "HIST_CFG %x, HIST_PERIOD %x, committed HIST_CFG %x at reset", hth_m_reg_read(4, 0x58),
+        hth_m_reg_read(4, 0x5C), hth_m_reg_read(4, 0x98));
+  hth_m_reg_write(4, 0x10, 0x4000);
+  hth_m_reg_write(4, 0x14, 0x10000000);
+  hth_m_reg_write(4, 0x1C, 0x00020011);
+  set_channel(4, 13 | 1 << 4, 4096, 12, 0);
+  CHECK(hth_m_commit(4), "raw 8192-point commit refused");
+  CHECK(hth_m_resv_write(4, 0x28, 4) && hth_m_resv_write(4, 0x2C, 26428), "write to a disabled channel refused");
+  CHECK(hth_m_enable(4) && hth_m_adm_share() == 0 && hth_m_adm_used() == 4 * 12984,
+        "raw 8192-point enable: refusal %d share %d A %d", hth_m_refusal(4), hth_m_adm_share(), hth_m_adm_used());
+  hth_m_hist_busy(6, 1);
+  CHECK(hth_m_adm_share() == 1 && hth_m_adm_used() == 4 * 13824 && hth_m_adm_latency(4) > 2 * 26428 + 4000,
+        "busy histogram of another channel: share %d A %d L %d", hth_m_adm_share(), hth_m_adm_used(),
+        hth_m_adm_latency(4));
+  hth_m_hist_busy(6, 0);
+  CHECK(hth_m_adm_share() == 0 && hth_m_reg_read(4, 0x80 + 0x18) == 0x40, "share %d after the busy bit cleared",
+        hth_m_adm_share());
 }
 
 /* Multitone SQNR of the model, in dB */
@@ -1222,6 +1303,7 @@ static const group_t groups[] = {
     {"raw records", test_raw},
     {"commit and enable checks", test_checks},
     {"8192-point frames", test_8192},
+    {"raw unload tables", test_unload},
     {"admission", test_admission},
 };
 

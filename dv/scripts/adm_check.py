@@ -3,10 +3,12 @@
 
 import argparse
 import ctypes
+import math
 import os
 import random
 import subprocess
 import sys
+from fractions import Fraction
 
 CHANNELS = 8
 WINDOW = 65536
@@ -14,14 +16,37 @@ ENGINE_LIMIT = 117964
 BEAT_LIMIT = 58982
 TRIG_LAT = 64
 CAP_INTERVAL = 32
-RAW_UNLOAD_8192 = 7808
+QUEUE_BEATS = 2048
+TRACE_BEATS_MAX = 516
+# Others' cycles per grant of a record queue and the phase allowance, histogram share off and on
+SHARE_TERMS = {0: (32, 64), 1: (35, 86)}
 
 
-def unload_of(log2n, raw):
-    """Unload table of Admission: N/8 for a trace, N/2 raw, 7,808 for raw bins at 8192 points."""
-    if raw and log2n == 13:
-        return RAW_UNLOAD_8192
-    return (1 << log2n) // 2 if raw else (1 << log2n) // 8
+def later_stages(log2n):
+    n = 1 << log2n
+    return ((log2n + 1) // 2 - 1) * (n // 8 + 8)
+
+
+def per_beat(n, per_grant):
+    """Port cycles per beat of a raw record of n points while the other sources keep bursts ready."""
+    beats = n // 2 + 4
+    grants = n // 32 + -(-n // 512) + 1
+    return Fraction(beats + per_grant * grants, beats)
+
+
+def unload_of(log2n, raw, log2m, share):
+    """Unload of Admission: N/8 for a trace, the port-sharing unload of raw bins."""
+    n = 1 << log2n
+    if not raw:
+        return n // 8
+    per_grant, phase = SHARE_TERMS[share]
+    drain = per_beat(1 << log2m, per_grant) * min(n // 2, QUEUE_BEATS) + phase
+    if n // 2 > QUEUE_BEATS:
+        drain += (n // 2 - QUEUE_BEATS) * per_beat(n, per_grant)
+    own = max(n // 2, math.ceil(drain) - later_stages(log2n))
+    waits = [math.ceil(min((1 << k) // 8 + 4, TRACE_BEATS_MAX) * per_beat(1 << log2m, per_grant) + phase
+                       - later_stages(k)) for k in range(log2m, 14)]
+    return own + max([0] + waits)
 
 
 def ceil_div(num, den):
@@ -30,12 +55,14 @@ def ceil_div(num, den):
 
 def admit(mix):
     """Rules of Admission in the interface specification; mix maps channel to a dict."""
-    n_min = min(1 << m["log2n"] for m in mix.values())
+    log2m = min(m["log2n"] for m in mix.values())
+    n_min = 1 << log2m
+    share = int(any(m["hist"] or m["busy"] for m in mix.values()))
     cost, beats, unload, stages = {}, {}, {}, {}
     for ch, m in mix.items():
         n = 1 << m["log2n"]
         stages[ch] = (m["log2n"] + 1) // 2
-        unload[ch] = unload_of(m["log2n"], m["raw"])
+        unload[ch] = unload_of(m["log2n"], m["raw"], log2m, share)
         cost[ch] = stages[ch] * (n // 8 + 16) + 32 + max(0, unload[ch] - n_min // 8)
         beats[ch] = 4 + (n // 2 if m["raw"] else (1 << m["log2p"]) // 8)
     u_max = max(unload.values())
@@ -55,6 +82,8 @@ def admit(mix):
         own = cost[i] + unload[i] - stages[i] * n // 8
         bound = own + k + (total - cost[i]) + ceil_div(m["period"] * (used - m["reserve"] * cost[i]), WINDOW)
         latency = bound + cost[i] + unload[i] + 64 + 3 * (b_max + beats[i])
+        if share:
+            latency += 16 * -(-3 * (b_max + beats[i]) // 256)
         bounds[i] = (bound, latency)
         armed = 1 if m["arm"] else 0
         hold = bound + n // 8 + 32 + armed * (cost[i] + unload[i] + TRIG_LAT + CAP_INTERVAL)
@@ -79,9 +108,11 @@ def draw(rng):
             reserve = min(2047, ceil_div(WINDOW + rng.randint(0, 30000), period) + rng.randint(1, 2))
         mix[ch] = dict(log2n=log2n, raw=int(raw), log2p=rng.randint(3, min(log2n, 12)), hop=rng.randint(n // 4, n),
                        arm=int(arm), pre=rng.randint(0, 0x7FFF) if arm else 0, granules=rng.randint(1, 64),
-                       reserve=reserve, period=period)
+                       reserve=reserve, period=period, hist=int(not raw and rng.random() < 0.1),
+                       busy=int(rng.random() < 0.03))
     if not mix:
-        mix[0] = dict(log2n=6, raw=0, log2p=3, hop=64, arm=0, pre=0, granules=1, reserve=1, period=65536)
+        mix[0] = dict(log2n=6, raw=0, log2p=3, hop=64, arm=0, pre=0, granules=1, reserve=1, period=65536,
+                      hist=0, busy=0)
     return mix
 
 
@@ -100,7 +131,7 @@ def main():
     lib = ctypes.CDLL(os.path.abspath(lib_path))
 
     rng = random.Random(args.seed)
-    admitted = refused = mismatches = 0
+    admitted = refused = mismatches = shared = 0
     for _ in range(args.mixes):
         mix = draw(rng)
         ok, used, beats, cost, bounds = admit(mix)
@@ -108,6 +139,8 @@ def main():
         for ch, m in mix.items():
             lib.hth_m_mix_set(ch, m["log2n"], m["raw"], m["log2p"], m["hop"], m["arm"], m["pre"], m["granules"],
                               m["reserve"], m["period"])
+            lib.hth_m_mix_hist(ch, m["hist"])
+            lib.hth_m_mix_busy(ch, m["busy"])
         seen = lib.hth_m_mix_eval() == 1
         same = seen == ok and lib.hth_m_mix_used() == used and lib.hth_m_mix_beats() == beats
         same = same and all(lib.hth_m_mix_cost(ch) == cost[ch] for ch in mix)
@@ -120,8 +153,10 @@ def main():
                       f"model {seen} A {lib.hth_m_mix_used()} Q {lib.hth_m_mix_beats()}")
         admitted += ok
         refused += not ok
-    print(f"adm_check: {args.mixes} mixes, {admitted} admitted, {refused} refused, {mismatches} differ")
-    return 1 if mismatches or admitted == 0 or refused == 0 else 0
+        shared += lib.hth_m_mix_share()
+    print(f"adm_check: {args.mixes} mixes, {admitted} admitted, {refused} refused, "
+          f"{shared} with the histogram share, {mismatches} differ")
+    return 1 if mismatches or admitted == 0 or refused == 0 or shared == 0 else 0
 
 
 if __name__ == "__main__":

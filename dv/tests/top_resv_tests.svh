@@ -1131,22 +1131,32 @@ class test_adm_edges extends tb_resv_base;
     retire(1);
   endtask
 
-  // The largest reserved beats a mix can reach, and a refusal past both limits
+  // The most reserved beats of raw 1024-point frames that the model admits, and a refusal past
+  // both limits
   task automatic beat_limit(int raw_period);
     tb_setup s0 = make_setup(0, 10, 1, 10, 1024, 8, 0);
     tb_setup s1 = make_setup(1, 12, 1, 10, 4096, 16, 8);
     int want;
     int unsigned used, beats;
+    int most = 0;
     bit ok;
     tb_log::info($sformatf(
                  "adm_edges: beat limit, raw 1024-point frames with PERIOD %0d", raw_period));
-    prepare(0, s0, 103, raw_period);
+    trial_on = '{default: 0};
+    trial_set(0, 10, 1, 10, 1024, 8, raw_period);
+    for (int reserve = 1; reserve <= 2047; reserve++) begin
+      trial_reserve[0] = reserve;
+      if (!trial_eval()) break;
+      most = reserve;
+    end
+    tb_log::info($sformatf("beat limit: the model admits at most RESERVE %0d", most));
+    prepare(0, s0, most, raw_period);
     enable(0, 1, ok);
     read_adm(used, beats);
     if (ok) begin
       tb_log::result($sformatf("adm_edge_beats_max_admitted_p%0d", raw_period), $sformatf(
                      "%0d", beats), "beats", $sformatf("<= %0d", ADM_BEAT_LIMIT));
-      resv_write(0, C_RESERVE, 104, want);
+      resv_write(0, C_RESERVE, most + 1, want);
       tb_log::check(want == 2, "beat limit: one more raw frame not refused by the model");
       retire(0);
     end else begin
@@ -1165,14 +1175,28 @@ class test_adm_edges extends tb_resv_base;
 
   // A 64-point channel with a 200-cycle period beside two raw 4096-point channels
   task automatic short_period_beside_raw();
-    tb_setup raw0 = make_setup(0, 12, 1, 10, 4096, 20, 0);
-    tb_setup raw1 = make_setup(1, 12, 1, 10, 4096, 20, 20);
-    tb_setup short_ch = make_setup(2, 6, 0, 3, 32, 1, 40);
+    tb_setup raw0 = make_setup(0, 12, 1, 10, 4096, 24, 0);
+    tb_setup raw1 = make_setup(1, 12, 1, 10, 4096, 24, 24);
+    tb_setup short_ch = make_setup(2, 6, 0, 3, 32, 1, 48);
     int want;
+    int fits = 0;
     bit ok;
     tb_log::info("adm_edges: 64-point channel with a 200-cycle period beside two raw channels");
-    prepare(0, raw0, 8, 20480);
-    prepare(1, raw1, 8, 20480);
+
+    // The shortest common PERIOD, in steps of 256 cycles, at which the model admits both
+    trial_on = '{default: 0};
+    trial_set(0, 12, 1, 10, 4096, 24, 0);
+    trial_set(1, 12, 1, 10, 4096, 24, 0);
+    for (int per = 16384; per <= 131072 && fits == 0; per += 256) begin
+      trial_period[0] = per;
+      trial_period[1] = per;
+      trial_reserve[0] = 8;
+      trial_reserve[1] = 8;
+      if (trial_eval()) fits = per;
+    end
+    tb_log::info($sformatf("two raw channels: the model admits both from PERIOD %0d", fits));
+    prepare(0, raw0, 8, fits - 256);
+    prepare(1, raw1, 8, fits - 256);
     enable(0, 1, ok);
 
     // The other raw channel's unload wait in the blocking term puts L past 2 PERIOD + 4000
@@ -1181,9 +1205,9 @@ class test_adm_edges extends tb_resv_base;
         hth_m_request_rules() == 8, $sformatf(
         "two raw channels: rules 0x%0h, the latency rule alone expected", hth_m_request_rules()));
 
-    // With 22,000 cycles both fit, and the short period beside them does not
-    resv_write(0, C_PERIOD, 22000, want);
-    prepare(1, raw1, 8, 22000);
+    // At the shortest PERIOD both fit, and the short period beside them does not
+    resv_write(0, C_PERIOD, fits, want);
+    prepare(1, raw1, 8, fits);
     enable(1, 1, ok);
     prepare(2, short_ch, 328, 200);
     enable(2, 0, ok);
