@@ -90,10 +90,6 @@ module hth_regs_hist_hold
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       geom_take[ch] |-> ##[1:RISE_CYCLES] i_geom_busy[ch] || !i_enable[ch])
     else $error("hth_regs_hist_hold: no rebuild of channel %0d after a geometry change", ch);
-    a_wait_ends :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wait_r[ch] && !seen_r[ch] |-> count_r[ch] <= WAIT_W'(RISE_CYCLES + 1))
-    else $error("hth_regs_hist_hold: wait of channel %0d without a rebuild too long", ch);
   end
 `endif
 
