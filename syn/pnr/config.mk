@@ -52,15 +52,12 @@ export MAX_ROUTING_LAYER = TopMetal1
 export PLACE_DENSITY ?= 0.60
 
 # Clock tree
-# The frame store's tree is built from the two largest buffers with leaf
-# clusters of at most 24 sinks within 80 um. With the default cells and
-# clusters its registers were clocked 2.5 ns after the edge, which took most
-# of the registered output share, and hold repair padded every input by as
-# much again.
-ifeq ($(DESIGN_NAME),hth_fstore)
-  export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -root_buf sg13g2_buf_16 \
-    -buf_list {sg13g2_buf_16 sg13g2_buf_8} -sink_clustering_size 24 -sink_clustering_max_diameter 80
-endif
+# Build the tree from the two largest buffers with leaf clusters of at most
+# 24 sinks within 80 um. With the default cells and clusters the frame store's
+# registers were clocked 2.5 ns after the edge, which took most of the
+# registered output share, and hold repair padded every input by as much again.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -root_buf sg13g2_buf_16 \
+  -buf_list {sg13g2_buf_16 sg13g2_buf_8} -sink_clustering_size 24 -sink_clustering_max_diameter 80
 
 # Time the reset once placement has buffered it
 export PRE_CTS_TCL = $(PNR_DIR)/time_reset.tcl
