@@ -4,6 +4,8 @@
 
 #include <math.h>
 #include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #define NMAX 8192
@@ -1640,3 +1642,776 @@ int hth_m_capture_post(int ch) {
   chan_t *c = chan_at(ch);
   return c ? (int)(c->fire_set[5] & 0xFFFF) : 0;
 }
+
+/* Round-robin turn order */
+
+/*
+ * The deficits, the eligibility of each head and the cycle of each addition of quanta are not
+ * visible at the interfaces between units. The checker therefore keeps sets of states of the
+ * round robin (worlds, each deficit a range) that cover every state the dispatches seen so far
+ * allow, and at each round-robin offer keeps only the worlds in which the Scheduling rules can
+ * pick that channel, narrowed to the deficits for which they do. An offer that no world allows
+ * breaks the rules. When there are many worlds, those with the same last channel served are
+ * merged into their hull, which keeps the cover and loses only precision.
+ */
+#define TURN_WORLDS 4096
+#define TURN_MERGE 64
+#define TURN_WINDOW 10
+#define TURN_EMPTY 3
+#define TURN_SETTLE 6
+#define TURN_ARMED 50000
+#define TURN_ADD_MAX (1 << 18)
+#define TURN_ADDS_MAX 3
+#define TURN_ENGINES 2
+#define TURN_FIFO 8
+#define TURN_QUEUE 128
+
+/* A set of round-robin states: each deficit within lo to hi, each last charge within its range */
+typedef struct {
+  int lo[CHANNELS], hi[CHANNELS];
+  int clast_lo[CHANNELS], clast_hi[CHANNELS];
+  int cprev_lo[CHANNELS], cprev_hi[CHANNELS];
+  int last;
+} turn_world_t;
+
+typedef struct {
+  int en, reserve, quantum, q;
+  int new_reserve, new_quantum;
+  long long en_since;
+  int count, unloads, offered;
+  long long armed_at;
+  int grant, taken, credit;
+  long long credit_at;
+  long long ce_since, maybe_at;
+  int empty_run, empty_unsure;
+  int pending_log2n, pending_raw, pushed_log2n, has_push;
+  long long charged_at;
+  int charge;
+  long long yes_at, no_at, maybe_at_head;
+  int head_nmin;
+  unsigned char queue_log2n[TURN_QUEUE], queue_raw[TURN_QUEUE];
+  int queue_head, queue_n;
+  int pred_id, pred_log2n, pred_raw, pred_eng, pred_done;
+  long long pred_done_at;
+} turn_ch_t;
+
+typedef struct {
+  int valid, took, ch, log2n, raw, arm, rr;
+  int fifo[TURN_FIFO], fifo_id[TURN_FIFO], fifo_done[TURN_FIFO];
+  int fifo_n, rows;
+} turn_eng_t;
+
+static turn_world_t *turn_w, *turn_next;
+static int turn_n, turn_next_n;
+static uint32_t *turn_hash;
+static turn_ch_t turn_c[CHANNELS];
+static turn_eng_t turn_e[TURN_ENGINES];
+static long long turn_t;
+static int turn_out_of_reset, turn_following, turn_spent;
+static int turn_nmin, turn_nmin_prev;
+static long long turn_nmin_at;
+static long long turn_first_head, turn_any_head_at;
+static int turn_charged[CHANNELS], turn_charge_n[CHANNELS];
+static long long turn_judged, turn_passed, turn_ordered;
+static int turn_worlds_max, turn_errors, turn_ids;
+static long long turn_merges;
+static char turn_msg[1024], turn_why[512];
+
+static void turn_stop(const char *why) {
+  if (!turn_following) return;
+  turn_following = 0;
+  snprintf(turn_why, sizeof(turn_why), "cycle %lld: %s", turn_t, why);
+}
+
+static uint32_t turn_key(const turn_world_t *w) {
+  const unsigned char *b = (const unsigned char *)w;
+  uint32_t h = 2166136261u;
+  size_t i;
+  for (i = 0; i < sizeof(*w); i++) h = (h ^ b[i]) * 16777619u;
+  return h;
+}
+
+static void turn_hull(turn_world_t *into, const turn_world_t *w);
+
+/* Merge the next set into one world for each last channel served, in place */
+static void turn_squeeze(void) {
+  turn_world_t merged[CHANNELS + 1];
+  int have[CHANNELS + 1] = {0}, i, slot, n = 0;
+  for (i = 0; i < turn_next_n; i++) {
+    slot = turn_next[i].last + 1;
+    if (!have[slot]) merged[slot] = turn_next[i];
+    else turn_hull(&merged[slot], &turn_next[i]);
+    have[slot] = 1;
+  }
+  memset(turn_hash, 0, sizeof(uint32_t) * 2 * TURN_WORLDS);
+  turn_next_n = 0;
+  for (slot = 0; slot <= CHANNELS; slot++) {
+    uint32_t at;
+    if (!have[slot]) continue;
+    turn_next[n] = merged[slot];
+    at = turn_key(&merged[slot]) & (2 * TURN_WORLDS - 1);
+    while (turn_hash[at]) at = (at + 1) & (2 * TURN_WORLDS - 1);
+    turn_hash[at] = (uint32_t)++n;
+  }
+  turn_next_n = n;
+  turn_merges++;
+}
+
+/* Add a world to the next set unless it is there already */
+static void turn_keep(const turn_world_t *w) {
+  uint32_t slot;
+  if (turn_next_n >= TURN_WORLDS) turn_squeeze();
+  slot = turn_key(w) & (2 * TURN_WORLDS - 1);
+  while (turn_hash[slot]) {
+    if (!memcmp(&turn_next[turn_hash[slot] - 1], w, sizeof(*w))) return;
+    slot = (slot + 1) & (2 * TURN_WORLDS - 1);
+  }
+  turn_next[turn_next_n] = *w;
+  turn_hash[slot] = (uint32_t)++turn_next_n;
+}
+
+static void turn_begin(void) {
+  turn_next_n = 0;
+  memset(turn_hash, 0, sizeof(uint32_t) * 2 * TURN_WORLDS);
+}
+
+static void turn_hull(turn_world_t *into, const turn_world_t *w) {
+  int ch;
+  for (ch = 0; ch < CHANNELS; ch++) {
+    if (w->lo[ch] < into->lo[ch]) into->lo[ch] = w->lo[ch];
+    if (w->hi[ch] > into->hi[ch]) into->hi[ch] = w->hi[ch];
+    if (w->clast_lo[ch] < into->clast_lo[ch]) into->clast_lo[ch] = w->clast_lo[ch];
+    if (w->clast_hi[ch] > into->clast_hi[ch]) into->clast_hi[ch] = w->clast_hi[ch];
+    if (w->cprev_lo[ch] < into->cprev_lo[ch]) into->cprev_lo[ch] = w->cprev_lo[ch];
+    if (w->cprev_hi[ch] > into->cprev_hi[ch]) into->cprev_hi[ch] = w->cprev_hi[ch];
+  }
+}
+
+static void turn_commit(void) {
+  turn_world_t *swap;
+
+  /* Merge the worlds of each last channel served when they grow many */
+  if (turn_next_n > TURN_MERGE) turn_squeeze();
+  swap = turn_w;
+  turn_w = turn_next;
+  turn_next = swap;
+  turn_n = turn_next_n;
+
+  if (turn_n > turn_worlds_max) turn_worlds_max = turn_n;
+}
+
+void hth_m_turn_reset(void) {
+  int ch;
+  if (!turn_w) {
+    turn_w = calloc(TURN_WORLDS, sizeof(turn_world_t));
+    turn_next = calloc(TURN_WORLDS, sizeof(turn_world_t));
+    turn_hash = calloc(2 * TURN_WORLDS, sizeof(uint32_t));
+  }
+  memset(turn_c, 0, sizeof(turn_c));
+  memset(turn_e, 0, sizeof(turn_e));
+  for (ch = 0; ch < CHANNELS; ch++) {
+    turn_c[ch].q = 1;
+    turn_c[ch].armed_at = -1;
+    turn_c[ch].ce_since = -1;
+    turn_c[ch].maybe_at = -1000000;
+    turn_c[ch].charged_at = -1000000;
+    turn_c[ch].yes_at = turn_c[ch].no_at = turn_c[ch].maybe_at_head = -1000000;
+  }
+  memset(&turn_w[0], 0, sizeof(turn_world_t));
+  turn_w[0].last = -1;
+  turn_merges = 0;
+  turn_n = 1;
+  turn_t = -1;
+  turn_out_of_reset = 0;
+  turn_following = 1;
+  turn_spent = 0;
+  turn_nmin = turn_nmin_prev = -1;
+  turn_nmin_at = -1000000;
+  turn_first_head = -1;
+  turn_any_head_at = -1000000;
+  memset(turn_charged, 0, sizeof(turn_charged));
+  memset(turn_charge_n, 0, sizeof(turn_charge_n));
+  turn_why[0] = 0;
+}
+
+/* Reservation fields as the registers drive them, taken at the next step */
+void hth_m_turn_resv(int ch, int reserve, int quantum) {
+  if (ch < 0 || ch >= CHANNELS) return;
+  turn_c[ch].new_reserve = reserve;
+  turn_c[ch].new_quantum = quantum;
+}
+
+static void turn_set_credit(int ch) {
+  turn_ch_t *c = &turn_c[ch];
+  int credit = c->grant > c->taken;
+  if (credit != c->credit) {
+    c->credit = credit;
+    c->credit_at = turn_t;
+  }
+}
+
+/* Class of a channel's head: 0 round robin, 1 reserved, -1 not certain */
+static int turn_class(int ch) {
+  turn_ch_t *c = &turn_c[ch];
+  long long phase = turn_t & (ADM_WINDOW - 1);
+  int next_credit = c->en && c->reserve > 0;
+  if (turn_t - c->credit_at < TURN_SETTLE) return -1;
+  if (phase >= ADM_WINDOW - TURN_SETTLE && next_credit != c->credit) return -1;
+  return c->credit ? 1 : 0;
+}
+
+static int turn_between(int last, int h, int x) {
+  int step;
+  if (last < 0) return 0;
+  for (step = 1; step < CHANNELS; step++) {
+    int ch = (last + step) % CHANNELS;
+    if (ch == x) return 0;
+    if (ch == h) return 1;
+  }
+  return 0;
+}
+
+static int turn_add_value(int d, int q, int cap, int k) {
+  long long amount = (long long)q << k;
+  if (amount > TURN_ADD_MAX) amount = TURN_ADD_MAX;
+  if (d >= cap) return d;
+  return (long long)d + amount > cap ? cap : d + (int)amount;
+}
+
+static int turn_k_for(int d, int q) {
+  int k;
+  for (k = 0; k < 17; k++) {
+    long long amount = (long long)q << k;
+    if (amount > TURN_ADD_MAX) amount = TURN_ADD_MAX;
+    if (d + amount >= 0) return k;
+  }
+  return 17;
+}
+
+/*
+ * Range of a channel's deficit after an addition of QUANTUM << k. The addition is cut at QUANTUM
+ * plus the last charge and lowers nothing, so it is monotone in the deficit and in the cut, and
+ * the ends of the ranges give the ends of the result. A channel whose head may have come or gone
+ * since the last pick may have had it, and may have lost a positive deficit after it, and the
+ * addition can come before the charge of a frame accepted since then.
+ */
+static void turn_add_range(const turn_world_t *w, int ch, int k, int *lo, int *hi) {
+  turn_ch_t *c = &turn_c[ch];
+  long long from = turn_first_head;
+  int recipient = c->yes_at >= from && c->no_at < from && c->maybe_at_head < from;
+  int never = from < 0 || (c->yes_at < from && c->maybe_at_head < from);
+  int may_cut = c->no_at >= from || c->maybe_at_head >= from;
+  int low, high;
+  *lo = w->lo[ch];
+  *hi = w->hi[ch];
+  if (never) return;
+  low = turn_add_value(w->lo[ch], c->q, c->q + w->clast_lo[ch], k);
+  high = turn_add_value(w->hi[ch], c->q, c->q + w->clast_hi[ch], k);
+  if (turn_charge_n[ch] == 1) {
+    int pre_lo = turn_add_value(w->lo[ch] + turn_charged[ch], c->q, c->q + w->cprev_lo[ch], k) -
+                 turn_charged[ch];
+    int pre_hi = turn_add_value(w->hi[ch] + turn_charged[ch], c->q, c->q + w->cprev_hi[ch], k) -
+                 turn_charged[ch];
+    if (pre_lo < low) low = pre_lo;
+    if (pre_hi > high) high = pre_hi;
+  }
+  if (may_cut && low > 0) low = 0;
+  if (!recipient) {
+    if (w->lo[ch] < low) low = w->lo[ch];
+    if (w->hi[ch] > high) high = w->hi[ch];
+  }
+  *lo = low;
+  *hi = high;
+}
+
+/* Smallest k that each possible eligible head could have brought to 0, as a mask of k */
+static unsigned turn_k_set(const turn_world_t *w, int x) {
+  unsigned ks = 0;
+  int ch;
+  for (ch = 0; ch < CHANNELS; ch++) {
+    int q = turn_c[ch].q, top = w->hi[ch] < -1 ? w->hi[ch] : -1, k;
+    if (ch != x && (turn_first_head < 0 || (turn_c[ch].yes_at < turn_first_head &&
+                                             turn_c[ch].maybe_at_head < turn_first_head)))
+      continue;
+    if (w->lo[ch] < 0)
+      for (k = turn_k_for(top, q); k <= turn_k_for(w->lo[ch], q); k++) ks |= 1u << k;
+    if (turn_charge_n[ch] == 1 && w->lo[ch] + turn_charged[ch] < 0) {
+      int pre_top = w->hi[ch] + turn_charged[ch] < -1 ? w->hi[ch] + turn_charged[ch] : -1;
+      for (k = turn_k_for(pre_top, q); k <= turn_k_for(w->lo[ch] + turn_charged[ch], q); k++)
+        ks |= 1u << k;
+    }
+  }
+  return ks;
+}
+
+typedef struct {
+  int x;
+  unsigned ce, held;
+} turn_pick_t;
+
+/* Keep the parts of world w in which the rules pick channel x, narrowed to them */
+static void turn_pick_in(const turn_world_t *w, const turn_pick_t *p) {
+  int x = p->x, h;
+  turn_world_t o;
+
+  /* By deficit: x has one of at least 0 and every certainly eligible head before it is short */
+  if (w->hi[x] >= 0) {
+    int ok = 1;
+    o = *w;
+    if (o.lo[x] < 0) o.lo[x] = 0;
+    for (h = 0; h < CHANNELS; h++) {
+      if (h == x || !(p->ce & (1u << h)) || !turn_between(w->last, h, x)) continue;
+      if (w->lo[h] >= 0) ok = 0;
+      if (o.hi[h] > -1) o.hi[h] = -1;
+    }
+    if (ok) {
+      o.last = x;
+      turn_keep(&o);
+    }
+  }
+
+  /* In debt: every eligible head short, a held head with a deficit, x within one quantum */
+  if (w->lo[x] <= -1 && w->hi[x] >= -turn_c[x].q) {
+    int ok = 1, held = 0;
+    o = *w;
+    if (o.lo[x] < -turn_c[x].q) o.lo[x] = -turn_c[x].q;
+    if (o.hi[x] > -1) o.hi[x] = -1;
+    for (h = 0; h < CHANNELS; h++) {
+      unsigned bit = 1u << h;
+      if (p->ce & bit) {
+        int top = (h != x && turn_between(w->last, h, x)) ? -turn_c[h].q - 1 : -1;
+        if (w->lo[h] > top) ok = 0;
+        if (o.hi[h] > top) o.hi[h] = top;
+      } else if (h != x && (p->held & bit)) {
+        if (w->hi[h] >= 0) held = 1;
+        if (turn_t - turn_c[h].charged_at <= TURN_WINDOW && w->hi[h] + turn_c[h].charge >= 0) held = 1;
+      }
+    }
+    if (ok && held) {
+      o.last = x;
+      turn_keep(&o);
+    }
+  }
+}
+
+/* Keep w, after adds more additions, where the rules pick x in it */
+static void turn_try(const turn_world_t *w, const turn_pick_t *p, int adds) {
+  turn_world_t o;
+  unsigned ks;
+  int k, ch;
+  if (!turn_following) return;
+  if (adds == 0) {
+    turn_pick_in(w, p);
+    return;
+  }
+  ks = turn_k_set(w, p->x);
+  for (k = 0; k <= 17; k++) {
+    if (!(ks & (1u << k))) continue;
+    o = *w;
+    for (ch = 0; ch < CHANNELS; ch++) turn_add_range(w, ch, k, &o.lo[ch], &o.hi[ch]);
+    turn_try(&o, p, adds - 1);
+  }
+}
+
+static void turn_judge(int x) {
+  turn_pick_t p;
+  int i, adds, ch;
+  p.x = x;
+  p.ce = 0;
+  p.held = 0;
+  for (ch = 0; ch < CHANNELS; ch++) {
+    turn_ch_t *c = &turn_c[ch];
+    if (c->ce_since >= 0 && c->ce_since <= turn_t - TURN_WINDOW) p.ce |= 1u << ch;
+    if (c->maybe_at >= turn_t - TURN_WINDOW) p.held |= 1u << ch;
+  }
+  p.held &= ~p.ce;
+
+  /* Count the picks whose order the rule constrained */
+  turn_judged++;
+  for (i = 0; i < turn_n; i++) {
+    if (turn_w[i].last < 0) break;
+  }
+  if (i == turn_n) {
+    turn_ordered++;
+    for (ch = 0; ch < CHANNELS; ch++) {
+      if (ch != x && (p.ce & (1u << ch)) && turn_between(turn_w[0].last, ch, x)) {
+        turn_passed++;
+        break;
+      }
+    }
+  }
+
+  /* Try no addition of quanta and one first, and more only when none of those explains the pick */
+  for (adds = 1; adds <= TURN_ADDS_MAX && turn_following; adds++) {
+    turn_begin();
+    for (i = 0; i < turn_n && turn_following; i++) {
+      if (adds == 1) turn_try(&turn_w[i], &p, 0);
+      turn_try(&turn_w[i], &p, adds);
+    }
+    if (turn_next_n > 0) break;
+  }
+  if (!turn_following) return;
+  if (turn_next_n == 0) {
+    int n = 0;
+    n += snprintf(turn_msg + n, sizeof(turn_msg) - n,
+                  "round robin: ch%d offered after ch%d, which no state of the round robin allows;"
+                  " certainly eligible",
+                  x, turn_w[0].last);
+    for (ch = 0; ch < CHANNELS && n < (int)sizeof(turn_msg) - 64; ch++) {
+      int lo = 1 << 30, hi = -(1 << 30);
+      if (!(p.ce & (1u << ch)) && ch != x) continue;
+      for (i = 0; i < turn_n; i++) {
+        if (turn_w[i].lo[ch] < lo) lo = turn_w[i].lo[ch];
+        if (turn_w[i].hi[ch] > hi) hi = turn_w[i].hi[ch];
+      }
+      n += snprintf(turn_msg + n, sizeof(turn_msg) - n, " %sch%d deficit %d to %d",
+                    ch == x ? "(offered) " : "", ch, lo, hi);
+    }
+    if (!p.ce) snprintf(turn_msg + n, sizeof(turn_msg) - n, " none");
+    turn_errors++;
+    turn_stop("a round-robin offer broke the turn order");
+    return;
+  }
+  turn_commit();
+  memset(turn_charged, 0, sizeof(turn_charged));
+  memset(turn_charge_n, 0, sizeof(turn_charge_n));
+
+  /* An addition before the next pick comes once some head can be eligible, or just before now */
+  turn_first_head = turn_any_head_at >= turn_t - 4 ? turn_t - 4 : -1;
+}
+
+static void turn_set_charge(turn_world_t *w, int ch, int low, int high) {
+  w->cprev_lo[ch] = w->clast_lo[ch];
+  w->cprev_hi[ch] = w->clast_hi[ch];
+  w->lo[ch] -= high;
+  w->hi[ch] -= low;
+  w->clast_lo[ch] = low;
+  w->clast_hi[ch] = high;
+}
+
+/* Apply an event to every world */
+static void turn_each(int ch, int kind, int value) {
+  int i;
+  turn_begin();
+  for (i = 0; i < turn_n && turn_following; i++) {
+    turn_world_t w = turn_w[i];
+    switch (kind) {
+      case 0: /* a certain cut of a positive deficit */
+        if (w.lo[ch] > 0) w.lo[ch] = 0;
+        if (w.hi[ch] > 0) w.hi[ch] = 0;
+        break;
+      case 1: /* a cut that may or may not have happened */
+        if (w.lo[ch] > 0) w.lo[ch] = 0;
+        break;
+      case 3: /* a disable, after which the last charge may be kept or cleared */
+        w.lo[ch] = w.hi[ch] = 0;
+        w.clast_lo[ch] = 0;
+        w.cprev_lo[ch] = 0;
+        break;
+      case 4: /* a lowered QUANTUM, cut at any of the largest charged costs the rules have had */
+        if (w.lo[ch] > value + 15112) w.lo[ch] = value + 15112;
+        if (w.hi[ch] > value + 18220) w.hi[ch] = value + 18220;
+        break;
+      default: /* a charge within a range */
+      {
+        int a = value & 0xFFFF, b = value >> 16;
+        turn_set_charge(&w, ch, a < b ? a : b, a < b ? b : a);
+        break;
+      }
+    }
+    turn_keep(&w);
+  }
+  if (turn_following) turn_commit();
+}
+
+/*
+ * Charged cost of a frame as the round robin charges it, the Admission formula. The raw unload
+ * changed from N/2 (7,808 at 8192 points) to the port-sharing tables, whose allowance for the
+ * place in the port's turn was 32 and 48 cycles at first and is 64 and 86 now, with the histogram
+ * share off and on. Neither the share nor the table in force is seen here, so a raw frame is
+ * charged the range of all five.
+ */
+static void turn_charge(int log2n, int raw, int log2n_min, int *low, int *high) {
+  static const int64_t per_grant[4] = {32, 35, 32, 35};
+  static const int64_t phase[4] = {32, 48, 64, 86};
+  int64_t n_points = (int64_t)1 << log2n;
+  int64_t first = raw ? (n_points == NMAX ? 7808 : n_points / 2) : n_points / 8;
+  int64_t base = ((log2n + 1) / 2) * (n_points / 8 + 16) + 32;
+  int rule;
+  *low = 1 << 30;
+  *high = 0;
+  for (rule = 0; rule < 5; rule++) {
+    int64_t unload = rule == 0 ? first :
+        unload_terms(log2n, raw, log2n_min, per_grant[rule - 1], phase[rule - 1]);
+    int64_t wait = unload - ((int64_t)1 << log2n_min) / 8;
+    int cost = (int)(base + (wait > 0 ? wait : 0));
+    if (cost < *low) *low = cost;
+    if (cost > *high) *high = cost;
+  }
+}
+
+/* Time left before the channel's last dispatched frame ends its unload, -1 when not known */
+static int turn_remaining(const turn_ch_t *c) {
+  int unload, left, live;
+  if (!c->pred_done || turn_t - c->pred_done_at < 2) return -1;
+  unload = c->pred_raw ? (1 << c->pred_log2n) / 2 : (1 << c->pred_log2n) / 8;
+  left = unload - (int)(turn_t - c->pred_done_at);
+  live = turn_e[c->pred_eng].rows * (c->pred_raw ? 4 : 1);
+  return left > live ? left : live;
+}
+
+int hth_m_turn_step(int rst_n, int en_mask, int queued_mask, int frm_valid, int frm_ch,
+                    int frm_log2n, int frm_raw, int v0, int r0, int ch0, int l0, int raw0,
+                    int arm0, int fd0, int ud0, int rows0, int v1, int r1, int ch1, int l1,
+                    int raw1, int arm1, int fd1, int ud1, int rows1) {
+  int valid[TURN_ENGINES] = {v0, v1}, ready[TURN_ENGINES] = {r0, r1};
+  int dch[TURN_ENGINES] = {ch0, ch1}, dl[TURN_ENGINES] = {l0, l1};
+  int draw[TURN_ENGINES] = {raw0, raw1}, darm[TURN_ENGINES] = {arm0, arm1};
+  int fdone[TURN_ENGINES] = {fd0, fd1}, udone[TURN_ENGINES] = {ud0, ud1};
+  int rows[TURN_ENGINES] = {rows0, rows1};
+  int errors = turn_errors, ch, e, nmin;
+
+  if (!turn_w) hth_m_turn_reset();
+  if (!rst_n) {
+    if (turn_out_of_reset) hth_m_turn_reset();
+    return 0;
+  }
+  turn_out_of_reset = 1;
+  turn_t++;
+
+  /* Start a window: clear the takes and grant every enabled channel its RESERVE */
+  if ((turn_t & (ADM_WINDOW - 1)) == 0) {
+    turn_spent = 0;
+    for (ch = 0; ch < CHANNELS; ch++) {
+      turn_c[ch].taken = 0;
+      turn_c[ch].grant = turn_c[ch].en ? turn_c[ch].reserve : 0;
+      turn_set_credit(ch);
+    }
+  }
+
+  /* Follow enables and reservation writes */
+  for (ch = 0; ch < CHANNELS; ch++) {
+    turn_ch_t *c = &turn_c[ch];
+    int en = (en_mask >> ch) & 1;
+    int q = c->new_quantum == 0 ? 1 : c->new_quantum;
+    if (c->new_reserve != c->reserve) {
+      if (c->en && c->new_reserve < c->reserve) {
+        if (c->new_reserve < c->taken) turn_spent = 1;
+        c->grant = c->new_reserve;
+      } else if (c->en && !turn_spent) {
+        c->grant = c->new_reserve;
+      }
+      c->reserve = c->new_reserve;
+    }
+    if (q != c->q) {
+      c->quantum = c->new_quantum;
+      if (q < c->q) turn_each(ch, 4, q);
+      c->q = q;
+    }
+    if (en && !c->en) {
+      c->en = 1;
+      c->en_since = turn_t;
+      c->has_push = 0;
+      if (!turn_spent) c->grant = c->reserve;
+    } else if (!en && c->en) {
+      c->en = 0;
+      c->count = 0;
+      c->queue_n = 0;
+      if (c->taken > 0) turn_spent = 1;
+      c->grant = 0;
+      turn_each(ch, 3, 0);
+    }
+    turn_set_credit(ch);
+  }
+
+  /* Judge each new offer, made one at a time */
+  for (e = 0; e < TURN_ENGINES; e++) {
+    turn_eng_t *g = &turn_e[e];
+    if (valid[e] && (!g->valid || g->took)) {
+      int cls;
+      ch = dch[e] & (CHANNELS - 1);
+      g->ch = ch;
+      g->log2n = dl[e];
+      g->raw = draw[e];
+      g->arm = darm[e];
+      cls = turn_class(ch);
+      if (cls < 0 && turn_following) {
+        char why[160];
+        snprintf(why, sizeof(why), "the class of an offer of ch%d is not certain near a change of its credit",
+                 ch);
+        turn_stop(why);
+      }
+      g->rr = cls == 0;
+      if (g->rr && turn_following) turn_judge(ch);
+      turn_c[ch].offered++;
+    }
+  }
+
+  /* Charge the accepted round-robin frames and count the reserved takes */
+  for (e = 0; e < TURN_ENGINES; e++) {
+    turn_eng_t *g = &turn_e[e];
+    g->took = 0;
+    if (valid[e] && ready[e]) {
+      turn_ch_t *c = &turn_c[g->ch];
+      g->took = 1;
+      if (c->offered > 0) c->offered--;
+      if (g->rr) {
+        /* The cost is registered for the head, so N_min can be the one of its loading */
+        int low, high, other_low, other_high;
+        int nmin = turn_nmin < 0 ? g->log2n : turn_nmin;
+        int other = nmin;
+        if (c->head_nmin != turn_nmin) other = c->head_nmin < 0 ? g->log2n : c->head_nmin;
+        else if (turn_t - turn_nmin_at <= TURN_SETTLE && turn_nmin_prev >= 0) other = turn_nmin_prev;
+        if (nmin > g->log2n) nmin = g->log2n;
+        if (other > g->log2n) other = g->log2n;
+        turn_charge(g->log2n, g->raw, nmin, &low, &high);
+        turn_charge(g->log2n, g->raw, other, &other_low, &other_high);
+        if (other_low < low) low = other_low;
+        if (other_high > high) high = other_high;
+        if (turn_following) turn_each(g->ch, 5, low | (high << 16));
+        turn_charged[g->ch] = low;
+        turn_charge_n[g->ch] += low == high ? 1 : 2;
+        c->charged_at = turn_t;
+        c->charge = high;
+      } else {
+        c->taken++;
+        turn_set_credit(g->ch);
+      }
+      c->unloads++;
+      c->pred_id = ++turn_ids;
+      c->pred_log2n = g->log2n;
+      c->pred_raw = g->raw;
+      c->pred_eng = e;
+      c->pred_done = 0;
+      if (g->fifo_n < TURN_FIFO) {
+        g->fifo[g->fifo_n] = g->ch;
+        g->fifo_id[g->fifo_n] = c->pred_id;
+        g->fifo_done[g->fifo_n++] = 0;
+      }
+      if (c->count > 0) c->count--;
+      c->head_nmin = turn_nmin;
+      if (c->queue_n > 0) {
+        c->queue_head = (c->queue_head + 1) % TURN_QUEUE;
+        c->queue_n--;
+      }
+      if (g->arm) c->armed_at = turn_t;
+    }
+    g->valid = valid[e];
+  }
+
+  /* End transforms and unloads in engine order */
+  for (e = 0; e < TURN_ENGINES; e++) {
+    turn_eng_t *g = &turn_e[e];
+    int i;
+    g->rows = rows[e];
+    if (fdone[e]) {
+      for (i = 0; i < g->fifo_n && g->fifo_done[i]; i++) {
+      }
+      if (i < g->fifo_n) {
+        turn_ch_t *c = &turn_c[g->fifo[i]];
+        g->fifo_done[i] = 1;
+        if (c->pred_id == g->fifo_id[i]) {
+          c->pred_done = 1;
+          c->pred_done_at = turn_t;
+        }
+      }
+    }
+    if (udone[e] && g->fifo_n > 0) {
+      if (turn_c[g->fifo[0]].unloads > 0) turn_c[g->fifo[0]].unloads--;
+      memmove(g->fifo, g->fifo + 1, sizeof(int) * (TURN_FIFO - 1));
+      memmove(g->fifo_id, g->fifo_id + 1, sizeof(int) * (TURN_FIFO - 1));
+      memmove(g->fifo_done, g->fifo_done + 1, sizeof(int) * (TURN_FIFO - 1));
+      g->fifo_n--;
+    }
+  }
+
+  /* Count the frames queued, whose event trails the push by a cycle */
+  for (ch = 0; ch < CHANNELS; ch++) {
+    turn_ch_t *c = &turn_c[ch];
+    if (((queued_mask >> ch) & 1) && c->en) {
+      if (c->count == 0) c->head_nmin = -2;
+      c->count++;
+      c->pushed_log2n = c->pending_log2n;
+      c->has_push = 1;
+      if (c->queue_n < TURN_QUEUE) {
+        int slot = (c->queue_head + c->queue_n++) % TURN_QUEUE;
+        c->queue_log2n[slot] = (unsigned char)c->pending_log2n;
+        c->queue_raw[slot] = (unsigned char)c->pending_raw;
+      }
+    }
+  }
+  if (frm_valid && frm_ch >= 0 && frm_ch < CHANNELS) {
+    turn_c[frm_ch].pending_log2n = frm_log2n;
+    turn_c[frm_ch].pending_raw = frm_raw;
+  }
+
+  /* N_min of the last frames pushed by channels that are enabled or still hold frames */
+  nmin = -1;
+  for (ch = 0; ch < CHANNELS; ch++) {
+    turn_ch_t *c = &turn_c[ch];
+    if (!c->has_push || !(c->en || c->count > 0 || c->offered > 0)) continue;
+    if (nmin < 0 || c->pushed_log2n < nmin) nmin = c->pushed_log2n;
+  }
+  if (nmin != turn_nmin) {
+    turn_nmin_prev = turn_nmin;
+    turn_nmin = nmin;
+    turn_nmin_at = turn_t;
+  }
+  for (ch = 0; ch < CHANNELS; ch++)
+    if (turn_c[ch].head_nmin == -2) turn_c[ch].head_nmin = turn_nmin;
+
+  /* Note which channels certainly, possibly or never had a round-robin head */
+  for (ch = 0; ch < CHANNELS; ch++) {
+    turn_ch_t *c = &turn_c[ch];
+    int cls = turn_class(ch);
+    int yes = c->en && c->count > 0 && cls == 0;
+    int no = !c->en || c->count == 0 || cls == 1;
+    int ce;
+    if (yes) c->yes_at = turn_t;
+    else if (no) c->no_at = turn_t;
+    else c->maybe_at_head = turn_t;
+    if (!no) {
+      c->maybe_at = turn_t;
+      turn_any_head_at = turn_t;
+      if (turn_first_head < 0) turn_first_head = turn_t;
+    }
+
+    /* Cut a positive deficit once the channel has certainly had no head for a while */
+    if (no && !yes) {
+      c->empty_run++;
+      if (c->empty_run == TURN_EMPTY && turn_following) turn_each(ch, 0, 0);
+    } else {
+      if (yes && ((c->empty_run > 0 && c->empty_run < TURN_EMPTY) || c->empty_unsure) &&
+          turn_following)
+        turn_each(ch, 1, 0);
+      c->empty_run = 0;
+      c->empty_unsure = !yes;
+    }
+
+    /*
+     * A head is certainly eligible once every earlier frame of its channel has unloaded, or once
+     * its shortest compute time S x N/8 covers what is left of the last one's unload (the first
+     * engine rule as the scheduler notes time it), with two cycles to spare. Near the end of the
+     * unload the channel can wait for unload_done, so that stretch is not counted.
+     */
+    ce = yes && c->offered == 0 && (c->armed_at < 0 || turn_t - c->armed_at > TURN_ARMED);
+    if (ce && c->unloads > 0) {
+      int left = turn_remaining(c);
+      int log2n = c->queue_n == c->count && c->count > 0 ? c->queue_log2n[c->queue_head] : -1;
+      ce = c->unloads == 1 && left > 2 && log2n >= 0 &&
+           left + 2 <= ((log2n + 1) / 2) * ((1 << log2n) / 8);
+    }
+    if (!ce) c->ce_since = -1;
+    else if (c->ce_since < 0) c->ce_since = turn_t;
+  }
+  return turn_errors - errors;
+}
+
+const char *hth_m_turn_message(void) { return turn_msg; }
+const char *hth_m_turn_stop_reason(void) { return turn_following ? "" : turn_why; }
+int hth_m_turn_following(void) { return turn_following; }
+long long hth_m_turn_judged(void) { return turn_judged; }
+long long hth_m_turn_ordered(void) { return turn_ordered; }
+long long hth_m_turn_passed(void) { return turn_passed; }
+int hth_m_turn_worlds(void) { return turn_worlds_max; }
+long long hth_m_turn_merges(void) { return turn_merges; }

@@ -226,6 +226,33 @@ int hth_m_cap_byte(int ch, int i);
 int hth_m_capture_pre(int ch);  /* PRE of the firing frame's configuration */
 int hth_m_capture_post(int ch); /* POST of the firing frame's configuration */
 
+/* Round-robin turn order */
+
+/*
+ * A checker of the turn order of the round robin, fed once a cycle with what the interfaces
+ * between units show: the enables, the frames pushed and queued, each engine's offer (valid,
+ * ready and the descriptor's channel, log2 N, raw and arm bits), its frame_done and
+ * unload_done pulses and its rows left to unload.
+ * hth_m_turn_resv gives each channel's RESERVE and QUANTUM before the step of its cycle.
+ * hth_m_turn_step returns the number of new violations, described by hth_m_turn_message. The
+ * checker stops following when it can no longer tell the class of an offer, and
+ * hth_m_turn_stop_reason then says why.
+ */
+void hth_m_turn_reset(void);
+void hth_m_turn_resv(int ch, int reserve, int quantum);
+int hth_m_turn_step(int rst_n, int en_mask, int queued_mask, int frm_valid, int frm_ch,
+                    int frm_log2n, int frm_raw, int v0, int r0, int ch0, int l0, int raw0,
+                    int arm0, int fd0, int ud0, int rows0, int v1, int r1, int ch1, int l1,
+                    int raw1, int arm1, int fd1, int ud1, int rows1);
+const char *hth_m_turn_message(void);
+const char *hth_m_turn_stop_reason(void);
+int hth_m_turn_following(void);
+long long hth_m_turn_judged(void);  /* round-robin offers judged */
+long long hth_m_turn_ordered(void); /* of those, offers with the last channel served known */
+long long hth_m_turn_passed(void);  /* of those, offers that passed over a certainly eligible head */
+int hth_m_turn_worlds(void);        /* most worlds kept at once */
+long long hth_m_turn_merges(void);  /* times the worlds were merged into their hulls */
+
 #ifdef __cplusplus
 }
 #endif

@@ -296,6 +296,7 @@ class tb_env;
 
   task automatic finish();
     hist.close_all();
+    tb_turn::report();
     tb_log::close(port_errors());
     $finish;
   endtask

@@ -11,5 +11,6 @@ package tb_pkg;
   `include "tb_axi_mem.svh"
   `include "tb_sb.svh"
   `include "tb_hist.svh"
+  `include "tb_turn.svh"
   `include "tb_env.svh"
 endpackage

@@ -104,6 +104,30 @@ module tb_top;
       .o_wait      (bound_wait)
   );
 
+  // Follow every round-robin offer with the turn-order checker
+  always @(posedge clk) begin
+    bit [7:0] enable_mask, queued_mask;
+    bit [1:0] raw, arm, frame_done, unload_done;
+    int ch[2], log2n[2], rows[2];
+    for (int c = 0; c < NUM_CH; c++) begin
+      enable_mask[c] = dut.enable[c];
+      queued_mask[c] = dut.sched_evt[c].frame_queued;
+      hth_m_turn_resv(c, int'(dut.resv_cfg[c].frames), int'(dut.resv_cfg[c].quantum));
+    end
+    for (int e = 0; e < 2; e++) begin
+      ch[e] = int'(dut.disp_desc[e].ch);
+      log2n[e] = int'(dut.disp_desc[e].cfg.log2n);
+      raw[e] = dut.disp_desc[e].cfg.out_raw;
+      arm[e] = dut.disp_desc[e].cfg.arm;
+      frame_done[e] = dut.eng_stat[e].frame_done;
+      unload_done[e] = dut.eng_stat[e].unload_done;
+      rows[e] = int'(dut.eng_stat[e].unload_rows_left);
+    end
+    tb_turn::sample(ctl.rst_n, enable_mask, queued_mask, dut.frm_valid, int'(dut.frm_desc.ch),
+                    int'(dut.frm_desc.cfg.log2n), dut.frm_desc.cfg.out_raw, dut.disp_valid,
+                    dut.disp_ready, ch, log2n, raw, arm, frame_done, unload_done, rows);
+  end
+
   // Build the environment and run the chosen test
   initial begin
     string name;
