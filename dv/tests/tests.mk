@@ -652,3 +652,11 @@ top_hist_rate_1024_75_engine_C     := $(TOP_TB_C)
 top_hist_rate_1024_75_engine_SEED  := 138
 top_hist_rate_1024_75_engine_DUT   := hth_rtsa
 top_hist_rate_1024_75_engine_ARGS  := +test=hist_rate_1024 +overlap=75 +engine_rate=1
+
+TESTS += top_resv_turns
+top_resv_turns_TOP   := tb_top
+top_resv_turns_FILES := $(TOP_TB_FILES)
+top_resv_turns_C     := $(TOP_TB_C)
+top_resv_turns_SEED  := 140
+top_resv_turns_DUT   := hth_rtsa
+top_resv_turns_ARGS  := +test=resv_turns

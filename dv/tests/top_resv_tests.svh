@@ -2662,3 +2662,123 @@ class test_resv_drr_held extends tb_resv_base;
     foreach (chans[i]) retire(chans[i]);
   endtask
 endclass
+
+// Turn order: a reserved 1024-point channel beside five backlogged unreserved 256-point channels.
+// A 256-point head becomes eligible while its channel's previous frame is still on an engine, so
+// several heads wait for an engine at each round-robin pick, and the turn-order checker of the
+// testbench sees many picks that pass over a certainly eligible head. The backlogs take about half
+// a window to build, so the first window is a warm-up.
+class test_resv_turns extends tb_resv_base;
+  function new(tb_env env);
+    super.new(env, "resv_turns");
+    tb_log::watchdog = 64'd1_500_000;
+  endfunction
+
+  task automatic body();
+    localparam int WARM = 65536;
+    localparam int MEASURE = 2 * 65536;
+    localparam int HOLD = 28;
+    localparam int PASSED_MIN = 200;
+    int resv = 0;
+    int drr[5] = '{1, 2, 3, 4, 5};
+    int sizes[6] = '{10, 8, 8, 8, 8, 8};
+    int hops[6] = '{512, 64, 64, 64, 64, 64};
+    int sps[6] = '{8, 6, 6, 6, 6, 6};
+    int quanta[6] = '{0, 640, 1024, 768, 1024, 1024};
+    int parts[6] = '{0, 6, 6, 6, 6, 6};
+    int chans[$];
+    int fs = 0;
+    longint judged_before, passed_before;
+    longint unsigned t0;
+    bit ok;
+
+    env.load_window(0, 0, 12, 1);
+
+    // Size the reserved channel beside the five unreserved ones
+    foreach (sizes[ch])
+      trial_set(ch, sizes[ch], 0, 3, hops[ch], parts[ch], ch == resv ? hops[ch] * sps[ch] : 0);
+    tb_log::check(trial_fit(), "resv_turns: the model refuses the planned mix");
+
+    foreach (sizes[ch]) begin
+      tb_setup s = make_setup(ch, sizes[ch], 0, 3, hops[ch], trial_granules[ch], fs);
+      s.slot_count = 64;
+      s.trace_mode = 0;
+      fs += trial_granules[ch];
+      set_stream(ch, sps[ch]);
+      prepare(ch, s, trial_reserve[ch], trial_period[ch], quanta[ch]);
+      enable(ch, 1, ok);
+      if (ok) chans.push_back(ch);
+    end
+    if (chans.size() != 6) begin
+      tb_log::error("resv_turns: not every channel was enabled");
+      return;
+    end
+    foreach (drr[i])
+      tb_log::info($sformatf(
+                   "resv_turns: ch%0d unreserved, N %0d, charged cost %0d, QUANTUM %0d",
+                   drr[i],
+                   1 << sizes[drr[i]],
+                   hth_m_adm_cost(
+                       drr[i]
+                   ),
+                   quanta[drr[i]]
+                   ));
+
+    // Run the reserved stream and keep the others backlogged
+    judged_before = hth_m_turn_judged();
+    passed_before = hth_m_turn_passed();
+    t0 = env.dig.cycle;
+    env.dig.start(resv);
+    foreach (drr[i]) hold_backlog(drr[i], HOLD);
+    poll_for(chans, WARM + MEASURE, WARM);
+    settle(chans, "resv_turns");
+
+    // The reserved channel loses nothing and meets its bounds
+    expect_lossless(resv, "resv_turns");
+    measure_latency(resv, 1 << sizes[resv]);
+    check_latency_bound(resv, "resv_turns");
+    tb_log::check(
+        latency_max[resv] <= 2 * period[resv] + 4000, $sformatf(
+        "resv_turns: ch0 latency %0d over %0d", latency_max[resv], 2 * period[resv] + 4000));
+
+    // Every unreserved channel stayed backlogged, lost nothing and waited within V
+    foreach (drr[i]) begin
+      int ch = drr[i];
+      expect_lossless(ch, "resv_turns");
+      measure_wait(ch, 1 << sizes[ch]);
+      check_wait_bound(ch, "resv_turns");
+      tb_log::info($sformatf(
+                   "resv_turns: ch%0d %0d frames in cycles %0d to %0d, fewest unread frames %0d",
+                   ch,
+                   records_between(
+                       ch, t0 + WARM, t0 + WARM + MEASURE
+                   ),
+                   t0 + WARM,
+                   t0 + WARM + MEASURE,
+                   outstanding_min[ch]
+                   ));
+      tb_log::check(outstanding_min[ch] >= BACKLOG_MIN, $sformatf(
+                    "resv_turns: ch%0d fell to %0d unread frames, so it may not have stayed backlogged",
+                    ch,
+                    outstanding_min[ch]
+                    ));
+    end
+
+    // The checker followed the whole run and judged enough picks that passed over a head
+    tb_log::result("resv_turns_offers_judged", $sformatf("%0d", hth_m_turn_judged() - judged_before
+                   ), "round-robin offers", "every offer of the run");
+    tb_log::result("resv_turns_offers_passing", $sformatf(
+                   "%0d", hth_m_turn_passed() - passed_before), "round-robin offers", $sformatf(
+                   ">= %0d passing over a certainly eligible head", PASSED_MIN));
+    tb_log::check(hth_m_turn_following() != 0, $sformatf(
+                  "resv_turns: the turn-order checker stopped following (%s)",
+                  hth_m_turn_stop_reason()
+                  ));
+    tb_log::check(hth_m_turn_passed() - passed_before >= PASSED_MIN, $sformatf(
+                  "resv_turns: only %0d round-robin offers passed over a certainly eligible head, fewer than %0d",
+                  hth_m_turn_passed() - passed_before,
+                  PASSED_MIN
+                  ));
+    foreach (chans[i]) retire(chans[i]);
+  endtask
+endclass

@@ -2926,6 +2926,10 @@ package tb_tests;
         test_resv_drr_held t = new(env);
         test = t;
       end
+      "resv_turns": begin
+        test_resv_turns t = new(env);
+        test = t;
+      end
       "rate_8192_50": begin
         test_rate_8192 t = new(env, 4096);
         test = t;
