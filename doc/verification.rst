@@ -75,6 +75,23 @@ channel's bound B taken from the model. A head is checked while its channel
 is enabled and has credit, so a head that waits longer than its bound fails
 the test.
 
+Every top-level test also checks the turn order of the round robin
+(``dv/tb/tb_turn.svh``, with its state kept in the reference model). The
+deficits and the cycle of each addition of quanta are not visible at the
+interfaces between units, so the checker follows the frames queued, the
+offers and takes of the dispatch port and the engines' status, and keeps
+every state of the round robin that the offers seen so far allow, each
+deficit as a range. A round-robin offer that no such state allows under the
+Scheduling rules fails the test. A head counts as eligible only when its
+channel's earlier frames have unloaded, or when its shortest compute time
+covers what is left of the last one's unload, for the ten cycles before the
+offer, so the offers that can fail are those that pass over such a head. A
+raw frame is charged the range of the unload tables of this release and the
+first, because the histogram share is not seen, and the credit windows are
+counted from the reset, as the scheduler notes give them. Each test prints
+the offers judged when it closes, and ``top_resv_turns`` requires at least 200
+offers that pass over a certainly eligible head.
+
 The testbench files carry a time scale of 1 ns / 1 ps and the RTL carries
 none, so a lint of the whole testbench needs that default time scale (for
 slang, ``--timescale 1ns/1ps``).
