@@ -301,3 +301,37 @@ class tb_env;
     $finish;
   endtask
 endclass
+
+// Unloads seen at the engines' unload ports, from the first row offered to the last row taken
+typedef struct {
+  int eng;
+  int ch;
+  int seq;
+  int log2n;
+  bit raw;
+  longint unsigned first;
+  longint unsigned last;
+} tb_unload_t;
+
+class tb_unloads;
+  static tb_unload_t done[$];
+  static tb_unload_t open[2];
+  static bit running[2];
+
+  static function void sample(int eng, bit rst_n, bit valid, bit ready, bit first, bit last,
+                              int ch, int seq, int log2n, bit raw, longint unsigned cycle);
+    if (!rst_n) begin
+      running[eng] = 0;
+      return;
+    end
+    if (valid && first && !running[eng]) begin
+      running[eng] = 1;
+      open[eng] = '{eng, ch, seq, log2n, raw, cycle, 0};
+    end
+    if (valid && ready && last && running[eng]) begin
+      open[eng].last = cycle;
+      done.push_back(open[eng]);
+      running[eng] = 0;
+    end
+  endfunction
+endclass

@@ -128,6 +128,16 @@ module tb_top;
                     dut.disp_ready, ch, log2n, raw, arm, frame_done, unload_done, rows);
   end
 
+  // Time every unload at the engines' unload ports
+  always @(posedge clk) begin
+    for (int e = 0; e < 2; e++) begin
+      tb_unloads::sample(e, ctl.rst_n, dut.ul_valid[e], dut.ul_ready[e], dut.ul_first[e],
+                         dut.ul_last[e], int'(dut.ul_info[e].desc.ch), int'(dut.ul_info[e].desc.seq),
+                         int'(dut.ul_info[e].desc.cfg.log2n), dut.ul_info[e].desc.cfg.out_raw,
+                         ctl.cycle);
+    end
+  end
+
   // Build the environment and run the chosen test
   initial begin
     string name;

@@ -660,3 +660,19 @@ top_resv_turns_C     := $(TOP_TB_C)
 top_resv_turns_SEED  := 140
 top_resv_turns_DUT   := hth_rtsa
 top_resv_turns_ARGS  := +test=resv_turns
+
+TESTS += top_port_chain
+top_port_chain_TOP   := tb_top
+top_port_chain_FILES := $(TOP_TB_FILES)
+top_port_chain_C     := $(TOP_TB_C)
+top_port_chain_SEED  := 141
+top_port_chain_DUT   := hth_rtsa
+top_port_chain_ARGS  := +test=port_chain
+
+TESTS += top_port_hold
+top_port_hold_TOP   := tb_top
+top_port_hold_FILES := $(TOP_TB_FILES)
+top_port_hold_C     := $(TOP_TB_C)
+top_port_hold_SEED  := 142
+top_port_hold_DUT   := hth_rtsa
+top_port_hold_ARGS  := +test=port_hold

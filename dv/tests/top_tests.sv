@@ -2757,6 +2757,7 @@ package tb_tests;
   `include "dv/tests/top_capture_tests.svh"
   `include "dv/tests/top_resv_tests.svh"
   `include "dv/tests/top_8192_tests.svh"
+  `include "dv/tests/top_port_tests.svh"
   `include "dv/tests/top_hist_tests.svh"
 
   task automatic run(string name, tb_env env);
@@ -2928,6 +2929,14 @@ package tb_tests;
       end
       "resv_turns": begin
         test_resv_turns t = new(env);
+        test = t;
+      end
+      "port_chain": begin
+        test_port_chain t = new(env);
+        test = t;
+      end
+      "port_hold": begin
+        test_port_hold t = new(env);
         test = t;
       end
       "rate_8192_50": begin
