@@ -929,14 +929,17 @@ module tb_dma;
     w_ready_pct = 60;
     b_delay_max = 20;
     err_pct = 0;
+    // Reset once a record is in flight and its beats are being taken
     fork
       run_hist();
-      repeat (3000) @(posedge clk);
+      begin
+        repeat (3000) @(posedge clk);
+        do @(posedge clk); while (hist_in_flight() == 0 || !hist_valid);
+      end
     join_any
     disable fork;
     @(negedge clk);
-    $display("reset: at cycle %0d with %0d histogram records in flight", cycle,
-             hist_in_flight());
+    $display("reset: at cycle %0d with %0d histogram records in flight", cycle, hist_in_flight());
     if (hist_in_flight() == 0) fail("the histogram reset found no record in flight");
     rst_n = 1'b0;
     hist_valid = 1'b1;
@@ -972,8 +975,8 @@ module tb_dma;
       @(negedge clk);
       hist_valid = 1'b1;
       hist.first = 1'b0;
-      hist.last = (b == 19);
-      hist.data = hist_beat_data(hist_next_id, 2, b);
+      hist.last  = (b == 19);
+      hist.data  = hist_beat_data(hist_next_id, 2, b);
       #1;
       while (!hist_ready) begin
         @(negedge clk);
@@ -986,8 +989,11 @@ module tb_dma;
     hist_next_id++;
     hist_phase("histogram after reset", 0, 40, 1'b0);
     if (hist_published != hist_accepted)
-      fail($sformatf("%0d histogram records published after the reset, %0d accepted",
-                     hist_published, hist_accepted));
+      fail($sformatf(
+           "%0d histogram records published after the reset, %0d accepted",
+           hist_published,
+           hist_accepted
+           ));
   endtask
 
   task automatic hist_test();
@@ -1089,7 +1095,7 @@ module tb_dma;
 
     // Reset in mid-traffic
     hist_published = 0;
-    hist_accepted = 0;
+    hist_accepted  = 0;
     hist_reset_phase();
 
     // Share: queues streaming raw 8192-point records, captures at their full share and
