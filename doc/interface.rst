@@ -1097,8 +1097,11 @@ the share on), a raw record of N points, ``b(N) = N/2 + 4`` beats in
 at each 4 KB boundary in its payload, and the header), holds the port for
 ``k(N) = (b(N) + q * g(N)) / b(N)`` cycles per beat of the queue while the
 other sources keep bursts ready. k is largest for the smallest records,
-41/9 at 64 points with the share off, and every record in a queue is at
-least as large as a raw record of ``N_min`` points.
+41/9 at 64 points with the share off, and every raw record in a queue is at
+least as large as a raw record of ``N_min`` points. The tables assume that a
+queue fills with raw records only. A chain of 64-point trace frames of 64
+points whose payloads cross a 4 KB boundary holds the port for 9 cycles a
+beat and can fill a queue too, and no charge covers that case.
 
 A raw unload takes a beat a cycle, and it checks no room before it starts.
 So a chain of raw frames on one engine, beside raw frames on the other
@@ -1122,8 +1125,9 @@ to
 
 over every N' from ``N_min`` up. Because the raw frame left the queue full,
 this wait is charged to the raw frame, and the tables hold ``U = U_raw +
-W_t``. W_t is 0 from ``N_min`` = 512 on. The script
-``dv/units/dma/raw_unload.py`` computes both tables.
+W_t``. W_t is 0 from ``N_min`` = 512 on with the share off and from
+``N_min`` = 1024 on with it on. The script ``dv/units/dma/raw_unload.py``
+computes both tables.
 
 A record never waits for a record of the other queue. The DMA publishes the
 records of a channel in slot order whichever queue completes them first, so
