@@ -1129,10 +1129,11 @@ W_t``. W_t is 0 from ``N_min`` = 512 on with the share off and from
 ``N_min`` = 1024 on with it on. The script ``dv/units/dma/raw_unload.py``
 computes both tables.
 
-A record never waits for a record of the other queue. The DMA publishes the
-records of a channel in slot order whichever queue completes them first, so
-a queue keeps draining while an older record of its channel is still in the
-other queue. ``make test-dma_port_chain`` and ``make
+The DMA publishes the records of a channel in slot order whichever queue
+completes them first, so a queue keeps draining while an older record of its
+channel is still in the other queue. Only a record 256 or more slots ahead of
+its channel's oldest unpublished record waits for that record, which a ring
+of at most 257 slots never has, and the tables do not cover that wait. ``make test-dma_port_chain`` and ``make
 test-dma_port_chain_share`` measure the unloads of every N behind a queue
 full of raw 64-point records and behind one full of records of the same N,
 with the histogram share off and on, and check each against the tables.
