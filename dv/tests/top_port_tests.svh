@@ -320,7 +320,6 @@ class test_port_hold extends tb_port_base;
     t0 = env.ctl.cycle;
     env.dig.start(RAW_C, 4096);
     run_streams(alone, none, 100000, "port_hold alone");
-    alone.push_back(CAP);
     foreach (tb_unloads::done[i])
     if (tb_unloads::done[i].first >= t0 && tb_unloads::done[i].ch == RAW_C)
       alone_cycles = int'(tb_unloads::done[i].last - tb_unloads::done[i].first + 1);
