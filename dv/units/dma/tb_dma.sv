@@ -827,8 +827,57 @@ module tb_dma;
         pass, (pass == 0) ? 5 : 6, held, unload, span);
   endtask
 
+
+  // Reorder window: queue 1 fills with short records of channel 3 and then takes a record of
+  // channel 4, and queue 0 takes 300 younger records of channel 4 behind it. Queue 0 completes
+  // them while the older one waits, until the 256th must wait for the window.
+  localparam int unsigned WINDOW_RECORDS = 300;
+
+  task automatic window_pass(output int unsigned waited, output int unsigned flagged);
+    int unsigned flagged_before, short_sent;
+    bit older_sent;
+    older_sent = 1'b0;
+    waited = 0;
+    flagged_before = n_flagged_pubs;
+    // Keep the port busy with captures, so that queue 1 fills
+    u_caps.full_share = 1'b1;
+    u_caps.stop_plans = 1'b0;
+    fork
+      u_caps.run(1 << 20);
+    join_none
+    fork
+      forever begin
+        @(posedge clk);
+        if (dut.cand_valid[0] && dut.cand_last[0] && !dut.eligible[0]) waited++;
+      end
+    join_none
+    fork
+      begin
+        short_sent = 0;
+        while ((fifo_free[1] > 8 || short_sent < 400) && short_sent < 2000) begin
+          send_unload(1, 3, 5, 0);
+          short_sent++;
+        end
+        if (fifo_free[1] > 8) fail("queue 1 did not fill with short records");
+        send_unload(1, 4, 5, 0);
+        older_sent = 1'b1;
+      end
+      begin
+        wait (older_sent);
+        for (int i = 0; i < int'(WINDOW_RECORDS); i++) send_unload(0, 4, 5, 1);
+        u_caps.stop_plans = 1'b1;
+      end
+    join
+    drain();
+    disable fork;
+    flagged = n_flagged_pubs - flagged_before;
+    $display(
+        "port hold: window pass, %0d short records ahead in queue 1, queue 0 waited %0d cycles for the window, %0d records published from it",
+        short_sent, waited, flagged);
+  endtask
+
   task automatic port_hold();
-    int unsigned unload[2], span[2], held[2], flagged[2];
+    int unsigned unload[2], span[2], held[2], flagged[2], window_wait, window_flagged;
     aw_ready_pct = 100;
     w_ready_pct = 100;
     b_delay_max = 0;
@@ -844,6 +893,10 @@ module tb_dma;
       hold_pass(pass, unload[pass], span[pass], held[pass]);
       flagged[pass] = n_flagged_pubs - flagged_before;
     end
+    window_pass(window_wait, window_flagged);
+    if (window_wait == 0) fail("no header waited for the reorder window");
+    if (window_flagged < 255)
+      fail($sformatf("only %0d records were published from the window", window_flagged));
 
     // Check that no pass waited: queue 0's record of channel 5 issues its header ahead of the
     // older one in queue 1, completes first and is published after it from the window
@@ -870,6 +923,9 @@ module tb_dma;
         unload[0], unload[1]);
     $display("RESULT dma_hold_cycles %0d cycles for which a header was kept back (target 0)",
              held[0] + held[1]);
+    $display(
+        "RESULT dma_window_wait %0d cycles for which a header waited for the reorder window with 300 records of its channel ahead of the older one (no target)",
+        window_wait);
     if (errors == 0) $display("TEST PASSED dma port hold: %0d records checked", n_published);
     else $display("TEST FAILED dma port hold: %0d errors", errors);
   endtask
@@ -1497,6 +1553,8 @@ module tb_dma;
     // Give the channels of the hold test room for both of their records
     if ($test$plusargs("port_hold")) begin
       for (int c = 0; c < NUM_CH; c++) scfg[c].slot_count = RING_IDX_W'(8);
+      scfg[3].slot_count = RING_IDX_W'(1000);
+      scfg[4].slot_count = RING_IDX_W'(400);
     end
     if ($test$plusargs("hist_share")) configure_hist(1'b1);
     chain_share = $test$plusargs("hist_share");
