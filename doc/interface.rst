@@ -763,10 +763,10 @@ With ``Q_j`` the ``QUANTUM`` of channel j and ``c_j`` the largest charged cost
 of its frames, the deficit of channel j stays within ``-(Q_j + c_j)`` and
 ``Q_j + c_j`` for any run length, because a frame is charged only to a
 deficit of at least ``-Q_j`` and an addition stops at ``Q_j + c_j``. The
-largest charged cost of any frame is 18,144 cycles (raw bins of 8192 points
+largest charged cost of any frame is 18,220 cycles (raw bins of 8192 points
 beside 64-point frames with the histogram share on), so no deficit leaves
-plus or minus 83,679. When ``QUANTUM`` is lowered, a larger deficit is cut at
-once to the new ``QUANTUM`` plus 18,144 and comes within the bound as the
+plus or minus 83,755. When ``QUANTUM`` is lowered, a larger deficit is cut at
+once to the new ``QUANTUM`` plus 18,220 and comes within the bound as the
 channel is served.
 The deficit saturates at plus and minus 2^17 as a safeguard, which these
 bounds never reach.
@@ -880,7 +880,7 @@ small records (``b_max + b_i`` up to 85 beats) H is 16 cycles. Admission refuses
 - ``A <= 117964`` (``ADM_LIMIT``, 90% of two engines) and ``Q <= 58982`` (90% of
   the AXI port). With the charged costs of this block the beats limit is
   never reached before the engine limit (raw 8192-point frames have the
-  most beats per engine cycle, 4,100 for 12,952), so it refuses nothing on its
+  most beats per engine cycle, 4,100 for 12,984), so it refuses nothing on its
   own,
 - every reserved channel has ``PERIOD >= 1`` and ``(R_i - 1) * P_i >= 65536 + B_i``.
   Credit is taken at dispatch, so the frames dispatched in one window can
@@ -1171,7 +1171,7 @@ its 64-point cost while its 8192-point frames still wait in the queues.
 ^^^^^^^^^^^^^^^^^^^
 
 A channel of 8192 points alone has ``c = 7 * (1024 + 16) + 32 = 7312`` for a
-trace and 12,952 for raw bins (13,786 with the histogram share on). Admission gives it at most 16 reserved trace
+trace and 12,984 for raw bins (13,824 with the histogram share on). Admission gives it at most 16 reserved trace
 frames a window, and 14 beside a 64-point channel (c = 8,328). With no
 other channel counted, ``B = W = 1168`` and the rate rule at ``R = 16`` needs
 ``PERIOD >= 66704 / 15``. The sample rate is ``80 MHz * HOP / PERIOD``, and the
@@ -1202,7 +1202,7 @@ partition sizes below are for an unarmed channel.
 At 80 MS/s and 50% overlap a frame arrives every 4,096 cycles, and the rate
 rule needs ``R >= 18``, so ``A = 131616`` and the enable is refused. A raw
 8192-point channel alone is limited by its latency bound to a PERIOD of at
-least 26,364 cycles (12.4 MS/s at 50% overlap) with the histogram share off.
+least 26,428 cycles (12.4 MS/s at 50% overlap) with the histogram share off.
 
 Records
 -------

@@ -12,17 +12,17 @@ module tb_sched;
   localparam int unsigned DIP_ROUNDS = 6;
   // Raw unload of the Admission section with the histogram share off, N (column) by N_min (row)
   localparam int unsigned RAW_U[8][8] = '{
-      '{236, 342, 586, 1001, 1911, 3467, 6852, 9672},
-      '{  0, 255, 452,  773, 1496, 2678, 5313, 8133},
-      '{  0,   0, 387,  657, 1278, 2255, 4481, 7301},
-      '{  0,   0,   0,  568, 1135, 2005, 4018, 6837},
-      '{  0,   0,   0,    0, 1112, 1959, 3926, 6746},
-      '{  0,   0,   0,    0,    0, 1936, 3879, 6699},
-      '{  0,   0,   0,    0,    0,    0, 3856, 6676},
-      '{  0,   0,   0,    0,    0,    0,    0, 6664}
+      '{300, 406, 650, 1065, 1975, 3531, 6916, 9736},
+      '{  0, 319, 516,  837, 1560, 2742, 5377, 8197},
+      '{  0,   0, 451,  721, 1342, 2319, 4545, 7365},
+      '{  0,   0,   0,  600, 1167, 2037, 4050, 6869},
+      '{  0,   0,   0,    0, 1144, 1991, 3958, 6778},
+      '{  0,   0,   0,    0,    0, 1968, 3911, 6731},
+      '{  0,   0,   0,    0,    0,    0, 3888, 6708},
+      '{  0,   0,   0,    0,    0,    0,    0, 6696}
   };
   localparam int unsigned CHARGE_TOP = (LOG2N_MAX + 1) / 2 * ((1 << LOG2N_MAX) / 8 + STAGE_GAP_MAX) +
-      FRAME_SETUP + 10840 - (1 << LOG2N_MIN) / 8;
+      FRAME_SETUP + 10916 - (1 << LOG2N_MIN) / 8;
 
   // Frame record kept by the scoreboard
   typedef struct {
