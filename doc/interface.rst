@@ -614,9 +614,11 @@ Mode changes
 
 - Enabling a channel whose committed set has ``HIST_EN`` 1, and a commit
   that turns ``HIST_EN`` on for an enabled channel, clear both pages in
-  full and read nothing out. The clearing writes at least four cells a
-  clock. Frames that arrive during the clearing are given to the first
-  page and skipped. No record ever shows cells from
+  full and read nothing out. The unit clears one partition at a time, four
+  cells a clock, and takes waiting clearings in turn, so a clearing ends
+  within ``512 * COUNT + 2`` cycles of its enable or commit when no other
+  clearing runs or waits, and within 16,400 cycles in every case. Frames that
+  arrive during the clearing are given to the first page and skipped. No record ever shows cells from
   before a reset or from an earlier owner of the granules.
 - A commit that changes LOG2R, STEP, FLOOR or LOG2P of a histogram that is
   counting closes the active page at the commit's frame boundary: the
@@ -638,7 +640,9 @@ Mode changes
   until the bit clears.
 - Disabling a channel, and a commit that turns ``HIST_EN`` off, close the
   active page once the channel's frames before it have all reached the
-  detectors (for a disable, when draining ends), and it is read out as a
+  detectors (for a disable, when draining ends, and for a commit with no
+  frame of the new set, once the channel has had no frame in the block for
+  three cycles), and it is read out as a
   record flagged final, also when it holds no frame. Draining ends as
   described in Disabling a channel and does not wait for this record.
   ``STATUS.HIST_BUSY`` is set from the disable or commit until that
