@@ -409,11 +409,16 @@ class test_hist_port_busy extends tb_hist_base;
     env.load_window(0, 0, 12, 1);
     trial_set(0, 10, 1, 8, 256, 56, 0);
     trial_set(1, 10, 0, 10, 1024, 16, 4096);
-    trial_set(2, 6, 0, 6, 64, 1, 1024);
+    trial_set(2, 6, 0, 6, 64, 1, 4096);
     if (!trial_fit()) begin
       tb_log::error("hist_port_busy: the model refuses the mix");
       return;
     end
+
+    // The trial mix has no histogram share, whose longer raw unload raises the bounds B, so
+    // each reservation gets one more frame than the trial gives
+    trial_reserve[1]++;
+    trial_reserve[2]++;
     // The raw channel's partition outlasts its ready queue, so it drops frames, never samples
     s0 = make_setup(0, 10, 1, 8, 256, 56, 0);
     s1 = make_setup(1, 10, 0, 10, 1024, trial_granules[1], 56);
@@ -423,13 +428,13 @@ class test_hist_port_busy extends tb_hist_base;
     enable(0, 1, ok);
     start_hist(1, s1, hist_set(1, 10, 4, 7, 1500, 32, 0, 16), 4, trial_reserve[1],
                trial_period[1]);
-    start_hist(2, s2, hist_set(2, 6, 4, 6, 1500, 64, 16, 1), 16, trial_reserve[2],
+    start_hist(2, s2, hist_set(2, 6, 4, 6, 1500, 16, 16, 1), 64, trial_reserve[2],
                trial_period[2]);
     env.mem.w_stall_pct = 20;
     wait_window();
     stall_start = env.mem.stall_cycles;
     env.dig.start(0);
-    env.dig.start(2, 64 + 64 * 64 * 6);
+    env.dig.start(2, 64 + 64 * 95);
     stream_frames(1, s1, 32 * 3 + 2);
     env.dig.wait_quiet(2);
     env.dig.stop(0);
