@@ -154,6 +154,8 @@ class tb_hist;
   longint unsigned f_done[8][int unsigned];
   int clear_kind[8][int unsigned];
   longint unsigned clear_start[8][int unsigned];
+  longint unsigned clear_cycles[$];
+  int clear_channels[$];
   longint last_given[8];
 
   // Records and what they showed
@@ -198,6 +200,8 @@ class tb_hist;
 
   function void reset();
     hth_mh_reset();
+    clear_cycles.delete();
+    clear_channels.delete();
     auto_next_granule = 0;
     for (int ch = 0; ch < 8; ch++) begin
       follow[ch] = 0;
@@ -413,12 +417,25 @@ class tb_hist;
           clear_kind[ch][s] = 1;
           clear_start[ch][s] = last_given[ch] < 0 && on_at_enable[ch] ? enable_cycle[ch] :
               dig.taken_at[ch][start];
+          clear_cycles.push_back(clear_start[ch][s]);
+          clear_channels.push_back(ch);
         end
       end else if (geometry(f_cfg[ch][s-1], f_log2p[ch][s-1]) != geo) begin
         clear_kind[ch][s] = 2;
+        clear_cycles.push_back(f_done[ch][s]);
+        clear_channels.push_back(ch);
       end
       last_given[ch] = s;
     end
+  endfunction
+
+  // A clearing ends within 512 x COUNT + 2 cycles when no other clearing runs or waits, and
+  // within 16,400 cycles in every case; one requested up to 16,400 cycles earlier may still run
+  function longint unsigned clearing_bound(int ch, longint unsigned start);
+    foreach (clear_cycles[i])
+      if (clear_channels[i] != ch && clear_cycles[i] <= start && clear_cycles[i] + 16400 > start)
+        return 16400;
+    return 512 * cfg[ch].count + 2;
   endfunction
 
   // Find the frames of a record in the AXI log: first address, last response
@@ -710,7 +727,8 @@ class tb_hist;
       else if (r.counted != 65535) skipped_other[ch] += r.skipped;
     end
     if (r.clearing && clear_kind[ch][r.first] == 1 && lead != 0 && cfg[ch] != null) begin
-      longint unsigned limit = clear_start[ch][r.first] + 512 * cfg[ch].count + 200;
+      longint unsigned limit = clear_start[ch][r.first] + clearing_bound(ch, clear_start[ch][r.first]) +
+          200;
       tb_log::check(f_done[ch][r.first+lead-1] <= limit, $sformatf(
                     "%s: frame %0d skipped, completed at cycle %0d after the clearing bound %0d",
                     tag,
