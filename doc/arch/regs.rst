@@ -28,6 +28,9 @@ how the block implements them.
      - Terms of the channel under test, from both of its sets
    * - ``hth_regs_hold``
      - The old set of each channel after a running commit that admission checked
+   * - ``hth_regs_hist_hold``
+     - Hold of a pending histogram change while the histogram unit rebuilds
+       the pages
    * - ``hth_regs_drain``
      - Draining state of each channel
    * - ``hth_regs_evt``
@@ -196,9 +199,10 @@ Unload and widths
 ~~~~~~~~~~~~~~~~~
 
 A trace unload is N/8 cycles. The raw unload depends on N, on the smallest
-N of the mix and on the histogram share, and it is a pair of tables in
-``hth_regs_pkg`` (``RAW_UNLOAD`` with the share off and ``RAW_UNLOAD_SHARE``
-with it on), indexed by ``log2(N_min)`` and ``log2(N)``. The values are those
+N of the mix and on the histogram share. It is a pair of tables in
+``hth_pkg`` (``RAW_UNLOAD_OFF`` and ``RAW_UNLOAD_ON``), indexed by
+``log2(N_min)`` and ``log2(N)`` and read through ``charged_unload``, which the
+scheduler's charges use too, so both take the same values. The values are those
 of the admission rules that the DMA's port model gives, and
 ``dv/units/dma/raw_unload.py`` prints them. Because every unload depends on
 ``N_min``, the engine finds ``N_min`` in its first cycle, looks up each
@@ -696,8 +700,8 @@ dispatch, and 50 checks with the histogram share on, five of them refused.
 It reports ``regs_adm_checked_access_max`` (target 160 cycles or less). The
 testbench also checks, each cycle, that no old set ends during a check.
 ``dv/units/regs/adm_mutants.sh`` applies nine deliberate test bugs of the
-8192-point rules, one at a time, to copies of the register RTL and runs
-``regs_adm`` on each. Every copy fails it (run on the register RTL of
+8192-point rules, one at a time, to copies of the register RTL and the
+shared package and runs ``regs_adm`` on each. Every copy fails it (run on the register RTL of
 commit 5f62fb9 with the testbench as committed with it).
 
 Within the engine limit of the specification, the beats limit and the queue

@@ -221,9 +221,9 @@ module hth_regs_adm
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       logic [UNLOAD_W-1:0] cur_unload;
       logic [UNLOAD_W-1:0] old_unload;
-      cur_unload = unload_of(cand[ch].cur.log2n, cand[ch].cur.out_raw, nmin_r, share_r);
+      cur_unload = charged_unload(cand[ch].cur.log2n, cand[ch].cur.out_raw, nmin_r, share_r);
       old_unload = cand[ch].has_old ?
-          unload_of(cand[ch].old.log2n, cand[ch].old.out_raw, nmin_r, share_r) : '0;
+          charged_unload(cand[ch].old.log2n, cand[ch].old.out_raw, nmin_r, share_r) : '0;
       ch_unload[ch] = !cand[ch].counted ? '0 : (old_unload > cur_unload) ? old_unload : cur_unload;
     end
   end

@@ -47,7 +47,7 @@ module hth_regs_adm_terms
     n_samples   = ADM_WIDE_W'(1) << set.log2n;
     n8          = n_samples >> 3;
     stage_count = ADM_WIDE_W'(stages_of(set.log2n));
-    wide.unload = ADM_WIDE_W'(unload_of(set.log2n, set.out_raw, nmin, share));
+    wide.unload = ADM_WIDE_W'(charged_unload(set.log2n, set.out_raw, nmin, share));
     extra       = (wide.unload > ADM_WIDE_W'(nmin8)) ? (wide.unload - ADM_WIDE_W'(nmin8)) : '0;
     wide.cost   = ADM_WIDE_W'(cost_of(set.log2n)) + extra;
     // A frame that holds an engine can also wait in stage 2 for the longest unload of the mix

@@ -89,33 +89,7 @@ package hth_regs_pkg;
   // Admission
   localparam int unsigned ADM_SUM_W = 17;
   localparam int unsigned BEATS_LIMIT = 58982;
-  localparam int unsigned UNLOAD_W = 14;
-  // Raw unload of N points (column) in a mix whose smallest N is N_min (row), in engine cycles,
-  // without and with the histogram share. It covers the output queue's wait for the shared port
-  // and the stall that the unload leaves to the next frame on its engine. N is never below N_min.
-  // verilog_format: off
-  localparam int unsigned RAW_UNLOAD[LOG2N_MIN:LOG2N_MAX][LOG2N_MIN:LOG2N_MAX] = '{
-      '{300, 406, 650, 1065, 1975, 3531, 6916, 9736},
-      '{  0, 319, 516,  837, 1560, 2742, 5377, 8197},
-      '{  0,   0, 451,  721, 1342, 2319, 4545, 7365},
-      '{  0,   0,   0,  600, 1167, 2037, 4050, 6869},
-      '{  0,   0,   0,    0, 1144, 1991, 3958, 6778},
-      '{  0,   0,   0,    0,    0, 1968, 3911, 6731},
-      '{  0,   0,   0,    0,    0,    0, 3888, 6708},
-      '{  0,   0,   0,    0,    0,    0,    0, 6696}
-  };
-  localparam int unsigned RAW_UNLOAD_SHARE[LOG2N_MIN:LOG2N_MAX][LOG2N_MIN:LOG2N_MAX] = '{
-      '{399, 515, 780, 1238, 2234, 3961, 7687, 10916},
-      '{  0, 390, 604,  959, 1750, 3067, 5973,  9202},
-      '{  0,   0, 532,  831, 1510, 2604, 5063,  8292},
-      '{  0,   0,   0,  706, 1326, 2303, 4528,  7757},
-      '{  0,   0,   0,    0, 1270, 2222, 4397,  7625},
-      '{  0,   0,   0,    0,    0, 2196, 4346,  7575},
-      '{  0,   0,   0,    0,    0,    0, 4320,  7549},
-      '{  0,   0,   0,    0,    0,    0,    0,  7536}
-  };
-  // verilog_format: on
-
+  localparam int unsigned UNLOAD_W = CHARGED_UNLOAD_W;
   // Histogram bursts lengthen a record's latency by 16 cycles per 256 beats of the two records
   localparam int unsigned HIST_LAT_BEATS = 256;
   localparam int unsigned HIST_LAT_CYCLES = 16;
@@ -421,22 +395,6 @@ package hth_regs_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Charged unload of a frame in a mix of smallest N 2^nmin, with the histogram share off or on
-  function automatic logic [UNLOAD_W-1:0] unload_of(input logic [LOG2N_W-1:0] log2n,
-                                                    input logic raw, input logic [LOG2N_W-1:0] nmin,
-                                                    input logic share);
-    logic [UNLOAD_W-1:0] unload;
-    unload = UNLOAD_W'(1) << (log2n - LOG2N_W'(3));
-    for (int unsigned k = LOG2N_MIN; k <= LOG2N_MAX; k++) begin
-      for (int unsigned m = LOG2N_MIN; m <= k; m++) begin
-        if (raw && log2n == LOG2N_W'(k) && nmin == LOG2N_W'(m)) begin
-          unload = UNLOAD_W'(share ? RAW_UNLOAD_SHARE[m][k] : RAW_UNLOAD[m][k]);
-        end
-      end
-    end
-    return unload;
-  endfunction
-
   // Latency that histogram bursts add to a record while the share is on, from the beats of the
   // largest record of the mix and of the channel's own
   function automatic logic [ADM_WIDE_W-1:0] hist_latency_of(input logic share,
@@ -456,8 +414,8 @@ package hth_regs_pkg;
     trace_cost = cost_of(log2n);
     word = '0;
     word[COST_W-1:0] = trace_cost;
-    word[16+:COST_W] = trace_cost + COST_W'(unload_of(log2n, 1'b1, log2n, share)) -
-        COST_W'(unload_of(log2n, 1'b0, log2n, share));
+    word[16+:COST_W] = trace_cost + COST_W'(charged_unload(log2n, 1'b1, log2n, share)) -
+        COST_W'(charged_unload(log2n, 1'b0, log2n, share));
     return word;
   endfunction
 

@@ -1,8 +1,9 @@
 #!/bin/bash
-# Deliberate test bugs of the 8192-point register rules, each applied to a copy of rtl/regs
+# Deliberate test bugs of the 8192-point register rules, each applied to a copy of rtl/regs and
+# of the shared package
 #
 #   name            file                     deliberate bug
-#   raw_unload      hth_regs_pkg.sv          raw 8192-point unload beside 64 points charged 7,808 cycles
+#   raw_unload      hth_pkg.sv               raw 8192-point unload beside 64 points charged 7,808 cycles
 #   cost13          hth_regs_adm_terms.sv    cost term cut to 13 bits
 #   beats12         hth_regs_pkg.sv          beat field of 12 bits
 #   no_old          hth_regs_adm.sv          old set after a taken commit not counted
@@ -24,7 +25,7 @@ run() {
   local dir=$out/$name
   rm -rf "$dir"
   mkdir -p "$dir/rtl"
-  cp rtl/regs/*.sv "$dir/rtl/"
+  cp rtl/regs/*.sv rtl/pkg/hth_pkg.sv "$dir/rtl/"
   echo "adm_mutants: $name, $file"
   if ! python3 - "$dir/rtl/$file" "$from" "$to" <<'PY'
 import sys
@@ -39,10 +40,11 @@ PY
     status=1
     return
   fi
-  local files
+  local common files
+  common=$(sed "s#rtl/pkg/hth_pkg.sv#$dir/rtl/hth_pkg.sv#" rtl/common.f | tr '\n' ' ')
   files=$(sed "s#rtl/regs/#$dir/rtl/#" rtl/regs/regs.f | tr '\n' ' ')
   make --no-print-directory BUILD="$dir" test-regs_adm \
-    regs_adm_FILES="-f rtl/common.f $files dv/units/regs/tb_regs_adm.sv" > "$dir/make.log" 2>&1
+    regs_adm_FILES="$common $files dv/units/regs/tb_regs_adm.sv" > "$dir/make.log" 2>&1
   if grep -q '^fail' "$dir/test/regs_adm.result" 2>/dev/null; then
     echo "adm_mutants: $name caught, $(grep -c '^ERROR' "$dir/test/regs_adm.log") errors"
   else
@@ -51,7 +53,7 @@ PY
   fi
 }
 
-run raw_unload hth_regs_pkg.sv "'{300, 406, 650, 1065, 1975, 3531, 6916, 9736}," \
+run raw_unload hth_pkg.sv "'{300, 406, 650, 1065, 1975, 3531, 6916, 9736}," \
   "'{300, 406, 650, 1065, 1975, 3531, 6916, 7808},"
 run cost13 hth_regs_adm_terms.sv "term.cost       = COST_W'(wide.cost);" \
   "term.cost       = COST_W'(wide.cost[12:0]);"
