@@ -10,6 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -38,9 +39,71 @@ def read_list(path):
     return {words[0] for words in lines if words}
 
 
-def run(cmd, cwd, log):
+class JobSlots:
+    """Job slots shared with the calling make through its job server.
+
+    The runner owns one slot as a job of make, and takes a token from the job
+    server for every further row that runs at the same time. Without a job server
+    the pool size alone limits the rows.
+    """
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.own_free = True
+        self.read_fd = self.write_fd = self.poll_fd = None
+        match = re.search(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if not match:
+            return
+        auth = match.group(1)
+        try:
+            if auth.startswith("fifo:"):
+                self.read_fd = self.write_fd = os.open(auth[5:], os.O_RDWR)
+                self.poll_fd = os.open(auth[5:], os.O_RDWR | os.O_NONBLOCK)
+            else:
+                self.read_fd, self.write_fd = (int(fd) for fd in auth.split(","))
+                os.fstat(self.read_fd)
+                os.fstat(self.write_fd)
+        except (OSError, ValueError):
+            print(f"mutants: job server {auth} not usable, running without it", flush=True)
+            self.read_fd = self.write_fd = self.poll_fd = None
+
+    @property
+    def shared(self):
+        return self.read_fd is not None
+
+    def take(self):
+        """Wait for a slot; return its token, or None for the runner's own slot."""
+        with self.lock:
+            if self.own_free or not self.shared:
+                self.own_free = False
+                return None
+        return os.read(self.read_fd, 1)
+
+    def take_spare(self, most):
+        """Take up to most tokens that are free now, without waiting."""
+        tokens = []
+        while self.poll_fd is not None and len(tokens) < most:
+            try:
+                token = os.read(self.poll_fd, 1)
+            except BlockingIOError:
+                break
+            if not token:
+                break
+            tokens.append(token)
+        return tokens
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.write_fd, token)
+
+
+def run(cmd, cwd, log, env=None):
     with open(log, "w") as handle:
-        return subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT).returncode
+        return subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                              env=env).returncode
 
 
 def excerpt(path):
@@ -81,7 +144,7 @@ def first_errors(text, work, limit=3):
     return found
 
 
-def apply_row(row, build, equivalent):
+def apply_row(row, build, equivalent, slots):
     """Copy the design, apply one row, run its test and prove a listed survivor."""
     work = build / row["id"]
     shutil.rmtree(work, ignore_errors=True)
@@ -131,8 +194,25 @@ def apply_row(row, build, equivalent):
     # Prove a survivor listed as equivalent in the same worker
     proof = None
     if status == "pass" and row["id"] in equivalent:
-        proof = run([str(PROVE), row["id"], str(build / "eqy")], ROOT, build / f"{row['id']}.eqy.log")
+        # Give the proof the slots that are free now, up to four in all
+        spare = slots.take_spare(3)
+        env = dict(os.environ, EQY_JOBS=str(1 + len(spare))) if slots.shared else None
+        try:
+            proof = run([str(PROVE), row["id"], str(build / "eqy")], ROOT,
+                        build / f"{row['id']}.eqy.log", env)
+        finally:
+            for token in spare:
+                slots.give(token)
     return status, notes, started, seconds, proof, errors
+
+
+def run_row(row, build, equivalent, slots):
+    """Run one row in a job slot."""
+    token = slots.take()
+    try:
+        return apply_row(row, build, equivalent, slots)
+    finally:
+        slots.give(token)
 
 
 def main():
@@ -165,7 +245,7 @@ def main():
             return 1
         selected = [row for row in selected if row["id"] in wanted]
         print(f"mutants: running only {len(selected)} rows ({args.only}), not the whole table")
-    print(f"mutants: {max(1, args.jobs)} rows at a time")
+    print(f"mutants: at most {max(1, args.jobs)} rows at a time")
 
     counts = {"killed": 0, "proved": 0, "excused": 0, "gaps": 0, "survived": 0, "broken": 0,
               "stale": 0}
@@ -178,8 +258,11 @@ def main():
                                        or row["id"] in equivalent))
 
     # Run the tests in parallel and judge each row as it ends
+    slots = JobSlots()
+    if slots.shared:
+        print("mutants: rows take their job slots from the calling make", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(apply_row, row, build, equivalent): row for row in selected}
+        futures = {pool.submit(run_row, row, build, equivalent, slots): row for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             status, notes, started, seconds, proof, errors = future.result()
