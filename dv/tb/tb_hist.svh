@@ -48,6 +48,26 @@ import "DPI-C" function int hth_mh_cell(
 );
 import "DPI-C" function int hth_mh_byte(int i);
 
+// Histogram share of the main model
+import "DPI-C" function void hth_m_hist_busy(
+  int ch,
+  int busy
+);
+import "DPI-C" function int hth_m_adm_share();
+import "DPI-C" function void hth_m_mix_hist(
+  int ch,
+  int on
+);
+import "DPI-C" function void hth_m_mix_busy(
+  int ch,
+  int busy
+);
+import "DPI-C" function int hth_m_mix_share();
+import "DPI-C" function int hth_m_unload(
+  int log2n,
+  int raw
+);
+
 // Static histogram fields and the shadowed histogram set of one channel
 class tb_hist_set;
   int base;
@@ -593,7 +613,10 @@ class tb_hist;
                                                            tag));
       end
       tb_log::info($sformatf("%s: a final record of no frame, W %0d", tag, width));
-      if (final_flag) final_seen[ch] = 1;
+      if (final_flag) begin
+        final_seen[ch] = 1;
+        hth_m_hist_busy(ch, 0);
+      end
       prev_final[ch] = final_flag;
       recs[ch].push_back(r);
       matched[ch]++;
@@ -777,7 +800,10 @@ class tb_hist;
     prev_last[ch] = r.last;
     prev_page[ch] = r.page;
     prev_final[ch] = final_flag;
-    if (final_flag) final_seen[ch] = 1;
+    if (final_flag) begin
+      final_seen[ch] = 1;
+      hth_m_hist_busy(ch, 0);
+    end
     recs[ch].push_back(r);
     hth_mh_forget(ch, int'(r.last) + 1);
   endfunction
@@ -858,7 +884,10 @@ class tb_hist;
 
   // A disable or a commit that turns the histogram off: a final record will close the page
   function void expect_final(int ch);
-    if (follow[ch] && cur_cfg[ch][0]) closing[ch] = 1;
+    if (follow[ch] && cur_cfg[ch][0]) begin
+      closing[ch] = 1;
+      hth_m_hist_busy(ch, 1);
+    end
   endfunction
 
   // Poll until the final record is read and STATUS.HIST_BUSY clears
