@@ -166,13 +166,60 @@ class tb_hist_base extends tb_resv_base;
                   env.hist.mismatched[ch]));
   endtask
 
+  // The trial mix of tb_resv_base with the histogram share: channels in hist_mask have HIST_EN 1
+  bit [7:0] hist_mask = '0;
+
+  function bit hist_trial_eval();
+    hth_m_mix_clear();
+    foreach (trial_on[ch]) begin
+      if (!trial_on[ch]) continue;
+      hth_m_mix_set(ch, trial_log2n[ch], trial_raw[ch], trial_log2p[ch], trial_hop[ch], 0, 0,
+                    trial_granules[ch], trial_reserve[ch], trial_period[ch]);
+      hth_m_mix_quantum(ch, trial_quantum[ch]);
+      hth_m_mix_hist(ch, int'(hist_mask[ch]));
+    end
+    return hth_m_mix_eval() != 0;
+  endfunction
+
+  // Smallest RESERVE that covers 65536 + B and smallest partition, with the share
+  function bit hist_trial_fit();
+    int total = 0;
+    foreach (trial_on[ch])
+    if (trial_on[ch] && trial_period[ch] != 0) begin
+      trial_reserve[ch]  = int'(ceil_div(65536, trial_period[ch])) + 1;
+      trial_granules[ch] = 64;
+    end
+    for (int round = 0; round < 6; round++) begin
+      void'(hist_trial_eval());
+      foreach (trial_on[ch])
+      if (trial_on[ch] && trial_period[ch] != 0)
+        trial_reserve[ch] = int'(ceil_div(65536 + hth_m_mix_bound(ch), trial_period[ch])) + 1;
+    end
+    void'(hist_trial_eval());
+    foreach (trial_on[ch]) begin
+      if (!trial_on[ch]) continue;
+      if (trial_period[ch] != 0) begin
+        longint n_points = longint'(1) << trial_log2n[ch];
+        longint per = trial_period[ch];
+        trial_granules[ch] = int'(ceil_div(
+            n_points * per + longint'(trial_hop[ch]) * (hth_m_mix_bound(ch) + n_points / 8 + 32),
+            512 * per));
+        if (trial_reserve[ch] > 2047) return 0;
+      end
+      total += trial_granules[ch];
+    end
+    if (total > 64) return 0;
+    return hist_trial_eval();
+  endfunction
+
   // Smallest sample period, in cycles, at which the model admits a reserved channel alone or
   // beside the trial channels already set
   function int fastest(int ch, int log2n, bit raw, int log2p, int hop, output int granules);
     granules = 64;
+    hist_mask[ch] = !raw;
     for (int sp = 1; sp <= 256; sp++) begin
       trial_set(ch, log2n, raw, log2p, hop, 64, sp * hop);
-      if (trial_fit()) begin
+      if (hist_trial_fit()) begin
         granules = trial_granules[ch];
         return sp;
       end
@@ -341,7 +388,8 @@ class test_hist_eight_64 extends tb_hist_base;
     // Find the fastest common rate the model admits for all eight
     for (int try_sp = 1; try_sp <= 256 && sp < 0; try_sp++) begin
       foreach (trial_on[ch]) trial_set(ch, 6, 0, 6, 16, 64, try_sp * 16);
-      if (trial_fit()) sp = try_sp;
+      hist_mask = 8'hFF;
+      if (hist_trial_fit()) sp = try_sp;
     end
     if (sp < 0) begin
       tb_log::error("hist_eight_64: the model admits no common rate");
@@ -410,15 +458,11 @@ class test_hist_port_busy extends tb_hist_base;
     trial_set(0, 10, 1, 8, 256, 56, 0);
     trial_set(1, 10, 0, 10, 1024, 16, 4096);
     trial_set(2, 6, 0, 6, 64, 1, 4096);
-    if (!trial_fit()) begin
+    hist_mask = 8'b0000_0110;
+    if (!hist_trial_fit()) begin
       tb_log::error("hist_port_busy: the model refuses the mix");
       return;
     end
-
-    // The trial mix has no histogram share, whose longer raw unload raises the bounds B, so
-    // each reservation gets one more frame than the trial gives
-    trial_reserve[1]++;
-    trial_reserve[2]++;
     // The raw channel's partition outlasts its ready queue, so it drops frames, never samples
     s0 = make_setup(0, 10, 1, 8, 256, 56, 0);
     s1 = make_setup(1, 10, 0, 10, 1024, trial_granules[1], 56);
