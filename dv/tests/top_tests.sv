@@ -738,7 +738,7 @@ package tb_tests;
       env.apb.read_check(R_ADM_LIMIT, ADM_LIMIT_VALUE, '1, "ADM_LIMIT");
       for (int log2n = 6; log2n <= 13; log2n++) begin
         bit [15:0] addr = R_COST + 16'(4 * (log2n - 6));
-        int raw_unload = log2n == 13 ? 7808 : (1 << log2n) / 2;
+        int raw_unload = hth_m_unload(log2n, 1);
         env.apb.rd(addr, value);
         tb_log::check(value[14:0] == 15'(budget_cost(log2n)), $sformatf(
                       "COST for N=%0d: trace cost %0d, budget gives %0d",
@@ -765,7 +765,7 @@ package tb_tests;
       // Check the read-write fields
       tb_log::info("registers: read-write fields and strobes");
       for (int ch = 0; ch < 8; ch += 3) begin
-        check_rw(ch, C_IRQ_EN, 32'h0000_07FF, "IRQ_EN");
+        check_rw(ch, C_IRQ_EN, 32'h0000_7FFF, "IRQ_EN");
         check_rw(ch, C_FS_PART, 32'h0000_7F3F, "FS_PART");
         check_rw(ch, C_TR_PART, 32'h3FFF_1FFF, "TR_PART");
         check_rw(ch, C_RING_BASE, 32'hFFFF_FFFF, "RING_BASE");
@@ -821,15 +821,15 @@ package tb_tests;
           16'h00FC,
           16'h0100,
           16'h0FFC,
-          16'h1034,
-          16'h1038,
-          16'h103C,
-          16'h1158,
+          16'h1060,
+          16'h1064,
+          16'h107C,
+          16'h11A4,
           16'h127C,
-          16'h1398,
+          16'h13A4,
           16'h14BC,
-          16'h15F0,
-          16'h17FC,
+          16'h15BC,
+          16'h17A8,
           16'h1800,
           16'h2000,
           16'h3FFC,
