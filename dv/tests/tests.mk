@@ -676,3 +676,11 @@ top_port_hold_C     := $(TOP_TB_C)
 top_port_hold_SEED  := 142
 top_port_hold_DUT   := hth_rtsa
 top_port_hold_ARGS  := +test=port_hold
+
+TESTS += top_hist_isolation_share
+top_hist_isolation_share_TOP   := tb_top
+top_hist_isolation_share_FILES := $(TOP_TB_FILES)
+top_hist_isolation_share_C     := $(TOP_TB_C)
+top_hist_isolation_share_SEED  := 139
+top_hist_isolation_share_DUT   := hth_rtsa
+top_hist_isolation_share_ARGS  := +test=hist_isolation_share

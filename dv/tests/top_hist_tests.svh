@@ -1,5 +1,52 @@
 // Persistence histogram tests
 
+// Trial mixes of tb_resv_base evaluated with the histogram share: channels in mask have HIST_EN 1
+class tb_hist_trial;
+  static function bit eval(tb_resv_base t, bit [7:0] mask);
+    hth_m_mix_clear();
+    foreach (t.trial_on[ch]) begin
+      if (!t.trial_on[ch]) continue;
+      hth_m_mix_set(ch, t.trial_log2n[ch], t.trial_raw[ch], t.trial_log2p[ch], t.trial_hop[ch], 0,
+                    0, t.trial_granules[ch], t.trial_reserve[ch], t.trial_period[ch]);
+      hth_m_mix_quantum(ch, t.trial_quantum[ch]);
+      hth_m_mix_hist(ch, int'(mask[ch]));
+    end
+    return hth_m_mix_eval() != 0;
+  endfunction
+
+  // Smallest RESERVE that covers 65536 + B and smallest partition, with the share
+  static function bit fit(tb_resv_base t, bit [7:0] mask);
+    int total = 0;
+    foreach (t.trial_on[ch])
+    if (t.trial_on[ch] && t.trial_period[ch] != 0) begin
+      t.trial_reserve[ch]  = int'(tb_resv_base::ceil_div(65536, t.trial_period[ch])) + 1;
+      t.trial_granules[ch] = 64;
+    end
+    for (int round = 0; round < 6; round++) begin
+      void'(eval(t, mask));
+      foreach (t.trial_on[ch])
+      if (t.trial_on[ch] && t.trial_period[ch] != 0)
+        t.trial_reserve[ch] = int'(tb_resv_base::ceil_div(65536 + hth_m_mix_bound(ch),
+                                                          t.trial_period[ch])) + 1;
+    end
+    void'(eval(t, mask));
+    foreach (t.trial_on[ch]) begin
+      if (!t.trial_on[ch]) continue;
+      if (t.trial_period[ch] != 0) begin
+        longint n_points = longint'(1) << t.trial_log2n[ch];
+        longint per = t.trial_period[ch];
+        t.trial_granules[ch] = int'(tb_resv_base::ceil_div(
+            n_points * per + longint'(t.trial_hop[ch]) * (hth_m_mix_bound(ch) + n_points / 8 + 32),
+            512 * per));
+        if (t.trial_reserve[ch] > 2047) return 0;
+      end
+      total += t.trial_granules[ch];
+    end
+    if (total > 64) return 0;
+    return eval(t, mask);
+  endfunction
+endclass
+
 // Histogram channels set up, streamed, committed and closed, every record checked by tb_hist
 class tb_hist_base extends tb_resv_base;
   int unsigned drops_expected[8];
@@ -169,47 +216,8 @@ class tb_hist_base extends tb_resv_base;
   // The trial mix of tb_resv_base with the histogram share: channels in hist_mask have HIST_EN 1
   bit [7:0] hist_mask = '0;
 
-  function bit hist_trial_eval();
-    hth_m_mix_clear();
-    foreach (trial_on[ch]) begin
-      if (!trial_on[ch]) continue;
-      hth_m_mix_set(ch, trial_log2n[ch], trial_raw[ch], trial_log2p[ch], trial_hop[ch], 0, 0,
-                    trial_granules[ch], trial_reserve[ch], trial_period[ch]);
-      hth_m_mix_quantum(ch, trial_quantum[ch]);
-      hth_m_mix_hist(ch, int'(hist_mask[ch]));
-    end
-    return hth_m_mix_eval() != 0;
-  endfunction
-
-  // Smallest RESERVE that covers 65536 + B and smallest partition, with the share
   function bit hist_trial_fit();
-    int total = 0;
-    foreach (trial_on[ch])
-    if (trial_on[ch] && trial_period[ch] != 0) begin
-      trial_reserve[ch]  = int'(ceil_div(65536, trial_period[ch])) + 1;
-      trial_granules[ch] = 64;
-    end
-    for (int round = 0; round < 6; round++) begin
-      void'(hist_trial_eval());
-      foreach (trial_on[ch])
-      if (trial_on[ch] && trial_period[ch] != 0)
-        trial_reserve[ch] = int'(ceil_div(65536 + hth_m_mix_bound(ch), trial_period[ch])) + 1;
-    end
-    void'(hist_trial_eval());
-    foreach (trial_on[ch]) begin
-      if (!trial_on[ch]) continue;
-      if (trial_period[ch] != 0) begin
-        longint n_points = longint'(1) << trial_log2n[ch];
-        longint per = trial_period[ch];
-        trial_granules[ch] = int'(ceil_div(
-            n_points * per + longint'(trial_hop[ch]) * (hth_m_mix_bound(ch) + n_points / 8 + 32),
-            512 * per));
-        if (trial_reserve[ch] > 2047) return 0;
-      end
-      total += trial_granules[ch];
-    end
-    if (total > 64) return 0;
-    return hist_trial_eval();
+    return tb_hist_trial::fit(this, hist_mask);
   endfunction
 
   // Smallest sample period, in cycles, at which the model admits a reserved channel alone or
@@ -426,6 +434,151 @@ class test_hist_isolation extends test_resv_isolation;
     name = "hist_isolation";
     env.hist.auto_all = 1;
   endfunction
+endclass
+
+// The isolation test's channels with a histogram on each trace channel, their frame period and
+// reservations sized with the histogram share, which the isolation test's own sizing leaves out
+class test_hist_isolation_share extends test_resv_isolation;
+  function new(tb_env env);
+    super.new(env);
+    name = "hist_isolation_share";
+    env.hist.auto_all = 1;
+  endfunction
+
+  task automatic body();
+    localparam int RUN_CYCLES = 400000;
+    int frame_period = 0;
+    int a = 0;
+    int b = 1;
+    int steady[5] = '{2, 3, 4, 5, 6};
+    int loose = 7;
+    int sizes[8] = '{10, 9, 11, 10, 8, 7, 6, 12};
+    int hops[8] = '{512, 512, 1024, 512, 256, 64, 32, 2048};
+    int raws[8] = '{0, 0, 0, 1, 0, 0, 0, 0};
+    int points[8] = '{8, 7, 8, 10, 6, 5, 4, 8};
+    int periods[4] = '{8192, 10240, 12288, 16384};
+    int fs = 0;
+    int chans[$];
+    longint unsigned t0;
+    bit [31:0] value;
+    bit ok;
+    int unsigned limit;
+    int unsigned dropped = 0;
+
+    // The smallest of the candidate frame periods that admission gives with the share on
+    foreach (periods[p]) begin
+      for (int ch = 0; ch < 8; ch++)
+        trial_set(ch, sizes[ch], raws[ch], points[ch], hops[ch], 64, ch == loose ? 0 :
+                  periods[p]);
+      trial_granules[loose] = 16;
+      if (tb_hist_trial::fit(this, 8'b1111_0111)) begin
+        frame_period = periods[p];
+        break;
+      end
+    end
+    if (frame_period == 0) begin
+      tb_log::error("hist_isolation_share: no frame period up to 16,384 is admitted with the share");
+      return;
+    end
+    limit = 2 * frame_period + 4000;
+    tb_log::info($sformatf("hist_isolation_share: frame period %0d cycles", frame_period));
+
+    env.load_window(0, 0, 12, 1);
+    env.load_window(1, 0, 9, 2);
+    env.load_window(2, 16, 8, 1);
+    for (int ch = 0; ch < 8; ch++) begin
+      tb_setup s = make_setup(ch, sizes[ch], raws[ch], points[ch], hops[ch], trial_granules[ch], fs);
+      fs += trial_granules[ch];
+      if (ch == a) s.slot_count = 2;
+      if (ch == b) begin
+        s.table_id   = 1;
+        s.detector   = 0;
+        s.trace_mode = 0;
+        s.avg_shift  = 0;
+      end
+      set_stream(ch, ch == b ? 32 : frame_period / hops[ch]);
+      prepare(ch, s, ch == loose ? 0 : trial_reserve[ch], ch == loose ? 0 : frame_period);
+      enable(ch, 1, ok);
+    end
+
+    env.sb.auto_poll = 0;
+    env.sb.active[a] = 0;
+    wait_window();
+    env.dig.start(a);
+    env.dig.start(loose);
+    foreach (steady[i]) env.dig.start(steady[i]);
+    b_running = live[b];
+    b_done = !live[b];
+    fork
+      if (live[b]) commit_every_frame(b);
+    join_none
+
+    // Poll the rings often, so each record is timed close to when it appears
+    t0 = env.dig.cycle;
+    foreach (steady[i]) chans.push_back(steady[i]);
+    chans.push_back(loose);
+    chans.push_back(b);
+    while (env.dig.cycle - t0 < RUN_CYCLES) begin
+      longint unsigned sweep_start = env.dig.cycle;
+      poll_rings(chans);
+      env.wait_cycles(16);
+      if (env.dig.cycle - sweep_start > sweep_max) sweep_max = env.dig.cycle - sweep_start;
+    end
+    b_running = 0;
+    env.dig.stop(a);
+    env.dig.stop(loose);
+    foreach (steady[i]) env.dig.stop(steady[i]);
+    while (!b_done) env.wait_cycles(1);
+    foreach (chans[i]) env.dig.wait_quiet(chans[i]);
+    begin
+      int unsigned none[8] = '{default: 0};
+      run_streams(chans, none, 200000, "hist_isolation_share");
+    end
+
+    // No reserved frame lost, latency within L and within two periods plus 4000
+    foreach (steady[i]) begin
+      int ch = steady[i];
+      if (!live[ch]) continue;
+      expect_lossless(ch, "hist_isolation_share");
+      dropped += env.sb.unpublished(ch);
+      measure_latency(ch, 1 << sizes[ch]);
+      check_latency_bound(ch, "hist_isolation_share");
+      tb_log::check(latency_max[ch] <= limit, $sformatf(
+                    "hist_isolation_share: ch%0d latency %0d cycles over %0d", ch, latency_max[ch],
+                    limit));
+      tb_log::result($sformatf("hist_isolation_share_latency_ch%0d", ch), $sformatf(
+                     "%0d", latency_max[ch]), "cycles", $sformatf("<= L %0d and <= %0d",
+                                                                  hth_m_adm_latency(ch), limit));
+    end
+    if (live[b]) begin
+      expect_lossless(b, "hist_isolation_share");
+      dropped += env.sb.unpublished(b);
+      measure_latency(b, 0, 1);
+      tb_log::check_eq(env.sb.track[b].commits_applied, b_frames,
+                       "hist_isolation_share: ch1 commits taken");
+      tb_log::check(latency_max[b] <= limit, $sformatf(
+                    "hist_isolation_share: ch1 latency %0d cycles over %0d", latency_max[b], limit));
+      tb_log::result("hist_isolation_share_latency_ch1", $sformatf("%0d", latency_max[b]),
+                     "cycles", $sformatf("<= %0d", limit));
+    end
+    tb_log::result("hist_isolation_share_dropped_frames", $sformatf("%0d", dropped), "frames", "0");
+    if (live[loose])
+      tb_log::check_eq(env.sb.mismatched[loose], 0, "hist_isolation_share: ch7 records that differ");
+
+    // The full ring
+    if (!live[a]) return;
+    env.read_counter(a, C_RECORD_DROPS, value);
+    tb_log::check(value > 0, "hist_isolation_share: ch0 dropped no record, so its ring was never full");
+    env.read_counter(a, C_FRAME_DROPS, value);
+    tb_log::check_eq(value, 0, "hist_isolation_share: ch0 FRAME_DROPS");
+    for (int ch = 1; ch < 8; ch++) if (live[ch]) retire(ch);
+    env.apb.wr(ch_addr(a, C_CTRL), 32'h0);
+    hth_m_disable(a);
+    env.wait_cycles(40000);
+    env.ch_status(a, value);
+    tb_log::check(!value[ST_DRAINING], "hist_isolation_share: ch0 still draining");
+    hth_m_drained(a);
+  endtask
 endclass
 
 // A drawn eight-channel mix with a histogram on every channel that can have one

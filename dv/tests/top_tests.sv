@@ -3015,6 +3015,10 @@ package tb_tests;
         test_hist_isolation t = new(env);
         test = t;
       end
+      "hist_isolation_share": begin
+        test_hist_isolation_share t = new(env);
+        test = t;
+      end
       "hist_mix": begin
         test_hist_mix t = new(env);
         test = t;
