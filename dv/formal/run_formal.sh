@@ -6,64 +6,158 @@ set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 out=${FORMAL_OUT:-$root/build/formal}
-limit=${FORMAL_LIMIT:-300}
+default_limit=${FORMAL_LIMIT:-300}
 jobs=${JOBS:-4}
 
-# Proofs: name, sby file, task and an optional limit in seconds; the long ones go first
+# Proofs: name, sby file, task and limit in seconds, the longest first. Each limit is
+# at least three times the time that the proof took on a loaded machine.
 proofs=(
-  "sched_bound_induct sched_bound.sby induct 1800"
-  "agen_n16 agen.sby n16"
-  "agen_n32 agen.sby n32"
-  "agen_n16w12 agen.sby n16w12"
-  "agen_n32w12 agen.sby n32w12"
-  "agen_n16w14 agen.sby n16w14"
-  "agen_n32w14 agen.sby n32w14"
-  "agen_n64w14 agen.sby n64w14"
-  "agen_n64 agen.sby n64"
-  "agen_n128 agen.sby n128"
-  "agen_n256 agen.sby n256"
-  "agen_n16_cover agen.sby n16_cover"
-  "agen_n32_cover agen.sby n32_cover"
-  "agen_n64_cover agen.sby n64_cover"
-  "agen_n128_cover agen.sby n128_cover"
-  "agen_n256_cover agen.sby n256_cover"
-  "agen_n64w14_cover agen.sby n64w14_cover"
-  "seq_n64 seq.sby n64_bmc"
-  "seq_n64_cover seq.sby n64_cover"
-  "queue_order queue.sby order"
-  "queue_kept queue.sby kept"
-  "queue_conserve queue.sby conserve"
-  "queue_cover queue.sby cover"
-  "sched_bound_one sched_bound.sby one"
-  "sched_bound_two sched_bound.sby two"
-  "sched_bound_cover sched_bound.sby cover"
-  "dma_burst dma.sby burst"
-  "dma_outstanding dma.sby outstanding"
-  "dma_cover dma.sby cover"
-  "dma_outstanding_cover dma.sby outstanding_cover"
+  "sched_bound_induct sched_bound.sby induct 3600"
+  "sched_bound_one sched_bound.sby one 3300"
+  "sched_bound_two sched_bound.sby two 3600"
+  "agen_n256 agen.sby n256 2100"
+  "seq_n64 seq.sby n64_bmc 1800"
+  "persist_update persist.sby update 1500"
+  "dma_burst dma.sby burst 900"
+  "queue_order queue.sby order 900"
+  "queue_kept queue.sby kept 600"
+  "sched_bound_cover sched_bound.sby cover 600"
+  "agen_n128 agen.sby n128 600"
+  "queue_conserve queue.sby conserve 300"
+  "dma_cover dma.sby cover 300"
+  "dma_outstanding dma.sby outstanding 300"
+  "seq_n64_cover seq.sby n64_cover 300"
+  "agen_n16w14 agen.sby n16w14 300"
+  "agen_n16w12 agen.sby n16w12 300"
+  "agen_n16 agen.sby n16 300"
+  "agen_n32_cover agen.sby n32_cover 300"
+  "agen_n64w14 agen.sby n64w14 300"
+  "agen_n64w14_cover agen.sby n64w14_cover 300"
+  "agen_n64_cover agen.sby n64_cover 300"
+  "agen_n64 agen.sby n64 300"
+  "agen_n32w12_cover agen.sby n32w12_cover 300"
+  "agen_n16w12_cover agen.sby n16w12_cover 300"
+  "agen_n32w14 agen.sby n32w14 300"
+  "agen_n16_cover agen.sby n16_cover 300"
+  "agen_n32w12 agen.sby n32w12 300"
+  "agen_n32 agen.sby n32 300"
+  "dma_outstanding_cover dma.sby outstanding_cover 300"
+  "persist_update_cover persist.sby update_cover 300"
+  "agen_n128_cover agen.sby n128_cover 300"
+  "agen_n256_cover agen.sby n256_cover 300"
+  "queue_cover queue.sby cover 300"
 )
+
+usage() {
+  echo "usage: run_formal.sh [--list | --only NAME[,NAME...] | --report]"
+  exit 2
+}
+
+mode=all
+only=
+case "${1:-}" in
+  "") ;;
+  --list) mode=list ;;
+  --report) mode=report ;;
+  --only)
+    mode=only
+    only=${2:-}
+    [ -n "$only" ] || usage
+    ;;
+  *) usage ;;
+esac
+
+# Print the proof names in start order
+if [ "$mode" = list ]; then
+  for entry in "${proofs[@]}"; do
+    set -- $entry
+    echo "$1"
+  done
+  exit 0
+fi
+
+# Find sby tasks missing from the list and listed tasks that no sby file holds
+check_list() {
+  local file task listed bad=0
+  for file in "$here"/*.sby; do
+    file=$(basename "$file")
+    while read -r task; do
+      listed=no
+      for entry in "${proofs[@]}"; do
+        set -- $entry
+        if [ "$2" = "$file" ] && [ "$3" = "$task" ]; then
+          listed=yes
+        fi
+      done
+      if [ $listed = no ]; then
+        echo "formal: ERROR task $task of $file is not in the proof list of run_formal.sh"
+        bad=1
+      fi
+    done < <(awk '/^\[/ { inside = ($0 == "[tasks]"); next }
+      inside && NF { sub(/:.*/, ""); for (i = 1; i <= NF; i++) print $i }' "$here/$file")
+  done
+  for entry in "${proofs[@]}"; do
+    set -- $entry
+    if [ ! -f "$here/$2" ] || ! awk '/^\[/ { inside = ($0 == "[tasks]"); next }
+      inside && NF { sub(/:.*/, ""); for (i = 1; i <= NF; i++) print $i }' "$here/$2" |
+      grep -qx "$3"; then
+      echo "formal: ERROR proof $1 names task $3 of $2, which does not exist"
+      bad=1
+    fi
+  done
+  return $bad
+}
+
+# Count the results of every listed proof; a missing result is a failure
+report() {
+  local passed=0 failed=0 result
+  for entry in "${proofs[@]}"; do
+    set -- $entry
+    result=$(cat "$out/$1.result" 2>/dev/null || echo "no result")
+    if [ "$result" = PASS ]; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
+      echo "formal failed: $1 ($result)"
+    fi
+  done
+  echo "formal: times against their limits, the longest first"
+  for entry in "${proofs[@]}"; do
+    set -- $entry
+    cat "$out/$1.time" 2>/dev/null
+  done | sort -k2,2nr | awk '{ printf "  %-24s %5d s of %5d s, %s\n", $1, $2, $3, $4 }'
+  check_list || failed=$((failed + 1))
+  echo "formal: $passed passed, $failed failed"
+  [ $failed -eq 0 ]
+}
+
+if [ "$mode" = report ]; then
+  report
+  exit
+fi
 
 for tool in sby yosys timeout; do
   if ! command -v "$tool" > /dev/null; then
     echo "formal: $tool not found"
-    echo "0 passed, ${#proofs[@]} failed"
+    echo "formal: 0 passed, ${#proofs[@]} failed"
     exit 1
   fi
 done
 
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
-rm -f "$out"/*.result "$out"/*.summary
 
 # Run one proof and classify it; anything but a clean PASS is a failure
 run_one() {
-  local name=$1 file=$2 task=$3 own_limit=${4:-$limit}
+  local name=$1 file=$2 task=$3 own_limit=${4:-$default_limit}
   local dir=$out/$name
-  local start rc verdict status
+  local start rc verdict status seconds
+  rm -f "$out/$name.result" "$out/$name.summary"
   start=$(date +%s)
   echo "formal $name: running ($file $task, limit $own_limit s)"
   (cd "$here" && timeout "$own_limit" sby -f -d "$dir" "$file" "$task") > "$out/$name.log" 2>&1
   rc=$?
+  seconds=$(($(date +%s) - start))
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null)
   if [ $rc -eq 0 ] && [ "$status" = PASS ]; then
     verdict=PASS
@@ -78,7 +172,8 @@ run_one() {
   fi
   grep 'summary:' "$out/$name.log" | sed 's/^SBY [0-9:]* \[[^]]*\] summary: *//' > "$out/$name.summary"
   echo "$verdict" > "$out/$name.result"
-  echo "formal $name: $verdict ($(($(date +%s) - start)) s)"
+  echo "$name $seconds $own_limit $verdict" > "$out/$name.time"
+  echo "formal $name: $verdict ($seconds s of $own_limit s)"
   if [ "$verdict" != PASS ]; then
     if grep -qE 'failed assertion|unreached' "$out/$name.summary"; then
       grep -E 'failed assertion|unreached|counterexample' "$out/$name.summary" | head -n 5 | sed 's/^/  /'
@@ -88,7 +183,29 @@ run_one() {
   fi
 }
 
-# Run the proofs a few at a time
+# Run the chosen proofs
+if [ "$mode" = only ]; then
+  status=0
+  for name in ${only//,/ }; do
+    found=no
+    for entry in "${proofs[@]}"; do
+      set -- $entry
+      if [ "$1" = "$name" ]; then
+        found=yes
+        run_one $entry
+        [ "$(cat "$out/$name.result")" = PASS ] || status=1
+      fi
+    done
+    if [ $found = no ]; then
+      echo "formal: ERROR no proof $name in the list"
+      status=1
+    fi
+  done
+  exit $status
+fi
+
+# Run every proof, a few at a time, then count them
+rm -f "$out"/*.result "$out"/*.summary "$out"/*.time
 for entry in "${proofs[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
@@ -96,17 +213,4 @@ for entry in "${proofs[@]}"; do
   run_one $entry &
 done
 wait
-
-passed=0
-failed=0
-for entry in "${proofs[@]}"; do
-  set -- $entry
-  if [ "$(cat "$out/$1.result" 2>/dev/null)" = PASS ]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-    echo "formal failed: $1 ($(cat "$out/$1.result" 2>/dev/null || echo 'no result'))"
-  fi
-done
-echo "$passed passed, $failed failed"
-[ $failed -eq 0 ]
+report
