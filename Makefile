@@ -15,14 +15,81 @@ include tools/signoff.mk
 
 KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
-# Run the proofs beside the coverage run, because the longest proof works on
-# one core for most of the coverage run's length
-ci: lint test elab mutants
-	@$(MAKE) --no-print-directory -j2 coverage formal
+# Tests that run longest in either simulator, started first; the rest follow in
+# the order of the test lists
+LONG_TESTS := top_resv_mix3 sched_wrap top_resv_mix2 top_resv_mix4 top_adm_edges \
+  top_resv_mix3_unaligned top_resv_mix1_unaligned top_resv_leftover top_resv_enable_credit \
+  top_resv_mix1 top_resv_drr_held top_rate_8192_75 top_rate_8192_50 top_resv_drr_held_4096 \
+  top_raw_8192 top_resv_mix0 top_resv_drr_shares top_mix_8192 top_resv_isolation \
+  top_adm_commit_8192 top_resv_isolation_limit
+RUN_ORDER  := $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
 
-.PHONY: all ci lint elab synth pnr test coverage formal mutants clean $(addprefix test-,$(TESTS))
+# Stage times: each job adds its stage, name, start and end to this file
+CI_TIMES  = $(BUILD)/ci/times.txt
+ci_note   = mkdir -p $(BUILD)/ci && echo "$(1) $$start $$(date +%s)" >> $(CI_TIMES)
+CI_JOBS  ?= $(shell nproc)
+
+include dv/coverage/coverage.mk
+
+FORMAL_PROOFS := $(shell dv/formal/run_formal.sh --list)
+
+.PHONY: all ci ci-jobs ci-report ci-lint ci-elab ci-mutants lint elab synth pnr test test-report \
+  coverage formal formal-report mutants clean $(addprefix test-,$(TESTS)) \
+  $(addprefix formal-,$(FORMAL_PROOFS))
 
 all: lint test elab
+
+# Continuous integration: every job of every stage shares one pool of job slots,
+# the longest first, and the verdicts of the stages follow at the end
+ci:
+	@rm -rf $(BUILD)/ci $(BUILD)/test/*.result $(BUILD)/formal/*.result $(BUILD)/formal/*.time
+	@$(MAKE) --no-print-directory cov-clean
+	@mkdir -p $(BUILD)/ci
+	@echo "ci: $(words $(TESTS)) tests, $(words $(COV_BENCHES)) coverage benches," \
+	  "$(words $(FORMAL_PROOFS)) proofs, $(CI_JOBS) jobs at a time"
+	@start=$$(date +%s); $(MAKE) --no-print-directory -k -j$(CI_JOBS) ci-jobs; rc=$$?; \
+	  echo "ci: jobs ended after $$(( $$(date +%s) - start )) s, exit $$rc"; echo $$rc > $(BUILD)/ci/jobs.status
+	@$(MAKE) --no-print-directory ci-report
+
+# Builds and proofs that take longest come first, then the long runs, which wait
+# for their benches, then the mutants, which take job slots as they go
+CI_LONG_PROOFS := sched_bound_induct sched_bound_one sched_bound_two agen_n256 seq_n64 persist_update
+ci-jobs: $(wordlist 1,2,$(COV_BUILDS)) $(addprefix formal-,$(filter $(FORMAL_PROOFS),$(CI_LONG_PROOFS))) \
+  $(addprefix cov-run-,$(filter $(LONG_TESTS),$(COV_TESTS))) \
+  $(addprefix test-,$(filter $(LONG_TESTS),$(TESTS))) \
+  ci-mutants $(COV_BUILDS) $(COV_RUNS) $(addprefix test-,$(RUN_ORDER)) \
+  $(addprefix formal-,$(FORMAL_PROOFS)) ci-lint ci-elab
+
+# Stages of one job: their output goes to a log and their exit status to a file
+ci-lint ci-elab:
+	@start=$$(date +%s); $(MAKE) --no-print-directory $(subst ci-,,$@) > $(BUILD)/ci/$(subst ci-,,$@).log 2>&1; \
+	  echo $$? > $(BUILD)/ci/$(subst ci-,,$@).status; $(call ci_note,$(subst ci-,,$@) $(subst ci-,,$@))
+
+ci-mutants:
+	+@start=$$(date +%s); python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants $(MUTANT_ARGS) 2>&1 | \
+	  tee $(BUILD)/ci/mutants.log; echo $${PIPESTATUS[0]} > $(BUILD)/ci/mutants.status; \
+	  $(call ci_note,mutants mutants)
+
+# Print each stage's verdict and length, the tests last
+ci-report:
+	@status=$$(cat $(BUILD)/ci/jobs.status 2>/dev/null || echo 1); \
+	echo "ci: stage times from the first job's start to the last job's end, and the job time summed"; \
+	awk '{ split($$1, part, "-"); for (k = 0; k < 2; k++) { s = k ? part[1] : $$1; if (k && s == $$1) continue; \
+	  if (!(s in first) || $$3 < first[s]) first[s] = $$3; if ($$4 > last[s]) last[s] = $$4; \
+	  sum[s] += $$4 - $$3; n[s]++ } } \
+	  END { for (s in first) printf "  %-16s %5d s, %6d s in %d jobs\n", s, last[s] - first[s], sum[s], n[s] }' \
+	  $(CI_TIMES) 2>/dev/null | sort; \
+	for stage in lint elab; do \
+	  if [ "$$(cat $(BUILD)/ci/$$stage.status 2>/dev/null)" = 0 ]; then echo "ci: $$stage passed"; \
+	  else echo "ci: $$stage FAILED, log $(BUILD)/ci/$$stage.log"; tail -n 20 $(BUILD)/ci/$$stage.log; status=1; fi; \
+	done; \
+	grep -E '^mutant M[0-9]+.*(SURVIVED|FAIL|no build)|^mutants: ' $(BUILD)/ci/mutants.log; \
+	if [ "$$(cat $(BUILD)/ci/mutants.status 2>/dev/null)" = 0 ]; then echo "ci: mutants passed"; \
+	else echo "ci: mutants FAILED, log $(BUILD)/ci/mutants.log"; status=1; fi; \
+	$(MAKE) --no-print-directory formal-report || status=1; \
+	$(MAKE) --no-print-directory cov-report || status=1; \
+	$(MAKE) --no-print-directory test-report || status=1; \
+	exit $$status
 
 # Lint every shipped file list
 lint:
@@ -57,20 +124,25 @@ $(addprefix test-,$(TESTS)): test-%:
 	  echo "test $*: FAIL (exit $$rc, log $(BUILD)/test/$*.log)"; tail -n 20 $(BUILD)/test/$*.log; \
 	  echo fail > $(BUILD)/test/$*.result; \
 	fi; \
-	grep '^RESULT ' $(BUILD)/test/$*.log || true
+	grep '^RESULT ' $(BUILD)/test/$*.log || true; \
+	$(call ci_note,test $*)
 
-# All tests, then the measured figures and the closing count
+# All tests, the longest first, then the measured figures and the closing count
 test:
 	@rm -f $(BUILD)/test/*.result
-	@$(MAKE) --no-print-directory -k -j$${JOBS:-$$(nproc)} $(addprefix test-,$(TESTS))
+	@$(MAKE) --no-print-directory -k -j$${JOBS:-$$(nproc)} $(addprefix test-,$(RUN_ORDER))
+	@$(MAKE) --no-print-directory test-report
+
+test-report:
 	@pass=0; fail=0; known=0; unexpected=0; \
 	for t in $(TESTS); do \
 	  r=$$(cat $(BUILD)/test/$$t.result 2>/dev/null || echo fail); \
 	  if [ "$$r" = pass ]; then pass=$$((pass+1)); else fail=$$((fail+1)); \
 	    if echo " $(KNOWN_FAILURES) " | grep -q " $$t "; then known=$$((known+1)); \
+	      echo "known failure: $$t"; \
 	    else unexpected=$$((unexpected+1)); echo "unexpected failure: $$t"; fi; fi; \
 	done; \
-	echo "measured figures:"; cat $(BUILD)/test/*.log | grep '^RESULT ' | sort -u || echo "  none"; \
+	echo "measured figures:"; cat $(BUILD)/test/*.log 2>/dev/null | grep '^RESULT ' | sort -u || echo "  none"; \
 	echo "known failures (doc/known_issues.rst): $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$unexpected -eq 0
@@ -108,17 +180,29 @@ pnr:
 	  { echo "pnr: failed, with the violations counted above"; exit 1; }
 	@echo "pnr: passed"
 
-# Line and branch coverage of the RTL in Verilator
+# Line and branch coverage of the RTL in Verilator, each bench built once
 coverage:
-	@COV_BUILD=$(BUILD)/cov JOBS=$${JOBS:-$$(nproc)} dv/coverage/run_coverage.sh
+	@$(MAKE) --no-print-directory cov-clean
+	@$(MAKE) --no-print-directory -k -j$${JOBS:-$$(nproc)} cov-all; \
+	  $(MAKE) --no-print-directory cov-report
 
 # Formal proofs at reduced sizes
 formal:
 	@mkdir -p $(BUILD)/formal
 	@FORMAL_OUT=$(BUILD)/formal dv/formal/run_formal.sh
 
+# One proof, for make ci
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(BUILD)/formal
+	@start=$$(date +%s); FORMAL_OUT=$(BUILD)/formal dv/formal/run_formal.sh --only $*; rc=$$?; \
+	  $(call ci_note,formal $*); exit $$rc
+
+formal-report:
+	@FORMAL_OUT=$(BUILD)/formal dv/formal/run_formal.sh --report
+
+# The mutant rows, or some of them with MUTANT_ARGS="--only M04,M16"
 mutants:
-	@python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
+	+@python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants $(MUTANT_ARGS)
 
 # Equivalence of the netlist with the RTL, outside CI (tools/README.rst)
 eqcheck:
