@@ -165,6 +165,7 @@ module tb_regs_hist;
   int unsigned max_plain = 0;
   int unsigned max_checked = 0;
   int unsigned takes = 0;
+  int unsigned last_wait = 0;
   int unsigned refusals = 0;
   logic [NUM_CH-1:0] take_due = '0;
   hist_cfg_t [NUM_CH-1:0] take_set;
@@ -279,7 +280,8 @@ module tb_regs_hist;
       @(posedge clk);
       waited++;
     end while (!pready && waited < 400);
-    checked = write && addr[15:12] == 4'h1 && addr[7:0] == 8'h00;
+    last_wait = waited;
+    checked   = write && addr[15:12] == 4'h1 && addr[7:0] == 8'h00;
     if (checked) begin
       if (waited > max_checked) max_checked = waited;
       if (waited > CHECKED_MAX) fail($sformatf("access to 0x%04h took %0d cycles", addr, waited));
@@ -970,6 +972,41 @@ module tb_regs_hist;
     repeat (12) @(posedge clk);
   endtask
 
+  // Only a commit that turns HIST_EN on, among the histogram changes, runs the admission check
+  task automatic commit_checked(int ch, hset_t h, bit want_checked, string what);
+    write_hist_set(ch, h);
+    wr(ch_addr(ch, CTRL), 32'h3);
+    checks++;
+    if ((last_wait > PLAIN_MAX) != want_checked) begin
+      fail($sformatf(
+           "%s: commit took %0d cycles, admission check expected %0b", what, last_wait, want_checked
+           ));
+    end
+    take_commit(ch);
+    wait_rebuild(ch);
+  endtask
+
+  task automatic commit_admission();
+    hset_t h;
+    $display("regs_hist: histogram commits that run the admission check");
+    setup_channel(3, 10, 6);
+    write_hist_part(3, good_part(3));
+    h = good_set();
+    h.en = 0;
+    write_hist_set(3, h);
+    ctrl(3, 32'h3, 0, "enable of channel 3 without a histogram");
+    h.period = 9;
+    commit_checked(3, h, 0, "PERIOD alone without a histogram");
+    h.en = 1;
+    commit_checked(3, h, 1, "HIST_EN turned on");
+    h.period = 10;
+    h.step   = 4;
+    commit_checked(3, h, 0, "PERIOD and STEP of a histogram that is on");
+    h.en = 0;
+    commit_checked(3, h, 0, "HIST_EN turned off");
+    disable_and_drain(3);
+  endtask
+
   // Counters and events from the histogram unit and the DMA
   task automatic counters_events();
     logic [31:0] value;
@@ -1113,6 +1150,7 @@ module tb_regs_hist;
     commit_checks();
     static_refusals();
     commit_gating();
+    commit_admission();
     counters_events();
     set_over_clear();
 
