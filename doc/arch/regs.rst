@@ -575,7 +575,9 @@ HIST_EN on while HIST_BUSY is set and for a held commit applied by a
 disable. A monitor compares ``o_hist_take`` in every cycle with the taken
 commit of the cycle before and checks ``o_hist_cfg`` and ``o_rearm`` beside
 it, and another fails any geometry change requested during a rebuild that
-follows a take. The test also covers the three counters with both sources in
+follows a take. The access time of running commits shows that only a commit
+that turns HIST_EN on runs the admission check among the histogram changes.
+The test also covers the three counters with both sources in
 one cycle, each histogram event bit with its own interrupt enable, a set that
 meets its clear, the clearing of the counters and ``HIST_CONS_IDX`` at an
 enable, ``STATUS.HIST_BUSY`` and ``o_hist_share``. It reports
@@ -799,7 +801,9 @@ Known limits
 - The wait flag of the commit hold cannot hold a commit that the registered
   rebuild busy would not hold too, while the histogram unit raises its busy
   within two cycles of the take. A copy of the RTL without the flag passes
-  ``regs_hist``.
+  ``regs_hist``. The flag's end after four cycles without a rebuild is
+  reached only when the histogram unit breaks that promise, which an
+  assertion refuses, so no test reaches it.
 - A channel's old set stops counting only when a frame of its new set is
   dispatched or the channel is disabled. If the stream stops after the
   commit, or every new frame is dropped, the channel stays counted with
