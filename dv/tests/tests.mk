@@ -684,3 +684,11 @@ top_hist_isolation_share_C     := $(TOP_TB_C)
 top_hist_isolation_share_SEED  := 139
 top_hist_isolation_share_DUT   := hth_rtsa
 top_hist_isolation_share_ARGS  := +test=hist_isolation_share
+
+TESTS += top_hist_mix_share
+top_hist_mix_share_TOP   := tb_top
+top_hist_mix_share_FILES := $(TOP_TB_FILES)
+top_hist_mix_share_C     := $(TOP_TB_C)
+top_hist_mix_share_SEED  := 140
+top_hist_mix_share_DUT   := hth_rtsa
+top_hist_mix_share_ARGS  := +test=hist_mix_share

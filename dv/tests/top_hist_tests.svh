@@ -590,6 +590,147 @@ class test_hist_mix extends test_resv_mixes;
   endfunction
 endclass
 
+// An eight-channel mix drawn near the engine limit with the histogram share on, a histogram on
+// every trace channel, every channel reserved and run without loss
+class test_hist_mix_share extends tb_hist_base;
+  int log2n[8];
+  bit raw[8];
+  int log2p[8];
+  int hop[8];
+  int unsigned sp[8];
+  int period_cap = 12000;
+  int run_cycles = 300000;
+
+  function new(tb_env env);
+    super.new(env, "hist_mix_share");
+    tb_log::watchdog = 64'd8_000_000;
+    env.hist.auto_all = 1;
+    void'($value$plusargs("run_cycles=%d", run_cycles));
+  endfunction
+
+  // Size the drawn mix with the share on; returns A, or -1 when it is refused
+  function longint evaluate();
+    longint rate = 0;
+    bit [7:0] mask = '0;
+    foreach (sp[ch]) rate += 1_000_000 / sp[ch];
+    if (rate > 950_000) return -1;
+    for (int ch = 0; ch < 8; ch++) begin
+      int per = hop[ch] * int'(sp[ch]);
+      if (per > period_cap) return -1;
+      trial_set(ch, log2n[ch], raw[ch], log2p[ch], hop[ch], 64, per);
+      mask[ch] = !raw[ch];
+    end
+    if (!tb_hist_trial::fit(this, mask)) return -1;
+    return hth_m_mix_used();
+  endfunction
+
+  // Draw channel shapes, then shorten sample periods while the model admits the mix
+  function longint draw_mix(int top_log2n);
+    int best_log2n[8], best_log2p[8], best_hop[8];
+    bit best_raw[8];
+    int unsigned best_sp[8];
+    longint best = -1;
+    for (int trial = 0; trial < 40 && best < longint'(ADM_LIMIT_VALUE) * 90 / 100; trial++) begin
+      longint current;
+      for (int ch = 0; ch < 8; ch++) begin
+        int n_points;
+        log2n[ch] = ch == 0 ? top_log2n : draw(6, top_log2n);
+        n_points = 1 << log2n[ch];
+        raw[ch] = ch == 1 ? 1 : draw(0, 3) == 0;
+        log2p[ch] = draw(3, log2n[ch] < 8 ? log2n[ch] : 8);
+        hop[ch] = draw(n_points / 4, n_points);
+        sp[ch] = period_cap / hop[ch] < 1 ? 1 : period_cap / hop[ch];
+      end
+      current = evaluate();
+      for (int step = 0; step < 200; step++) begin
+        int ch = draw(0, 7);
+        int unsigned old = sp[ch];
+        int percent[4] = '{70, 85, 95, 110};
+        longint seen;
+        sp[ch] = old * percent[draw(0, 3)] / 100;
+        if (sp[ch] < 1) sp[ch] = 1;
+        seen = evaluate();
+        if (seen < 0 || seen < current) sp[ch] = old;
+        else current = seen;
+      end
+      current = evaluate();
+      if (current > best) begin
+        best = current;
+        best_log2n = log2n;
+        best_raw = raw;
+        best_log2p = log2p;
+        best_hop = hop;
+        best_sp = sp;
+      end
+    end
+    log2n = best_log2n;
+    raw = best_raw;
+    log2p = best_log2p;
+    hop = best_hop;
+    sp = best_sp;
+    return evaluate();
+  endfunction
+
+  task automatic body();
+    longint used;
+    int chans[$];
+    int fs = 0;
+    int unsigned none[8] = '{default: 0};
+    longint unsigned t0;
+    bit ok;
+    env.load_window(0, 0, 12, 1);
+    seed(32'd4242);
+    used = draw_mix(10);
+    if (used < 0) begin
+      tb_log::error("hist_mix_share: no mix drawn that admission gives with the share on");
+      return;
+    end
+    tb_log::info($sformatf("hist_mix_share: drawn with N up to 1024, A %0d of %0d with the share",
+                           used, ADM_LIMIT_VALUE));
+
+    // Set up and enable all eight, each enable checked against the model
+    for (int ch = 0; ch < 8; ch++) begin
+      tb_setup s = make_setup(ch, log2n[ch], raw[ch], log2p[ch], hop[ch], trial_granules[ch], fs);
+      fs += trial_granules[ch];
+      set_stream(ch, sp[ch]);
+      prepare(ch, s, trial_reserve[ch], trial_period[ch]);
+      enable(ch, 1, ok);
+      if (ok) chans.push_back(ch);
+    end
+
+    // Run every channel for a fixed time, then collect the records still to come
+    wait_window();
+    t0 = env.dig.cycle;
+    env.sb.auto_poll = 0;
+    foreach (chans[i]) env.dig.start(chans[i]);
+    while (env.dig.cycle - t0 < run_cycles) begin
+      longint unsigned sweep_start = env.dig.cycle;
+      poll_rings(chans);
+      env.wait_cycles(16);
+      if (env.dig.cycle - sweep_start > sweep_max) sweep_max = env.dig.cycle - sweep_start;
+    end
+    foreach (chans[i]) env.dig.stop(chans[i]);
+    foreach (chans[i]) env.dig.wait_quiet(chans[i]);
+    run_streams(chans, none, 200000, "hist_mix_share");
+
+    // No reserved frame lost, latency within L and two periods plus 4000
+    foreach (chans[i]) begin
+      int ch = chans[i];
+      longint unsigned limit = 2 * longint'(trial_period[ch]) + 4000;
+      expect_lossless(ch, "hist_mix_share");
+      measure_latency(ch, 1 << log2n[ch]);
+      check_latency_bound(ch, "hist_mix_share");
+      tb_log::check(latency_max[ch] <= limit, $sformatf(
+                    "hist_mix_share: ch%0d latency %0d cycles over %0d", ch, latency_max[ch], limit));
+      tb_log::result($sformatf("hist_mix_share_latency_ch%0d", ch), $sformatf(
+                     "%0d", latency_max[ch]), "cycles", $sformatf(
+                     "<= L %0d and <= %0d", hth_m_adm_latency(ch), limit));
+    end
+    tb_log::result("hist_mix_share_used", $sformatf("%0d", used), "cycles", "<= 117964");
+    foreach (chans[i]) retire(chans[i]);
+  endtask
+endclass
+
 // The port kept busy by raw records with 20% write stalls: pages swap on time, nothing skipped
 class test_hist_port_busy extends tb_hist_base;
   function new(tb_env env);

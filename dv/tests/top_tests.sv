@@ -3019,6 +3019,10 @@ package tb_tests;
         test_hist_isolation_share t = new(env);
         test = t;
       end
+      "hist_mix_share": begin
+        test_hist_mix_share t = new(env);
+        test = t;
+      end
       "hist_mix": begin
         test_hist_mix t = new(env);
         test = t;
