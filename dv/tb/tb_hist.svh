@@ -146,9 +146,6 @@ class tb_hist;
   int shadow_period[8];
   bit [31:0] cur_cfg[8];
   int cur_period[8];
-  bit [31:0] pend_cfg[8][$];
-  int pend_period[8][$];
-  int unsigned applied_seen[8];
 
   // Following of each channel's frames and ring
   bit follow[8];
@@ -234,8 +231,6 @@ class tb_hist;
       dropped_inside[ch] = 0;
       shadow_cfg[ch] = HIST_CFG_RESET;
       shadow_period[ch] = 1;
-      pend_cfg[ch].delete();
-      pend_period[ch].delete();
       forget_frames(ch);
       slot_mark[ch].delete();
     end
@@ -274,7 +269,8 @@ class tb_hist;
     if (!expect_err) hth_m_reg_write(ch, int'(offset), int'(value));
   endtask
 
-  // An accepted running commit of histogram fields, taken at the frame start the model takes it
+  // An accepted running commit of histogram fields; the model takes it at its frame start and
+  // the frames show it, so only a histogram turned on again starts a new close here
   function void queue_commit(int ch, bit [31:0] cfg_value, int period);
     if (cfg_value[0] && !shadow_cfg[ch][0]) begin
       final_seen[ch] = 0;
@@ -282,13 +278,6 @@ class tb_hist;
     end
     shadow_cfg[ch] = cfg_value;
     shadow_period[ch] = period;
-    pend_cfg[ch].push_back(cfg_value);
-    pend_period[ch].push_back(period);
-  endfunction
-
-  // A running commit that changes no histogram field
-  function void queue_same(int ch);
-    queue_commit(ch, shadow_cfg[ch], shadow_period[ch]);
   endfunction
 
   static function int clog2(longint value);
@@ -366,12 +355,9 @@ class tb_hist;
     follow[ch] = 1;
     closing[ch] = 0;
     final_seen[ch] = 0;
-    cur_cfg[ch] = shadow_cfg[ch];
-    cur_period[ch] = shadow_period[ch];
-    on_at_enable[ch] = shadow_cfg[ch][0];
-    pend_cfg[ch].delete();
-    pend_period[ch].delete();
-    applied_seen[ch] = t.commits_applied;
+    cur_cfg[ch] = hth_m_reg_read(ch, 32'h98);
+    cur_period[ch] = hth_m_reg_read(ch, 32'h9C) & 32'hFFFF;
+    on_at_enable[ch] = cur_cfg[ch][0];
     forget_frames(ch);
     prev_last[ch] = -1;
     prev_page[ch] = -1;
@@ -394,13 +380,6 @@ class tb_hist;
       int log2n, log2p, geo;
       bit raw, given;
       t.advance(longint'(t.seq));
-      while (t.commits_applied > applied_seen[ch]) begin
-        applied_seen[ch]++;
-        if (pend_cfg[ch].size() != 0) begin
-          cur_cfg[ch] = pend_cfg[ch].pop_front();
-          cur_period[ch] = pend_period[ch].pop_front();
-        end
-      end
       if (t.seq == s) break;
       if (!t.frame_start.exists(s)) begin
         tb_log::error($sformatf("ch%0d: frame %0d ran lazily, its points are lost", ch, s));
@@ -410,6 +389,11 @@ class tb_hist;
       log2n = hth_m_reg_read(ch, 32'h80) & 32'hF;
       raw = (hth_m_reg_read(ch, 32'h80) >> 4) & 1;
       log2p = hth_m_reg_read(ch, 32'h88) & 32'hF;
+
+      // The model keeps a commit pending until the frame that takes it runs, so its committed
+      // histogram set is frame s's even when the next frame's commit has been handed over
+      cur_cfg[ch] = hth_m_reg_read(ch, 32'h98);
+      cur_period[ch] = hth_m_reg_read(ch, 32'h9C) & 32'hFFFF;
       given = cur_cfg[ch][0] && !raw;
       f_given[ch][s] = given;
       f_cfg[ch][s] = cur_cfg[ch];
