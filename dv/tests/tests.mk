@@ -692,3 +692,11 @@ top_hist_mix_share_C     := $(TOP_TB_C)
 top_hist_mix_share_SEED  := 140
 top_hist_mix_share_DUT   := hth_rtsa
 top_hist_mix_share_ARGS  := +test=hist_mix_share
+
+TESTS += top_hist_commit_hold
+top_hist_commit_hold_TOP   := tb_top
+top_hist_commit_hold_FILES := $(TOP_TB_FILES)
+top_hist_commit_hold_C     := $(TOP_TB_C)
+top_hist_commit_hold_SEED  := 141
+top_hist_commit_hold_DUT   := hth_rtsa
+top_hist_commit_hold_ARGS  := +test=hist_commit_hold

@@ -1002,6 +1002,66 @@ class test_hist_geometry extends tb_hist_base;
   endtask
 endclass
 
+// A second histogram commit held while a geometry change waits for its first frame at the unit
+class test_hist_commit_hold extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "hist_commit_hold");
+    tb_log::watchdog = 64'd2_000_000;
+  endfunction
+
+  task automatic body();
+    tb_setup s = make_setup(0, 10, 0, 6, 1024, 8, 0);
+    int chans[$] = '{0};
+    tb_cfg_event e = new();
+    bit [31:0] status;
+    bit err;
+    int unsigned at;
+    env.load_window(0, 0, 10, 1);
+    start_hist(0, s, hist_set(0, 6, 4, 6, 1500, 4, 0, 1), 4);
+    stream_frames(0, s, 6);
+    wait_traces(0);
+
+    // A changes FLOOR; it is taken by the next frame start, frame 6
+    hist_commit(0, no_offsets, no_values, hist_cfg_word(1, 4, 6, 1400), 4);
+    stream_frames(0, s, 1);
+
+    // Frame 6 has completed but not reached the unit, so B (STEP) waits past frame 7's start
+    at = env.sb.track[0].stream_len() + 1024;
+    env.apb.write_check(ch_addr(0, C_HIST_CFG), hist_cfg_word(1, 4, 5, 1400), 0, "HIST_CFG");
+    e.offsets.push_back(C_HIST_CFG);
+    e.values.push_back(hist_cfg_word(1, 4, 5, 1400));
+    env.apb.write(ch_addr(0, C_CTRL), 32'h3, err);
+    tb_log::check(!err, "hist_commit_hold: the second commit refused");
+    e.at = at;
+    e.commit = 1;
+    env.sb.track[0].events.push_back(e);
+    env.hist.queue_commit(0, hist_cfg_word(1, 4, 5, 1400), 4);
+
+    // Frame 7 starts with B still pending
+    env.dig.start(0, 1024);
+    env.wait_cycles(200);
+    env.ch_status(0, status);
+    tb_log::check(status[ST_COMMIT_PENDING], $sformatf(
+                  "hist_commit_hold: STATUS 0x%0h, the second commit not pending in frame 7", status));
+    env.ch_read(0, C_CTRL, status);
+    tb_log::check(status[CTRL_COMMIT], "hist_commit_hold: CTRL.COMMIT reads 0 in frame 7");
+    env.dig.wait_quiet(0);
+
+    // Frame 8's start takes B, since frame 6 has reached the unit by then
+    env.dig.start(0, 1024);
+    env.wait_cycles(200);
+    env.ch_status(0, status);
+    tb_log::check(!status[ST_COMMIT_PENDING], $sformatf(
+                  "hist_commit_hold: STATUS 0x%0h, the second commit still pending in frame 8",
+                  status));
+    env.dig.wait_quiet(0);
+    stream_frames(0, s, 8);
+    wait_traces(0);
+    finish_hist(0, "hist_commit_hold");
+    hist_results("hist_commit_hold", chans);
+  endtask
+endclass
+
 // A geometry commit while the previous page is read out
 class test_hist_commit_readout extends tb_hist_base;
   function new(tb_env env);
@@ -1476,6 +1536,8 @@ class test_hist_registers extends tb_hist_base;
     begin
       tb_cfg_event e = new();
       e.at = env.sb.track[2].stream_len();
+      e.offsets.push_back(C_HIST_PERIOD);
+      e.values.push_back(3);
       e.commit = 1;
       env.sb.track[2].events.push_back(e);
     end

@@ -3023,6 +3023,10 @@ package tb_tests;
         test_hist_mix_share t = new(env);
         test = t;
       end
+      "hist_commit_hold": begin
+        test_hist_commit_hold t = new(env);
+        test = t;
+      end
       "hist_mix": begin
         test_hist_mix t = new(env);
         test = t;
