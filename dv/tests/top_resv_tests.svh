@@ -953,10 +953,12 @@ class test_resv_isolation extends tb_resv_base;
     int b = 1;
     int steady[5] = '{2, 3, 4, 5, 6};
     int loose = 7;
-    int sizes[8] = '{10, 9, 11, 10, 8, 7, 6, 12};
-    int hops[8] = '{512, 512, 1024, 512, 256, 64, 32, 2048};
+    // The raw channel has 256 points, because the port-sharing unload of raw 1024-point frames
+    // puts its own latency bound past two frame periods plus 4,000 cycles in this mix
+    int sizes[8] = '{10, 9, 11, 8, 8, 7, 6, 12};
+    int hops[8] = '{512, 512, 1024, 256, 256, 64, 32, 2048};
     int raws[8] = '{0, 0, 0, 1, 0, 0, 0, 0};
-    int points[8] = '{8, 7, 8, 10, 6, 5, 4, 8};
+    int points[8] = '{8, 7, 8, 8, 6, 5, 4, 8};
     int parts[8] = '{6, 5, 12, 6, 3, 1, 1, 16};
     int reserves[8] = '{11, 11, 11, 11, 11, 11, 11, 0};
     int fs = 0;
