@@ -833,11 +833,13 @@ module tb_dma;
   // them while the older one waits, until the 256th must wait for the window.
   localparam int unsigned WINDOW_RECORDS = 300;
 
+  int unsigned window_waited;
+
   task automatic window_pass(output int unsigned waited, output int unsigned flagged);
     int unsigned flagged_before, short_sent;
     bit older_sent;
     older_sent = 1'b0;
-    waited = 0;
+    window_waited = 0;
     flagged_before = n_flagged_pubs;
     // Keep the port busy with captures, so that queue 1 fills
     u_caps.full_share = 1'b1;
@@ -848,7 +850,7 @@ module tb_dma;
     fork
       forever begin
         @(posedge clk);
-        if (dut.cand_valid[0] && dut.cand_last[0] && !dut.eligible[0]) waited++;
+        if (dut.cand_valid[0] && dut.cand_last[0] && !dut.eligible[0]) window_waited++;
       end
     join_none
     fork
@@ -870,6 +872,7 @@ module tb_dma;
     join
     drain();
     disable fork;
+    waited  = window_waited;
     flagged = n_flagged_pubs - flagged_before;
     $display(
         "port hold: window pass, %0d short records ahead in queue 1, queue 0 waited %0d cycles for the window, %0d records published from it",
