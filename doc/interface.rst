@@ -633,8 +633,8 @@ Mode changes
 - A commit that changes only PERIOD, or no histogram field, changes
   nothing in the histogram.
 - While a geometry change of a channel waits for the first frame of its
-  set to reach the unit, a second commit that changes a histogram field
-  stays pending (``CTRL.COMMIT`` and ``STATUS.COMMIT_PENDING`` read 1) and is
+  set to reach the unit, a second commit that changes ``HIST_EN``, LOG2R,
+  STEP or FLOOR stays pending (``CTRL.COMMIT`` and ``STATUS.COMMIT_PENDING`` read 1) and is
   taken at a later frame start. A commit that turns ``HIST_EN`` on while the
   channel's own ``STATUS.HIST_BUSY`` is set stays pending in the same way
   until the bit clears.
@@ -1433,7 +1433,7 @@ Global registers
      - Bits 14:0 charged cost of a trace frame, ``S * (N/8 + 16) + 32``, and
        bits 30:16 of a raw frame, that plus ``U - N/8`` with U the raw unload
        of Admission, in engine cycles, both for a mix whose smallest N is
-       this N. There is one register for each log2(N) from 6 to 13
+       this N and with the histogram share in force. There is one register for each log2(N) from 6 to 13
 
 Channel registers
 ~~~~~~~~~~~~~~~~~
