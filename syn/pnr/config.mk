@@ -56,7 +56,14 @@ export PLACE_DENSITY ?= 0.60
 # 24 sinks within 80 um. With the default cells and clusters the frame store's
 # registers were clocked 2.5 ns after the edge, which took most of the
 # registered output share, and hold repair padded every input by as much again.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -root_buf sg13g2_buf_16 \
+# The DMA's tree came out latest with these cells and earliest with the
+# default cells in clusters of at most 12 sinks within 40 um (2.75 against
+# 2.13 ns on the same placement), so it keeps the default cells.
+ifeq ($(DESIGN_NAME),hth_dma)
+  export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -sink_clustering_size 12 \
+    -sink_clustering_max_diameter 40
+endif
+export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -root_buf sg13g2_buf_16 \
   -buf_list {sg13g2_buf_16 sg13g2_buf_8} -sink_clustering_size 24 -sink_clustering_max_diameter 80
 
 # Time the reset once placement has buffered it
