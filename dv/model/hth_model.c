@@ -1803,9 +1803,9 @@ static void turn_commit(void) {
 void hth_m_turn_reset(void) {
   int ch;
   if (!turn_w) {
-    turn_w = calloc(TURN_WORLDS, sizeof(turn_world_t));
-    turn_next = calloc(TURN_WORLDS, sizeof(turn_world_t));
-    turn_hash = calloc(2 * TURN_WORLDS, sizeof(uint32_t));
+    turn_w = (turn_world_t *)calloc(TURN_WORLDS, sizeof(turn_world_t));
+    turn_next = (turn_world_t *)calloc(TURN_WORLDS, sizeof(turn_world_t));
+    turn_hash = (uint32_t *)calloc(2 * TURN_WORLDS, sizeof(uint32_t));
   }
   memset(turn_c, 0, sizeof(turn_c));
   memset(turn_e, 0, sizeof(turn_e));
