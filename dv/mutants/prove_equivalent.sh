@@ -37,6 +37,11 @@ rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
 cp -r "$ROOT/rtl" "$work/gold/rtl"
 cp -r "$ROOT/rtl" "$work/gate/rtl"
+
+# Copy the proof's own reader modules, which both designs read unchanged
+for extra in "$ROOT/dv/mutants/eqy/${ID}"_*.sv; do
+  [ -e "$extra" ] && cp "$extra" "$work/"
+done
 ROW="$row" python3 - "$work/gate" <<'EOF' || fail "mutant line does not match the table"
 import os, pathlib, sys
 fields = os.environ["ROW"].split("\t")
@@ -44,7 +49,13 @@ path = pathlib.Path(sys.argv[1]) / fields[2]
 lines = path.read_text().splitlines(keepends=True)
 index = int(fields[3]) - 1
 if index >= len(lines) or lines[index].strip() != fields[6]:
-    sys.exit(1)
+    # Follow a line that edits above it have moved, if its text is still unique, as
+    # the runner does
+    matches = [i for i, text in enumerate(lines) if text.strip() == fields[6]]
+    if len(matches) != 1:
+        sys.exit(1)
+    index = matches[0]
+    print(f"prove {fields[0]}: line moved from {fields[3]} to {index + 1}")
 indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
 lines[index] = indent + fields[7] + "\n"
 path.write_text("".join(lines))
