@@ -52,19 +52,22 @@ export MAX_ROUTING_LAYER = TopMetal1
 export PLACE_DENSITY ?= 0.60
 
 # Clock tree
-# Build the tree from the two largest buffers with leaf clusters of at most
-# 24 sinks within 80 um. With the default cells and clusters the frame store's
-# registers were clocked 2.5 ns after the edge, which took most of the
-# registered output share, and hold repair padded every input by as much again.
-# The DMA's tree came out latest with these cells and earliest with the
-# default cells in clusters of at most 12 sinks within 40 um (2.75 against
-# 2.13 ns on the same placement), so it keeps the default cells.
+# The tree's latency moves by up to 0.6 ns with its cells and leaf clusters,
+# and differently from unit to unit, so each setting below was taken from
+# trees built on the unit's own placement. The frame store and the
+# detectors are built from the two largest buffers with leaf clusters of at
+# most 24 sinks within 80 um, which clocked the frame store's registers at
+# 2.0 ns where the default tree took 2.5 ns. The DMA keeps the default cells
+# in clusters of at most 12 sinks within 40 um (2.13 against 2.53 ns). The
+# other units keep the flow's default tree.
+ifneq ($(filter $(DESIGN_NAME),hth_fstore hth_detect),)
+  export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -root_buf sg13g2_buf_16 \
+    -buf_list {sg13g2_buf_16 sg13g2_buf_8} -sink_clustering_size 24 -sink_clustering_max_diameter 80
+endif
 ifeq ($(DESIGN_NAME),hth_dma)
   export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -sink_clustering_size 12 \
     -sink_clustering_max_diameter 40
 endif
-export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -root_buf sg13g2_buf_16 \
-  -buf_list {sg13g2_buf_16 sg13g2_buf_8} -sink_clustering_size 24 -sink_clustering_max_diameter 80
 
 # Time the reset once placement has buffered it
 export PRE_CTS_TCL = $(PNR_DIR)/time_reset.tcl
