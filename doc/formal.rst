@@ -17,11 +17,18 @@ harness, which its own testbench drives.
 Running the proofs
 ------------------
 
-Run ``dv/formal/run_formal.sh`` from anywhere in the repository. It runs every
-proof of the table below, prints a line as each one starts and ends, and
-closes with ``N passed, N failed``. It exits non-zero when any proof fails,
-errors, times out or ends undecided, and also when ``sby`` or ``yosys`` is
-missing. You can set these variables:
+Run ``dv/formal/run_formal.sh`` from anywhere in the repository, or ``make
+formal``. It runs every proof of its list, the longest first, prints a line as
+each one starts and ends, and closes with each proof's time against its limit
+and ``formal: N passed, N failed``. It exits non-zero when any proof fails,
+errors, times out or ends undecided, when ``sby`` or ``yosys`` is missing, and
+when a task of a ``.sby`` file in ``dv/formal`` is missing from the list or a
+listed task does not exist. A new proof therefore needs its line in the list,
+with a name, the ``.sby`` file, the task and a limit.
+
+Every proof has a wall-clock limit of its own in the list, at least three
+times the longest time that it took on a loaded machine (see the results
+below), and a proof stopped at its limit fails. You can set these variables:
 
 .. list-table::
    :header-rows: 1
@@ -34,12 +41,17 @@ missing. You can set these variables:
      - Proofs run at the same time
    * - ``FORMAL_LIMIT``
      - 300
-     - Wall-clock limit of one proof in seconds, except
-       ``sched_bound_induct``, which has a limit of 1,800 s of its own and
-       starts first
+     - Limit in seconds of a listed proof that has none of its own
    * - ``FORMAL_OUT``
      - ``build/formal``
-     - Work folders, logs, ``NAME.result`` and ``NAME.summary``
+     - Work folders, logs, ``NAME.result``, ``NAME.summary`` and
+       ``NAME.time``
+
+The script also takes ``--list``, which prints the proof names in start
+order, ``--only NAME,NAME``, which runs the named proofs, and ``--report``,
+which counts the results in ``FORMAL_OUT`` and fails on a proof that has
+none. ``make ci`` runs each proof as a job of its own with ``--only`` and
+counts them with ``--report`` at the end.
 
 ``NAME.summary`` holds the solver's summary, including the failed assertion,
 its step and the path of the counterexample trace (VCD).
@@ -218,15 +230,8 @@ output of both record sources, so it holds for any burst requests.
 Results
 -------
 
-All proofs but ``sched_bound_induct`` are bounded (BMC). The table gives the
-results of one run of ``dv/formal/run_formal.sh`` (``make formal``) with its
-default number of jobs on 8 cores, in which the longest proof took 194 s,
-except the four scheduler runs, which were repeated on the current scheduler
-with ``sby`` (see the limits below). Times are wall clock with other proofs
-running alongside. With ``sched_bound_induct`` the suite takes at least as
-long as that proof, which took 400 s in ``make ci`` beside the coverage run
-and 11 to 16 minutes on a machine loaded with other proofs and simulations.
-``make ci`` runs the proofs beside the coverage run.
+All proofs but ``sched_bound_induct`` are bounded (BMC). Every proof of the
+table passed. Their times and limits are given in the next section.
 
 .. list-table::
    :header-rows: 1
@@ -237,112 +242,102 @@ and 11 to 16 minutes on a machine loaded with other proofs and simulations.
      - Engine
      - Depth
      - Result
-     - Time
    * - ``agen_n16``
      - Generators
      - N = 16, 4-bit addresses
      - smtbmc yices
      - 6, whole stage
      - pass
-     - 2 s
    * - ``agen_n32``
      - Generators
      - N = 32, 6-bit addresses
      - smtbmc yices
      - 10, whole stage
      - pass
-     - 3 s
    * - ``agen_n16w12``, ``agen_n32w12``
      - Generators
      - N = 16 and 32, 12-bit addresses
      - smtbmc yices
      - 6 and 10, whole stage
      - pass
-     - 3 s, 4 s
    * - ``agen_n64``
      - Generators
      - N = 64
      - smtbmc yices
      - 14, whole stage
      - pass
-     - 7 s
    * - ``agen_n128``
      - Generators
      - N = 128
      - smtbmc yices
      - 22, whole stage
      - pass
-     - 33 s
    * - ``agen_n256``
      - Generators
      - N = 256
      - smtbmc yices
      - 38, whole stage
      - pass
-     - 141 s
    * - ``seq_n64``
      - ``hth_fft_seq``
      - N = 64
      - abc bmc3
      - 70
      - pass
-     - 155 s
    * - ``queue_order``
      - ``hth_sched_queue``
      - 8 channels of 64
      - smtbmc yices
      - 12
      - pass
-     - 69 s
    * - ``queue_kept``
      - ``hth_sched_queue``
      - 8 channels of 64
      - smtbmc yices
      - 14
      - pass
-     - 55 s
    * - ``queue_conserve``
      - ``hth_sched_queue``
      - 8 channels of 64
      - abc bmc3
      - 16
      - pass
-     - 29 s
    * - ``sched_bound_one``
      - ``hth_sched``
      - 1 reserved and 1 unreserved channel, queues of 2, window of 32
      - abc scorr, bmc3
      - 48
      - pass
-     - 154 s
    * - ``sched_bound_two``
      - ``hth_sched``
      - 2 reserved and 1 unreserved channel, queues of 2, window of 32
      - abc scorr, bmc3
      - 48
      - pass
-     - 56 s
    * - ``sched_bound_induct``
      - ``hth_sched`` with invariants
      - 1 reserved and 1 unreserved channel, queues of 2, window of 32
      - smtbmc yices, k-induction
      - 20, every depth
      - pass
-     - 516 s
    * - ``dma_burst``
      - ``hth_dma``
      - 2 sources, reduced set-ups
      - smtbmc bitwuzla
      - 14
      - pass
-     - 91 s
    * - ``dma_outstanding``
      - ``hth_dma``, sources cut
      - 2 sources
      - abc bmc3
      - 18
      - pass
-     - 9 s
+   * - ``persist_update``
+     - Histogram update lanes
+     - Four update lanes on the bank wheel
+     - smtbmc bitwuzla
+     - 32
+     - pass
 
 Each harness also has a cover run, which must reach its cover statement for
 the suite to pass. It shows how far into the behaviour a depth reaches:
@@ -367,6 +362,129 @@ the suite to pass. It shows how far into the behaviour a depth reaches:
    * - Eight bursts outstanding with the sources cut
        (``dma_outstanding_cover``)
      - 11
+
+Limits and times
+----------------
+
+Every proof has a wall-clock limit in the list of ``dv/formal/run_formal.sh``,
+at least three times the time that it took in the run below, and a proof
+stopped at its limit fails. The times are of one run of ``make formal``
+(``JOBS`` = 4) on commit 2ef8e59, on 8 cores that other jobs loaded to a load
+average of 25 to 40 throughout the run, so they are several times what a
+proof takes alone (``seq_n64`` took 155 s and ``agen_n256`` 141 s in an
+earlier run with fewer other jobs). The suite took 25 minutes. In that run
+``sched_bound_two`` was stopped by its earlier limit of 600 s at depth 41, so
+it was run again with ``sby`` under the same load, and the table gives that
+run. It took 1,688 s of wall clock for 280 s of processor time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Time (s)
+     - Limit (s)
+   * - ``sched_bound_induct``
+     - 1,173
+     - 3,600
+   * - ``sched_bound_two``
+     - 1,688
+     - 5,100
+   * - ``sched_bound_one``
+     - 1,029
+     - 3,300
+   * - ``agen_n256``
+     - 608
+     - 2,100
+   * - ``seq_n64``
+     - 553
+     - 1,800
+   * - ``persist_update``
+     - 441
+     - 1,500
+   * - ``dma_burst``
+     - 271
+     - 900
+   * - ``queue_order``
+     - 228
+     - 900
+   * - ``queue_kept``
+     - 180
+     - 600
+   * - ``sched_bound_cover``
+     - 136
+     - 600
+   * - ``agen_n128``
+     - 104
+     - 600
+   * - ``queue_conserve``
+     - 94
+     - 300
+   * - ``dma_cover``
+     - 75
+     - 300
+   * - ``dma_outstanding``
+     - 69
+     - 300
+   * - ``seq_n64_cover``
+     - 42
+     - 300
+   * - ``agen_n16w14``
+     - 37
+     - 300
+   * - ``agen_n16w12``
+     - 32
+     - 300
+   * - ``agen_n16``
+     - 29
+     - 300
+   * - ``agen_n32_cover``
+     - 28
+     - 300
+   * - ``agen_n64w14``
+     - 28
+     - 300
+   * - ``agen_n64w14_cover``
+     - 28
+     - 300
+   * - ``agen_n64_cover``
+     - 26
+     - 300
+   * - ``agen_n64``
+     - 24
+     - 300
+   * - ``agen_n32w12_cover``
+     - 23
+     - 300
+   * - ``agen_n16w12_cover``
+     - 22
+     - 300
+   * - ``agen_n32w14``
+     - 21
+     - 300
+   * - ``agen_n16_cover``
+     - 20
+     - 300
+   * - ``agen_n32w12``
+     - 19
+     - 300
+   * - ``agen_n32``
+     - 13
+     - 300
+   * - ``dma_outstanding_cover``
+     - 10
+     - 300
+   * - ``persist_update_cover``
+     - 9
+     - 300
+   * - ``agen_n128_cover``
+     - 7
+     - 300
+   * - ``agen_n256_cover``
+     - 7
+     - 300
+   * - ``queue_cover``
+     - 6
+     - 300
 
 Limits of the proofs
 --------------------
@@ -394,9 +512,7 @@ mix is proved for every depth (see below). The second is proved to depth 48
 only. That depth holds one window refill and at most three arrivals of
 channel 0, so a queue that stays full for several windows is not reached,
 and a wait of 54 cycles cannot be reached, so only channel 0's bound of 34
-is checked. The four scheduler runs of the table were made with ``sby``
-directly on the current scheduler, not in the suite run, two at a time on a
-loaded machine. In the first mix the longest wait of channel 0 seen is 8
+is checked. In the first mix the longest wait of channel 0 seen is 8
 cycles, both within 40 cycles of reset (a bounded run outside the suite found no
 wait of 9 cycles to depth 40) and in the 200,000 cycles of
 ``make test-frm_sched_harness``, against a bound of 14. The proofs show that

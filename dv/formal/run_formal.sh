@@ -13,8 +13,8 @@ jobs=${JOBS:-4}
 # at least three times the time that the proof took on a loaded machine.
 proofs=(
   "sched_bound_induct sched_bound.sby induct 3600"
+  "sched_bound_two sched_bound.sby two 5100"
   "sched_bound_one sched_bound.sby one 3300"
-  "sched_bound_two sched_bound.sby two 3600"
   "agen_n256 agen.sby n256 2100"
   "seq_n64 seq.sby n64_bmc 1800"
   "persist_update persist.sby update 1500"
