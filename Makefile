@@ -53,7 +53,7 @@ ci:
 
 # Builds and proofs that take longest come first, then the long runs, which wait
 # for their benches, then the mutants, which take job slots as they go
-CI_LONG_PROOFS := sched_bound_induct sched_bound_one sched_bound_two agen_n256 seq_n64 persist_update
+CI_LONG_PROOFS := sched_bound_induct sched_bound_two sched_bound_one agen_n256 seq_n64 persist_update
 ci-jobs: $(wordlist 1,2,$(COV_BUILDS)) $(addprefix formal-,$(filter $(FORMAL_PROOFS),$(CI_LONG_PROOFS))) \
   $(addprefix cov-run-,$(filter $(LONG_TESTS),$(COV_TESTS))) \
   $(addprefix test-,$(filter $(LONG_TESTS),$(TESTS))) \
