@@ -1734,23 +1734,29 @@ class test_adm_widths_8192 extends tb_8192_base;
     // Reserved sums past 2^16, and RESERVE values whose sums wrap a 17-bit field below the limit
     expect_write(RAW, C_RESERVE, 8, 0);
     read_adm(used, beats);
-    tb_log::check(used == 112768 && beats == 32800, $sformatf(
-                  "adm_widths_8192: ADM_USED %0d ADM_BEATS %0d with RESERVE 8, expected 112768 and 32800",
+    tb_log::check(used == 103872 && beats == 32800, $sformatf(
+                  "adm_widths_8192: ADM_USED %0d ADM_BEATS %0d with RESERVE 8, expected 103872 and 32800",
                   used,
                   beats));
-    expect_write(RAW, C_RESERVE, 9, 2);
+    expect_write(RAW, C_RESERVE, 9, 0);
+    read_adm(used, beats);
+    tb_log::check(used == 116856 && beats == 36900, $sformatf(
+                  "adm_widths_8192: ADM_USED %0d ADM_BEATS %0d with RESERVE 9, expected 116856 and 36900",
+                  used,
+                  beats));
+    expect_write(RAW, C_RESERVE, 10, 2);
     expect_write(RAW, C_RESERVE, 1024, 2);
     expect_write(RAW, C_RESERVE, 1025, 2);
     expect_write(RAW, C_RESERVE, 2047, 2);
-    tb_log::result("adm_widths_8192_used_max", $sformatf("%0d", used), "cycles", "112768");
+    tb_log::result("adm_widths_8192_used_max", $sformatf("%0d", used), "cycles", "116856");
 
-    // A 64-point channel raises the raw cost to 15,112 and is refused until RESERVE drops to 7
+    // A 64-point channel raises the raw cost to 17,040 and is refused until RESERVE drops to 6
     b = make_setup(SMALL, 6, 0, 3, 64, 1, 17);
     b.table_id = 2;
     set_stream(SMALL, 1);
     prepare(SMALL, b, 4, 200000);
     enable(SMALL, 0, ok);
-    expect_write(RAW, C_RESERVE, 7, 0);
+    expect_write(RAW, C_RESERVE, 6, 0);
     enable(SMALL, 1, ok);
     if (!ok) return;
     check_adm_regs("adm_widths_8192: raw 8192 points beside 64 points");
@@ -1768,7 +1774,7 @@ class test_adm_widths_8192 extends tb_8192_base;
   // The model's decision on the PERIOD of the 64-point channel in this mix
   function int hth_m_mix_clear_eval(int per);
     hth_m_mix_clear();
-    hth_m_mix_set(RAW, 13, 1, 10, 8192, 0, 0, 17, 7, LONG_PERIOD);
+    hth_m_mix_set(RAW, 13, 1, 10, 8192, 0, 0, 17, 6, LONG_PERIOD);
     hth_m_mix_set(SMALL, 6, 0, 3, 64, 0, 0, 1, 4, per);
     return hth_m_mix_eval() != 0 ? 0 : 2;
   endfunction
