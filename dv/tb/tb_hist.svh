@@ -143,7 +143,6 @@ class tb_hist;
   // Settings written through this class, and the sets in force
   tb_hist_set cfg[8];
   bit [31:0] shadow_cfg[8];
-  int shadow_period[8];
   bit [31:0] cur_cfg[8];
   int cur_period[8];
 
@@ -191,13 +190,11 @@ class tb_hist;
   int extension_max[8];
   longint unsigned latency_max[8];
   longint unsigned readout_max[8];
-  longint unsigned readout_stalls[8];
   int unsigned below_floor[8];
   int unsigned above_top[8];
 
   // Histograms on every channel that a test enables, for the reruns of other tests
   bit auto_all = 0;
-  bit [7:0] auto_skip = '0;
   int auto_next_granule = 0;
   int auto_period = 4;
   int unsigned poll_cycles = 150;
@@ -230,7 +227,6 @@ class tb_hist;
       drops_ok[ch] = 0;
       dropped_inside[ch] = 0;
       shadow_cfg[ch] = HIST_CFG_RESET;
-      shadow_period[ch] = 1;
       forget_frames(ch);
       slot_mark[ch].delete();
     end
@@ -259,7 +255,6 @@ class tb_hist;
     write_checked(ch, C_HIST_CFG, s.cfg_word(), 0);
     write_checked(ch, C_HIST_PERIOD, s.period, 0);
     shadow_cfg[ch] = s.cfg_word();
-    shadow_period[ch] = s.period;
     mem.add_region(s.ring_base, longint'(s.slot_count) << s.slot_log2, ch, "histogram ring");
   endtask
 
@@ -277,7 +272,6 @@ class tb_hist;
       closing[ch] = 0;
     end
     shadow_cfg[ch] = cfg_value;
-    shadow_period[ch] = period;
   endfunction
 
   static function int clog2(longint value);
@@ -290,7 +284,7 @@ class tb_hist;
   task automatic auto_fields(int ch, tb_setup s);
     tb_hist_set h;
     int need;
-    if (!auto_all || s == null || auto_skip[ch]) return;
+    if (!auto_all || s == null) return;
 
     // Wait for the channel's previous final record, which holds its histogram fields
     if (follow[ch]) begin
