@@ -26,7 +26,19 @@ Features not built
 Failing tests
 -------------
 
-No test is known to fail.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``top_hist_mix``
+     - The rerun of drawn mix 0 with a histogram on every channel. The mix
+       was drawn without the histogram share, near the engine and latency
+       limits, and with the share on, admission refuses the enable of its
+       last channel (N 512, ``RESERVE`` 32, ``PERIOD`` 2,368) with
+       ``ADM_REFUSED``, as the specification and the model give it. The
+       test expects the enable admitted. ``top_hist_mix_share`` draws a
+       mix with the share on and passes
 
 Targets and figures
 -------------------
@@ -178,13 +190,24 @@ Scheduling and admission:
   After a running commit to another window table, the old table can be
   rewritten while frames of the old set still wait for an engine and read
   it later. This holds for every N.
-- The charged unload of a raw 8192-point frame (7,808 cycles) comes from a
-  beat-by-beat model of the arbitration, run while the rule was written,
-  not from a measurement. It does not cover the DMA's head-of-line hold
-  (under Timing and structure), and no charge covers chains of raw frames
-  on one engine while the port is shared three ways for long: each unload
-  can then start behind a full queue, for N up to 4096 too. The unload
-  charges of those sizes are those of the first release.
+- The raw unload tables of Admission come from a model of the port's
+  arbitration (``dv/units/dma/raw_unload.py``) with an allowance for the
+  place in the port's turn of 64 cycles (86 with the histogram share on)
+  that was sized by test. The tightest measured case is 573 cycles against
+  600 (``make test-dma_port_chain``). They assume a memory that takes every
+  beat at once.
+- No charge covers a record queue filled by small trace records whose
+  bursts are split. A chain of 64-point traces whose payloads cross a 4 KB
+  page fills a queue at 108 port cycles per 12-beat record, and a raw
+  4096-point unload behind it took 15,761 cycles (17,153 with the histogram
+  share on) against a charge of 6,916 (``make test-dma_port_chain``). Mixes
+  of trace records alone can fill a queue in the same way, and the unload
+  of a trace frame behind such a queue then waits longer than its U.
+- The top-level port tests reach the worst cases of the unload tables only
+  in part. In ``top_port_chain`` a capture took its share of the port
+  beside one raw 4096-point unload only (2,171 cycles against 4,545), the
+  raw 8192-point unloads overlapped each other but never a capture, and
+  only the 256-point channel of that test is reserved.
 - A read of ``ADM_USED`` in the cycle the intake takes a commit can take
   ``N_min`` and ``U_max`` from before the commit and the channel's sets from
   after it.
@@ -235,6 +258,60 @@ Capture and draining:
 - Detector busy for a block-average frame that produces no record is
   checked against a 64-cycle limit, not measured.
 
+Histograms:
+
+- The histogram unit clears one partition at a time, four cells a clock,
+  so channels enabled together skip their first frames for up to 16,400
+  cycles while the others' pages are cleared (the rule is in the
+  specification, ``make test-top_hist_floor_step``).
+- Traces of 8 points update below two points a clock, because their cells'
+  banks depend on the row too. A frame takes at most 32 clocks, which is
+  enough for every admitted mix.
+- The proof that no increment is lost or duplicated is bounded, at depth 32
+  (four turns of the bank wheel), at a reduced size (8 cells a bank, 4-row
+  buffers), for the update lanes and the banks only
+  (``persist_update``). An unbounded attempt did not finish in 15 minutes.
+  The intake of points and the channel control are checked in simulation
+  only, as are the DMA's histogram source and reorder window, whose proof
+  harness ties the histogram inputs idle.
+- A geometry change that reaches the unit while its pages are being
+  cleared closes no page, and no test makes this case.
+- The register block's hold of a histogram commit has a wait flag that no
+  legal stimulus shows, and its fallback after four cycles is not tested
+  (mutant M111, see the mutant section of :doc:`verification`).
+- The argument that the beats limit and the ready-queue bound of admission
+  never refuse on their own (register notes, Known limits) was not redone
+  for the raw unload tables and the histogram share. A random search of
+  about 3.5 million admitted states found no such refusal, and that search
+  was not kept.
+- The draining bound's model (``dv/units/regs/unload_model.py``) does not
+  include histogram bursts, and no test drains a channel while the port is
+  kept busy by histogram records of other channels.
+- The scheduler's testbench drives the histogram share low only, so the
+  round robin's raw charges with the share on are exercised in the
+  top-level histogram tests alone.
+- The specification gives no number for how long a page's readout can take
+  while the other sources keep the port busy. ``top_hist_port_busy`` checks
+  a 16,384-cell page's readout (45,600 cycles for 130 bursts under 20% write
+  stalls) against a bound of about 53,000 cycles that the test derives from
+  the rule of one grant in 17.
+- ``top_hist_rate_1024_75`` runs one 1024-point channel at 75% overlap at
+  40 MS/s, two points a clock, not at the highest admitted rate (a frame
+  every 424 cycles, 2.4 points a clock), because the test's digitizer takes
+  only whole sample periods. ``top_hist_rate_1024_75_engine`` feeds the
+  channel as fast as both engines take frames (0 skipped), but as an
+  unreserved channel, not an admitted mix.
+- The histogram scoreboard places skipped frames at the start of a record
+  (clearing) or at its end (full page), so a skip in the middle of a record
+  shows as a cell mismatch rather than being located. It finds frames
+  dropped before an engine by their missing trace records, which would be
+  ambiguous for a channel that also drops trace records on a full ring. No
+  test does both. The model does not check invalid histogram commits and
+  enables, which the tests check by register writes alone.
+- The DMA holds its one histogram burst in flip-flops (32 entries of 128
+  bits), and its reorder window adds 2,048 flags. Its cells grew from 31,013
+  to 69,678 in synthesis of the unit alone.
+
 Timing and structure:
 
 - The reset input gates the five handshake outputs through one gate each.
@@ -272,24 +349,21 @@ Timing and structure:
   earlier values. A transfer in that cycle is abandoned, because the engine
   and the units on its ports are reset at the same edge, but RAM writes
   that a neighbour makes for it in that cycle are not undone.
-- A record's header burst waits until every older record of its channel has
-  issued its own, and a DMA queue offers its bursts in order, so a queue
-  drains nothing while its oldest record waits for a record of the same
-  channel in the other queue, which can sit behind up to 2,048 beats of
-  other channels. ``make test-dma_port_hold`` measured a raw 4096-point
-  unload that follows such a wait behind raw 8192-point tails: 2,801 cycles
-  to its last row against 2,045 without the wait, ending 877 cycles later.
-  In that test the raw 8192-point predecessor's unload took far less than
-  its charge of 7,808 cycles, but whether the charges cover the wait in
-  every mix is not shown, and admission does not count it on its own.
+- A record's header no longer waits for older records of its channel in
+  the other queue. Each channel publishes from a reorder window of 256
+  records, and a header still waits only when its record is 256 or more
+  slots ahead of the oldest unpublished record of its channel, which a ring
+  of at most 257 slots never reaches. The unload tables do not cover that
+  wait (``make test-dma_port_hold`` drives it: 5,667 cycles with 300 records
+  ahead).
 - The DMA's final unit layout and its equivalence proof are of commit
   51aef31. The later changes to the ring check and to the counting of
   dropped records, which split the paths that missed in that layout and in
   whole-block synthesis, have not been laid out.
 - ``dma_port_share`` measures the raw 8192-point unload beside captures
   that take about 30% of the port, not the full third that the charge
-  allows for, so its 5,922 cycles lie below the worst case of the
-  port-sharing rules.
+  allows for, so its 5,922 cycles lie below the charge of 6,696 and below
+  the worst case of the port-sharing rules.
 - The trigger notes the wrap of a channel's 32-bit sample count only from
   the armed frames it sees. When no armed frame of the channel reaches it
   while the count lies in the upper half of its range (about 27 s at
@@ -452,10 +526,15 @@ Verification:
   deliberate delays M89 to M94 (see the mutant section of
   :doc:`verification`) raised the delayed channel's worst wait to at most
   6,912 cycles, against a V_u of 10,820 to 773,229 cycles. A channel that is
-  served last in every round keeps its share, so only the turn-order check
-  of the scheduler testbench catches it (M89). Both top-level tests pass it,
-  because they have no turn-order check (M91 in ``top_resv_leftover`` and
-  M93 in ``top_resv_drr_held``), and these two rows are listed as test gaps.
+  served last in every round keeps its share, so only the turn-order checks
+  catch it: the scheduler testbench's (M89) and the top-level testbench's,
+  which kills M91 in ``top_resv_turns`` and M93 in ``top_resv_drr_held``.
+  The top-level checker sees the round robin only through the interfaces
+  between units, so it keeps every state the offers allow, and it judges an
+  offer only when it passes over a head that was certainly eligible (34,190
+  of 81,536 offers over the 84 top-level tests). It charges raw frames any
+  value of the unload tables, because it does not see the histogram share,
+  and it never counts an armed channel as certainly eligible.
   A channel that gets half its quantum is caught by the share and ratio
   checks and by the assertion ``a_jump_reaches``, never by a V_u check, and
   in ``top_resv_leftover``, whose round-robin channels are not backlogged

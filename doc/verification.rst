@@ -569,6 +569,52 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        the frames started must equal the records published plus
        ``FRAME_DROPS``
      - Trigger and capture, Disabling a channel
+   * - ``top_hist_periods``, ``top_hist_pages``, ``top_hist_floor_step``
+     - Histogram records against the model's histogram over each record's
+       frames: consecutive frame ranges, at least PERIOD frames a record
+       unless flagged, a PERIOD-only commit at the next swap, the largest
+       page (4,100 beats) at PERIOD 1 and the smallest, and levels below
+       FLOOR and above the last row
+     - Persistence histograms
+   * - ``top_hist_rate_1024_50``, ``top_hist_rate_1024_75``,
+       ``top_hist_rate_1024_75_engine``, ``top_hist_eight_64``
+     - One 1024-point channel with P = 1024 at 80 MS/s and 50% overlap, at
+       40 MS/s and 75%, and as fast as both engines take frames, and all
+       eight channels at 64 points and 75% overlap: no frame skipped after
+       the clearing
+     - Persistence histograms, Histogram throughput
+   * - ``top_hist_isolation``, ``top_hist_isolation_share``,
+       ``top_hist_mix``, ``top_hist_mix_share``, ``top_hist_port_busy``
+     - The isolation test and drawn mixes with a histogram on every channel,
+       and a port kept busy by raw records under 20% write stalls: no
+       reserved frame lost, latencies within L and two periods plus 4,000
+       cycles, pages swapped and nothing skipped
+     - Persistence histograms, Admission
+   * - ``top_hist_geometry``, ``top_hist_commit_hold``,
+       ``top_hist_commit_readout``, ``top_hist_disable_readout``,
+       ``top_hist_reset``
+     - Geometry commits on and off a period's end, a second commit held
+       behind a waiting geometry change, commits and a disable during a
+       readout with ``HIST_BUSY`` and the refused enable, reset in a readout
+       and reuse of released granules, each first record from zero
+     - Mode changes
+   * - ``top_hist_ring_full``, ``top_hist_axi_error``,
+       ``top_hist_admission``, ``top_hist_registers``
+     - Full histogram ring, error responses on histogram bursts, the
+       histogram share in admission (the raw 8192-point limit with
+       histograms off and the histogram-on commit refused), and every new
+       register, field and event
+     - Histogram records, Histogram share in admission, Registers
+   * - ``top_resv_turns``
+     - Five backlogged unreserved 256-point channels beside a reserved one,
+       whose heads wait for the engines together, so that the turn-order
+       checker judges many offers that pass over an eligible head
+     - Scheduling
+   * - ``top_port_chain``, ``top_port_hold``
+     - Raw 8192-point and 4096-point unloads on both engines beside a
+       capture and a reserved channel, and the port-hold sequence, each
+       unload timed at the engines' unload ports against its charge
+     - Unload, Admission
 
 Cover points
 ------------
@@ -716,6 +762,24 @@ with expected values from the specification or the reference model.
      - DMA
      - Every written byte, ring bounds, bursts, outstanding count and drops
        against an AXI4 memory with stalls and errors
+   * - ``dma_hist``, ``dma_port_chain``, ``dma_port_chain_share``,
+       ``dma_port_hold``, ``dma_port_share``
+     - DMA
+     - Histogram rings, drops, error responses and the share of one grant
+       in 17, the worst raw unloads behind a full queue against the unload
+       tables with the histogram share off and on, and publication through
+       the reorder window
+   * - ``persist_directed``, ``persist_random``, ``persist_rate``,
+       ``persist_cap``
+     - Histograms
+     - Counting, pages, swaps, geometry changes, clearing, final records and
+       resets against the testbench's own histogram, random traffic on both
+       pipelines, the update, readout and clearing rates, and the cap of
+       65,535 frames a page
+   * - ``regs_hist``
+     - Registers
+     - Histogram registers, checks, refusals, the commit hold, the take
+       pulse, counters, events and the interrupt
    * - ``model_selftest``, ``model_sqnr``
      - Reference model
      - Properties of the model itself, and its SQNR on the multitone
@@ -969,3 +1033,130 @@ ran 470,451 cycles in 801 s and matched 23 records with the model,
 in 230 s. The routed netlists of the units laid out alone were proved at the
 earlier commits that their own summaries name (``make eqcheck
 SIGNOFF_TOP=UNIT``).
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run`` on a clean clone of ``main``. The script checks that every
+tool is installed, installs NumPy and SciPy into ``build/venv`` and calls
+``make ci``, the test command of the README. It needs nothing from the home
+folder.
+
+``make ci`` runs the six stages below as one set of jobs that share a pool of
+job slots, one a core by default (``CI_JOBS``). Every test, coverage bench,
+coverage run and proof is a job of its own. Lint, elaboration and the mutant
+runner are one job each, and the runner takes a further slot from make's job
+server for every row that it runs beside the first. When every job has ended,
+``make ci`` prints the length of each stage, each stage's verdict, the
+coverage figures and the measured figures of the tests, and closes with the
+test count. It fails when any stage fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Jobs
+     - Fails on
+   * - Lint
+     - Verilator and slang on ``rtl/hth_rtsa.f``
+     - Any error or warning
+   * - Tests
+     - Every test of ``dv/units/*/tests.mk`` and ``dv/tests/tests.mk`` in the
+       simulator
+     - A test that fails or leaves no result, unless
+       ``dv/known_failures.txt`` lists it
+   * - Elaboration
+     - The whole block, as for synthesis
+     - A latch, a loop, or an undriven or multiply driven net
+   * - Mutants
+     - Every row of ``dv/mutants/mutants.tsv`` on a copy of the design
+     - A survivor that is not proved equivalent, waived or listed as a test
+       gap, a row that does not build, a row whose line is gone
+   * - Coverage
+     - Every distinct bench built once in Verilator, then every test on its
+       bench
+     - A failed build, a failing run unless it is a known failure, a run with
+       no data, a waiver that matches no point, an unparsed line, a figure
+       below 90 %
+   * - Formal
+     - Every proof of ``dv/formal/run_formal.sh``
+     - A proof that fails, errors, times out or ends undecided, a task of a
+       ``.sby`` file that the list leaves out
+
+A new test is picked up from its ``tests.mk`` entry by the test and coverage
+stages, and a new bench by the coverage stage. A new proof needs its line in
+the list of ``dv/formal/run_formal.sh``, and the formal stage fails until it
+has one.
+
+The jobs start in this order: every coverage bench, the six longest proofs,
+the long tests in the simulator (``LONG_TESTS`` in the Makefile), the mutant
+runner, the long runs in Verilator, and then every other job. Make starts the
+jobs of its list in order and leaves a job whose prerequisites are still
+running for its next pass over the list, so the benches come before every run.
+The two largest benches (``tb_regs_adm`` and ``tb_top``) compile with four jobs
+of their own beside the shared slots, because long runs wait for them, and the
+mutant runner takes at most three slots (``CI_MUTANT_JOBS``), so that it leaves
+slots for the long runs. A test whose run in Verilator takes more than about
+two minutes belongs in ``LONG_TESTS``.
+
+Simulators
+~~~~~~~~~~
+
+The test stage runs in the simulator, and the coverage stage runs every test
+again in Verilator. The simulator runs the testbenches in four states, with
+the unit or block under test started from random two-state values drawn from
+the test's seed. Verilator runs in two states and counts the lines and
+branches that the simulator does not count. If the tests ran only in
+Verilator, some checks could never fail: the ready queue's assertion that
+``i_push_valid`` is known, the window testbench's check that every product is
+known, and the SQNR test's check that its stimulus file is complete. The
+random start state would be lost as well. Every test therefore runs in both,
+and a failure in either fails CI unless ``dv/known_failures.txt`` lists the
+test. @@COST@@
+
+Stage times
+~~~~~~~~~~~
+
+The table gives each stage run alone with ``BUILD=build/ci`` on 8 cores that
+other jobs loaded to a load average of 25 to 40 throughout, so every time is
+longer than it would be on an idle machine. ``make ci`` prints the same
+figures for its own run: each stage's span from the first job's start to the
+last job's end, and its job time summed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Command
+     - Commit
+     - Time
+   * - Lint
+     - ``make lint``
+     - 2ef8e59
+     - 97 s
+   * - Elaboration
+     - ``make elab``
+     - 2ef8e59
+     - 11 s
+   * - Formal
+     - ``make formal`` (``JOBS`` = 4)
+     - 2ef8e59
+     - 25 minutes, with ``sched_bound_two`` stopped at its earlier limit
+       (see :doc:`formal`)
+@@COVROWS@@
+   * - Tests
+     - ``make test``
+     - 
+     - Not run alone
+   * - Mutants
+     - ``make mutants``
+     - 
+     - Not run alone
+
+The coverage run of the earlier script built its 17 benches two at a time
+with four compile jobs each, which took 20 minutes, before it ran any test,
+and it ran the tests in list order, so that the reserved mixes started last.
+@@COVTEXT@@
+
+The whole of ``make ci`` was not run on this machine, so its length is not
+measured here.
