@@ -1103,22 +1103,23 @@ Simulators
 ~~~~~~~~~~
 
 The test stage runs in the simulator, and the coverage stage runs every test
-again in Verilator. The simulator runs the testbenches in four states, with
-the unit or block under test started from random two-state values drawn from
-the test's seed. Verilator runs in two states and counts the lines and
-branches that the simulator does not count. If the tests ran only in
-Verilator, some checks could never fail: the ready queue's assertion that
-``i_push_valid`` is known, the window testbench's check that every product is
-known, and the SQNR test's check that its stimulus file is complete. The
-random start state would be lost as well. Every test therefore runs in both,
-and a failure in either fails CI unless ``dv/known_failures.txt`` lists the
-test. @@COST@@
+again in Verilator. The simulator runs the testbench in four states and the
+unit or block under test in two, started from random values drawn from the
+test's seed. Verilator runs everything in two states from zero, and counts the
+lines and branches that the simulator does not count. If the tests ran only in
+Verilator, the testbenches' checks for unknown values could never fail (for
+example the SQNR test's check that its stimulus file is complete), and every
+test would start the block from the same state. Every test therefore runs in
+both, and a failure in either fails CI unless ``dv/known_failures.txt`` lists the
+test. The simulator's run is the shorter: ``top_resv_mix3``, the longest run
+in Verilator (1,156 s in the coverage run on 2350d72), took 539 s in the
+simulator on a machine that was loaded about twice as heavily.
 
 Stage times
 ~~~~~~~~~~~
 
 The table gives each stage run alone with ``BUILD=build/ci`` on 8 cores that
-other jobs loaded to a load average of 25 to 40 throughout, so every time is
+other jobs loaded to a load average of 10 to 40, so every time is
 longer than it would be on an idle machine. ``make ci`` prints the same
 figures for its own run: each stage's span from the first job's start to the
 last job's end, and its job time summed.
@@ -1143,20 +1144,24 @@ last job's end, and its job time summed.
      - 2ef8e59
      - 25 minutes, with ``sched_bound_two`` stopped at its earlier limit
        (see :doc:`formal`)
-@@COVROWS@@
-   * - Tests
-     - ``make test``
-     - 
-     - Not run alone
-   * - Mutants
-     - ``make mutants``
-     - 
-     - Not run alone
+   * - Coverage, script of 2350d72
+     - ``make coverage``
+     - 2350d72
+     - 52 minutes: 20 building 17 benches two at a time, then 31 running
+       105 tests in list order
+   * - Coverage
+     - ``make coverage``
+     - 2ef8e59
+     - Not finished. Its 19 benches were all started at once, and after 37
+       minutes at a load average near 40 every bench but ``tb_regs_adm`` was
+       built and 23 of 130 tests had run
+
+The test and mutant stages were not run alone, and the whole of ``make ci``
+was not run on this machine, so their lengths are not given here.
 
 The coverage run of the earlier script built its 17 benches two at a time
-with four compile jobs each, which took 20 minutes, before it ran any test,
-and it ran the tests in list order, so that the reserved mixes started last.
-@@COVTEXT@@
-
-The whole of ``make ci`` was not run on this machine, so its length is not
-measured here.
+with four compile jobs each before it ran any test, and it ran the tests in
+list order, so that the reserved mixes started last. In the run on 2ef8e59
+the long runs were listed after the two large benches but before the other
+benches. Make left them for its next pass over the list, so they had not
+started when the run was stopped. The list now puts every bench first.
