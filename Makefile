@@ -22,7 +22,7 @@ LONG_TESTS := top_resv_mix3 sched_wrap top_resv_mix2 top_resv_mix4 top_adm_edges
   top_resv_mix1 top_resv_drr_held top_rate_8192_75 top_rate_8192_50 top_resv_drr_held_4096 \
   top_raw_8192 top_resv_mix0 top_resv_drr_shares top_mix_8192 top_resv_isolation \
   top_adm_commit_8192 top_resv_isolation_limit
-RUN_ORDER  := $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(TESTS))
+RUN_ORDER  := $(foreach t,$(LONG_TESTS),$(filter $(t),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS))
 
 # Stage times: each job adds its stage, name, start and end to this file
 CI_TIMES  = $(BUILD)/ci/times.txt
@@ -51,14 +51,16 @@ ci:
 	  echo "ci: jobs ended after $$(( $$(date +%s) - start )) s, exit $$rc"; echo $$rc > $(BUILD)/ci/jobs.status
 	@$(MAKE) --no-print-directory ci-report
 
-# Builds and proofs that take longest come first, then the long runs, which wait
-# for their benches, then the mutants, which take job slots as they go
+# Make starts the jobs in this order, and a job whose prerequisites are still
+# running waits for make's next pass over the list. The benches therefore come
+# first, so that the long runs find theirs built, and the mutant runner takes at
+# most CI_MUTANT_JOBS slots, so that it leaves slots for the long runs.
 CI_LONG_PROOFS := sched_bound_induct sched_bound_two sched_bound_one agen_n256 seq_n64 persist_update
-ci-jobs: $(wordlist 1,2,$(COV_BUILDS)) $(addprefix formal-,$(filter $(FORMAL_PROOFS),$(CI_LONG_PROOFS))) \
-  $(addprefix cov-run-,$(filter $(LONG_TESTS),$(COV_TESTS))) \
-  $(addprefix test-,$(filter $(LONG_TESTS),$(TESTS))) \
-  ci-mutants $(COV_BUILDS) $(COV_RUNS) $(addprefix test-,$(RUN_ORDER)) \
-  $(addprefix formal-,$(FORMAL_PROOFS)) ci-lint ci-elab
+CI_MUTANT_JOBS ?= 3
+ci-jobs: $(COV_BUILDS) $(addprefix formal-,$(filter $(FORMAL_PROOFS),$(CI_LONG_PROOFS))) \
+  $(addprefix test-,$(filter $(RUN_ORDER),$(LONG_TESTS))) ci-mutants \
+  $(addprefix cov-run-,$(filter $(COV_TESTS),$(LONG_TESTS))) $(COV_RUNS) \
+  $(addprefix test-,$(RUN_ORDER)) $(addprefix formal-,$(FORMAL_PROOFS)) ci-lint ci-elab
 
 # Stages of one job: their output goes to a log and their exit status to a file
 ci-lint ci-elab:
@@ -66,7 +68,8 @@ ci-lint ci-elab:
 	  echo $$? > $(BUILD)/ci/$(subst ci-,,$@).status; $(call ci_note,$(subst ci-,,$@) $(subst ci-,,$@))
 
 ci-mutants:
-	+@start=$$(date +%s); python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants $(MUTANT_ARGS) 2>&1 | \
+	+@start=$$(date +%s); python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants \
+	  --jobs $(CI_MUTANT_JOBS) $(MUTANT_ARGS) 2>&1 | \
 	  tee $(BUILD)/ci/mutants.log; echo $${PIPESTATUS[0]} > $(BUILD)/ci/mutants.status; \
 	  $(call ci_note,mutants mutants)
 

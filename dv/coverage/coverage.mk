@@ -72,9 +72,10 @@ cov-builds: $(COV_BUILDS)
 
 cov-runs: $(COV_RUNS)
 
-# Every build and run, the large benches and the long runs first
-cov-all: $(wordlist 1,2,$(COV_BUILDS)) $(addprefix cov-run-,$(filter $(LONG_TESTS),$(COV_TESTS))) \
-  $(COV_BUILDS) $(COV_RUNS)
+# Every build and run, the large benches and the long runs first. The builds come
+# before every run, because make leaves a job whose bench is still building for
+# its next pass over the list.
+cov-all: $(COV_BUILDS) $(addprefix cov-run-,$(filter $(COV_TESTS),$(LONG_TESTS))) $(COV_RUNS)
 
 # Judge every run, merge the data and report the figures
 cov-report:
