@@ -2,22 +2,37 @@ Coverage
 ========
 
 Line and branch coverage of the RTL is measured in Verilator, because the
-simulator counts neither. Run it with ``make coverage``, which calls
-``dv/coverage/run_coverage.sh`` and writes every build product to
-``build/cov/``. The target is 90 % of the lines and 90 % of the branches of
-the RTL under ``rtl/``.
+simulator counts neither. Run it with ``make coverage``, which writes every
+build product to ``build/cov/``. The target is 90 % of the lines and 90 % of
+the branches of the RTL under ``rtl/``.
 
 How it is measured
 ------------------
 
-The script reads the test list from the makefiles of ``dv/tests`` and
-``dv/units``, builds each distinct testbench once with ``--coverage-line`` and
-``--coverage-user`` (C++ at -O1), and runs every test with its seed and
-plusargs. The two reference model tests are skipped with a printed note,
-because their file lists hold no RTL. Tests listed in
-``dv/known_failures.txt`` still run and their coverage counts. The run prints
-them as known failures. Any other failing test, failed build, missing data
-file or unparsed coverage line makes the script exit non-zero.
+``dv/coverage/coverage.mk`` reads the test list from the makefiles of
+``dv/tests`` and ``dv/units`` and makes a target for each bench and each run.
+Tests that share a top, a file list and C sources share one bench, which is
+built once with ``--coverage-line`` and ``--coverage-user``. Each test then
+runs on its bench with its seed and plusargs, and a file that a test
+writes into the build folder goes to ``build/cov/test/`` instead. The three
+reference model tests are skipped with a printed note, because their file
+lists hold no RTL. Tests listed in ``dv/known_failures.txt`` still run and
+their coverage counts, and the report prints them as known failures. Any other
+failing test, failed build, missing data file, waiver that matches no point
+or unparsed coverage line makes the report fail.
+
+``dv/coverage/run_coverage.sh`` does the three steps: ``build``, ``run`` and
+``report``. A build verilates the bench, with the generated files joined into at
+most 16 compiles, and compiles it with the job slots of the calling make. The
+two largest benches (``tb_regs_adm`` and ``tb_top``) also get four compile
+jobs of their own, because long runs wait for them. The generated C++ is
+compiled at ``-O1``, and the code that runs only once (construction and
+initial values) at ``-O0``. ``make coverage`` runs the
+builds and runs with ``JOBS`` slots (the core count by default), the two
+largest benches and the long runs of ``LONG_TESTS`` first, and then the
+report. A run is stopped after ``COV_RUN_LIMIT`` seconds (3,600 by default)
+and then fails. ``make ci`` runs the same targets in its own pool (see
+:doc:`verification`).
 
 Verilator is kept off the testbench by ``dv/coverage/coverage.vlt``. The data
 files are merged with ``verilator_coverage``, which also writes annotated
@@ -38,16 +53,12 @@ Verilator places points in procedural blocks and on ``?:`` arms only, so a
 continuous assignment without a conditional counts as no line. Toggle,
 expression and FSM coverage are not measured.
 
-The top-level tests are built from a copy of ``dv/tests/top_tests.sv`` in
-``build/cov/src``. Verilator 5.052 generates C++ that uses a temporary before
-declaring it when ``super.new()`` takes a conditional string, so the copy
-passes one name and sets the other after the call. Nothing else differs.
-
 Figures
 -------
 
-Measured by ``make coverage`` (run as ``dv/coverage/run_coverage.sh``) on 64
-tests in about 15 minutes on 8 shared cores.
+Measured by ``make coverage`` on commit 2350d72 with the script of that
+commit, which ran 105 tests on 17 benches in 52 minutes on 8 cores shared with
+other jobs. Every run passed.
 
 .. list-table::
    :header-rows: 1
@@ -58,54 +69,54 @@ tests in about 15 minutes on 8 shared cores.
      - Branches
      - Branch %
    * - common
+     - 50 / 51
+     - 98.0
      - 35 / 36
      - 97.2
-     - 24 / 25
-     - 96.0
    * - detect
-     - 1555 / 1558
+     - 1585 / 1588
      - 99.8
-     - 1231 / 1235
-     - 99.7
+     - 1238 / 1241
+     - 99.8
    * - dma
-     - 416 / 419
-     - 99.3
+     - 468 / 471
+     - 99.4
+     - 210 / 213
+     - 98.6
+   * - engine
+     - 1540 / 1543
+     - 99.8
+     - 1173 / 1175
+     - 99.8
+   * - fstore
+     - 575 / 578
+     - 99.5
      - 196 / 199
      - 98.5
-   * - engine
-     - 1021 / 1024
-     - 99.7
-     - 658 / 660
-     - 99.7
-   * - fstore
-     - 521 / 523
-     - 99.6
-     - 182 / 184
-     - 98.9
    * - intake
-     - 297 / 298
+     - 325 / 326
      - 99.7
-     - 108 / 110
-     - 98.2
+     - 114 / 116
+     - 98.3
    * - regs
-     - 660 / 662
-     - 99.7
-     - 240 / 242
-     - 99.2
+     - 783 / 787
+     - 99.5
+     - 301 / 304
+     - 99.0
    * - sched
-     - 507 / 518
-     - 97.9
-     - 171 / 179
-     - 95.5
+     - 635 / 653
+     - 97.2
+     - 218 / 229
+     - 95.2
    * - top
      - 7 / 7
      - 100.0
      - 0 / 0
      - 100.0
    * - trigger
-     - 123 / 123
+     - 173 / 173
      - 100.0
-     - 34 / 34
+     - 49 / 49
      - 100.0
    * - window
      - 178 / 178
@@ -113,10 +124,10 @@ tests in about 15 minutes on 8 shared cores.
      - 55 / 56
      - 98.2
    * - total
-     - 5320 / 5346
-     - 99.5
-     - 2899 / 2924
-     - 99.1
+     - 6319 / 6355
+     - 99.4
+     - 3589 / 3618
+     - 99.2
 
 The two generated tables (the twiddle octant table and the fractional log
 table) hold about 1,500 of the lines and branches, one case item each, so the
@@ -124,9 +135,7 @@ detect and engine figures lean on them. The top level and the package hold no
 procedural code and have no points.
 
 The register merge functions moved into the register package, whose
-functions Verilator does not instrument, so they have no points. The known
-failures ``top_capture_rearm`` and ``sched_drr_small_quantum`` failed in the
-run, and their coverage is counted.
+functions Verilator does not instrument, so they have no points.
 
 Waivers
 -------
@@ -190,7 +199,7 @@ Cover points
 
 ``dv/coverage/hth_cov_points.sv`` is bound to ``hth_rtsa`` in the top-level
 build and collects the test plan's cover points that can be seen at the ports.
-The run hit 81 of its 86 bins.
+The run hit 82 of its 86 bins.
 
 .. list-table::
    :header-rows: 1
@@ -211,7 +220,7 @@ The run hit 81 of its 86 bins.
    * - Reset with a burst, an APB access and a stream beat in flight
      - Yes. The burst in flight was not hit
    * - Every ``PSLVERR`` case of the register map
-     - Yes, classified by address. A refused reservation was not hit
+     - Yes, classified by address. All hit
    * - Trigger fired, not fired again while ``FIRED``, re-armed by a commit
      - Only a commit after ``STATUS.FIRED`` was read as 1, not hit. Not firing
        again cannot be seen at the ports
