@@ -39,6 +39,14 @@ Failing tests
        ``ADM_REFUSED``, as the specification and the model give it. The
        test expects the enable admitted. ``top_hist_mix_share`` draws a
        mix with the share on and passes
+   * - ``sched_stall``
+     - The test requires at least one frame that finishes before its
+       predecessor's unload ends within the stalled cycles. After the round
+       robin began to charge raw frames the unload tables of Admission, its
+       stimulus at seed 3 produces none, and the check fails with no other
+       error. ``sched_stall_s4`` runs the same test at seed 4, where three
+       frames finish early, by at most 139 cycles, each within its
+       predecessor's stalls
 
 Targets and figures
 -------------------
@@ -166,12 +174,12 @@ Scheduling and admission:
   so the first figure is not explained. Taking ``i_enable`` through a flop
   for the refill would delay the flush of a disabled channel by a cycle,
   and it was not done. The layout of the unit decides.
-- ``sched_stall`` requires at least one frame that finishes before its
-  predecessor's unload ends within the stalled cycles, and with the bounded
-  round robin it sees exactly one (514 cycles early, ``make
-  test-sched_stall``). The early-finish rule is therefore checked on a
-  single frame in that test, and a change of stimulus or rule can leave it
-  with none, which fails the test.
+- ``sched_stall`` and ``sched_stall_s4`` require at least one frame that
+  finishes before its predecessor's unload ends within the stalled cycles.
+  Such frames are rare (none at seed 3 since the raw charges changed, three
+  at seed 4, ``make test-sched_stall_s4``), so the early-finish rule is
+  checked on a few frames, and a change of stimulus or rule can leave a
+  seed with none.
 - A channel stays busy, and so draining never ends, if a mask decision never
   arrives for one of its dispatched armed frames. No such case is known.
 - At the specification's engine limit the beats limit and the ready-queue

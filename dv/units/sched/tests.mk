@@ -21,6 +21,13 @@ sched_stall_SEED  := 3
 sched_stall_DUT   := hth_sched
 sched_stall_ARGS  := +stall=1
 
+TESTS += sched_stall_s4
+sched_stall_s4_TOP   := tb_sched
+sched_stall_s4_FILES := $(sched_stall_FILES)
+sched_stall_s4_SEED  := 4
+sched_stall_s4_DUT   := hth_sched
+sched_stall_s4_ARGS  := +stall=1
+
 TESTS += sched_wrap
 sched_wrap_TOP   := tb_sched
 sched_wrap_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/formal/hth_formal_sched_bound.sv \
