@@ -51,16 +51,13 @@ ci:
 	  echo "ci: jobs ended after $$(( $$(date +%s) - start )) s, exit $$rc"; echo $$rc > $(BUILD)/ci/jobs.status
 	@$(MAKE) --no-print-directory ci-report
 
-# Make starts the jobs in this order, and a job whose prerequisites are still
-# running waits for make's next pass over the list. The benches therefore come
-# first, so that the long runs find theirs built, and the mutant runner takes at
-# most CI_MUTANT_JOBS slots, so that it leaves slots for the long runs.
+# Make starts the jobs in this order: each coverage bench, which then runs its own
+# tests, the long proofs, the long tests and the mutant runner, which takes at
+# most CI_MUTANT_JOBS slots so that it leaves slots for the coverage runs
 CI_LONG_PROOFS := sched_bound_induct sched_bound_two sched_bound_one agen_n256 seq_n64 persist_update
 CI_MUTANT_JOBS ?= 3
-ci-jobs: $(COV_BUILDS) $(addprefix formal-,$(filter $(FORMAL_PROOFS),$(CI_LONG_PROOFS))) \
-  $(addprefix test-,$(filter $(RUN_ORDER),$(LONG_TESTS))) ci-mutants \
-  $(addprefix cov-run-,$(filter $(COV_TESTS),$(LONG_TESTS))) $(COV_RUNS) \
-  $(addprefix test-,$(RUN_ORDER)) $(addprefix formal-,$(FORMAL_PROOFS)) ci-lint ci-elab
+ci-jobs: $(COV_BENCH_JOBS) $(addprefix formal-,$(filter $(FORMAL_PROOFS),$(CI_LONG_PROOFS))) \
+  $(addprefix test-,$(RUN_ORDER)) ci-mutants $(addprefix formal-,$(FORMAL_PROOFS)) ci-lint ci-elab
 
 # Stages of one job: their output goes to a log and their exit status to a file
 ci-lint ci-elab:

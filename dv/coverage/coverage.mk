@@ -49,10 +49,10 @@ cov-build-$(1):
 endef
 $(foreach b,$(COV_BENCHES),$(eval $(call cov_build_rule,$(b))))
 
-# Run a test on its bench; files that the test writes into the build folder go to the
-# coverage folder instead, so that they do not meet the simulator's run of the test
+# Run a test on its built bench; files that the test writes into the build folder go
+# to the coverage folder instead, so that they do not meet the simulator's run of it
 define cov_run_rule
-cov-run-$(1): cov-build-$(COV_BENCH.$(1))
+cov-run-$(1):
 	@start=$$$$(date +%s); $(COV_SH) run $(1) $(COV_BENCH.$(1)) $($(1)_TOP) $(or $($(1)_SEED),1) \
 	  '$(subst $(BUILD)/,$(COV_OUT)/,$(strip $($(1)_ARGS)))'; rc=$$$$?; \
 	  $$(call ci_note,coverage-run $(1)); exit $$$$rc
@@ -62,7 +62,19 @@ $(foreach t,$(COV_TESTS),$(eval $(call cov_run_rule,$(t))))
 COV_BUILDS := $(addprefix cov-build-,$(COV_BENCHES))
 COV_RUNS   := $(addprefix cov-run-,$(COV_TESTS))
 
-.PHONY: cov-clean cov-builds cov-runs cov-all cov-report $(COV_BUILDS) $(COV_RUNS)
+# Build a bench and then run its tests, the longest first, in one job of the calling
+# make. A run listed as a job of its own would wait for its bench in make's next
+# pass over the job list, which comes only after every job of the list has started.
+$(foreach t,$(filter $(COV_TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(COV_TESTS)), \
+  $(eval COV_RUNS_OF.$(COV_BENCH.$(t)) += cov-run-$(t)))
+define cov_bench_rule
+cov-bench-$(1):
+	+@$$(MAKE) --no-print-directory cov-build-$(1) && $$(MAKE) --no-print-directory -k $(COV_RUNS_OF.$(1))
+endef
+$(foreach b,$(COV_BENCHES),$(eval $(call cov_bench_rule,$(b))))
+COV_BENCH_JOBS := $(addprefix cov-bench-,$(COV_BENCHES))
+
+.PHONY: cov-clean cov-builds cov-all cov-report $(COV_BUILDS) $(COV_RUNS) $(COV_BENCH_JOBS)
 
 cov-clean:
 	@rm -rf $(COV_OUT)/dat $(COV_OUT)/run $(COV_OUT)/annotated $(COV_OUT)/test
@@ -70,12 +82,8 @@ cov-clean:
 
 cov-builds: $(COV_BUILDS)
 
-cov-runs: $(COV_RUNS)
-
-# Every build and run, the large benches and the long runs first. The builds come
-# before every run, because make leaves a job whose bench is still building for
-# its next pass over the list.
-cov-all: $(COV_BUILDS) $(addprefix cov-run-,$(filter $(COV_TESTS),$(LONG_TESTS))) $(COV_RUNS)
+# Every bench with its runs, the large benches first
+cov-all: $(COV_BENCH_JOBS)
 
 # Judge every run, merge the data and report the figures
 cov-report:
