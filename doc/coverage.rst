@@ -10,29 +10,29 @@ How it is measured
 ------------------
 
 ``dv/coverage/coverage.mk`` reads the test list from the makefiles of
-``dv/tests`` and ``dv/units`` and makes a target for each bench and each run.
-Tests that share a top, a file list and C sources share one bench, which is
-built once with ``--coverage-line`` and ``--coverage-user``. Each test then
-runs on its bench with its seed and plusargs, and a file that a test
-writes into the build folder goes to ``build/cov/test/`` instead. The three
-reference model tests are skipped with a printed note, because their file
-lists hold no RTL. Tests listed in ``dv/known_failures.txt`` still run and
-their coverage counts, and the report prints them as known failures. Any other
-failing test, failed build, missing data file, waiver that matches no point
-or unparsed coverage line makes the report fail.
+``dv/tests`` and ``dv/units`` and makes a target for each bench, each build
+and each run. Tests that share a top, a file list and C sources share one
+bench, which is built once with ``--coverage-line`` and ``--coverage-user``.
+Each test then runs on its bench with its seed and plusargs, and a file that a
+test writes into the build folder goes to ``build/cov/test/`` instead. The
+three reference model tests are skipped with a printed note, because their
+file lists hold no RTL. Tests listed in ``dv/known_failures.txt`` still run
+and their coverage counts, and the report prints them as known failures. Any
+other failing test, failed build, missing data file, waiver that matches no
+point or unparsed coverage line makes the report fail.
 
 ``dv/coverage/run_coverage.sh`` does the three steps: ``build``, ``run`` and
-``report``. A build verilates the bench, with the generated files joined into at
-most 16 compiles, and compiles it with the job slots of the calling make. The
-two largest benches (``tb_regs_adm`` and ``tb_top``) also get four compile
+``report``. A build verilates the bench, with the generated files joined into
+at most 16 compiles, and compiles it with the job slots of the calling make.
+The two largest benches (``tb_regs_adm`` and ``tb_top``) also get four compile
 jobs of their own, because long runs wait for them. The generated C++ is
 compiled at ``-O1``, and the code that runs only once (construction and
-initial values) at ``-O0``. ``make coverage`` runs the
-builds and runs with ``JOBS`` slots (the core count by default), the two
-largest benches and the long runs of ``LONG_TESTS`` first, and then the
-report. A run is stopped after ``COV_RUN_LIMIT`` seconds (3,600 by default)
-and then fails. ``make ci`` runs the same targets in its own pool (see
-:doc:`verification`).
+initial values) at ``-O0``. A bench's target builds it and then runs its
+tests, the long runs of ``LONG_TESTS`` first, with the slots of the calling
+make. ``make coverage`` runs every bench's target with ``JOBS`` slots (the
+core count by default), the two largest first, and then the report. A run is
+stopped after ``COV_RUN_LIMIT`` seconds (3,600 by default) and then fails.
+``make ci`` runs the same targets in its own pool (see :doc:`verification`).
 
 Verilator is kept off the testbench by ``dv/coverage/coverage.vlt``. The data
 files are merged with ``verilator_coverage``, which also writes annotated

@@ -1088,16 +1088,18 @@ stages, and a new bench by the coverage stage. A new proof needs its line in
 the list of ``dv/formal/run_formal.sh``, and the formal stage fails until it
 has one.
 
-The jobs start in this order: every coverage bench, the six longest proofs,
-the long tests in the simulator (``LONG_TESTS`` in the Makefile), the mutant
-runner, the long runs in Verilator, and then every other job. Make starts the
-jobs of its list in order and leaves a job whose prerequisites are still
-running for its next pass over the list, so the benches come before every run.
-The two largest benches (``tb_regs_adm`` and ``tb_top``) compile with four jobs
-of their own beside the shared slots, because long runs wait for them, and the
-mutant runner takes at most three slots (``CI_MUTANT_JOBS``), so that it leaves
-slots for the long runs. A test whose run in Verilator takes more than about
-two minutes belongs in ``LONG_TESTS``.
+Each coverage bench is one job, which builds the bench and then runs its
+tests, the longest first, taking further slots from the pool. The jobs start
+in this order: the coverage benches, the six longest proofs, the tests in the
+simulator, the longest first (``LONG_TESTS`` in the Makefile), the mutant
+runner, and the other proofs, lint and elaboration. Make starts the jobs of its
+list in order, but it leaves a job whose prerequisites are still running until
+it has started every job of the list, so no job of the list depends on
+another. The two largest benches (``tb_regs_adm`` and ``tb_top``) compile with
+four jobs of their own beside the shared slots, because long runs wait for
+them, and the mutant runner takes at most three slots (``CI_MUTANT_JOBS``), so
+that it leaves slots for the coverage runs. A test whose run in Verilator
+takes more than about two minutes belongs in ``LONG_TESTS``.
 
 Simulators
 ~~~~~~~~~~
@@ -1152,9 +1154,9 @@ last job's end, and its job time summed.
    * - Coverage
      - ``make coverage``
      - 2ef8e59
-     - Not finished. Its 19 benches were all started at once, and after 37
-       minutes at a load average near 40 every bench but ``tb_regs_adm`` was
-       built and 23 of 130 tests had run
+     - Stopped after 47 minutes at a load average of 30 to 40, with 18 of its
+       19 benches built (``tb_regs_adm`` was still compiling) and 63 of 130
+       tests run
 
 The test and mutant stages were not run alone, and the whole of ``make ci``
 was not run on this machine, so their lengths are not given here.
@@ -1162,6 +1164,6 @@ was not run on this machine, so their lengths are not given here.
 The coverage run of the earlier script built its 17 benches two at a time
 with four compile jobs each before it ran any test, and it ran the tests in
 list order, so that the reserved mixes started last. In the run on 2ef8e59
-the long runs were listed after the two large benches but before the other
-benches. Make left them for its next pass over the list, so they had not
-started when the run was stopped. The list now puts every bench first.
+every run was a job of its own that depended on its bench. Make left the long
+runs until it had started the short ones, so none of them had started when the
+run was stopped. Each bench now runs its own tests after its build.
