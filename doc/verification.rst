@@ -801,16 +801,35 @@ design, never to the design itself, and runs against the unit or top-level
 test that should catch it. Most rows are drawn by
 ``dv/mutants/draw_mutants.py`` from a fixed list of operators with a fixed
 random source (``dv/mutants/draw_seed.txt``), so a draw can be repeated.
+The script reads the RTL as committed at a revision (``--rev``, ``HEAD`` by
+default), so edits in the work tree take no part in a draw, and it appends
+each draw with its revision, options and rows to ``dv/mutants/draws.txt``.
 Hand-written rows have no drawn operator, and their note says why they were
 written.
+
+The operators are tried in order on a drawn line, and the first one that
+changes it is used. The last operator, ``invert_flag``, was added for the
+draw of M95 to M115. It inverts a right-hand side that is a bare flag (such
+as ``hist_valid_r``), because the detectors' histogram lines offer no other
+operator. Because it comes last, no earlier row changes its fault, but a draw
+repeated with it can find more lines than it did before. When one kind of
+line runs short, the draw fills its half with lines of the other kind.
 
 A row is killed only when its test fails after the simulation has printed a
 check's error or its closing line. A build error or a run stopped by the
 wall clock is never a kill, but the testbench's cycle watchdog is. Each test
 log is capped at 256 MiB. For every kill the runner prints the first error
-of each kind, so you can see which check caught the row. A row whose line
-has moved is followed to its new place while its text is unique. A row whose
-text is gone fails the run until it is re-pointed or replaced.
+of each kind, so you can see which check caught the row.
+
+A row whose line has moved is followed to its new place while its text is
+unique, by the runner and by ``dv/mutants/prove_equivalent.sh``. A row whose
+text is gone, or is no longer unique, fails the run until it is re-pointed
+or replaced. ``draw_mutants.py --move-from REV`` re-points every row whose
+line was right at commit REV. A line outside the ranges that ``git diff``
+shows as changed moves with the lines added and removed above it. A line
+inside such a range is found again by its text, first within the range and
+then in the whole file, and only where that text is unique. The command
+names every row whose line is gone.
 
 Every survivor must be one of the following:
 
@@ -826,12 +845,18 @@ configurations keep only ports and register outputs as match points, so
 that each partition is the next state of one register or the logic of one
 output. With every named wire as a match point, the intake's space check
 and admission gave several thousand partitions each, and their proofs did
-not finish within the 900 s limit. As a check of this style, the
-configuration of M87 was run once on a copy with a real fault in the same
-module (``done_r`` not set in the freeze branch), and eqy refused it, with
-the partition of ``o_hold`` not equivalent.
+not finish within the 900 s limit. A configuration can also read a small
+reader module of its own from ``dv/mutants/eqy/``, which the script copies
+beside both designs. M108 uses one to read the DMA source's fresh flag
+behind its valid flag, as the DMA does. As a check of this style, the
+configurations of M87, M108 and M111 were each run once on a copy with a
+real fault in the same module (``done_r`` not set in the freeze branch,
+the fresh flag inverted, the wait count stepping by two), and eqy refused
+all three.
 
-``make mutants`` runs ``JOBS`` rows at once (the core count by default). It
+``make mutants`` runs ``JOBS`` rows at once (the core count by default).
+Under ``make ci`` the rows take their slots from make's job server instead,
+and a proof takes the slots that are free, up to four. The runner
 starts the top-level tests, the scheduler tests and the rows with a proof
 first, because they take longest. You can run some rows alone, for example
 ``python3 dv/mutants/run_mutants.py --only M89,M90``.
@@ -861,19 +886,40 @@ The rows were drawn as follows.
        operators can change
    * - M89 to M94
      - Hand-written delays of the round robin, described below
+   * - M95 to M104
+     - Ten lines of the histogram unit, five of them control lines, drawn
+       with ``--unit persist --count 10`` on commit 57bffbc
+   * - M105 to M115
+     - Lines changed since commit ab15be9 (the histogram unit and the
+       changes around it), drawn unit by unit with ``--since ab15be9`` on
+       commit 57bffbc: four lines each of the DMA and the registers, two of
+       the three lines of the detectors that the operators can change, and
+       the one line of the scheduler's raw charge, chosen with
+       ``--match 'charged_unload|out_raw'``
 
 A row whose code was removed is replaced by a row of a later draw, and a row
 whose text moved to another line or file is re-pointed to the same fault.
 The note column of the table names both. M70, M71, M73 and M83 replace M54,
 M37, M50 and M32, whose lines the round-robin rework, the shorter intake
-paths and the registered DMA outputs removed. M14, M29, M55, M68 and M85
-were re-pointed, and M88 runs in ``regs_adm``, whose fit check of a
-4096-point trace kills it, because ``regs_rules`` does not.
+paths and the registered DMA outputs removed, and M115 replaces M65, whose
+raw charge of the largest N the scheduler's charged unload of Admission
+replaced. M14, M29, M55, M68 and M85 were re-pointed. After the histogram
+work, 28 rows were moved to their lines on commit 57bffbc with
+``--move-from b73e268``. A row runs in a test other than its unit's default
+where that test kills it and the default does not: M88 in ``regs_adm``,
+whose fit check of a 4096-point trace kills it, M103 in
+``persist_random``, whose check of the early flag kills it, and M109, M110
+and M112 in ``regs_hist``, the histogram register test.
 
-The last run of the whole table gave the results below (``make mutants``
-with ``JOBS=4`` and ``EQY_JOBS=2`` on commit b73e268, 14 minutes on a
-machine shared with other jobs, with 29 minutes of test time over the 87
-rows besides the proofs). The stage has not been timed on CI's 8 cores.
+The last run of the whole table gave the results below. It ran the command
+of ``make mutants`` as ``python3 dv/mutants/run_mutants.py --jobs 2`` with
+``EQY_JOBS=1`` on a clean export of commit ec40ed6, on a machine shared with
+other jobs (load average about 30 on 8 cores). It took 36 minutes, with 29
+minutes of test time over the 107 rows and 28 minutes of proof time. The
+two admission proofs, M45 and M47, with about 110 partitions each, took 7
+and 8 minutes of that. The stage has not been timed on CI's 8 cores. These
+times add up to about 56 minutes of work, so with eight slots of its own the
+stage would take 7 to 8 minutes. This is an estimate, not a measurement.
 
 .. list-table::
    :header-rows: 1
@@ -883,19 +929,26 @@ rows besides the proofs). The stage has not been timed on CI's 8 cores.
      - Count
    * - Killed
      - Every row not listed below
-     - 75
+     - 94
    * - Proved equivalent
-     - M16, M23, M29, M45, M47, M55, M86, M87
-     - 8
+     - M16, M23, M29, M45, M47, M55, M86, M87, M108, M111
+     - 10
    * - Waived
      - M24, M66
      - 2
-   * - Survived, listed as test gaps
-     - M91, M93
-     - 2
+   * - Survived, listed as a test gap
+     - M100
+     - 1
    * - In all
-     - M02 to M94, less the numbers of removed rows
-     - 87
+     - M02 to M115, less the numbers of removed rows
+     - 107
+
+Of the 21 rows drawn after the histogram work (M95 to M115), 18 were
+killed, M108 and M111 were proved equivalent, and M100 survives as a test
+gap. M100 leaves a page's read flag set after its readout, which matters
+only where that page closes by a geometry change or a final close in the
+same cycle as the other page's readout ends. No test of the histogram unit
+and no top-level histogram test that was tried meets that cycle.
 
 Delays of the round robin
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -905,10 +958,11 @@ whether a check of the wait bound V_u sees the delay. Two edits of the round
 robin are used. With the first, the channel gives its turn to every other
 channel with a deficit, so it is served last in each round and keeps its
 share. With the second, the channel gets half its quantum at each addition
-of quanta, as if it lost one addition in two. Each edit runs in the
-scheduler's long-hold test and in ``top_resv_leftover`` on channel 4, and in
-``top_resv_drr_held`` on channel 2, because that test has no unreserved
-channel 4.
+of quanta, as if it lost one addition in two. Each edit runs on channel 4 in
+the scheduler's long-hold test and in a top-level test with unreserved
+channels (``top_resv_turns`` for the first, ``top_resv_leftover`` for the
+second), and on channel 2 in ``top_resv_drr_held``, because that test has no
+unreserved channel 4.
 
 .. list-table::
    :header-rows: 1
@@ -930,32 +984,35 @@ channel 4.
      - The 1:2 share check and ``a_jump_reaches``
    * - M91
      - Channel 4 served last in each round
-     - ``top_resv_leftover``
-     - 6,912 against 773,229
-     - Nothing (survives)
+     - ``top_resv_turns``
+     - 2,312 against 27,515
+     - The turn-order checker of the top-level testbench
    * - M92
      - Channel 4 gets half its quantum
      - ``top_resv_leftover``
-     - 6,912 against 773,229
+     - 6,984 against 773,229
      - ``a_jump_reaches`` only
    * - M93
      - Channel 2 served last in each round
      - ``top_resv_drr_held``
      - 3,904 against 37,404
-     - Nothing (survives)
+     - The turn-order checker of the top-level testbench
    * - M94
      - Channel 2 gets half its quantum
      - ``top_resv_drr_held``
-     - 6,760 against 37,404
-     - The 3:1 ratio check and ``a_jump_reaches``
+     - 6,720 against 37,404
+     - The turn-order checker, the 3:1 ratio check and ``a_jump_reaches``
 
-The waits are the ``RESULT`` lines of the same run of ``make mutants``. No
+The waits are the ``RESULT`` lines of the same run as the results above. No
 V_u check caught any of these delays, in the scheduler testbench or at the
 top level, because V_u is 4 to 100 times the worst waits that these
-tests reach. M89 is caught only by the turn-order check of the scheduler
-testbench. M90 and M94 are caught by the share and ratio checks and by the
+tests reach. The rows with the first edit are caught only by the turn-order
+checks, of the scheduler testbench (M89) and of the top-level testbench (M91
+and M93). M90 and M94 are caught by the share and ratio checks and by the
 round robin's assertion ``a_jump_reaches``, and M92 by that assertion alone.
-M91 and M93 survive and are listed as test gaps in :doc:`known_issues`.
+M91 ran in ``top_resv_leftover`` before ``top_resv_turns`` was added, and
+survived there, because the two 64-point channels of that test seldom
+compete for a turn.
 
 Netlist sign-off
 ----------------
