@@ -287,6 +287,8 @@ def main():
         options.append(f"--since {args.since}")
     if args.match:
         options.append(f"--match '{args.match}'")
+    if not DRAWS.exists():
+        DRAWS.write_text("# Draws appended by dv/mutants/draw_mutants.py: revision, options and rows\n")
     with DRAWS.open("a") as handle:
         handle.write(f"{rev} {' '.join(options)}: {' '.join(added) or 'none'}\n")
 
