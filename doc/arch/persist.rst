@@ -130,7 +130,12 @@ seven clocks for its bank, because the bank also depends on the row.
 
 The readout starts a turn of the wheel when its read ports reach banks 0 and
 1, reads one bank row of 16 cells in eight clocks and writes zero behind
-each pair one clock later. The clearing writes two bank rows of 16 cells in
+each pair one clock later. The pair selected from the banks is registered
+before it is assembled into a beat, because a bank macro gives its read data
+late in the clock (about 6.5 ns at the slow corner) and leaves room for the
+bank select alone. A beat therefore enters the output queue two clocks after
+the read of its last pair, and the readout reports the page done two clocks
+after it writes the last zero. The clearing writes two bank rows of 16 cells in
 every eight clocks, ports 12 and 13 the first row and ports 14 and 15 the
 second, from whatever wheel position it starts at.
 
@@ -269,6 +274,8 @@ Latencies
      - 2
    * - Read to write-back of a cell
      - 3
+   * - Read of a pair to its beat in the output queue
+     - 2
    * - Closed page's first read after its ticket is met and the readout is
        free
      - 3 to 10 (job load and wheel alignment)

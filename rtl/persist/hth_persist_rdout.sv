@@ -59,9 +59,13 @@ module hth_persist_rdout
   logic                                     rev_start;
   logic                                     rev_end;
   logic                                     aligned;
+  logic                                     sweep_end;
   logic                                     d1_valid_r;
   logic      [            1:0]              d1_step_r;
   logic      [      ROW_W-1:0]              d1_row_r;
+  logic                                     d2_valid_r;
+  logic      [            1:0]              d2_step_r;
+  logic      [            1:0][HCELL_W-1:0] d2_rdata_r;
   logic      [            5:0][HCELL_W-1:0] asm_r;
 
   // Output queue
@@ -88,17 +92,22 @@ module hth_persist_rdout
   assign rev_start = (state_r == RO_SWEEP) && aligned && (left_r != ROWS_W'(rev_end)) &&
       (32'(fifo_count) + 4 <= OUT_DEPTH);
 
+  // End the sweep once the last pair has left the read pipeline
+  assign sweep_end = left_r == '0 && !run_r && !d1_valid_r && !d2_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r    <= RO_IDLE;
       run_r      <= 1'b0;
       step_r     <= '0;
       d1_valid_r <= 1'b0;
+      d2_valid_r <= 1'b0;
       first_r    <= 1'b0;
       hdr_idx_r  <= '0;
       left_r     <= '0;
     end else begin
       d1_valid_r <= run_r;
+      d2_valid_r <= d1_valid_r;
       case (state_r)
         RO_IDLE: begin
           if (i_start) begin
@@ -125,7 +134,7 @@ module hth_persist_rdout
           if (push) begin
             first_r <= 1'b0;
           end
-          if (left_r == '0 && !run_r && !d1_valid_r) begin
+          if (sweep_end) begin
             state_r   <= RO_HEADER;
             hdr_idx_r <= '0;
           end
@@ -169,9 +178,16 @@ module hth_persist_rdout
   always_ff @(posedge i_clk) begin
     d1_step_r <= step_r[1:0];
     d1_row_r  <= row_r;
-    if (d1_valid_r && d1_step_r != 2'd3) begin
-      asm_r[{d1_step_r, 1'b0}] <= i_rdata[0];
-      asm_r[{d1_step_r, 1'b1}] <= i_rdata[1];
+  end
+
+  // Register the two cells before the assembly. The bank macros give their read data late in
+  // the cycle, so only the bank select may stand between them and a register.
+  always_ff @(posedge i_clk) begin
+    d2_step_r  <= d1_step_r;
+    d2_rdata_r <= i_rdata;
+    if (d2_valid_r && d2_step_r != 2'd3) begin
+      asm_r[{d2_step_r, 1'b0}] <= d2_rdata_r[0];
+      asm_r[{d2_step_r, 1'b1}] <= d2_rdata_r[1];
     end
   end
 
@@ -206,10 +222,10 @@ module hth_persist_rdout
     push_beat.beats = beats_r;
     push_beat.first = first_r;
     push            = 1'b0;
-    if (state_r == RO_SWEEP && d1_valid_r && d1_step_r == 2'd3) begin
+    if (state_r == RO_SWEEP && d2_valid_r && d2_step_r == 2'd3) begin
       push = 1'b1;
       push_beat.data = {
-        i_rdata[1], i_rdata[0], asm_r[5], asm_r[4], asm_r[3], asm_r[2], asm_r[1], asm_r[0]
+        d2_rdata_r[1], d2_rdata_r[0], asm_r[5], asm_r[4], asm_r[3], asm_r[2], asm_r[1], asm_r[0]
       };
     end else if (state_r == RO_HEADER && fifo_ready) begin
       push = 1'b1;
@@ -249,7 +265,7 @@ module hth_persist_rdout
 
   // The page is clear once the sweep has written its last zero
   assign o_busy      = (state_r != RO_IDLE);
-  assign o_page_done = (state_r == RO_SWEEP) && left_r == '0 && !run_r && !d1_valid_r;
+  assign o_page_done = (state_r == RO_SWEEP) && sweep_end;
   assign o_page_ch   = ch_r;
 
 `ifndef SYNTHESIS
