@@ -87,9 +87,10 @@ Targets and figures
        (``doc/formal.rst``)
    * - Reserved sum near the 90% limit in drawn eight-channel mixes
      - Mixes near 117,964 engine cycles
-     - Reached only by the mixes of small frames (115,112 to 117,928 in
-       ``top_resv_mix0``, ``mix1`` and ``mix4``). The mixes with frames of 2048
-       points or more stay at 89,392 and 82,216 (``make test-top_resv_mix2``,
+     - Not reached in this release. The
+       drawn mixes reach 114,056 (``top_resv_mix0``), 106,594 (``mix4``) and
+       99,872 (``mix1``), and the mixes with frames of 2048 points or more
+       stay at 88,116 and 81,040 (``make test-top_resv_mix2``,
        ``top_resv_mix3``), because the blocking term, the sum C and the
        latency rule of admission refuse more
    * - Worst setup slack of the whole block at 12.5 ns, synthesis estimate
