@@ -311,7 +311,11 @@ still out, HIST_BUSY and ``freed``, and ``o_geom_busy``.
        histogram that stays off; frames during an enable's clearing and
        re-enables; back-to-back 512-point frames beyond the buffers; long
        ready stalls on 4,100-beat records; all eight channels with random
-       geometry; a reset in mid-readout followed by a clean histogram
+       geometry; a reset in mid-readout followed by a clean histogram; a
+       geometry change whose first frame arrives one clock later in each of
+       16 rounds, from the start of the other page's last sweep revolution,
+       so that one round closes the filling page in the clock in which that
+       sweep ends (``close_at_done``, which fails if no round meets that clock)
    * - ``make test-persist_random``
      - Twelve rounds of random channels, geometry, values, ready rates,
        admitted frame spacing, geometry commits and HIST_EN toggles, each

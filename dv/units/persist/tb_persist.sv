@@ -1114,6 +1114,62 @@ module tb_persist;
     wait_idle(80000);
   endtask
 
+  // Count the clocks in which channel 6 closes a page as its other page's readout ends
+  int unsigned close_at_done;
+  always @(posedge clk) begin
+    if (rst_n && dut.g_ch[6].u_chan.close && dut.job_done[6]) close_at_done++;
+  end
+
+  // Close the page being filled by a geometry change in the cycle in which the other page's
+  // sweep ends. The frame's arrival is swept over the last cycles of the sweep, one cycle a round.
+  task automatic test_close_at_done();
+    int unsigned met0;
+    int unsigned records0;
+    $display("case close_at_done: a geometry change closes a page as the other page's sweep ends");
+    met0 = close_at_done;
+    ready_pct = 100;
+    set_static(6, 0, 1);
+    frame_log2p[6] = 4;
+    frame_log2n[6] = 6;
+    for (int d = 0; d < 16; d++) begin
+      records0 = n_records;
+      enable_ch(6, 1, 4, 2, 1000, 2);
+      wait_cycles(512 + 100);
+
+      // Read both pages once, then close page 0 again
+      for (int k = 0; k < 6; k++) begin
+        send_frame(0, 6, 0, 0);
+        wait_cycles(400);
+      end
+      send_frame(0, 6, 0, 0);
+      commit(6, 1, 5, 2, 1000, 2, 0);
+
+      // Send the first frame of the new geometry d cycles into the last revolution
+      wait (dut.u_rdout.run_r && dut.u_rdout.left_r == 1 && dut.u_rdout.ch_r == 6);
+      repeat (d) @(posedge clk);
+      send_frame(1, 6, 0, 0);
+      wait_cycles(400);
+      disable_ch(6);
+      wait_idle(20000);
+
+      // Expect every given frame in a record: three by period, the closed page and the final
+      if (given_q[6].size() != 0) begin
+        fail($sformatf(
+             "close_at_done: round %0d left %0d frames out of every record", d, given_q[6].size()));
+        given_q[6].delete();
+      end
+      if (n_records - records0 != 5) begin
+        fail($sformatf(
+             "close_at_done: round %0d gave %0d records, expected 5", d, n_records - records0));
+      end
+    end
+    $display("close_at_done: %0d rounds met the close at the end of a sweep", close_at_done - met0);
+    if (close_at_done == met0) begin
+      fail("close_at_done: no round closed a page in the cycle in which a sweep ended");
+    end
+    ready_pct = 80;
+  endtask
+
   task automatic test_ready_stall();
     $display("case ready_stall: long ready stalls on large records");
     set_static(6, 0, 16);
@@ -1321,6 +1377,7 @@ module tb_persist;
     if (name == "directed" || name == "ready_stall") test_ready_stall();
     if (name == "directed" || name == "all_ch") test_all_ch(300);
     if (name == "directed" || name == "reset_mid") test_reset_mid();
+    if (name == "directed" || name == "close_at_done") test_close_at_done();
     if (name == "rate") test_rate();
     if (name == "cap") test_cap();
     if (name == "random") test_random(12);
