@@ -1142,6 +1142,80 @@ test-dma_port_chain_share`` measure the unloads of every N behind a queue
 full of raw 64-point records and behind one full of records of the same N,
 with the histogram share off and on, and check each against the tables.
 
+These charges change the admitted rates of raw frames from those of the
+first release, which charged U = N/2 (7,808 at 8192 points). For one raw
+channel alone (N_min = N), c and the largest ``RESERVE`` that the engine
+limit allows are:
+
+.. list-table:: One raw channel alone
+   :header-rows: 1
+
+   * - N
+     - c, first release
+     - c, share off
+     - c, share on
+     - RESERVE, first release
+     - RESERVE, share off
+     - RESERVE, share on
+   * - 64
+     - 128
+     - 396
+     - 495
+     - 921
+     - 297
+     - 238
+   * - 128
+     - 208
+     - 463
+     - 534
+     - 567
+     - 254
+     - 220
+   * - 256
+     - 320
+     - 643
+     - 724
+     - 368
+     - 183
+     - 162
+   * - 512
+     - 624
+     - 968
+     - 1,074
+     - 189
+     - 121
+     - 109
+   * - 1,024
+     - 1,136
+     - 1,768
+     - 1,894
+     - 103
+     - 66
+     - 62
+   * - 2,048
+     - 2,432
+     - 3,376
+     - 3,604
+     - 48
+     - 34
+     - 32
+   * - 4,096
+     - 4,736
+     - 6,576
+     - 7,008
+     - 24
+     - 17
+     - 16
+   * - 8,192
+     - 14,096
+     - 12,984
+     - 13,824
+     - 8
+     - 9
+     - 8
+
+Trace frames are charged as before.
+
 Sets in flight
 ^^^^^^^^^^^^^^
 
