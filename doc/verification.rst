@@ -929,26 +929,29 @@ stage would take 7 to 8 minutes. This is an estimate, not a measurement.
      - Count
    * - Killed
      - Every row not listed below
-     - 94
+     - 95
    * - Proved equivalent
      - M16, M23, M29, M45, M47, M55, M86, M87, M108, M111
      - 10
    * - Waived
      - M24, M66
      - 2
-   * - Survived, listed as a test gap
-     - M100
-     - 1
+   * - Survived, listed as test gaps
+     - None
+     - 0
    * - In all
      - M02 to M115, less the numbers of removed rows
      - 107
 
-Of the 21 rows drawn after the histogram work (M95 to M115), 18 were
-killed, M108 and M111 were proved equivalent, and M100 survives as a test
-gap. M100 leaves a page's read flag set after its readout, which matters
-only where that page closes by a geometry change or a final close in the
-same cycle as the other page's readout ends. No test of the histogram unit
-and no top-level histogram test that was tried meets that cycle.
+Of the 21 rows drawn after the histogram work (M95 to M115), 19 were
+killed and M108 and M111 were proved equivalent. In that run M100 survived
+every test of the histogram unit and six top-level histogram tests. It
+leaves a page's read flag set after its readout, which matters only where
+that page closes by a geometry change in the same clock as the other page's
+readout sweep ends. The case ``close_at_done`` of ``persist_directed`` was
+then added for it, and the ten rows of the histogram unit were run again on
+commit f3d1be8, after a change of the readout had moved M96 to line 267.
+All ten were killed, M100 by that case.
 
 Delays of the round robin
 ~~~~~~~~~~~~~~~~~~~~~~~~~
