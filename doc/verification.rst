@@ -909,7 +909,11 @@ work, 28 rows were moved to their lines on commit 57bffbc with
 where that test kills it and the default does not: M88 in ``regs_adm``,
 whose fit check of a 4096-point trace kills it, M103 in
 ``persist_random``, whose check of the early flag kills it, and M109, M110
-and M112 in ``regs_hist``, the histogram register test.
+and M112 in ``regs_hist``, the histogram register test. M33 runs in
+``sched_stall_s4``, the stall test at a second seed, because ``sched_stall``
+is listed as failing, and it was killed there on commit f3d1be8. The runner
+fails when a row's test is listed in ``dv/known_failures.txt``, because a
+test that fails without the fault cannot kill it.
 
 The last run of the whole table gave the results below. It ran the command
 of ``make mutants`` as ``python3 dv/mutants/run_mutants.py --jobs 2`` with

@@ -19,6 +19,7 @@ ENABLED = ROOT / "dv" / "mutants" / "enabled_units.txt"
 WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 GAPS = ROOT / "dv" / "mutants" / "test_gaps.txt"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 PROVE = ROOT / "dv" / "mutants" / "prove_equivalent.sh"
 COPY = ["rtl", "dv", "tools", "Makefile", "sw"]
 
@@ -236,6 +237,14 @@ def main():
         print(f"mutants: FAIL, {len(waived)} rows waived, at most two allowed")
         return 1
     selected = [row for row in rows if row["unit"] in enabled]
+
+    # A test that fails without the fault cannot kill it
+    failing = read_list(KNOWN_FAILURES)
+    bad = [row["id"] for row in selected if row["test"] in failing]
+    if bad:
+        print(f"mutants: FAIL, rows {', '.join(bad)} run a test listed in "
+              f"{KNOWN_FAILURES.relative_to(ROOT)}, so no kill of theirs counts")
+        return 1
     print(f"mutants: {len(selected)} of {len(rows)} rows belong to units whose tests pass")
     if args.only:
         wanted = [name.strip() for name in args.only.split(",") if name.strip()]
