@@ -22,10 +22,13 @@ repo=$(git rev-parse --show-toplevel)
 ref=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref
 sram=$ref/sg13g2_sram/verilog
 jobs=${GLS_JOBS:-2}
+# C files of the top-level tests' reference model, as the tests' own make rules give them
+read -r -a c_files <<< "${GLS_C_FILES:?gls: GLS_C_FILES names no C model files}"
 
 for f in "$netlist" "$ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v" "$ref/sg13g2_stdcell/verilog/sg13g2_udp.v" \
   "$sram/RM_IHPSG13_1P_core_behavioral_bm_bist.v" "$sram/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v" \
-  "$src/dv/gls/gls.f" "$src/dv/gls/tb_gls_reset.sv" "$src/dv/gls/gls_sram_fill.sv"; do
+  "$src/dv/gls/gls.f" "$src/dv/gls/tb_gls_reset.sv" "$src/dv/gls/gls_sram_fill.sv" \
+  "${c_files[@]/#/$src/}"; do
   if [ ! -f "$f" ]; then
     echo "gls: missing $f"
     exit 1
@@ -88,7 +91,7 @@ for spec in "$@"; do
   read -r name seed args <<< "$spec"
   names+=("$name")
   # shellcheck disable=SC2086
-  run_one "$name" "$seed" --top tb_gls -f dv/gls/gls.f dv/model/hth_model.c $args &
+  run_one "$name" "$seed" --top tb_gls -f dv/gls/gls.f "${c_files[@]}" $args &
   while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
 done
 wait

@@ -22,7 +22,7 @@ SIGNOFF_SYNTH = tools/signoff_synth.sh $(or $(SIGNOFF_COMMIT),$(SIGNOFF_REV)) $(
 EQ_RUN = tools/eq_run.sh $(SIGNOFF_DIR) $(EQ_SUMMARY) $(ROUTED_NETLIST)
 
 # Run the reset check and the chosen top-level tests on the netlist
-GLS_RUN = tools/gls_run.sh $(SIGNOFF_DIR)/src $(GLS_NETLIST) $(SIGNOFF_DIR)/gls $(GLS_SUMMARY) \
+GLS_RUN = GLS_C_FILES="$(TOP_TB_C)" tools/gls_run.sh $(SIGNOFF_DIR)/src $(GLS_NETLIST) $(SIGNOFF_DIR)/gls $(GLS_SUMMARY) \
   "$(GLS_RESET_SEEDS)" $(foreach t,$(GLS_TESTS),"$(t) $($(t)_SEED) $($(t)_ARGS)")
 
 .PHONY: signoff-tools-check
