@@ -17,7 +17,7 @@ Features not built
    * - Place and route of the whole block
      - The block does not route at 65% and 55% utilization, and a third
        layout at 35% was stopped unfinished (see Layout under Weaknesses).
-       The layout is therefore closed unit by unit. Each of the nine units
+       The layout is therefore closed unit by unit. Each of the ten units
        is laid out alone with unit constraints whose port budgets add up to
        the period (Timing in the architecture notes), and its figures are in
        ``syn/pnr/report_hth_*.txt`` (``make pnr PNR_TOP=UNIT``). The
@@ -61,18 +61,24 @@ Targets and figures
      - 80 MHz (12.5 ns) after place and route
      - Not measured on the whole block, which does not route. Laid out
        alone, the registers meet it by 0.51 ns, the window by 0.45 ns, the
-       trigger by 0.25 ns, the engine by 0.19 ns and the intake by 0.13 ns.
-       The detectors miss by 0.31 ns on 100 registered outputs, the DMA by
-       0.16 ns on 13 paths between registers and the scheduler by 0.12 ns
-       on 10 paths from ``i_frm_desc``. The frame store misses by 1.35 ns
-       on 36 paths, most of them from its macros' read data into the
-       bank-group registers and from its capture and stream registers to
-       the ports (``make pnr PNR_TOP=...``, see Layout under Weaknesses)
+       scheduler by 0.38 ns, the trigger by 0.25 ns, the engine by 0.19 ns
+       and the intake by 0.13 ns. After two attempts each, the DMA misses by
+       0.125 ns on 7 paths from ``i_rst_n`` into ``u_cap.room_r`` and
+       ``stg_beat_r``, the histogram unit by 0.133 ns on 6 paths from a bank
+       macro's read data into the readout's assembly register
+       (``u_rdout.asm_r``) and output queue, the frame store by 0.178 ns on
+       9 paths (a write-buffer path into a macro's data pin, and the
+       reset-gated ``i_cap_ready`` into ``u_cap.out_r``), and the detectors
+       by 0.394 ns on 70 input paths (``i_mask_wr`` and ``i_rst_n`` to
+       macro pins behind the delay cells of hold repair, and ``i_ul_info``
+       into ``bexp_r`` and ``desc_r``). Every register-to-register path of
+       the detectors meets (``make pnr PNR_TOP=...``, see Layout under
+       Weaknesses)
    * - Hold at the fast corner
      - No violation after place and route
-     - Met by every unit laid out alone, by 0.03 to 0.27 ns at the fast
-       corner and 0.08 to 0.68 ns at the slow corner (``make pnr
-       PNR_TOP=...``)
+     - Met by every unit laid out alone but the DMA, which misses by
+       0.003 ns at one pin, by 0.06 to 0.17 ns at the fast corner (``make
+       pnr PNR_TOP=...``)
    * - Stage-1 start after the engine's request (``make test-fs_wheel``)
      - Wheel wait of at most 15 cycles
      - 17 cycles from the request, of which 2 are the request's own
@@ -93,27 +99,28 @@ Targets and figures
        stay at 88,116 and 81,040 (``make test-top_resv_mix2``,
        ``top_resv_mix3``), because the blocking term, the sum C and the
        latency rule of admission refuse more
-   * - Worst setup slack of the whole block at 12.5 ns, synthesis estimate
-       of the layout
-     - Not negative
-     - -0.026 ns at one register (``make synth``, 680,006 cells), on the
-       frame store's capture reader from its length register into its
-       start flag (``u_fstore.u_cap.len_r`` to ``go_r``). Three attempts
-       were made: -0.418 ns on the round robin's quantum, the frame store's
-       write mask and the DMA's ring check, -0.297 ns on the frame store's
-       write lanes, and this one after those were mended. The path was
-       found after the RTL was frozen and is not mended. The previous
-       release met it by 0.62 ns with 643,260 cells
    * - Layouts of the final RTL
      - Every unit laid out from the RTL that is released
-     - The intake, window, engine, trigger and registers were laid out from
-       RTL that matches the release. The scheduler, DMA and frame store were
-       changed after their second layout (the round robin's registered
-       quanta, the DMA's ring check and drop count, the frame store's
-       registered write grant), and the detectors' second layout, of their
-       registered trigger-point outputs, was stopped unfinished. Their
-       figures and routed-netlist proofs are of the commits named in the
-       reports, and no third attempt was made
+     - The histogram unit's readout registers its bank word since d178879,
+       to mend its layout's worst paths, and that commit has no layout; its
+       figures are of d7f416e. The registers gained the histogram registers
+       after their last layout (5d72f56) and were not laid out again. The
+       intake, window, engine and trigger figures are of older commits
+       whose unit RTL matches the release but for the package's raw unload
+       tables, which they do not synthesize. The scheduler, frame store,
+       detectors and DMA were laid out from RTL that matches the release.
+       Each figure and routed-netlist proof is of the commit its report
+       names
+   * - Continuous integration time
+     - Under 45 minutes on this machine kind, aiming at 30
+     - 59 minutes for ``.ci/run`` on a clean clone of c0d3009 with an empty
+       home folder (its jobs 3,520 s), within the 120 minutes CI allows.
+       Two layouts of the CI were made: the release's two stages side by
+       side (48 minutes, and 68 minutes in a later run whose proof timed
+       out) and this one pool of jobs. The coverage stage takes longest
+       (2,774 s, 19 benches built in 1,776 s and 138 runs in Verilator),
+       beside the tests (1,040 s), the proofs (1,380 s) and the mutants
+       (654 s)
 
 Weaknesses
 ----------
@@ -414,65 +421,45 @@ Layout:
      * - Unit, commit
        - Best setup WNS, slow corner
        - Worst paths
-     * - DMA, 5d72f56 (RTL 51aef31)
-       - -0.156 ns, TNS -1.03 ns, 13 endpoints (the first attempt, at
-         6ff3ad0 with the earlier budgets, had -0.130 ns on the port
-         ``i_rec_valid``)
-       - From ``g_src[0].u_src.stg_beat_r[143]`` into
-         ``u_busy.rec_held_r`` (-0.16 ns), ``u_busy.busy_r`` and the other
-         source's ``count_r`` and ``free_r``, all between registers
-     * - Scheduler, 02c0549
-       - -0.120 ns, TNS -0.54 ns, 10 endpoints (the first attempt, at
-         6ff3ad0, had -0.498 ns on ``o_disp_desc``)
-       - From the port ``i_frm_desc[23]`` into ``u_hold.hold_cnt_r[96]``
-         to ``[123]``, which has the registered input budget (8.2 ns)
-     * - Detectors, 5d72f56 (RTL 89d392f)
-       - -0.313 ns, TNS -5.45 ns, 100 endpoints
-       - From ``g_pipe[1].u_pipe.upd_word_r[21]`` to ``o_trig_pt[859]``
-         (3.31 ns against the registered output share of 3.0 ns), and 97
-         more ``o_trig_pt`` bits and 2 ``o_ul_ready`` bits from
-         ``upd_word_r`` and ``mask_r``. These registers also feed the
-         pipeline, and the clock reaches them up to 2.34 ns after the edge.
-         The second attempt, on f8ea959 with flip-flops that drive only
-         these ports, was stopped in detailed routing at the release, with
-         about 2,800 violations in its seventh iteration
-     * - Frame store, 02c0549 (RTL acef3af)
-       - -1.349 ns, TNS -6.47 ns, 36 endpoints, at 25% utilization and with
-         every net routed (the first attempt, at 0bfbb6d and 35%, kept about
-         28,000 tracks of overflow in global routing and was stopped)
-       - From a macro's ``A_DOUT`` of bank 6 into ``slot_group_r[186]``
-         (-1.35 ns) and more bits of ``slot_group_r`` and
-         ``cap_group_r``, because the four macros of a group lie up to
-         several millimetres apart on the sparse die. Also 19 ``o_cap`` and
-         9 ``o_stream`` bits, whose registers the clock reaches up to
-         2.53 ns after the edge, and ``A_ADDR``, ``A_REN`` and ``A_DIN`` of
-         some macros from ``wb_r`` and ``wheel_r``
+     * - DMA, 8fb747b (DMA RTL of 2de7fff)
+       - -0.125 ns, TNS -0.33 ns, 7 endpoints, and hold -0.003 ns at one
+         pin at the fast corner (the first attempt, at 79a3b7d, had
+         -0.322 ns on 333 registered outputs)
+       - From ``i_rst_n`` into ``u_cap.room_r`` and ``stg_beat_r``
+     * - Histogram unit, d7f416e (RTL of 071a2f0)
+       - -0.133 ns, TNS -0.54 ns, 6 endpoints (the first attempt, at
+         4b1c3f5, was stopped at global routing with its clock tree 0.4 ns
+         late)
+       - From a bank macro's ``A_DOUT`` through the bank select into
+         ``u_rdout.asm_r`` and the output queue. d178879 registers the
+         selected bank word for these paths and has no layout
+     * - Frame store, c6c413f
+       - -0.178 ns, TNS -0.62 ns, 9 endpoints, at 55% utilization with
+         placed macros (the first attempt with placed macros, 6d647ac, had
+         -0.293 ns, and the release's at 25% -1.349 ns)
+       - One write-buffer path into a macro's data pin through about a
+         millimetre of wire, and eight paths from the reset-gated
+         ``i_cap_ready`` (8.0 ns arrival) into ``u_cap.out_r``. Registering
+         ``i_cap_ready`` and leaving out the channel taken in the previous
+         cycle would mend them, and was not done
+     * - Detectors, 9e0c412 (detector RTL of a872ad0)
+       - -0.394 ns, TNS -6.38 ns, 70 endpoints (the first attempt, at
+         a136ec5, had -0.473 ns on 6 endpoints)
+       - Input ports only: ``i_mask_wr`` and ``i_rst_n`` to mask and state
+         macro pins, behind up to 13 delay cells (about 8 ns at the slow
+         corner) that hold repair put in, and ``i_ul_info`` into
+         ``bexp_r`` and ``desc_r``. Every register-to-register path and
+         every ``o_trig_pt`` and ``o_hist_pt`` output meets
 
-- The RTL of three units changed after their last layout, to mend paths
-  that the whole-block synthesis missed, and those changes have no layout
-  and no routed-netlist proof. The DMA's figures are of 51aef31, and
-  dc71554 counts dropped beats and record ends a cycle later, which also
-  splits its failing path. The scheduler's are of 02c0549, and a553d02 and
-  437dd5a change the round robin's deficit cut and register its quanta and
-  banks. The frame store's are of acef3af, and 1a66c74 registers the
-  write-buffer grant in front of the bank ports. The
-  detectors' figures are of 89d392f (see the table). For the intake,
-  window, engine, trigger and registers, ``rtl/`` at the release differs
-  from the commit of their last layout only in a comment of
-  ``hth_pkg.sv``.
-- The frame store needs a much sparser die than the other units, which are
-  laid out at 55% utilization. Its 32 macros are 785 um wide and 191 um
-  high and block Metal1 to Metal4, so every vertical wire of its read
-  crossbar must pass between them or on TopMetal1, which has about a
-  thirteenth of the free vertical tracks of Metal4 on that die. The
-  congestion report of its first attempt held 10,000 vertical places
-  against 1,907 horizontal ones, in the middle of the macro field, on the
-  registered bank outputs, the write buffer, ``o_stream`` and the readers'
-  window and delay registers. The grouped read selection (acef3af) halves
-  the registered bank outputs, and the configuration sets 25% utilization
-  and 45% placement density for the frame store. At 25% every net routed,
-  after 21 iterations of detailed routing that started from 24,973
-  violations, in 92 minutes of layout stages on 3 threads.
+- The clock tree settings differ by unit, each taken from trees built on
+  the unit's own placement: the frame store and the detectors use the two
+  largest buffers in clusters of 24, the DMA the default cells in clusters
+  of 12, and the other units the flow's default. The default tree clocked
+  the frame store's registers up to 2.5 ns after the edge. The effect of a
+  setting varied by up to 0.6 ns between units.
+- The frame store's 32 macros are placed by a file derived from the map of
+  banks to read groups (the layout section of the README), and it routes at
+  the other units' 55% utilization. Without it, its macros needed 25%.
 - Some handshake outputs between units stay reset-gated (the window's
   stream valid and last and its coefficient ready, the trigger's job valid
   and decisions, and the DMA's record and capture readies). Their budget
@@ -496,27 +483,25 @@ Layout:
 
 Verification:
 
-- ``make ci`` (through ``.ci/run``) took 48 minutes on a clean clone with 8
-  cores and an empty home folder, over the 45 minutes aimed at on this
-  machine and within the 120 that CI allows. The tests took 6 minutes, the
-  mutants 5 (87 rows, eight at a time), and coverage 35, beside which the
-  formal proofs ran (the scheduler's induction proof took 400 s). Coverage
-  spent 22 minutes building its 17 benches, two at a time, and 12 running
-  the 105 tests in Verilator, which runs the reserved mixes four to eight
-  times slower than the simulator. That run stopped at the coverage report,
-  because one waiver no longer matched the twiddle table after its growth
-  to 1025 entries. The waiver was mended (1e035df) and ``make coverage`` was
-  run again alone on that commit. The full ``.ci/run`` was not repeated
-  after the mend
-- Line coverage of the RTL is 99.43%, below the 99.53% of the previous
-  release, and branch coverage 99.20% against 99.16% (``make coverage``).
-  The release asks for coverage at or above the earlier figures. The lines
+- ``.ci/run`` passed on a clean clone of c0d3009 with an empty home folder
+  in 59 minutes, over the 45 aimed at (see Targets and figures). Every
+  test runs twice, once in the simulator and once in the coverage build,
+  because the test stage's checks of unknown values and random start state
+  need the four-state simulator. The stage times are in
+  :doc:`verification`, Continuous integration.
+- Line coverage of the RTL is 99.51% and branch coverage 99.19% (``make
+  coverage`` in that run), against 99.43% and 99.20% in the previous
+  release, so branch coverage is 0.01 points lower. The histogram unit
+  reaches 99.8% of lines and 98.5% of branches. The 68 lines and branches
   not reached are listed by the coverage run in ``uncovered.txt`` and were
-  not worked through
+  not worked through.
 
 - The formal proofs are bounded, except the scheduler's service bound with
-  one reserved channel. That proof took 8.5 minutes on a loaded machine,
-  which makes the formal stage longer, and its invariants read the
+  one reserved channel. That proof took 1,173 s on a loaded machine (limit
+  3,600 s), and the bounded proof with two reserved channels took 1,688 s of
+  wall clock for 280 s of processor time (limit 5,100 s). Each limit is at
+  least three times the time measured under load (``doc/formal.rst``), so a
+  proof that hangs runs that long before it fails. Its invariants read the
   scheduler's registers by hierarchical names, so renaming one of them
   breaks it. Its invariants run in simulation only in the harness's own test
   (``make test-frm_sched_harness``), not in the scheduler's testbench. The

@@ -1222,8 +1222,52 @@ last job's end, and its job time summed.
        19 benches built (``tb_regs_adm`` was still compiling) and 63 of 130
        tests run
 
-The test and mutant stages were not run alone, and the whole of ``make ci``
-was not run on this machine, so their lengths are not given here.
+The test and mutant stages were not run alone. The whole of ``.ci/run`` was
+run once on a clean clone of c0d3009 with an empty home folder, on 8 cores
+with one layout job beside it for its first minutes, and it passed in 59
+minutes (3,520 s of jobs). ``make ci`` printed these spans:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Span (s)
+     - Job time summed (s)
+     - Jobs
+   * - Coverage, builds and runs
+     - 2,774
+     - 16,031
+     - 157
+   * - Coverage builds
+     - 1,776
+     - 4,352
+     - 19
+   * - Coverage runs
+     - 2,669
+     - 11,679
+     - 138
+   * - Formal
+     - 1,380
+     - 3,269
+     - 34
+   * - Tests
+     - 1,040
+     - 4,032
+     - 141
+   * - Mutants
+     - 654
+     - 654
+     - 1
+   * - Lint
+     - 18
+     - 18
+     - 1
+   * - Elaboration
+     - 2
+     - 2
+     - 1
+
+That run is over the 45 minutes aimed at, and the known issues list it.
 
 The coverage run of the earlier script built its 17 benches two at a time
 with four compile jobs each before it ran any test, and it ran the tests in
