@@ -1224,7 +1224,7 @@ last job's end, and its job time summed.
 
 The test and mutant stages were not run alone. The whole of ``.ci/run`` was
 run once on a clean clone of c0d3009 with an empty home folder, on 8 cores
-with one layout job beside it for its first minutes, and it passed in 59
+with unit layouts running beside it for its first 40 minutes, and it passed in 59
 minutes (3,520 s of jobs). ``make ci`` printed these spans:
 
 .. list-table::
