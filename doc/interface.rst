@@ -165,19 +165,28 @@ coefficient tables and masks are RAMs and are not cleared, so you must load
 them again after a reset before you enable a channel that uses them. Nothing
 in the block depends on RAM contents from before the reset.
 
+Each unit takes its reset from registers of its own, so the logic enters
+reset one cycle after ``i_rst_n`` falls and leaves it two cycles after
+``i_rst_n`` rises. Call E0 the first rising edge of ``i_clk`` that samples
+``i_rst_n`` high. ``o_s_tready`` and ``o_pready`` stay low in the cycles
+ending at E0 and E1 and rise after E1, so the first stream beat is taken at
+E2 and an APB access that starts before E2 is held in its access phase until
+then and completes normally. ``o_m_awvalid``, ``o_m_wvalid`` and
+``o_m_bready`` are low until E2.
+
 A reset in the middle of a transfer abandons it. An APB access in progress
 completes nothing, a stream beat offered in reset is not taken, and AXI bursts
 whose address, data or response have not completed are abandoned. Because the
 block has a single reset, the memory system behind the AXI port must be reset
-with it, or it must tolerate abandoned bursts. Every port works from the first
-clock cycle after ``i_rst_n`` rises: ``o_s_tready`` is high in that cycle and an
-APB access that starts in it completes normally.
+with it, or it must tolerate abandoned bursts.
 
 Sample stream
 -------------
 
 ``o_s_tready`` is high in every cycle out of reset, so a sample is taken in
-every cycle in which ``i_s_tvalid`` is high. A sample whose channel
+every cycle in which ``i_s_tvalid`` is high. Samples reach the intake through
+the zoom unit (see Zoom), which passes the samples of a channel with zoom off
+unchanged. A sample whose channel
 (``i_s_tdest``) is disabled is discarded and counted in that channel's
 ``DISCARDS`` counter. A sample of an enabled channel is stored in the
 channel's frame store partition.
@@ -212,6 +221,82 @@ discontinuity flag in its record. The sample is counted in ``SAMPLE_DROPS``
 and the frames in ``FRAME_DROPS``. This happens only when the partition is
 smaller than admission requires or when the channel is unreserved and the
 engines are busy with reserved work.
+
+Zoom
+----
+
+A channel in zoom mode is shifted in frequency by its own oscillator,
+low-pass filtered and decimated by D = 2^k (``LOG2D`` = k, 0 to 8) before the
+intake stores it. Its frames then cover 1/D of the channel's sample rate
+around the tuned frequency, with bins D times narrower. The zoom fields are
+shadowed (``ZOOM_CFG`` and ``ZOOM_FREQ``, see Channel registers) and take
+effect through a restart of the channel (see Zoom restarts). A channel with
+``ZOOM_EN`` 0, and every disabled channel, passes its samples to the intake
+unchanged, bit for bit, ``ZOOM_PASS_LAT`` cycles after the port takes them,
+so its records are the same as with no zoom unit.
+
+The zoom unit takes every beat of the port and gives the intake at most one
+sample a clock, so it never stalls the port and never drops a sample, for
+any mix of zoomed and pass-through channels and any interleaving of
+channels at one sample a clock. A zoomed channel gives the intake one sample
+for every D of its input samples. The intake stores, frames and counts
+these zoomed samples as it does the samples of a pass-through channel, so N,
+HOP, PRE, POST, the frame store partition and the admission rules count
+zoomed samples, and the reservation and PERIOD of a zoomed channel are set
+for its zoomed rate.
+
+With FREQ the signed value of ``ZOOM_FREQ``, the oscillator advances by
+FREQ / 2^32 of a turn for each input sample of the channel, and the band at
++FREQ / 2^32 of the channel's sample rate moves to 0 Hz. The central 80 % of
+the zoomed span (output frequencies within 0.4 of the zoomed sample rate of
+0 Hz) is the usable band. Outside it the filters' transition bands apply.
+``GAIN`` shifts the chain's output left by 0 to 7 bits before it is rounded
+and saturated to 16 bits. Every output sample whose I or Q saturates is
+counted once in ``ZOOM_SATS`` and sets the ``ZOOM_SAT`` event.
+
+Zoom restarts
+~~~~~~~~~~~~~
+
+A commit on an enabled channel that changes ``ZOOM_EN``, ``LOG2D``, ``GAIN``
+or ``FREQ`` ends the channel's grid as a change of N or HOP does (see
+Commits). When the old grid's open frames have completed on samples of the
+old zoom set, the intake requests a restart of the channel, and the zoom
+unit restarts the channel at its next input sample with the committed zoom
+set: the phase is 0, the filters hold no sample, and the channel's epoch bit
+flips. Everything of the old set still in the zoom unit is discarded at the
+restart. The intake discards every sample of the channel from the request up
+to the first sample of the new epoch, which starts the new grid. The first
+frame of the new set gets the next sequence number, restarts the trace as a
+write of ``CTRL.RESTART`` does, and carries the restart flag in its record.
+Samples discarded at a restart are not counted. No sample of the old set
+follows a sample of the new set, and no zoomed sample is computed from
+samples of two sets.
+
+Enabling a channel restarts it in the same way, so the first frame after an
+enable starts at the first sample of the new epoch. A commit that changes no
+zoom field keeps the zoom set and its phase. While a restart is requested
+and its first new sample has not arrived, a further commit stays pending.
+
+A zoomed sample carries the time stamp of the input sample that completed
+it, and the records of a zoomed channel carry the time stamps of their
+frames' first zoomed samples. The first zoomed sample of a set leaves the
+chain only when every tap of every stage holds a sample of that set, which
+takes the fill length of the chain (see Zoom arithmetic).
+
+The header of every trace, raw and capture record identifies the zoom set of
+its frame in bytes 30 and 31 (see Records): ``ZOOM_EN``, ``LOG2D`` and
+``GAIN``, and the channel's restart count, which counts the zoom restarts of
+the channel modulo 256 and is 0 in the first set after a reset. Software
+that keeps the FREQ of every commit it made can tell from the count which
+FREQ a record used. ``ZOOM_STATUS`` shows the count of the set that the
+intake is storing.
+
+A capture holds samples of one zoom set only. Its range (see Trigger and
+capture) is cut at the first sample of the firing frame's set, when that set
+started less than PRE samples before the firing frame, and at the last
+sample of the set, when a restart ends the set before the range ends. A cut
+capture has the cut flag in its record, and its header gives the offset of
+its first sample from the count ``s - PRE`` (see Records).
 
 Numeric processing
 ------------------
@@ -1324,7 +1409,8 @@ little-endian.
    * - 18
      - 2
      - Flags: bit 0 discontinuity, bit 1 mask hit, bit 2 trace restarted,
-       bit 3 trigger fired, bit 4 capture truncated, other bits 0
+       bit 3 trigger fired, bit 4 capture truncated, bit 7 capture cut at a
+       zoom restart, other bits 0
    * - 20
      - 4
      - Payload length in bytes
@@ -1344,8 +1430,11 @@ little-endian.
      - 2
      - HOP
    * - 30
-     - 2
-     - 0
+     - 1
+     - Zoom set: bit 0 ZOOM_EN, bits 4:1 LOG2D, bits 7:5 GAIN
+   * - 31
+     - 1
+     - Zoom restart count
    * - 32
      - 32
      - Peaks: eight entries of a 16-bit point index and a 16-bit value, largest
@@ -1382,10 +1471,13 @@ number and time stamp of the firing frame. Its block exponent is 0, its flags
 have the trigger-fired bit and, for a capture that ended early, the
 truncated bit, and its payload length is four times the number of samples
 taken. Bytes 24 to 25 hold PRE, bytes 26 to 27 POST, bytes 28 to 29 HOP (all
-of the firing frame's configuration), and bytes 30 to 63 are 0. The payload
-holds the samples taken, four bytes each in the format of ``i_s_tdata``,
-sample k at byte ``64 + 4*k``, from the sample PRE before the firing frame's
-first sample. The rest of the last 16-byte beat is written as 0.
+of the firing frame's configuration), bytes 30 and 31 the firing frame's zoom
+set, bytes 32 to 35 the offset of the first sample taken from the count
+``s - PRE`` (0 unless the capture was cut at its start), and bytes 36 to 63
+are 0. The payload holds the samples taken, four bytes each in the format of
+``i_s_tdata``, sample k at byte ``64 + 4*k``, from the sample PRE before the
+firing frame's first sample, or from the first sample of its zoom set when
+the capture was cut at its start. The rest of the last 16-byte beat is written as 0.
 
 Rings
 ~~~~~
@@ -1679,6 +1771,18 @@ and counters.
      - RW
      - 1
      - Bits 15:0 PERIOD in frames (1 to 65535)
+   * - 0x60
+     - ZOOM_CFG
+     - shadowed
+     - RW
+     - 0
+     - Bit 0 ZOOM_EN, bits 7:4 LOG2D (0 to 8), bits 10:8 GAIN (see Zoom)
+   * - 0x64
+     - ZOOM_FREQ
+     - shadowed
+     - RW
+     - 0
+     - Bits 31:0 FREQ, signed, in 2^-32 of a turn per input sample
    * - 0x80 - 0x9C
      - committed set
      - status
@@ -1691,6 +1795,24 @@ and counters.
      - RO
      - 0
      - Frames skipped by the histogram
+   * - 0xA8 - 0xAC
+     - committed zoom set
+     - status
+     - RO
+     - as shadow
+     - The committed values of 0x60 and 0x64, same layout
+   * - 0xB0
+     - ZOOM_SATS
+     - counter
+     - RO
+     - 0
+     - Zoomed samples saturated at the chain's output
+   * - 0xB4
+     - ZOOM_STATUS
+     - status
+     - RO
+     - 0
+     - Bits 7:0 restart count of the zoom set that the intake stores
    * - 0xC0
      - DISCARDS
      - counter
@@ -1851,6 +1973,9 @@ any channel has a bit set in both ``EVENTS`` and ``IRQ_EN``.
    * - 14
      - HIST_FREE
      - ``STATUS.HIST_BUSY`` cleared
+   * - 15
+     - ZOOM_SAT
+     - A zoomed sample saturated at the chain's output
 
 Enabling a channel
 ~~~~~~~~~~~~~~~~~~
@@ -1889,7 +2014,8 @@ write ``CTRL.COMMIT``, and refused with ``PSLVERR`` and ``CFG_ERR`` unless LOG2N
 6 to 13, HOP is N/4 to N, LOG2P is 3 to LOG2N and at most 12, DETECTOR is at
 most 2, TRACE_MODE is at most 4, AVG_SHIFT is at most 8 in block averaging,
 ``32 * WIN_BASE + N/2 <= 2048`` for N up to 4096 and, for N = 8192, WIN_TABLE
-is even and WIN_BASE is 0, ARM and RAW are not both 1 and, on an enabled
+is even and WIN_BASE is 0, ARM and RAW are not both 1, LOG2D is at most 8
+and, on an enabled
 channel, the record fits one slot, ``P`` fits ``TR_PART.SIZE``, the partition holds at
 least N samples (``N <= 512 * COUNT``) and an armed set's capture fits
 ``CAP_SIZE`` and has ``N + PRE <= 512 * COUNT``. A set with ``HIST_EN`` 1
@@ -1900,7 +2026,8 @@ checks of the enable. These are the enable's checks,
 so a running commit never leaves the channel in a state that its enable
 would refuse. A commit on an
 enabled channel that changes
-N, HOP, RAW, P, ARM or PRE, or that turns ``HIST_EN`` on, is then checked by admission. A refused commit leaves
+N, HOP, RAW, P, ARM or PRE, ``ZOOM_EN`` or ``LOG2D``, or that turns ``HIST_EN``
+on, is then checked by admission. A refused commit leaves
 the committed set and the pending state as they were, with ``CFG_ERR`` or
 ``ADM_REFUSED`` as the cause.
 
@@ -1908,7 +2035,8 @@ On a disabled channel the commit takes effect at once. On an enabled channel
 it is pending (``CTRL.COMMIT`` and ``STATUS.COMMIT_PENDING`` read 1) until the
 channel's next frame start, and that frame uses the new set. A commit that
 changes neither N nor HOP keeps the grid. A commit that changes N or HOP ends
-the old grid instead. The frame that would have started is not opened, no new
+the old grid instead, and so does a commit that changes a zoom field (see
+Zoom restarts). The frame that would have started is not opened, no new
 frame opens until the old grid's open frames have completed, and the new grid
 starts at the sample after the last sample of the last old frame. No sample
 is lost and frames complete in order. A write to a shadowed field while a

@@ -206,7 +206,8 @@ module hth_persist_in
   // Beat fields that the histogram does not use
   logic pt_unused;
   assign pt_unused = ^{i_pt.ch, i_pt.armed, i_pt.mask, s1_desc_r.start_cnt, s1_desc_r.start_off,
-                       s1_desc_r.disc, s1_desc_r.restart, s1_desc_r.cfg, s3_ctx_r, s4_ctx_r.count,
+                       s1_desc_r.disc, s1_desc_r.restart, s1_desc_r.zset, s1_desc_r.set_pre,
+                       s1_desc_r.cfg, s3_ctx_r, s4_ctx_r.count,
                        s4_ctx_r.floor, s4_ctx_r.step, s4_ctx_r.log2r};
 
 `ifndef SYNTHESIS

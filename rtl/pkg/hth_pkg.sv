@@ -112,6 +112,23 @@ package hth_pkg;
   // A histogram burst is granted at least once in every HIST_SHARE + 1 grants
   localparam int unsigned HIST_SHARE = 16;
 
+  // Zoom
+  localparam int unsigned LOG2D_W = 4;
+  localparam int unsigned LOG2D_MAX = 8;
+  localparam int unsigned GAIN_W = 3;
+  localparam int unsigned FREQ_W = 32;
+  localparam int unsigned ZRCNT_W = 8;
+  localparam int unsigned SET_PRE_W = 15;
+  // Port to intake latency of a pass-through sample, and the chain's worst added latency per k,
+  // in cycles, as counted by admission's latency bound
+  localparam int unsigned ZOOM_PASS_LAT = 8;
+  // verilog_format: off
+  localparam int unsigned ZOOM_CHAIN_LAT[0:LOG2D_MAX] = '{
+      16, 64, 112, 160, 208, 256, 304, 352, 400
+  };
+  // verilog_format: on
+  localparam int unsigned ZOOM_CHAIN_LAT_TOP = 400;
+
   // Samples and complex values
   typedef struct packed {
     logic signed [SAMPLE_W-1:0] i;
@@ -194,7 +211,32 @@ package hth_pkg;
     logic [RING_IDX_W-1:0]  slot_count;
   } hist_static_t;
 
-  // Frame descriptor, fixed at the frame's first sample
+  // Zoom set, shadowed and committed like shadow_cfg_t; taken by the zoom unit at a restart
+  typedef struct packed {
+    logic                     en;
+    logic [LOG2D_W-1:0]       log2d;
+    logic [GAIN_W-1:0]        gain;
+    logic signed [FREQ_W-1:0] freq;
+  } zoom_cfg_t;
+
+  // Zoom set of a frame as its record header shows it (bytes 30 and 31)
+  typedef struct packed {
+    logic [ZRCNT_W-1:0] restarts;
+    logic [GAIN_W-1:0]  gain;
+    logic [LOG2D_W-1:0] log2d;
+    logic               en;
+  } zset_t;
+
+  // Zoom unit to intake, at most one sample a clock
+  typedef struct packed {
+    logic [CH_W-1:0] ch;
+    sample_t         data;
+    logic [TS_W-1:0] ts;
+    logic            epoch;
+  } zsmp_t;
+
+  // Frame descriptor, fixed at the frame's first sample; set_pre counts the samples of the
+  // frame's zoom set stored before its first sample, saturated
   typedef struct packed {
     logic [CH_W-1:0]       ch;
     logic [SEQ_W-1:0]      seq;
@@ -203,6 +245,8 @@ package hth_pkg;
     logic [FS_SADDR_W-1:0] start_off;
     logic                  disc;
     logic                  restart;
+    zset_t                 zset;
+    logic [SET_PRE_W-1:0]  set_pre;
     shadow_cfg_t           cfg;
   } frame_desc_t;
 
@@ -368,6 +412,7 @@ package hth_pkg;
   localparam int unsigned FLAG_CAP_TRUNC = 4;
   localparam int unsigned FLAG_HIST_EARLY = 5;
   localparam int unsigned FLAG_HIST_FINAL = 6;
+  localparam int unsigned FLAG_CAP_CUT = 7;
 
   // Capture reading and trigger decision bounds
   localparam int unsigned CAP_INTERVAL = 32;
