@@ -286,7 +286,7 @@ takes the fill length of the chain (see Zoom arithmetic).
 The header of every trace, raw and capture record identifies the zoom set of
 its frame in bytes 30 and 31 (see Records): ``ZOOM_EN``, ``LOG2D`` and
 ``GAIN``, and the channel's restart count, which counts the zoom restarts of
-the channel modulo 256 and is 0 in the first set after a reset. Software
+the channel since the reset, enables included, modulo 256. Software
 that keeps the FREQ of every commit it made can tell from the count which
 FREQ a record used. ``ZOOM_STATUS`` shows the count of the set that the
 intake is storing.
