@@ -1,0 +1,2 @@
+rtl/zoom/hth_zoom_pkg.sv
+rtl/zoom/hth_zoom.sv
