@@ -86,6 +86,17 @@ module hth_regs
     REGION_MASK    = 3'd4
   } region_e;
 
+  logic rst_n;
+
+  // Registered reset
+  hth_rst_dist #(
+      .STAGES(2)
+  ) u_rst_dist (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
+  );
+
   // Configuration registers
   logic         [    NUM_CH-1:0]                                 enable_r;
   logic         [    NUM_CH-1:0]                                 pending_r;
@@ -210,7 +221,7 @@ module hth_regs
 
   // Step an access through decode, checks, admission and execution
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       state_r      <= ACC_IDLE;
       pready_r     <= 1'b0;
       coef_valid_r <= 1'b0;
@@ -342,7 +353,7 @@ module hth_regs
 
   // Hold the decision, so that a drain ending before the execute cannot change it
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       cfg_refuse_r    <= 1'b0;
       disabling_r <= 1'b0;
       acc_draining_r  <= 1'b0;
@@ -386,7 +397,7 @@ module hth_regs
 
   hth_regs_adm u_adm (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n),
       .i_start          (adm_start),
       .i_kind           (adm_kind),
       .i_target         (acc_ch),
@@ -421,7 +432,7 @@ module hth_regs
 
   // Register the histogram share in force, for the scheduler's charges and the COST registers
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       hist_share_r <= 1'b0;
     end else begin
       hist_share_r <= |((enable_r | draining) & (hist_on | (pending_r & hist_pending_on))) ||
@@ -441,7 +452,7 @@ module hth_regs
   // Keep a histogram change pending while the histogram unit rebuilds the channel's pages
   hth_regs_hist_hold u_hist_hold (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (rst_n),
       .i_enable   (enable_r),
       .i_take     (commit_take),
       .i_shadow   (hist_shadow_r),
@@ -458,7 +469,7 @@ module hth_regs
 
   hth_regs_hold u_hold (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_take      (commit_take),
       .i_committed (committed_r),
       .i_shadow    (shadow_r),
@@ -477,7 +488,7 @@ module hth_regs
       .QUIET_CYCLES(QUIET_CYCLES)
   ) u_drain (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (rst_n),
       .i_disable (disable_now),
       .i_ch_busy (i_ch_busy),
       .o_draining(draining)
@@ -485,7 +496,7 @@ module hth_regs
 
   // Execute the access on the channel registers
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       enable_r      <= '0;
       pending_r     <= '0;
       irq_en_r      <= '0;
@@ -705,7 +716,7 @@ module hth_regs
 
   hth_regs_evt u_evt (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n),
       .i_intake_evt  (i_intake_evt),
       .i_sched_evt   (i_sched_evt),
       .i_trig_evt    (i_trig_evt),
@@ -728,15 +739,15 @@ module hth_regs
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       irq_r <= 1'b0;
     end else begin
       irq_r <= |irq_status;
     end
   end
 
-  // Outputs
-  assign o_pready        = pready_r && i_rst_n;
+  // Outputs, with PREADY low from the port's reset until the logic has left its own
+  assign o_pready        = pready_r && rst_n && i_rst_n;
   assign o_prdata        = prdata_r;
   assign o_pslverr       = pslverr_r && pready_r;
   assign o_enable        = enable_r;
@@ -772,74 +783,74 @@ module hth_regs
 
 `ifndef SYNTHESIS
   a_table_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     state_r == ACC_TABLE |-> ##[0:24] state_r != ACC_TABLE)
   else $error("hth_regs: table or mask write not accepted within 24 cycles");
   a_coef_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     o_coef_wr_valid && !i_coef_wr_ready |=> o_coef_wr_valid && $stable(
       o_coef_wr
   ))
   else $error("hth_regs: coefficient write changed while waiting");
   a_mask_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     o_mask_wr_valid && !i_mask_wr_ready |=> o_mask_wr_valid && $stable(
       o_mask_wr
   ))
   else $error("hth_regs: mask write changed while waiting");
   a_commit_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_commit_req & ~o_enable) == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n) (o_commit_req & ~o_enable) == '0)
   else $error("hth_regs: commit requested on a disabled channel");
   a_pready_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready)
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_pready |=> !o_pready)
   else $error("hth_regs: PREADY held for two cycles");
   a_access_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     state_r == ACC_IDLE && i_psel && i_penable |-> ##[1:ACCESS_CYCLES_MAX] o_pready)
   else $error("hth_regs: access not completed within %0d cycles", ACCESS_CYCLES_MAX);
   // The decision state is the fourth cycle of the access phase
   a_plain_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     state_r == ACC_ADMIT && !(adm_need && write_r) |-> ##[1:PLAIN_CYCLES_MAX-3] o_pready)
   else
     $error(
         "hth_regs: access without a checked write not completed within %0d cycles", PLAIN_CYCLES_MAX
     );
   a_commit_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_commit_req & commit_hold) == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n) (o_commit_req & commit_hold) == '0)
   else $error("hth_regs: histogram change requested while the pages are rebuilt");
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_take_check
     a_take_after_commit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       commit_take[ch] |=> o_hist_take[ch] && o_hist_cfg[ch] == $past(
         hist_shadow_r[ch]
     ))
     else $error("hth_regs: histogram take of channel %0d without the new set", ch);
     a_take_pulse :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hist_take[ch] |-> $past(
+    assert property (@(posedge i_clk) disable iff (!rst_n) o_hist_take[ch] |-> $past(
         commit_take[ch]
     ))
     else $error("hth_regs: histogram take of channel %0d without a taken commit", ch);
   end
   a_admit_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) adm_busy |-> state_r == ACC_WAIT)
+  assert property (@(posedge i_clk) disable iff (!rst_n) adm_busy |-> state_r == ACC_WAIT)
   else $error("hth_regs: admission engine busy outside a checked access");
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_drain_check
     a_drain_resv_kept :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) draining[ch] |=> $stable(resv_r[ch]))
+    assert property (@(posedge i_clk) disable iff (!rst_n) draining[ch] |=> $stable(resv_r[ch]))
     else $error("hth_regs: reservation of draining channel %0d changed", ch);
     a_drain_set_kept :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) draining[ch] |=> $stable(
+    assert property (@(posedge i_clk) disable iff (!rst_n) draining[ch] |=> $stable(
         committed_r[ch]
     ))
     else $error("hth_regs: committed set of draining channel %0d changed", ch);
   end
   a_drain_disabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (draining & enable_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n) (draining & enable_r) == '0)
   else $error("hth_regs: channel both enabled and draining");
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_part_check
     a_part_holds_frame :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       enable_r[ch] |-> (17'd1 << committed_r[ch].log2n) <= (17'(static_r[ch].fs_count) << 9) &&
           (!pending_r[ch] || (17'd1 << shadow_r[ch].log2n) <= (17'(static_r[ch].fs_count) << 9)))
     else $error("hth_regs: set of enabled channel %0d larger than its partition", ch);

@@ -283,6 +283,60 @@ module tb_regs;
     wr(base + 16'h24, 32'h0000_1000);
   endtask
 
+  // Reset, then start an APB access whose setup or access phase is the first cycle out of reset
+  task automatic first_cycle_access(input bit write, input logic [15:0] addr,
+                                    input logic [31:0] data, input bit setup_in_reset,
+                                    output logic [31:0] rd);
+    int unsigned edge_count;
+    int unsigned ready_at;
+    @(posedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    if (setup_in_reset) begin
+      psel <= 1'b1;
+      pwrite <= write;
+      paddr <= addr;
+      pwdata <= data;
+      pstrb <= write ? 4'hF : 4'h0;
+      @(posedge clk);
+      checks++;
+      if (pready !== 1'b0) fail("PREADY high in reset with a setup phase");
+      rst_n <= 1'b1;
+      penable <= 1'b1;
+    end else begin
+      rst_n <= 1'b1;
+      psel <= 1'b1;
+      pwrite <= write;
+      paddr <= addr;
+      pwdata <= data;
+      pstrb <= write ? 4'hF : 4'h0;
+    end
+
+    // Edge 0 is E0, the first edge that samples the reset high
+    edge_count = 0;
+    ready_at = 0;
+    while (ready_at == 0 && edge_count < 64) begin
+      @(posedge clk);
+      if (pready === 1'b1) ready_at = edge_count;
+      if (edge_count == 0) penable <= 1'b1;
+      edge_count++;
+    end
+    checks++;
+    // Taken at E2, a plain access then raises PREADY five edges later
+    if (ready_at != 7) begin
+      fail($sformatf("first-cycle %s of 0x%04h: PREADY at edge E%0d, expected E7",
+                     write ? "write" : "read", addr, ready_at));
+    end
+    if (pslverr !== 1'b0) fail($sformatf("first-cycle access to 0x%04h got PSLVERR", addr));
+    $display("regs: first-cycle %s of 0x%04h, setup %s, PREADY at E%0d",
+             write ? "write" : "read", addr, setup_in_reset ? "in reset" : "at E0", ready_at);
+    rd = prdata;
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
   initial begin
     logic [31:0] v;
     logic [31:0] mark;
@@ -887,6 +941,19 @@ module tb_regs;
     rd_expect(CH3 + 16'h80, 32'hA);
     rd_expect(CH3 + 16'h04, 32'h9);
     rd_expect(CH3 + 16'h08, 32'h0);
+
+    $display("regs: accesses in the first cycle after a reset");
+    wr(CH2 + 16'h0C, 32'h0000_1234);
+    rd_expect(CH2 + 16'h0C, 32'h0000_1234);
+    first_cycle_access(1'b0, 16'h0000, '0, 1'b0, v);
+    expect_eq("ID read in the first cycle after a reset", v, 32'h4852_5441);
+    rd_expect(CH2 + 16'h0C, 32'h0);
+    first_cycle_access(1'b1, CH2 + 16'h0C, 32'h0000_0055, 1'b0, v);
+    rd_expect(CH2 + 16'h0C, 32'h0000_0055);
+    first_cycle_access(1'b0, CH2 + 16'h0C, '0, 1'b1, v);
+    expect_eq("IRQ_EN read with its setup phase in reset", v, 32'h0);
+    first_cycle_access(1'b1, CH2 + 16'h0C, 32'h0000_00AA, 1'b1, v);
+    rd_expect(CH2 + 16'h0C, 32'h0000_00AA);
 
     $display("regs: %0d checks, longest access %0d cycles, longest checked access %0d cycles",
              checks, max_access, max_checked);
