@@ -298,6 +298,289 @@ sample of the set, when a restart ends the set before the range ends. A cut
 capture has the cut flag in its record, and its header gives the offset of
 its first sample from the count ``s - PRE`` (see Records).
 
+Zoom arithmetic
+~~~~~~~~~~~~~~~
+
+A zoomed sample passes the oscillator and mixer, k halfband decimators and
+the output stage. Between these steps I and Q are line samples of 20 bits
+each with two fraction bits, so a line value of 4 stands for one LSB of the
+input. Two roundings are used. ``E(v, m)`` divides by 2^m and rounds to
+nearest with ties to even: with ``q = (v + 2^(m-1)) >> m``, E is q, except
+that the least significant bit of q is cleared when the low m bits of
+``v + 2^(m-1)`` are all zero. ``H(v, m) = (v + 2^(m-1)) >> m`` rounds halves
+upwards and is used only by the oscillator.
+
+The oscillator gives the n-th input sample of a channel after its restart
+(n = 0 for the first) the phase ``p = n * FREQ mod 2^32``, taken as an
+unsigned 32-bit value. Its fields are the quadrant ``q = p[31:30]``, the
+table index ``i = p[29:20]`` and the fine phase ``u = p[19:6]``. Bits 5:0 are
+not used. Entry i of the quarter-wave table holds
+
+``C[i] = floor(524284 * cos((2i+1) * pi / 4096) + 1/2)`` and
+``S[i] = floor(524284 * sin((2i+1) * pi / 4096) + 1/2)``,
+
+the cosine and sine at the centre of step i, scaled by 4 * 131071 (19-bit
+unsigned values, and evaluating the formulas in double precision gives them
+exactly). The first-order correction takes the offset from the centre of the
+step, ``d = 2u + 1 - 16384`` (odd, -16383 to 16383), turns it into an angle
+step ``t = (d * 25736) >> 12`` and forms
+
+``s1 = H(S[i] * 2^27 + t * C[i], 29)`` and ``c1 = H(C[i] * 2^27 - t * S[i], 29)``,
+
+which lie within 0 to 131071. The quadrant gives the 18-bit cosine and sine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - cos
+     - sin
+   * - 0
+     - c1
+     - s1
+   * - 1
+     - -s1
+     - c1
+   * - 2
+     - -c1
+     - -s1
+   * - 3
+     - s1
+     - -c1
+
+The mixer multiplies the 16-bit input (I, Q) by cos - j sin, which moves the
+band at +FREQ to 0 Hz, and rounds once:
+
+``re = E(I * cos + Q * sin, 15)`` and ``im = E(Q * cos - I * sin, 15)``.
+
+The result is a line sample within plus or minus 262142, four times the input
+times 131071/131072.
+
+Each halfband stage filters I and Q separately with the same real
+coefficients and keeps every second output. Stage j of a k-stage chain
+(j = 1 for the stage next to the mixer) uses H_L when j = k, H_M when
+j = k - 1 and H_S when j < k - 1, so k = 1 uses H_L alone, k = 2 uses H_M and
+then H_L, and k = 0 has no stage. Call x[0], x[1], ... the samples a stage
+receives after the restart (the mixer's outputs for stage 1, the outputs of
+stage j - 1 for stage j). With L taps, output m of the stage is
+
+``y[m] = E(h[0] * x[2m] + h[1] * x[2m+1] + ... + h[L-1] * x[2m+L-1], 18)``
+
+for I and Q alike. The sum is exact and y[m] is a line sample. Output m is
+due when x[2m+L-1] arrives, so a stage gives its first output on its L-th
+sample and one more on every second sample after that. The coefficients have
+18 fraction bits. They are symmetric (``h[n] = h[L-1-n]``), the centre tap
+``h[(L-1)/2]`` is 131072 (one half), the other odd taps are 0, and the even
+taps ``h[2p]`` (p from 0 up to (L-3)/4) are:
+
+.. list-table:: Halfband coefficients h[2p]
+   :header-rows: 1
+
+   * - p
+     - H_S (L = 11)
+     - H_M (L = 19)
+     - H_L (L = 59)
+   * - 0
+     - 1738
+     - 173
+     - 9
+   * - 1
+     - -13378
+     - -1383
+     - -32
+   * - 2
+     - 77176
+     - 5934
+     - 83
+   * - 3
+     -
+     - -19413
+     - -183
+   * - 4
+     -
+     - 80225
+     - 360
+   * - 5
+     -
+     -
+     - -650
+   * - 6
+     -
+     -
+     - 1103
+   * - 7
+     -
+     -
+     - -1780
+   * - 8
+     -
+     -
+     - 2765
+   * - 9
+     -
+     -
+     - -4184
+   * - 10
+     -
+     -
+     - 6252
+   * - 11
+     -
+     -
+     - -9411
+   * - 12
+     -
+     -
+     - 14803
+   * - 13
+     -
+     -
+     - -26644
+   * - 14
+     -
+     -
+     - 83046
+
+The output stage shifts each line component v by GAIN and saturates it,
+``out = min(max(E(v * 2^GAIN, 2), -32768), 32767)``, so GAIN = 0 gives the
+input's scale. For k = 0, v is the mixer's output. An output sample whose I or
+Q is clipped counts once in ``ZOOM_SATS``.
+
+The zoomed sample m of a set (m = 0 for the first) is completed by input
+sample ``F_k - 1 + m * 2^k`` of the set and carries that sample's time stamp.
+F_k, the fill length, is the number of input samples up to and including the
+one that completes the first zoomed sample, when every tap of every stage
+holds a sample of the set. The filters are linear phase, so the zoomed sample
+describes the signal ``(F_k - 1) / 2`` input samples before the sample whose
+stamp it carries.
+
+.. list-table:: Chain figures per k
+   :header-rows: 1
+
+   * - k
+     - Stages
+     - Fill F_k (input samples)
+     - Group delay (input samples)
+     - L1 gain, mixer to output
+     - Largest line value
+     - Ripple (dB p-p)
+     - Alias rejection (dB)
+   * - 0
+     - none
+     - 1
+     - 0
+     - 1
+     - 262142
+     - 0
+     - none
+   * - 1
+     - H_L
+     - 59
+     - 29
+     - 1.654366
+     - 433679
+     - 0.00032
+     - 94.00
+   * - 2
+     - H_M, H_L
+     - 135
+     - 67
+     - 1.799639
+     - 471762
+     - 0.00034
+     - 95.37
+   * - 3
+     - 1 x H_S, H_M, H_L
+     - 279
+     - 139
+     - 1.834970
+     - 481024
+     - 0.00036
+     - 95.42
+   * - 4
+     - 2 x H_S, H_M, H_L
+     - 567
+     - 283
+     - 1.843740
+     - 483324
+     - 0.00032
+     - 95.42
+   * - 5
+     - 3 x H_S, H_M, H_L
+     - 1143
+     - 571
+     - 1.845926
+     - 483898
+     - 0.00033
+     - 95.42
+   * - 6
+     - 4 x H_S, H_M, H_L
+     - 2295
+     - 1147
+     - 1.846472
+     - 484042
+     - 0.00034
+     - 95.42
+   * - 7
+     - 5 x H_S, H_M, H_L
+     - 4599
+     - 2299
+     - 1.846608
+     - 484079
+     - 0.00034
+     - 95.42
+   * - 8
+     - 6 x H_S, H_M, H_L
+     - 9207
+     - 4603
+     - 1.846642
+     - 484089
+     - 0.00034
+     - 95.42
+
+The fill is ``F_k = 1 + (L_1 - 1) + 2 (L_2 - 1) + ... + 2^(k-1) (L_k - 1)``
+with L_j the length of stage j's filter. The ripple is taken over the usable
+band and the rejection over every band that aliases into it, for the
+quantized coefficients. H_L alone has a ripple of 0.0003 dB up to 0.2 of its
+input rate and rejects 0.3 to 0.5 by 94.0 dB. H_M rejects 0.4 to 0.5 by
+105.9 dB and H_S rejects 0.45 to 0.5 by 101.4 dB, the bands that fold into
+the usable band after the stages that follow them.
+
+No step can overflow. A stage output is bounded by the L1 gain of the stages
+from the mixer up to it times 262142, plus half a step for every rounding
+before it, times the L1 gain of the stages after that rounding. The largest
+bound of any stage at any k is 484089, within the line's plus or minus
+524287. The L1 gains of single filters are 1.2041 (H_S), 1.3173 (H_M) and
+1.6544 (H_L), and every exact sum fits 39 bits for any 20-bit input.
+
+The rounding budget of the chain, with errors in input LSBs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Largest error
+     - Noise power per component
+   * - Oscillator (cos and sin of 131071)
+     - 0.90 of 131071 in magnitude (-103.3 dBc)
+     - Spurs below -100 dBc for every FREQ
+   * - Mixer
+     - 1/8
+     - 1/192, a 2^-k share of it in the output band
+   * - Each stage
+     - 1/8
+     - 1/192, filtered by the later stages
+   * - Output (GAIN = 0)
+     - 1/2
+     - 1/12
+
+The output's own rounding dominates, and the stages add less than 1 dB to it.
+Against a complex128 copy of the same chain (same coefficients, exact
+oscillator of amplitude 131071/131072), 40-tone multitones in the usable band
+with a peak magnitude of 0.999 of full scale reach 86.6 to 88.9 dB at the chain's
+output over k = 0 to 8, as the table generator measured them (see the
+architecture notes on the zoom unit).
+
 Numeric processing
 ------------------
 
@@ -1027,7 +1310,7 @@ never larger than the frame's own N.
      - 6,916
      - 9,736
    * - 128
-     - 
+     -
      - 319
      - 516
      - 837
@@ -1036,8 +1319,8 @@ never larger than the frame's own N.
      - 5,377
      - 8,197
    * - 256
-     - 
-     - 
+     -
+     -
      - 451
      - 721
      - 1,342
@@ -1045,49 +1328,49 @@ never larger than the frame's own N.
      - 4,545
      - 7,365
    * - 512
-     - 
-     - 
-     - 
+     -
+     -
+     -
      - 600
      - 1,167
      - 2,037
      - 4,050
      - 6,869
    * - 1,024
-     - 
-     - 
-     - 
-     - 
+     -
+     -
+     -
+     -
      - 1,144
      - 1,991
      - 3,958
      - 6,778
    * - 2,048
-     - 
-     - 
-     - 
-     - 
-     - 
+     -
+     -
+     -
+     -
+     -
      - 1,968
      - 3,911
      - 6,731
    * - 4,096
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
+     -
+     -
+     -
+     -
+     -
+     -
      - 3,888
      - 6,708
    * - 8,192
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
+     -
+     -
+     -
+     -
+     -
+     -
+     -
      - 6,696
 
 .. list-table:: Raw unload U in engine cycles, histogram share on
@@ -1112,7 +1395,7 @@ never larger than the frame's own N.
      - 7,687
      - 10,916
    * - 128
-     - 
+     -
      - 390
      - 604
      - 959
@@ -1121,8 +1404,8 @@ never larger than the frame's own N.
      - 5,973
      - 9,202
    * - 256
-     - 
-     - 
+     -
+     -
      - 532
      - 831
      - 1,510
@@ -1130,49 +1413,49 @@ never larger than the frame's own N.
      - 5,063
      - 8,292
    * - 512
-     - 
-     - 
-     - 
+     -
+     -
+     -
      - 706
      - 1,326
      - 2,303
      - 4,528
      - 7,757
    * - 1,024
-     - 
-     - 
-     - 
-     - 
+     -
+     -
+     -
+     -
      - 1,270
      - 2,222
      - 4,397
      - 7,625
    * - 2,048
-     - 
-     - 
-     - 
-     - 
-     - 
+     -
+     -
+     -
+     -
+     -
      - 2,196
      - 4,346
      - 7,575
    * - 4,096
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
+     -
+     -
+     -
+     -
+     -
+     -
      - 4,320
      - 7,549
    * - 8,192
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
+     -
+     -
+     -
+     -
+     -
+     -
+     -
      - 7,536
 
 The record queue of each pipeline holds 2,048 beats, and the AXI port takes

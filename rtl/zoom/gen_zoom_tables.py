@@ -211,6 +211,10 @@ def main():
     print("gen_zoom_tables: checking the oscillator")
     cos_t, sin_t = osc_table()
     check(int(max(cos_t.max(), sin_t.max())) < (1 << OSC_TAB_W), f"table entries fit {OSC_TAB_W} bits unsigned")
+    angle = (2 * np.arange(1 << OSC_IDX_W) + 1) * math.pi / (1 << (OSC_IDX_W + 2))
+    scaled = OSC_AMP * (1 << OSC_TAB_FRAC) * np.concatenate([np.cos(angle), np.sin(angle)])
+    margin = float(np.abs(scaled - np.floor(scaled) - 0.5).min())
+    check(margin > 1e-6, f"no table entry lies within 1e-6 of a rounding tie (closest {margin:.2e})")
     worst_err = 0.0
     lo, hi = OSC_AMP, 0
     fine_all = np.arange(1 << (OSC_OFS_W - 1), dtype=np.int64)
