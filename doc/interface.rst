@@ -1310,7 +1310,7 @@ never larger than the frame's own N.
      - 6,916
      - 9,736
    * - 128
-     -
+     - 
      - 319
      - 516
      - 837
@@ -1319,8 +1319,8 @@ never larger than the frame's own N.
      - 5,377
      - 8,197
    * - 256
-     -
-     -
+     - 
+     - 
      - 451
      - 721
      - 1,342
@@ -1328,49 +1328,49 @@ never larger than the frame's own N.
      - 4,545
      - 7,365
    * - 512
-     -
-     -
-     -
+     - 
+     - 
+     - 
      - 600
      - 1,167
      - 2,037
      - 4,050
      - 6,869
    * - 1,024
-     -
-     -
-     -
-     -
+     - 
+     - 
+     - 
+     - 
      - 1,144
      - 1,991
      - 3,958
      - 6,778
    * - 2,048
-     -
-     -
-     -
-     -
-     -
+     - 
+     - 
+     - 
+     - 
+     - 
      - 1,968
      - 3,911
      - 6,731
    * - 4,096
-     -
-     -
-     -
-     -
-     -
-     -
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
      - 3,888
      - 6,708
    * - 8,192
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
      - 6,696
 
 .. list-table:: Raw unload U in engine cycles, histogram share on
@@ -1395,7 +1395,7 @@ never larger than the frame's own N.
      - 7,687
      - 10,916
    * - 128
-     -
+     - 
      - 390
      - 604
      - 959
@@ -1404,8 +1404,8 @@ never larger than the frame's own N.
      - 5,973
      - 9,202
    * - 256
-     -
-     -
+     - 
+     - 
      - 532
      - 831
      - 1,510
@@ -1413,49 +1413,49 @@ never larger than the frame's own N.
      - 5,063
      - 8,292
    * - 512
-     -
-     -
-     -
+     - 
+     - 
+     - 
      - 706
      - 1,326
      - 2,303
      - 4,528
      - 7,757
    * - 1,024
-     -
-     -
-     -
-     -
+     - 
+     - 
+     - 
+     - 
      - 1,270
      - 2,222
      - 4,397
      - 7,625
    * - 2,048
-     -
-     -
-     -
-     -
-     -
+     - 
+     - 
+     - 
+     - 
+     - 
      - 2,196
      - 4,346
      - 7,575
    * - 4,096
-     -
-     -
-     -
-     -
-     -
-     -
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
      - 4,320
      - 7,549
    * - 8,192
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
      - 7,536
 
 The record queue of each pipeline holds 2,048 beats, and the AXI port takes
