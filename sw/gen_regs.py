@@ -40,6 +40,7 @@ EVENT_BITS = [
     ("HIST_DROP", 12),
     ("HIST_SKIP", 13),
     ("HIST_FREE", 14),
+    ("ZOOM_SAT", 15),
 ]
 EVENT_FIELDS = [(name, bit, 1) for name, bit in EVENT_BITS]
 
@@ -51,6 +52,8 @@ PRE_FIELDS = [("PRE", 0, 15)]
 POST_FIELDS = [("POST", 0, 16)]
 HIST_CFG_FIELDS = [("HIST_EN", 0, 1), ("LOG2R", 4, 4), ("STEP", 8, 4), ("FLOOR", 16, 16)]
 HIST_PERIOD_FIELDS = [("PERIOD", 0, 16)]
+ZOOM_CFG_FIELDS = [("ZOOM_EN", 0, 1), ("LOG2D", 4, 4), ("GAIN", 8, 3)]
+ZOOM_FREQ_FIELDS = [("FREQ", 0, 32)]
 
 # Channel registers, offsets within a channel block
 CHANNEL_REGS = [
@@ -80,6 +83,8 @@ CHANNEL_REGS = [
     ("POST", 0x54, POST_FIELDS),
     ("HIST_CFG", 0x58, HIST_CFG_FIELDS),
     ("HIST_PERIOD", 0x5C, HIST_PERIOD_FIELDS),
+    ("ZOOM_CFG", 0x60, ZOOM_CFG_FIELDS),
+    ("ZOOM_FREQ", 0x64, ZOOM_FREQ_FIELDS),
     ("FFT_CFG_COMMITTED", 0x80, FFT_CFG_FIELDS),
     ("HOP_COMMITTED", 0x84, HOP_FIELDS),
     ("DET_CFG_COMMITTED", 0x88, DET_CFG_FIELDS),
@@ -89,6 +94,10 @@ CHANNEL_REGS = [
     ("HIST_CFG_COMMITTED", 0x98, HIST_CFG_FIELDS),
     ("HIST_PERIOD_COMMITTED", 0x9C, HIST_PERIOD_FIELDS),
     ("HIST_SKIPS", 0xA0, []),
+    ("ZOOM_CFG_COMMITTED", 0xA8, ZOOM_CFG_FIELDS),
+    ("ZOOM_FREQ_COMMITTED", 0xAC, ZOOM_FREQ_FIELDS),
+    ("ZOOM_SATS", 0xB0, []),
+    ("ZOOM_STATUS", 0xB4, [("RESTARTS", 0, 8)]),
     ("DISCARDS", 0xC0, []),
     ("SAMPLE_DROPS", 0xC4, []),
     ("FRAME_DROPS", 0xC8, []),
@@ -141,6 +150,7 @@ VALUES = [
     ("HIST_GRANULES", 32),
     ("HIST_GRANULE_CELLS", 2048),
     ("HIST_RECORD_KIND", 4),
+    ("LOG2D_MAX_VALUE", 8),
 ]
 
 

@@ -59,6 +59,10 @@ module hth_regs
     input  logic         [    NUM_CH-1:0][RING_IDX_W-1:0] i_hist_prod_idx,
     input  hist_evt_t    [    NUM_CH-1:0]                 i_persist_evt,
     input  hist_evt_t    [    NUM_CH-1:0]                 i_dma_hist_evt,
+    output zoom_cfg_t    [    NUM_CH-1:0]                 o_zoom_shadow,
+    output zoom_cfg_t    [    NUM_CH-1:0]                 o_zoom_cfg,
+    input  logic         [    NUM_CH-1:0]                 i_zoom_sat,
+    input  logic         [    NUM_CH-1:0][   ZRCNT_W-1:0] i_zoom_restarts,
     output logic                                          o_irq
 );
 
@@ -126,6 +130,10 @@ module hth_regs
   logic         [    NUM_CH-1:0]                                 commit_req;
   logic                                                          hist_share_r;
 
+  // Zoom registers
+  zoom_cfg_t    [    NUM_CH-1:0]                                 zoom_shadow_r;
+  zoom_cfg_t    [    NUM_CH-1:0]                                 zoom_committed_r;
+
   // Events and counters
   logic         [    NUM_CH-1:0][     EVT_W-1:0]                 events;
   logic         [    NUM_CH-1:0][   NUM_CNT-1:0][APB_DATA_W-1:0] counters;
@@ -163,6 +171,8 @@ module hth_regs
   logic         [RING_END_W-1:0]                                 chk_hist_span_r;
   logic                                                          chk_hist_free_r;
   logic                                                          chk_hist_turns_on_r;
+  zoom_cfg_t                                                     chk_zoom_cfg_r;
+  logic                                                          chk_zoom_changes_r;
   logic                                                          cfg_ok;
   logic                                                          fit_ok;
   logic                                                          static_ok;
@@ -199,6 +209,7 @@ module hth_regs
   logic         [    NUM_CH-1:0]                                 hold;
   shadow_cfg_t  [    NUM_CH-1:0]                                 old_cfg;
   logic         [    NUM_CH-1:0][   LOG2N_W-1:0]                 old_nmin;
+  logic         [    NUM_CH-1:0][ADM_ZLAT_W-1:0]                 old_zoom_lat;
   logic         [APB_DATA_W-1:0]                                 read_word;
 
   // Decode the latched address
@@ -300,6 +311,8 @@ module hth_regs
       .i_hist_shadow(hist_shadow_r),
       .i_hist_committed(hist_committed_r),
       .i_hist_busy(i_hist_busy),
+      .i_zoom_shadow(zoom_shadow_r),
+      .i_zoom_committed(zoom_committed_r),
       .i_table_sel(addr_r[13:12]),
       .i_pair(addr_r[11:2]),
       .i_entry_en(entry_en),
@@ -313,7 +326,9 @@ module hth_regs
       .o_hist_cfg(chk_hist_cfg_r),
       .o_hist_span(chk_hist_span_r),
       .o_hist_free(chk_hist_free_r),
-      .o_hist_turns_on(chk_hist_turns_on_r)
+      .o_hist_turns_on(chk_hist_turns_on_r),
+      .o_zoom_cfg(chk_zoom_cfg_r),
+      .o_zoom_changes(chk_zoom_changes_r)
   );
 
   hth_regs_check #(
@@ -325,6 +340,7 @@ module hth_regs
       .i_hist_static(chk_hist_static_r),
       .i_hist_cfg   (chk_hist_cfg_r),
       .i_hist_span  (chk_hist_span_r),
+      .i_zoom_cfg   (chk_zoom_cfg_r),
       .o_cfg_ok     (cfg_ok),
       .o_fit_ok     (fit_ok),
       .o_static_ok  (static_ok)
@@ -385,7 +401,7 @@ module hth_regs
         adm_need = 1'b1;
         adm_kind = ADM_ENABLE;
       end else if (ctrl_write && !cfg_refuse && en_bit && commit_bit &&
-                   (chk_changes_r || chk_hist_turns_on_r)) begin
+                   (chk_changes_r || chk_hist_turns_on_r || chk_zoom_changes_r)) begin
         adm_need = 1'b1;
         adm_kind = ADM_COMMIT;
       end
@@ -407,6 +423,8 @@ module hth_regs
       .i_pending        (pending_r),
       .i_committed      (committed_r),
       .i_shadow         (shadow_r),
+      .i_zoom_committed (zoom_committed_r),
+      .i_zoom_shadow    (zoom_shadow_r),
       .i_hist_on        (hist_on),
       .i_hist_pending_on(hist_pending_on),
       .i_hist_busy      (i_hist_busy),
@@ -415,6 +433,7 @@ module hth_regs
       .i_hold           (hold),
       .i_old_cfg        (old_cfg),
       .i_old_nmin       (old_nmin),
+      .i_old_zoom_lat   (old_zoom_lat),
       .o_busy           (adm_busy),
       .o_done           (adm_done),
       .o_admit          (adm_admit),
@@ -473,6 +492,8 @@ module hth_regs
       .i_take      (commit_take),
       .i_committed (committed_r),
       .i_shadow    (shadow_r),
+      .i_zoom_committed(zoom_committed_r),
+      .i_zoom_shadow(zoom_shadow_r),
       .i_clear     (disable_now | ch_reset_r),
       .i_freeze    (adm_busy),
       .i_arm_seq   (i_arm_seq),
@@ -481,7 +502,8 @@ module hth_regs
       .i_disp_desc (i_disp_desc),
       .o_hold      (hold),
       .o_old_cfg   (old_cfg),
-      .o_old_nmin  (old_nmin)
+      .o_old_nmin  (old_nmin),
+      .o_old_zoom_lat(old_zoom_lat)
   );
 
   hth_regs_drain #(
@@ -520,6 +542,8 @@ module hth_regs
         hist_shadow_r[ch]    <= hist_reset();
         hist_committed_r[ch] <= hist_reset();
       end
+      zoom_shadow_r    <= '0;
+      zoom_committed_r <= '0;
     end else begin
       restart_r  <= '0;
       ch_reset_r <= '0;
@@ -534,6 +558,7 @@ module hth_regs
         if (commit_take[ch]) begin
           committed_r[ch]      <= shadow_r[ch];
           hist_committed_r[ch] <= hist_shadow_r[ch];
+          zoom_committed_r[ch] <= zoom_shadow_r[ch];
           pending_r[ch]        <= 1'b0;
           rearm_r[ch]          <= 1'b1;
         end
@@ -609,6 +634,9 @@ module hth_regs
       .i_hist_static   (hist_static_r),
       .i_hist_shadow   (hist_shadow_r),
       .i_hist_committed(hist_committed_r),
+      .i_zoom_shadow   (zoom_shadow_r),
+      .i_zoom_committed(zoom_committed_r),
+      .i_zoom_restarts (i_zoom_restarts),
       .o_word          (read_word)
   );
 
@@ -638,6 +666,7 @@ module hth_regs
           if ((commit_ok || pending_r[acc_ch]) && !(enabled && en_bit)) begin
             committed_r[acc_ch]      <= shadow_r[acc_ch];
             hist_committed_r[acc_ch] <= hist_shadow_r[acc_ch];
+            zoom_committed_r[acc_ch] <= zoom_shadow_r[acc_ch];
             pending_r[acc_ch]        <= 1'b0;
             rearm_r[acc_ch]          <= 1'b1;
           end else if (commit_ok) begin
@@ -686,8 +715,19 @@ module hth_regs
           resv_r[acc_ch] <= resv_new;
         end
       end
+      OFF_ZOOM_CFG, OFF_ZOOM_FREQ: begin
+        if (pending_r[acc_ch]) begin
+          pslverr_r <= 1'b1;
+        end else begin
+          zoom_shadow_r[acc_ch] <= zoom_merge(
+              zoom_shadow_r[acc_ch],
+              acc_off[2],
+              (zoom_word(zoom_shadow_r[acc_ch], acc_off[2]) & ~bytemask) | (wdata_r & bytemask)
+          );
+        end
+      end
       default: begin
-        if (acc_off >= OFF_SHADOW && acc_off < OFF_COMMITTED) begin
+        if (acc_off >= OFF_SHADOW && acc_off <= OFF_SHADOW_LAST) begin
           if (pending_r[acc_ch]) begin
             pslverr_r <= 1'b1;
           end else if (hist_offset(acc_off)) begin
@@ -724,6 +764,7 @@ module hth_regs
       .i_fstore_evt  (i_fstore_evt),
       .i_persist_evt (i_persist_evt),
       .i_dma_hist_evt(i_dma_hist_evt),
+      .i_zoom_sat    (i_zoom_sat),
       .i_local_set   (local_set),
       .i_clear_evt   (clear_evt),
       .i_clear_cnt   (clear_cnt),
@@ -766,6 +807,8 @@ module hth_regs
   assign o_hist_take     = hist_take_r;
   assign o_hist_share    = hist_share_r;
   assign o_hist_cons_idx = hist_cons_r;
+  assign o_zoom_shadow   = zoom_shadow_r;
+  assign o_zoom_cfg      = zoom_committed_r;
   assign o_coef_wr_valid = coef_valid_r;
   assign o_mask_wr_valid = mask_valid_r;
 

@@ -17,6 +17,8 @@ module hth_regs_adm
     input  logic        [   NUM_CH-1:0]              i_pending,
     input  shadow_cfg_t [   NUM_CH-1:0]              i_committed,
     input  shadow_cfg_t [   NUM_CH-1:0]              i_shadow,
+    input  zoom_cfg_t   [   NUM_CH-1:0]              i_zoom_committed,
+    input  zoom_cfg_t   [   NUM_CH-1:0]              i_zoom_shadow,
     input  logic        [   NUM_CH-1:0]              i_hist_on,
     input  logic        [   NUM_CH-1:0]              i_hist_pending_on,
     input  logic        [   NUM_CH-1:0]              i_hist_busy,
@@ -25,6 +27,7 @@ module hth_regs_adm
     input  logic        [   NUM_CH-1:0]              i_hold,
     input  shadow_cfg_t [   NUM_CH-1:0]              i_old_cfg,
     input  logic        [   NUM_CH-1:0][LOG2N_W-1:0] i_old_nmin,
+    input  logic        [   NUM_CH-1:0][ADM_ZLAT_W-1:0] i_old_zoom_lat,
     output logic                                     o_busy,
     output logic                                     o_done,
     output logic                                     o_admit,
@@ -142,7 +145,8 @@ module hth_regs_adm
 
   // Admission view of one set
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic adm_set_t set_of(input shadow_cfg_t cfg);
+  function automatic adm_set_t set_of(input shadow_cfg_t cfg,
+                                      input logic [ADM_ZLAT_W-1:0] zoom_lat);
     adm_set_t set;
     set.log2n   = (cfg.log2n > LOG2N_W'(LOG2N_MAX)) ? LOG2N_W'(LOG2N_MAX) : cfg.log2n;
     set.out_raw = cfg.out_raw;
@@ -150,6 +154,7 @@ module hth_regs_adm
     set.hop     = cfg.hop;
     set.arm     = cfg.arm;
     set.pre     = cfg.pre;
+    set.zoom_lat = zoom_lat;
     return set;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -165,6 +170,8 @@ module hth_regs_adm
       logic                      use_shadow;
       logic                      opens_old;
       logic        [LOG2N_W-1:0] old_nmin;
+      zoom_cfg_t                 zoom;
+      logic     [ADM_ZLAT_W-1:0] old_zoom_lat;
       is_target = (CH_W'(ch) == target_r);
       // Others take their pending set, which is in force from their next frame
       if (kind_r == ADM_SUMS) begin
@@ -179,24 +186,29 @@ module hth_regs_adm
         endcase
       end
       cfg = use_shadow ? i_shadow[ch] : i_committed[ch];
+      zoom = use_shadow ? i_zoom_shadow[ch] : i_zoom_committed[ch];
       resv = (is_target && kind_r == ADM_RESV) ? resv_new_r : i_resv[ch];
       // A pending set that admission checks counts beside the committed one, as it will once taken
       opens_old = use_shadow && !(is_target && kind_r == ADM_ENABLE) &&
-          adm_change(i_shadow[ch], i_committed[ch]);
+          (adm_change(i_shadow[ch], i_committed[ch]) ||
+           zoom_adm_change(i_zoom_shadow[ch], i_zoom_committed[ch]));
       old_cfg = i_committed[ch];
       old_nmin = i_committed[ch].log2n;
+      old_zoom_lat = zoom_latency_of(i_zoom_committed[ch]);
       if (i_hold[ch] && opens_old) begin
         old_cfg = set_envelope(i_old_cfg[ch], i_committed[ch]);
         old_nmin = (i_committed[ch].log2n < i_old_nmin[ch]) ? i_committed[ch].log2n :
             i_old_nmin[ch];
+        old_zoom_lat = (i_old_zoom_lat[ch] > old_zoom_lat) ? i_old_zoom_lat[ch] : old_zoom_lat;
       end else if (i_hold[ch]) begin
         old_cfg  = i_old_cfg[ch];
         old_nmin = i_old_nmin[ch];
+        old_zoom_lat = i_old_zoom_lat[ch];
       end
       cand[ch].counted = counted_r[ch];
-      cand[ch].cur = set_of(cfg);
+      cand[ch].cur = set_of(cfg, zoom_latency_of(zoom));
       cand[ch].has_old = counted_r[ch] && (i_hold[ch] || opens_old);
-      cand[ch].old = set_of(old_cfg);
+      cand[ch].old = set_of(old_cfg, old_zoom_lat);
       cand[ch].nmin_log = (cand[ch].has_old && old_nmin < cand[ch].cur.log2n) ? old_nmin :
           cand[ch].cur.log2n;
       cand[ch].frames = resv.frames;

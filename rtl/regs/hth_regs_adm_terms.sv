@@ -70,7 +70,8 @@ module hth_regs_adm_terms
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic adm_set_term_t set_narrow(input adm_set_wide_t wide,
-                                               input logic [HOP_W-1:0] hop);
+                                               input logic [HOP_W-1:0] hop,
+                                               input logic [ADM_ZLAT_W-1:0] zoom_lat);
     adm_set_term_t term;
     term.unload     = UNLOAD_W'(wide.unload);
     term.cost       = COST_W'(wide.cost);
@@ -80,6 +81,7 @@ module hth_regs_adm_terms
     term.hold_const = ADM_TCONST_W'(wide.hold_const);
     term.pin        = ADM_PIN_W'(wide.pin);
     term.hop        = hop;
+    term.zoom_lat   = zoom_lat;
     return term;
   endfunction
 
@@ -91,8 +93,8 @@ module hth_regs_adm_terms
 
   always_ff @(posedge i_clk) begin
     if (i_load_set) begin
-      cur_set_r     <= set_narrow(cur_wide, i_sel.cur.hop);
-      old_set_r     <= set_narrow(old_wide, i_sel.old.hop);
+      cur_set_r     <= set_narrow(cur_wide, i_sel.cur.hop, i_sel.cur.zoom_lat);
+      old_set_r     <= set_narrow(old_wide, i_sel.old.hop, i_sel.old.zoom_lat);
       has_old_r     <= i_sel.has_old;
       set_chan_r    <= i_sel_ch;
       set_counted_r <= i_sel.counted;
@@ -114,6 +116,7 @@ module hth_regs_adm_terms
       if (old_set_r.hold_const > merged.hold_const) merged.hold_const = old_set_r.hold_const;
       if (old_set_r.pin > merged.pin) merged.pin = old_set_r.pin;
       if (old_set_r.hop > merged.hop) merged.hop = old_set_r.hop;
+      if (old_set_r.zoom_lat > merged.zoom_lat) merged.zoom_lat = old_set_r.zoom_lat;
     end
 
     term_nxt.chan = set_chan_r;
@@ -123,8 +126,10 @@ module hth_regs_adm_terms
     term_nxt.busy = merged.busy;
     term_nxt.beats = merged.beats;
     term_nxt.own_wait = merged.own_wait;
-    term_nxt.lat_const  = ADM_LCONST_W'(merged.cost) + ADM_LCONST_W'(merged.unload) + ADM_LCONST_W'(64) +
-        ADM_LCONST_W'(3) * ADM_LCONST_W'(merged.beats);
+    // The zoom unit's pass-through latency counts for every channel, its chain for a zoomed one
+    term_nxt.lat_const = ADM_LCONST_W'(merged.cost) + ADM_LCONST_W'(merged.unload) +
+        ADM_LCONST_W'(64) + ADM_LCONST_W'(3) * ADM_LCONST_W'(merged.beats) +
+        ADM_LCONST_W'(ZOOM_PASS_LAT) + ADM_LCONST_W'(merged.zoom_lat);
     term_nxt.hold_const = merged.hold_const;
     term_nxt.slack = $signed(set_fs_r - ADM_SLACK_W'(merged.pin));
     term_nxt.frames = set_frames_r;
@@ -151,7 +156,8 @@ module hth_regs_adm_terms
   logic [63:0] lat_wide;
 
   always_comb begin
-    lat_wide = 64'(merged.cost) + 64'(merged.unload) + 64'd64 + 64'd3 * 64'(merged.beats);
+    lat_wide = 64'(merged.cost) + 64'(merged.unload) + 64'd64 + 64'd3 * 64'(merged.beats) +
+        64'(ZOOM_PASS_LAT) + 64'(merged.zoom_lat);
   end
 
   a_set_terms_fit :

@@ -15,6 +15,9 @@ module hth_regs_check
     input  hist_cfg_t                     i_hist_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [RING_END_W-1:0] i_hist_span,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  zoom_cfg_t                     i_zoom_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                          o_cfg_ok,
     output logic                          o_fit_ok,
     output logic                          o_static_ok
@@ -87,7 +90,7 @@ module hth_regs_check
         (i_cfg.log2p <= 4'(LOG2P_MAX)) && (i_cfg.det_mode <= DET_AVERAGE) &&
         (i_cfg.trace_mode <= TRACE_MIN) &&
         ((i_cfg.trace_mode != TRACE_BLOCK) || (i_cfg.avg_shift <= 4'd8)) && win_ok &&
-        !(i_cfg.arm && i_cfg.out_raw) && hist_cfg_ok;
+        !(i_cfg.arm && i_cfg.out_raw) && hist_cfg_ok && (i_zoom_cfg.log2d <= LOG2D_W'(LOG2D_MAX));
   end
 
   // Record fits a slot, the trace and the frame their partitions, and an armed capture its window

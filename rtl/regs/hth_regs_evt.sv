@@ -13,6 +13,7 @@ module hth_regs_evt
     input  ch_evt_t   [NUM_CH-1:0]                              i_fstore_evt,
     input  hist_evt_t [NUM_CH-1:0]                              i_persist_evt,
     input  hist_evt_t [NUM_CH-1:0]                              i_dma_hist_evt,
+    input  logic      [NUM_CH-1:0]                              i_zoom_sat,
     input  logic      [NUM_CH-1:0][  EVT_W-1:0]                 i_local_set,
     input  logic      [NUM_CH-1:0][  EVT_W-1:0]                 i_clear_evt,
     input  logic      [NUM_CH-1:0]                              i_clear_cnt,
@@ -82,6 +83,8 @@ module hth_regs_evt
         set_nxt[ch][EV_HIST_SKIP] |= hist_evt[ch][u].frame_skip;
         set_nxt[ch][EV_HIST_FREE] |= hist_evt[ch][u].freed;
       end
+      inc_nxt[ch][CNT_ZOOM_SATS] = INC_W'(i_zoom_sat[ch]);
+      set_nxt[ch][EV_ZOOM_SAT]   = i_zoom_sat[ch];
     end
   end
 

@@ -2,6 +2,7 @@
 
 module hth_regs_gather
   import hth_pkg::*;
+  import hth_regs_pkg::*;
 #(
     parameter int unsigned RING_END_W = AXI_ADDR_W + 6
 ) (
@@ -17,6 +18,8 @@ module hth_regs_gather
     input  hist_static_t [    NUM_CH-1:0] i_hist_static,
     input  hist_cfg_t    [    NUM_CH-1:0] i_hist_shadow,
     input  hist_cfg_t    [    NUM_CH-1:0] i_hist_committed,
+    input  zoom_cfg_t    [    NUM_CH-1:0] i_zoom_shadow,
+    input  zoom_cfg_t    [    NUM_CH-1:0] i_zoom_committed,
     input  logic         [    NUM_CH-1:0] i_hist_busy,
     input  logic         [           1:0] i_table_sel,
     input  logic         [ WIN_IDX_W-2:0] i_pair,
@@ -31,7 +34,9 @@ module hth_regs_gather
     output hist_cfg_t                     o_hist_cfg,
     output logic         [RING_END_W-1:0] o_hist_span,
     output logic                          o_hist_free,
-    output logic                          o_hist_turns_on
+    output logic                          o_hist_turns_on,
+    output zoom_cfg_t                     o_zoom_cfg,
+    output logic                          o_zoom_changes
 );
 
   static_cfg_t                   static_r;
@@ -45,6 +50,8 @@ module hth_regs_gather
   logic         [RING_END_W-1:0] hist_span_r;
   logic                          hist_free_r;
   logic                          hist_turns_on_r;
+  zoom_cfg_t                     zoom_cfg_r;
+  logic                          zoom_changes_r;
   hist_cfg_t                     hist_sel;
   logic         [    NUM_CH-1:0] hist_holder;
   logic         [    NUM_CH-1:0] hist_overlap;
@@ -110,6 +117,8 @@ module hth_regs_gather
       hist_cfg_r <= hist_sel;
       hist_free_r <= !hist_sel.en || (hist_overlap == '0);
       hist_turns_on_r <= i_hist_shadow[i_acc_ch].en && !i_hist_committed[i_acc_ch].en;
+      zoom_cfg_r <= i_plain_enable ? i_zoom_committed[i_acc_ch] : i_zoom_shadow[i_acc_ch];
+      zoom_changes_r <= zoom_adm_change(i_zoom_shadow[i_acc_ch], i_zoom_committed[i_acc_ch]);
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
         logic [GCNT_W:0] fs_lo_a;
         logic [GCNT_W:0] fs_hi_a;
@@ -152,5 +161,7 @@ module hth_regs_gather
   assign o_hist_span     = hist_span_r;
   assign o_hist_free     = hist_free_r;
   assign o_hist_turns_on = hist_turns_on_r;
+  assign o_zoom_cfg      = zoom_cfg_r;
+  assign o_zoom_changes  = zoom_changes_r;
 
 endmodule

@@ -9,6 +9,8 @@ module hth_regs_hold
     input  logic        [ NUM_CH-1:0]              i_take,
     input  shadow_cfg_t [ NUM_CH-1:0]              i_committed,
     input  shadow_cfg_t [ NUM_CH-1:0]              i_shadow,
+    input  zoom_cfg_t   [ NUM_CH-1:0]              i_zoom_committed,
+    input  zoom_cfg_t   [ NUM_CH-1:0]              i_zoom_shadow,
     input  logic        [ NUM_CH-1:0]              i_clear,
     input  logic                                   i_freeze,
     input  logic        [ NUM_CH-1:0][  SEQ_W-1:0] i_arm_seq,
@@ -19,7 +21,8 @@ module hth_regs_hold
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        [ NUM_CH-1:0]              o_hold,
     output shadow_cfg_t [ NUM_CH-1:0]              o_old_cfg,
-    output logic        [ NUM_CH-1:0][LOG2N_W-1:0] o_old_nmin
+    output logic        [ NUM_CH-1:0][LOG2N_W-1:0] o_old_nmin,
+    output logic        [ NUM_CH-1:0][ADM_ZLAT_W-1:0] o_old_zoom_lat
 );
 
   logic        [NUM_CH-1:0]              hold_r;
@@ -29,6 +32,18 @@ module hth_regs_hold
   shadow_cfg_t [NUM_CH-1:0]              old_r;
   logic        [NUM_CH-1:0][LOG2N_W-1:0] old_nmin_r;
   logic        [NUM_CH-1:0]              new_seen;
+  logic        [NUM_CH-1:0]              opens;
+  logic        [NUM_CH-1:0][ADM_ZLAT_W-1:0] old_zoom_lat_r;
+  logic        [NUM_CH-1:0][ADM_ZLAT_W-1:0] committed_zoom_lat;
+
+  // A taken commit that changes an admission field or the zoom term opens an old set
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      opens[ch] = i_take[ch] && (adm_change(i_shadow[ch], i_committed[ch]) ||
+                                 zoom_adm_change(i_zoom_shadow[ch], i_zoom_committed[ch]));
+      committed_zoom_lat[ch] = zoom_latency_of(i_zoom_committed[ch]);
+    end
+  end
 
   // Find a dispatched frame of the new set; frames of a channel leave in sequence order
   always_comb begin
@@ -57,7 +72,7 @@ module hth_regs_hold
         if (i_clear[ch]) begin
           hold_r[ch] <= 1'b0;
           done_r[ch] <= 1'b0;
-        end else if (i_take[ch] && adm_change(i_shadow[ch], i_committed[ch])) begin
+        end else if (opens[ch]) begin
           hold_r[ch]     <= 1'b1;
           done_r[ch]     <= 1'b0;
           seq_wait_r[ch] <= 1'b1;
@@ -77,14 +92,17 @@ module hth_regs_hold
       if (seq_wait_r[ch]) begin
         first_seq_r[ch] <= i_arm_seq[ch];
       end
-      if (!i_clear[ch] && i_take[ch] && adm_change(i_shadow[ch], i_committed[ch])) begin
+      if (!i_clear[ch] && opens[ch]) begin
         if (hold_r[ch]) begin
           old_r[ch] <= set_envelope(old_r[ch], i_committed[ch]);
           old_nmin_r[ch] <= (i_committed[ch].log2n < old_nmin_r[ch]) ? i_committed[ch].log2n :
               old_nmin_r[ch];
+          old_zoom_lat_r[ch] <= (committed_zoom_lat[ch] > old_zoom_lat_r[ch]) ?
+              committed_zoom_lat[ch] : old_zoom_lat_r[ch];
         end else begin
-          old_r[ch]      <= i_committed[ch];
-          old_nmin_r[ch] <= i_committed[ch].log2n;
+          old_r[ch]          <= i_committed[ch];
+          old_nmin_r[ch]     <= i_committed[ch].log2n;
+          old_zoom_lat_r[ch] <= committed_zoom_lat[ch];
         end
       end
     end
@@ -93,6 +111,7 @@ module hth_regs_hold
   assign o_hold     = hold_r;
   assign o_old_cfg  = old_r;
   assign o_old_nmin = old_nmin_r;
+  assign o_old_zoom_lat = old_zoom_lat_r;
 
 `ifndef SYNTHESIS
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check

@@ -3,8 +3,8 @@
 package hth_regs_pkg;
   import hth_pkg::*;
 
-  localparam int unsigned EVT_W = 15;
-  localparam int unsigned NUM_CNT = 13;
+  localparam int unsigned EVT_W = 16;
+  localparam int unsigned NUM_CNT = 14;
 
   // Event bits
   localparam int unsigned EV_REC_DONE = 0;
@@ -22,6 +22,7 @@ package hth_regs_pkg;
   localparam int unsigned EV_HIST_DROP = 12;
   localparam int unsigned EV_HIST_SKIP = 13;
   localparam int unsigned EV_HIST_FREE = 14;
+  localparam int unsigned EV_ZOOM_SAT = 15;
 
   // Counter positions
   localparam int unsigned CNT_DISCARDS = 0;
@@ -37,6 +38,7 @@ package hth_regs_pkg;
   localparam int unsigned CNT_HIST_SKIPS = 10;
   localparam int unsigned CNT_HIST_RECORDS = 11;
   localparam int unsigned CNT_HIST_DROPS = 12;
+  localparam int unsigned CNT_ZOOM_SATS = 13;
 
   // Channel register offsets
   localparam logic [7:0] OFF_CTRL = 8'h00;
@@ -59,9 +61,15 @@ package hth_regs_pkg;
   localparam logic [7:0] OFF_HIST_CFG = 8'h58;
   localparam logic [7:0] OFF_HIST_PERIOD = 8'h5C;
   localparam logic [7:0] OFF_SHADOW_LAST = 8'h5C;
+  localparam logic [7:0] OFF_ZOOM_CFG = 8'h60;
+  localparam logic [7:0] OFF_ZOOM_FREQ = 8'h64;
   localparam logic [7:0] OFF_COMMITTED = 8'h80;
   localparam logic [7:0] OFF_COMMITTED_LAST = 8'h9C;
   localparam logic [7:0] OFF_HIST_SKIPS = 8'hA0;
+  localparam logic [7:0] OFF_ZOOM_CFG_COMMITTED = 8'hA8;
+  localparam logic [7:0] OFF_ZOOM_FREQ_COMMITTED = 8'hAC;
+  localparam logic [7:0] OFF_ZOOM_SATS = 8'hB0;
+  localparam logic [7:0] OFF_ZOOM_STATUS = 8'hB4;
   localparam logic [7:0] OFF_COUNTERS = 8'hC0;
   localparam logic [7:0] OFF_PROD_IDX = 8'hE0;
   localparam logic [7:0] OFF_CONS_IDX = 8'hE4;
@@ -102,6 +110,7 @@ package hth_regs_pkg;
   localparam int unsigned ADM_TCONST_W = 16;
   localparam int unsigned ADM_SLACK_W = 18;
   localparam int unsigned ADM_HLAT_W = 11;
+  localparam int unsigned ADM_ZLAT_W = $clog2(ZOOM_CHAIN_LAT_TOP + 1);
 
   // One set of a channel
   typedef struct packed {
@@ -111,6 +120,7 @@ package hth_regs_pkg;
     logic [HOP_W-1:0]   hop;
     logic               arm;
     logic [14:0]        pre;
+    logic [ADM_ZLAT_W-1:0] zoom_lat;
   } adm_set_t;
 
   // One channel of the state under test, with the old set its frames may still use
@@ -145,6 +155,7 @@ package hth_regs_pkg;
     logic [ADM_TCONST_W-1:0] hold_const;
     logic [ADM_PIN_W-1:0]    pin;
     logic [HOP_W-1:0]    hop;
+    logic [ADM_ZLAT_W-1:0]   zoom_lat;
   } adm_set_term_t;
 
   // Terms of one channel that do not depend on the sums
@@ -441,14 +452,57 @@ package hth_regs_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Pack ZOOM_CFG (sel 0) or ZOOM_FREQ (sel 1)
+  function automatic logic [APB_DATA_W-1:0] zoom_word(input zoom_cfg_t cfg, input logic sel);
+    logic [APB_DATA_W-1:0] word;
+    word = '0;
+    if (sel) begin
+      word = cfg.freq;
+    end else begin
+      word[0]    = cfg.en;
+      word[7:4]  = cfg.log2d;
+      word[10:8] = cfg.gain;
+    end
+    return word;
+  endfunction
+
+  function automatic zoom_cfg_t zoom_merge(input zoom_cfg_t cfg, input logic sel,
+                                           input logic [APB_DATA_W-1:0] word);
+    zoom_cfg_t result;
+    result = cfg;
+    if (sel) begin
+      result.freq = word;
+    end else begin
+      result.en    = word[0];
+      result.log2d = word[7:4];
+      result.gain  = word[10:8];
+    end
+    return result;
+  endfunction
+
+  // Chain latency that admission counts for a zoom set, on top of the pass-through latency
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ADM_ZLAT_W-1:0] zoom_latency_of(input zoom_cfg_t cfg);
+    logic [LOG2D_W-1:0] log2d;
+    log2d = (cfg.log2d > LOG2D_W'(LOG2D_MAX)) ? LOG2D_W'(LOG2D_MAX) : cfg.log2d;
+    return cfg.en ? ADM_ZLAT_W'(ZOOM_CHAIN_LAT[log2d]) : '0;
+  endfunction
+
+  // A change of these zoom fields changes the admission terms
+  function automatic logic zoom_adm_change(input zoom_cfg_t next, input zoom_cfg_t prev);
+    return (next.en != prev.en) || (next.log2d != prev.log2d);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic global_mapped(input logic [7:0] offset);
     return (offset <= OFF_ADM_BEATS) || ((offset >= OFF_COST) && (offset <= OFF_COST_LAST));
   endfunction
 
   function automatic logic channel_mapped(input logic [7:0] offset);
-    return (offset <= OFF_SHADOW_LAST) ||
+    return (offset <= OFF_ZOOM_FREQ) ||
         ((offset >= OFF_COMMITTED) && (offset <= OFF_COMMITTED_LAST)) ||
-        (offset == OFF_HIST_SKIPS) || (offset >= OFF_COUNTERS);
+        (offset == OFF_HIST_SKIPS) || (offset >= OFF_COUNTERS) ||
+        ((offset >= OFF_ZOOM_CFG_COMMITTED) && (offset <= OFF_ZOOM_STATUS));
   endfunction
 
   // HIST_CFG and HIST_PERIOD close both the shadow and the committed block
@@ -462,11 +516,13 @@ package hth_regs_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Counters sit at 0xA0, at 0xC0 to 0xDC, at 0xE8 and 0xEC, and at 0xF8 and 0xFC
+  // Counters sit at 0xA0, 0xB0, at 0xC0 to 0xDC, at 0xE8 and 0xEC, and at 0xF8 and 0xFC
   function automatic logic [3:0] counter_index(input logic [7:0] offset);
     logic [3:0] index;
     if (offset == OFF_HIST_SKIPS) begin
       index = 4'(CNT_HIST_SKIPS);
+    end else if (offset == OFF_ZOOM_SATS) begin
+      index = 4'(CNT_ZOOM_SATS);
     end else if (offset >= OFF_HIST_RECORDS) begin
       index = 4'(CNT_HIST_RECORDS) + 4'(offset[2]);
     end else if (offset >= OFF_CAPTURES) begin
@@ -478,7 +534,7 @@ package hth_regs_pkg;
   endfunction
 
   function automatic logic counter_mapped(input logic [7:0] offset);
-    return (offset == OFF_HIST_SKIPS) ||
+    return (offset == OFF_HIST_SKIPS) || (offset == OFF_ZOOM_SATS) ||
         ((offset >= OFF_COUNTERS) && (offset < OFF_PROD_IDX)) ||
         (offset == OFF_CAPTURES) || (offset == OFF_CAP_SKIPS) ||
         (offset == OFF_HIST_RECORDS) || (offset == OFF_HIST_DROPS);

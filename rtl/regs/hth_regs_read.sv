@@ -32,6 +32,9 @@ module hth_regs_read
     input  hist_static_t [    NUM_CH-1:0]                                 i_hist_static,
     input  hist_cfg_t    [    NUM_CH-1:0]                                 i_hist_shadow,
     input  hist_cfg_t    [    NUM_CH-1:0]                                 i_hist_committed,
+    input  zoom_cfg_t    [    NUM_CH-1:0]                                 i_zoom_shadow,
+    input  zoom_cfg_t    [    NUM_CH-1:0]                                 i_zoom_committed,
+    input  logic         [    NUM_CH-1:0][   ZRCNT_W-1:0]                 i_zoom_restarts,
     output logic         [APB_DATA_W-1:0]                                 o_word
 );
 
@@ -74,6 +77,11 @@ module hth_regs_read
         OFF_CONS_IDX: o_word[RING_IDX_W-1:0] = i_cons_idx[i_ch];
         OFF_HIST_PROD_IDX: o_word[RING_IDX_W-1:0] = i_hist_prod_idx[i_ch];
         OFF_HIST_CONS_IDX: o_word[RING_IDX_W-1:0] = i_hist_cons_idx[i_ch];
+        OFF_ZOOM_CFG: o_word = zoom_word(i_zoom_shadow[i_ch], 1'b0);
+        OFF_ZOOM_FREQ: o_word = zoom_word(i_zoom_shadow[i_ch], 1'b1);
+        OFF_ZOOM_CFG_COMMITTED: o_word = zoom_word(i_zoom_committed[i_ch], 1'b0);
+        OFF_ZOOM_FREQ_COMMITTED: o_word = zoom_word(i_zoom_committed[i_ch], 1'b1);
+        OFF_ZOOM_STATUS: o_word[ZRCNT_W-1:0] = i_zoom_restarts[i_ch];
         default: begin
           if (counter_mapped(i_offset)) begin
             o_word = i_counters[i_ch][counter_index(i_offset)];

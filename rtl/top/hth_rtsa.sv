@@ -146,6 +146,13 @@ module hth_rtsa
   logic         [ NUM_CH-1:0][RING_IDX_W-1:0] hist_prod_idx;
   hist_evt_t    [ NUM_CH-1:0]                 persist_evt;
   hist_evt_t    [ NUM_CH-1:0]                 dma_hist_evt;
+  // Zoom registers, not read until the intake and the zoom unit are connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  zoom_cfg_t    [ NUM_CH-1:0]                 zoom_shadow;
+  zoom_cfg_t    [ NUM_CH-1:0]                 zoom_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [ NUM_CH-1:0]                 zoom_sat;
+  logic         [ NUM_CH-1:0][   ZRCNT_W-1:0] zoom_restarts;
   // Channel activity for draining
   logic         [ NUM_CH-1:0]                 intake_busy;
   logic         [ NUM_CH-1:0]                 sched_busy;
@@ -153,6 +160,10 @@ module hth_rtsa
   logic         [ NUM_CH-1:0]                 det_busy;
   logic         [ NUM_CH-1:0]                 dma_busy;
   logic         [ NUM_CH-1:0]                 ch_busy;
+
+  // Tie off the zoom unit's saturations and the intake's restart counts until both are connected
+  assign zoom_sat      = '0;
+  assign zoom_restarts = '0;
 
   // Combine the activity of every unit
   always_comb begin
@@ -445,6 +456,10 @@ module hth_rtsa
       .i_hist_prod_idx(hist_prod_idx),
       .i_persist_evt  (persist_evt),
       .i_dma_hist_evt (dma_hist_evt),
+      .o_zoom_shadow  (zoom_shadow),
+      .o_zoom_cfg     (zoom_cfg),
+      .i_zoom_sat     (zoom_sat),
+      .i_zoom_restarts(zoom_restarts),
       .o_irq          (o_irq)
   );
 

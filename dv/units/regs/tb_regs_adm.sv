@@ -89,6 +89,10 @@ module tb_regs_adm;
   hist_evt_t    [    NUM_CH-1:0]                 persist_evt;
   hist_evt_t    [    NUM_CH-1:0]                 dma_hist_evt;
   logic                                          irq;
+  zoom_cfg_t   [    NUM_CH-1:0]                 zoom_shadow;
+  zoom_cfg_t   [    NUM_CH-1:0]                 zoom_cfg;
+  logic        [    NUM_CH-1:0]                 zoom_sat = '0;
+  logic        [    NUM_CH-1:0][   ZRCNT_W-1:0] zoom_restarts = '0;
 
   hth_regs dut (
       .i_clk          (clk),
@@ -143,6 +147,10 @@ module tb_regs_adm;
       .i_hist_prod_idx(hist_prod_idx),
       .i_persist_evt  (persist_evt),
       .i_dma_hist_evt (dma_hist_evt),
+      .o_zoom_shadow  (zoom_shadow),
+      .o_zoom_cfg     (zoom_cfg),
+      .i_zoom_sat     (zoom_sat),
+      .i_zoom_restarts(zoom_restarts),
       .o_irq          (irq)
   );
 
@@ -160,6 +168,8 @@ module tb_regs_adm;
   logic        [   NUM_CH-1:0][LOG2N_W-1:0] wide_old_nmin;
   logic        [   NUM_CH-1:0]              wide_hist_on;
   logic        [   NUM_CH-1:0]              wide_hist_busy;
+  zoom_cfg_t   [   NUM_CH-1:0]              wide_zoom;
+  logic        [   NUM_CH-1:0][ADM_ZLAT_W-1:0] wide_old_zoom_lat;
   logic                                     wide_busy;
   logic                                     wide_done;
   logic                                     wide_admit;
@@ -180,6 +190,8 @@ module tb_regs_adm;
       .i_pending        ('0),
       .i_committed      (wide_cfg),
       .i_shadow         (wide_cfg),
+      .i_zoom_committed (wide_zoom),
+      .i_zoom_shadow    (wide_zoom),
       .i_hist_on        (wide_hist_on),
       .i_hist_pending_on('0),
       .i_hist_busy      (wide_hist_busy),
@@ -188,6 +200,7 @@ module tb_regs_adm;
       .i_hold           (wide_hold),
       .i_old_cfg        (wide_old_cfg),
       .i_old_nmin       (wide_old_nmin),
+      .i_old_zoom_lat   (wide_old_zoom_lat),
       .o_busy           (wide_busy),
       .o_done           (wide_done),
       .o_admit          (wide_admit),
@@ -214,6 +227,8 @@ module tb_regs_adm;
       .i_pending        ('0),
       .i_committed      (wide_cfg),
       .i_shadow         (wide_cfg),
+      .i_zoom_committed (wide_zoom),
+      .i_zoom_shadow    (wide_zoom),
       .i_hist_on        (wide_hist_on),
       .i_hist_pending_on('0),
       .i_hist_busy      (wide_hist_busy),
@@ -222,6 +237,7 @@ module tb_regs_adm;
       .i_hold           (wide_hold),
       .i_old_cfg        (wide_old_cfg),
       .i_old_nmin       (wide_old_nmin),
+      .i_old_zoom_lat   (wide_old_zoom_lat),
       .o_busy           (spec_busy),
       .o_done           (spec_done),
       .o_admit          (spec_admit_seen),
@@ -258,6 +274,10 @@ module tb_regs_adm;
     bit hist;
     // STATUS.HIST_BUSY, which turns the share on also for a channel that is not counted
     bit hist_busy;
+    // ZOOM_EN and LOG2D, and the largest chain latency of the old sets
+    bit zoom;
+    int log2d;
+    longint old_zoom_lat;
   } chan_t;
 
   // Admission terms of one set
@@ -272,6 +292,7 @@ module tb_regs_adm;
     longint hold;
     longint pin;
     longint hop;
+    longint z;
   } set_cost_t;
 
   typedef chan_t state_t[NUM_CH];
@@ -381,8 +402,14 @@ module tb_regs_adm;
     return u;
   endfunction
 
+  // Chain latency of a zoom set
+  function automatic longint zoom_chain(bit zoom, int log2d);
+    return zoom ? longint'(ZOOM_CHAIN_LAT[log2d > 8 ? 8 : log2d]) : 0;
+  endfunction
+
   function automatic set_cost_t set_cost(int log2n, bit raw, int log2p, int hop, bit arm, int pre,
-                                         longint nmin, longint umax, bit share);
+                                         longint nmin, longint umax, bit share,
+                                         longint zoom_lat = 0);
     set_cost_t t;
     longint    a;
     t.n    = 64'd1 << log2n;
@@ -396,6 +423,7 @@ module tb_regs_adm;
     t.hold = t.n / 8 + 32 + a * (t.c + t.u + 64 + 32);
     t.pin  = t.n + a * pre;
     t.hop  = hop;
+    t.z    = ZOOM_PASS_LAT + zoom_lat;
     return t;
   endfunction
 
@@ -447,7 +475,7 @@ module tb_regs_adm;
     for (int j = 0; j < NUM_CH; j++) begin
       if (!(st[j].enabled || st[j].draining)) continue;
       t[j] = set_cost(st[j].log2n, st[j].raw, st[j].log2p, st[j].hop, st[j].arm, st[j].pre, nmin,
-                      umax, share);
+                      umax, share, zoom_chain(st[j].zoom, st[j].log2d));
       if (st[j].has_old) begin
         set_cost_t o;
         o = set_cost(
@@ -459,7 +487,8 @@ module tb_regs_adm;
             st[j].old_pre,
             nmin,
             umax,
-            share
+            share,
+            st[j].old_zoom_lat
         );
         t[j].u = max2(t[j].u, o.u);
         t[j].c = max2(t[j].c, o.c);
@@ -469,6 +498,7 @@ module tb_regs_adm;
         t[j].hold = max2(t[j].hold, o.hold);
         t[j].pin = max2(t[j].pin, o.pin);
         t[j].hop = max2(t[j].hop, o.hop);
+        t[j].z = max2(t[j].z, o.z);
       end
       if (t[j].b > b_max) b_max = t[j].b;
       if (st[j].frames >= 1) begin
@@ -505,7 +535,7 @@ module tb_regs_adm;
         why = {why, $sformatf(" rate%0d", i)};
       end
       latency = bound + t[i].c + t[i].u + 64 + 3 * (b_max + t[i].b) +
-          (share ? 16 * ((3 * (b_max + t[i].b) + 255) / 256) : 0);
+          (share ? 16 * ((3 * (b_max + t[i].b) + 255) / 256) : 0) + t[i].z;
       if (latency > 2 * p + 4000) begin
         ok  = 0;
         why = {why, $sformatf(" latency%0d", i)};
@@ -540,8 +570,10 @@ module tb_regs_adm;
     c.old_hop   = now.old_hop;
     c.old_arm   = now.old_arm;
     c.old_pre   = now.old_pre;
+    c.old_zoom_lat = now.old_zoom_lat;
     if (now.log2n == next.log2n && now.hop == next.hop && now.raw == next.raw &&
-        now.log2p == next.log2p && now.arm == next.arm && now.pre == next.pre)
+        now.log2p == next.log2p && now.arm == next.arm && now.pre == next.pre &&
+        now.zoom == next.zoom && now.log2d == next.log2d)
       return c;
     c.has_old = 1;
     if (!now.has_old) begin
@@ -552,6 +584,7 @@ module tb_regs_adm;
       c.old_hop   = now.hop;
       c.old_arm   = now.arm;
       c.old_pre   = now.pre;
+      c.old_zoom_lat = zoom_chain(now.zoom, now.log2d);
     end else begin
       c.old_log2n = now.old_log2n > now.log2n ? now.old_log2n : now.log2n;
       c.old_nmin  = now.old_nmin < now.log2n ? now.old_nmin : now.log2n;
@@ -560,6 +593,7 @@ module tb_regs_adm;
       c.old_hop   = now.old_hop > now.hop ? now.old_hop : now.hop;
       c.old_arm   = now.old_arm || now.arm;
       c.old_pre   = now.old_pre > now.pre ? now.old_pre : now.pre;
+      c.old_zoom_lat = max2(now.old_zoom_lat, zoom_chain(now.zoom, now.log2d));
     end
     return c;
   endfunction
@@ -643,6 +677,12 @@ module tb_regs_adm;
       wide_old_cfg[ch].arm     = st[ch].old_arm;
       wide_old_cfg[ch].pre     = 15'(st[ch].old_pre);
       wide_old_nmin[ch]        = LOG2N_W'(st[ch].old_nmin);
+      wide_zoom[ch]            = '0;
+      wide_zoom[ch].en         = st[ch].zoom;
+      wide_zoom[ch].log2d      = LOG2D_W'(st[ch].log2d);
+      wide_zoom[ch].gain       = GAIN_W'($urandom);
+      wide_zoom[ch].freq       = $urandom;
+      wide_old_zoom_lat[ch]    = ADM_ZLAT_W'(st[ch].old_zoom_lat);
     end
     wide_target   = CH_W'(target);
     wide_resv_new = wide_resv[target];
@@ -802,6 +842,9 @@ module tb_regs_adm;
     c.old_pre = 0;
     c.hist = 0;
     c.hist_busy = 0;
+    c.zoom = 0;
+    c.log2d = 0;
+    c.old_zoom_lat = 0;
     return c;
   endfunction
 
@@ -831,6 +874,7 @@ module tb_regs_adm;
     wr(ch_addr(ch, 'h50), 32'(c.pre));
     wr(ch_addr(ch, 'h54), 32'(c.post));
     wr(ch_addr(ch, 'h58), 32'(c.hist) | 32'h40);
+    wr(ch_addr(ch, 'h60), 32'(c.zoom) | (32'(c.log2d) << 4) | (32'($urandom_range(7)) << 8));
   endtask
 
   // Configure a disabled channel in full: static fields, committed set and reservation
@@ -943,12 +987,15 @@ module tb_regs_adm;
     cand[ch].arm = c.arm;
     cand[ch].pre = c.pre;
     cand[ch].post = c.post;
+    cand[ch].zoom = c.zoom;
+    cand[ch].log2d = c.log2d;
     cand[ch] = open_old(model[ch], cand[ch]);
     // The committed set stays in force until the commit is taken, so either HIST_EN counts
     cand[ch].hist = c.hist || model[ch].hist;
     changes = (c.log2n != model[ch].log2n) || (c.raw != model[ch].raw) ||
         (c.log2p != model[ch].log2p) || (c.hop != model[ch].hop) || (c.arm != model[ch].arm) ||
-        (c.pre != model[ch].pre) || (c.hist && !model[ch].hist);
+        (c.pre != model[ch].pre) || (c.hist && !model[ch].hist) || (c.zoom != model[ch].zoom) ||
+        (c.log2d != model[ch].log2d);
     why = "";
     fits = spec_fits(cand[ch]);
     admit = (changes ? spec_admit(cand, a_sum, q_sum, why) : 1'b1) && fits;
@@ -1081,6 +1128,8 @@ module tb_regs_adm;
     if ($urandom_range(15) == 0) c.period = 0;
     c.quantum = $urandom_range(65535);
     c.hist = !c.raw && c.log2p <= 8 && ($urandom_range(5) == 0);
+    c.zoom = ($urandom_range(3) == 0);
+    c.log2d = $urandom_range(8);
     return c;
   endfunction
 
@@ -1515,15 +1564,24 @@ module tb_regs_adm;
     setup_channel(1, c);
     req_enable(0, 1);
     req_enable(1, 1);
-    period_admit = -1;
-    period_refuse = -1;
-    probe = model;
-    for (int p = 1100; p < 8000; p++) begin
-      bit admit;
-      probe[0].period = p;
-      admit = spec_admit(probe, a_sum, q_sum, why);
-      if (admit && lat_margin[0] == 0) period_admit = p;
-      if (!admit && why == " latency0" && lat_margin[0] == 1 && ceil_inexact[0]) period_refuse = p;
+    // Both edges need the right parity of the latency, so try a few reservations of channel 1
+    for (int frames = 41; frames < 60; frames++) begin
+      period_admit = -1;
+      period_refuse = -1;
+      probe = model;
+      probe[1].frames = frames;
+      for (int p = 1100; p < 8000; p++) begin
+        bit admit;
+        probe[0].period = p;
+        admit = spec_admit(probe, a_sum, q_sum, why);
+        if (admit && lat_margin[0] == 0) period_admit = p;
+        if (!admit && why == " latency0" && lat_margin[0] == 1 && ceil_inexact[0])
+          period_refuse = p;
+      end
+      if (period_admit >= 0 && period_refuse >= 0) begin
+        if (frames != model[1].frames) req_resv(1, 0, frames, 1);
+        break;
+      end
     end
     checks++;
     if (period_admit < 0 || period_refuse < 0) begin
@@ -2065,7 +2123,8 @@ module tb_regs_adm;
     release_channel(1);
 
     // Each raw frame can hold an engine for its cost and 3,376 cycles of unload wait (g = 9,952),
-    // which puts the latency of both channels 822 cycles over their bound
+    // which puts the latency of both channels 822 cycles and the zoom pass-through latency over
+    // their bound
     $display("regs_adm: two raw 4096-point channels blocked by each other's unload wait");
     for (int ch = 0; ch < 2; ch++) begin
       c = blank_channel(ch);
@@ -2084,7 +2143,8 @@ module tb_regs_adm;
     checks++;
     if (spec_admit(
             probe, a_sum, q_sum, why
-        ) || why != " latency0 latency1" || blocking_term[1] != 9952 || lat_margin[1] != 822) begin
+        ) || why != " latency0 latency1" || blocking_term[1] != 9952 ||
+        lat_margin[1] != 822 + ZOOM_PASS_LAT) begin
       fail($sformatf("raw pair not refused by the latency of both: k %0d,%s", blocking_term[1], why
            ));
     end
@@ -2571,7 +2631,10 @@ module tb_regs_adm;
           c.old_hop   = (1 << c.old_log2n) / 4 + $urandom_range((1 << c.old_log2n) * 3 / 4);
           c.old_arm   = ($urandom_range(3) == 0);
           c.old_pre   = c.old_arm ? $urandom_range(32767) : 0;
+          c.old_zoom_lat = zoom_chain($urandom_range(1), $urandom_range(8));
         end
+        c.zoom = ($urandom_range(3) == 0);
+        c.log2d = $urandom_range(8);
         c.hist = ($urandom_range(4) == 0);
         c.hist_busy = ($urandom_range(19) == 0);
         if (c.enabled && (c.log2n == 13 || (c.has_old && c.old_log2n == 13))) big = 1;
@@ -2582,6 +2645,81 @@ module tb_regs_adm;
       if (big) big_states++;
       wide_check(st, target);
     end
+  endtask
+
+  // A zoom commit at the latency limit of a raw 8192-point channel: admitted with zoom off,
+  // refused with LOG2D 8, and counted with its larger old term until a new frame is dispatched
+  task automatic zoom_latency_edge();
+    state_t probe;
+    chan_t  c;
+    chan_t  z;
+    int     edge_off;
+    int     edge_zoom;
+    logic [31:0] value;
+    $display("regs_adm: zoom commits at the latency limit of a raw 8192-point channel");
+    c = blank_channel(0);
+    c.log2n = 13;
+    c.raw = 1;
+    c.log2p = 3;
+    c.hop = 4096;
+    c.frames = 5;
+    c.period = 60000;
+    c.fs_base = 0;
+    c.fs_count = 32;
+    setup_channel(0, c);
+    wr(ch_addr(0, 'h1C), 32'd17 | (32'd4 << 16));
+    req_enable(0, 1);
+    probe = model;
+    edge_off = period_edge(probe, 0);
+    probe[0].zoom = 1;
+    probe[0].log2d = 8;
+    edge_zoom = period_edge(probe, 0);
+    $display("regs_adm: smallest PERIOD %0d with zoom off, %0d with LOG2D 8", edge_off, edge_zoom);
+    checks++;
+    if (edge_off < 1 || edge_zoom <= edge_off) fail("LOG2D 8 does not raise the smallest PERIOD");
+
+    // The edge with zoom off holds the pass-through latency, and a zoom commit there is refused
+    req_resv(0, 1, edge_off - 1, 0);
+    req_resv(0, 1, edge_off, 1);
+    checks++;
+    if (lat_margin[0] > 0 || lat_margin[0] < -1)
+      fail($sformatf("zoom-off edge not set by the latency bound, margin %0d", lat_margin[0]));
+    z = model[0];
+    z.zoom = 1;
+    z.log2d = 8;
+    req_commit(0, z, 0);
+    rd_get(ch_addr(0, 'hA8), value);
+    expect_eq("committed ZOOM_CFG after a refused zoom commit", value[0], 0);
+
+    // GAIN and FREQ alone change no admission term, so their commit is not checked
+    z = model[0];
+    req_commit(0, z, 1);
+
+    // At the zoomed edge the commit is admitted, and the old zoom-off set counts beside it
+    req_resv(0, 1, edge_zoom, 1);
+    z = model[0];
+    z.zoom = 1;
+    z.log2d = 8;
+    req_commit(0, z, 1);
+    rd_get(ch_addr(0, 'hA8), value);
+    expect_eq("committed ZOOM_EN after the admitted zoom commit", value[0], 1);
+    expect_eq("committed LOG2D after the admitted zoom commit", value[7:4], 8);
+    req_resv(0, 1, edge_zoom - 1, 0);
+
+    // Back to zoom off: the zoomed set stays counted until a frame of the new set is dispatched
+    keep_old = 1;
+    z = model[0];
+    z.zoom = 0;
+    req_commit(0, z, 1);
+    keep_old = 0;
+    checks++;
+    if (!model[0].has_old) fail("no old zoom set after the commit back to zoom off");
+    req_resv(0, 1, edge_zoom - 1, 0);
+    dispatch(0, first_seq[0]);
+    check_held(0);
+    req_resv(0, 1, edge_off, 1);
+    req_disable(0);
+    release_channel(0);
   endtask
 
   // Reset in the middle of a checked access, then an access in the first cycle out of reset
@@ -2707,6 +2845,7 @@ module tb_regs_adm;
     window_tables_8192();
     trace_fit_4096();
     hist_share_cases();
+    zoom_latency_edge();
     draining_rules();
     drain_end_race();
     for (int ch = 0; ch < NUM_CH; ch++) begin

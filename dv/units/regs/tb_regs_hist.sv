@@ -84,6 +84,10 @@ module tb_regs_hist;
   hist_evt_t    [    NUM_CH-1:0]                 persist_evt;
   hist_evt_t    [    NUM_CH-1:0]                 dma_hist_evt;
   logic                                          irq;
+  zoom_cfg_t   [    NUM_CH-1:0]                 zoom_shadow;
+  zoom_cfg_t   [    NUM_CH-1:0]                 zoom_cfg;
+  logic        [    NUM_CH-1:0]                 zoom_sat = '0;
+  logic        [    NUM_CH-1:0][   ZRCNT_W-1:0] zoom_restarts = '0;
 
   hth_regs dut (
       .i_clk          (clk),
@@ -138,6 +142,10 @@ module tb_regs_hist;
       .i_hist_prod_idx(hist_prod_idx),
       .i_persist_evt  (persist_evt),
       .i_dma_hist_evt (dma_hist_evt),
+      .o_zoom_shadow  (zoom_shadow),
+      .o_zoom_cfg     (zoom_cfg),
+      .i_zoom_sat     (zoom_sat),
+      .i_zoom_restarts(zoom_restarts),
       .o_irq          (irq)
   );
 
@@ -448,8 +456,10 @@ module tb_regs_hist;
     expect_eq("o_hist_cfg reset", hist_cfg[2], {1'b0, 4'd4, 4'd0, 16'd0, 16'd1});
     expect_eq("o_hist_static reset", hist_static[2], '0);
 
-    // Unmapped offsets around the new registers
+    // Unmapped offsets around the histogram registers, between HIST_SKIPS and the zoom copies
+    // and after ZOOM_STATUS
     for (int offset = 'hA4; offset < 'hC0; offset += 4) begin
+      if (offset >= 'hA8 && offset <= 'hB4) continue;
       rd_get(ch_addr(2, offset), value, 1);
       expect_eq("unmapped offset reads 0", value, 0);
     end
@@ -1017,7 +1027,7 @@ module tb_regs_hist;
     ctrl(0, 32'h3, 0, "enable of channel 0");
     expect_eq("o_hist_share with a histogram enabled", hist_share, 1);
     wr(ch_addr(0, IRQ_EN), 32'hFFFF_FFFF);
-    rd_expect(ch_addr(0, IRQ_EN), 32'h7FFF, "IRQ_EN fields");
+    rd_expect(ch_addr(0, IRQ_EN), 32'hFFFF, "IRQ_EN fields");
     wr(ch_addr(0, IRQ_EN), 32'h0);
 
     // One pulse of each kind from each source, and both sources in one cycle

@@ -49,6 +49,10 @@ module tb_regs;
   logic        [    NUM_CH-1:0]                 ch_busy;
   logic        [    NUM_CH-1:0]                 cap_active;
   logic                                         irq;
+  zoom_cfg_t   [    NUM_CH-1:0]                 zoom_shadow;
+  zoom_cfg_t   [    NUM_CH-1:0]                 zoom_cfg;
+  logic        [    NUM_CH-1:0]                 zoom_sat = '0;
+  logic        [    NUM_CH-1:0][   ZRCNT_W-1:0] zoom_restarts = '0;
 
   hth_regs dut (
       .i_clk          (clk),
@@ -103,6 +107,10 @@ module tb_regs;
       .i_hist_prod_idx('0),
       .i_persist_evt  ('0),
       .i_dma_hist_evt ('0),
+      .o_zoom_shadow  (zoom_shadow),
+      .o_zoom_cfg     (zoom_cfg),
+      .i_zoom_sat     (zoom_sat),
+      .i_zoom_restarts(zoom_restarts),
       .o_irq          (irq)
   );
 
@@ -223,6 +231,10 @@ module tb_regs;
     logic err;
     apb(1'b0, addr, '0, 4'h0, value, err);
   endtask
+
+  // Zoom registers and the unmapped offsets beside them
+  int          zoom_offsets[6] = '{'h60, 'h64, 'hA8, 'hAC, 'hB0, 'hB4};
+  int          zoom_gaps   [8] = '{'h68, 'h6C, 'h70, 'h7C, 'hA4, 'hB8, 'hBC, 'h78};
 
   // Strobe patterns that enable no entry of a pair
   logic [ 3:0] none_strb [4] = '{4'b0000, 4'b0001, 4'b0110, 4'b1010};
@@ -954,6 +966,108 @@ module tb_regs;
     expect_eq("IRQ_EN read with its setup phase in reset", v, 32'h0);
     first_cycle_access(1'b1, CH2 + 16'h0C, 32'h0000_00AA, 1'b1, v);
     rd_expect(CH2 + 16'h0C, 32'h0000_00AA);
+
+    $display("regs: zoom registers, reset values and fields");
+    foreach (zoom_offsets[i]) rd_expect(CH1 + 16'(zoom_offsets[i]), 32'h0);
+    wr(CH1 + 16'h60, 32'hFFFF_FFFF);
+    rd_expect(CH1 + 16'h60, 32'h0000_07F1);
+    wr(CH1 + 16'h60, 32'h0000_0000, 0, 4'b0010);
+    rd_expect(CH1 + 16'h60, 32'h0000_00F1);
+    wr(CH1 + 16'h64, 32'h8765_4321);
+    rd_expect(CH1 + 16'h64, 32'h8765_4321);
+    wr(CH1 + 16'h64, 32'h0000_00AB, 0, 4'b0001);
+    rd_expect(CH1 + 16'h64, 32'h8765_43AB);
+    expect_eq("o_zoom_shadow of channel 1", 32'(zoom_shadow[1].freq), 32'h8765_43AB);
+    wr(CH1 + 16'hA8, 32'hFFFF_FFFF);
+    wr(CH1 + 16'hB4, 32'hFFFF_FFFF);
+    rd_expect(CH1 + 16'hA8, 32'h0);
+    foreach (zoom_gaps[i]) rd_expect(CH1 + 16'(zoom_gaps[i]), 32'h0, 1);
+
+    $display("regs: zoom commits on a disabled channel, LOG2D 9 refused");
+    wr(CH1 + 16'h08, 32'hFFFF);
+    wr(CH1 + 16'h60, 32'h0000_0391);
+    wr(CH1 + 16'h00, 32'h2, 1);
+    rd_expect(CH1 + 16'h08, 32'h40);
+    rd_expect(CH1 + 16'hA8, 32'h0);
+    rd_expect(CH1 + 16'hAC, 32'h0);
+    wr(CH1 + 16'h08, 32'hFFFF);
+    wr(CH1 + 16'h60, 32'h0000_0381);
+    wr(CH1 + 16'h00, 32'h2);
+    rd_expect(CH1 + 16'hA8, 32'h0000_0381);
+    rd_expect(CH1 + 16'hAC, 32'h8765_43AB);
+    expect_eq("o_zoom_cfg enable", 32'(zoom_cfg[1].en), 1);
+    expect_eq("o_zoom_cfg LOG2D", 32'(zoom_cfg[1].log2d), 8);
+    expect_eq("o_zoom_cfg GAIN", 32'(zoom_cfg[1].gain), 3);
+    expect_eq("o_zoom_cfg FREQ", 32'(zoom_cfg[1].freq), 32'h8765_43AB);
+    rd_expect(CH1 + 16'h08, 32'h0);
+
+    $display("regs: zoom commits on an enabled channel");
+    set_static(CH1, 8, 1024);
+    wr(CH1 + 16'h00, 32'h1);
+    rd_expect(CH1 + 16'h04, 32'h1);
+    wr(CH1 + 16'h60, 32'h0000_0091);
+    wr(CH1 + 16'h00, 32'h3, 1);
+    rd_expect(CH1 + 16'h08, 32'h40);
+    rd_expect(CH1 + 16'h04, 32'h1);
+    rd_expect(CH1 + 16'hA8, 32'h0000_0381);
+    wr(CH1 + 16'h08, 32'hFFFF);
+    wr(CH1 + 16'h60, 32'h0000_0521);
+    wr(CH1 + 16'h64, 32'hFFFF_F000);
+    wr(CH1 + 16'h00, 32'h3);
+    rd_expect(CH1 + 16'h04, 32'h5);
+    checks++;
+    if (!commit_req[1]) fail("no commit request for a zoom change");
+    wr(CH1 + 16'h60, 32'h0000_0001, 1);
+    wr(CH1 + 16'h64, 32'h0000_0001, 1);
+    rd_expect(CH1 + 16'h60, 32'h0000_0521);
+    rd_expect(CH1 + 16'hA8, 32'h0000_0381);
+    commit_ack[1] <= 1'b1;
+    @(posedge clk);
+    commit_ack[1] <= 1'b0;
+    rd_expect(CH1 + 16'h04, 32'h1);
+    rd_expect(CH1 + 16'hA8, 32'h0000_0521);
+    rd_expect(CH1 + 16'hAC, 32'hFFFF_F000);
+    expect_eq("o_zoom_cfg after the take", 32'(zoom_cfg[1].log2d), 2);
+    rd_expect(CH1 + 16'h08, 32'h0);
+
+    $display("regs: ZOOM_SATS, ZOOM_SAT and ZOOM_STATUS");
+    wr(CH1 + 16'h0C, 32'h8000);
+    // Five cycles of saturation on channel 1 with a gap, two on channel 2 beside them
+    for (int k = 0; k < 5; k++) begin
+      @(posedge clk);
+      zoom_sat[1] <= 1'b1;
+      zoom_sat[2] <= (k < 2);
+      if (k == 2) begin
+        @(posedge clk);
+        zoom_sat[1] <= 1'b0;
+      end
+    end
+    @(posedge clk);
+    zoom_sat <= '0;
+    zoom_restarts[1] <= 8'hA5;
+    zoom_restarts[2] <= 8'h3C;
+    repeat (3) @(posedge clk);
+    rd_expect(CH1 + 16'hB0, 32'd5);
+    rd_expect(CH2 + 16'hB0, 32'd2);
+    rd_expect(CH1 + 16'h08, 32'h8000);
+    rd_expect(CH1 + 16'hB4, 32'hA5);
+    rd_expect(CH2 + 16'hB4, 32'h3C);
+    checks++;
+    if (!irq) fail("no interrupt for ZOOM_SAT");
+    wr(CH1 + 16'h08, 32'h8000);
+    rd_expect(CH1 + 16'h08, 32'h0);
+    checks++;
+    repeat (2) @(posedge clk);
+    if (irq) fail("interrupt still high after ZOOM_SAT was cleared");
+    wr(CH1 + 16'h0C, 32'h0);
+    wr(CH1 + 16'h00, 32'h0);
+    repeat (12) @(posedge clk);
+    rd_expect(CH1 + 16'hB0, 32'd5);
+    wr(CH1 + 16'h00, 32'h1);
+    rd_expect(CH1 + 16'hB0, 32'd0);
+    rd_expect(CH2 + 16'hB0, 32'd2);
+    wr(CH1 + 16'h00, 32'h0);
+    repeat (12) @(posedge clk);
 
     $display("regs: %0d checks, longest access %0d cycles, longest checked access %0d cycles",
              checks, max_access, max_checked);
