@@ -47,6 +47,7 @@ module hth_regs_check
   logic [           31:0] hist_slot_bytes;
   logic [      HGCNT_W:0] hist_part_end;
   logic [ RING_END_W-1:0] hist_ring_end;
+  logic [            11:0] ring_align_mask;
 
   // Sizes of the configured frame and trace
   always_comb begin
@@ -125,14 +126,17 @@ module hth_regs_check
          (hist_ring_end <= (RING_END_W'(1) << AXI_ADDR_W)));
   end
 
-  // Static fields checked on enable
+  // Static fields checked on enable, with the ring base aligned to its slot up to 4 KB
   always_comb begin
+    ring_align_mask = (i_static.slot_log2 >= 5'd12) ? 12'hFFF :
+        ~(12'hFFF << i_static.slot_log2);
     fs_end = (GCNT_W + 1)'(i_static.fs_base) + (GCNT_W + 1)'(i_static.fs_count);
     tr_end = (TPSZ_W + 1)'(i_static.tr_base) + (TPSZ_W + 1)'(i_static.tr_size);
     ring_end = RING_END_W'(i_static.ring_base) + i_ring_span;
     o_static_ok = (i_static.fs_count != '0) && (32'(fs_end) <= FS_GRANULES) &&
         ((20'(i_static.fs_count) << 9) >= 20'(n_samples)) &&
         (i_static.tr_base[2:0] == 3'd0) && (32'(tr_end) <= TRACE_POINTS) &&
+        ((i_static.ring_base[11:0] & ring_align_mask) == 12'd0) &&
         (i_static.ring_base[5:0] == 6'd0) && (i_static.cap_base[5:0] == 6'd0) &&
         (i_static.slot_log2 >= 5'd6) && (i_static.slot_log2 <= 5'd20) &&
         (i_static.slot_count >= 16'd2) && (ring_end <= (RING_END_W'(1) << AXI_ADDR_W));

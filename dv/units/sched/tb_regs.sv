@@ -236,6 +236,25 @@ module tb_regs;
   int          zoom_offsets[6] = '{'h60, 'h64, 'hA8, 'hAC, 'hB0, 'hB4};
   int          zoom_gaps   [8] = '{'h68, 'h6C, 'h70, 'h7C, 'hA4, 'hB8, 'hBC, 'h78};
 
+  // Ring bases at and off the alignment of their slot, at most 4 KB
+  typedef struct {
+    logic [31:0] base;
+    int          slot_log2;
+    bit          refuse;
+  } ring_case_t;
+  ring_case_t ring_cases[10] = '{
+      '{32'h0001_0040, 7, 1},
+      '{32'h0001_0080, 7, 0},
+      '{32'h0001_0200, 10, 1},
+      '{32'h0001_0400, 10, 0},
+      '{32'h0001_0800, 12, 1},
+      '{32'h0001_1000, 12, 0},
+      '{32'h0001_1040, 13, 1},
+      '{32'h0001_1000, 13, 0},
+      '{32'h0001_1800, 20, 1},
+      '{32'h0010_1000, 20, 0}
+  };
+
   // Strobe patterns that enable no entry of a pair
   logic [ 3:0] none_strb [4] = '{4'b0000, 4'b0001, 4'b0110, 4'b1010};
   logic [31:0] ro_before;
@@ -1068,6 +1087,26 @@ module tb_regs;
     rd_expect(CH2 + 16'hB0, 32'd2);
     wr(CH1 + 16'h00, 32'h0);
     repeat (12) @(posedge clk);
+
+    $display("regs: ring bases aligned to the slot up to 4 KB");
+    set_static(CH2, 16, 2048);
+    foreach (ring_cases[i]) begin
+      logic [31:0] base;
+      int          slot_log2;
+      bit          refuse;
+      {base, slot_log2, refuse} = {ring_cases[i].base, ring_cases[i].slot_log2,
+                                   ring_cases[i].refuse};
+      wr(CH2 + 16'h08, 32'hFFFF);
+      wr(CH2 + 16'h18, base);
+      wr(CH2 + 16'h1C, (16 << 16) | slot_log2);
+      wr(CH2 + 16'h00, 32'h1, refuse);
+      rd_expect(CH2 + 16'h04, refuse ? 32'h0 : 32'h1);
+      rd_expect(CH2 + 16'h08, refuse ? 32'h40 : 32'h0);
+      if (!refuse) begin
+        wr(CH2 + 16'h00, 32'h0);
+        repeat (12) @(posedge clk);
+      end
+    end
 
     $display("regs: %0d checks, longest access %0d cycles, longest checked access %0d cycles",
              checks, max_access, max_checked);
