@@ -7,14 +7,19 @@ two engines and reads IQ captures for the DMA. It has three units: the channel i
 store (``hth_fstore``) and the window unit (``hth_window``). All three are
 fully pipelined, and none of them stalls the stream or an engine.
 
+The intake and the frame store, like the trigger, take the reset of their
+logic from a two-stage reset register of their own (``hth_rst_dist``), so no
+timing path of their logic starts at ``i_rst_n``. Their logic enters reset
+one cycle after ``i_rst_n`` falls and leaves it two cycles after it rises.
+Only the gates that hold a handshake low in reset use ``i_rst_n`` itself.
+
 Channel intake
 --------------
 
 A sample is registered at the port and handled one cycle later against its
 channel's state, which is held in flip-flops for all eight channels. The
-intake takes a sample in every cycle out of reset, because ``o_s_tready``
-follows ``i_rst_n``. A sample counts for a channel whose enable was high in the
-cycle the sample arrived.
+intake takes a sample in every cycle out of reset. A sample counts for a
+channel whose enable was high in the cycle the sample arrived.
 
 Each channel packs its samples into a four-sample staging word. The word is
 written when its last lane fills, or earlier when it holds the last sample of
@@ -59,9 +64,9 @@ Holds and overflow
 A sample is dropped when it would overwrite a held sample, that is when the
 distance from the channel's write count to any holder reaches the partition
 size. The holders are the channel's open frames, the frame that closed
-last (held for 15 cycles after its last sample was handled, which covers the
-descriptor delay, the register in front of the scheduler and the
-scheduler's own hold with two cycles to spare), the scheduler's hold, the capture
+last (held for 16 cycles after its last sample was handled, which covers the
+descriptor delay of nine cycles, the register in front of the scheduler and
+the scheduler's own hold with two cycles to spare), the scheduler's hold, the capture
 reader's hold (``i_cap_hold_valid``, ``i_cap_hold_cnt``) and each engine's
 ``rd_prog_t``.
 
@@ -195,17 +200,22 @@ same 20 cycles without a later start.
 Write buffer
 ~~~~~~~~~~~~
 
-Writes wait in an eight-entry buffer. In every cycle each free bank takes the
-oldest entry that targets it, so several entries can retire at once. Every
-write reaches its bank within six cycles, which an assertion checks. The
-intake relies on this bound: it sends a descriptor eight cycles after it
-offered the word that holds the frame's last sample.
+Writes wait in an eight-entry buffer. In every cycle each bank that is free
+in the next cycle takes the oldest entry that targets it, so several entries
+can retire at once. A granted entry moves into a write register beside its
+bank, and the bank is written from that register one cycle later. An entry
+leaves the buffer within six cycles, which an assertion checks, so every
+write reaches its bank within seven cycles of its offer. The intake relies on
+this bound: it sends a descriptor nine cycles after it offered the word that
+holds the frame's last sample.
 
 The grant is formed one cycle early, from the buffer's next state and the
-next hand, and held in a register. A bank's write enable, address, data and
-mask then come from flip-flops through one select, because each mask bit
-fans out to 32 mask pins of every bank and would otherwise miss the
-macro's setup time.
+hand two cycles ahead, and held in a register. The write registers then take
+the granted entry through one select, and a bank's write data and mask pins
+are driven straight from its register. Its address pin sees only the choice
+between the write register and the readers' rows. The registers keep the
+buffer's select off the macro pins, which missed setup with the data and
+mask selected in the cycle of the write.
 
 Stage-1 progress
 ~~~~~~~~~~~~~~~~
@@ -240,7 +250,7 @@ A slot reads one frame store word per step, from the word that holds the
 first sample to the word that holds the last. A word is read once the
 channel's count shows it full, because the intake writes a word only when
 it fills or ends a frame. A disabled channel's last word is read partly
-full, 24 cycles after the enable falls, by which time the intake has
+full, 25 cycles after the enable falls, by which time the intake has
 written it. The samples are realigned with a carry of the last three
 samples of the previous word, so sample k of the capture goes to lane k mod
 4, and lanes past the end are zero. A capture that starts in lane 1 to 3
@@ -248,7 +258,8 @@ takes one step more than it has beats, and its last step reads no word when
 the last sample is already in the carry.
 
 A read uses a bank that no engine owns in the cycle (bank ``h`` modulo 4
-with the wheel hand h) and that has no write waiting in the write buffer.
+with the wheel hand h) and that has no write waiting in the write buffer or
+in its write register.
 Writes are granted only from the buffer, and a free bank with a waiting
 write always takes one, so a capture read never meets a write or an engine
 read, and it delays neither. The same rule keeps a read behind the write of
@@ -259,18 +270,22 @@ one served. A slot steps at most every other cycle, because its next step is
 decided from registered state.
 
 Each channel has a beat FIFO of two entries, and a slot steps only while its
-FIFO and the beats in flight leave room. The beat on ``o_cap`` comes from a
-register, so ``o_cap_valid`` does not depend on ``i_cap_ready``. The register
-is loaded in turn over the channels that have a beat and whose
-``i_cap_ready`` is high, at most one beat a cycle, and it holds its beat
-unchanged until the DMA takes it. The channel whose beat is in the register
-is passed over, because its ready can fall when that beat is taken and a
-beat loaded for it would then hold up the other channels. When a capture's
+FIFO and the beats in flight leave room. The beats go to the DMA through an
+output queue of two registers, and ``o_cap`` is the queue's head, so
+``o_cap_valid`` does not depend on ``i_cap_ready``. The queue is loaded in
+turn over the channels that have a beat and whose ``i_cap_ready`` was high
+in the previous cycle, at most one beat a cycle, and it holds its head
+unchanged until the DMA takes it. The DMA's ready is gated by the reset, so
+it is registered before it picks a channel, and it reaches only the queue's
+read pointer and count. A channel with a beat in the queue, or with a beat
+taken in the previous cycle, is passed over, because its ready can fall when
+a beat is taken and a beat loaded for it then would hold up the other
+channels. A lone capture therefore gets one beat every third cycle, four
+samples in three cycles, which still outruns its stream. When a capture's
 payload has been loaded, the slot loads the four header beats of the
 capture record (``hdr`` set, ``last`` on the fourth), built from the job and
 the samples taken, and the slot is free once the last one is loaded. The
-beat register and the job ready are cleared at the first clock edge in
-reset.
+queue and the job ready are cleared at the second clock edge in reset.
 
 A sample drop of the channel (``i_intake_evt[ch].sample_drop``) or a low
 enable cuts a capture that still waits for samples at the channel's count in
@@ -392,7 +407,7 @@ Verification
        channel was disabled, a reset during captures and a job in the first
        cycle after reset. Every beat that meets a low ready must stay
        unchanged until it is taken, and no beat or job ready may be offered
-       after the first edge in reset. Around a sample drop that the testbench forces, jobs
+       after the second edge in reset. Around a sample drop that the testbench forces, jobs
        whose first sample is the first one after the drop or later (taken),
        one sample before it or further back (skipped), a drop while a
        capture waits (truncated to exactly the samples before the drop), and
@@ -428,10 +443,11 @@ The wheel check is an exhaustive simulation of the phases, not a formal
 proof. The write pointer alignments are not all covered, because there are
 64 to the power of eight of them. The test runs the alignments in which all
 eight channels share one bank and lane, which give the longest same-bank
-bursts, and random ones. ``make test-fs_wheel`` reports the worst write wait
-and buffer fill as ``fs_wr_wait_max`` and ``fs_wb_fill_max``, and the time
-from acceptance to the first read as ``fs_s1_start_max``, which fails the
-test above 17 cycles.
+bursts, and random ones. ``make test-fs_wheel`` reports the worst time from
+a write's offer to its bank and the buffer fill as ``fs_wr_wait_max`` and
+``fs_wb_fill_max``, and the time from acceptance to the first read as
+``fs_s1_start_max``. It fails above 7 cycles of write wait and above 17
+cycles to the first read.
 
 ``make test-fs_capture`` reports the longest time from a capture's next word
 becoming full in the count, or from its previous read if that is later, to

@@ -46,6 +46,17 @@ module hth_fstore
     logic [FS_WORD_W-1:0] data;
   } wb_entry_t;
 
+  // Registered reset of the unit's logic
+  logic rst_n;
+
+  hth_rst_dist #(
+      .STAGES(2)
+  ) u_rst (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
+  );
+
   // Free-running wheel
   logic [WHEEL_W-1:0] wheel_r;
   logic [WHEEL_W-1:0] wheel_nxt;
@@ -54,7 +65,7 @@ module hth_fstore
   assign wheel_nxt = wheel_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       wheel_r <= '0;
     end else begin
       wheel_r <= wheel_nxt;
@@ -77,7 +88,7 @@ module hth_fstore
         .WHEEL_W(WHEEL_W)
     ) u_rd (
         .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
+        .i_rst_n     (rst_n),
         .i_wheel     (wheel_r),
         .i_static_cfg(i_static_cfg),
         .i_req_valid (i_s1_req_valid[e]),
@@ -144,30 +155,32 @@ module hth_fstore
     end
   end
 
-  // Find the banks free in the next cycle
-  logic [  BANK_W-1:0] hand_nxt;
-  logic [FS_BANKS-1:0] bank_free_nxt;
+  // Find the banks free two cycles ahead, when a write granted in the next cycle reaches them
+  logic [ WHEEL_W-1:0] wheel_ahead;
+  logic [  BANK_W-1:0] hand_ahead;
+  logic [FS_BANKS-1:0] bank_free_ahead;
 
-  assign hand_nxt = wheel_nxt[WHEEL_W-1:1];
+  assign wheel_ahead = wheel_r + WHEEL_W'(2);
+  assign hand_ahead  = wheel_ahead[WHEEL_W-1:1];
 
   always_comb begin
     for (int b = 0; b < FS_BANKS; b++) begin
       logic [1:0] rel;
-      rel              = 2'(BANK_W'(b) - hand_nxt);
-      bank_free_nxt[b] = (rel != 2'd0);
+      rel                = 2'(BANK_W'(b) - hand_ahead);
+      bank_free_ahead[b] = (rel != 2'd0);
     end
   end
 
-  // Grant the oldest waiting entry of every free bank, one cycle ahead
-  // Form the grant from the next state and register it. Each sample mask bit fans out to 32
-  // mask pins of every bank, and behind the wheel compare and the age search it missed the
-  // macro's setup time.
+  // Grant the oldest waiting entry of every bank that is free a cycle after the grant
+  // Form the grant from the next state and register it. A granted entry leaves the buffer for
+  // the write register beside its bank and is written one cycle later, so no bank pin is reached
+  // from the buffer's select in the cycle of the write.
   logic [WB_DEPTH-1:0] wb_grant_nxt;
   logic [WB_DEPTH-1:0] wb_grant_r;
 
   always_comb begin
     for (int i = 0; i < WB_DEPTH; i++) begin
-      wb_grant_nxt[i] = wb_valid_nxt[i] && bank_free_nxt[wb_bank_nxt[i]];
+      wb_grant_nxt[i] = wb_valid_nxt[i] && bank_free_ahead[wb_bank_nxt[i]];
       for (int j = 0; j < WB_DEPTH; j++) begin
         if (wb_valid_nxt[j] && (wb_bank_nxt[j] == wb_bank_nxt[i]) && wb_older_nxt[j][i]) begin
           wb_grant_nxt[i] = 1'b0;
@@ -177,7 +190,7 @@ module hth_fstore
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       wb_grant_r <= '0;
     end else begin
       wb_grant_r <= wb_grant_nxt;
@@ -187,7 +200,7 @@ module hth_fstore
   assign wb_grant = wb_grant_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       wb_valid_r <= '0;
     end else begin
       wb_valid_r <= wb_valid_nxt;
@@ -209,12 +222,45 @@ module hth_fstore
     end
   end
 
+  // Move each granted entry into its bank's write register
+  logic [FS_BANKS-1:0]                bank_we_r;
+  logic [FS_BANKS-1:0][    ROW_W-1:0] bank_row_r;
+  logic [FS_BANKS-1:0][   FS_SPW-1:0] bank_smask_r;
+  logic [FS_BANKS-1:0][FS_WORD_W-1:0] bank_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      bank_we_r <= '0;
+    end else begin
+      for (int b = 0; b < FS_BANKS; b++) begin
+        bank_we_r[b] <= 1'b0;
+        for (int i = 0; i < WB_DEPTH; i++) begin
+          if (wb_grant[i] && (wb_r[i].bank == BANK_W'(b))) begin
+            bank_we_r[b] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < FS_BANKS; b++) begin
+      for (int i = 0; i < WB_DEPTH; i++) begin
+        if (wb_grant[i] && (wb_r[i].bank == BANK_W'(b))) begin
+          bank_row_r[b]   <= wb_r[i].row;
+          bank_smask_r[b] <= wb_r[i].smask;
+          bank_data_r[b]  <= wb_r[i].data;
+        end
+      end
+    end
+  end
+
   // Banks with a waiting write; each of them takes a write whenever no engine owns it
   logic [FS_BANKS-1:0] wr_pending;
 
   always_comb begin
     for (int b = 0; b < FS_BANKS; b++) begin
-      wr_pending[b] = 1'b0;
+      wr_pending[b] = bank_we_r[b];
       for (int i = 0; i < WB_DEPTH; i++) begin
         if (wb_valid_r[i] && (wb_r[i].bank == BANK_W'(b))) begin
           wr_pending[b] = 1'b1;
@@ -236,7 +282,7 @@ module hth_fstore
       .FS_BANK_W(BANK_W)
   ) u_cap (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_static_cfg(i_static_cfg),
       .i_hand      (hand),
       .i_wr_pending(wr_pending),
@@ -271,8 +317,6 @@ module hth_fstore
       ram_en[b]    = cap_rd_valid && (cap_rd_bank == BANK_W'(b));
       ram_we[b]    = 1'b0;
       ram_addr[b]  = cap_rd_row;
-      ram_wdata[b] = '0;
-      ram_wmask[b] = '0;
       for (int e = 0; e < NUM_ENG; e++) begin
         for (int s = 0; s < 2; s++) begin
           if (slot_valid[e][s] && (slot_bank[e][s] == BANK_W'(b))) begin
@@ -281,16 +325,14 @@ module hth_fstore
           end
         end
       end
-      for (int i = 0; i < WB_DEPTH; i++) begin
-        if (wb_grant[i] && (wb_r[i].bank == BANK_W'(b))) begin
-          ram_en[b]    = 1'b1;
-          ram_we[b]    = 1'b1;
-          ram_addr[b]  = wb_r[i].row;
-          ram_wdata[b] = wb_r[i].data;
-          for (int k = 0; k < FS_SPW; k++) begin
-            ram_wmask[b][32*k+:32] = {32{wb_r[i].smask[k]}};
-          end
-        end
+      if (bank_we_r[b]) begin
+        ram_en[b]   = 1'b1;
+        ram_we[b]   = 1'b1;
+        ram_addr[b] = bank_row_r[b];
+      end
+      ram_wdata[b] = bank_data_r[b];
+      for (int k = 0; k < FS_SPW; k++) begin
+        ram_wmask[b][32*k+:32] = {32{bank_smask_r[b][k]}};
       end
     end
   end
@@ -354,7 +396,7 @@ module hth_fstore
 `ifndef SYNTHESIS
   // Buffer bound and bank ownership
   a_wb_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !(&wb_valid_r))
+  assert property (@(posedge i_clk) disable iff (!rst_n) i_wr_valid |-> !(&wb_valid_r))
   else $error("hth_fstore: write buffer overflow");
   logic wr_in_some_part;
   always_comb begin
@@ -367,13 +409,19 @@ module hth_fstore
     end
   end
   a_wr_in_partition :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> wr_in_some_part)
+  assert property (@(posedge i_clk) disable iff (!rst_n) i_wr_valid |-> wr_in_some_part)
   else $error("hth_fstore: write to word %0d outside every partition", i_wr.waddr);
-  // Check the registered grant against one formed from the present state
+  // Check the registered grant against one formed from the present state for the next cycle
   logic [WB_DEPTH-1:0] wb_grant_now;
+  logic [  BANK_W-1:0] hand_nxt;
+  logic [FS_BANKS-1:0] bank_free_nxt;
+  assign hand_nxt = wheel_nxt[WHEEL_W-1:1];
   always_comb begin
+    for (int b = 0; b < FS_BANKS; b++) begin
+      bank_free_nxt[b] = (2'(BANK_W'(b) - hand_nxt) != 2'd0);
+    end
     for (int i = 0; i < WB_DEPTH; i++) begin
-      wb_grant_now[i] = wb_valid_r[i] && bank_free[wb_r[i].bank];
+      wb_grant_now[i] = wb_valid_r[i] && bank_free_nxt[wb_r[i].bank];
       for (int j = 0; j < WB_DEPTH; j++) begin
         if (wb_valid_r[j] && (wb_r[j].bank == wb_r[i].bank) && wb_older_r[j][i]) begin
           wb_grant_now[i] = 1'b0;
@@ -382,18 +430,18 @@ module hth_fstore
     end
   end
   a_grant_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_grant_r == wb_grant_now)
+  assert property (@(posedge i_clk) disable iff (!rst_n) wb_grant_r == wb_grant_now)
   else $error("hth_fstore: grant %b, expected %b", $sampled(wb_grant_r), $sampled(wb_grant_now));
   for (genvar i = 0; i < WB_DEPTH; i++) begin : g_wb_chk
     a_wb_wait :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       wb_valid_r[i] |-> 32'(wb_age_r[i]) < WR_WAIT_MAX)
     else $error("hth_fstore: write waited %0d cycles", wb_age_r[i]);
   end
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_lane_chk
     for (genvar k = 0; k < 2; k++) begin : g_slot
       a_slot_lane :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_bank[e][k][1:0] == hand[1:0])
+      assert property (@(posedge i_clk) disable iff (!rst_n) slot_bank[e][k][1:0] == hand[1:0])
       else $error("hth_fstore: engine %0d slot %0d off the wheel's place in its group", e, k);
     end
   end
@@ -407,16 +455,19 @@ module hth_fstore
       end
     end
     a_one_reader :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(readers))
+    assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(readers))
     else $error("hth_fstore: bank %0d read by two slots", b);
     a_read_owned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) |readers |-> !bank_free[b])
+    assert property (@(posedge i_clk) disable iff (!rst_n) |readers |-> !bank_free[b])
     else $error("hth_fstore: bank %0d read outside an owned slot", b);
+    a_write_owned :
+    assert property (@(posedge i_clk) disable iff (!rst_n) bank_we_r[b] |-> bank_free[b])
+    else $error("hth_fstore: write register of bank %0d meets an engine's slot", b);
     a_write_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_we[b] |-> !(|readers))
+    assert property (@(posedge i_clk) disable iff (!rst_n) ram_we[b] |-> !(|readers))
     else $error("hth_fstore: bank %0d read and written together", b);
     a_capture_alone :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       cap_rd_valid && (cap_rd_bank == BANK_W'(b)) |-> !ram_we[b] && !(|readers))
     else $error("hth_fstore: capture read of bank %0d meets another access", b);
   end

@@ -46,7 +46,7 @@ module hth_fstore_cap
   localparam int unsigned WSIZE_W = FS_WADDR_W + 1;
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned WAIT_W = 6;
-  localparam int unsigned SETTLE = 24;
+  localparam int unsigned SETTLE = 25;
   localparam int unsigned SETTLE_W = 5;
   localparam logic [LEN_W-1:0] NEED_MAX = '1;
 
@@ -450,27 +450,45 @@ module hth_fstore_cap
     end
   end
 
-  // Load the beat register in turn over the channels, payload first and then the header
-  // A channel whose beat sits in the register is passed over. Its ready can fall when that
-  // beat is taken, and a beat loaded for it then would hold up every other channel.
-  logic      [   NUM_CH-1:0] hdr_phase;
-  logic      [   NUM_CH-1:0] offer;
-  logic      [     CH_W-1:0] out_ch;
-  logic                      out_any;
-  logic                      out_load;
-  logic                      out_take;
-  logic      [     CH_W-1:0] out_last_r;
-  logic                      out_valid_r;
-  cap_beat_t                 out_r;
-  logic      [FS_WORD_W-1:0] hdr_beat;
+  // Load the output queue in turn over the channels, payload first and then the header
+  // The queue holds two beats and is loaded only from registered state, so the DMA's ready,
+  // which is gated by the reset, reaches only the queue's read side. A channel is passed over
+  // while it has a beat in the queue or had one taken in the last cycle, because its ready can
+  // fall after a take and a beat loaded for it then would hold up every other channel.
+  localparam int unsigned OUT_DEPTH = 2;
 
-  assign out_take = out_valid_r && i_cap_ready[out_r.ch];
+  logic      [   NUM_CH-1:0]                 hdr_phase;
+  logic      [   NUM_CH-1:0]                 offer;
+  logic      [     CH_W-1:0]                 out_ch;
+  logic                                      out_any;
+  logic                                      out_load;
+  logic                                      out_take;
+  logic      [     CH_W-1:0]                 out_last_r;
+  cap_beat_t [OUT_DEPTH-1:0]                 out_q_r;
+  logic      [OUT_DEPTH-1:0]                 out_used_r;
+  logic                                      out_rd_r;
+  logic                                      out_wr_r;
+  logic                                      out_valid_r;
+  logic      [   NUM_CH-1:0]                 out_queued;
+  logic      [   NUM_CH-1:0]                 ready_r;
+  logic      [   NUM_CH-1:0]                 taken_r;
+  logic      [FS_WORD_W-1:0]                 hdr_beat;
+  cap_beat_t                                 out_head;
+
+  assign out_head = out_q_r[out_rd_r];
+  assign out_take = out_valid_r && i_cap_ready[out_head.ch];
 
   always_comb begin
+    out_queued = '0;
+    for (int k = 0; k < OUT_DEPTH; k++) begin
+      if (out_used_r[k]) begin
+        out_queued[out_q_r[k].ch] = 1'b1;
+      end
+    end
     for (int c = 0; c < NUM_CH; c++) begin
       hdr_phase[c] = act_r[c] && done_r[c] && (fifo_cnt_r[c] == '0)
           && !(ram_valid_r && (ram_ch_r == CH_W'(c))) && !(b_valid_r && (b_ch_r == CH_W'(c)));
-      offer[c] = i_cap_ready[c] && !(out_valid_r && (out_r.ch == CH_W'(c)))
+      offer[c] = ready_r[c] && !out_queued[c] && !taken_r[c]
           && ((fifo_cnt_r[c] != '0) || hdr_phase[c]);
     end
     out_ch  = '0;
@@ -483,7 +501,7 @@ module hth_fstore_cap
         out_ch  = c;
       end
     end
-    out_load = out_any && (!out_valid_r || out_take);
+    out_load = out_any && !out_used_r[out_wr_r];
   end
 
   // Build the capture record header
@@ -512,28 +530,47 @@ module hth_fstore_cap
     end
   end
 
-  // Hold the offered beat until the DMA takes it
+  // Offer the queue's head until the DMA takes it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      out_used_r  <= '0;
+      out_rd_r    <= 1'b0;
+      out_wr_r    <= 1'b0;
       out_valid_r <= 1'b0;
-    end else if (out_load) begin
-      out_valid_r <= 1'b1;
-    end else if (out_take) begin
-      out_valid_r <= 1'b0;
+      ready_r     <= '0;
+      taken_r     <= '0;
+    end else begin
+      logic [OUT_DEPTH-1:0] used;
+      used = out_used_r;
+      if (out_take) begin
+        used[out_rd_r] = 1'b0;
+        out_rd_r <= !out_rd_r;
+      end
+      if (out_load) begin
+        used[out_wr_r] = 1'b1;
+        out_wr_r <= !out_wr_r;
+      end
+      out_used_r  <= used;
+      out_valid_r <= (used != '0);
+      ready_r     <= i_cap_ready;
+      taken_r     <= '0;
+      if (out_take) begin
+        taken_r[out_head.ch] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (out_load) begin
-      out_r.ch   <= out_ch;
-      out_r.hdr  <= hdr_phase[out_ch];
-      out_r.last <= hdr_phase[out_ch] && (hdr_idx_r[out_ch] == 2'd3);
-      out_r.data <= hdr_phase[out_ch] ? hdr_beat : fifo_r[out_ch][fifo_rd_r[out_ch]];
+      out_q_r[out_wr_r].ch   <= out_ch;
+      out_q_r[out_wr_r].hdr  <= hdr_phase[out_ch];
+      out_q_r[out_wr_r].last <= hdr_phase[out_ch] && (hdr_idx_r[out_ch] == 2'd3);
+      out_q_r[out_wr_r].data <= hdr_phase[out_ch] ? hdr_beat : fifo_r[out_ch][fifo_rd_r[out_ch]];
     end
   end
 
   assign o_cap_valid = out_valid_r;
-  assign o_cap       = out_r;
+  assign o_cap       = out_head;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

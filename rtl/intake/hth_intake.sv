@@ -42,7 +42,7 @@ module hth_intake
   localparam int unsigned DESC_ADDR_W = CH_W + SLOT_W;
   localparam int unsigned DESC_RAM_ADDR_W = 8;
   localparam int unsigned DESC_RAM_DEPTH = 1 << DESC_RAM_ADDR_W;
-  localparam int unsigned DESC_DELAY = 8;
+  localparam int unsigned DESC_DELAY = 9;
   localparam int unsigned POST_HOLD = DESC_DELAY + 6;
   localparam int unsigned POST_W = 5;
   localparam int unsigned SIZE_W = FS_SADDR_W + 1;
@@ -77,19 +77,30 @@ module hth_intake
     logic [SLOT_W-1:0] slot;
   } close_t;
 
+  // Registered reset of the unit's logic
+  logic rst_n;
+
+  hth_rst_dist #(
+      .STAGES(2)
+  ) u_rst (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
+  );
+
   // Stream input register
   logic            in_valid_r;
   logic [CH_W-1:0] in_ch_r;
   logic [    31:0] in_data_r;
   logic [TS_W-1:0] in_ts_r;
 
-  assign o_s_tready = i_rst_n;
+  assign o_s_tready = rst_n && i_rst_n;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       in_valid_r <= 1'b0;
     end else begin
-      in_valid_r <= i_s_tvalid;
+      in_valid_r <= i_s_tvalid && i_rst_n;
     end
   end
 
@@ -106,7 +117,7 @@ module hth_intake
   logic [NUM_CH-1:0] en_fall;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       en_r      <= '0;
       en_prev_r <= '0;
     end else begin
@@ -178,7 +189,7 @@ module hth_intake
       .PRE_W(PRE_W)
   ) u_space (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_static_cfg(i_static_cfg),
       .i_wr_cnt    (wr_cnt),
       .i_open_valid(open_valid),
@@ -385,7 +396,7 @@ module hth_intake
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       for (int c = 0; c < NUM_CH; c++) begin
         st_r[c] <= fresh_state();
       end
@@ -429,7 +440,7 @@ module hth_intake
   logic [NUM_CH-1:0][SEQ_W-1:0] arm_base_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       ack_r      <= '0;
       arm_base_r <= '0;
     end else begin
@@ -474,7 +485,7 @@ module hth_intake
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       wr_valid_r   <= 1'b0;
       flush_pend_r <= '0;
     end else begin
@@ -530,7 +541,7 @@ module hth_intake
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       close_r     <= '0;
       frm_valid_r <= 1'b0;
     end else begin
@@ -571,7 +582,7 @@ module hth_intake
   // Register the descriptor once more, so that the scheduler's hold logic
   // does not start at the RAM's output
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       frm_out_valid_r <= 1'b0;
     end else begin
       frm_out_valid_r <= frm_valid_r;
@@ -591,7 +602,7 @@ module hth_intake
   ch_evt_t [NUM_CH-1:0] evt_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       evt_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
@@ -633,14 +644,14 @@ module hth_intake
 `ifndef SYNTHESIS
   // Bounds, open frames and descriptor slots
   a_wr_in_partition :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     smp_store |-> (SIZE_W'(view.woff) < part_size)
       && (wr_addr >= FS_WADDR_W'({i_static_cfg[in_ch_r].fs_base, 7'd0}))
       && (32'(wr_addr) < 32'({i_static_cfg[in_ch_r].fs_base, 7'd0})
           + 32'({i_static_cfg[in_ch_r].fs_count, 7'd0})))
   else $error("hth_intake: write outside channel %0d partition", in_ch_r);
   a_open_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) smp_store |-> upd.n_open <= 3'(MAX_OPEN))
+  assert property (@(posedge i_clk) disable iff (!rst_n) smp_store |-> upd.n_open <= 3'(MAX_OPEN))
   else $error("hth_intake: channel %0d has more than %0d open frames", in_ch_r, MAX_OPEN);
   logic [NUM_CH-1:0][4:0] flush_wait_r;
   always_ff @(posedge i_clk) begin
@@ -651,20 +662,20 @@ module hth_intake
   // The capture reader waits 24 cycles after the enable falls before it reads a partial word
   for (genvar c = 0; c < NUM_CH; c++) begin : g_flush_chk
     a_flush_wait :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_wait_r[c] < 5'd16)
+    assert property (@(posedge i_clk) disable iff (!rst_n) flush_wait_r[c] < 5'd16)
     else $error("hth_intake: channel %0d partial word waited %0d cycles", c, flush_wait_r[c]);
   end
   a_flush_disabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (flush_pend_r & en_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n) (flush_pend_r & en_r) == '0)
   else $error("hth_intake: partial word flush pending on an enabled channel");
   a_one_desc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_commit_ack))
+  assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(o_commit_ack))
   else $error("hth_intake: two commits acknowledged at once");
   // The open frames share one grid, so frame k starts k hops after the oldest one
   for (genvar c = 0; c < NUM_CH; c++) begin : g_grid_chk
     for (genvar j = 0; j < MAX_OPEN; j++) begin : g_slot
       a_slot_start :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!rst_n)
         open_valid[c][j] |-> st_r[c].start[j] == st_r[c].open_start
             + SCNT_W'(2'(2'(j) - 2'(st_r[c].slot_next - SLOT_W'(st_r[c].n_open))))
             * SCNT_W'(st_r[c].grid_hop))
@@ -672,11 +683,11 @@ module hth_intake
     end
   end
   a_ack_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     o_commit_ack == ((smp_store && commit) ? NUM_CH'(1) << in_ch_r : '0))
   else $error("hth_intake: commit acknowledgement differs from the sample's commit");
   a_desc_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     desc_re && smp_store && opens |-> desc_raddr != {in_ch_r, view.slot_next})
   else $error("hth_intake: descriptor slot reused before it was read");
 `endif

@@ -239,6 +239,7 @@ module tb_fscap;
   int unsigned         reads_lag         [NUM_CH];
   realtime             taken_time        [NUM_CH];
   bit                  rst_prev = 1'b1;
+  bit                  rst_prev2 = 1'b1;
   bit                  stall_prev = 1'b0;
   cap_beat_t           cap_prev;
 
@@ -327,14 +328,16 @@ module tb_fscap;
       $display("TEST FAILED watchdog at cycle %0d", cycle);
       $finish;
     end
-    // The beat and job ready registers clear at the first edge in reset
-    if (!rst_n && !rst_prev && (cap_valid || job_ready))
-      fail("beat or job ready offered after an edge in reset");
+    // The beat and job ready registers clear at the second edge in reset, one edge after the
+    // unit's registered reset has fallen
+    if (!rst_n && !rst_prev && !rst_prev2 && (cap_valid || job_ready))
+      fail("beat or job ready offered after the second edge in reset");
     if (rst_n && stall_prev && !(cap_valid && cap == cap_prev))
       fail("beat withdrawn or changed before it was taken");
     stall_prev = rst_n && cap_valid && !cap_ready[cap.ch];
     cap_prev   = cap;
     if (stall_prev) n_stalls++;
+    rst_prev2 = rst_prev;
     rst_prev = rst_n;
     if (rst_n) begin
       int unsigned active;

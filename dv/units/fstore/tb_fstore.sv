@@ -168,8 +168,9 @@ module tb_fstore;
       fill = $countones(dut.wb_valid_r);
       if (fill > wb_fill_max) wb_fill_max = fill;
       for (int i = 0; i < 8; i++) begin
-        if (dut.wb_valid_r[i] && dut.wb_age_r[i] + 1 > wr_wait_max)
-          wr_wait_max = dut.wb_age_r[i] + 1;
+        // The granted entry is written from its bank's write register one cycle later
+        if (dut.wb_valid_r[i] && dut.wb_age_r[i] + 2 > wr_wait_max)
+          wr_wait_max = dut.wb_age_r[i] + 2;
       end
     end
     if (cycle > WATCHDOG) begin
@@ -514,7 +515,8 @@ module tb_fstore;
 
     writing = 0;
     repeat (40) @(posedge clk);
-    $display("RESULT fs_wr_wait_max %0d cycles (target at most 6)", wr_wait_max);
+    $display("RESULT fs_wr_wait_max %0d cycles (target at most 7)", wr_wait_max);
+    if (wr_wait_max > 7) fail("write reached its bank later than seven cycles after its offer");
     $display("RESULT fs_wb_fill_max %0d entries (target at most 8)", wb_fill_max);
     $display("RESULT fs_s1_start_max %0d cycles (target at most %0d, accept to first read)",
              start_max, SEARCH_DELAY + SLOT_WAIT_MAX);

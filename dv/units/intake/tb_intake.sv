@@ -6,8 +6,8 @@ module tb_intake;
   import hth_pkg::*;
 
   localparam int unsigned WATCHDOG = 2_000_000;
-  localparam int unsigned VISIBLE_AFTER = 7;
-  localparam int unsigned POST_HELD = 15;
+  localparam int unsigned VISIBLE_AFTER = 8;
+  localparam int unsigned POST_HELD = 16;
   localparam int unsigned HOLD_LAG = 2;
 
   logic                                  clk = 1'b0;
@@ -35,6 +35,13 @@ module tb_intake;
   ch_evt_t     [ NUM_CH-1:0]             evt;
 
   always #6.25 clk = !clk;
+
+  // The unit's logic leaves reset two edges after the port and enters it one edge after
+  logic [1:0] rst_stage = '0;
+  logic       unit_rst_n;
+
+  always @(posedge clk) rst_stage <= rst_n ? {rst_stage[0], 1'b1} : 2'b00;
+  assign unit_rst_n = rst_stage[1];
 
   logic [NUM_CH-1:0]             cap_hold_valid = '0;
   logic [NUM_CH-1:0][SCNT_W-1:0] cap_hold_cnt = '0;
@@ -446,9 +453,11 @@ module tb_intake;
       $display("TEST FAILED watchdog at cycle %0d", cycle);
       $finish;
     end
-    if (!rst_n) begin
-      if (s_tready !== 1'b0) fail("tready high in reset");
-      // Outputs registered before the reset edge still count; the model then restarts
+    if (s_tready !== (rst_n && unit_rst_n)) fail("tready not low in reset and until its lag ends");
+    if (!unit_rst_n) begin
+      // Outputs registered before the reset edge still count; the model then restarts. The
+      // unit's reset register holds no value before the first edge, so the check of the
+      // cleared outputs starts at the third.
       if (!in_reset && ran) begin
         for (int c = 0; c < NUM_CH; c++) begin
           got_discard[c] += evt[c].discard;
@@ -467,7 +476,7 @@ module tb_intake;
         busy_prev = '0;
         quiet = '0;
         resets_seen++;
-      end else if (in_reset && (busy != '0 || wr_cnt != '0 || evt != '0 || frm_valid
+      end else if (in_reset && cycle > 2 && (busy != '0 || wr_cnt != '0 || evt != '0 || frm_valid
                                 || fs_wr_valid)) begin
         fail("busy, count, event, descriptor or write after a reset edge");
       end
@@ -477,7 +486,6 @@ module tb_intake;
       evt_check = '0;
       ack_expect = '0;
     end else begin
-      if (s_tready !== 1'b1) fail("tready low out of reset");
       in_reset = 1'b0;
       ran = 1'b1;
 
@@ -607,7 +615,7 @@ module tb_intake;
     end
 
     // Capture this cycle's inputs for the next step
-    rec_prev.valid = s_tvalid && rst_n;
+    rec_prev.valid = s_tvalid && s_tready;
     rec_prev.ch = s_tdest;
     rec_prev.data = s_tdata;
     rec_prev.ts = s_tuser;
@@ -1155,7 +1163,11 @@ module tb_intake;
     run(20000);
     squeeze(5, 10, 200);
     run(6000);
+    // Let the last events out before the totals are compared
+    traffic_on = 0;
+    run(4);
     check_totals("top granule");
+    traffic_on = 1;
 
     // A frame as large as its partition, so that only the hold of the frame
     // that closed last keeps the writer off its first samples

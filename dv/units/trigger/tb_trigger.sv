@@ -23,6 +23,13 @@ module tb_trigger;
   logic      [ NUM_CH-1:0]            cap_active;
   logic      [ NUM_CH-1:0]            cap_end;
 
+  // The unit's logic leaves reset two edges after the port and enters it one edge after
+  logic [1:0] rst_stage = '0;
+  logic       unit_rst_n;
+
+  always @(posedge clk) rst_stage <= rst_n ? {rst_stage[0], 1'b1} : 2'b00;
+  assign unit_rst_n = rst_stage[1];
+
   hth_trigger dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -164,7 +171,8 @@ module tb_trigger;
 
   // A result seen now was decided at the previous edge from the status seen then
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && job_valid) fail("capture job offered in reset");
+    if (!rst_n || !unit_rst_n) begin
       rearm_prev <= '0;
       job_wait_prev = 1'b0;
       offer_prev_valid = 1'b0;
@@ -194,10 +202,10 @@ module tb_trigger;
         undecided[c]     = 0;
         end_at[c]        = 0;
       end
-      if (job_valid) fail("capture job offered in reset");
-      if (in_reset && (cap_active != '0 || decided != '0 || fired != '0))
+      // The unit's reset register holds no value before its first edge
+      if (in_reset && cycle > 2 && (cap_active != '0 || decided != '0 || fired != '0))
         fail("active capture, decision or fired status after a reset edge");
-      in_reset = 1'b1;
+      in_reset = !unit_rst_n;
     end else begin
       bit fire_now[NUM_CH];
       bit skip_exp[NUM_CH];
@@ -708,6 +716,7 @@ module tb_trigger;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n <= 1'b1;
+    repeat (2) @(negedge clk);
     $display("running %0d frames on two pipelines", FRAMES);
     fork
       run_rearm();
@@ -900,7 +909,7 @@ module tb_trigger;
     end_fast = 1'b0;
     if (job_q[5].size() != 0) fail("ch 5: second job not taken");
 
-    // Reset with a job waiting, then a firing frame in the first cycle after reset
+    // Reset with a job waiting, then a firing frame in the first cycle after the reset lag
     $display("reset with a capture job waiting");
     settle();
     ready_hold <= 1'b1;
@@ -912,6 +921,7 @@ module tb_trigger;
     repeat (3) @(negedge clk);
     rst_n <= 1'b1;
     ready_hold <= 1'b0;
+    repeat (2) @(negedge clk);
     send_hit(0, 2);
     wait_cycles = 0;
     while (!cap_active[2] && wait_cycles < 10) begin
