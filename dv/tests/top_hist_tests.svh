@@ -581,12 +581,34 @@ class test_hist_isolation_share extends test_resv_isolation;
   endtask
 endclass
 
-// A drawn eight-channel mix with a histogram on every channel that can have one
+// A drawn eight-channel mix with a histogram on every channel that can have one. The mix is
+// drawn with the histogram share off, so with the share on admission can refuse its last
+// channels, and the test expects each enable as the share-on mix gives it.
 class test_hist_mix extends test_resv_mixes;
   function new(tb_env env);
     super.new(env);
     name = "hist_mix";
     env.hist.auto_all = 1;
+  endfunction
+
+  // Evaluate the admitted channels and ch with their histograms as a trial mix
+  virtual function bit expect_admitted(int ch, int admitted[$]);
+    int chans[$] = admitted;
+    bit ok;
+    chans.push_back(ch);
+    hth_m_mix_clear();
+    foreach (chans[i]) begin
+      int c = chans[i];
+      hth_m_mix_set(c, log2n[c], raw[c], log2p[c], hop[c], 0, 0, granules[c], reserves[c],
+                    hop[c] * int'(sp[c]));
+      hth_m_mix_quantum(c, 2 * budget_cost(log2n[c]));
+      hth_m_mix_hist(c, int'(env.hist.cfg[c] != null));
+    end
+    ok = hth_m_mix_eval() != 0;
+    tb_log::info($sformatf("hist_mix: ch%0d beside %0d admitted channels, histogram share %0d: %s",
+                           ch, admitted.size(), hth_m_mix_share(),
+                           ok ? "admitted" : "refused"));
+    return ok;
   endfunction
 endclass
 

@@ -776,6 +776,11 @@ class test_resv_mixes extends tb_resv_base;
     return evaluate();
   endfunction
 
+  // Whether the enable of ch is to be admitted beside the channels already enabled
+  virtual function bit expect_admitted(int ch, int admitted[$]);
+    return 1;
+  endfunction
+
   task automatic run_mix(int index, int top_log2n);
     string tag = $sformatf("mix %0d", index);
     int chans[$];
@@ -808,14 +813,24 @@ class test_resv_mixes extends tb_resv_base;
       fs += granules[ch];
       set_stream(ch, sp[ch]);
       prepare(ch, s, reserves[ch], per, 2 * budget_cost(log2n[ch]));
-      enable(ch, 1, ok);
+      want = expect_admitted(ch, chans);
+      enable(ch, want, ok);
       if (ok) chans.push_back(ch);
+      else
+        tb_log::check(hth_m_refusal(ch) == 2, $sformatf(
+                      "%s: ch%0d enable %s, expected a refusal by admission", tag, ch,
+                      cause_name(hth_m_refusal(ch))));
     end
     check_adm_regs($sformatf("%s: all enabled", tag));
     read_adm(block_used, block_beats);
 
     // One more frame on the costliest channel and a shorter period must both be refused
-    for (int ch = 1; ch < 8; ch++) if (hth_m_adm_cost(ch) > hth_m_adm_cost(probe)) probe = ch;
+    if (chans.size() == 0) begin
+      tb_log::error($sformatf("%s: no channel admitted", tag));
+      return;
+    end
+    probe = chans[0];
+    foreach (chans[i]) if (hth_m_adm_cost(chans[i]) > hth_m_adm_cost(probe)) probe = chans[i];
     begin
       int extra = int'(ceil_div(
           longint'(ADM_LIMIT_VALUE) - hth_m_adm_used() + 1, hth_m_adm_cost(probe)
@@ -837,6 +852,7 @@ class test_resv_mixes extends tb_resv_base;
     for (int ch = 0; ch < 8; ch++) begin
       int count = int'(span / period[ch]);
       samples[ch] = (1 << log2n[ch]) + (count - 1) * hop[ch];
+      if (!live[ch]) continue;
       tb_log::info($sformatf(
                    "%s: ch%0d %s, a sample every %0d cycles, PERIOD %0d, RESERVE %0d, %0d granules, %0d frames",
                    tag,
