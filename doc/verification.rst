@@ -67,7 +67,9 @@ INCR, ID 0, the fixed cache, protection and QoS values, no 4 KB crossing,
 without a response, and every byte inside the ring or capture window of an
 enabled or draining channel. Data may arrive ahead of its address. While
 ``i_rst_n`` is low, from the first clock edge of the reset on, no valid or
-ready output may be high.
+ready output may be high. They must stay low at E0 and E1, the first two
+edges that sample ``i_rst_n`` high, because the units leave reset two cycles
+after the port, and ``o_s_tready`` must be high from E2 on.
 
 Every top-level test also runs the scheduler's service-bound checker
 (``a_sched_bound``) on the block's dispatch port, with each reserved
@@ -146,9 +148,20 @@ Run a test with ``make test-NAME``. The log is in the build folder under
      - Rings, Events, Error cases
    * - ``top_reset``
      - Three resets during stream, APB and AXI traffic. Checks that the
-       outputs stay quiet in reset, that an APB read and a stream beat in the
-       first cycle after reset complete, that no abandoned burst reappears,
+       outputs stay quiet in reset, that an APB read and a stream beat
+       offered as the reset ends complete, that no abandoned burst reappears,
        the reset values afterwards, and a normal run after each reset
+     - Reset
+   * - ``top_reset_first``
+     - Steps edge by edge from E0, the first edge that samples ``i_rst_n``
+       high. A stream beat held from the reset and one first offered at E2
+       must both be taken at E2 and counted in ``DISCARDS``, with
+       ``o_s_tready`` first high at E2. APB accesses with their setup phase
+       at E0, E1 and E2 must complete no earlier than E2 and within 32
+       cycles, and a write set up at E0 must read back. With ``AWREADY`` and
+       ``WREADY`` held high through a reset that cuts bursts in flight, no
+       burst or beat may appear until a channel runs, and its records must
+       match with no stalled cycle
      - Reset
    * - ``top_registers``
      - Reset values of every register of all eight channels, read-only and
@@ -243,6 +256,15 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        ``STATUS.DRAINING`` clears, with B's records correct and no byte
        outside B's ring
      - Disabling a channel, Enabling a channel
+   * - ``top_drain_hist``
+     - A raw 8192-point channel disabled six times, each with two or more
+       frames started, while two channels with 16,384-cell histograms keep
+       the port busy and 10% of ``AWREADY`` and ``WREADY`` cycles stall. Each
+       drain must end within 32,768 cycles plus the stalled cycles, at least
+       one histogram burst must be issued during each drain, and every raw
+       and histogram record must match. Prints ``RESULT drain_hist_max`` and
+       the histogram bursts counted
+     - Disabling a channel, Histogram share in admission
    * - ``top_capture_skip``, ``top_capture_overflow``
      - Captures whose range is no longer stored, after a partition overflow
        and after a sample drop inside PRE: skipped with ``CAP_SKIPPED`` and

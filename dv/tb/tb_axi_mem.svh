@@ -54,6 +54,7 @@ class tb_axi_mem;
   int unsigned max_outstanding_seen = 0;
   bit hold_aw = 0;
   bit hold_w = 0;
+  bit ready_always = 0;
 
   // Bursts to answer with an error, by burst index or by address range
   bit [1:0] error_at[int unsigned];
@@ -241,8 +242,10 @@ class tb_axi_mem;
       if (!vif.cb.rst_n) begin
         if (!reset_seen) reset_state();
         reset_seen = 1;
-        vif.cb.awready <= 0;
-        vif.cb.wready  <= 0;
+        awready_r = ready_always;
+        wready_r = ready_always;
+        vif.cb.awready <= ready_always;
+        vif.cb.wready  <= ready_always;
         vif.cb.bvalid  <= 0;
         continue;
       end
@@ -318,8 +321,8 @@ class tb_axi_mem;
               0, 99
           ) >= b_stall_pct)
         bvalid_r = 1;
-      awready_r = !hold_aw && $urandom_range(0, 99) >= aw_stall_pct;
-      wready_r  = !hold_w && $urandom_range(0, 99) >= w_stall_pct;
+      awready_r = ready_always || (!hold_aw && $urandom_range(0, 99) >= aw_stall_pct);
+      wready_r  = ready_always || (!hold_w && $urandom_range(0, 99) >= w_stall_pct);
       vif.cb.awready <= awready_r;
       vif.cb.wready <= wready_r;
       vif.cb.bvalid <= bvalid_r;

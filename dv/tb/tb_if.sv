@@ -32,8 +32,27 @@ interface tb_stream_if (
     $display("ERROR %0t stream: o_s_tready high during reset", $time);
   end
 
+  // The units leave reset two cycles after the port, so the edges E0 and E1 see tready low
+  property p_tready_leaving_reset;
+    @(posedge clk) rst_n && !($past(
+        rst_n
+    ) && $past(
+        rst_n, 2
+    )) |-> !tready;
+  endproperty
+  a_tready_leaving_reset :
+  assert property (p_tready_leaving_reset)
+  else begin
+    errors++;
+    $display("ERROR %0t stream: o_s_tready high before the second edge out of reset", $time);
+  end
+
   property p_tready_out_of_reset;
-    @(posedge clk) rst_n |-> tready;
+    @(posedge clk) rst_n && $past(
+        rst_n
+    ) && $past(
+        rst_n, 2
+    ) |-> tready;
   endproperty
   a_tready_out_of_reset :
   assert property (p_tready_out_of_reset)
@@ -76,6 +95,20 @@ interface tb_apb_if (
   else begin
     errors++;
     $display("ERROR %0t apb: o_pready high during reset", $time);
+  end
+
+  property p_pready_leaving_reset;
+    @(posedge clk) rst_n && !($past(
+        rst_n
+    ) && $past(
+        rst_n, 2
+    )) |-> !pready;
+  endproperty
+  a_pready_leaving_reset :
+  assert property (p_pready_leaving_reset)
+  else begin
+    errors++;
+    $display("ERROR %0t apb: o_pready high before the second edge out of reset", $time);
   end
 
   property p_no_unrequested_ready;
@@ -133,6 +166,21 @@ interface tb_axi_if (
   else begin
     errors++;
     $display("ERROR %0t axi: valid or ready high during reset", $time);
+  end
+
+  property p_quiet_leaving_reset;
+    @(posedge clk) rst_n && !($past(
+        rst_n
+    ) && $past(
+        rst_n, 2
+    )) |-> !awvalid && !wvalid && !bready;
+  endproperty
+  a_quiet_leaving_reset :
+  assert property (p_quiet_leaving_reset)
+  else begin
+    errors++;
+    $display("ERROR %0t axi: awvalid %b wvalid %b bready %b before the second edge out of reset",
+             $time, awvalid, wvalid, bready);
   end
 
   // Check that an offered transfer holds until taken

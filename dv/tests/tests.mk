@@ -51,6 +51,14 @@ top_reset_SEED  := 16
 top_reset_DUT   := hth_rtsa
 top_reset_ARGS  := +test=reset
 
+TESTS += top_reset_first
+top_reset_first_TOP   := tb_top
+top_reset_first_FILES := $(TOP_TB_FILES)
+top_reset_first_C     := $(TOP_TB_C)
+top_reset_first_SEED  := 16
+top_reset_first_DUT   := hth_rtsa
+top_reset_first_ARGS  := +test=reset_first
+
 TESTS += top_drain
 top_drain_TOP   := tb_top
 top_drain_FILES := $(TOP_TB_FILES)
@@ -58,6 +66,14 @@ top_drain_C     := $(TOP_TB_C)
 top_drain_SEED  := 17
 top_drain_DUT   := hth_rtsa
 top_drain_ARGS  := +test=drain
+
+TESTS += top_drain_hist
+top_drain_hist_TOP   := tb_top
+top_drain_hist_FILES := $(TOP_TB_FILES)
+top_drain_hist_C     := $(TOP_TB_C)
+top_drain_hist_SEED  := 17
+top_drain_hist_DUT   := hth_rtsa
+top_drain_hist_ARGS  := +test=drain_hist
 
 TESTS += top_registers
 top_registers_TOP   := tb_top

@@ -2759,6 +2759,7 @@ package tb_tests;
   `include "dv/tests/top_8192_tests.svh"
   `include "dv/tests/top_port_tests.svh"
   `include "dv/tests/top_hist_tests.svh"
+  `include "dv/tests/top_sys_tests.svh"
 
   task automatic run(string name, tb_env env);
     tb_test test;
@@ -2785,6 +2786,14 @@ package tb_tests;
       end
       "reset": begin
         test_reset t = new(env);
+        test = t;
+      end
+      "reset_first": begin
+        test_reset_first t = new(env);
+        test = t;
+      end
+      "drain_hist": begin
+        test_drain_hist t = new(env);
         test = t;
       end
       "registers": begin

@@ -2,7 +2,8 @@
 """Worst-case unload of records through one pipeline's output queue with the port shared three ways.
 
 The raw unload charges that it checks are those of admission with the histogram share off, by N
-and by the smallest N of the mix. The share adds the histogram bursts, which this model leaves out.
+and by the smallest N of the mix. The share adds the histogram bursts, which this model counts only
+in the draining time.
 """
 
 import argparse
@@ -16,6 +17,9 @@ HDR_BEATS = 4
 # While a queue holds a ready burst, each of the two other sources sends at most one burst of
 # 16 beats between two of its bursts
 OTHERS_CYCLES = 2 * BURST_BEATS
+# With the histogram share on, a histogram burst of 16 beats follows at most every 16 grants of the
+# three other sources
+HIST_EVERY = 16
 
 # Charged raw unload by log2(smallest N) and log2(N), histogram share off
 RAW_UNLOAD = {
@@ -48,12 +52,14 @@ def bursts_of(payload_beats):
 class Queue:
     """One pipeline queue; the beats enter in order and leave in bursts at the worst pace."""
 
-    def __init__(self):
+    def __init__(self, share=False):
         self.enq = []
         self.deq = []
         self.bursts = []
         self.next_burst = 0
         self.last_end = -(10 ** 9)
+        self.share = share
+        self.grants = 0
 
     def drain_until(self, beats):
         """Schedule bursts until `beats` beats have left, if their beats have entered."""
@@ -63,6 +69,12 @@ class Queue:
                 return
             ready = self.enq[first + count - 1] + 1
             start = max(self.last_end, ready) + OTHERS_CYCLES
+            if self.share:
+                # Count this grant and the two before it, and put a histogram burst after every 16
+                self.grants += 3
+                if self.grants >= HIST_EVERY:
+                    self.grants -= HIST_EVERY
+                    start += BURST_BEATS
             self.deq.extend(start + k + 1 for k in range(count))
             self.last_end = start + count
             self.next_burst += 1
@@ -149,15 +161,20 @@ def main():
     print(f"unload_model: {len(rows)} follower kinds, closest needs {worst[1]} cycles of a charge "
           f"of {worst[2]} ({worst[3]} at {worst[4]} points)")
 
-    # Draining: stages 2 to 7 at their longest, 1,024 rows and a gap of 16 each
-    queue = Queue()
-    unload(queue, 0, 1, 8192, 0)
-    gap = 6 * (1024 + 16)
-    lead_end = queue.enq[-1] + 1
-    unload(queue, lead_end + gap, 1, 8192, 0)
-    queue.drain_until(len(queue.enq))
-    print(f"unload_model: raw 8192 behind another raw 8192 unload, last beat out {queue.deq[-1]} "
-          f"cycles after the first unload started (draining bound 32768)")
+    # Draining: stages 2 to 7 at their longest, 1,024 rows and a gap of 16 each, with the
+    # histogram share off and on
+    drains = []
+    for share in (False, True):
+        queue = Queue(share)
+        unload(queue, 0, 1, 8192, 0)
+        gap = 6 * (1024 + 16)
+        lead_end = queue.enq[-1] + 1
+        unload(queue, lead_end + gap, 1, 8192, 0)
+        queue.drain_until(len(queue.enq))
+        drains.append(queue.deq[-1])
+        print(f"unload_model: raw 8192 behind another raw 8192 unload, histogram share "
+              f"{'on' if share else 'off'}, last beat out {queue.deq[-1]} cycles after the first "
+              f"unload started (draining bound 32768)")
 
     ok = end - start <= alone and worst[0] <= 0
     print(f"unload_model: the charges {'cover' if ok else 'do not cover'} the unload alone "
