@@ -41,6 +41,7 @@ package hth_zoom_tables_pkg;
   localparam int unsigned ZOOM_HL_TAPS = 59;
   localparam int unsigned ZOOM_HL_PAIRS = 15;
 
+  // verilog_format: off
   localparam logic signed [ZOOM_COEF_W-1:0] ZOOM_HS_COEF[3] = '{
       18'sd1738, -18'sd13378, 18'sd77176
   };
@@ -52,14 +53,24 @@ package hth_zoom_tables_pkg;
       18'sd1103, -18'sd1780, 18'sd2765, -18'sd4184, 18'sd6252, -18'sd9411,
       18'sd14803, -18'sd26644, 18'sd83046
   };
+  // verilog_format: on
 
   // No-overflow bounds of inputs and outputs by filter, over every k
   localparam int signed ZOOM_HS_IN_MAX = 336319;
   localparam int signed ZOOM_HS_OUT_MAX = 336379;
+  localparam longint ZOOM_HS_ACC_MAX = 64'sd106161110264;
   localparam int signed ZOOM_HM_IN_MAX = 336379;
   localparam int signed ZOOM_HM_OUT_MAX = 372399;
+  localparam longint ZOOM_HM_ACC_MAX = 64'sd116161087312;
   localparam int signed ZOOM_HL_IN_MAX = 372399;
   localparam int signed ZOOM_HL_OUT_MAX = 484089;
+  localparam longint ZOOM_HL_ACC_MAX = 64'sd161502743118;
+
+  // Latencies from input valid to output valid, in clocks
+  localparam int unsigned ZOOM_MIX_LAT = 6;
+  localparam int unsigned ZOOM_EARLY_LAT = 5;
+  localparam int unsigned ZOOM_FINAL_LAT = 6;
+  localparam int unsigned ZOOM_GAIN_LAT = 2;
 
   // Quarter-wave table: cosine over sine at the centre of each of 1024 steps
   // verilog_format: off
