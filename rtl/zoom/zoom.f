@@ -1,2 +1,7 @@
+rtl/zoom/hth_zoom_tables_pkg.sv
 rtl/zoom/hth_zoom_pkg.sv
+rtl/zoom/hth_zoom_mixer.sv
+rtl/zoom/hth_zoom_fir_early.sv
+rtl/zoom/hth_zoom_fir_final.sv
+rtl/zoom/hth_zoom_gain.sv
 rtl/zoom/hth_zoom.sv
