@@ -121,7 +121,7 @@ package hth_pkg;
   localparam int unsigned SET_PRE_W = 15;
   // Port to intake latency of a pass-through sample, and the chain's worst added latency per k,
   // in cycles, as counted by admission's latency bound
-  localparam int unsigned ZOOM_PASS_LAT = 8;
+  localparam int unsigned ZOOM_PASS_LAT = 9;
   // verilog_format: off
   localparam int unsigned ZOOM_CHAIN_LAT[0:LOG2D_MAX] = '{
       16, 64, 112, 160, 208, 256, 304, 352, 400

@@ -2,13 +2,41 @@
 
 package hth_zoom_pkg;
   import hth_pkg::*;
+  import hth_zoom_tables_pkg::*;
 
   // Pipeline depths of the arithmetic cores
-  localparam int unsigned MIX_LAT = 5;
-  localparam int unsigned GAIN_LAT = 2;
+  localparam int unsigned MIX_LAT = ZOOM_MIX_LAT;
+  localparam int unsigned EARLY_LAT = ZOOM_EARLY_LAT;
+  localparam int unsigned FINAL_LAT = ZOOM_FINAL_LAT;
+  localparam int unsigned GAIN_LAT = ZOOM_GAIN_LAT;
 
   // Port to intake: mixer from the input register, merge register, gain
   localparam int unsigned PASS_LAT = MIX_LAT + 1 + GAIN_LAT;
+
+  // Lines: taps, slack and length by filter
+  localparam int unsigned S_TAPS = ZOOM_HS_TAPS;
+  localparam int unsigned M_TAPS = ZOOM_HM_TAPS;
+  localparam int unsigned L_TAPS = ZOOM_HL_TAPS;
+  localparam int unsigned S_SLACK = 5;
+  localparam int unsigned M_SLACK = 5;
+  localparam int unsigned L_SLACK = 9;
+  localparam int unsigned S_LEN = S_TAPS + S_SLACK;
+  localparam int unsigned M_LEN = M_TAPS + M_SLACK;
+  localparam int unsigned L_LEN = L_TAPS + L_SLACK;
+  localparam int unsigned S_LINES = LOG2D_MAX - 2;
+  localparam int unsigned FILL_W = 7;
+  localparam int unsigned WCNT_W = 5;
+  localparam int unsigned STAGE_W = 4;
+
+  // Job pools, merge queue and the deadline clock
+  localparam int unsigned EPOOL = 24;
+  localparam int unsigned FPOOL = 8;
+  localparam int unsigned MQ_DEPTH = 16;
+  localparam int unsigned DL_W = 12;
+
+  // Issue to result of each datapath: job register, snapshot, taps, core
+  localparam int unsigned EARLY_PIPE = 3 + EARLY_LAT;
+  localparam int unsigned FINAL_PIPE = 3 + FINAL_LAT;
 
   // Where a sample goes after the mixer
   typedef enum logic [1:0] {
@@ -16,6 +44,13 @@ package hth_zoom_pkg;
     ROUTE_DIRECT = 2'd1,
     ROUTE_CHAIN  = 2'd2
   } route_e;
+
+  // Filter of a stage
+  typedef enum logic [1:0] {
+    ROLE_S = 2'd0,
+    ROLE_M = 2'd1,
+    ROLE_L = 2'd2
+  } role_e;
 
   // Sample on its way through the mixer
   typedef struct packed {
@@ -26,5 +61,52 @@ package hth_zoom_pkg;
     logic [TS_W-1:0]   ts;
     sample_t           raw;
   } lane_t;
+
+  // Line write: a mixed sample for stage 1, or a stage output for the next stage
+  typedef struct packed {
+    logic [CH_W-1:0]    ch;
+    logic [STAGE_W-1:0] stage;
+    logic               epoch;
+    logic [TS_W-1:0]    ts;
+    zline_t             data;
+  } lwr_t;
+
+  // Due stage output; wcnt is its line's write count when it became due
+  typedef struct packed {
+    logic [CH_W-1:0]    ch;
+    logic [STAGE_W-1:0] stage;
+    logic [WCNT_W-1:0]  wcnt;
+    logic               epoch;
+    logic [TS_W-1:0]    ts;
+  } job_t;
+
+  // Zoomed or passed sample at the merge
+  typedef struct packed {
+    logic              zoomed;
+    logic [CH_W-1:0]   ch;
+    logic              epoch;
+    logic [GAIN_W-1:0] gain;
+    logic [TS_W-1:0]   ts;
+    sample_t           raw;
+    zline_t            data;
+  } mitem_t;
+
+  // Filter of stage j in a chain of k stages
+  function automatic role_e role_of(input logic [STAGE_W-1:0] stage,
+                                    input logic [LOG2D_W-1:0] log2d);
+    if (stage == STAGE_W'(log2d)) return ROLE_L;
+    if (stage + 1'b1 == STAGE_W'(log2d)) return ROLE_M;
+    return ROLE_S;
+  endfunction
+
+  // Latest clock, after the one in which it became due, at which a job may be chosen:
+  // its line fed at the highest rate it can be fed, one sample every 2^(j-1) clocks,
+  // would otherwise overwrite its oldest tap before the snapshot
+  function automatic logic [DL_W-1:0] rel_deadline(input role_e role,
+                                                   input logic [STAGE_W-1:0] stage);
+    int unsigned slack;
+    slack = (role == ROLE_L) ? L_SLACK : (role == ROLE_M) ? M_SLACK : S_SLACK;
+    return DL_W'(((slack + 1) << (stage - 1)) - 1);
+  endfunction
 
 endpackage
