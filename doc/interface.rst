@@ -561,12 +561,12 @@ The rounding budget of the chain, with errors in input LSBs:
    * - Step
      - Largest error
      - Noise power per component
-   * - Oscillator (cos and sin of 131071)
-     - 0.90 of 131071 in magnitude (-103.3 dBc)
+   * - Oscillator (amplitude 131071)
+     - 0.90 LSB of cos + j sin in magnitude (-103.3 dBc)
      - Spurs below -100 dBc for every FREQ
    * - Mixer
      - 1/8
-     - 1/192, a 2^-k share of it in the output band
+     - 1/192, of which about a 2^-k share reaches the output
    * - Each stage
      - 1/8
      - 1/192, filtered by the later stages
@@ -576,10 +576,10 @@ The rounding budget of the chain, with errors in input LSBs:
 
 The output's own rounding dominates, and the stages add less than 1 dB to it.
 Against a complex128 copy of the same chain (same coefficients, exact
-oscillator of amplitude 131071/131072), 40-tone multitones in the usable band
-with a peak magnitude of 0.999 of full scale reach 86.6 to 88.9 dB at the chain's
-output over k = 0 to 8, as the table generator measured them (see the
-architecture notes on the zoom unit).
+oscillator of amplitude 131071/131072), 40-tone multitones in the usable
+band with a peak magnitude of 0.999 of full scale reach 86.6 to 88.9 dB at
+the chain's output over k = 0 to 8, as the table generator measured them
+(see the architecture notes on the zoom unit).
 
 Numeric processing
 ------------------
