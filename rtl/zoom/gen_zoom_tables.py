@@ -1,15 +1,5 @@
 #!/usr/bin/env python3
-"""Write hth_zoom_tables_pkg.sv, the constant tables of the zoom arithmetic.
-
-Designs the three halfband filters, quantizes them, and checks in floating
-point the passband and alias rejection of every filter and of the whole chain
-at every decimation, the spurs of the quantized oscillator, the no-overflow
-bounds and the chain's SQNR against a complex128 model of the same chain.
-Exits non-zero when a check fails. Needs NumPy and SciPy.
-
-Run from the repository root: python3 rtl/zoom/gen_zoom_tables.py
-It also writes the testbench header dv/units/zoom/zoom_arith_tables.h.
-"""
+"""Zoom filter and oscillator tables"""
 
 import math
 import pathlib
@@ -235,7 +225,7 @@ def main():
     print(f"  first-quadrant outputs span {lo} to {hi}; largest error magnitude {bound:.4f} LSB "
           f"({worst_err:.4f} at bucket centres plus {in_bucket:.4f} within a bucket)")
     check(lo >= 0 and hi <= OSC_AMP, f"sine and cosine stay within 0 to {OSC_AMP} before the quadrant fold")
-    check(bound_dbc < SPUR_MAX_DBC, f"error bound {bound_dbc:.2f} dBc below {SPUR_MAX_DBC} dBc, so every spur of every FREQ is")
+    check(bound_dbc < SPUR_MAX_DBC, f"error bound {bound_dbc:.2f} dBc keeps every spur of every FREQ below {SPUR_MAX_DBC} dBc")
 
     rng = np.random.default_rng(20)
     drawn = [int(f) for f in rng.integers(-(1 << 31), 1 << 31, 48)]
@@ -274,7 +264,7 @@ def main():
         row = []
         feed = mix_max
         for j in range(len(names)):
-            # L1 gain of stages i+1 .. j, for the mixer (i = 0) and each earlier rounding
+            # Gains from the mixer and from each earlier rounding to stage j
             gains = []
             for first in range(j + 1):
                 eq = np.array([1.0])
