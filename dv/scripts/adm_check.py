@@ -6,6 +6,7 @@ import ctypes
 import math
 import os
 import random
+import re
 import subprocess
 import sys
 from fractions import Fraction
@@ -13,6 +14,8 @@ from fractions import Fraction
 CHANNELS = 8
 WINDOW = 65536
 ENGINE_LIMIT = 117964
+# Engine limit of the search's self-check, high enough that the other two rules can refuse alone
+RAISED_ENGINE_LIMIT = 262143
 BEAT_LIMIT = 58982
 TRIG_LAT = 64
 CAP_INTERVAL = 32
@@ -20,6 +23,21 @@ QUEUE_BEATS = 2048
 TRACE_BEATS_MAX = 516
 # Others' cycles per grant of a record queue and the phase allowance, histogram share off and on
 SHARE_TERMS = {0: (32, 64), 1: (35, 86)}
+PACKAGE = "rtl/pkg/hth_pkg.sv"
+
+
+def zoom_latencies(path=PACKAGE):
+    """The zoom unit's pass-through latency and its chain latency per k, from the package."""
+    with open(path, encoding="ascii") as handle:
+        text = handle.read()
+    passing = re.search(r"ZOOM_PASS_LAT\s*=\s*(\d+)\s*;", text)
+    chain = re.search(r"ZOOM_CHAIN_LAT\s*\[0:LOG2D_MAX\]\s*=\s*'\{([^}]*)\}", text)
+    if not passing or not chain:
+        raise SystemExit(f"adm_check: no ZOOM_PASS_LAT or ZOOM_CHAIN_LAT in {path}")
+    return int(passing.group(1)), [int(v) for v in re.findall(r"\d+", chain.group(1))]
+
+
+ZOOM_PASS_LAT, ZOOM_CHAIN_LAT = zoom_latencies()
 
 
 def later_stages(log2n):
@@ -53,8 +71,18 @@ def ceil_div(num, den):
     return 0 if num <= 0 else -(-num // den)
 
 
-def admit(mix):
-    """Rules of Admission in the interface specification; mix maps channel to a dict."""
+def zoom_term(m):
+    """Zoom latency of a channel: pass-through for every channel, the chain's for a zoomed one."""
+    return ZOOM_PASS_LAT + (ZOOM_CHAIN_LAT[min(m.get("log2d", 0), 8)] if m.get("zoom", 0) else 0)
+
+
+def admit(mix, reasons=None, engine_limit=ENGINE_LIMIT):
+    """Rules of Admission in the interface specification; mix maps channel to a dict.
+
+    When reasons is a set, the name of every rule that refuses the state is added to it.
+    """
+    if reasons is None:
+        reasons = set()
     log2m = min(m["log2n"] for m in mix.values())
     n_min = 1 << log2m
     share = int(any(m["hist"] or m["busy"] for m in mix.values()))
@@ -72,7 +100,10 @@ def admit(mix):
     out_beats = sum(mix[ch]["reserve"] * beats[ch] for ch in reserved)
     total = sum(cost[ch] for ch in reserved)
     b_max = max(beats.values())
-    ok = used <= ENGINE_LIMIT and out_beats <= BEAT_LIMIT
+    if used > engine_limit:
+        reasons.add("engine")
+    if out_beats > BEAT_LIMIT:
+        reasons.add("beats")
     bounds = {}
     for i in reserved:
         m = mix[i]
@@ -84,13 +115,19 @@ def admit(mix):
         latency = bound + cost[i] + unload[i] + 64 + 3 * (b_max + beats[i])
         if share:
             latency += 16 * -(-3 * (b_max + beats[i]) // 256)
+        latency += zoom_term(m)
         bounds[i] = (bound, latency)
         armed = 1 if m["arm"] else 0
         hold = bound + n // 8 + 32 + armed * (cost[i] + unload[i] + TRIG_LAT + CAP_INTERVAL)
-        ok = ok and m["period"] >= 1 and (m["reserve"] - 1) * m["period"] >= WINDOW + bound
-        ok = ok and latency <= 2 * m["period"] + 4000 and bound <= 63 * m["period"]
-        ok = ok and 512 * m["granules"] * m["period"] >= (n + armed * m["pre"]) * m["period"] + m["hop"] * hold
-    return ok, used, out_beats, cost, bounds
+        if m["period"] < 1 or (m["reserve"] - 1) * m["period"] < WINDOW + bound:
+            reasons.add("rate")
+        if latency > 2 * m["period"] + 4000:
+            reasons.add("latency")
+        if bound > 63 * m["period"]:
+            reasons.add("queue")
+        if 512 * m["granules"] * m["period"] < (n + armed * m["pre"]) * m["period"] + m["hop"] * hold:
+            reasons.add("partition")
+    return not reasons, used, out_beats, cost, bounds
 
 
 def draw(rng):
@@ -116,13 +153,120 @@ def draw(rng):
     return mix
 
 
+def random_channel(rng, log2n=None, raw=None):
+    """One channel of any frame kind, with zoom and histogram fields."""
+    log2n = rng.randint(6, 13) if log2n is None else log2n
+    n = 1 << log2n
+    raw = (rng.random() < 0.3) if raw is None else raw
+    arm = (not raw) and rng.random() < 0.2
+    return dict(log2n=log2n, raw=int(raw), log2p=rng.randint(3, min(log2n, 12)), hop=rng.randint(n // 4, n),
+                arm=int(arm), pre=rng.randint(0, 0x7FFF) if arm else 0, granules=rng.randint(1, 64),
+                reserve=0, period=0, hist=int(not raw and rng.random() < 0.1), busy=int(rng.random() < 0.03),
+                zoom=int(rng.random() < 0.3), log2d=rng.randint(0, 8))
+
+
+def draw_spread(rng):
+    """One to five channels of every kind, reserved close to their rate rule, some with large R."""
+    mix = {}
+    for ch in rng.sample(range(CHANNELS), rng.randint(1, 5)):
+        m = random_channel(rng)
+        m["period"] = rng.choice([rng.randint(1, 200), rng.randint(200, 5000), rng.randint(5000, 1 << 20)])
+        if rng.random() < 0.8:
+            m["reserve"] = min(2047, ceil_div(WINDOW + rng.randint(0, 20000), m["period"]) + rng.randint(1, 3))
+        if rng.random() < 0.2:
+            m["reserve"] = rng.randint(1, 2047)
+        mix[ch] = m
+    return mix
+
+
+def draw_queue_edge(rng):
+    """A reserved 64-point trace channel at PERIOD 55 to 70 and R near or past its largest, beside
+    others."""
+    mix = {}
+    chans = rng.sample(range(CHANNELS), rng.randint(1, 5))
+    m = random_channel(rng, 6, False)
+    m.update(log2p=rng.randint(3, 6), arm=0, pre=0, granules=rng.randint(1, 64), period=rng.randint(55, 70),
+             reserve=rng.randint(1100, 1180))
+    mix[chans[0]] = m
+    for ch in chans[1:]:
+        o = random_channel(rng, rng.choice([6, 6, 7, 8, 11, 12, 12, 13]), rng.random() < 0.15)
+        o["log2p"] = rng.randint(3, min(o["log2n"], 5))
+        if rng.random() < 0.5:
+            o["period"] = rng.randint(1, 1 << 20)
+            o["reserve"] = rng.randint(1, 12) if rng.random() < 0.7 else rng.randint(1, 150)
+        mix[ch] = o
+    return mix
+
+
+def draw_beats_edge(rng):
+    """Raw channels of large N close to the engine limit, where the beats per cycle are highest."""
+    mix = {}
+    for ch in rng.sample(range(CHANNELS), rng.randint(1, 4)):
+        m = random_channel(rng, rng.choice([10, 11, 12, 13]), rng.random() < 0.85)
+        m["period"] = rng.randint(1000, 1 << 20)
+        m["reserve"] = rng.randint(1, 40)
+        mix[ch] = m
+    return mix
+
+
+def search(states, seed, engine_limit=ENGINE_LIMIT):
+    """Count the states that the beats limit or the queue bound alone refuses."""
+    rng = random.Random(seed)
+    draws = [("spread", draw_spread), ("queue edge", draw_queue_edge), ("beats edge", draw_beats_edge)]
+    found = {"beats": 0, "queue": 0}
+    sound = True
+    for name, drawer in draws:
+        admitted = refused = near = 0
+        for index in range(states):
+            mix = drawer(rng)
+            reasons = set()
+            ok, used, beats, _, bounds = admit(mix, reasons, engine_limit)
+            admitted += ok
+            refused += not ok
+            near += any(b > 60 * mix[ch]["period"] for ch, (b, _) in bounds.items())
+            if reasons in ({"beats"}, {"queue"}):
+                rule = reasons.pop()
+                found[rule] += 1
+                if engine_limit == ENGINE_LIMIT and found[rule] <= 3:
+                    print(f"adm_check: refused by the {rule} rule alone, A {used} Q {beats}: {mix}")
+            if (index + 1) % 100000 == 0:
+                print(f"adm_check: {name}, {index + 1} states", flush=True)
+        print(f"adm_check: {name} states {states}, {admitted} admitted, {refused} refused, "
+              f"{near} with B above 60 P", flush=True)
+        if admitted == 0 or refused == 0:
+            print(f"adm_check: the {name} states do not reach both decisions")
+            sound = False
+    print(f"adm_check: engine limit {engine_limit}, {found['beats']} states refused by the beats limit "
+          f"alone, {found['queue']} by the queue bound alone")
+    return found, sound
+
+
+def run_search(states, seed):
+    """The search at the specification's limit must find nothing, and with the engine limit raised it
+    must find both kinds, which shows that it reaches the edges of the two rules."""
+    found, sound = search(states, seed)
+    raised, raised_sound = search(max(states // 4, 1000), seed + 1, RAISED_ENGINE_LIMIT)
+    if found["beats"] or found["queue"]:
+        print("adm_check: FAIL, a state is refused by the beats limit or the queue bound alone")
+        return 1
+    if not raised["beats"] or not raised["queue"]:
+        print("adm_check: FAIL, with the engine limit raised the search finds no refusal by the beats "
+              "limit or the queue bound alone, so it does not reach their edges")
+        return 1
+    return 0 if sound and raised_sound else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check the model's admission against Python")
     parser.add_argument("--build", default="build/adm_check")
     parser.add_argument("--mixes", type=int, default=20000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--model", default="dv/model/hth_model.c")
+    parser.add_argument("--search", type=int, default=0,
+                        help="states of each kind to search for refusals by the beats or queue rule alone")
     args = parser.parse_args()
+    if args.search:
+        return run_search(args.search, args.seed)
 
     # Build the model as a shared library
     os.makedirs(args.build, exist_ok=True)

@@ -2780,7 +2780,28 @@ module tb_regs_adm;
     expect_eq("events after reset", value, 0);
   endtask
 
+  // Search many states with the specification's formulas for a refusal by the beats limit or the
+  // queue bound alone, which the argument in the register notes rules out
   initial begin
+    int    states;
+    int    rc;
+    string command;
+    if ($value$plusargs("search=%d", states)) begin
+      command = $sformatf("python3 dv/scripts/adm_check.py --search %0d --seed %0d", states,
+                          $urandom_range(1000000));
+      $display("regs_adm: search for refusals by the beats limit or the queue bound alone: %s",
+               command);
+      $fflush();
+      rc = $system(command);
+      $display("RESULT regs_adm_search_states %0d states of each of three kinds", states);
+      if (rc == 0) $display("TEST PASSED regs_adm search");
+      else $display("TEST FAILED regs_adm search, '%s' exited with %0d", command, rc);
+      $finish;
+    end
+  end
+
+  initial begin
+    if ($test$plusargs("search")) wait (0);
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;

@@ -23,3 +23,11 @@ regs_hist_TOP   := tb_regs_hist
 regs_hist_FILES := -f rtl/common.f -f rtl/regs/regs.f dv/units/regs/tb_regs_hist.sv
 regs_hist_SEED  := 1
 regs_hist_DUT   := hth_regs
+
+# Search of the admission rules for a refusal by the beats limit or the queue bound alone
+TESTS += regs_adm_search
+regs_adm_search_TOP   := tb_regs_adm
+regs_adm_search_FILES := -f rtl/common.f -f rtl/regs/regs.f dv/units/regs/tb_regs_adm.sv
+regs_adm_search_SEED  := 1
+regs_adm_search_DUT   := hth_regs
+regs_adm_search_ARGS  := +search=200000
