@@ -2,7 +2,8 @@ Heath-RTSA architecture
 =======================
 
 Heath-RTSA accepts one aggregate complex sample per clock on an AXI4-Stream
-port, keeps each of eight channels in its own partition of a shared frame
+port. A zoom unit can shift a channel in frequency and decimate it by a power
+of two before the intake, which keeps each of eight channels in its own partition of a shared frame
 store, and cuts each channel's stream into overlapping frames. A frame is
 windowed on its way into one of two memory-based radix-4 FFT engines. Each
 engine unloads its spectrum into its own detector pipeline, which writes one
@@ -14,11 +15,11 @@ runs in one 80 MHz clock domain with one synchronous active-low reset.
 
 ::
 
-   AXI4-Stream --> intake --> frame store --> window --> engine 0 --> detector 0 --+
-                    |  ^          ^                 \--> engine 1 --> detector 1 --+
-                    v  |          |                                  |             v
-                 scheduler -------+ (dispatch)           trigger <---+        DMA --> AXI4
-                                                       histograms <--+--------^
+   AXI4-Stream --> zoom --> intake --> frame store --> window --> engine 0 --> detector 0 --+
+                            |  ^          ^                 \--> engine 1 --> detector 1 --+
+                            v  |          |                                  |             v
+                         scheduler -------+ (dispatch)           trigger <---+        DMA --> AXI4
+                                                               histograms <--+--------^
    APB4 --> registers --> every unit (configuration, events, interrupt)
 
 Units
@@ -30,6 +31,11 @@ Units
    * - Unit
      - Module
      - Contents
+   * - Zoom
+     - ``hth_zoom``
+     - Per-channel oscillator and mixer, halfband decimation by 2^k on two
+       time-shared filter datapaths, gain and saturation, restart epochs,
+       fixed-latency pass-through
    * - Channel intake
      - ``hth_intake``
      - Sample acceptance, packing into 4-sample words, frame grid, time
@@ -73,6 +79,7 @@ each unit's design in its own section:
    :maxdepth: 1
 
    arch/internal
+   arch/zoom
    arch/input
    arch/engine
    arch/sched
