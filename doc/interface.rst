@@ -1238,7 +1238,7 @@ busy with a frame that took it before i's head became eligible, including
 the stage-2 wait of a frame that took the engine during an unload. Its
 frame-to-record latency bound is
 
-``L_i = B_i + c_i + U_i + 64 + 3 * (b_max + b_i) + H_i``
+``L_i = B_i + c_i + U_i + 64 + 3 * (b_max + b_i) + H_i + Z_i``
 
 for a memory that takes every beat and response at once. The stall cycles of
 the memory add to it. ``H_i = 16 * ceil(3 * (b_max + b_i) / 256)`` while the
@@ -1247,7 +1247,22 @@ drain of the records ahead of i's record and of its own, ``3 * (b_max +
 b_i)`` cycles with the other sources sending bursts of 16 beats. In that
 time the sources take at most ``3 * (b_max + b_i) / 16`` grants, and a
 histogram burst of 16 cycles comes at most once in every 16 of them. For two
-small records (``b_max + b_i`` up to 85 beats) H is 16 cycles. Admission refuses a state unless:
+small records (``b_max + b_i`` up to 85 beats) H is 16 cycles.
+
+``Z_i`` is the time that the channel's samples spend in the zoom unit (see
+Zoom). It is ``ZOOM_PASS_LAT`` for a channel with ``ZOOM_EN`` 0 and
+``ZOOM_PASS_LAT + ZOOM_CHAIN_LAT[k_i]`` for a channel with ``ZOOM_EN`` 1 and
+``LOG2D`` k_i. A channel whose commit is pending, or that is counted with an
+old set (see Sets in flight), takes the larger Z of its sets. Because every
+counted channel has ``ZOOM_PASS_LAT`` (9 cycles) in its bound, the figures
+that the latency rule sets are higher than without the zoom unit: the smallest PERIOD of a raw
+8192-point channel alone grows from 26,428 to 26,433 cycles (see
+8192-point channels), and the bound L of every channel with zoom off grows
+by 9 cycles. Figures that the engine limit, the rate rule or the partition rule
+set, such as the tables One raw channel alone and One 8192-point trace
+channel alone, do not move.
+
+Admission refuses a state unless:
 
 - ``A <= 117964`` (``ADM_LIMIT``, 90% of two engines) and ``Q <= 58982`` (90% of
   the AXI port). With the charged costs of this block the beats limit is
@@ -1268,7 +1283,7 @@ small records (``b_max + b_i`` up to 85 beats) H is 16 cycles. Admission refuses
 The check compares cross-multiplied terms, so it needs no division. It runs
 when you write ``RESERVE``, ``PERIOD`` or ``QUANTUM`` of an enabled channel,
 when you enable a channel, and when you commit a change of N, HOP, RAW, P,
-arming or PRE on an enabled channel, in each case on the state that the
+arming, PRE, ``ZOOM_EN`` or ``LOG2D`` on an enabled channel, in each case on the state that the
 request would make, with every other channel's pending set where it has one.
 A refused request gets ``PSLVERR`` and ``ADM_REFUSED`` on that channel, and the
 old state stays in force. Reservation writes to a disabled channel are
@@ -1471,9 +1486,11 @@ at each 4 KB boundary in its payload, and the header), holds the port for
 other sources keep bursts ready. k is largest for the smallest records,
 41/9 at 64 points with the share off, and every raw record in a queue is at
 least as large as a raw record of ``N_min`` points. The tables assume that a
-queue fills with raw records only. A chain of 64-point trace frames of 64
-points whose payloads cross a 4 KB boundary holds the port for 9 cycles a
-beat and can fill a queue too, and no charge covers that case.
+queue fills with raw records only. A trace record is never split at a 4 KB
+boundary, because the ring base rule (see Rings) keeps every record of a
+slot of up to 4 KB inside one 4 KB page. A chain of 64-point trace records
+split in this way would hold the port for 9 cycles a beat and could fill a
+queue beyond these charges, and the rule removes that case.
 
 A raw unload takes a beat a cycle, and it checks no room before it starts.
 So a chain of raw frames on one engine, beside raw frames on the other
@@ -1587,15 +1604,15 @@ Trace frames are charged as before.
 Sets in flight
 ^^^^^^^^^^^^^^
 
-A commit that admission checks (one that changes N, HOP, RAW, P, ARM or
-PRE) leaves frames of the old set in the queues while frames of the new set
+A commit that admission checks (one that changes N, HOP, RAW, P, ARM, PRE,
+``ZOOM_EN`` or ``LOG2D``) leaves frames of the old set in the queues while frames of the new set
 start. From the frame start that takes such a commit until a frame of the
 channel with the new set has been dispatched, the channel is counted in every check and in ``ADM_USED`` and
 ``ADM_BEATS`` with both sets. Frames of one channel are dispatched in order,
 so by then the old set's last frame has been dispatched or dropped. A channel
 counted with two sets takes:
 
-- the larger of the two values of each of c, U, W, g and b, and the largest
+- the larger of the two values of each of c, U, W, g, b and Z, and the largest
   of ``N + a * PRE``, HOP and ``N/8 + 32 + a * (c + U + TRIG_LAT +
   CAP_INTERVAL)`` in the partition rule,
 - both of its N for ``N_min`` and both of its U for ``U_max``.
@@ -1603,7 +1620,7 @@ counted with two sets takes:
 The count with both sets ends early when the channel is disabled, because
 its frames that were not dispatched are then dropped. When another such
 commit is taken before it ends, the old set becomes the envelope of the
-earlier sets: the largest LOG2N, LOG2P, HOP and PRE, RAW or ARM when any of
+earlier sets: the largest LOG2N, LOG2P, HOP, PRE and Z, RAW or ARM when any of
 them has it, and their smallest N for ``N_min``. A check counts a channel
 whose commit is pending, and the target of a commit check, in the same way
 when the pending set changes one of those fields, with the committed set
@@ -1648,7 +1665,7 @@ partition sizes below are for an unarmed channel.
 At 80 MS/s and 50% overlap a frame arrives every 4,096 cycles, and the rate
 rule needs ``R >= 18``, so ``A = 131616`` and the enable is refused. A raw
 8192-point channel alone is limited by its latency bound to a PERIOD of at
-least 26,428 cycles (12.4 MS/s at 50% overlap) with the histogram share off.
+least 26,433 cycles (12.4 MS/s at 50% overlap) with the histogram share off.
 
 Records
 -------
@@ -1780,6 +1797,22 @@ the last write response of each record. The record-done event and the
 ``RECORDS`` counter follow the same step. A response of SLVERR or DECERR is
 counted in ``AXI_ERRORS`` and raises ``AXI_ERR``, and the record still
 completes.
+
+``RING_BASE`` must be a multiple of ``min(2^SLOT_LOG2, 4096)``, the slot size
+up to 4 KB, and an enable with another base is refused. A
+record in a slot of up to 4 KB then never crosses a 4 KB boundary, and a
+record in a larger slot crosses one only at the multiples of 4 KB from its
+slot's start, once in every 4 KB, as the raw unload tables count. Without
+the rule, small trace records whose bursts are split at a page boundary can
+fill a record queue beyond the charges of Unload. The histogram ring and the
+capture window need no such rule, so their bases need only be multiples of
+64. Neither feeds a record queue that an engine's unload waits for. A split
+histogram or capture burst is shorter than 16 beats, so it takes fewer port
+cycles between two grants of a record queue than the charges allow for, and
+histogram bursts are limited by their number of grants, not by their beats
+(see Histogram records). A capture is a single record of its channel at a
+time, and its payload starts 64 bytes into the window, so its bursts meet a
+4 KB boundary once in every 4 KB of payload wherever the window starts.
 
 A capture goes to the capture window, ``CAP_SIZE`` bytes from ``CAP_BASE``, as
 one record at its start, with the same burst rules as records. Its header is
@@ -1947,7 +1980,7 @@ and counters.
      - static
      - RW
      - 0
-     - Byte address, a multiple of 64
+     - Byte address, a multiple of the slot size up to 4 KB (see Rings)
    * - 0x1C
      - RING_CFG
      - static
@@ -2269,7 +2302,8 @@ enable is checked and refused with ``PSLVERR`` and ``CFG_ERR`` unless:
 
 - ``FS_PART`` has ``1 <= COUNT``, ``BASE + COUNT <= 64`` and at least N samples,
 - ``TR_PART`` has BASE a multiple of 8, ``BASE + SIZE <= 8192`` and ``SIZE >= P``,
-- ``RING_BASE`` and ``CAP_BASE`` are multiples of 64, SLOT_LOG2 is 6 to 20,
+- ``RING_BASE`` is a multiple of ``min(2^SLOT_LOG2, 4096)``, ``CAP_BASE`` a
+  multiple of 64, SLOT_LOG2 is 6 to 20,
   SLOT_COUNT is at least 2 and the ring ends at or below 2^32,
 - the committed set is valid (see Commits) and its record fits one slot,
 - an armed committed set has RAW 0, its capture fits ``CAP_SIZE`` (see
