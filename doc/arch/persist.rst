@@ -8,7 +8,9 @@ the two detector pipelines and the DMA, and it implements the rules of the
 interface specification under Persistence histograms. The cells live in 16
 single-port banks of 4,096 cells, one ``hth_ram_sp`` each, and a fixed wheel
 of 16 ports decides which client reaches which bank in every clock, so no
-access ever waits for another.
+access ever waits for another. The unit takes its reset from two registers
+of its own (``hth_rst_dist``), so its logic enters reset one cycle after
+``i_rst_n`` falls and leaves it two cycles after ``i_rst_n`` rises.
 
 .. list-table::
    :header-rows: 1

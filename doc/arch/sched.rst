@@ -7,7 +7,10 @@ channels are served by credits and earliest deadline first, and every other
 head by deficit round robin, as the interface specification describes under
 Reservations and admission. The scheduler also tells the intake which samples
 are still needed, through one hold per channel, and tells the channel state
-logic which channels it still holds.
+logic which channels it still holds. It takes its reset from two registers
+of its own (``hth_rst_dist``), so reset in this chapter starts one cycle
+after ``i_rst_n`` falls and ends two cycles after it rises (Reset in the
+interface specification).
 
 The scheduler is split into these modules:
 

@@ -55,6 +55,15 @@ module hth_dma
     output ch_evt_t [NUM_CH-1:0] o_evt
 );
 
+  logic rst_n;
+
+  // Registered reset
+  hth_rst_dist u_rst_dist (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
+  );
+
   localparam int unsigned NUM_REC = NUM_ENG;
   localparam int unsigned NUM_SRC = NUM_ENG + 1;
   localparam int unsigned CAP_SRC = NUM_ENG;
@@ -250,7 +259,7 @@ module hth_dma
         .POS_W(POS_W)
     ) u_src (
         .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
+        .i_rst_n        (rst_n),
         .i_rec_valid    (i_rec_valid[s]),
         .o_rec_ready    (o_rec_ready[s]),
         .i_rec          (i_rec[s]),
@@ -285,7 +294,7 @@ module hth_dma
   // Capture source
   hth_dma_cap u_cap (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n),
       .i_static_cfg    (static_cfg_r),
       .i_cap_valid     (i_cap_valid),
       .o_cap_ready     (o_cap_ready),
@@ -306,7 +315,7 @@ module hth_dma
   // Histogram source
   hth_dma_hist u_hist (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n),
       .i_hist_static (i_hist_static),
       .i_ch_reset    (i_ch_reset),
       .i_hist_valid  (i_hist_valid),
@@ -365,7 +374,7 @@ module hth_dma
   // It is done in the cycle after the slot decision, as the descriptor is written, which keeps
   // the numbering off the decision's path.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       kept_r <= '0;
     end else begin
       for (int s = 0; s < NUM_REC; s++) begin
@@ -407,7 +416,7 @@ module hth_dma
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       cur_ok_r  <= '0;
       cand_ok_r <= '0;
     end else begin
@@ -460,7 +469,7 @@ module hth_dma
   assign issue_hist   = (32'(issue_src) == HIST_SRC);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       share_r <= '0;
     end else if (issue && issue_hist) begin
       share_r <= '0;
@@ -477,7 +486,7 @@ module hth_dma
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       rr_r <= SRC_W'(NUM_SRC - 1);
     end else if (issue && !issue_hist) begin
       rr_r <= issue_src;
@@ -486,7 +495,7 @@ module hth_dma
 
   // Address channel
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       aw_valid_r <= 1'b0;
     end else if (issue && cand_in_bounds[issue_src]) begin
       aw_valid_r <= 1'b1;
@@ -532,7 +541,7 @@ module hth_dma
       .DEPTH(AXI_MAX_OUTSTANDING)
   ) u_resp (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_valid(resp_push),
       .o_ready(resp_ready),
       .i_data (resp_in),
@@ -553,9 +562,9 @@ module hth_dma
 
   // Take a response while the head burst was issued
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       no_resp_r <= '0;
-      bready_r  <= 1'b1;
+      bready_r  <= 1'b0;
     end else begin
       no_resp_r <= no_resp_nxt;
       bready_r  <= !no_resp_nxt[0];
@@ -563,7 +572,7 @@ module hth_dma
   end
 
   assign o_m_bready  = bready_r && i_rst_n;
-  assign b_take      = i_m_bvalid && o_m_bready;
+  assign b_take      = i_m_bvalid && bready_r;
 
   // Retire a burst without a response once its discarded beats are read, so that no record
   // or capture retires while the DMA still holds its beats. Both queues keep issue order, so
@@ -600,7 +609,7 @@ module hth_dma
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       resv_idx_r <= '0;
       prod_idx_r <= '0;
       resv_pos_r <= '0;
@@ -637,7 +646,7 @@ module hth_dma
       .DEPTH(AXI_MAX_OUTSTANDING)
   ) u_wbeat (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_valid(issue),
       .o_ready(wbeat_ready),
       .i_data (wbeat_in),
@@ -657,7 +666,7 @@ module hth_dma
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       fetch_cnt_r  <= '0;
       pend_valid_r <= 1'b0;
     end else begin
@@ -685,7 +694,7 @@ module hth_dma
       .DEPTH(WDATA_DEPTH)
   ) u_wdata (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_valid(pend_valid_r),
       .o_ready(wdata_ready),
       .i_data (wdata_in),
@@ -700,7 +709,7 @@ module hth_dma
       .WIDTH($bits(wdata_t))
   ) u_wout (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_valid(wdata_valid),
       .o_ready(wout_ready),
       .i_data (wdata_out),
@@ -725,7 +734,7 @@ module hth_dma
       .HELD_W(HELD_W)
   ) u_busy (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_rec_take  (rec_take),
       .i_rec       (i_rec),
       .i_cap_take  (i_cap_valid && o_cap_ready[i_cap.ch]),
@@ -768,7 +777,7 @@ module hth_dma
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       evt_r <= '0;
     end else begin
       evt_r <= evt_nxt;
@@ -782,7 +791,7 @@ module hth_dma
   assign aw_end = {1'b0, aw_addr_r} + {21'd0, aw_len_r + 1'b1, 4'b0000};
 
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !rst_n)
     o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(
       o_m_awaddr
   ) && $stable(
@@ -790,68 +799,68 @@ module hth_dma
   ))
   else $error("hth_dma: address changed while stalled");
   a_aw_len :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_awvalid |-> o_m_awlen < 8'd16)
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_m_awvalid |-> o_m_awlen < 8'd16)
   else $error("hth_dma: burst of %0d beats", o_m_awlen + 1);
   a_aw_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     o_m_awvalid |-> aw_addr_r[31:12] == 20'(32'(aw_end - 1'b1) >> 12))
   else $error("hth_dma: burst at %h crosses a 4 KB boundary", aw_addr_r);
   a_aw_in_ring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     o_m_awvalid && !aw_cap_r && !aw_hist_r |->
       aw_addr_r >= static_cfg_r[aw_ch_r].ring_base && aw_end <= ring_end_r[aw_ch_r])
   else $error("hth_dma: burst at %h outside the ring of channel %0d", aw_addr_r, aw_ch_r);
   a_aw_in_hist_ring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     o_m_awvalid && aw_hist_r |-> aw_addr_r >= i_hist_static[aw_ch_r].ring_base &&
       aw_end <= {1'b0, i_hist_static[aw_ch_r].ring_base} +
       ((AXI_ADDR_W + 1)'(i_hist_static[aw_ch_r].slot_count) << i_hist_static[aw_ch_r].slot_log2))
   else $error("hth_dma: burst at %h outside the histogram ring of channel %0d", aw_addr_r, aw_ch_r);
   a_aw_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     o_m_awvalid && aw_cap_r |-> aw_addr_r >= static_cfg_r[aw_ch_r].cap_base &&
       aw_end <= {1'b0, static_cfg_r[aw_ch_r].cap_base} + {1'b0, static_cfg_r[aw_ch_r].cap_size})
   else $error("hth_dma: burst at %h outside the capture window of channel %0d", aw_addr_r, aw_ch_r);
   a_aw_align :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_awvalid |-> aw_addr_r[3:0] == 4'd0)
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_m_awvalid |-> aw_addr_r[3:0] == 4'd0)
   else $error("hth_dma: unaligned burst address %h", aw_addr_r);
   a_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(resp_count) <= AXI_MAX_OUTSTANDING)
+  assert property (@(posedge i_clk) disable iff (!rst_n) 32'(resp_count) <= AXI_MAX_OUTSTANDING)
   else $error("hth_dma: %0d bursts outstanding", resp_count);
   a_b_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> resp_valid)
+  assert property (@(posedge i_clk) disable iff (!rst_n) b_take |-> resp_valid)
   else $error("hth_dma: write response without a burst");
   a_bready_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bready_r == !(resp_valid && resp_head.no_resp))
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    $past(rst_n) |-> bready_r == !(resp_valid && resp_head.no_resp))
   else $error("hth_dma: response ready out of step with the head burst");
   a_no_resp_unused :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (no_resp_r >> resp_count) == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n) (no_resp_r >> resp_count) == '0)
   else $error("hth_dma: no-response flag beyond the queued bursts");
   a_bid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> i_m_bid == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n) b_take |-> i_m_bid == '0)
   else $error("hth_dma: response ID %0d", i_m_bid);
   a_wdata_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_valid_r |-> wdata_ready)
+  assert property (@(posedge i_clk) disable iff (!rst_n) pend_valid_r |-> wdata_ready)
   else $error("hth_dma: write data queue overflow");
   a_wbeat_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wbeat_count <= resp_count)
+  assert property (@(posedge i_clk) disable iff (!rst_n) wbeat_count <= resp_count)
   else $error("hth_dma: more bursts being read than outstanding");
   a_hist_share :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(share_r) <= HIST_SHARE)
+  assert property (@(posedge i_clk) disable iff (!rst_n) 32'(share_r) <= HIST_SHARE)
   else $error("hth_dma: %0d grants counted against the histogram share", share_r);
   a_hist_forced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && hist_force |-> grant[HIST_SRC])
+  assert property (@(posedge i_clk) disable iff (!rst_n) issue && hist_force |-> grant[HIST_SRC])
   else $error("hth_dma: histogram burst passed over after its share");
   a_reorder_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     rec_retire && !pub_direct[resp_head.ch] |-> !done_r[resp_head.ch][resp_head.pos])
   else
     $error(
         "hth_dma: channel %0d record %0d completed twice in the window", resp_head.ch, resp_head.pos
     );
   a_same_ch_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     stg_first[0] && stg_first[1] |-> stg_ch[0] != stg_ch[1])
   else $warning("hth_dma: both sources start records of channel %0d", stg_ch[0]);
 `endif

@@ -25,6 +25,15 @@ module hth_engine
     output logic        [NUM_CH-1:0] o_busy
 );
 
+  logic rst_n;
+
+  // Registered reset
+  hth_rst_dist u_rst_dist (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
+  );
+
   localparam int unsigned NUM_SETS = 2;
   localparam int unsigned UL_DEPTH = 4;
   localparam int unsigned UL_W = LANES * WORD_W + 2;
@@ -83,7 +92,7 @@ module hth_engine
       .ENG_ID(ENG_ID)
   ) u_seq (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n),
       .i_disp_valid    (i_disp_valid),
       .o_disp_ready    (o_disp_ready),
       .i_disp_desc     (i_disp_desc),
@@ -130,7 +139,7 @@ module hth_engine
 
   hth_twiddle u_twiddle (
       .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n  (rst_n),
       .i_clear  (tw_clear),
       .i_advance(bf_valid),
       .i_step   (tw_step),
@@ -160,7 +169,7 @@ module hth_engine
 
   hth_bfly u_bfly (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n),
       .i_valid      (bf_valid),
       .i_last       (bf_last),
       .i_radix2     (bf_radix2),
@@ -227,7 +236,7 @@ module hth_engine
       .DEPTH(UL_DEPTH)
   ) u_ul_fifo (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_valid(ul_push),
       .o_ready(ul_fifo_ready),
       .i_data (ul_push_data),
@@ -249,7 +258,7 @@ module hth_engine
     if (o_stat.result_held) begin
       o_busy[o_stat.ch_result] = 1'b1;
     end
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       o_busy = '0;
     end
   end
@@ -270,21 +279,21 @@ module hth_engine
 `ifndef SYNTHESIS
   // One stream per set in a cycle, so no bank sees two accesses
   a_set_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       32'(wr_en && wr_set == 1'b0) + 32'(rd_en && rd_set == 1'b0) + 32'(ul_en && ul_set == 1'b0) <= 1
       && 32'(wr_en && wr_set == 1'b1) + 32'(rd_en && rd_set == 1'b1) + 32'(ul_en && ul_set == 1'b1) <= 1)
   else $error("hth_engine %0d: two streams on one set", ENG_ID);
 
   a_ul_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ul_push |-> ul_fifo_ready)
+  assert property (@(posedge i_clk) disable iff (!rst_n) ul_push |-> ul_fifo_ready)
   else $error("hth_engine %0d: unload FIFO overflow", ENG_ID);
 
   a_stream_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_s1.valid && !bf_stream))
+  assert property (@(posedge i_clk) disable iff (!rst_n) !(i_s1.valid && !bf_stream))
   else $error("hth_engine %0d: stage-1 beat while not streaming", ENG_ID);
 
   a_ul_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       o_ul_valid && !i_ul_ready |=> o_ul_valid && $stable(
       o_ul_row
   ) && $stable(
@@ -296,21 +305,21 @@ module hth_engine
 
   // Busy covers every frame from its accept to its last unloaded row
   a_busy_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       i_disp_valid && o_disp_ready |-> o_busy[i_disp_desc.ch])
   else $error("hth_engine %0d: accepted frame not marked busy", ENG_ID);
 
   a_busy_unload :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ul_valid |-> o_busy[o_ul_info.desc.ch])
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_ul_valid |-> o_busy[o_ul_info.desc.ch])
   else $error("hth_engine %0d: unload row of a channel not marked busy", ENG_ID);
 
   a_busy_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       o_stat.computing || o_stat.result_held |-> o_busy != '0)
   else $error("hth_engine %0d: frame held with no channel busy", ENG_ID);
 
   a_disp_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat.accept == o_disp_ready)
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_stat.accept == o_disp_ready)
   else $error("hth_engine %0d: accept differs from ready", ENG_ID);
 `endif
 

@@ -541,17 +541,32 @@ module hth_fft_seq
   end
 
 `ifndef SYNTHESIS
-  // Accesses of each stage, for the permutation checks
+  // Accesses of each stage, for the permutation checks. They are reported by concurrent
+  // assertions, whose reset is also in force in the first clock of a reset, when the state
+  // can still be that of power-up.
   bit rd_seen[ENG_BANKS][ENG_ROWS];
   bit wr_seen[ENG_BANKS][ENG_ROWS];
   int rd_total;
   int wr_total;
   logic wr_last_r;
   logic wr_late_r;
+  logic [ENG_BANKS-1:0] rd_twice;
+  logic [ENG_BANKS-1:0] wr_twice;
+  logic rd_count_bad;
+  logic wr_count_bad;
 
   always_ff @(posedge i_clk) begin
     wr_last_r <= stage_end;
     wr_late_r <= (stage_r != 3'd1);
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < ENG_BANKS; bank++) begin
+      rd_twice[bank] = rd_en_r && rd_seen[bank][rd_row_r[bank]];
+      wr_twice[bank] = wr_en_r && wr_seen[bank][wr_row_r[bank]];
+    end
+    rd_count_bad = rd_en_r && rd_last_r && (rd_total + ENG_BANKS != (1 << log2n_r));
+    wr_count_bad = wr_en_r && wr_last_r && (wr_total + ENG_BANKS != (1 << log2n_r));
   end
 
   always_ff @(posedge i_clk) begin
@@ -567,17 +582,9 @@ module hth_fft_seq
     end else begin
       if (rd_en_r) begin
         for (int bank = 0; bank < ENG_BANKS; bank++) begin
-          if (rd_seen[bank][rd_row_r[bank]]) begin
-            $error("hth_fft_seq %0d: stage %0d reads bank %0d row %0d twice", ENG_ID, stage_r,
-                   bank, rd_row_r[bank]);
-          end
           rd_seen[bank][rd_row_r[bank]] <= 1'b1;
         end
         if (rd_last_r) begin
-          if (rd_total + ENG_BANKS != (1 << log2n_r)) begin
-            $error("hth_fft_seq %0d: stage %0d read %0d words", ENG_ID, stage_r,
-                   rd_total + ENG_BANKS);
-          end
           for (int bank = 0; bank < ENG_BANKS; bank++) begin
             for (int row = 0; row < ENG_ROWS; row++) begin
               rd_seen[bank][row] <= 1'b0;
@@ -590,16 +597,9 @@ module hth_fft_seq
       end
       if (wr_en_r) begin
         for (int bank = 0; bank < ENG_BANKS; bank++) begin
-          if (wr_seen[bank][wr_row_r[bank]]) begin
-            $error("hth_fft_seq %0d: stage writes bank %0d row %0d twice", ENG_ID, bank,
-                   wr_row_r[bank]);
-          end
           wr_seen[bank][wr_row_r[bank]] <= 1'b1;
         end
         if (wr_last_r) begin
-          if (wr_total + ENG_BANKS != (1 << log2n_r)) begin
-            $error("hth_fft_seq %0d: stage wrote %0d words", ENG_ID, wr_total + ENG_BANKS);
-          end
           for (int bank = 0; bank < ENG_BANKS; bank++) begin
             for (int row = 0; row < ENG_ROWS; row++) begin
               wr_seen[bank][row] <= 1'b0;
@@ -612,6 +612,29 @@ module hth_fft_seq
       end
     end
   end
+
+  a_rd_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_twice == '0)
+  else
+    $error(
+        "hth_fft_seq %0d: stage %0d reads a row twice in banks %b",
+        ENG_ID,
+        $sampled(stage_r),
+        $sampled(rd_twice)
+    );
+  a_rd_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rd_count_bad)
+  else
+    $error(
+        "hth_fft_seq %0d: stage %0d read %0d words", ENG_ID, $sampled(stage_r),
+        $sampled(rd_total) + ENG_BANKS
+    );
+  a_wr_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_twice == '0)
+  else $error("hth_fft_seq %0d: stage writes a row twice in banks %b", ENG_ID, $sampled(wr_twice));
+  a_wr_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !wr_count_bad)
+  else $error("hth_fft_seq %0d: stage wrote %0d words", ENG_ID, $sampled(wr_total) + ENG_BANKS);
 
   function automatic bit inverse_pair(logic [ENG_BANKS-1:0][BANK_W-1:0] bank_of_lane,
                                       logic [ENG_BANKS-1:0][BANK_W-1:0] lane_of_bank);

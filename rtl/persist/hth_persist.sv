@@ -22,6 +22,15 @@ module hth_persist
     output hist_evt_t    [ NUM_CH-1:0]            o_evt
 );
 
+  logic rst_n;
+
+  // Registered reset
+  hth_rst_dist u_rst_dist (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
+  );
+
   localparam int unsigned ROW_W = $clog2(HS_BANK_CELLS);
   localparam int unsigned NUM_LANES = NUM_ENG * LANES_UPD;
 
@@ -82,7 +91,7 @@ module hth_persist
       .ROW_W(ROW_W)
   ) u_banks (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .o_wheel(wheel),
       .i_en   (port_en),
       .i_we   (port_we),
@@ -97,7 +106,7 @@ module hth_persist
         .ROW_W(ROW_W)
     ) u_in (
         .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
+        .i_rst_n      (rst_n),
         .i_pt         (i_hist_pt[p]),
         .o_first      (first[p]),
         .o_room       (room[p]),
@@ -117,7 +126,7 @@ module hth_persist
           .RD_OFF(BANK_W'(8 * p + l))
       ) u_lane (
           .i_clk     (i_clk),
-          .i_rst_n   (i_rst_n),
+          .i_rst_n   (rst_n),
           .i_wheel   (wheel),
           .i_wr_valid(lane_wr[p][l]),
           .i_wr_cells(lane_cells[p][l]),
@@ -139,7 +148,7 @@ module hth_persist
         .CH(CH_W'(c))
     ) u_chan (
         .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
+        .i_rst_n     (rst_n),
         .i_enable    (i_enable[c]),
         .i_ch_busy   (i_ch_busy[c]),
         .i_hist_cfg  (i_hist_cfg[c]),
@@ -181,7 +190,7 @@ module hth_persist
   assign clr_start = |clear_req && !clr_busy && !clr_done;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       clr_ch_r <= '0;
     end else if (clr_start) begin
       clr_ch_r <= clr_pick;
@@ -198,7 +207,7 @@ module hth_persist
       .ROW_W(ROW_W)
   ) u_clear (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (rst_n),
       .i_start    (clr_start),
       .i_row_first(ROW_W'(i_hist_static[clr_pick].base) << 7),
       .i_rows     ((ROW_W + 1)'(i_hist_static[clr_pick].count) << 7),
@@ -223,7 +232,7 @@ module hth_persist
   assign ro_start = |job_req && !ro_busy;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       ro_last_r <= '0;
     end else if (ro_start) begin
       ro_last_r <= ro_pick;
@@ -241,7 +250,7 @@ module hth_persist
       .ROW_W(ROW_W)
   ) u_rdout (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_wheel     (wheel),
       .i_start     (ro_start),
       .i_ch        (ro_pick),
@@ -318,7 +327,7 @@ module hth_persist
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       fl_valid_r <= '0;
     end else begin
       for (int u = 0; u < NUM_LANES; u++) begin
@@ -333,7 +342,7 @@ module hth_persist
     for (genvar v = 0; v < NUM_LANES; v++) begin : g_other
       for (genvar s = 0; s < UPD_LAT; s++) begin : g_stage
         a_no_overlap :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        assert property (@(posedge i_clk) disable iff (!rst_n)
           !(upd_rd_en[u] && fl_valid_r[v][s] && fl_cell_r[v][s] == iss_cell[u]))
         else
           $error(
@@ -364,7 +373,7 @@ module hth_persist
 
   // Forget the cells at a reset, whose first cycle can still write back
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       for (int c = 0; c < HS_CELLS; c++) begin
         shadow_known_r[c] <= 1'b0;
       end
@@ -380,7 +389,7 @@ module hth_persist
 
   for (genvar u = 0; u < NUM_LANES; u++) begin : g_increment
     a_increment :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       upd_wr_en[u] && wb_known[u] |-> upd_wr_data[u] == wb_before[u] + 1'b1)
     else
       $error(
@@ -393,7 +402,7 @@ module hth_persist
   end
 
   a_hist_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     o_hist_valid && !i_hist_ready |=> o_hist_valid && $stable(
       o_hist
   ))

@@ -124,10 +124,10 @@ package hth_pkg;
   localparam int unsigned ZOOM_PASS_LAT = 9;
   // verilog_format: off
   localparam int unsigned ZOOM_CHAIN_LAT[0:LOG2D_MAX] = '{
-      16, 64, 112, 160, 208, 256, 304, 352, 400
+      0, 65, 88, 127, 198, 333, 596, 1115, 2146
   };
   // verilog_format: on
-  localparam int unsigned ZOOM_CHAIN_LAT_TOP = 400;
+  localparam int unsigned ZOOM_CHAIN_LAT_TOP = 2146;
 
   // Samples and complex values
   typedef struct packed {

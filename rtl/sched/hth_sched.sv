@@ -28,6 +28,15 @@ module hth_sched
     output ch_evt_t     [ NUM_CH-1:0]             o_evt
 );
 
+  logic rst_n;
+
+  // Registered reset
+  hth_rst_dist u_rst_dist (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
+  );
+
   localparam int unsigned TIME_W = 24;
   localparam int unsigned REM_W = 14;
   localparam int unsigned TAG_W = 2;
@@ -157,7 +166,7 @@ module hth_sched
 
   // Count free-running time, wrapping at 2^24
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       now_r <= '0;
     end else begin
       now_r <= now_r + 1'b1;
@@ -169,7 +178,7 @@ module hth_sched
       .TIME_W(TIME_W)
   ) u_queue (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_enable    (i_enable),
       .i_now       (now_r),
       .i_push_valid(i_frm_valid),
@@ -217,7 +226,7 @@ module hth_sched
       .WINDOW_W(WINDOW_W)
   ) u_resv (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_enable    (i_enable),
       .i_resv_cfg  (i_resv_cfg),
       .i_now       (now_r),
@@ -234,7 +243,7 @@ module hth_sched
 
   // Take the smallest N of the channels in the mix from their last frames
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       last_log2n_r <= '0;
       seen_r       <= '0;
       nmin_r       <= LOG2N_W'(LOG2N_MAX);
@@ -257,7 +266,7 @@ module hth_sched
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       share_r <= 1'b0;
     end else begin
       share_r <= i_hist_share;
@@ -266,7 +275,7 @@ module hth_sched
 
   // Register the charged cost of every head
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       charge_r <= '0;
     end else begin
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -338,7 +347,7 @@ module hth_sched
 
   // Bill a round-robin frame its charged cost, which already holds the unload wait it can cause
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       bill_valid_r <= '0;
       bill_ch_r    <= '0;
       bill_cost_r  <= '0;
@@ -367,7 +376,7 @@ module hth_sched
       .CHARGE_MAX(CHARGE_MAX)
   ) u_drr (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n),
       .i_enable     (i_enable),
       .i_resv_cfg   (i_resv_cfg),
       .i_drr_head   (drr_head),
@@ -382,7 +391,7 @@ module hth_sched
 
   // Register one pick per engine, the reserved class first
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       pick_valid_r  <= '0;
       pick_ch_r     <= '0;
       pick_resv_r   <= '0;
@@ -417,7 +426,7 @@ module hth_sched
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       offer_valid_r <= '0;
       offer_ch_r    <= '0;
       offer_resv_r  <= '0;
@@ -446,7 +455,7 @@ module hth_sched
 
   // Follow each engine from accept to unload
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       busy_r           <= '0;
       accept_tag_r     <= '0;
       done_tag_r       <= '0;
@@ -482,7 +491,7 @@ module hth_sched
 
   // Follow the last dispatched frame of each channel
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       pred_state_r <= {NUM_CH{PRED_IDLE}};
       pred_eng_r   <= '0;
       pred_tag_r   <= '0;
@@ -540,7 +549,7 @@ module hth_sched
       .CNT_W    (CNT_W)
   ) u_hold (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n),
       .i_enable     (i_enable),
       .i_push_taken (push_taken),
       .i_push_desc  (i_frm_desc),
@@ -566,7 +575,7 @@ module hth_sched
 
   // Flag every channel with a frame, report or decision still here, a cycle late from a flop
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       busy_out_r <= '0;
     end else begin
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -588,23 +597,23 @@ module hth_sched
 `ifndef SYNTHESIS
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_check_eng
     a_offer_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       o_disp_valid[e] && !i_disp_ready[e] |=> o_disp_valid[e] && $stable(
         o_disp_desc[e]
     ))
     else $error("hth_sched: offer to engine %0d withdrawn or changed", e);
     a_offer_busy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_disp_valid[e] |-> !busy_r[e])
+    assert property (@(posedge i_clk) disable iff (!rst_n) o_disp_valid[e] |-> !busy_r[e])
     else $error("hth_sched: offer to busy engine %0d", e);
     a_done_busy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eng_stat[e].frame_done |-> busy_r[e])
+    assert property (@(posedge i_clk) disable iff (!rst_n) i_eng_stat[e].frame_done |-> busy_r[e])
     else $error("hth_sched: frame_done from idle engine %0d", e);
     a_in_flight :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       TAG_W'(accept_tag_r[e] - unload_tag_r[e]) <= TAG_W'(2))
     else $error("hth_sched: more than two frames in flight on engine %0d", e);
     a_bill_cost :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       accepted[e] && !offer_resv_r[e] |=> bill_valid_r[e] && bill_cost_r[e] == $past(
         accept_cost[e]
     ) && bill_cost_r[e] != '0)
@@ -612,18 +621,18 @@ module hth_sched
   end
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_check_desc
     a_offer_desc :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       o_disp_valid[e] |-> o_disp_desc[e] == head_desc[offer_ch_r[e]] && head_valid[offer_ch_r[e]])
     else $error("hth_sched: offered descriptor on engine %0d is not its channel's head", e);
   end
   a_offer_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     !(offer_valid_r[0] && offer_valid_r[NUM_ENG-1] && offer_ch_r[0] == offer_ch_r[NUM_ENG-1]
       && NUM_ENG > 1))
   else $error("hth_sched: one head offered to two engines");
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check_ch
     a_busy_queued :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       head_valid[ch] || pending[ch] || push_taken[ch] |=> o_busy[ch])
     else $error("hth_sched: channel %0d holds frames and is not busy", ch);
   end
@@ -633,15 +642,15 @@ module hth_sched
   else $error("hth_sched: a charge or time estimate does not fit %0d bits", REM_W);
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check_charge
     a_charge_fits :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       head_valid[ch] |=> 32'(charge_r[ch]) <= CHARGE_MAX)
     else $error("hth_sched: charge of channel %0d above the largest charged cost", ch);
     a_estimate_fits :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pred_rem_r[ch]) <= ESTIMATE_MAX)
+    assert property (@(posedge i_clk) disable iff (!rst_n) 32'(pred_rem_r[ch]) <= ESTIMATE_MAX)
     else $error("hth_sched: time estimate of channel %0d above its largest value", ch);
   end
   a_desc_channel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     i_frm_valid |-> i_frm_desc.cfg.log2n >= LOG2N_W'(LOG2N_MIN) &&
       i_frm_desc.cfg.log2n <= LOG2N_W'(LOG2N_MAX))
   else $error("hth_sched: descriptor with log2(N) %0d out of range", i_frm_desc.cfg.log2n);

@@ -14,6 +14,15 @@ module hth_window
     input  coef_wr_t i_coef_wr
 );
 
+  logic rst_n;
+
+  // Registered reset
+  hth_rst_dist u_rst_dist (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
+  );
+
   localparam int unsigned CW_W = 4;
   localparam int unsigned CADDR_W = 11;
   localparam int unsigned CBANKS = 8;
@@ -28,7 +37,7 @@ module hth_window
   logic [     2:0] hand;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       wheel_r <= '0;
     end else begin
       wheel_r <= wheel_r + 1'b1;
@@ -52,7 +61,7 @@ module hth_window
         .CADDR_W(CADDR_W)
     ) u_coef (
         .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
+        .i_rst_n    (rst_n),
         .i_wheel    (wheel_r),
         .i_go       (i_stream[e].go),
         .i_log2n    (i_stream[e].req.log2n),
@@ -83,10 +92,10 @@ module hth_window
   end
 
   assign wr_go           = wr_valid_r && bank_free[wr_addr_r[2:0]];
-  assign o_coef_wr_ready = !wr_valid_r && i_rst_n;
+  assign o_coef_wr_ready = !wr_valid_r && rst_n;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       wr_valid_r <= 1'b0;
     end else if (i_coef_wr_valid && o_coef_wr_ready) begin
       wr_valid_r <= 1'b1;
@@ -154,7 +163,7 @@ module hth_window
 
   // Return words to their streams
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       ret_valid_r <= '0;
     end else begin
       ret_valid_r <= rd_valid;
@@ -199,7 +208,7 @@ module hth_window
   s1_stream_t [NUM_ENG-1:0]                             out_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       in_valid_r   <= '0;
       in_last_r    <= '0;
       part_valid_r <= '0;
@@ -237,8 +246,8 @@ module hth_window
   always_comb begin
     o_s1 = out_r;
     for (int e = 0; e < NUM_ENG; e++) begin
-      o_s1[e].valid = out_r[e].valid && i_rst_n;
-      o_s1[e].last  = out_r[e].last && i_rst_n;
+      o_s1[e].valid = out_r[e].valid && rst_n;
+      o_s1[e].last  = out_r[e].last && rst_n;
     end
   end
 
@@ -251,7 +260,7 @@ module hth_window
     assign rel = (QTR < 2) ? 2'(rd_addr[r][2:0] - hand - 3'(2 * ENG))
                            : 2'(rd_addr[r][2:0] + hand - 3'(2 * ENG));
     a_owned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       rd_valid[r] |-> (rel == 2'd0) && (wheel_r[0] == 1'(QTR >= 2)))
     else $error("hth_window: stream %0d read off its slot", r);
   end
@@ -263,14 +272,14 @@ module hth_window
       end
     end
     a_one_access :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+    assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(
         {readers, wr_go && (wr_addr_r[2:0] == 3'(b))}
     ))
     else $error("hth_window: bank %0d accessed twice", b);
   end
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_eng_chk
     a_lead :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
       i_stream[e].go |-> ##GO_LEAD i_stream[e].valid)
     else $error("hth_window: engine %0d data not %0d cycles after go", e, GO_LEAD);
   end
@@ -287,11 +296,11 @@ module hth_window
       end
     end
     a_input_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) out_r[e].valid |-> in_range)
+    assert property (@(posedge i_clk) disable iff (!rst_n) out_r[e].valid |-> in_range)
     else $error("hth_window: engine %0d stage-1 input outside +/-131070", e);
   end
   a_wr_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     i_coef_wr_valid && !o_coef_wr_ready |=> i_coef_wr_valid && $stable(
       i_coef_wr
   ))

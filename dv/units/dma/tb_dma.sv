@@ -121,10 +121,18 @@ module tb_dma;
     end
   end
 
+  // Model the unit's registered reset, which starts a clock after rst_n falls and ends two
+  // clocks after it rises. The source and register models follow it, as the neighbouring units
+  // do in the block, and the AXI memory follows rst_n.
+  logic [1:0] reset_lag_r = '0;
+  logic       unit_rst_n;
+  always @(posedge clk) reset_lag_r <= rst_n ? {reset_lag_r[0], 1'b1} : 2'b00;
+  assign unit_rst_n = reset_lag_r[1];
+
   // Capture reader model and checker
   tb_dma_caps u_caps (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n),
       .cycle    (cycle),
       .cap_ready(cap_ready),
       .evt      (evt),
@@ -294,7 +302,7 @@ module tb_dma;
   int unsigned first_ch[NUM_SRC], first_beats[NUM_SRC], first_id[NUM_SRC];
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       for (int s = 0; s < NUM_SRC; s++) begin
         if (first_seen[s]) begin
           int unsigned c;
@@ -463,7 +471,7 @@ module tb_dma;
   logic [NUM_CH-1:0][RING_IDX_W-1:0] prod_seen;
   always @(posedge clk) begin
     ch_reset_seen <= ch_reset;
-    if (rst_n && ch_reset_seen == '0) begin
+    if (unit_rst_n && ch_reset_seen == '0) begin
       for (int c = 0; c < NUM_CH; c++) begin
         if (evt[c].record_drop) n_drop_evt[c]++;
         if (evt[c].cfg_err) n_cfgerr_evt[c]++;
@@ -514,7 +522,7 @@ module tb_dma;
     end
     prod_seen <= prod_idx;
     // A channel with a record taken and not yet published must be busy
-    if (rst_n) begin
+    if (unit_rst_n) begin
       for (int c = 0; c < NUM_CH; c++) begin
         if (pending[c].size() > 0 && !evt[c].record_done && !busy[c])
           fail($sformatf("ch %0d not busy with %0d records unpublished", c, pending[c].size()));
@@ -529,14 +537,14 @@ module tb_dma;
   // Remember the beats taken, whose channel must be busy from the next cycle
   always @(posedge clk) begin
     for (int s = 0; s < NUM_SRC; s++) begin
-      take_seen[s] <= rst_n && rec_valid[s] && rec_ready[s];
+      take_seen[s] <= unit_rst_n && rec_valid[s] && rec_ready[s];
       take_ch[s]   <= rec[s].ch;
     end
   end
 
   // Consumer: reads published slots at a varying pace
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       cons_idx <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
@@ -550,7 +558,7 @@ module tb_dma;
 
   // Reset values of the AXI outputs
   always @(posedge clk) begin
-    if (!rst_n && cycle > 1 && (awvalid || wvalid || bready))
+    if ((!rst_n || !unit_rst_n) && cycle > 1 && (awvalid || wvalid || bready))
       fail("AXI valid or ready high in reset");
   end
 
@@ -625,17 +633,18 @@ module tb_dma;
     busy_ch[1] = -1;
     for (int i = 0; i < 6; i++) begin
       @(posedge clk);
-      if (rec_ready != '0 || cap_ready != '0)
+      if (i > 0 && (rec_ready != '0 || cap_ready != '0))
         fail($sformatf("record or capture ready high in reset cycle %0d", i));
-      if (i > 0 && busy != '0) fail($sformatf("busy %b in reset cycle %0d", busy, i));
+      if (i > 1 && busy != '0) fail($sformatf("busy %b in reset cycle %0d", busy, i));
     end
     rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
   endtask
 
   // Both a record beat and a capture beat must be taken in the first cycle after reset
   always @(posedge clk) begin
-    rst_q <= rst_n;
-    if (rst_n && !rst_q && check_first_cycle) begin
+    rst_q <= unit_rst_n;
+    if (unit_rst_n && !rst_q && check_first_cycle) begin
       if (rec_valid[0] && rec_ready[0]) n_first_taken++;
       if (cap_valid && cap_ready[cap.ch]) n_first_taken++;
     end
@@ -1009,10 +1018,10 @@ module tb_dma;
     hist.data = hist_beat_data(hist_next_id, 2, 0);
     for (int i = 0; i < 6; i++) begin
       #1;
-      if (hist_ready) fail($sformatf("histogram ready high in reset cycle %0d", i));
+      if (i > 0 && hist_ready) fail($sformatf("histogram ready high in reset cycle %0d", i));
       @(posedge clk);
       #1;
-      if (i > 0 && (hist_done != '0 || hist_evt != '0 || hist_prod_idx != '0))
+      if (i > 1 && (hist_done != '0 || hist_evt != '0 || hist_prod_idx != '0))
         fail($sformatf("histogram outputs active in reset cycle %0d", i));
     end
     // Forget what the models expected of the abandoned records
@@ -1023,6 +1032,7 @@ module tb_dma;
     exp_acked.delete();
     @(negedge clk);
     rst_n = 1'b1;
+    repeat (2) @(posedge clk);
     #1;
     taken_first = hist_ready;
     @(posedge clk);
@@ -1563,7 +1573,7 @@ module tb_dma;
     chain_share = $test$plusargs("hist_share");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (3) @(posedge clk);
     ch_reset <= '1;
     @(posedge clk);
     ch_reset <= '0;

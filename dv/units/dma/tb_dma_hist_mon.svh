@@ -1,7 +1,7 @@
 // Histogram monitors of the DMA testbench, included in tb_dma after its main process
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       if (hist_first_seen) begin
         int unsigned c;
         hist_rec_t e;
@@ -58,7 +58,7 @@
 
   // Publication, done pulses and events
   always @(posedge clk) begin
-    if (rst_n && ch_reset_seen == '0) begin
+    if (unit_rst_n && ch_reset_seen == '0) begin
       for (int c = 0; c < NUM_CH; c++) begin
         bit published;
         published = (hist_prod_idx[c] != hist_prod_seen[c]);
@@ -118,7 +118,7 @@
 
   // Histogram consumer at its own pace
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       hist_cons_idx <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
@@ -132,7 +132,7 @@
 
   // Never take a histogram beat while a histogram burst waits for its grant
   always @(posedge clk) begin
-    if (rst_n && hist_valid && hist_ready && dut.cand_valid[3] && !dut.grant[3]) begin
+    if (unit_rst_n && hist_valid && hist_ready && dut.cand_valid[3] && !dut.grant[3]) begin
       hist_held_takes++;
       fail("histogram beat taken while a histogram burst waits");
     end
@@ -140,7 +140,7 @@
 
   // Share: count the grants of the other sources while a histogram burst is ready
   always @(posedge clk) begin
-    if (rst_n && share_count && dut.issue) begin
+    if (unit_rst_n && share_count && dut.issue) begin
       if (dut.grant[3]) begin
         share_hist_grants++;
         if (share_run > share_run_max) share_run_max = share_run;
@@ -158,11 +158,11 @@
 
   // Count records published from the reorder window
   always @(posedge clk) begin
-    if (rst_n) n_flagged_pubs += $countones(dut.pub_flagged);
+    if (unit_rst_n) n_flagged_pubs += $countones(dut.pub_flagged);
   end
 
   // Busy must not see histogram records
   always @(posedge clk) begin
-    if (rst_n && hist_busy_check && busy != '0)
+    if (unit_rst_n && hist_busy_check && busy != '0)
       fail($sformatf("busy %b with only histogram records in the DMA", busy));
   end

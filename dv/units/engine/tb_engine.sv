@@ -413,12 +413,19 @@ module tb_engine;
     s1.prod  <= '0;
   endtask
 
+  // Model the unit's registered reset, which starts a clock after rst_n falls and ends two
+  // clocks after it rises
+  logic [1:0] reset_lag_r = '0;
+  logic       unit_rst_n;
+  always @(posedge clk) reset_lag_r <= rst_n ? {reset_lag_r[0], 1'b1} : 2'b00;
+  assign unit_rst_n = reset_lag_r[1];
+
   // Nothing is offered or taken in reset after its first edge, and busy is low throughout
   int   reset_cycles = 0;
   logic rst_n_past = 1'b0;
   always @(posedge clk) begin
-    rst_n_past <= rst_n;
-    if (!rst_n && cycle > 8) begin
+    rst_n_past <= unit_rst_n;
+    if (!unit_rst_n && cycle > 8) begin
       reset_cycles++;
       if (busy != '0) fail("busy in reset");
       if (!rst_n_past && (disp_ready || s1_req_valid || ul_valid))
@@ -439,7 +446,7 @@ module tb_engine;
   // Sink the unload with random back-pressure and compare every bin
   int row_index = 0;
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       check_busy();
       if (ul_valid && ul_ready) begin
         if (pending.size() == 0) begin
@@ -492,7 +499,7 @@ module tb_engine;
 
   // Time each frame from its stream to frame_done
   always @(posedge clk) begin
-    if (rst_n && stat.frame_done) begin
+    if (unit_rst_n && stat.frame_done) begin
       if (computing.size() == 0) begin
         fail("frame_done with no frame computing");
       end else begin
@@ -509,7 +516,7 @@ module tb_engine;
   int done = 0;
   int unloaded = 0;
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       issued += stat.s1_issued;
       done += stat.frame_done;
       unloaded += stat.unload_done;

@@ -49,6 +49,13 @@ module tb_persist;
       .o_evt        (evt)
   );
 
+  // Model the unit's registered reset, which starts a clock after rst_n falls and ends two
+  // clocks after it rises
+  logic [1:0] reset_lag_r = '0;
+  logic       unit_rst_n;
+  always @(posedge clk) reset_lag_r <= rst_n ? {reset_lag_r[0], 1'b1} : 2'b00;
+  assign unit_rst_n = reset_lag_r[1];
+
   // Clock and watchdog
   initial begin
     clk = 1'b0;
@@ -201,7 +208,7 @@ module tb_persist;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       for (int p = 0; p < NUM_ENG; p++) begin
         if (pt[p].valid) begin
           if (cur_frame[p] == null) begin
@@ -239,7 +246,7 @@ module tb_persist;
 
   // Tie each skip event to the frame that started SKIP_LAT cycles before
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       for (int c = 0; c < NUM_CH; c++) begin
         if (evt[c].frame_skip) begin
           if (ref_last[c] == null || ref_last[c].first_cycle + SKIP_LAT != cycle ||
@@ -270,7 +277,7 @@ module tb_persist;
 
   always @(posedge clk) begin
     hist_done <= '0;
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       rec_beats.delete();
       done_at.delete();
       done_ch.delete();
@@ -559,7 +566,7 @@ module tb_persist;
   // A histogram that turns off ends when the channel has no frame left
   int unsigned quiet_cycles[NUM_CH];
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       for (int c = 0; c < NUM_CH; c++) begin
         quiet_cycles[c] = ch_busy[c] ? 0 : quiet_cycles[c] + 1;
         if (ref_pend_valid[c] && !ref_pend[c].en && quiet_cycles[c] >= 3 &&
@@ -581,7 +588,7 @@ module tb_persist;
 
   // Busy checks
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       for (int c = 0; c < NUM_CH; c++) begin
         if (evt[c].freed) begin
           n_freed[c]++;
@@ -885,6 +892,7 @@ module tb_persist;
     for (int p = 0; p < NUM_ENG; p++) cur_frame[p] = null;
     @(negedge clk);
     rst_n = 1'b1;
+    repeat (2) @(negedge clk);
   endtask
 
   // Directed cases
@@ -906,7 +914,7 @@ module tb_persist;
   // Count the clocks in which both pipelines update cells
   int unsigned both_updating;
   always @(posedge clk) begin
-    if (rst_n && |dut.upd_rd_en[1:0] && |dut.upd_rd_en[3:2]) both_updating++;
+    if (unit_rst_n && |dut.upd_rd_en[1:0] && |dut.upd_rd_en[3:2]) both_updating++;
   end
 
   task automatic test_b2b();

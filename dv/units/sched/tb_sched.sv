@@ -10,6 +10,7 @@ module tb_sched;
   localparam int unsigned TIME_MASK = 32'h00FF_FFFF;
   localparam int unsigned IDLE_SLACK = 12;
   localparam int unsigned DIP_ROUNDS = 6;
+  localparam int unsigned EARLY_FRAMES_MIN = 10;
   // Raw unload of the Admission section with the histogram share off, N (column) by N_min (row)
   localparam int unsigned RAW_U[8][8] = '{
       '{300, 406, 650, 1065, 1975, 3531, 6916, 9736},
@@ -40,6 +41,7 @@ module tb_sched;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic unit_rst_n;
   always #5 clk = ~clk;
 
   logic        [ NUM_CH-1:0]             enable;
@@ -83,12 +85,19 @@ module tb_sched;
       .o_evt       (evt)
   );
 
+  // Model the unit's registered reset, which starts a clock after rst_n falls and ends two
+  // clocks after it rises. The engine and intake models and the checkers follow it, as the
+  // neighbouring units do in the block.
+  logic [1:0] reset_lag_r = '0;
+  always @(posedge clk) reset_lag_r <= rst_n ? {reset_lag_r[0], 1'b1} : 2'b00;
+  assign unit_rst_n = reset_lag_r[1];
+
   // Service bound as a concurrent assertion, the mix supplied by the testbench
   hth_formal_sched_bound #(
       .WAIT_W(WAIT_W)
   ) u_bound (
       .i_clk       (clk),
-      .i_rst_n     (rst_n),
+      .i_rst_n     (unit_rst_n),
       .i_check     (bound_check),
       .i_bound     (bound_cycles),
       .i_disp_valid(disp_valid),
@@ -103,7 +112,7 @@ module tb_sched;
       .WAIT_W(WAIT_W)
   ) u_free_bound (
       .i_clk       (clk),
-      .i_rst_n     (rst_n),
+      .i_rst_n     (unit_rst_n),
       .i_check     (free_check),
       .i_bound     (free_cycles),
       .i_disp_valid(disp_valid),
@@ -187,6 +196,7 @@ module tb_sched;
   int unsigned unload_takes = 0;
   int unsigned dr2_violations = 0;
   int unsigned early_frames = 0;
+  int unsigned early_phase_frames = 0;
   int unsigned early_max = 0;
   int unsigned early_excess_max = 0;
   int unsigned rule_violations = 0;
@@ -688,7 +698,7 @@ module tb_sched;
 
   // Clocked model: check outputs of the previous cycle, then apply this edge's events
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       int unsigned now;
       now = int'(dut.now_r);
       cycle++;
@@ -1075,7 +1085,7 @@ module tb_sched;
 
   // Judge each new round-robin offer against the view of the cycle in which it was picked
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       turn_offer_seen = '0;
       turn_history    = 0;
       turn_last_valid = 1'b0;
@@ -1152,7 +1162,7 @@ module tb_sched;
   int unsigned quantum_older      [NUM_CH];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
         last_charge_max[ch] = 0;
         quantum_seen[ch] = quantum_of(ch);
@@ -1212,7 +1222,7 @@ module tb_sched;
 
   // Decisions of armed frames, one a cycle per channel at most
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       decided <= '0;
     end else begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -1228,7 +1238,7 @@ module tb_sched;
 
   // Engine models following the status contract
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       for (int e = 0; e < NUM_ENG; e++) begin
         phase[e] <= ENG_IDLE;
         held[e] <= 1'b0;
@@ -1316,7 +1326,7 @@ module tb_sched;
 
   // Frame source: periodic channels when due, else random channels
   always @(posedge clk) begin
-    if (!rst_n && !reset_pushes && !first_push) begin
+    if (!unit_rst_n && !reset_pushes && !first_push) begin
       frm_valid <= 1'b0;
       frm_desc  <= '0;
     end else begin
@@ -1383,7 +1393,7 @@ module tb_sched;
 
   // Enable changes
   always @(posedge clk) begin
-    if (rst_n && flipping && ($urandom % 3000) == 0) begin
+    if (unit_rst_n && flipping && ($urandom % 3000) == 0) begin
       int unsigned ch;
       ch = $urandom % NUM_CH;
       enable[ch] <= 1'b0;
@@ -2059,6 +2069,31 @@ module tb_sched;
 
     check_conservation();
 
+    // Backlog one channel with raw 4096-point frames, so that each successor is picked while
+    // its predecessor still computes and then races the predecessor's stalled unload
+    if (stall_mode) begin
+      int unsigned early_before;
+      start_phase("early-finish phase, raw 4096-point frames of one channel backlogged");
+      early_before = early_frames;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        push_permille[ch] = 0;
+        arm_now[ch] = 1'b0;
+      end
+      push_permille[0] = 50;
+      fixed_log2n[0] = 12;
+      raw_always[0] = 1'b1;
+      pushing = 1'b1;
+      repeat (cycles_run / 2) @(posedge clk);
+      drain("drain after the early-finish phase");
+      raw_always[0] = 1'b0;
+      early_phase_frames = early_frames - early_before;
+      $display("sched: %0d frames of channel 0 dispatched, %0d finished before their predecessor unloaded",
+               phase_dispatched[0], early_phase_frames);
+      if (early_phase_frames < EARLY_FRAMES_MIN)
+        fail($sformatf("only %0d frames finished early in the early-finish phase", early_phase_frames));
+      check_conservation();
+    end
+
     // Reset in mid-traffic, then a push in the first cycle after it
     start_phase("phase 9, reset under load");
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -2078,11 +2113,13 @@ module tb_sched;
     if (disp_valid != '0) fail("offer to an engine in reset");
     reset_model();
     resets++;
-    first_push = 1'b1;
     @(posedge clk);
     rst_n <= 1'b1;
     reset_pushes = 1'b0;
     @(posedge clk);
+    #1;
+    first_push = 1'b1;
+    repeat (2) @(posedge clk);
     #1;
     if (first_push) fail("no push in the first cycle after the reset");
     if (queue_m[0].size() == 0 || queue_m[0][0].seq != first_seq) begin

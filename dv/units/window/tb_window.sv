@@ -184,10 +184,17 @@ module tb_window;
     use_on[e] = 0;
   endtask
 
-  // Nothing is offered or taken while in reset
+  // Model the unit's registered reset, which starts a clock after rst_n falls and ends two
+  // clocks after it rises
+  logic [1:0] reset_lag_r = '0;
+  logic       unit_rst_n;
+  always @(posedge clk) reset_lag_r <= rst_n ? {reset_lag_r[0], 1'b1} : 2'b00;
+  assign unit_rst_n = reset_lag_r[1];
+
+  // Nothing is offered or taken while the unit is in reset
   int unsigned reset_cycles = 0;
   always @(posedge clk) begin
-    if (!rst_n && cycle > 8) begin
+    if (!unit_rst_n && cycle > 8) begin
       reset_cycles++;
       if (coef_ready) fail("table write ready in reset");
       for (int e = 0; e < NUM_ENG; e++) begin
@@ -223,7 +230,7 @@ module tb_window;
       use_on[e] = 0;
     end
     rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (3) @(posedge clk);
     if (!coef_ready) fail("table write not taken in the first cycle after reset");
     table_model[3][10] = 16'h6000;
     table_model[3][11] = 16'h2000;
