@@ -41,10 +41,13 @@
 #define R_POST 0x54
 #define R_HIST_CFG 0x58
 #define R_HIST_PERIOD 0x5C
+#define R_ZOOM_CFG 0x60
+#define R_ZOOM_FREQ 0x64
+#define R_ZOOM_COMMITTED 0xA8
 #define R_COMMITTED 0x80
 #define R_CONS_IDX 0xE4
 
-#define SHADOW_REGS 8
+#define SHADOW_REGS 10
 #define STATIC_REGS 9
 
 enum { KIND_TRACE = 1, KIND_RAW = 2, KIND_CAPTURE = 3 };
@@ -68,15 +71,17 @@ enum {
   FLAG_HIT = 1 << 1,
   FLAG_RESTART = 1 << 2,
   FLAG_FIRED = 1 << 3,
-  FLAG_TRUNCATED = 1 << 4
+  FLAG_TRUNCATED = 1 << 4,
+  FLAG_ZOOM_CUT = 1 << 7
 };
 
 enum { MODE_CLEAR, MODE_EXP, MODE_BLOCK, MODE_MAX, MODE_MIN };
 
 static const uint32_t shadow_mask[SHADOW_REGS] = {0x003F031Fu, 0x00003FFFu, 0x0000F73Fu,
                                                    0x00000001u, 0x00007FFFu, 0x0000FFFFu,
-                                                   0xFFFF0FF1u, 0x0000FFFFu};
-static const uint32_t shadow_reset[SHADOW_REGS] = {0x6u, 64u, 0x3u, 0u, 0u, 0u, 0x40u, 1u};
+                                                   0xFFFF0FF1u, 0x0000FFFFu, 0x000007F1u,
+                                                   0xFFFFFFFFu};
+static const uint32_t shadow_reset[SHADOW_REGS] = {0x6u, 64u, 0x3u, 0u, 0u, 0u, 0x40u, 1u, 0u, 0u};
 static const uint32_t static_mask[STATIC_REGS] = {0x00007F3Fu, 0x3FFF1FFFu, 0xFFFFFFFFu,
                                                    0xFFFF001Fu, 0xFFFFFFFFu, 0xFFFFFFFFu,
                                                    0x000007FFu, 0x000FFFFFu, 0x0000FFFFu};
@@ -93,6 +98,7 @@ typedef struct {
   int hop;
   int log2p, detector, mode, avg_shift;
   int arm, pre, post;
+  int zoom_set;
 } cfg_t;
 
 typedef struct {
@@ -127,6 +133,12 @@ typedef struct {
   int restart_pending;
   uint32_t block_count;
   int carried_flags;
+
+  /* zoom restarts since the reset, and the cut of the next capture */
+  uint32_t zoom_count;
+  uint32_t fire_count;
+  int cut_flag;
+  uint32_t cut_offset;
   int32_t trace[NMAX];
   int32_t sample[NMAX];
 
@@ -452,7 +464,7 @@ void hth_m_reg_write(int ch, int offset, int value) {
   if (offset >= R_FS_PART && offset <= R_QUANTUM && (offset & 3) == 0) {
     int i = (offset - R_FS_PART) / 4;
     c->stat[i] = word & static_mask[i];
-  } else if (offset >= R_FFT_CFG && offset <= R_HIST_PERIOD && (offset & 3) == 0) {
+  } else if (offset >= R_FFT_CFG && offset <= R_ZOOM_FREQ && (offset & 3) == 0) {
     int i = (offset - R_FFT_CFG) / 4;
     c->shadow[i] = word & shadow_mask[i];
   } else if (offset == R_CONS_IDX) {
@@ -465,10 +477,12 @@ int hth_m_reg_read(int ch, int offset) {
   if (!c) return 0;
   if (offset >= R_FS_PART && offset <= R_QUANTUM && (offset & 3) == 0)
     return (int)c->stat[(offset - R_FS_PART) / 4];
-  if (offset >= R_FFT_CFG && offset <= R_HIST_PERIOD && (offset & 3) == 0)
+  if (offset >= R_FFT_CFG && offset <= R_ZOOM_FREQ && (offset & 3) == 0)
     return (int)c->shadow[(offset - R_FFT_CFG) / 4];
   if (offset >= R_COMMITTED && offset <= R_COMMITTED + R_HIST_PERIOD - R_FFT_CFG && (offset & 3) == 0)
     return (int)c->committed[(offset - R_COMMITTED) / 4];
+  if (offset == R_ZOOM_COMMITTED || offset == R_ZOOM_COMMITTED + 4)
+    return (int)c->committed[(R_ZOOM_CFG - R_FFT_CFG + offset - R_ZOOM_COMMITTED) / 4];
   if (offset == R_CONS_IDX) return (int)c->cons_idx;
   return 0;
 }
@@ -486,6 +500,7 @@ static void decode(const uint32_t *set, cfg_t *cfg) {
   cfg->arm = set[3] & 1;
   cfg->pre = set[4] & 0x7FFF;
   cfg->post = set[5] & 0xFFFF;
+  cfg->zoom_set = (set[8] & 1) | ((set[8] >> 3) & 0x1E) | ((set[8] >> 3) & 0xE0);
 }
 
 static int payload_bytes(const cfg_t *cfg) {
@@ -505,6 +520,7 @@ static int set_valid(const uint32_t *set) {
   if (n_points == NMAX && ((cfg.win_table & 1) != 0 || cfg.win_base != 0)) return 0;
   if (n_points < NMAX && 32 * cfg.win_base + n_points / 2 > TABLE_SIZE) return 0;
   if (cfg.arm && cfg.raw) return 0;
+  if (((set[8] >> 4) & 0xF) > 8) return 0;
   return 1;
 }
 
@@ -532,11 +548,16 @@ static int set_fits(const chan_t *c, const uint32_t *set) {
   return 1;
 }
 
+static int zoom_changed(const uint32_t *old_set, const uint32_t *new_set) {
+  return old_set[8] != new_set[8] || old_set[9] != new_set[9];
+}
+
 static int restart_needed(const uint32_t *old_set, const uint32_t *new_set) {
   cfg_t a, b;
   decode(old_set, &a);
   decode(new_set, &b);
-  return a.log2n != b.log2n || a.log2p != b.log2p || a.detector != b.detector || a.mode != b.mode;
+  return a.log2n != b.log2n || a.log2p != b.log2p || a.detector != b.detector || a.mode != b.mode ||
+         zoom_changed(old_set, new_set);
 }
 
 static void take_set(chan_t *c, const uint32_t *set) {
@@ -938,6 +959,8 @@ int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg
   set[5] = (uint32_t)post;
   set[6] = c->shadow[6];
   set[7] = c->shadow[7];
+  set[8] = c->shadow[8];
+  set[9] = c->shadow[9];
   for (i = 0; i < SHADOW_REGS; i++) set[i] &= shadow_mask[i];
 
   if (c->draining || !set_valid(set) || (c->enabled && !set_fits(c, set))) {
@@ -1240,6 +1263,7 @@ int hth_m_enable(int ch) {
   if ((tr_base & 7) != 0 || tr_base + tr_size > MASK_POINTS || tr_size < (1u << cfg.log2p)) return 0;
   if ((ring_base & 63) != 0 || (c->stat[(R_CAP_BASE - R_FS_PART) / 4] & 63) != 0) return 0;
   if (slot_log2 < 6 || slot_log2 > 20 || slot_count < 2) return 0;
+  if ((ring_base & ((slot_log2 < 12 ? 1u << slot_log2 : 4096u) - 1)) != 0) return 0;
   if ((uint64_t)ring_base + ((uint64_t)slot_count << slot_log2) > ((uint64_t)1 << 32)) return 0;
   if (!set_fits(c, c->committed)) return 0;
 
@@ -1274,6 +1298,7 @@ int hth_m_enable(int ch) {
   c->late_count = 0;
   c->drain_frames = 0;
   c->restart_pending = 1;
+  c->zoom_count = (c->zoom_count + 1) & 0xFF;
   c->block_count = 0;
   c->carried_flags = 0;
   c->cons_idx = 0;
@@ -1368,6 +1393,7 @@ static void build_header(uint8_t *h, const chan_t *c, int ch, const cfg_t *cfg, 
   h[26] = (uint8_t)cfg->avg_shift;
   h[27] = (uint8_t)cfg->win_table;
   put16(h + 28, (uint32_t)cfg->hop);
+  h[30] = (uint8_t)cfg->zoom_set;
   for (i = 0; i < PEAKS; i++) put32(h + 32 + 4 * i, 0x0000FFFFu);
 }
 
@@ -1440,6 +1466,7 @@ int hth_m_frame_run(int ch, int seq, long long stamp, int discont) {
 
   /* Take a pending commit at this frame start */
   if (c->pending) {
+    if (zoom_changed(c->committed, c->staged)) c->zoom_count = (c->zoom_count + 1) & 0xFF;
     take_set(c, c->staged);
     c->pending = 0;
   }
@@ -1492,6 +1519,7 @@ int hth_m_frame_run(int ch, int seq, long long stamp, int discont) {
     c->fire = 1;
     c->fired = 1;
     memcpy(c->fire_set, set, sizeof(c->fire_set));
+    c->fire_count = c->zoom_count;
     c->fire_seq = seq;
     c->fire_stamp = stamp;
   }
@@ -1610,7 +1638,7 @@ int hth_m_capture_run(int ch, int count, int truncated) {
   if (count < 0) count = 0;
   if (count > CAP_MAX) count = CAP_MAX;
   build_header(c->cap_rec, c, ch, &cfg, KIND_CAPTURE, c->fire_seq, c->fire_stamp,
-               FLAG_FIRED | (truncated ? FLAG_TRUNCATED : 0));
+               FLAG_FIRED | (truncated ? FLAG_TRUNCATED : 0) | (c->cut_flag ? FLAG_ZOOM_CUT : 0));
   put32(c->cap_rec + 20, (uint32_t)(4 * count));
 
   /* Replace the trace fields with PRE, POST and HOP, and clear the peaks */
@@ -1618,6 +1646,10 @@ int hth_m_capture_run(int ch, int count, int truncated) {
   put16(c->cap_rec + 24, (uint32_t)cfg.pre);
   put16(c->cap_rec + 26, (uint32_t)cfg.post);
   put16(c->cap_rec + 28, (uint32_t)cfg.hop);
+  c->cap_rec[30] = (uint8_t)cfg.zoom_set;
+  put32(c->cap_rec + 32, c->cut_offset);
+  c->cut_flag = 0;
+  c->cut_offset = 0;
   for (i = 0; i < count; i++) put32(c->cap_rec + HDR_BYTES + 4 * i, c->cap_sample[i]);
   c->cap_len = HDR_BYTES + 4 * count;
   return c->cap_len;
@@ -1641,6 +1673,18 @@ int hth_m_capture_pre(int ch) {
 int hth_m_capture_post(int ch) {
   chan_t *c = chan_at(ch);
   return c ? (int)(c->fire_set[5] & 0xFFFF) : 0;
+}
+
+void hth_m_capture_cut(int ch, int offset) {
+  chan_t *c = chan_at(ch);
+  if (!c) return;
+  c->cut_flag = 1;
+  c->cut_offset = (uint32_t)offset;
+}
+
+int hth_m_zoom_count(int ch) {
+  chan_t *c = chan_at(ch);
+  return c ? (int)c->zoom_count : 0;
 }
 
 /* Round-robin turn order */

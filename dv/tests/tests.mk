@@ -1,7 +1,7 @@
 # Top-level tests
 
 TOP_TB_FILES := -f rtl/hth_rtsa.f -f dv/tb/tb.f
-TOP_TB_C     := dv/model/hth_model.c dv/model/hth_model_hist.c
+TOP_TB_C     := dv/model/hth_model.c dv/model/hth_model_hist.c dv/model/hth_model_zoom.c
 
 TESTS += top_one_channel
 top_one_channel_TOP   := tb_top
@@ -716,3 +716,109 @@ top_hist_commit_hold_C     := $(TOP_TB_C)
 top_hist_commit_hold_SEED  := 141
 top_hist_commit_hold_DUT   := hth_rtsa
 top_hist_commit_hold_ARGS  := +test=hist_commit_hold
+
+# Zoom tests
+
+TESTS += top_zoom_k_sweep_0_2
+top_zoom_k_sweep_0_2_TOP   := tb_top
+top_zoom_k_sweep_0_2_FILES := $(TOP_TB_FILES)
+top_zoom_k_sweep_0_2_C     := $(TOP_TB_C)
+top_zoom_k_sweep_0_2_SEED  := 301
+top_zoom_k_sweep_0_2_DUT   := hth_rtsa
+top_zoom_k_sweep_0_2_ARGS  := +test=zoom_k_sweep_0_2
+
+TESTS += top_zoom_k_sweep_3_5
+top_zoom_k_sweep_3_5_TOP   := tb_top
+top_zoom_k_sweep_3_5_FILES := $(TOP_TB_FILES)
+top_zoom_k_sweep_3_5_C     := $(TOP_TB_C)
+top_zoom_k_sweep_3_5_SEED  := 302
+top_zoom_k_sweep_3_5_DUT   := hth_rtsa
+top_zoom_k_sweep_3_5_ARGS  := +test=zoom_k_sweep_3_5
+
+TESTS += top_zoom_k_sweep_6_8
+top_zoom_k_sweep_6_8_TOP   := tb_top
+top_zoom_k_sweep_6_8_FILES := $(TOP_TB_FILES)
+top_zoom_k_sweep_6_8_C     := $(TOP_TB_C)
+top_zoom_k_sweep_6_8_SEED  := 303
+top_zoom_k_sweep_6_8_DUT   := hth_rtsa
+top_zoom_k_sweep_6_8_ARGS  := +test=zoom_k_sweep_6_8
+
+TESTS += top_zoom_mix
+top_zoom_mix_TOP   := tb_top
+top_zoom_mix_FILES := $(TOP_TB_FILES)
+top_zoom_mix_C     := $(TOP_TB_C)
+top_zoom_mix_SEED  := 304
+top_zoom_mix_DUT   := hth_rtsa
+top_zoom_mix_ARGS  := +test=zoom_mix
+
+TESTS += top_zoom_restart_0_2
+top_zoom_restart_0_2_TOP   := tb_top
+top_zoom_restart_0_2_FILES := $(TOP_TB_FILES)
+top_zoom_restart_0_2_C     := $(TOP_TB_C)
+top_zoom_restart_0_2_SEED  := 305
+top_zoom_restart_0_2_DUT   := hth_rtsa
+top_zoom_restart_0_2_ARGS  := +test=zoom_restart_0_2
+
+TESTS += top_zoom_restart_3_5
+top_zoom_restart_3_5_TOP   := tb_top
+top_zoom_restart_3_5_FILES := $(TOP_TB_FILES)
+top_zoom_restart_3_5_C     := $(TOP_TB_C)
+top_zoom_restart_3_5_SEED  := 306
+top_zoom_restart_3_5_DUT   := hth_rtsa
+top_zoom_restart_3_5_ARGS  := +test=zoom_restart_3_5
+
+TESTS += top_zoom_restart_6_8
+top_zoom_restart_6_8_TOP   := tb_top
+top_zoom_restart_6_8_FILES := $(TOP_TB_FILES)
+top_zoom_restart_6_8_C     := $(TOP_TB_C)
+top_zoom_restart_6_8_SEED  := 307
+top_zoom_restart_6_8_DUT   := hth_rtsa
+top_zoom_restart_6_8_ARGS  := +test=zoom_restart_6_8
+
+TESTS += top_zoom_two_commits
+top_zoom_two_commits_TOP   := tb_top
+top_zoom_two_commits_FILES := $(TOP_TB_FILES)
+top_zoom_two_commits_C     := $(TOP_TB_C)
+top_zoom_two_commits_SEED  := 308
+top_zoom_two_commits_DUT   := hth_rtsa
+top_zoom_two_commits_ARGS  := +test=zoom_two_commits
+
+TESTS += top_zoom_sat
+top_zoom_sat_TOP   := tb_top
+top_zoom_sat_FILES := $(TOP_TB_FILES)
+top_zoom_sat_C     := $(TOP_TB_C)
+top_zoom_sat_SEED  := 309
+top_zoom_sat_DUT   := hth_rtsa
+top_zoom_sat_ARGS  := +test=zoom_sat
+
+TESTS += top_zoom_disable
+top_zoom_disable_TOP   := tb_top
+top_zoom_disable_FILES := $(TOP_TB_FILES)
+top_zoom_disable_C     := $(TOP_TB_C)
+top_zoom_disable_SEED  := 310
+top_zoom_disable_DUT   := hth_rtsa
+top_zoom_disable_ARGS  := +test=zoom_disable
+
+TESTS += top_zoom_sqnr
+top_zoom_sqnr_TOP   := tb_top
+top_zoom_sqnr_FILES := $(TOP_TB_FILES)
+top_zoom_sqnr_C     := $(TOP_TB_C)
+top_zoom_sqnr_SEED  := 311
+top_zoom_sqnr_DUT   := hth_rtsa
+top_zoom_sqnr_ARGS  := +test=zoom_sqnr +zoom_dir=$(BUILD)/test/top_zoom_sqnr
+
+TESTS += top_zoom_response
+top_zoom_response_TOP   := tb_top
+top_zoom_response_FILES := $(TOP_TB_FILES)
+top_zoom_response_C     := $(TOP_TB_C)
+top_zoom_response_SEED  := 312
+top_zoom_response_DUT   := hth_rtsa
+top_zoom_response_ARGS  := +test=zoom_response +zoom_dir=$(BUILD)/test/top_zoom_response
+
+TESTS += top_zoom_spurs
+top_zoom_spurs_TOP   := tb_top
+top_zoom_spurs_FILES := $(TOP_TB_FILES)
+top_zoom_spurs_C     := $(TOP_TB_C)
+top_zoom_spurs_SEED  := 313
+top_zoom_spurs_DUT   := hth_rtsa
+top_zoom_spurs_ARGS  := +test=zoom_spurs +zoom_dir=$(BUILD)/test/top_zoom_spurs

@@ -2759,6 +2759,7 @@ package tb_tests;
   `include "dv/tests/top_8192_tests.svh"
   `include "dv/tests/top_port_tests.svh"
   `include "dv/tests/top_hist_tests.svh"
+  `include "dv/tests/top_zoom_tests.svh"
   `include "dv/tests/top_sys_tests.svh"
 
   task automatic run(string name, tb_env env);
@@ -3082,6 +3083,58 @@ package tb_tests;
       end
       "hist_registers": begin
         test_hist_registers t = new(env);
+        test = t;
+      end
+      "zoom_k_sweep_0_2": begin
+        test_zoom_k_sweep t = new(env, 0, 2);
+        test = t;
+      end
+      "zoom_k_sweep_3_5": begin
+        test_zoom_k_sweep t = new(env, 3, 5);
+        test = t;
+      end
+      "zoom_k_sweep_6_8": begin
+        test_zoom_k_sweep t = new(env, 6, 8);
+        test = t;
+      end
+      "zoom_mix": begin
+        test_zoom_mix t = new(env);
+        test = t;
+      end
+      "zoom_restart_0_2": begin
+        test_zoom_restart t = new(env, 0, 2);
+        test = t;
+      end
+      "zoom_restart_3_5": begin
+        test_zoom_restart t = new(env, 3, 5);
+        test = t;
+      end
+      "zoom_restart_6_8": begin
+        test_zoom_restart t = new(env, 6, 8);
+        test = t;
+      end
+      "zoom_two_commits": begin
+        test_zoom_two_commits t = new(env);
+        test = t;
+      end
+      "zoom_sat": begin
+        test_zoom_sat t = new(env);
+        test = t;
+      end
+      "zoom_disable": begin
+        test_zoom_disable t = new(env);
+        test = t;
+      end
+      "zoom_sqnr": begin
+        test_zoom_sqnr t = new(env);
+        test = t;
+      end
+      "zoom_response": begin
+        test_zoom_response t = new(env);
+        test = t;
+      end
+      "zoom_spurs": begin
+        test_zoom_spurs t = new(env);
         test = t;
       end
       default: begin

@@ -648,7 +648,7 @@ module hth_det_pipe
       desc_r.cfg.out_raw ? REC_RAW : REC_TRACE
     };
     header[1] = {
-      16'd0,
+      16'(desc_r.zset),
       16'(desc_r.cfg.hop),
       8'(desc_r.cfg.win_table),
       8'(desc_r.cfg.avg_shift),

@@ -31,6 +31,15 @@ module hth_detect
     output logic [NUM_CH-1:0] o_busy
 );
 
+  logic rst_n;
+
+  // Registered reset
+  hth_rst_dist u_rst_dist (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
+  );
+
   localparam int unsigned WORD_ADDR_W = TP_W - 3;
   localparam int unsigned BLK_W = 9;
 
@@ -58,6 +67,36 @@ module hth_detect
   logic [NUM_ENG-1:0][   WORD_ADDR_W-1:0] wr_addr;
   logic [NUM_ENG-1:0][LANES*TSTATE_W-1:0] wr_state;
 
+  ul_info_t [NUM_ENG-1:0] ul_info_r;
+  logic                   mask_held_r;
+  mask_wr_t               mask_req_r;
+  logic                   mask_store_ready;
+
+  // Register the unload information. The engine sets it three cycles before a frame's first
+  // row and holds it to the last, so the copy is current whenever a row is offered.
+  always_ff @(posedge i_clk) begin
+    ul_info_r <= i_ul_info;
+  end
+
+  // Register a mask write until the trace store has a slot for it
+  assign o_mask_wr_ready = !mask_held_r && rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      mask_held_r <= 1'b0;
+    end else if (i_mask_wr_valid && !mask_held_r) begin
+      mask_held_r <= 1'b1;
+    end else if (mask_store_ready) begin
+      mask_held_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_mask_wr_valid && !mask_held_r) begin
+      mask_req_r <= i_mask_wr;
+    end
+  end
+
   function automatic logic seq_before(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
     logic [SEQ_W-1:0] diff;
     diff = a - b;
@@ -70,11 +109,11 @@ module hth_detect
       int q;
       q = 1 - p;
       start_allow[p] = 1'b1;
-      if (busy[q] && busy_ch[q] == i_ul_info[p].desc.ch) begin
+      if (busy[q] && busy_ch[q] == ul_info_r[p].desc.ch) begin
         start_allow[p] = 1'b0;
       end
-      if (pending[q] && i_ul_info[q].desc.ch == i_ul_info[p].desc.ch && seq_before(
-              i_ul_info[q].desc.seq, i_ul_info[p].desc.seq
+      if (pending[q] && ul_info_r[q].desc.ch == ul_info_r[p].desc.ch && seq_before(
+              ul_info_r[q].desc.seq, ul_info_r[p].desc.seq
           )) begin
         start_allow[p] = 1'b0;
       end
@@ -84,24 +123,24 @@ module hth_detect
   // Count block-average frames per channel from the restart
   always_comb begin
     for (int p = 0; p < NUM_ENG; p++) begin
-      blk_count[p] = i_ul_info[p].desc.restart ? '0 : blk_cnt_r[i_ul_info[p].desc.ch];
+      blk_count[p] = ul_info_r[p].desc.restart ? '0 : blk_cnt_r[ul_info_r[p].desc.ch];
       blk_first[p] = (blk_count[p] == '0);
-      blk_last[p]  = (blk_count[p] >= BLK_W'((1 << i_ul_info[p].desc.cfg.avg_shift) - 1));
+      blk_last[p]  = (blk_count[p] >= BLK_W'((1 << ul_info_r[p].desc.cfg.avg_shift) - 1));
     end
   end
 
   always_comb begin
     blk_cnt_nxt = blk_cnt_r;
     for (int p = 0; p < NUM_ENG; p++) begin
-      if (start[p] && !i_ul_info[p].desc.cfg.out_raw &&
-          i_ul_info[p].desc.cfg.trace_mode == TRACE_BLOCK) begin
-        blk_cnt_nxt[i_ul_info[p].desc.ch] = blk_last[p] ? '0 : blk_count[p] + 1'b1;
+      if (start[p] && !ul_info_r[p].desc.cfg.out_raw &&
+          ul_info_r[p].desc.cfg.trace_mode == TRACE_BLOCK) begin
+        blk_cnt_nxt[ul_info_r[p].desc.ch] = blk_last[p] ? '0 : blk_count[p] + 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       blk_cnt_r <= '0;
     end else begin
       blk_cnt_r <= blk_cnt_nxt;
@@ -114,15 +153,15 @@ module hth_detect
   always_comb begin
     for (int p = 0; p < NUM_ENG; p++) begin
       blk_prior[p] = '0;
-      if (!blk_first[p] && !i_ul_info[p].desc.cfg.out_raw &&
-          i_ul_info[p].desc.cfg.trace_mode == TRACE_BLOCK) begin
-        blk_prior[p] = blk_flags_r[i_ul_info[p].desc.ch];
+      if (!blk_first[p] && !ul_info_r[p].desc.cfg.out_raw &&
+          ul_info_r[p].desc.cfg.trace_mode == TRACE_BLOCK) begin
+        blk_prior[p] = blk_flags_r[ul_info_r[p].desc.ch];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       blk_flags_r <= '0;
     end else begin
       for (int p = 0; p < NUM_ENG; p++) begin
@@ -136,14 +175,14 @@ module hth_detect
   for (genvar p = 0; p < NUM_ENG; p++) begin : g_pipe
     hth_det_pipe u_pipe (
         .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
+        .i_rst_n      (rst_n),
         .i_static_cfg (i_static_cfg),
         .i_ul_valid   (i_ul_valid[p]),
         .o_ul_ready   (o_ul_ready[p]),
         .i_ul_row     (i_ul_row[p]),
         .i_ul_first   (i_ul_first[p]),
         .i_ul_last    (i_ul_last[p]),
-        .i_ul_info    (i_ul_info[p]),
+        .i_ul_info    (ul_info_r[p]),
         .o_pending    (pending[p]),
         .o_start      (start[p]),
         .i_start_allow(start_allow[p]),
@@ -180,14 +219,14 @@ module hth_detect
         o_busy[busy_ch[p]] = 1'b1;
       end
       if (pending[p]) begin
-        o_busy[i_ul_info[p].desc.ch] = 1'b1;
+        o_busy[ul_info_r[p].desc.ch] = 1'b1;
       end
     end
   end
 
   hth_det_tstore u_tstore (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n),
       .o_rd_group     (rd_group),
       .i_rd_en        (rd_en),
       .i_rd_addr      (rd_addr),
@@ -196,22 +235,28 @@ module hth_detect
       .i_wr_en        (wr_en),
       .i_wr_addr      (wr_addr),
       .i_wr_state     (wr_state),
-      .i_mask_wr_valid(i_mask_wr_valid),
-      .o_mask_wr_ready(o_mask_wr_ready),
-      .i_mask_wr      (i_mask_wr)
+      .i_mask_wr_valid(mask_held_r),
+      .o_mask_wr_ready(mask_store_ready),
+      .i_mask_wr      (mask_req_r)
   );
 
 `ifndef SYNTHESIS
+  for (genvar p = 0; p < NUM_ENG; p++) begin : g_chk
+    a_ul_info_current :
+    assert property (@(posedge i_clk) disable iff (!rst_n)
+      i_ul_valid[p] |-> ul_info_r[p] == i_ul_info[p])
+    else $error("hth_detect: unload information of pipeline %0d changed a cycle before a row", p);
+  end
   a_no_shared_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start[0] && start[1] |-> i_ul_info[0].desc.ch != i_ul_info[1].desc.ch)
-  else $error("hth_detect: both pipelines start channel %0d", i_ul_info[0].desc.ch);
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    start[0] && start[1] |-> ul_info_r[0].desc.ch != ul_info_r[1].desc.ch)
+  else $error("hth_detect: both pipelines start channel %0d", ul_info_r[0].desc.ch);
   a_no_shared_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     busy[0] && busy[1] |-> busy_ch[0] != busy_ch[1])
   else $error("hth_detect: both pipelines hold channel %0d", busy_ch[0]);
   a_blk_save_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     blk_save[0] && blk_save[1] |-> busy_ch[0] != busy_ch[1])
   else $error("hth_detect: both pipelines save block flags of channel %0d", busy_ch[0]);
 `endif

@@ -82,12 +82,12 @@ module tb_detect;
   );
 
   // End every capture a cycle after it starts
-  always @(posedge clk) cap_end <= rst_n ? (cap_active & ~cap_end) : '0;
+  always @(posedge clk) cap_end <= unit_rst_n ? (cap_active & ~cap_end) : '0;
 
   // Clock and watchdog
   // Check the histogram points: every trace frame, P/8 beats, the trigger's values when armed
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       for (int p = 0; p < NUM_ENG; p++) begin
         if (hist_pt[p].valid) begin
           if (hist_pt[p].desc.cfg.out_raw) fail($sformatf("pipeline %0d sent histogram points of a raw frame", p));
@@ -172,6 +172,7 @@ module tb_detect;
     int unsigned avg_shift;
     int unsigned hop;
     int unsigned win_table;
+    int unsigned zset;
   } frame_t;
 
   typedef struct {
@@ -236,9 +237,14 @@ module tb_detect;
       f.win_table = $urandom % 4;
       f.restart = !ch_used[ch] || f.log2n != ch_cfg[ch].log2n || f.log2p != ch_cfg[ch].log2p ||
           f.det != ch_cfg[ch].det || f.mode != ch_cfg[ch].mode || f.raw != ch_cfg[ch].raw;
+      // Zoom set in byte 30, on for a third of the sets
+      f.zset = (f.zset & 32'hFF00) |
+          ((($urandom % 3) == 0) ? ((($urandom % 8) << 5) | (($urandom % 16) << 1) | 1) : 0);
     end else begin
       f.restart = ($urandom % 20) == 0;
     end
+    // Count restarts in byte 31, which wraps
+    if (f.restart) f.zset = (f.zset & 32'h00FF) | (((f.zset >> 8) + 1) % 256) << 8;
     f.ch   = ch;
     f.disc = ($urandom % 10) == 0;
     f.bexp = 8 + ($urandom % 8);
@@ -286,6 +292,8 @@ module tb_detect;
         bytes[11] = 8'(f.win_table);
         bytes[12] = 8'(f.hop);
         bytes[13] = 8'(f.hop >> 8);
+        bytes[14] = 8'(f.zset);
+        bytes[15] = 8'(f.zset >> 8);
       end
       default: begin
         for (int e = 0; e < 4; e++) begin
@@ -455,6 +463,14 @@ module tb_detect;
     return c;
   endfunction
 
+  // Model the unit's registered reset, which starts a clock after rst_n falls and ends two
+  // clocks after it rises. The engine, queue and trigger models follow it, as the neighbouring
+  // units do in the block.
+  logic [1:0] reset_lag_r = '0;
+  logic       unit_rst_n;
+  always @(posedge clk) reset_lag_r <= rst_n ? {reset_lag_r[0], 1'b1} : 2'b00;
+  assign unit_rst_n = reset_lag_r[1];
+
   // Engine models: one frame at a time, frames of a channel in order
   int unsigned frames_per_engine;
   int unsigned gap_pct;
@@ -478,7 +494,10 @@ module tb_detect;
     ul_info[eng].desc.cfg.trace_mode = f.mode;
     ul_info[eng].desc.cfg.avg_shift = AVG_W'(f.avg_shift);
     ul_info[eng].desc.cfg.arm = f.arm;
+    ul_info[eng].desc.zset = zset_t'(f.zset);
     ul_info[eng].bexp = BEXP_W'(f.bexp);
+    // Offer the first row a cycle after the information, the least that the detectors allow
+    @(negedge clk);
     for (int r = 0; r < (1 << f.log2n) / 8; r++) begin
       if (r > 0 && ($urandom % 100) < gap_pct) begin
         @(negedge clk);
@@ -578,7 +597,7 @@ module tb_detect;
   bit rate_frame[NUM_ENG];
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       for (int e = 0; e < NUM_ENG; e++) begin
         if (ul_valid[e] && ul_ready[e]) begin
           if (ul_first[e]) begin
@@ -632,7 +651,7 @@ module tb_detect;
   int unsigned tail_max   [      2];
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       for (int e = 0; e < NUM_ENG; e++) begin
         if (ul_valid[e] && ul_ready[e] && ul_last[e] && !ul_info[e].desc.cfg.out_raw) begin
           tail_row_at[e] = cycle;
@@ -650,7 +669,7 @@ module tb_detect;
   int unsigned rec_pos[NUM_ENG];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       // The queue is empty after a reset and takes beats from the first cycle after it
       for (int e = 0; e < NUM_ENG; e++) begin
         sink_count[e] = 0;
@@ -726,7 +745,7 @@ module tb_detect;
   // Both pipelines offered frames of one channel
   int unsigned n_contend;
   always @(posedge clk) begin
-    if (rst_n && ul_valid[0] && ul_first[0] && ul_valid[1] && ul_first[1] &&
+    if (unit_rst_n && ul_valid[0] && ul_first[0] && ul_valid[1] && ul_first[1] &&
         ul_info[0].desc.ch == ul_info[1].desc.ch)
       n_contend++;
   end
@@ -744,7 +763,7 @@ module tb_detect;
   int unsigned n_busy_norec;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       for (int e = 0; e < NUM_ENG; e++) held_valid[e] = 1'b0;
     end else begin
       logic [NUM_CH-1:0] need, known;
@@ -806,7 +825,7 @@ module tb_detect;
 
   // Trigger events
   always @(posedge clk) begin
-    if (rst_n) for (int c = 0; c < NUM_CH; c++) if (trig_evt[c].trigger) trig_seen[c]++;
+    if (unit_rst_n) for (int c = 0; c < NUM_CH; c++) if (trig_evt[c].trigger) trig_seen[c]++;
   end
 
   // One mask write of the enabled points of a pair
@@ -1000,15 +1019,15 @@ module tb_detect;
       trig_expected[c] = trig_seen[c];
       ch_used[c] = 0;
     end
-    // The handshakes are registered, so they fall from the second cycle of the reset, when the
-    // engine and the queue are reset as well
+    // The unit's reset starts a cycle after rst_n falls, and the handshakes are registered, so
+    // they fall from the third cycle, when the engine and the queue are reset as well
     for (int i = 0; i < 5; i++) begin
       @(posedge clk);
       if (dut.u_tstore.mask_write)
         fail($sformatf("mask RAM written in reset cycle %0d", i));
-      if (i > 0 && (ul_ready != '0 || rec_valid != '0))
+      if (i > 1 && (ul_ready != '0 || rec_valid != '0))
         fail($sformatf("detector offers or takes a transfer in reset cycle %0d", i));
-      if (i > 0 && (busy != '0 || trig_pt[0].valid || trig_pt[1].valid))
+      if (i > 1 && (busy != '0 || trig_pt[0].valid || trig_pt[1].valid))
         fail($sformatf("detector busy or sending points in reset cycle %0d", i));
       // Withdraw the held write inside the reset, as the registers do
       if (i == 3) mask_wr_valid = 1'b0;
@@ -1033,9 +1052,9 @@ module tb_detect;
   // Accesses in the first cycles after the reset
   int unsigned since_reset;
   always @(posedge clk) begin
-    rst_q <= rst_n;
-    since_reset = (!rst_n) ? 0 : since_reset + 1;
-    if (check_first_cycle && rst_n) begin
+    rst_q <= unit_rst_n;
+    since_reset = (!unit_rst_n) ? 0 : since_reset + 1;
+    if (check_first_cycle && unit_rst_n) begin
       // A pipeline starts a frame in the cycle its first row is offered and takes the row in
       // the next cycle
       if (since_reset == 1 && dut.start[0]) n_first_rows++;
