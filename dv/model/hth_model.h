@@ -48,11 +48,12 @@ int hth_m_mask_read(int point);                   /* mask point as stored */
 
 /*
  * offset is the channel register offset of the register map (0x10 to 0x30
- * static and reservation, 0x40 to 0x5C shadowed, 0xE4 CONS_IDX). The value
+ * static and reservation, 0x40 to 0x64 shadowed, 0xE4 CONS_IDX). The value
  * is the whole 32-bit word with reserved bits ignored. A write is applied
  * as given: the model leaves PSLVERR timing (static field of an enabled
  * channel, shadow write while a commit is pending) to the caller.
- * hth_m_reg_read also returns the committed set at 0x80 to 0x9C.
+ * hth_m_reg_read also returns the committed set at 0x80 to 0x9C and the
+ * committed zoom set at 0xA8 and 0xAC.
  */
 void hth_m_reg_write(int ch, int offset, int value);
 int hth_m_reg_read(int ch, int offset);
@@ -225,6 +226,16 @@ int hth_m_cap_len(int ch);
 int hth_m_cap_byte(int ch, int i);
 int hth_m_capture_pre(int ch);  /* PRE of the firing frame's configuration */
 int hth_m_capture_post(int ch); /* POST of the firing frame's configuration */
+
+/*
+ * Mark the next capture record as cut at a zoom restart, with offset the
+ * samples between the count s - PRE and its first sample (0 for a cut at
+ * its end only).
+ */
+void hth_m_capture_cut(int ch, int offset);
+
+/* Zoom restarts of the channel since the reset, enables included, modulo 256 */
+int hth_m_zoom_count(int ch);
 
 /* Round-robin turn order */
 

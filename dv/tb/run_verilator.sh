@@ -15,7 +15,7 @@ fi
 mkdir -p "$build"
 echo "verilator: building tb_top in $build"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_top -Mdir "$build" "$@" -f dv/tb/tb.f dv/model/hth_model.c dv/model/hth_model_hist.c \
+  --top-module tb_top -Mdir "$build" "$@" -f dv/tb/tb.f dv/model/hth_model.c dv/model/hth_model_hist.c dv/model/hth_model_zoom.c \
   -CFLAGS "-I$PWD/dv/model -O1" -j "$(nproc)" > "$build/build.log" 2>&1 || {
   tail -n 30 "$build/build.log"
   echo "TEST FAILED $test_name: the Verilator build failed"

@@ -157,3 +157,22 @@ import "DPI-C" function int hth_m_fft_im(int k);
 import "DPI-C" function int hth_m_fft_bexp();
 import "DPI-C" function int hth_m_fft_shift(int s);
 import "DPI-C" function int hth_m_fft_stages();
+
+import "DPI-C" function void hth_m_capture_cut(
+  int ch,
+  int offset
+);
+import "DPI-C" function int hth_m_zoom_count(int ch);
+import "DPI-C" function void hth_mz_reset();
+import "DPI-C" function void hth_mz_restart(
+  int ch,
+  int zoom_cfg,
+  int freq
+);
+import "DPI-C" function int hth_mz_push(
+  int ch,
+  int tdata
+);
+import "DPI-C" function int hth_mz_out(int ch);
+import "DPI-C" function int hth_mz_out_sat(int ch);
+import "DPI-C" function int hth_mz_fill(int zoom_cfg);

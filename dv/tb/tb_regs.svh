@@ -137,3 +137,16 @@ endfunction
 function automatic bit [31:0] hist_part_word(int base, int count);
   return (32'(base) & 32'h1F) | ((32'(count) & 32'h3F) << 8);
 endfunction
+
+// Zoom registers, fields and event
+localparam bit [7:0] C_ZOOM_CFG = 8'h60;
+localparam bit [7:0] C_ZOOM_FREQ = 8'h64;
+localparam bit [7:0] C_ZOOM_COMMITTED = 8'hA8;
+localparam bit [7:0] C_ZOOM_SATS = 8'hB0;
+localparam bit [7:0] C_ZOOM_STATUS = 8'hB4;
+
+localparam int EV_ZOOM_SAT = 15;
+
+function automatic bit [31:0] zoom_cfg_word(bit en, int log2d, int gain);
+  return 32'(en) | ((32'(log2d) & 32'hF) << 4) | ((32'(gain) & 32'h7) << 8);
+endfunction

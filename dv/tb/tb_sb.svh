@@ -12,6 +12,16 @@ class tb_cfg_event;
   bit restart = 0;
 endclass
 
+// A zoom restart as placed by the first record of its new set
+class tb_zoom_restart;
+  int unsigned seq;
+  int unsigned lo;
+  int unsigned first;
+  int unsigned lag;
+  longint unsigned lag_cycles;
+  int unsigned count;
+endclass
+
 class tb_track;
   int ch;
   tb_digitizer dig;
@@ -31,21 +41,146 @@ class tb_track;
   int unsigned fired_start = 0;
   int unsigned firings = 0;
 
+  // Stream the intake stores: the zoom set's output, cut at each restart
+  bit [31:0] zoom_cfg;
+  bit [31:0] zoom_freq;
+  int unsigned zoom_count;
+  int unsigned fed;
+  bit [31:0] zdata[$];
+  bit [63:0] zstamp[$];
+  int unsigned zsrc[$];
+  int unsigned zoom_sats = 0;
+  bit zoomed = 0;
+  tb_zoom_restart restarts[$];
+
+  // Restart waiting for its first new sample
+  bit restart_wait = 0;
+  int unsigned old_end;
+  bit old_done;
+  int unsigned restart_lo;
+  int unsigned first_new_seq;
+  bit [31:0] next_cfg;
+  bit [31:0] next_freq;
+  int unsigned hold_at = 0;
+
   function new(int ch, tb_digitizer dig);
     this.ch = ch;
     this.dig = dig;
     base = dig.accepted(ch);
     log2n = hth_m_reg_read(ch, 32'h80) & 32'hF;
     hop = hth_m_reg_read(ch, 32'h84) & 32'h3FFF;
+    zoom_cfg = hth_m_reg_read(ch, 32'hA8);
+    zoom_freq = hth_m_reg_read(ch, 32'hAC);
+    zoom_count = hth_m_zoom_count(ch);
+    zoomed = zoom_cfg[0];
+    fed = base;
+    hth_mz_restart(ch, int'(zoom_cfg), int'(zoom_freq));
+  endfunction
+
+  // Hand every accepted input to the chain, up to the end of a set being replaced
+  function void pull();
+    while (fed < dig.accepted(ch) && !(restart_wait && old_done)) begin
+      if (hth_mz_push(ch, int'(dig.data[ch][fed])) != 0) begin
+        if (hth_mz_out_sat(ch) != 0) zoom_sats++;
+        zdata.push_back(hth_mz_out(ch));
+        zstamp.push_back(dig.stamp[ch][fed]);
+        zsrc.push_back(fed);
+      end
+      fed++;
+      if (restart_wait) end_old_set();
+    end
+  endfunction
+
+  // Drop the old set's samples past the grid's end and note the earliest restart input
+  function void end_old_set();
+    if (old_done || zdata.size() < old_end) return;
+    while (zdata.size() > old_end) begin
+      void'(zdata.pop_back());
+      void'(zstamp.pop_back());
+      void'(zsrc.pop_back());
+    end
+    restart_lo = old_end == 0 ? fed : zsrc[old_end-1] + 1;
+    old_done = 1;
   endfunction
 
   function int unsigned stream_len();
-    return dig.accepted(ch) - base;
+    pull();
+    return zdata.size();
+  endfunction
+
+  // Stop the old set where its grid ends; the first record of the new set places the restart
+  function void begin_restart(bit [31:0] cfg, bit [31:0] freq);
+    restart_wait = 1;
+    old_end = next_start;
+    old_done = 0;
+    first_new_seq = seq;
+    next_cfg = cfg;
+    next_freq = freq;
+    hold_at = next_start + 1;
+    end_old_set();
+    if (!old_done) pull();
+  endfunction
+
+  // Start the new set at the input that the stamp of record seq points to
+  function void resolve(int unsigned rec_seq, bit [63:0] rec_stamp);
+    tb_zoom_restart r;
+    int fill;
+    longint found = -1;
+    if (!restart_wait) return;
+    pull();
+    if (!old_done || rec_seq < first_new_seq) return;
+    fill = hth_mz_fill(int'(next_cfg));
+    r = new();
+    r.seq = first_new_seq;
+    r.lo = restart_lo;
+    r.count = (zoom_count + 1) % 256;
+    if (rec_seq != first_new_seq) begin
+      tb_log::error($sformatf(
+                    "ch%0d: first record after the zoom restart has sequence %0d, expected %0d",
+                    ch,
+                    rec_seq,
+                    first_new_seq
+                    ));
+    end else begin
+      for (int unsigned i = restart_lo; i < dig.accepted(ch) && found < 0; i++)
+      if (dig.stamp[ch][i] == rec_stamp) found = i;
+      tb_log::check(found >= 0, $sformatf(
+                    "ch%0d seq %0d: stamp 0x%0h of the first record after the restart is no input's stamp at or after input %0d",
+                    ch,
+                    rec_seq,
+                    rec_stamp,
+                    restart_lo
+                    ));
+    end
+    if (found >= 0 && found - (fill - 1) >= restart_lo) r.first = found - (fill - 1);
+    else begin
+      tb_log::check(found < 0, $sformatf(
+                    "ch%0d seq %0d: the first record's stamp puts the new set's first input at %0d, before the earliest restart input %0d",
+                    ch,
+                    rec_seq,
+                    found - (fill - 1),
+                    restart_lo
+                    ));
+      r.first = restart_lo;
+    end
+    r.lag = r.first - restart_lo;
+    r.lag_cycles = (r.first > 0 && r.first <= dig.taken_at[ch].size()) ?
+        dig.taken_at[ch][r.first-1] - (restart_lo > 0 ? dig.taken_at[ch][restart_lo-1] : 0) : 0;
+    restarts.push_back(r);
+    zoom_cfg = next_cfg;
+    zoom_freq = next_freq;
+    zoom_count = r.count;
+    zoomed = 1;
+    fed = r.first;
+    restart_wait = 0;
+    hth_mz_restart(ch, int'(zoom_cfg), int'(zoom_freq));
+    pull();
   endfunction
 
   // Apply the events due before the frame at next_start opens
   function void apply_events();
-    while (events.size() != 0 && events[0].at <= next_start) begin
+    while (events.size() != 0 && events[0].at <= next_start && hold_at <= next_start &&
+           !restart_wait) begin
       tb_cfg_event e = events.pop_front();
       foreach (e.offsets[i]) hth_m_reg_write(ch, int'(e.offsets[i]), int'(e.values[i]));
       if (e.restart) hth_m_restart(ch);
@@ -53,6 +188,9 @@ class tb_track;
         int accepted = hth_m_commit(ch);
         int new_log2n = hth_m_reg_read(ch, 32'h40) & 32'hF;
         int new_hop = hth_m_reg_read(ch, 32'h44) & 32'h3FFF;
+        bit [31:0] new_zoom_cfg = hth_m_reg_read(ch, 32'h60);
+        bit [31:0] new_zoom_freq = hth_m_reg_read(ch, 32'h64);
+        bit zoom_change = new_zoom_cfg != zoom_cfg || new_zoom_freq != zoom_freq;
         tb_log::check(accepted == !e.dut_refused, $sformatf(
                       "ch%0d: commit at sample %0d %s by the block, model says %s",
                       ch,
@@ -62,12 +200,13 @@ class tb_track;
                       ));
         if (accepted) begin
           commits_applied++;
-          if (new_log2n != log2n || new_hop != hop) begin
+          if (new_log2n != log2n || new_hop != hop || zoom_change) begin
             // The new grid starts after the last sample of the last old frame
             if (seq != 0) next_start = next_start - hop + (1 << log2n);
             log2n = new_log2n;
             hop   = new_hop;
           end
+          if (zoom_change) begin_restart(new_zoom_cfg, new_zoom_freq);
         end
       end
     end
@@ -80,12 +219,11 @@ class tb_track;
       int produced;
       apply_events();
       n_points = 1 << log2n;
-      if (stream_len() < next_start + n_points) break;
+      if (restart_wait || stream_len() < next_start + n_points) break;
       if (last_seq >= 0 && longint'(seq) > last_seq) break;
       if (!lazy || longint'(seq) == last_seq) begin
-        for (int n = 0; n < n_points; n++)
-        hth_m_frame_sample(ch, n, int'(dig.data[ch][base+next_start+n]));
-        produced = hth_m_frame_run(ch, int'(seq), longint'(dig.stamp[ch][base+next_start]), 0);
+        for (int n = 0; n < n_points; n++) hth_m_frame_sample(ch, n, int'(zdata[next_start+n]));
+        produced = hth_m_frame_run(ch, int'(seq), longint'(zstamp[next_start]), 0);
         frames_run++;
         frame_start[seq] = base + next_start;
         if (hth_m_frame_fired(ch) != 0) begin
@@ -179,6 +317,8 @@ class tb_sb;
       26: return "AVG_SHIFT";
       27: return "window table";
       28, 29: return "HOP";
+      30: return "zoom set";
+      31: return "restart count";
       default: return offset < 32 ? "reserved" : "peaks";
     endcase
   endfunction
@@ -231,7 +371,7 @@ class tb_sb;
   function void diagnose_raw(int ch, int unsigned seq, bit [31:0] addr, int log2n);
     int unsigned start;
     int n_points = 1 << log2n;
-    if (!track[ch].frame_start.exists(seq)) return;
+    if (!track[ch].frame_start.exists(seq) || track[ch].zoomed) return;
     start = track[ch].frame_start[seq];
     for (int t = 0; t < 4; t++) begin
       for (int b = 0; 32 * b + n_points / 2 <= 2048; b++) begin
@@ -313,6 +453,16 @@ class tb_sb;
       end else begin
         if (longint'(seq) != last_seq[ch] + 1) seq_gaps[ch] += seq - 32'(last_seq[ch] + 1);
         last_seq[ch] = seq;
+        track[ch].resolve(seq, {
+                          mem.read_byte(addr + 15),
+                          mem.read_byte(addr + 14),
+                          mem.read_byte(addr + 13),
+                          mem.read_byte(addr + 12),
+                          mem.read_byte(addr + 11),
+                          mem.read_byte(addr + 10),
+                          mem.read_byte(addr + 9),
+                          mem.read_byte(addr + 8)
+                        });
         track[ch].advance(seq);
         begin
           int unsigned gone[$];
