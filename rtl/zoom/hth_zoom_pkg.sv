@@ -31,12 +31,9 @@ package hth_zoom_pkg;
   // Job pools, merge queue and the deadline clock
   localparam int unsigned EPOOL = 24;
   localparam int unsigned FPOOL = 8;
-  localparam int unsigned MQ_DEPTH = 16;
+  localparam int unsigned MQ_BOUND = 47;
+  localparam int unsigned MQ_DEPTH = 48;
   localparam int unsigned DL_W = 12;
-
-  // Issue to result of each datapath: job register, snapshot, taps, core
-  localparam int unsigned EARLY_PIPE = 3 + EARLY_LAT;
-  localparam int unsigned FINAL_PIPE = 3 + FINAL_LAT;
 
   // Where a sample goes after the mixer
   typedef enum logic [1:0] {
@@ -83,6 +80,7 @@ package hth_zoom_pkg;
   // Zoomed or passed sample at the merge
   typedef struct packed {
     logic              zoomed;
+    logic              chain;
     logic [CH_W-1:0]   ch;
     logic              epoch;
     logic [GAIN_W-1:0] gain;
@@ -107,6 +105,18 @@ package hth_zoom_pkg;
     int unsigned slack;
     slack = (role == ROLE_L) ? L_SLACK : (role == ROLE_M) ? M_SLACK : S_SLACK;
     return DL_W'(((slack + 1) << (stage - 1)) - 1);
+  endfunction
+
+  // Worst port to intake latency of a zoomed sample when every output clock is free
+  function automatic int unsigned chain_latency(input int unsigned log2d);
+    int unsigned lat;
+    if (log2d == 0) return PASS_LAT;
+    lat = MIX_LAT;
+    for (int unsigned j = 1; j < log2d; j++) begin
+      lat += 32'(rel_deadline(ROLE_S, STAGE_W'(j))) + 3 + EARLY_LAT;
+    end
+    lat += 32'(rel_deadline(ROLE_L, STAGE_W'(log2d))) + 3 + FINAL_LAT;
+    return lat + 2 + GAIN_LAT + MQ_BOUND - 1;
   endfunction
 
 endpackage
