@@ -1494,6 +1494,7 @@ int hth_m_frame_run(int ch, int seq, long long stamp, int discont) {
   /* Raw bins */
   if (cfg.raw) {
     build_header(c->rec, c, ch, &cfg, KIND_RAW, seq, stamp, discont ? FLAG_DISCONT : 0);
+    c->rec[31] = (uint8_t)c->zoom_count;
     for (k = 0; k < n_points; k++) {
       put32(c->rec + HDR_BYTES + 8 * k, (uint32_t)c->bin[k][0]);
       put32(c->rec + HDR_BYTES + 8 * k + 4, (uint32_t)c->bin[k][1]);
@@ -1566,6 +1567,7 @@ int hth_m_frame_run(int ch, int seq, long long stamp, int discont) {
   c->carried_flags = 0;
 
   build_header(c->rec, c, ch, &cfg, KIND_TRACE, seq, stamp, flags);
+  c->rec[31] = (uint8_t)c->zoom_count;
   write_peaks(c, points);
   for (j = 0; j < points; j++) put16(c->rec + HDR_BYTES + 2 * j, c->point[j]);
   c->rec_len = HDR_BYTES + payload_bytes(&cfg);
@@ -1647,6 +1649,7 @@ int hth_m_capture_run(int ch, int count, int truncated) {
   put16(c->cap_rec + 26, (uint32_t)cfg.post);
   put16(c->cap_rec + 28, (uint32_t)cfg.hop);
   c->cap_rec[30] = (uint8_t)cfg.zoom_set;
+  c->cap_rec[31] = (uint8_t)c->fire_count;
   put32(c->cap_rec + 32, c->cut_offset);
   c->cut_flag = 0;
   c->cut_offset = 0;
