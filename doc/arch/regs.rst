@@ -3,7 +3,7 @@ Registers
 
 The register block (``hth_regs``) is the APB4 slave. It holds every channel's
 enable, draining state, static fields, shadow and committed sets (with their
-histogram fields), reservation fields, event bits and counters. It checks enables, commits and reservations,
+histogram and zoom fields), reservation fields, event bits and counters. It checks enables, commits and reservations,
 including admission, and forwards coefficient and mask writes. The register
 map and its rules are those of the interface specification. This page covers
 how the block implements them.
@@ -55,8 +55,17 @@ of the sums completes in 24 cycles and a checked write in 84, as measured by
 ``make test-regs_adm`` (``regs_adm_sums_read_max`` and
 ``regs_adm_checked_access_max``). Assertions in ``hth_regs`` require every
 access to complete within 160 cycles and every access other than a checked
-write within 32. ``PREADY`` is low while ``i_rst_n`` is low, and the engine is
-reset with the rest of the block, so a check cut by a reset changes nothing.
+write within 32. The engine is reset with the rest of the block, so a check
+cut by a reset changes nothing.
+
+The block's logic takes its reset from an ``hth_rst_dist`` of two stages, so
+no path starts at ``i_rst_n`` except the one to ``PREADY``. The logic enters
+reset one cycle after ``i_rst_n`` falls and leaves it at E2, the second edge
+after E0 (see Reset in the interface specification). ``PREADY`` is the
+registered ready ANDed with both ``i_rst_n`` and the distributed reset, so it
+is low while either is asserted. An access whose access phase starts before
+E2 is latched at E2 and completes like any other access, with ``PREADY`` at
+E7 for a plain access.
 
 The decision on a write (its configuration refusal, and whether its channel
 drains) is registered in the fourth cycle and used at the execution. A
@@ -89,8 +98,8 @@ refusal changes nothing and sets ``ADM_REFUSED``.
      - enabled
      - ``o_commit_req`` rises and stays high until ``i_commit_ack``, which
        copies the shadow set on the same edge. ``o_rearm`` pulses one cycle
-       later. A change of N, HOP, RAW, P, ARM or PRE is checked by admission
-       first
+       later. A change of N, HOP, RAW, P, ARM, PRE, ZOOM_EN or LOG2D is
+       checked by admission first
    * - ENABLE 0 to 1
      - disabled
      - Checked by admission. ``o_ch_reset`` and ``o_rearm`` pulse, the
@@ -133,6 +142,18 @@ partition overlap check compares the frame store and trace store partitions
 with those of every other enabled or draining channel, and a coefficient
 write is refused when an enabled or draining channel uses the entry.
 
+A set with LOG2D above 8 is refused at every commit, and a plain enable checks
+the committed zoom set in the same way. ``hth_regs_gather`` registers the
+zoom set that the access checks beside the other fields, and whether the
+shadow set changes ZOOM_EN or LOG2D, which makes a running commit run the
+admission check.
+
+An enable is refused unless ``RING_BASE`` is a multiple of
+``min(2^SLOT_LOG2, 4096)``. The check stage masks the low 12 bits of the
+base with the slot size, so it adds no cycle. The histogram ring and the
+capture window keep the rule of a multiple of 64 (see Rings in the interface
+specification).
+
 A set of 8192 points passes the window check only with an even
 ``WIN_TABLE`` and ``WIN_BASE`` 0, and for smaller N the check is ``32 *
 WIN_BASE + N/2 <= 2048`` as before. The coefficient check counts such a set
@@ -162,7 +183,10 @@ Old sets
 
 ``hth_regs_hold`` keeps, for each channel, the old set that the
 specification counts after a running commit that changes N, HOP, RAW, P,
-ARM or PRE, the fields that admission checks.
+ARM, PRE, ZOOM_EN or LOG2D, the fields that admission checks. Of the zoom
+fields it keeps only the chain latency that admission counts,
+``ZOOM_CHAIN_LAT[LOG2D]`` for a set with ZOOM_EN 1 and 0 otherwise, and an
+envelope takes the larger of the two.
 When the intake acknowledges such a commit, the committed set before the
 copy becomes the old set, together with its LOG2N as the smallest N. A
 further such commit while an old set is kept widens it to the envelope
@@ -191,7 +215,8 @@ its old set, widened by a kept old set. The target of an enable has none.
 Both sets take part in ``N_min`` and ``U_max``. ``hth_regs_adm_terms``
 derives c, U, g, b, W, the hold time constant and ``N + a PRE`` of both sets
 in one cycle, registers them, and takes the larger of each (and the larger
-HOP) in the next. The latency constant ``c + U + 64 + 3b`` and the partition
+HOP and chain latency) in the next. The latency constant ``c + U + 64 + 3b +
+Z``, with ``Z = ZOOM_PASS_LAT`` plus the chain latency, and the partition
 slack are formed from the merged terms. This stage adds one cycle to each
 pass.
 
@@ -233,8 +258,9 @@ and share.
    * - b
      - 4,100
      - 13
-   * - Latency constant ``c + U + 64 + 3b``
-     - 41,500
+   * - Latency constant ``c + U + 64 + 3b + Z``
+     - 41,909, that of raw 8192-point frames with ``ZOOM_PASS_LAT`` (9)
+       and ``ZOOM_CHAIN_LAT_TOP`` (400)
      - 17
    * - Histogram term of the latency
      - 1,552
@@ -331,8 +357,8 @@ they show the raw cost of the share in force, each for a mix whose smallest
 N is its own N.
 
 An enable always runs the engine. A commit on an enabled channel runs it
-when it changes N, HOP, RAW, P, ARM or PRE, and also when it turns HIST_EN
-on, because the share can then turn on for every counted channel. A commit
+when it changes N, HOP, RAW, P, ARM, PRE, ZOOM_EN or LOG2D, and also when it
+turns HIST_EN on, because the share can then turn on for every counted channel. A commit
 that turns HIST_EN off is not checked, because it can only lower the terms.
 
 The engine limit is the parameter ``ENGINE_LIMIT`` of ``hth_regs_adm``, whose
@@ -424,28 +450,37 @@ enable, like ``CONS_IDX``.
 
 ``hth_regs_hist_hold`` holds a commit with registers of its own, so that
 ``o_commit_req`` stays a function of registers and no path runs from
-``i_geom_busy`` to it. It registers ``i_geom_busy`` and ``i_hist_busy``. When
-the intake takes a commit that changes HIST_EN, LOG2R, STEP or FLOOR, a wait
-flag of the channel is set, and it clears once the registered rebuild busy
-has been seen high and then low. The histogram unit raises its busy within
-two cycles of the take pulse, and an assertion requires it, so the flag
-covers the cycles before the registered copy rises. The flag also clears if
-the copy stays low for four cycles after the take, so that a missing rebuild
-cannot hold commits for ever. While the flag or the registered busy is high,
-``o_commit_req`` is low for a pending set that differs from the committed
-one in those fields. A pending set that turns HIST_EN on is held in the same
-way while the registered ``STATUS.HIST_BUSY`` of its channel is set.
+``i_geom_busy`` to it. It registers ``i_geom_busy`` and ``i_hist_busy``.
+While the registered rebuild busy is high, ``o_commit_req`` is low for a
+pending set that differs from the committed one in HIST_EN, LOG2R, STEP or
+FLOOR. A pending set that turns HIST_EN on is held in the same way while the
+registered ``STATUS.HIST_BUSY`` of its channel is set.
+
+The registered busy alone covers the start of a rebuild. Call t the cycle
+in which the intake takes a commit that changes the geometry. The histogram
+unit raises ``i_geom_busy`` in one of the cycles t + 1 to t + 3, which an
+assertion in ``hth_regs_hist_hold`` requires, so its register is high by
+t + 4. At t the committed set becomes the shadow set, so a further change
+needs a shadow write, and a shadow write that executes while the commit is
+still pending, at t or before, is refused. The write executes at t + 1 at
+the earliest, and the commit write that follows it is latched no earlier
+than two cycles after that execution, even by a master that skips the setup
+phase. It then takes three more cycles to execute and sets
+``CTRL.COMMIT`` at its end, so the request of the new change rises at
+t + 7 at the earliest, after the registered busy. A commit write executed
+at t itself keeps the request pending, but with the shadow set equal to the
+committed one, so it asks for no change. An assertion in ``hth_regs``
+(``a_geom_request_late``) checks that no request of a geometry change rises
+in the four cycles after such a take, so the block keeps no wait flag for
+those cycles.
 
 A held commit stays pending, with ``CTRL.COMMIT`` and
 ``STATUS.COMMIT_PENDING`` reading 1, and it is taken only when the intake's
 acknowledge meets a raised request. A change of PERIOD alone, or of fields
 outside the histogram, is not held. A disable applies a held commit at once,
-as it does any pending commit, and gives no take pulse, and it clears the
-wait flag. ``o_hist_take`` is registered from the taken commit, in the same
-cycle as ``o_rearm``. Because a new histogram change needs a shadow write
-after the take, which takes at least six cycles, the wait flag holds no
-commit that the registered busy would not hold as well, as long as the
-histogram unit keeps its two-cycle promise.
+as it does any pending commit, and gives no take pulse. ``o_hist_take`` is
+registered from the taken commit, in the same cycle as ``o_rearm``.
+
 
 Assertions in ``hth_regs`` require that no request is raised while it is
 held and that every take pulse follows a taken commit with the new set on
@@ -472,6 +507,31 @@ like any static write, with ``PSLVERR`` alone on an enabled channel and with
 ``CFG_ERR`` while the channel drains. It is also refused with ``PSLVERR`` and
 ``CFG_ERR`` while ``STATUS.HIST_BUSY`` is set. ``STATUS.HIST_BUSY`` is
 sampled with the draining state in the decision cycle.
+
+Zoom
+----
+
+Each channel has a shadow and a committed ``zoom_cfg_t`` (``ZOOM_CFG`` and
+``ZOOM_FREQ``), kept beside the frame's fields like the histogram fields.
+Shadow writes are refused while a commit is pending, and every commit copies
+the zoom set on the same edge as the other sets. The registers read back as
+written, with LOG2D stored in full so that a value above 8 reads back and is
+refused at the commit.
+
+.. list-table:: Zoom ports
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``o_zoom_shadow``, ``o_zoom_cfg``
+     - Shadow and committed zoom sets, to the intake, which compares them
+       at a frame start, and to the zoom unit, which takes the committed set
+       at a restart
+   * - ``i_zoom_sat``
+     - One cycle for each zoomed sample of the channel that saturated
+   * - ``i_zoom_restarts``
+     - The intake's restart count of the zoom set it stores, read in
+       ``ZOOM_STATUS``
 
 Events and counters
 -------------------
@@ -510,12 +570,18 @@ same cycle. ``o_irq`` is registered.
        sends it)
    * - HIST_FREE
      - ``freed`` of either ``hist_evt_t`` source (the histogram unit sends it)
+   * - ZOOM_SAT
+     - ``i_zoom_sat`` of the channel (the zoom unit sends it)
 
 The histogram events come on two ``hist_evt_t`` inputs, ``i_persist_evt``
 and ``i_dma_hist_evt``, added up like the other sources. ``HIST_SKIPS``,
 ``HIST_RECORDS`` and ``HIST_DROPS`` count ``frame_skip``, ``record_done`` and
 ``record_drop``, and they are cleared by an enable like the other counters.
 ``CAPTURES`` counts ``cap_done`` and ``CAP_SKIPS`` counts ``cap_skipped``.
+``ZOOM_SATS`` counts the cycles of ``i_zoom_sat``, one for each saturated
+zoomed sample, one cycle after them like the other counters, and it is
+cleared by an enable. ``ZOOM_STATUS`` reads ``i_zoom_restarts`` of the
+channel.
 ``STATUS.ARMED`` reads 1 while the channel is enabled, its committed ARM is 1
 and ``i_fired`` is low. ``STATUS.CAPTURE_ACTIVE`` is ``i_cap_active`` and
 ``STATUS.HIST_BUSY`` is ``i_hist_busy``. A
@@ -543,15 +609,29 @@ store partition on an unreserved channel of one granule: commits of 1024 and
 2048 points are refused with ``CFG_ERR`` alone, leaving the committed set in
 force, nothing pending and the shadow set writable, and a commit of 512
 points is accepted. The same channel armed with PRE 0 is refused at 1024
-points with its armed set kept, and accepted once it has two granules. It
-reports ``regs_access_max`` (target 32 cycles or less) and
-``regs_checked_access_max`` (target 160 or less).
+points with its armed set kept, and accepted once it has two granules.
+
+The same testbench resets the block and starts an access in the first cycle
+out of reset, a read and a write each with its setup phase at E0 and with
+its setup phase in reset, and requires ``PREADY`` at E7 and the right data.
+It checks the zoom registers: their reset values, fields, reserved bits and
+strobes, writes to the read-only copies, the unmapped offsets beside them, a
+commit with LOG2D 9 refused with ``CFG_ERR`` on a disabled and on an enabled
+channel with the committed set kept, a commit with LOG2D 8 read back from
+0xA8 and 0xAC and on ``o_zoom_cfg``, a running zoom commit that is pending
+with its shadow writes refused until the acknowledge, ``ZOOM_SATS`` of two
+channels with saturations in one cycle, the ``ZOOM_SAT`` event with its
+interrupt and its clear, the counter cleared by an enable, and
+``ZOOM_STATUS``. Last, it enables a channel with ring bases at and off the
+alignment of slots of 128 bytes, 1 KB, 4 KB, 8 KB and 1 MB, the last two of
+which need only a multiple of 4 KB. It reports ``regs_access_max`` (target
+32 cycles or less) and ``regs_checked_access_max`` (target 160 or less).
 
 ``dv/units/regs/tb_regs_hist.sv`` (``make test-regs_hist``) checks the
 histogram registers. It covers the reset values, reserved bits and byte
 strobes of every histogram register, the committed copies, ``HIST_PROD_IDX``
-and ``HIST_CONS_IDX``, writes to read-only registers, unmapped offsets from
-0xA4 to 0xBC and a commit on a disabled channel. Each enable check of a set
+and ``HIST_CONS_IDX``, writes to read-only registers, the unmapped offsets
+0xA4, 0xB8 and 0xBC and a commit on a disabled channel. Each enable check of a set
 with HIST_EN 1 is refused alone, with every other field in range, and
 accepted at its edge where the rule has one: LOG2R 3 and 9, PERIOD 0, RAW 1,
 LOG2P 11 of a 4096-point set and 10 accepted, ``W R`` one granule over the
@@ -611,9 +691,12 @@ engine's widths. It runs these cases:
   and 384 cycles of the 4096-point unload), that channel blocked by the
   4096-point one, in both channel orders, and two channels of equal cost,
 - two raw 4096-point channels with RESERVE 6 and PERIOD 30000, where the
-  second enable is refused because g = 9,952 puts both latencies 822 cycles
-  over their bound, and ``ADM_USED`` stays 39,456,
-- the latency bound met with no cycle to spare and missed by one cycle,
+  second enable is refused because g = 9,952 puts both latencies 831 cycles
+  (822 and ``ZOOM_PASS_LAT``) over their bound, and ``ADM_USED`` stays 39,456,
+- the latency bound met with no cycle to spare and missed by one cycle, on
+  the first RESERVE from 41 of a second channel at which both edges exist,
+  because the parity of the latency decides whether a margin of exactly 0
+  can occur,
 - the queue bound, refused together with the rate rule,
 - the partition bound edged by COUNT, by HOP, by PRE in a commit that
   changes only PRE, and by a margin of exactly 0 and 1,
@@ -661,8 +744,8 @@ engine's widths. It runs these cases:
   13,
 - the histogram share beside a raw 8192-point channel with RESERVE 4 and
   HOP 4096 and a 64-point channel with RESERVE 4. The testbench finds the
-  raw channel's smallest admitted PERIOD with the share off (38,615) and on
-  (42,353), and the case fails if the share does not raise it. At the first
+  raw channel's smallest admitted PERIOD with the share off (38,620) and on
+  (42,357), and the case fails if the share does not raise it. At the first
   PERIOD the enable is admitted and one cycle less refused, with
   ``ADM_USED`` 68,576, ``ADM_BEATS`` 16,420 and the COST registers as
   without histograms. A commit that turns HIST_EN on for the 64-point
@@ -674,15 +757,27 @@ engine's widths. It runs these cases:
   again is not checked. While the channel's final record holds HIST_BUSY the
   share stays on and the first PERIOD is refused, and once HIST_BUSY clears
   it is admitted again,
+- zoom commits on a raw 8192-point channel with RESERVE 5 alone. The
+  testbench finds its smallest PERIOD with zoom off (26,433 with
+  ``ZOOM_PASS_LAT`` 9) and with LOG2D 8, and the case fails unless the
+  second is larger. At the first, one cycle less is refused by the latency
+  rule, and a commit of ZOOM_EN 1 with LOG2D 8 is refused with
+  ``ADM_REFUSED`` and the committed zoom set kept. A commit that changes
+  only GAIN and FREQ is not checked. At the second edge the zoom commit is
+  admitted and read back, and one cycle less is refused. A commit back to
+  zoom off, with its old set kept, still refuses that PERIOD until a frame
+  of the new set is dispatched, after which the first edge is admitted,
 - 600 random whole states with N up to 8192, random old sets, HIST_EN in
-  one channel in five and HIST_BUSY in one in twenty, run on the second
+  one channel in five, HIST_BUSY in one in twenty, and ZOOM_EN with a
+  random LOG2D in one channel in four, run on the second
   engine and on a third engine at the specification's limit, both driven
   directly, with their decisions, A and Q compared,
 - 700 random reservation writes, enables, commits, disables, reads,
   dispatches of old and new frames and requests to draining channels. One
   random commit in four keeps an N that may exceed the channel's partition,
   half of the admitted commits keep their old set until a later dispatch,
-  and one trace set in six of at most 256 points has HIST_EN 1. The
+  one trace set in six of at most 256 points has HIST_EN 1, and one set in
+  four has ZOOM_EN 1 with a random LOG2D. The
   testbench's old set of each channel is compared with the block's after
   every commit, dispatch and disable, and ``o_hist_share`` with the
   testbench's share at every read of the sums.
@@ -753,62 +848,64 @@ Known limits
 
 - The beats limit ``Q <= 58982`` never refuses a request that the engine
   limit admits. A raw record of N points has ``4 + N/2`` beats and a charged
-  cost of at least ``S (N/8 + 16) + 32 + U - N_min/8``, which is least at
-  ``N_min = N`` with the share off. Over the eight sizes the ratio is then
-  largest at 8192 points, 4,100 beats for 12,984 cycles. A trace record has
-  at most ``4 + N/8`` beats for at least ``S (N/8 + 16) + 32`` cycles, less
-  than a third. So ``Q <= 4100 A / 12984``, and ``A <= 117964`` keeps Q at
-  or below 37,250. The check is kept for the
-  AXI port's own limit, and the second engine of the admission testbench
-  shows that it works.
-- The queue bound ``B <= 63 P`` never refuses a request on its own either.
+  cost of ``S (N/8 + 16) + 32 + U - N_min/8``. In every column of both raw
+  unload tables ``U - N_min/8`` falls as ``N_min`` grows, and every entry
+  with the share on is larger than the one with it off, so the cost is least
+  at ``N_min = N`` with the share off. Over the eight sizes the ratio of
+  beats to cost is then largest at 8192 points, 4,100 beats for 12,984
+  cycles (0.316). A trace record has at most ``4 + N/8`` beats for at least
+  ``S (N/8 + 16) + 32`` cycles, at most 0.116. A channel counted with two
+  sets takes the larger b and the larger c, whose ratio is at most the larger
+  of the two sets' ratios. So ``Q <= 4100 A / 12984``, and ``A <= 117964``
+  keeps Q at or below 37,250. The zoom term changes neither b nor c. The
+  check is kept for the AXI port's own limit, and the second engine of the
+  admission testbench shows that it works.
+- The queue bound ``B <= 63 P`` never refuses a request on its own either,
+  with the raw unload tables, the histogram share and the zoom term.
   Suppose it refuses reserved channel i of a state that meets every other
-  rule. The latency rule gives ``B <= 2 P + 3824 - 3 (b_max + b)``, because
-  c is at least 104 and U at least 8, so ``B <= 2 P + 3794``, and with
-  ``B > 63 P`` this leaves ``P <= 62``. The rate rule then needs ``R - 1 >
-  65536 / P + 63``, so ``R >= 1122``, and ``R c <= 117964`` leaves only c =
-  104, a 64-point trace channel (W = 88, U = 8), with ``R <= 1134``, which
-  in the rate rule gives ``P = 62``. So B lies from 3,907 to 3,918. The
-  other reserved channels hold ``X = A - R c <= 1276`` engine cycles, and
-  each has ``R >= 2`` by its own rate rule, so their costs add up to at most
-  638 and the rounded-up term is at most 2. ``B = 88 + k + (C - c) +
-  ceil(62 X / 65536)`` then needs k from 3,179 to 3,830. With ``N_min = 64``
-  three kinds of channel have a g in that range. A raw 2048-point channel
-  (g = 3448) has 1,028-beat records, which bring the latency rule's bound
-  on B below 900. A 2048-point trace channel reaches 3,704 only beside a
-  raw 4096-point channel, whose own g of 6,776 is then k. That leaves a
-  4096-point trace channel (g = 3704) with no raw channel of 2048 points or
-  more and no 8192-point channel counted (a counted 8192-point set makes
-  ``U_max`` at least 1,024 and its g 4,216). It cannot be reserved within X, so C - c plus the
-  rounded-up term must be 115 to 126. It is 0 with no other reserved
-  channel, at most 106 with one 64-point trace channel, at least 129 with
-  one channel of any other kind and at least 208 with two, so no state
+  rule. Every frame has c of at least 104 and U of at least 8, a record has
+  at least 5 beats, H is at least 0 and Z at least ``ZOOM_PASS_LAT``, so
+  the latency rule gives ``B <= 2 P + 4000 - 104 - 8 - 64 - 30 = 2 P +
+  3794``. With ``B > 63 P`` this leaves ``P <= 62``. The rate rule then
+  needs ``R - 1 > 65536 / P + 63``, so ``R >= 1122``, and ``R c <= 117964``
+  leaves only c of at most 105. The only such frame is a 64-point trace
+  beside ``N_min = 64`` (c = 104, W = 88, U = 8), so ``R <= 1134``, and the
+  rate rule ``(R - 64) P > 65536`` gives ``P >= 62``, so P is 62 and B at
+  least 3,907. The latency rule at ``P = 62`` then gives ``3 (b_max + b_i)
+  <= 4124 - 176 - 3907 - H - Z = 41 - H - Z``, so ``b_max <= 8``. No raw
+  channel is counted (its records have at least 36 beats), every counted
+  trace has P of at most 32, and the histogram share is off, because with it
+  on H is at least 16 and leaves ``b_max + b_i`` below 10. With trace frames
+  only, ``U_max`` is ``N_max / 8`` for the largest counted N, and a trace
+  channel of N points has ``g = S (N/8 + 16) + 24 + N_max / 8``. The
+  blocking term is the g of a channel of ``N_max`` points: 104 at 64
+  points, 1,912 at 2048, 3,704 at 4096 and 8,328 at 8192. Now ``B = 88 + k +
+  (C - c_i) + ceil(62 X / 65536)`` with ``X = A - R c_i <= 1276``. Each other
+  reserved channel has ``R >= 2`` by its own rate rule, so their costs add
+  up to at most 638 and the rounded-up term is at most 2, which needs k from
+  3,179 to ``3830 - Z``. Only ``N_max = 4096`` gives such a k (3,704), and
+  ``C - c_i`` plus the rounded-up term must then be 115 to ``126 - Z``. The
+  4096-point channel costs 3,704, so it is not reserved, and the other
+  reserved channels give 0 with none, at most 106 with one 64-point trace
+  channel (R of at most 12) and at least 168 with any other, so no state
   meets it. A channel counted with two sets takes terms at least those of
-  either set, so it adds no new case. The g of each of the sixteen frame
-  kinds at each possible ``U_max`` was listed by a short script while this
-  was written, again for the 8192-point kinds, and the argument holds only
-  for the bounds of the specification as they stood. It uses the raw
-  unloads of the first release, and it was not redone for the raw unload
-  tables by smallest N and histogram share, nor for the histogram term of
-  the latency, so it is not proved to hold now. A random search with the
-  specification's formulas and the new tables, over about 1.6 million states
-  of one to five channels of every frame kind and 1.9 million states around
-  a reserved 64-point channel at PERIOD 55 to 70, found no state refused by
-  the beats limit or the queue bound alone. The search is evidence, not a
-  proof, and its script was not kept.
-  The second engine of the admission testbench shows that the check works.
+  either set, so each step above holds for it too. The
+  search of ``make test-regs_adm_search`` (``dv/scripts/adm_check.py
+  --search``) checks the same with the specification's formulas. It draws
+  200,000 states of each of three kinds: one to five channels of every frame
+  kind reserved near their rate rule, a reserved 64-point trace channel at
+  PERIOD 55 to 70 with R near its largest beside up to four others, and raw
+  channels of 1024 points or more near the engine limit, all with random
+  zoom sets and histogram bits. It fails if any state is refused by the
+  beats limit or the queue bound alone, and also unless, with the engine
+  limit raised to 262,143, it finds states refused by each of them alone,
+  which shows that its draws reach both edges.
 - The histogram share is one bit for the whole mix. A channel that turns
   its histogram on raises the raw charges of every counted channel, and
   admission refuses it when another channel's bound would break, but the
   figures in force change only when the intake takes the commit. The share
   of a read of ``ADM_USED`` and of ``o_hist_share`` follows the registers a
   cycle later.
-- The wait flag of the commit hold cannot hold a commit that the registered
-  rebuild busy would not hold too, while the histogram unit raises its busy
-  within two cycles of the take. A copy of the RTL without the flag passes
-  ``regs_hist``. The flag's end after four cycles without a rebuild is
-  reached only when the histogram unit breaks that promise, which an
-  assertion refuses, so no test reaches it.
 - A channel's old set stops counting only when a frame of its new set is
   dispatched or the channel is disabled. If the stream stops after the
   commit, or every new frame is dropped, the channel stays counted with

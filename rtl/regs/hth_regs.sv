@@ -70,6 +70,7 @@ module hth_regs
   localparam int unsigned ACCESS_CYCLES_MAX = 160;
   localparam int unsigned PLAIN_CYCLES_MAX = 32;
   localparam int unsigned QUIET_CYCLES = 8;
+  localparam int unsigned HIST_RISE_CYCLES = 3;
 
   typedef enum logic [2:0] {
     ACC_IDLE  = 3'd0,
@@ -469,7 +470,9 @@ module hth_regs
   end
 
   // Keep a histogram change pending while the histogram unit rebuilds the channel's pages
-  hth_regs_hist_hold u_hist_hold (
+  hth_regs_hist_hold #(
+      .RISE_CYCLES(HIST_RISE_CYCLES)
+  ) u_hist_hold (
       .i_clk      (i_clk),
       .i_rst_n    (rst_n),
       .i_enable   (enable_r),
@@ -874,6 +877,16 @@ module hth_regs
         commit_take[ch]
     ))
     else $error("hth_regs: histogram take of channel %0d without a taken commit", ch);
+  end
+  // The commit hold relies on this: no geometry change is requested before the histogram unit's
+  // rebuild busy, raised within HIST_RISE_CYCLES of the take, reaches its register
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_geom_check
+    a_geom_request_late :
+    assert property (@(posedge i_clk) disable iff (!rst_n)
+      commit_take[ch] && hist_geom_change(hist_shadow_r[ch], hist_committed_r[ch]) |=>
+          !(commit_req[ch] && hist_geom_change(hist_shadow_r[ch], hist_committed_r[ch]))
+          [* HIST_RISE_CYCLES + 1])
+    else $error("hth_regs: geometry change of channel %0d requested before the rebuild shows", ch);
   end
   a_admit_idle :
   assert property (@(posedge i_clk) disable iff (!rst_n) adm_busy |-> state_r == ACC_WAIT)

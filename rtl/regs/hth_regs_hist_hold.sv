@@ -17,14 +17,9 @@ module hth_regs_hist_hold
     output logic      [NUM_CH-1:0] o_block
 );
 
-  localparam int unsigned WAIT_W = $clog2(RISE_CYCLES + 2);
-
-  logic [NUM_CH-1:0]             geom_busy_r;
-  logic [NUM_CH-1:0]             hist_busy_r;
-  logic [NUM_CH-1:0]             wait_r;
-  logic [NUM_CH-1:0]             seen_r;
-  logic [NUM_CH-1:0][WAIT_W-1:0] count_r;
-  logic [NUM_CH-1:0]             geom_take;
+  logic [NUM_CH-1:0] geom_busy_r;
+  logic [NUM_CH-1:0] hist_busy_r;
+  logic [NUM_CH-1:0] geom_take;
 
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -43,43 +38,12 @@ module hth_regs_hist_hold
     end
   end
 
-  // Wait from the take of a geometry change until the rebuild has been seen to start and end.
-  // The histogram unit raises its busy within two cycles of the take pulse, so the wait also ends
-  // if the registered copy stays low past that, and an assertion flags it.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wait_r  <= '0;
-      seen_r  <= '0;
-      count_r <= '0;
-    end else begin
-      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        if (!i_enable[ch]) begin
-          wait_r[ch]  <= 1'b0;
-          seen_r[ch]  <= 1'b0;
-          count_r[ch] <= '0;
-        end else if (geom_take[ch]) begin
-          wait_r[ch]  <= 1'b1;
-          seen_r[ch]  <= 1'b0;
-          count_r[ch] <= '0;
-        end else if (wait_r[ch]) begin
-          if (geom_busy_r[ch]) begin
-            seen_r[ch] <= 1'b1;
-          end else if (seen_r[ch] || count_r[ch] == WAIT_W'(RISE_CYCLES + 1)) begin
-            wait_r[ch] <= 1'b0;
-          end
-          if (count_r[ch] != WAIT_W'(RISE_CYCLES + 1)) begin
-            count_r[ch] <= count_r[ch] + WAIT_W'(1);
-          end
-        end
-      end
-    end
-  end
-
-  // Hold a geometry change during the rebuild, and a histogram turned on while the last is held
+  // Hold a geometry change during the rebuild, and a histogram turned on while the last is held.
+  // The registered busy alone covers the rebuild's start, because the next geometry change needs
+  // a shadow write and a commit write after the take, and its request comes after the busy.
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      o_block[ch] = (hist_geom_change(i_shadow[ch], i_committed[ch]) &&
-                     (wait_r[ch] || geom_busy_r[ch])) ||
+      o_block[ch] = (hist_geom_change(i_shadow[ch], i_committed[ch]) && geom_busy_r[ch]) ||
           (i_shadow[ch].en && !i_committed[ch].en && hist_busy_r[ch]);
     end
   end
