@@ -490,23 +490,23 @@ module hth_regs
   assign commit_take = commit_req & i_commit_ack;
 
   hth_regs_hold u_hold (
-      .i_clk       (i_clk),
-      .i_rst_n     (rst_n),
-      .i_take      (commit_take),
-      .i_committed (committed_r),
-      .i_shadow    (shadow_r),
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_take          (commit_take),
+      .i_committed     (committed_r),
+      .i_shadow        (shadow_r),
       .i_zoom_committed(zoom_committed_r),
-      .i_zoom_shadow(zoom_shadow_r),
-      .i_clear     (disable_now | ch_reset_r),
-      .i_freeze    (adm_busy),
-      .i_arm_seq   (i_arm_seq),
-      .i_disp_valid(i_disp_valid),
-      .i_disp_ready(i_disp_ready),
-      .i_disp_desc (i_disp_desc),
-      .o_hold      (hold),
-      .o_old_cfg   (old_cfg),
-      .o_old_nmin  (old_nmin),
-      .o_old_zoom_lat(old_zoom_lat)
+      .i_zoom_shadow   (zoom_shadow_r),
+      .i_clear         (disable_now | ch_reset_r),
+      .i_freeze        (adm_busy),
+      .i_arm_seq       (i_arm_seq),
+      .i_disp_valid    (i_disp_valid),
+      .i_disp_ready    (i_disp_ready),
+      .i_disp_desc     (i_disp_desc),
+      .o_hold          (hold),
+      .o_old_cfg       (old_cfg),
+      .o_old_nmin      (old_nmin),
+      .o_old_zoom_lat  (old_zoom_lat)
   );
 
   hth_regs_drain #(
@@ -725,7 +725,8 @@ module hth_regs
           zoom_shadow_r[acc_ch] <= zoom_merge(
               zoom_shadow_r[acc_ch],
               acc_off[2],
-              (zoom_word(zoom_shadow_r[acc_ch], acc_off[2]) & ~bytemask) | (wdata_r & bytemask)
+              (zoom_word(
+                  zoom_shadow_r[acc_ch], acc_off[2]) & ~bytemask) | (wdata_r & bytemask)
           );
         end
       end
@@ -882,10 +883,11 @@ module hth_regs
   // rebuild busy, raised within HIST_RISE_CYCLES of the take, reaches its register
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_geom_check
     a_geom_request_late :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
-      commit_take[ch] && hist_geom_change(hist_shadow_r[ch], hist_committed_r[ch]) |=>
-          !(commit_req[ch] && hist_geom_change(hist_shadow_r[ch], hist_committed_r[ch]))
-          [* HIST_RISE_CYCLES + 1])
+    assert property (@(posedge i_clk) disable iff (!rst_n) commit_take[ch] && hist_geom_change(
+        hist_shadow_r[ch], hist_committed_r[ch]
+    ) |=> !(commit_req[ch] && hist_geom_change(
+        hist_shadow_r[ch], hist_committed_r[ch]
+    )) [* HIST_RISE_CYCLES + 1])
     else $error("hth_regs: geometry change of channel %0d requested before the rebuild shows", ch);
   end
   a_admit_idle :

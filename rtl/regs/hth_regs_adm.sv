@@ -6,33 +6,33 @@ module hth_regs_adm
 #(
     parameter int unsigned ENGINE_LIMIT = ADMIT_LIMIT
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  logic                                     i_start,
-    input  adm_kind_e                                i_kind,
-    input  logic        [     CH_W-1:0]              i_target,
-    input  logic                                     i_target_shadow,
-    input  resv_cfg_t                                i_resv_new,
-    input  logic        [   NUM_CH-1:0]              i_counted,
-    input  logic        [   NUM_CH-1:0]              i_pending,
-    input  shadow_cfg_t [   NUM_CH-1:0]              i_committed,
-    input  shadow_cfg_t [   NUM_CH-1:0]              i_shadow,
-    input  zoom_cfg_t   [   NUM_CH-1:0]              i_zoom_committed,
-    input  zoom_cfg_t   [   NUM_CH-1:0]              i_zoom_shadow,
-    input  logic        [   NUM_CH-1:0]              i_hist_on,
-    input  logic        [   NUM_CH-1:0]              i_hist_pending_on,
-    input  logic        [   NUM_CH-1:0]              i_hist_busy,
-    input  resv_cfg_t   [   NUM_CH-1:0]              i_resv,
-    input  logic        [   NUM_CH-1:0][ GCNT_W-1:0] i_fs_count,
-    input  logic        [   NUM_CH-1:0]              i_hold,
-    input  shadow_cfg_t [   NUM_CH-1:0]              i_old_cfg,
-    input  logic        [   NUM_CH-1:0][LOG2N_W-1:0] i_old_nmin,
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_start,
+    input  adm_kind_e                                   i_kind,
+    input  logic        [     CH_W-1:0]                 i_target,
+    input  logic                                        i_target_shadow,
+    input  resv_cfg_t                                   i_resv_new,
+    input  logic        [   NUM_CH-1:0]                 i_counted,
+    input  logic        [   NUM_CH-1:0]                 i_pending,
+    input  shadow_cfg_t [   NUM_CH-1:0]                 i_committed,
+    input  shadow_cfg_t [   NUM_CH-1:0]                 i_shadow,
+    input  zoom_cfg_t   [   NUM_CH-1:0]                 i_zoom_committed,
+    input  zoom_cfg_t   [   NUM_CH-1:0]                 i_zoom_shadow,
+    input  logic        [   NUM_CH-1:0]                 i_hist_on,
+    input  logic        [   NUM_CH-1:0]                 i_hist_pending_on,
+    input  logic        [   NUM_CH-1:0]                 i_hist_busy,
+    input  resv_cfg_t   [   NUM_CH-1:0]                 i_resv,
+    input  logic        [   NUM_CH-1:0][    GCNT_W-1:0] i_fs_count,
+    input  logic        [   NUM_CH-1:0]                 i_hold,
+    input  shadow_cfg_t [   NUM_CH-1:0]                 i_old_cfg,
+    input  logic        [   NUM_CH-1:0][   LOG2N_W-1:0] i_old_nmin,
     input  logic        [   NUM_CH-1:0][ADM_ZLAT_W-1:0] i_old_zoom_lat,
-    output logic                                     o_busy,
-    output logic                                     o_done,
-    output logic                                     o_admit,
-    output logic        [ADM_SUM_W-1:0]              o_used,
-    output logic        [ADM_SUM_W-1:0]              o_beats
+    output logic                                        o_busy,
+    output logic                                        o_done,
+    output logic                                        o_admit,
+    output logic        [ADM_SUM_W-1:0]                 o_used,
+    output logic        [ADM_SUM_W-1:0]                 o_beats
 );
 
   localparam int unsigned N_W = LOG2N_MAX + 1;
@@ -148,12 +148,12 @@ module hth_regs_adm
   function automatic adm_set_t set_of(input shadow_cfg_t cfg,
                                       input logic [ADM_ZLAT_W-1:0] zoom_lat);
     adm_set_t set;
-    set.log2n   = (cfg.log2n > LOG2N_W'(LOG2N_MAX)) ? LOG2N_W'(LOG2N_MAX) : cfg.log2n;
-    set.out_raw = cfg.out_raw;
-    set.log2p   = (cfg.log2p > LOG2P_W'(LOG2P_MAX)) ? LOG2P_W'(LOG2P_MAX) : cfg.log2p;
-    set.hop     = cfg.hop;
-    set.arm     = cfg.arm;
-    set.pre     = cfg.pre;
+    set.log2n    = (cfg.log2n > LOG2N_W'(LOG2N_MAX)) ? LOG2N_W'(LOG2N_MAX) : cfg.log2n;
+    set.out_raw  = cfg.out_raw;
+    set.log2p    = (cfg.log2p > LOG2P_W'(LOG2P_MAX)) ? LOG2P_W'(LOG2P_MAX) : cfg.log2p;
+    set.hop      = cfg.hop;
+    set.arm      = cfg.arm;
+    set.pre      = cfg.pre;
     set.zoom_lat = zoom_lat;
     return set;
   endfunction
@@ -163,15 +163,15 @@ module hth_regs_adm
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      shadow_cfg_t               cfg;
-      shadow_cfg_t               old_cfg;
-      resv_cfg_t                 resv;
-      logic                      is_target;
-      logic                      use_shadow;
-      logic                      opens_old;
-      logic        [LOG2N_W-1:0] old_nmin;
-      zoom_cfg_t                 zoom;
-      logic     [ADM_ZLAT_W-1:0] old_zoom_lat;
+      shadow_cfg_t                  cfg;
+      shadow_cfg_t                  old_cfg;
+      resv_cfg_t                    resv;
+      logic                         is_target;
+      logic                         use_shadow;
+      logic                         opens_old;
+      logic        [   LOG2N_W-1:0] old_nmin;
+      zoom_cfg_t                    zoom;
+      logic        [ADM_ZLAT_W-1:0] old_zoom_lat;
       is_target = (CH_W'(ch) == target_r);
       // Others take their pending set, which is in force from their next frame
       if (kind_r == ADM_SUMS) begin
@@ -201,7 +201,7 @@ module hth_regs_adm
             i_old_nmin[ch];
         old_zoom_lat = (i_old_zoom_lat[ch] > old_zoom_lat) ? i_old_zoom_lat[ch] : old_zoom_lat;
       end else if (i_hold[ch]) begin
-        old_cfg  = i_old_cfg[ch];
+        old_cfg = i_old_cfg[ch];
         old_nmin = i_old_nmin[ch];
         old_zoom_lat = i_old_zoom_lat[ch];
       end

@@ -47,7 +47,7 @@ module hth_regs_check
   logic [           31:0] hist_slot_bytes;
   logic [      HGCNT_W:0] hist_part_end;
   logic [ RING_END_W-1:0] hist_ring_end;
-  logic [            11:0] ring_align_mask;
+  logic [           11:0] ring_align_mask;
 
   // Sizes of the configured frame and trace
   always_comb begin
@@ -128,8 +128,7 @@ module hth_regs_check
 
   // Static fields checked on enable, with the ring base aligned to its slot up to 4 KB
   always_comb begin
-    ring_align_mask = (i_static.slot_log2 >= 5'd12) ? 12'hFFF :
-        ~(12'hFFF << i_static.slot_log2);
+    ring_align_mask = (i_static.slot_log2 >= 5'd12) ? 12'hFFF : ~(12'hFFF << i_static.slot_log2);
     fs_end = (GCNT_W + 1)'(i_static.fs_base) + (GCNT_W + 1)'(i_static.fs_count);
     tr_end = (TPSZ_W + 1)'(i_static.tr_base) + (TPSZ_W + 1)'(i_static.tr_size);
     ring_end = RING_END_W'(i_static.ring_base) + i_ring_span;

@@ -4,35 +4,35 @@ module hth_regs_hold
   import hth_pkg::*;
   import hth_regs_pkg::*;
 (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic        [ NUM_CH-1:0]              i_take,
-    input  shadow_cfg_t [ NUM_CH-1:0]              i_committed,
-    input  shadow_cfg_t [ NUM_CH-1:0]              i_shadow,
-    input  zoom_cfg_t   [ NUM_CH-1:0]              i_zoom_committed,
-    input  zoom_cfg_t   [ NUM_CH-1:0]              i_zoom_shadow,
-    input  logic        [ NUM_CH-1:0]              i_clear,
-    input  logic                                   i_freeze,
-    input  logic        [ NUM_CH-1:0][  SEQ_W-1:0] i_arm_seq,
-    input  logic        [NUM_ENG-1:0]              i_disp_valid,
-    input  logic        [NUM_ENG-1:0]              i_disp_ready,
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic        [ NUM_CH-1:0]                 i_take,
+    input  shadow_cfg_t [ NUM_CH-1:0]                 i_committed,
+    input  shadow_cfg_t [ NUM_CH-1:0]                 i_shadow,
+    input  zoom_cfg_t   [ NUM_CH-1:0]                 i_zoom_committed,
+    input  zoom_cfg_t   [ NUM_CH-1:0]                 i_zoom_shadow,
+    input  logic        [ NUM_CH-1:0]                 i_clear,
+    input  logic                                      i_freeze,
+    input  logic        [ NUM_CH-1:0][     SEQ_W-1:0] i_arm_seq,
+    input  logic        [NUM_ENG-1:0]                 i_disp_valid,
+    input  logic        [NUM_ENG-1:0]                 i_disp_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_desc_t [NUM_ENG-1:0]              i_disp_desc,
+    input  frame_desc_t [NUM_ENG-1:0]                 i_disp_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        [ NUM_CH-1:0]              o_hold,
-    output shadow_cfg_t [ NUM_CH-1:0]              o_old_cfg,
-    output logic        [ NUM_CH-1:0][LOG2N_W-1:0] o_old_nmin,
+    output logic        [ NUM_CH-1:0]                 o_hold,
+    output shadow_cfg_t [ NUM_CH-1:0]                 o_old_cfg,
+    output logic        [ NUM_CH-1:0][   LOG2N_W-1:0] o_old_nmin,
     output logic        [ NUM_CH-1:0][ADM_ZLAT_W-1:0] o_old_zoom_lat
 );
 
-  logic        [NUM_CH-1:0]              hold_r;
-  logic        [NUM_CH-1:0]              seq_wait_r;
-  logic        [NUM_CH-1:0]              done_r;
-  logic        [NUM_CH-1:0][  SEQ_W-1:0] first_seq_r;
-  shadow_cfg_t [NUM_CH-1:0]              old_r;
-  logic        [NUM_CH-1:0][LOG2N_W-1:0] old_nmin_r;
-  logic        [NUM_CH-1:0]              new_seen;
-  logic        [NUM_CH-1:0]              opens;
+  logic        [NUM_CH-1:0]                 hold_r;
+  logic        [NUM_CH-1:0]                 seq_wait_r;
+  logic        [NUM_CH-1:0]                 done_r;
+  logic        [NUM_CH-1:0][     SEQ_W-1:0] first_seq_r;
+  shadow_cfg_t [NUM_CH-1:0]                 old_r;
+  logic        [NUM_CH-1:0][   LOG2N_W-1:0] old_nmin_r;
+  logic        [NUM_CH-1:0]                 new_seen;
+  logic        [NUM_CH-1:0]                 opens;
   logic        [NUM_CH-1:0][ADM_ZLAT_W-1:0] old_zoom_lat_r;
   logic        [NUM_CH-1:0][ADM_ZLAT_W-1:0] committed_zoom_lat;
 
@@ -108,9 +108,9 @@ module hth_regs_hold
     end
   end
 
-  assign o_hold     = hold_r;
-  assign o_old_cfg  = old_r;
-  assign o_old_nmin = old_nmin_r;
+  assign o_hold         = hold_r;
+  assign o_old_cfg      = old_r;
+  assign o_old_nmin     = old_nmin_r;
   assign o_old_zoom_lat = old_zoom_lat_r;
 
 `ifndef SYNTHESIS

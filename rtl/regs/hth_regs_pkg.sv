@@ -114,12 +114,12 @@ package hth_regs_pkg;
 
   // One set of a channel
   typedef struct packed {
-    logic [LOG2N_W-1:0] log2n;
-    logic               out_raw;
-    logic [LOG2P_W-1:0] log2p;
-    logic [HOP_W-1:0]   hop;
-    logic               arm;
-    logic [14:0]        pre;
+    logic [LOG2N_W-1:0]    log2n;
+    logic                  out_raw;
+    logic [LOG2P_W-1:0]    log2p;
+    logic [HOP_W-1:0]      hop;
+    logic                  arm;
+    logic [14:0]           pre;
     logic [ADM_ZLAT_W-1:0] zoom_lat;
   } adm_set_t;
 

@@ -89,10 +89,10 @@ module tb_regs_adm;
   hist_evt_t    [    NUM_CH-1:0]                 persist_evt;
   hist_evt_t    [    NUM_CH-1:0]                 dma_hist_evt;
   logic                                          irq;
-  zoom_cfg_t   [    NUM_CH-1:0]                 zoom_shadow;
-  zoom_cfg_t   [    NUM_CH-1:0]                 zoom_cfg;
-  logic        [    NUM_CH-1:0]                 zoom_sat = '0;
-  logic        [    NUM_CH-1:0][   ZRCNT_W-1:0] zoom_restarts = '0;
+  zoom_cfg_t    [    NUM_CH-1:0]                 zoom_shadow;
+  zoom_cfg_t    [    NUM_CH-1:0]                 zoom_cfg;
+  logic         [    NUM_CH-1:0]                 zoom_sat = '0;
+  logic         [    NUM_CH-1:0][   ZRCNT_W-1:0] zoom_restarts = '0;
 
   hth_regs dut (
       .i_clk          (clk),
@@ -156,25 +156,25 @@ module tb_regs_adm;
 
   // Second engine with the engine limit raised, so that the beats limit and the queue bound can
   // be the only reason for a refusal. The testbench drives its inputs with whole states.
-  logic                                     wide_start;
-  logic        [     CH_W-1:0]              wide_target;
-  resv_cfg_t                                wide_resv_new;
-  logic        [   NUM_CH-1:0]              wide_counted;
-  shadow_cfg_t [   NUM_CH-1:0]              wide_cfg;
-  resv_cfg_t   [   NUM_CH-1:0]              wide_resv;
-  logic        [   NUM_CH-1:0][ GCNT_W-1:0] wide_fs_count;
-  logic        [   NUM_CH-1:0]              wide_hold;
-  shadow_cfg_t [   NUM_CH-1:0]              wide_old_cfg;
-  logic        [   NUM_CH-1:0][LOG2N_W-1:0] wide_old_nmin;
-  logic        [   NUM_CH-1:0]              wide_hist_on;
-  logic        [   NUM_CH-1:0]              wide_hist_busy;
-  zoom_cfg_t   [   NUM_CH-1:0]              wide_zoom;
+  logic                                        wide_start;
+  logic        [     CH_W-1:0]                 wide_target;
+  resv_cfg_t                                   wide_resv_new;
+  logic        [   NUM_CH-1:0]                 wide_counted;
+  shadow_cfg_t [   NUM_CH-1:0]                 wide_cfg;
+  resv_cfg_t   [   NUM_CH-1:0]                 wide_resv;
+  logic        [   NUM_CH-1:0][    GCNT_W-1:0] wide_fs_count;
+  logic        [   NUM_CH-1:0]                 wide_hold;
+  shadow_cfg_t [   NUM_CH-1:0]                 wide_old_cfg;
+  logic        [   NUM_CH-1:0][   LOG2N_W-1:0] wide_old_nmin;
+  logic        [   NUM_CH-1:0]                 wide_hist_on;
+  logic        [   NUM_CH-1:0]                 wide_hist_busy;
+  zoom_cfg_t   [   NUM_CH-1:0]                 wide_zoom;
   logic        [   NUM_CH-1:0][ADM_ZLAT_W-1:0] wide_old_zoom_lat;
-  logic                                     wide_busy;
-  logic                                     wide_done;
-  logic                                     wide_admit;
-  logic        [ADM_SUM_W-1:0]              wide_used;
-  logic        [ADM_SUM_W-1:0]              wide_beats;
+  logic                                        wide_busy;
+  logic                                        wide_done;
+  logic                                        wide_admit;
+  logic        [ADM_SUM_W-1:0]                 wide_used;
+  logic        [ADM_SUM_W-1:0]                 wide_beats;
 
   hth_regs_adm #(
       .ENGINE_LIMIT(WIDE_ENGINE_LIMIT)
@@ -404,7 +404,7 @@ module tb_regs_adm;
 
   // Chain latency of a zoom set
   function automatic longint zoom_chain(bit zoom, int log2d);
-    return zoom ? longint'(ZOOM_CHAIN_LAT[log2d > 8 ? 8 : log2d]) : 0;
+    return zoom ? longint'(ZOOM_CHAIN_LAT[log2d>8?8 : log2d]) : 0;
   endfunction
 
   function automatic set_cost_t set_cost(int log2n, bit raw, int log2p, int hop, bit arm, int pre,
@@ -474,8 +474,19 @@ module tb_regs_adm;
     // A channel with an old set takes the larger of each term of its two sets
     for (int j = 0; j < NUM_CH; j++) begin
       if (!(st[j].enabled || st[j].draining)) continue;
-      t[j] = set_cost(st[j].log2n, st[j].raw, st[j].log2p, st[j].hop, st[j].arm, st[j].pre, nmin,
-                      umax, share, zoom_chain(st[j].zoom, st[j].log2d));
+      t[j] = set_cost(
+          st[j].log2n,
+          st[j].raw,
+          st[j].log2p,
+          st[j].hop,
+          st[j].arm,
+          st[j].pre,
+          nmin,
+          umax,
+          share,
+          zoom_chain(
+              st[j].zoom, st[j].log2d)
+      );
       if (st[j].has_old) begin
         set_cost_t o;
         o = set_cost(
@@ -561,15 +572,15 @@ module tb_regs_adm;
   // A commit that admission checks adds the committed set to the channel's old set
   function automatic chan_t open_old(input chan_t now, input chan_t next);
     chan_t c;
-    c           = next;
-    c.has_old   = now.has_old;
-    c.old_log2n = now.old_log2n;
-    c.old_nmin  = now.old_nmin;
-    c.old_raw   = now.old_raw;
-    c.old_log2p = now.old_log2p;
-    c.old_hop   = now.old_hop;
-    c.old_arm   = now.old_arm;
-    c.old_pre   = now.old_pre;
+    c              = next;
+    c.has_old      = now.has_old;
+    c.old_log2n    = now.old_log2n;
+    c.old_nmin     = now.old_nmin;
+    c.old_raw      = now.old_raw;
+    c.old_log2p    = now.old_log2p;
+    c.old_hop      = now.old_hop;
+    c.old_arm      = now.old_arm;
+    c.old_pre      = now.old_pre;
     c.old_zoom_lat = now.old_zoom_lat;
     if (now.log2n == next.log2n && now.hop == next.hop && now.raw == next.raw &&
         now.log2p == next.log2p && now.arm == next.arm && now.pre == next.pre &&
@@ -578,21 +589,21 @@ module tb_regs_adm;
     c.has_old = 1;
     if (!now.has_old) begin
       c.old_log2n = now.log2n;
-      c.old_nmin  = now.log2n;
-      c.old_raw   = now.raw;
+      c.old_nmin = now.log2n;
+      c.old_raw = now.raw;
       c.old_log2p = now.log2p;
-      c.old_hop   = now.hop;
-      c.old_arm   = now.arm;
-      c.old_pre   = now.pre;
+      c.old_hop = now.hop;
+      c.old_arm = now.arm;
+      c.old_pre = now.pre;
       c.old_zoom_lat = zoom_chain(now.zoom, now.log2d);
     end else begin
       c.old_log2n = now.old_log2n > now.log2n ? now.old_log2n : now.log2n;
-      c.old_nmin  = now.old_nmin < now.log2n ? now.old_nmin : now.log2n;
-      c.old_raw   = now.old_raw || now.raw;
+      c.old_nmin = now.old_nmin < now.log2n ? now.old_nmin : now.log2n;
+      c.old_raw = now.old_raw || now.raw;
       c.old_log2p = now.old_log2p > now.log2p ? now.old_log2p : now.log2p;
-      c.old_hop   = now.old_hop > now.hop ? now.old_hop : now.hop;
-      c.old_arm   = now.old_arm || now.arm;
-      c.old_pre   = now.old_pre > now.pre ? now.old_pre : now.pre;
+      c.old_hop = now.old_hop > now.hop ? now.old_hop : now.hop;
+      c.old_arm = now.old_arm || now.arm;
+      c.old_pre = now.old_pre > now.pre ? now.old_pre : now.pre;
       c.old_zoom_lat = max2(now.old_zoom_lat, zoom_chain(now.zoom, now.log2d));
     end
     return c;
@@ -2144,7 +2155,7 @@ module tb_regs_adm;
     if (spec_admit(
             probe, a_sum, q_sum, why
         ) || why != " latency0 latency1" || blocking_term[1] != 9952 ||
-        lat_margin[1] != 822 + ZOOM_PASS_LAT) begin
+            lat_margin[1] != 822 + ZOOM_PASS_LAT) begin
       fail($sformatf("raw pair not refused by the latency of both: k %0d,%s", blocking_term[1], why
            ));
     end
@@ -2623,14 +2634,14 @@ module tb_regs_adm;
         if (c.frames > 2047) c.frames = 2047;
         if ($urandom_range(3) == 0) c.frames = 0;
         if (c.enabled && $urandom_range(2) == 0) begin
-          c.has_old   = 1;
+          c.has_old = 1;
           c.old_log2n = 6 + $urandom_range(7);
-          c.old_nmin  = 6 + $urandom_range(c.old_log2n - 6);
-          c.old_raw   = ($urandom_range(3) == 0);
+          c.old_nmin = 6 + $urandom_range(c.old_log2n - 6);
+          c.old_raw = ($urandom_range(3) == 0);
           c.old_log2p = 3 + $urandom_range((c.old_log2n > 12 ? 12 : c.old_log2n) - 3);
-          c.old_hop   = (1 << c.old_log2n) / 4 + $urandom_range((1 << c.old_log2n) * 3 / 4);
-          c.old_arm   = ($urandom_range(3) == 0);
-          c.old_pre   = c.old_arm ? $urandom_range(32767) : 0;
+          c.old_hop = (1 << c.old_log2n) / 4 + $urandom_range((1 << c.old_log2n) * 3 / 4);
+          c.old_arm = ($urandom_range(3) == 0);
+          c.old_pre = c.old_arm ? $urandom_range(32767) : 0;
           c.old_zoom_lat = zoom_chain($urandom_range(1), $urandom_range(8));
         end
         c.zoom = ($urandom_range(3) == 0);
@@ -2650,12 +2661,12 @@ module tb_regs_adm;
   // A zoom commit at the latency limit of a raw 8192-point channel: admitted with zoom off,
   // refused with LOG2D 8, and counted with its larger old term until a new frame is dispatched
   task automatic zoom_latency_edge();
-    state_t probe;
-    chan_t  c;
-    chan_t  z;
-    int     edge_off;
-    int     edge_zoom;
-    logic [31:0] value;
+    state_t        probe;
+    chan_t         c;
+    chan_t         z;
+    int            edge_off;
+    int            edge_zoom;
+    logic   [31:0] value;
     $display("regs_adm: zoom commits at the latency limit of a raw 8192-point channel");
     c = blank_channel(0);
     c.log2n = 13;

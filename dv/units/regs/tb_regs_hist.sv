@@ -84,10 +84,10 @@ module tb_regs_hist;
   hist_evt_t    [    NUM_CH-1:0]                 persist_evt;
   hist_evt_t    [    NUM_CH-1:0]                 dma_hist_evt;
   logic                                          irq;
-  zoom_cfg_t   [    NUM_CH-1:0]                 zoom_shadow;
-  zoom_cfg_t   [    NUM_CH-1:0]                 zoom_cfg;
-  logic        [    NUM_CH-1:0]                 zoom_sat = '0;
-  logic        [    NUM_CH-1:0][   ZRCNT_W-1:0] zoom_restarts = '0;
+  zoom_cfg_t    [    NUM_CH-1:0]                 zoom_shadow;
+  zoom_cfg_t    [    NUM_CH-1:0]                 zoom_cfg;
+  logic         [    NUM_CH-1:0]                 zoom_sat = '0;
+  logic         [    NUM_CH-1:0][   ZRCNT_W-1:0] zoom_restarts = '0;
 
   hth_regs dut (
       .i_clk          (clk),

@@ -233,8 +233,8 @@ module tb_regs;
   endtask
 
   // Zoom registers and the unmapped offsets beside them
-  int          zoom_offsets[6] = '{'h60, 'h64, 'hA8, 'hAC, 'hB0, 'hB4};
-  int          zoom_gaps   [8] = '{'h68, 'h6C, 'h70, 'h7C, 'hA4, 'hB8, 'hBC, 'h78};
+  int zoom_offsets[6] = '{'h60, 'h64, 'hA8, 'hAC, 'hB0, 'hB4};
+  int zoom_gaps   [8] = '{'h68, 'h6C, 'h70, 'h7C, 'hA4, 'hB8, 'hBC, 'h78};
 
   // Ring bases at and off the alignment of their slot, at most 4 KB
   typedef struct {
@@ -256,7 +256,7 @@ module tb_regs;
   };
 
   // Strobe patterns that enable no entry of a pair
-  logic [ 3:0] none_strb [4] = '{4'b0000, 4'b0001, 4'b0110, 4'b1010};
+  logic [3:0] none_strb[4] = '{4'b0000, 4'b0001, 4'b0110, 4'b1010};
   logic [31:0] ro_before;
   logic [31:0] id_value;
 
@@ -326,28 +326,28 @@ module tb_regs;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     if (setup_in_reset) begin
-      psel <= 1'b1;
+      psel   <= 1'b1;
       pwrite <= write;
-      paddr <= addr;
+      paddr  <= addr;
       pwdata <= data;
-      pstrb <= write ? 4'hF : 4'h0;
+      pstrb  <= write ? 4'hF : 4'h0;
       @(posedge clk);
       checks++;
       if (pready !== 1'b0) fail("PREADY high in reset with a setup phase");
-      rst_n <= 1'b1;
+      rst_n   <= 1'b1;
       penable <= 1'b1;
     end else begin
-      rst_n <= 1'b1;
-      psel <= 1'b1;
+      rst_n  <= 1'b1;
+      psel   <= 1'b1;
       pwrite <= write;
-      paddr <= addr;
+      paddr  <= addr;
       pwdata <= data;
-      pstrb <= write ? 4'hF : 4'h0;
+      pstrb  <= write ? 4'hF : 4'h0;
     end
 
     // Edge 0 is E0, the first edge that samples the reset high
     edge_count = 0;
-    ready_at = 0;
+    ready_at   = 0;
     while (ready_at == 0 && edge_count < 64) begin
       @(posedge clk);
       if (pready === 1'b1) ready_at = edge_count;
@@ -357,12 +357,16 @@ module tb_regs;
     checks++;
     // Taken at E2, a plain access then raises PREADY five edges later
     if (ready_at != 7) begin
-      fail($sformatf("first-cycle %s of 0x%04h: PREADY at edge E%0d, expected E7",
-                     write ? "write" : "read", addr, ready_at));
+      fail($sformatf(
+           "first-cycle %s of 0x%04h: PREADY at edge E%0d, expected E7",
+           write ? "write" : "read",
+           addr,
+           ready_at
+           ));
     end
     if (pslverr !== 1'b0) fail($sformatf("first-cycle access to 0x%04h got PSLVERR", addr));
-    $display("regs: first-cycle %s of 0x%04h, setup %s, PREADY at E%0d",
-             write ? "write" : "read", addr, setup_in_reset ? "in reset" : "at E0", ready_at);
+    $display("regs: first-cycle %s of 0x%04h, setup %s, PREADY at E%0d", write ? "write" : "read",
+             addr, setup_in_reset ? "in reset" : "at E0", ready_at);
     rd = prdata;
     psel <= 1'b0;
     penable <= 1'b0;
@@ -1094,8 +1098,9 @@ module tb_regs;
       logic [31:0] base;
       int          slot_log2;
       bit          refuse;
-      {base, slot_log2, refuse} = {ring_cases[i].base, ring_cases[i].slot_log2,
-                                   ring_cases[i].refuse};
+      {base, slot_log2, refuse} = {
+        ring_cases[i].base, ring_cases[i].slot_log2, ring_cases[i].refuse
+      };
       wr(CH2 + 16'h08, 32'hFFFF);
       wr(CH2 + 16'h18, base);
       wr(CH2 + 16'h1C, (16 << 16) | slot_log2);
