@@ -567,6 +567,10 @@ The testbench checks:
   for 12 cycles (enabled, not under offer, room in the armed list, and its
   predecessor unloaded or unloading for at least 12 cycles less than the
   head's shortest compute time), outside the 12 cycles after a window start,
+- the charge of every round-robin frame against the Admission formula for
+  its N and kind, the histogram share and the scheduler's ``N_min``, once
+  ``N_min`` has held for eight cycles, with at least one raw frame checked
+  when the share is on,
 - no offer during the reset, and the push in the first cycle after it.
 
 .. list-table::
@@ -585,7 +589,12 @@ The testbench checks:
      - seed 2
      - as above
    * - ``test-sched_stall``
-     - seed 3, unloads stall one cycle in four
+     - seed 3, unloads stall one cycle in four, and a phase in which one
+       channel is backlogged with raw 4096-point frames, so that each
+       successor is picked while its predecessor still computes and races
+       the predecessor's stalled unload. The phase fails with fewer than 10
+       frames that finish early (43 at seed 3, 48 at seed 4 in
+       ``test-sched_stall_s4``)
      - as above, and ``sched_early_finish_max``, the most cycles a frame
        finished before its predecessor's unload ended
    * - ``test-sched_wrap``
@@ -593,6 +602,13 @@ The testbench checks:
      - as ``test-sched_rand``
    * - ``test-sched_resv_raw``
      - seed 5, raw frames of 2048 points as the background of phases 5 and 6
+     - as ``test-sched_rand``
+   * - ``test-sched_resv_raw_share``
+     - as ``test-sched_resv_raw`` with ``i_hist_share`` high, so raw frames
+       are charged the unloads for the share on
+     - as ``test-sched_rand``
+   * - ``test-sched_rand_share``
+     - seed 7, ``i_hist_share`` high
      - as ``test-sched_rand``
    * - ``test-sched_drr_small_quantum``
      - seed 4, ``QUANTUM`` 512 in phase 7, below the largest charged cost

@@ -22,6 +22,17 @@ module tb_sched;
       '{  0,   0,   0,    0,    0,    0, 3888, 6708},
       '{  0,   0,   0,    0,    0,    0,    0, 6696}
   };
+  // The same with the histogram share on
+  localparam int unsigned RAW_U_ON[8][8] = '{
+      '{399, 515, 780, 1238, 2234, 3961, 7687, 10916},
+      '{  0, 390, 604,  959, 1750, 3067, 5973,  9202},
+      '{  0,   0, 532,  831, 1510, 2604, 5063,  8292},
+      '{  0,   0,   0,  706, 1326, 2303, 4528,  7757},
+      '{  0,   0,   0,    0, 1270, 2222, 4397,  7625},
+      '{  0,   0,   0,    0,    0, 2196, 4346,  7575},
+      '{  0,   0,   0,    0,    0,    0, 4320,  7549},
+      '{  0,   0,   0,    0,    0,    0,    0,  7536}
+  };
   localparam int unsigned CHARGE_TOP = (LOG2N_MAX + 1) / 2 * ((1 << LOG2N_MAX) / 8 + STAGE_GAP_MAX) +
       FRAME_SETUP + 10916 - (1 << LOG2N_MIN) / 8;
 
@@ -42,6 +53,7 @@ module tb_sched;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic unit_rst_n;
+  bit   hist_share = 1'b0;
   always #5 clk = ~clk;
 
   logic        [ NUM_CH-1:0]             enable;
@@ -71,7 +83,7 @@ module tb_sched;
       .i_rst_n     (rst_n),
       .i_enable    (enable),
       .i_resv_cfg  (resv_cfg),
-      .i_hist_share(1'b0),
+      .i_hist_share(hist_share),
       .i_frm_valid (frm_valid),
       .i_frm_desc  (frm_desc),
       .o_disp_valid(disp_valid),
@@ -316,6 +328,7 @@ module tb_sched;
   function automatic int unsigned unload_cycles(int unsigned log2n, bit raw, int unsigned nmin);
     int unsigned row;
     row = (nmin > log2n) ? log2n : nmin;
+    if (raw && hist_share) return RAW_U_ON[row-LOG2N_MIN][log2n-LOG2N_MIN];
     if (raw) return RAW_U[row-LOG2N_MIN][log2n-LOG2N_MIN];
     return (1 << log2n) / 8;
   endfunction
@@ -1152,6 +1165,44 @@ module tb_sched;
   end
 
   // Deficit bounds of the Scheduling section, checked in every cycle
+  // Check the charge of every round-robin frame against the Admission formula for its N and
+  // kind, the histogram share and the scheduler's N_min, once that has held for eight cycles
+  int unsigned charge_checks = 0;
+  int unsigned raw_charge_checks = 0;
+  int unsigned nmin_stable = 0;
+  int unsigned nmin_seen = 0;
+  int unsigned accept_log2n[NUM_ENG];
+  bit          accept_raw[NUM_ENG];
+  always @(posedge clk) begin
+    if (!unit_rst_n) begin
+      nmin_stable = 0;
+    end else begin
+      for (int e = 0; e < NUM_ENG; e++) begin
+        if (dut.bill_valid_r[e] && nmin_stable >= 8) begin
+          int unsigned expected;
+          expected = charged(accept_log2n[e], accept_raw[e], dut.nmin_r);
+          charge_checks++;
+          if (accept_raw[e]) raw_charge_checks++;
+          if (int'(dut.bill_cost_r[e]) != expected)
+            fail($sformatf(
+                 "engine %0d: %s frame of 2^%0d points charged %0d, expected %0d",
+                 e,
+                 accept_raw[e] ? "raw" : "trace",
+                 accept_log2n[e],
+                 dut.bill_cost_r[e],
+                 expected
+                 ));
+        end
+        if (disp_valid[e] && disp_ready[e]) begin
+          accept_log2n[e] = disp_desc[e].cfg.log2n;
+          accept_raw[e]   = disp_desc[e].cfg.out_raw;
+        end
+      end
+      nmin_stable = (int'(dut.nmin_r) == nmin_seen) ? nmin_stable + 1 : 0;
+      nmin_seen   = dut.nmin_r;
+    end
+  end
+
   int unsigned deficit_checks = 0;
   int unsigned bank_checks = 0;
   int unsigned held_banked = 0;
@@ -1765,6 +1816,7 @@ module tb_sched;
     void'($value$plusargs("raw_background=%d", raw_background));
     void'($value$plusargs("raw_log2n=%d", raw_log2n));
     void'($value$plusargs("stall=%d", stall_mode));
+    void'($value$plusargs("hist_share=%d", hist_share));
     void'($value$plusargs("dip=%d", dip_mode));
     void'($value$plusargs("held=%d", held_mode));
     void'($value$plusargs("held_quantum=%d", held_quantum));
@@ -1807,8 +1859,9 @@ module tb_sched;
     pushed_last = 1'b0;
     queued_last = 1'b0;
     pushed_last_ch = 0;
-    $display("sched: %0d cycles per phase, %0d windows per reserved phase, stall mode %0d",
-             cycles_run, windows_run, stall_mode);
+    $display(
+        "sched: %0d cycles per phase, %0d windows per reserved phase, stall mode %0d, histogram share %0d",
+        cycles_run, windows_run, stall_mode, hist_share);
     repeat (5) @(posedge clk);
     rst_n  <= 1'b1;
     enable <= '1;
@@ -1840,6 +1893,8 @@ module tb_sched;
       else long_hold_phase();
       drain("drain after the round-robin case");
       check_conservation();
+      $display("sched: %0d round-robin charges checked, %0d of them of raw frames", charge_checks,
+               raw_charge_checks);
       $display("sched: %0d deficit checks, %0d of them against the bank of a fixed mix",
                deficit_checks, bank_checks);
       if (errors == 0) begin
@@ -2143,6 +2198,11 @@ module tb_sched;
     if (turn_checks == 0) fail("no round-robin turn was checked");
     if (wrap_mode && wrapped_deadlines == 0) fail("no reserved dispatch had a wrapped deadline");
     if (stall_mode && early_frames == 0) fail("no frame finished before its predecessor unloaded");
+    if (charge_checks == 0) fail("no round-robin charge was checked");
+    if (hist_share && raw_charge_checks == 0)
+      fail("no charge of a raw frame was checked with the histogram share on");
+    $display("sched: %0d round-robin charges checked, %0d of them of raw frames", charge_checks,
+             raw_charge_checks);
 
     $display(
         "sched: %0d frames pushed, %0d dispatched, %0d full drops, %0d flushed, %0d to disabled",

@@ -44,6 +44,21 @@ sched_resv_raw_SEED  := 5
 sched_resv_raw_DUT   := hth_sched
 sched_resv_raw_ARGS  := +raw_background=1
 
+# The same and the random mix with the histogram share on, which raises the raw unloads
+TESTS += sched_resv_raw_share
+sched_resv_raw_share_TOP   := tb_sched
+sched_resv_raw_share_FILES := $(sched_resv_raw_FILES)
+sched_resv_raw_share_SEED  := 5
+sched_resv_raw_share_DUT   := hth_sched
+sched_resv_raw_share_ARGS  := +raw_background=1 +hist_share=1
+
+TESTS += sched_rand_share
+sched_rand_share_TOP   := tb_sched
+sched_rand_share_FILES := $(sched_resv_raw_FILES)
+sched_rand_share_SEED  := 7
+sched_rand_share_DUT   := hth_sched
+sched_rand_share_ARGS  := +hist_share=1
+
 # Armed channel whose PRE rises with a backlog, the dip frame pushed during a head refill
 TESTS += sched_dip
 sched_dip_TOP   := tb_sched
