@@ -259,23 +259,31 @@ Zoom restarts
 
 A commit on an enabled channel that changes ``ZOOM_EN``, ``LOG2D``, ``GAIN``
 or ``FREQ`` ends the channel's grid as a change of N or HOP does (see
-Commits). When the old grid's open frames have completed on samples of the
-old zoom set, the intake requests a restart of the channel, and the zoom
-unit restarts the channel at its next input sample with the committed zoom
-set: the phase is 0, the filters hold no sample, and the channel's epoch bit
-flips. Everything of the old set still in the zoom unit is discarded at the
-restart. The intake discards every sample of the channel from the request up
-to the first sample of the new epoch, which starts the new grid. The first
-frame of the new set gets the next sequence number, restarts the trace as a
-write of ``CTRL.RESTART`` does, and carries the restart flag in its record.
-Samples discarded at a restart are not counted. No sample of the old set
-follows a sample of the new set, and no zoomed sample is computed from
-samples of two sets.
+Commits). When the old grid's open frames have completed on samples of the old
+zoom set, the intake requests a restart of the channel, and the zoom unit
+restarts the channel at its next input sample with the committed zoom set: the
+phase is 0, the filters hold no sample, and the channel's epoch bit flips.
+Everything of the old set still in the zoom unit is discarded at the restart.
+A sample drop while the old frames complete drops them and ends the set at
+once, and a commit taken at a grid start with no open frame ends the set at
+its own sample, which is the last sample of the old set. The intake discards
+every sample of the channel from the request up to the first sample of the new
+epoch, which starts the new grid. The first frame of the new set gets the next
+sequence number, restarts the trace as a write of ``CTRL.RESTART`` does, and
+carries the restart flag in its record. Samples discarded at a restart are not
+counted. No sample of the old set follows a sample of the new set, and no
+zoomed sample is computed from samples of two sets.
 
-Enabling a channel restarts it in the same way, so the first frame after an
-enable starts at the first sample of the new epoch. A commit that changes no
-zoom field keeps the zoom set and its phase. While a restart is requested
-and its first new sample has not arrived, a further commit stays pending.
+Enabling a channel restarts it in the same way, with the request at the
+enable, so the first frame after an enable starts at the first sample of the
+new epoch. An enable that finds an earlier request of the channel still
+waiting for its first sample, as after a disable and an enable in quick
+succession, requests one more restart when that sample arrives, because the
+zoom unit may already have taken the older set. The channel's frames then
+start at the first sample of the second restart, and both restarts are
+counted. A commit that changes no zoom field keeps the zoom set and its phase.
+While a restart is requested and its first new sample has not arrived, a
+further commit stays pending.
 
 A zoomed sample carries the time stamp of the input sample that completed
 it, and the records of a zoomed channel carry the time stamps of their
@@ -289,14 +297,18 @@ its frame in bytes 30 and 31 (see Records): ``ZOOM_EN``, ``LOG2D`` and
 the channel since the reset, enables included, modulo 256. Software
 that keeps the FREQ of every commit it made can tell from the count which
 FREQ a record used. ``ZOOM_STATUS`` shows the count of the set that the
-intake is storing.
+intake is storing, and it steps when the intake requests the restart.
 
 A capture holds samples of one zoom set only. Its range (see Trigger and
 capture) is cut at the first sample of the firing frame's set, when that set
 started less than PRE samples before the firing frame, and at the last
 sample of the set, when a restart ends the set before the range ends. A cut
 capture has the cut flag in its record, and its header gives the offset of
-its first sample from the count ``s - PRE`` (see Records).
+its first sample from the count ``s - PRE`` (see Records). A capture that
+would start before the enable (``s < PRE``) is skipped as never stored and is
+not cut. The capture reader knows the first counts of a channel's last four
+zoom sets only, so a capture whose set ended four or more restarts before the
+capture starts is skipped.
 
 Zoom arithmetic
 ~~~~~~~~~~~~~~~
@@ -776,14 +788,15 @@ which the enable and every commit of an armed channel check (``CFG_ERR``).
 
 A capture is skipped, with ``CAP_SKIPPED`` and the ``CAP_SKIPS`` counter and
 no record, when its first sample was never stored (``s < PRE``) or is no
-longer stored when the capture starts, and when the trigger fires while the
-channel's previous capture is still active. The samples stored before a
-sample drop of the channel count as no longer stored for every capture that
-starts after the drop, so a capture never joins samples from both sides of a
-drop. A capture that has started ends
-early, at the last sample stored before the event, with the truncated flag in
-its record, when its channel drops a sample for lack of space and when the
-channel is disabled. The payload then holds only the samples taken.
+longer stored when the capture starts, when its zoom set ended four or more
+restarts before the capture starts (see Zoom restarts), and when the trigger
+fires while the channel's previous capture is still active. The samples stored
+before a sample drop of the channel count as no longer stored for every
+capture that starts after the drop, so a capture never joins samples from both
+sides of a drop. A capture that has started ends early, at the last sample
+stored before the event, with the truncated flag in its record, when its
+channel drops a sample for lack of space and when the channel is disabled. The
+payload then holds only the samples taken.
 
 Capture reading
 ~~~~~~~~~~~~~~~
@@ -1768,16 +1781,17 @@ Raw records carry no trace and update no trace state.
 
 A capture record has kind 3 and takes the channel number, log2(N), sequence
 number and time stamp of the firing frame. Its block exponent is 0, its flags
-have the trigger-fired bit and, for a capture that ended early, the
-truncated bit, and its payload length is four times the number of samples
-taken. Bytes 24 to 25 hold PRE, bytes 26 to 27 POST, bytes 28 to 29 HOP (all
-of the firing frame's configuration), bytes 30 and 31 the firing frame's zoom
-set, bytes 32 to 35 the offset of the first sample taken from the count
-``s - PRE`` (0 unless the capture was cut at its start), and bytes 36 to 63
-are 0. The payload holds the samples taken, four bytes each in the format of
-``i_s_tdata``, sample k at byte ``64 + 4*k``, from the sample PRE before the
-firing frame's first sample, or from the first sample of its zoom set when
-the capture was cut at its start. The rest of the last 16-byte beat is written as 0.
+have the trigger-fired bit, for a capture that ended early the truncated bit,
+and for a capture cut to its zoom set the cut bit, and its payload length is
+four times the number of samples taken. Bytes 24 to 25 hold PRE, bytes 26 to
+27 POST, bytes 28 to 29 HOP (all of the firing frame's configuration), bytes
+30 and 31 the firing frame's zoom set, bytes 32 to 35 the offset of the first
+sample taken from the count ``s - PRE`` (0 unless the capture was cut at its
+start), and bytes 36 to 63 are 0. The payload holds the samples taken, four
+bytes each in the format of ``i_s_tdata``, sample k at byte ``64 + 4*k``, from
+the sample PRE before the firing frame's first sample, or from the first
+sample of its zoom set when the capture was cut at its start. The rest of the
+last 16-byte beat is written as 0.
 
 Rings
 ~~~~~

@@ -1,4 +1,5 @@
 -f rtl/common.f
+-f rtl/zoom/zoom.f
 -f rtl/intake/intake.f
 -f rtl/fstore/fstore.f
 -f rtl/window/window.f

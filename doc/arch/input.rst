@@ -1,9 +1,9 @@
 Input path
 ==========
 
-The input path takes the sample stream, stores every enabled channel's
-samples in its frame store partition, delivers windowed stage-1 data to the
-two engines and reads IQ captures for the DMA. It has three units: the channel intake (``hth_intake``), the frame
+The input path takes the samples of the zoom unit, stores every enabled
+channel's samples in its frame store partition, delivers windowed stage-1
+data to the two engines and reads IQ captures for the DMA. It has three units: the channel intake (``hth_intake``), the frame
 store (``hth_fstore``) and the window unit (``hth_window``). All three are
 fully pipelined, and none of them stalls the stream or an engine.
 
@@ -16,10 +16,11 @@ Only the gates that hold a handshake low in reset use ``i_rst_n`` itself.
 Channel intake
 --------------
 
-A sample is registered at the port and handled one cycle later against its
-channel's state, which is held in flip-flops for all eight channels. The
-intake takes a sample in every cycle out of reset. A sample counts for a
-channel whose enable was high in the cycle the sample arrived.
+A sample of the zoom unit (``zsmp_t``) is registered at the intake's input
+and handled one cycle later against its channel's state, which is held in
+flip-flops for all eight channels. The intake takes every sample it is
+offered. A sample counts for a channel whose enable was high in the cycle the
+sample arrived.
 
 Each channel packs its samples into a four-sample staging word. The word is
 written when its last lane fills, or earlier when it holds the last sample of
@@ -97,6 +98,39 @@ have not been written, so that a capture can read the channel's last
 samples. This write waits for a cycle without a sample write, and an
 assertion checks that it waits less than 16 cycles.
 
+Zoom sets
+~~~~~~~~~
+
+The intake requests a zoom restart of a channel on ``o_zoom_restart[ch]``, a
+registered one-cycle pulse, at the enable and when a zoom commit's set ends.
+A commit that changes a zoom field is a grid change that opens no frame. The
+channel drains its old frames as for a change of N or HOP, and the sample
+that closes the last of them, or a drop while they close, ends the set. When
+the commit finds no open frame, its own sample ends the set. The request
+also sets the channel's restart flag, clears its set sample count and lets
+the next stored sample start a grid.
+
+Each channel keeps the epoch of its current set. From a request until the
+first sample whose epoch differs, the channel's samples are skipped: they are
+neither stored nor counted, and they take no commit, so a commit stays
+pending until the new set has begun. A sample of the new epoch clears the
+wait, stores as the first sample of the new set and opens its first frame. A
+disabled channel's samples still clear a wait, because the zoom unit
+restarts a channel only while it is enabled. An enable that meets a waiting
+request does not request again at once, because the zoom unit's restart may
+already be under way. It marks the channel, and the first sample of the
+waiting epoch is skipped too and triggers one more request. An assertion
+checks that no request is made while another waits, so every request flips
+the epoch exactly once.
+
+The channel's zoom set (``zset_t``) is taken at the request, from the shadow
+zoom fields when the request comes in the cycle of the commit that ends the
+set, and from the committed fields otherwise. Its restart count steps at
+every request and is given on ``o_zoom_restarts[ch]``. Every frame
+descriptor carries the set and, in ``set_pre``, the samples of the set stored
+before the frame's first sample, from a per-channel count that saturates at
+32,767.
+
 Outputs to the capture path and the registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -108,14 +142,16 @@ Outputs to the capture path and the registers
    * - ``o_wr_cnt[ch]``
      - The channel's count of stored samples, from a register. It changes
        in the cycle the sample's word write, if any, is offered on
-       ``o_fs_wr``, and it restarts at 0 (1 with a sample in the same cycle)
-       two cycles after ``i_enable`` rises
+       ``o_fs_wr``, and it restarts at 0 two cycles after ``i_enable`` rises
    * - ``o_busy[ch]``
      - High while the channel's enable, as the intake sees it, is high or
        was high in the previous cycle, while a descriptor of the channel is
        in the delay line, while its partial word waits to be written, and
        while a drop report of the channel is in the event register. The drop
        reports of a disable are therefore counted before it falls
+   * - ``o_zoom_restarts[ch]``
+     - The restart count of the channel's zoom set, from a register. It
+       steps in the cycle ``o_zoom_restart[ch]`` is high
 
 Events
 ~~~~~~
@@ -303,6 +339,21 @@ a partition size past it. From then on a job that reaches back before the drop
 is skipped anyway for being more than a partition behind, and clearing the
 record keeps the distance compare from wrapping with the 32-bit count.
 
+A capture holds samples of one zoom set. The trigger cuts its start: when
+the firing frame's ``set_pre`` is below PRE, the job starts at the set's first
+sample, and ``cut_off`` gives the samples left out. The end is cut in the
+reader, which follows each channel's restart count on ``i_zoom_restarts``.
+When the count changes, the intake has stored the set's last sample, so
+``i_wr_cnt`` in that cycle is the first count of the next set, and the reader
+keeps it in a table of the last four sets per channel. A job whose set has
+already ended is cut to the samples before the next set's first count. A
+change in the cycle the job is taken, in the staging cycle or while the slot
+waits for samples cuts the capture at the count, as a drop truncates it. A
+job whose set ended four or more restarts earlier finds its entry
+overwritten and is skipped. A cut at either end sets the record's cut flag,
+and the header carries the job's zoom set in bytes 30 and 31 and ``cut_off``
+in bytes 32 to 35.
+
 .. list-table::
    :header-rows: 1
 
@@ -412,7 +463,10 @@ Verification
        one sample before it or further back (skipped), a drop while a
        capture waits (truncated to exactly the samples before the drop), and
        a drop followed by a new enable, after which jobs below the old drop's
-       count are taken. Checked are every payload and header
+       count are taken. Zoom restarts while captures run, with jobs of sets
+       one to four restarts old and jobs cut at their start: cuts at the
+       take, in the slot while it waits and skips of sets four restarts old.
+       Checked are every payload and header
        beat against the samples kept in the testbench, every skip, and the
        hold every cycle, which must be valid in the second cycle after the
        job is taken. The testbench keeps the first sample pinned for two
@@ -430,8 +484,15 @@ Verification
        after busy falls, and the last samples of a disabled channel in the
        store when busy falls. A reset in mid-traffic must clear the count,
        busy, events, descriptors and writes, and the samples of the first
-       cycle after it must be taken. The sequence number offered for a
-       rearm in every cycle, and after each commit
+       cycle after its lag must be taken. The sequence number offered for a
+       rearm in every cycle, and after each commit. Zoom restarts through a
+       stand-in for the zoom unit that flips a channel's epoch at its next
+       input sample after a request: commits that change a zoom field (a
+       quarter of all commits, with a second one as soon as the first is
+       taken), drops while the old grid closes, and a disable and enable in
+       quick succession that meets a waiting request. The model checks the
+       skipped samples, the zoom set and set count of every descriptor, and
+       the restart requests and counts in every cycle
    * - ``make test-in_frames_8192``
      - The same checks for 8192-point frames at hops of N/4, N, N - 1 and an
        odd hop, commits between 8192 points and smaller frames, drops from

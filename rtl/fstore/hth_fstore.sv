@@ -17,9 +17,10 @@ module hth_fstore
     output fs_stream_t [NUM_ENG-1:0] o_stream,
     output rd_prog_t   [NUM_ENG-1:0] o_rd_prog,
 
-    input logic    [NUM_CH-1:0]             i_enable,
-    input logic    [NUM_CH-1:0][SCNT_W-1:0] i_wr_cnt,
-    input ch_evt_t [NUM_CH-1:0]             i_intake_evt,
+    input logic    [NUM_CH-1:0]              i_enable,
+    input logic    [NUM_CH-1:0][ SCNT_W-1:0] i_wr_cnt,
+    input ch_evt_t [NUM_CH-1:0]              i_intake_evt,
+    input logic    [NUM_CH-1:0][ZRCNT_W-1:0] i_zoom_restarts,
 
     input  logic                               i_cap_job_valid,
     output logic                               o_cap_job_ready,
@@ -281,27 +282,28 @@ module hth_fstore
       .FS_ROW_W (ROW_W),
       .FS_BANK_W(BANK_W)
   ) u_cap (
-      .i_clk       (i_clk),
-      .i_rst_n     (rst_n),
-      .i_static_cfg(i_static_cfg),
-      .i_hand      (hand),
-      .i_wr_pending(wr_pending),
-      .i_enable    (i_enable),
-      .i_wr_cnt    (i_wr_cnt),
-      .i_intake_evt(i_intake_evt),
-      .i_job_valid (i_cap_job_valid),
-      .o_job_ready (o_cap_job_ready),
-      .i_job       (i_cap_job),
-      .o_hold_valid(o_cap_hold_valid),
-      .o_hold_cnt  (o_cap_hold_cnt),
-      .o_rd_valid  (cap_rd_valid),
-      .o_rd_bank   (cap_rd_bank),
-      .o_rd_row    (cap_rd_row),
-      .i_rd_data   (cap_rd_data),
-      .o_cap_valid (o_cap_valid),
-      .i_cap_ready (i_cap_ready),
-      .o_cap       (o_cap),
-      .o_evt       (o_evt)
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_static_cfg   (i_static_cfg),
+      .i_hand         (hand),
+      .i_wr_pending   (wr_pending),
+      .i_enable       (i_enable),
+      .i_wr_cnt       (i_wr_cnt),
+      .i_intake_evt   (i_intake_evt),
+      .i_zoom_restarts(i_zoom_restarts),
+      .i_job_valid    (i_cap_job_valid),
+      .o_job_ready    (o_cap_job_ready),
+      .i_job          (i_cap_job),
+      .o_hold_valid   (o_cap_hold_valid),
+      .o_hold_cnt     (o_cap_hold_cnt),
+      .o_rd_valid     (cap_rd_valid),
+      .o_rd_bank      (cap_rd_bank),
+      .o_rd_row       (cap_rd_row),
+      .i_rd_data      (cap_rd_data),
+      .o_cap_valid    (o_cap_valid),
+      .i_cap_ready    (i_cap_ready),
+      .o_cap          (o_cap),
+      .o_evt          (o_evt)
   );
 
   // Bank ports: owned banks read for their engine, the others take writes or a capture read
@@ -314,9 +316,9 @@ module hth_fstore
 
   always_comb begin
     for (int b = 0; b < FS_BANKS; b++) begin
-      ram_en[b]    = cap_rd_valid && (cap_rd_bank == BANK_W'(b));
-      ram_we[b]    = 1'b0;
-      ram_addr[b]  = cap_rd_row;
+      ram_en[b]   = cap_rd_valid && (cap_rd_bank == BANK_W'(b));
+      ram_we[b]   = 1'b0;
+      ram_addr[b] = cap_rd_row;
       for (int e = 0; e < NUM_ENG; e++) begin
         for (int s = 0; s < 2; s++) begin
           if (slot_valid[e][s] && (slot_bank[e][s] == BANK_W'(b))) begin

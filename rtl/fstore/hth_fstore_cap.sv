@@ -15,9 +15,10 @@ module hth_fstore_cap
     input logic [FS_BANK_W-1:0] i_hand,
     input logic [ FS_BANKS-1:0] i_wr_pending,
 
-    input logic    [NUM_CH-1:0]             i_enable,
-    input logic    [NUM_CH-1:0][SCNT_W-1:0] i_wr_cnt,
-    input ch_evt_t [NUM_CH-1:0]             i_intake_evt,
+    input logic    [NUM_CH-1:0]              i_enable,
+    input logic    [NUM_CH-1:0][ SCNT_W-1:0] i_wr_cnt,
+    input ch_evt_t [NUM_CH-1:0]              i_intake_evt,
+    input logic    [NUM_CH-1:0][ZRCNT_W-1:0] i_zoom_restarts,
 
     input  logic     i_job_valid,
     output logic     o_job_ready,
@@ -49,6 +50,8 @@ module hth_fstore_cap
   localparam int unsigned SETTLE = 25;
   localparam int unsigned SETTLE_W = 5;
   localparam logic [LEN_W-1:0] NEED_MAX = '1;
+  localparam int unsigned SETS = 4;
+  localparam int unsigned SET_W = 2;
 
   typedef logic [FS_SPW-1:0][2*SAMPLE_W-1:0] word_t;
 
@@ -60,6 +63,8 @@ module hth_fstore_cap
     logic [HOP_W-1:0]   hop;
     logic [14:0]        pre;
     logic [15:0]        post;
+    zset_t              zset;
+    logic [14:0]        cut_off;
   } hdr_t;
 
   // Enable history and the write offset of each channel's next sample
@@ -161,43 +166,78 @@ module hth_fstore_cap
     end
   end
 
+  // Start counts of each channel's last four zoom sets
+  // The intake changes its restart count when a set ends, and its stored count is then the
+  // first count of the next set. A capture's set ends where the next one starts.
+  logic [NUM_CH-1:0][ZRCNT_W-1:0]             zcnt_r;
+  logic [NUM_CH-1:0][   SETS-1:0][SCNT_W-1:0] zstart_r;
+  logic [NUM_CH-1:0]                          zend;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      zend[c] = (i_zoom_restarts[c] != zcnt_r[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zcnt_r <= '0;
+    end else begin
+      zcnt_r <= i_zoom_restarts;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (zend[c]) begin
+        zstart_r[c][i_zoom_restarts[c][SET_W-1:0]] <= i_wr_cnt[c];
+      end
+    end
+  end
+
   // Capture slots, one per channel
-  logic [NUM_CH-1:0]                   act_r;
-  logic [NUM_CH-1:0][      SCNT_W-1:0] first_r;
-  logic [NUM_CH-1:0][       LEN_W-1:0] len_r;
-  logic [NUM_CH-1:0]                   trunc_r;
-  logic [NUM_CH-1:0][      STEP_W-1:0] step_r;
-  logic [NUM_CH-1:0][  FS_WADDR_W-1:0] roff_r;
-  logic [NUM_CH-1:0][      SCNT_W-1:0] hold_r;
-  hdr_t [NUM_CH-1:0]                   hdr_r;
-  logic [NUM_CH-1:0][             1:0] hdr_idx_r;
-  logic [NUM_CH-1:0][       LEN_W-1:0] avail_r;
-  logic [NUM_CH-1:0]                   go_r;
-  logic [NUM_CH-1:0]                   flush_r;
-  logic [NUM_CH-1:0]                   done_r;
-  logic [NUM_CH-1:0]                   reads_done_r;
-  logic [NUM_CH-1:0]                   stepped_r;
-  logic [NUM_CH-1:0][3*SAMPLE_W*2-1:0] carry_r;
+  logic [ NUM_CH-1:0]                   act_r;
+  logic [ NUM_CH-1:0][      SCNT_W-1:0] first_r;
+  logic [ NUM_CH-1:0][       LEN_W-1:0] len_r;
+  logic [ NUM_CH-1:0]                   trunc_r;
+  logic [ NUM_CH-1:0]                   zcut_r;
+  logic [ NUM_CH-1:0][      STEP_W-1:0] step_r;
+  logic [ NUM_CH-1:0][  FS_WADDR_W-1:0] roff_r;
+  logic [ NUM_CH-1:0][      SCNT_W-1:0] hold_r;
+  hdr_t [ NUM_CH-1:0]                   hdr_r;
+  logic [ NUM_CH-1:0][             1:0] hdr_idx_r;
+  logic [ NUM_CH-1:0][       LEN_W-1:0] avail_r;
+  logic [ NUM_CH-1:0]                   go_r;
+  logic [ NUM_CH-1:0]                   flush_r;
+  logic [ NUM_CH-1:0]                   done_r;
+  logic [ NUM_CH-1:0]                   reads_done_r;
+  logic [ NUM_CH-1:0]                   stepped_r;
+  logic [ NUM_CH-1:0][3*SAMPLE_W*2-1:0] carry_r;
 
   // Job stage
-  logic                                stage_valid_r;
-  hdr_t                                stage_hdr_r;
-  logic [  CH_W-1:0]                   stage_ch_r;
-  logic [SCNT_W-1:0]                   stage_first_r;
-  logic                                stage_keep_r;
-  logic                                stage_trunc_r;
-  logic [ LEN_W-1:0]                   stage_len_r;
-  logic [SIZE_W-1:0]                   stage_dist_r;
-  logic                                job_take;
-  logic [SCNT_W-1:0]                   job_dist;
-  logic [SCNT_W-1:0]                   job_drop_dist;
-  logic                                job_joins;
-  logic                                job_keep;
+  logic                                 stage_valid_r;
+  hdr_t                                 stage_hdr_r;
+  logic [   CH_W-1:0]                   stage_ch_r;
+  logic [ SCNT_W-1:0]                   stage_first_r;
+  logic                                 stage_keep_r;
+  logic                                 stage_trunc_r;
+  logic                                 stage_zcut_r;
+  logic [  LEN_W-1:0]                   stage_len_r;
+  logic [ SIZE_W-1:0]                   stage_dist_r;
+  logic                                 job_take;
+  logic [ SCNT_W-1:0]                   job_dist;
+  logic [ SCNT_W-1:0]                   job_drop_dist;
+  logic                                 job_joins;
+  logic                                 job_keep;
+  logic [ZRCNT_W-1:0]                   job_sets_on;
+  logic                                 job_set_over;
+  logic                                 job_set_lost;
+  logic [ SCNT_W-1:0]                   job_set_len;
 
   // Take no job in the cycle after one was taken
   // The ready does not look at the job's channel. The trigger offers no job for a channel whose
   // capture is active, so the slot is free, and an assertion checks it.
-  logic                                job_ready_r;
+  logic                                 job_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -214,7 +254,14 @@ module hth_fstore_cap
   // Refuse a job that starts after a drop and reaches back before it
   assign job_drop_dist = i_wr_cnt[i_job.ch] - drop_cnt_r[i_job.ch];
   assign job_joins = drop_seen_r[i_job.ch] && (job_dist > job_drop_dist);
-  assign job_keep = !i_job.never_stored && !job_joins && (job_dist <= SCNT_W'(part_size[i_job.ch]));
+  // Find whether the job's zoom set has ended, and how many of its samples the set holds
+  assign job_sets_on = zcnt_r[i_job.ch] - i_job.zset.restarts;
+  assign job_set_over = (job_sets_on != '0);
+  assign job_set_lost = (job_sets_on >= ZRCNT_W'(SETS));
+  assign job_set_len = zstart_r[i_job.ch][SET_W'(i_job.zset.restarts+1'b1)] - i_job.first_cnt;
+
+  assign job_keep = !i_job.never_stored && !job_joins && !job_set_lost
+      && (job_dist <= SCNT_W'(part_size[i_job.ch]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -234,11 +281,22 @@ module hth_fstore_cap
       stage_hdr_r.hop   <= i_job.hop;
       stage_hdr_r.pre   <= i_job.pre;
       stage_hdr_r.post  <= i_job.post;
+      stage_hdr_r.zset  <= i_job.zset;
+      stage_hdr_r.cut_off <= i_job.cut_off;
       stage_keep_r  <= job_keep;
       stage_dist_r  <= SIZE_W'(job_dist);
       stage_len_r   <= i_job.samples;
       stage_trunc_r <= 1'b0;
-      if (cut[i_job.ch] && (job_dist < SCNT_W'(i_job.samples))) begin
+      stage_zcut_r  <= (i_job.cut_off != '0);
+      if (job_set_over && (job_set_len < SCNT_W'(i_job.samples))) begin
+        stage_len_r  <= LEN_W'(job_set_len);
+        stage_zcut_r <= 1'b1;
+      end else if (zend[i_job.ch] && (job_dist < SCNT_W'(i_job.samples))) begin
+        stage_len_r  <= LEN_W'(job_dist);
+        stage_zcut_r <= 1'b1;
+      end
+      if (cut[i_job.ch] && (job_dist < SCNT_W'(i_job.samples))
+          && !(job_set_over && (job_set_len <= job_dist))) begin
         stage_len_r   <= LEN_W'(job_dist);
         stage_trunc_r <= 1'b1;
       end
@@ -250,6 +308,7 @@ module hth_fstore_cap
   logic [SIZE_W-1:0] stage_off;
   logic [SCNT_W-1:0] stage_rel;
   logic              stage_cut;
+  logic              stage_zend;
   logic              stage_start;
 
   always_comb begin
@@ -260,6 +319,7 @@ module hth_fstore_cap
     end
     stage_rel   = i_wr_cnt[stage_ch] - stage_first_r;
     stage_cut   = cut[stage_ch] && (stage_rel < SCNT_W'(stage_len_r));
+    stage_zend  = zend[stage_ch] && (stage_rel < SCNT_W'(stage_len_r));
     stage_start = stage_valid_r && stage_keep_r;
   end
 
@@ -457,23 +517,23 @@ module hth_fstore_cap
   // fall after a take and a beat loaded for it then would hold up every other channel.
   localparam int unsigned OUT_DEPTH = 2;
 
-  logic      [   NUM_CH-1:0]                 hdr_phase;
-  logic      [   NUM_CH-1:0]                 offer;
-  logic      [     CH_W-1:0]                 out_ch;
-  logic                                      out_any;
-  logic                                      out_load;
-  logic                                      out_take;
-  logic      [     CH_W-1:0]                 out_last_r;
-  cap_beat_t [OUT_DEPTH-1:0]                 out_q_r;
-  logic      [OUT_DEPTH-1:0]                 out_used_r;
-  logic                                      out_rd_r;
-  logic                                      out_wr_r;
-  logic                                      out_valid_r;
-  logic      [   NUM_CH-1:0]                 out_queued;
-  logic      [   NUM_CH-1:0]                 ready_r;
-  logic      [   NUM_CH-1:0]                 taken_r;
-  logic      [FS_WORD_W-1:0]                 hdr_beat;
-  cap_beat_t                                 out_head;
+  logic      [   NUM_CH-1:0] hdr_phase;
+  logic      [   NUM_CH-1:0] offer;
+  logic      [     CH_W-1:0] out_ch;
+  logic                      out_any;
+  logic                      out_load;
+  logic                      out_take;
+  logic      [     CH_W-1:0] out_last_r;
+  cap_beat_t [OUT_DEPTH-1:0] out_q_r;
+  logic      [OUT_DEPTH-1:0] out_used_r;
+  logic                      out_rd_r;
+  logic                      out_wr_r;
+  logic                      out_valid_r;
+  logic      [   NUM_CH-1:0] out_queued;
+  logic      [   NUM_CH-1:0] ready_r;
+  logic      [   NUM_CH-1:0] taken_r;
+  logic      [FS_WORD_W-1:0] hdr_beat;
+  cap_beat_t                 out_head;
 
   assign out_head = out_q_r[out_rd_r];
   assign out_take = out_valid_r && i_cap_ready[out_head.ch];
@@ -513,12 +573,14 @@ module hth_fstore_cap
     flags                  = '0;
     flags[FLAG_TRIG_FIRED] = 1'b1;
     flags[FLAG_CAP_TRUNC]  = trunc_r[out_ch];
+    flags[FLAG_CAP_CUT]    = zcut_r[out_ch];
     bytes                  = 32'({len_r[out_ch], 2'b00});
     hdr_beat               = '0;
     case (hdr_idx_r[out_ch])
       2'd0:    hdr_beat = {h.ts, h.seq, 8'd0, 4'd0, h.log2n, 5'd0, out_ch, REC_CAPTURE};
       2'd1:
-      hdr_beat = {16'd0, 2'd0, h.hop, h.post, 1'b0, h.pre, bytes, flags, 16'd0};
+      hdr_beat = {h.zset, 2'd0, h.hop, h.post, 1'b0, h.pre, bytes, flags, 16'd0};
+      2'd2:    hdr_beat = {96'd0, 17'd0, h.cut_off};
       default: hdr_beat = '0;
     endcase
   end
@@ -661,9 +723,14 @@ module hth_fstore_cap
       avail = i_wr_cnt[c] - {first_r[c][SCNT_W-1:2], 2'b00};
       avail_r[c] <= (avail > SCNT_W'(NEED_MAX)) ? NEED_MAX : LEN_W'(avail);
       rel = i_wr_cnt[c] - first_r[c];
-      if (act_r[c] && cut[c] && (rel < SCNT_W'(len_r[c]))) begin
-        len_r[c]   <= LEN_W'(rel);
-        trunc_r[c] <= 1'b1;
+      if (act_r[c] && (cut[c] || zend[c]) && (rel < SCNT_W'(len_r[c]))) begin
+        len_r[c] <= LEN_W'(rel);
+        if (cut[c]) begin
+          trunc_r[c] <= 1'b1;
+        end
+        if (zend[c]) begin
+          zcut_r[c] <= 1'b1;
+        end
       end
       if (step_now[c]) begin
         step_r[c] <= step_r[c] + 1'b1;
@@ -673,8 +740,9 @@ module hth_fstore_cap
       end
       if (stage_start && (stage_ch == CH_W'(c))) begin
         first_r[c] <= stage_first_r;
-        len_r[c]   <= stage_cut ? LEN_W'(stage_rel) : stage_len_r;
+        len_r[c]   <= (stage_cut || stage_zend) ? LEN_W'(stage_rel) : stage_len_r;
         trunc_r[c] <= stage_trunc_r || stage_cut;
+        zcut_r[c]  <= stage_zcut_r || stage_zend;
         step_r[c]  <= '0;
         roff_r[c]  <= FS_WADDR_W'(stage_off >> 2);
         hold_r[c]  <= stage_first_r;
@@ -743,6 +811,12 @@ module hth_fstore_cap
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       en_d1_r[c] && en_d2_r[c] |-> 2'(i_wr_cnt[c][1:0] - cnt_lo_r[c]) <= 2'd1)
     else $error("hth_fstore_cap: channel %0d count moved by more than one", c);
+    a_one_set :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act_r[c] && (ZRCNT_W'(zcnt_r[c] - hdr_r[c].zset.restarts) inside {[1 : SETS - 1]})
+          |-> SCNT_W'(len_r[c])
+          <= zstart_r[c][SET_W'(hdr_r[c].zset.restarts+1'b1)] - first_r[c])
+    else $error("hth_fstore_cap: channel %0d capture reaches past the end of its zoom set", c);
     a_fifo_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_cnt_r[c]) <= FIFO_DEPTH)
     else $error("hth_fstore_cap: channel %0d beat FIFO overflow", c);

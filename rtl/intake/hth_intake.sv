@@ -6,11 +6,8 @@ module hth_intake
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic            i_s_tvalid,
-    output logic            o_s_tready,
-    input  logic [    31:0] i_s_tdata,
-    input  logic [CH_W-1:0] i_s_tdest,
-    input  logic [TS_W-1:0] i_s_tuser,
+    input logic  i_smp_valid,
+    input zsmp_t i_smp,
 
     input  logic        [NUM_CH-1:0]            i_enable,
     input  static_cfg_t [NUM_CH-1:0]            i_static_cfg,
@@ -20,6 +17,11 @@ module hth_intake
     output logic        [NUM_CH-1:0]            o_commit_ack,
     output logic        [NUM_CH-1:0][SEQ_W-1:0] o_arm_seq,
     input  logic        [NUM_CH-1:0]            i_restart_req,
+
+    input  zoom_cfg_t [NUM_CH-1:0]              i_zoom_shadow,
+    input  zoom_cfg_t [NUM_CH-1:0]              i_zoom_cfg,
+    output logic      [NUM_CH-1:0]              o_zoom_restart,
+    output logic      [NUM_CH-1:0][ZRCNT_W-1:0] o_zoom_restarts,
 
     output logic   o_fs_wr_valid,
     output fs_wr_t o_fs_wr,
@@ -69,6 +71,8 @@ module hth_intake
     logic [MAX_OPEN-1:0][PRE_W-1:0]  pin;
     logic [MAX_OPEN-1:0][SCNT_W-1:0] start;
     logic [PRE_W-1:0]                post_pin;
+    logic                            zdrain;
+    logic [SET_PRE_W-1:0]            set_cnt;
   } ch_state_t;
 
   typedef struct packed {
@@ -88,26 +92,26 @@ module hth_intake
       .o_rst_n(rst_n)
   );
 
-  // Stream input register
+  // Sample input register
   logic            in_valid_r;
   logic [CH_W-1:0] in_ch_r;
   logic [    31:0] in_data_r;
   logic [TS_W-1:0] in_ts_r;
-
-  assign o_s_tready = rst_n && i_rst_n;
+  logic            in_epoch_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       in_valid_r <= 1'b0;
     end else begin
-      in_valid_r <= i_s_tvalid && i_rst_n;
+      in_valid_r <= i_smp_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    in_ch_r   <= i_s_tdest;
-    in_data_r <= i_s_tdata;
-    in_ts_r   <= i_s_tuser;
+    in_ch_r    <= i_smp.ch;
+    in_data_r  <= i_smp.data;
+    in_ts_r    <= i_smp.ts;
+    in_epoch_r <= i_smp.epoch;
   end
 
   // Enable as seen with each sample, and its edges
@@ -208,6 +212,32 @@ module hth_intake
       .o_full2     (full2)
   );
 
+  // Follow each channel's zoom epochs
+  // A restart request waits for the first sample of the next epoch, and the channel's samples
+  // are skipped until it arrives. An enable that finds a request still waiting asks for one
+  // more restart after it, because the zoom unit may already have taken the older set.
+  logic      [NUM_CH-1:0] zwait_r;
+  logic      [NUM_CH-1:0] zcur_r;
+  logic      [NUM_CH-1:0] zagain_r;
+  logic      [NUM_CH-1:0] zreq_r;
+  zset_t     [NUM_CH-1:0] zset_r;
+  logic      [NUM_CH-1:0] znew;
+  logic      [NUM_CH-1:0] zskip;
+  logic      [NUM_CH-1:0] zdiffers;
+  logic      [NUM_CH-1:0] zreq;
+  zoom_cfg_t [NUM_CH-1:0] zsrc;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      znew[c] = in_valid_r && (in_ch_r == CH_W'(c)) && zwait_r[c] && (in_epoch_r != zcur_r[c]);
+      zskip[c] = en_r[c] && (en_rise[c] || (zwait_r[c] && (!znew[c] || zagain_r[c])));
+      zdiffers[c] = (i_zoom_shadow[c].en != i_zoom_cfg[c].en)
+          || (i_zoom_shadow[c].log2d != i_zoom_cfg[c].log2d)
+          || (i_zoom_shadow[c].gain != i_zoom_cfg[c].gain)
+          || (i_zoom_shadow[c].freq != i_zoom_cfg[c].freq);
+    end
+  end
+
   // One sample against its channel's state
   ch_state_t                    view;
   ch_state_t                    upd;
@@ -223,6 +253,8 @@ module hth_intake
   logic                         commit;
   logic                         grid_change;
   logic                         cfg_restart;
+  logic                         zoom_change;
+  logic                         end_set;
   logic                         opens;
   logic                         enter_drain;
   logic                         closing;
@@ -256,7 +288,7 @@ module hth_intake
     committed = i_committed_cfg[in_ch_r];
     part_size = SIZE_W'({i_static_cfg[in_ch_r].fs_count, 9'd0});
 
-    smp_on = in_valid_r && en_r[in_ch_r];
+    smp_on = in_valid_r && en_r[in_ch_r] && !zskip[in_ch_r];
     smp_discard = in_valid_r && !en_r[in_ch_r];
     // The flags are two cycles old, so count the samples stored since
     case ({
@@ -274,11 +306,15 @@ module hth_intake
     n_left = view.n_open - 3'(closing);
     at_start = en_rise[in_ch_r] || start_at[in_ch_r];
     commit = at_start && i_commit_req[in_ch_r];
-    grid_change = commit && ((shadow.log2n != view.grid_log2n) || (shadow.hop != view.grid_hop));
+    zoom_change = commit && zdiffers[in_ch_r];
+    grid_change = commit && ((shadow.log2n != view.grid_log2n) || (shadow.hop != view.grid_hop)
+        || zoom_change);
     cfg_restart = commit && ((shadow.log2n != committed.log2n) || (shadow.log2p != committed.log2p)
         || (shadow.det_mode != committed.det_mode) || (shadow.trace_mode != committed.trace_mode));
-    opens = at_start && !(grid_change && (view.n_open != '0));
+    opens = at_start && !(grid_change && (view.n_open != '0)) && !zoom_change;
     enter_drain = at_start && grid_change && (view.n_open != '0);
+    end_set = (smp_store && (view.zdrain || zoom_change) && (n_left == '0))
+        || (smp_drop && view.zdrain);
     snap = commit ? shadow : committed;
 
     // Staging word
@@ -297,6 +333,8 @@ module hth_intake
     new_desc.start_off = view.woff;
     new_desc.disc = view.disc_pend;
     new_desc.restart = view.restart_pend || cfg_restart;
+    new_desc.zset = zset_r[in_ch_r];
+    new_desc.set_pre = view.set_cnt;
     new_desc.cfg = snap;
 
     upd = view;
@@ -308,7 +346,10 @@ module hth_intake
     end else if (smp_store) begin
       upd.stage[32*lane+:32] = in_data_r;
       upd.cnt                = view.cnt + 1'b1;
-      upd.woff               = (SIZE_W'(view.woff) + 1'b1 == part_size) ? '0 : view.woff + 1'b1;
+      if (view.set_cnt != '1) begin
+        upd.set_cnt = view.set_cnt + 1'b1;
+      end
+      upd.woff = (SIZE_W'(view.woff) + 1'b1 == part_size) ? '0 : view.woff + 1'b1;
       if (word_full) begin
         upd.flushed = '0;
       end else if (closing) begin
@@ -349,7 +390,19 @@ module hth_intake
       if (enter_drain && cfg_restart) begin
         upd.restart_pend = 1'b1;
       end
+      if (enter_drain && zoom_change) begin
+        upd.zdrain = 1'b1;
+      end
       upd.n_open = n_left + 3'(opens);
+    end
+
+    // End the zoom set once the old grid has closed; the next set starts a grid of its own
+    if (end_set) begin
+      upd.zdrain       = 1'b0;
+      upd.draining     = 1'b0;
+      upd.gap          = '0;
+      upd.restart_pend = 1'b1;
+      upd.set_cnt      = '0;
     end
   end
 
@@ -391,6 +444,7 @@ module hth_intake
         st_nxt[c].n_open     = '0;
         st_nxt[c].post_valid = 1'b0;
         st_nxt[c].draining   = 1'b0;
+        st_nxt[c].zdrain     = 1'b0;
       end
     end
   end
@@ -428,7 +482,7 @@ module hth_intake
         2'b11:   full_now[c] = full2[c];
         default: full_now[c] = full1[c];
       endcase
-      ack_ok[c] = en_r[c] && (en_rise[c] || (start_at[c] && !full_now[c]));
+      ack_ok[c] = en_r[c] && !zskip[c] && start_at[c] && !full_now[c];
       o_commit_ack[c] = in_valid_r && (in_ch_r == CH_W'(c)) && ack_ok[c] && i_commit_req[c];
     end
   end
@@ -456,6 +510,62 @@ module hth_intake
       o_arm_seq[c] = (i_enable[c] && !en_r[c] && !ack_r[c]) ? '0 : arm_base_r[c];
     end
   end
+
+  // Request zoom restarts: at an enable, at the end of a set, and once more after a waiting
+  // restart's first sample when an enable came in between
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      zreq[c] = 1'b0;
+      if (en_rise[c]) begin
+        zreq[c] = !zwait_r[c] || znew[c];
+      end else if (en_r[c] && zagain_r[c] && znew[c]) begin
+        zreq[c] = 1'b1;
+      end
+      if (end_set && (in_ch_r == CH_W'(c))) begin
+        zreq[c] = 1'b1;
+      end
+      // A set ended by the commit it takes is the shadow set, which the registers copy now
+      zsrc[c] = (zoom_change && (in_ch_r == CH_W'(c))) ? i_zoom_shadow[c] : i_zoom_cfg[c];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      zwait_r  <= '0;
+      zcur_r   <= '0;
+      zagain_r <= '0;
+      zreq_r   <= '0;
+      zset_r   <= '0;
+    end else begin
+      zreq_r <= zreq;
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (znew[c]) begin
+          zcur_r[c] <= in_epoch_r;
+        end
+        if (zreq[c]) begin
+          zwait_r[c]         <= 1'b1;
+          zagain_r[c]        <= 1'b0;
+          zset_r[c].restarts <= zset_r[c].restarts + 1'b1;
+          zset_r[c].en       <= zsrc[c].en;
+          zset_r[c].log2d    <= zsrc[c].log2d;
+          zset_r[c].gain     <= zsrc[c].gain;
+        end else if (znew[c]) begin
+          zwait_r[c]  <= 1'b0;
+          zagain_r[c] <= 1'b0;
+        end else if (en_rise[c] && zwait_r[c]) begin
+          zagain_r[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      o_zoom_restarts[c] = zset_r[c].restarts;
+    end
+  end
+
+  assign o_zoom_restart = zreq_r;
 
   // Frame store write of full words and of words ending a frame
   fs_wr_t              wr_r;
@@ -686,6 +796,13 @@ module hth_intake
   assert property (@(posedge i_clk) disable iff (!rst_n)
     o_commit_ack == ((smp_store && commit) ? NUM_CH'(1) << in_ch_r : '0))
   else $error("hth_intake: commit acknowledgement differs from the sample's commit");
+  a_zoom_one_request :
+  assert property (@(posedge i_clk) disable iff (!rst_n) (zreq & zwait_r & ~znew) == '0)
+  else $error("hth_intake: zoom restart requested while an earlier one still waits");
+  a_zoom_no_old_store :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+    smp_store |-> !zwait_r[in_ch_r] || (znew[in_ch_r] && !zagain_r[in_ch_r]))
+  else $error("hth_intake: channel %0d stored a sample while its zoom restart waits", in_ch_r);
   a_desc_slot_free :
   assert property (@(posedge i_clk) disable iff (!rst_n)
     desc_re && smp_store && opens |-> desc_raddr != {in_ch_r, view.slot_next})

@@ -321,7 +321,8 @@ package hth_pkg;
     frame_desc_t                  desc;
   } trig_pt_t;
 
-  // Capture job from the trigger to the capture reader; first_cnt is s - PRE
+  // Capture job from the trigger to the capture reader; first_cnt is s - PRE + cut_off, where
+  // cut_off is non-zero when the frame's zoom set started less than PRE samples before s
   typedef struct packed {
     logic [CH_W-1:0]    ch;
     logic               never_stored;
@@ -333,6 +334,8 @@ package hth_pkg;
     logic [HOP_W-1:0]   hop;
     logic [14:0]        pre;
     logic [15:0]        post;
+    zset_t              zset;
+    logic [14:0]        cut_off;
   } cap_job_t;
 
   // Capture beat to the DMA; payload beats in order, then four header beats

@@ -146,13 +146,14 @@ module hth_rtsa
   logic         [ NUM_CH-1:0][RING_IDX_W-1:0] hist_prod_idx;
   hist_evt_t    [ NUM_CH-1:0]                 persist_evt;
   hist_evt_t    [ NUM_CH-1:0]                 dma_hist_evt;
-  // Zoom registers, not read until the intake and the zoom unit are connected
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Zoom
   zoom_cfg_t    [ NUM_CH-1:0]                 zoom_shadow;
   zoom_cfg_t    [ NUM_CH-1:0]                 zoom_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         [ NUM_CH-1:0]                 zoom_sat;
   logic         [ NUM_CH-1:0][   ZRCNT_W-1:0] zoom_restarts;
+  logic         [ NUM_CH-1:0]                 zoom_restart;
+  logic                                       zsmp_valid;
+  zsmp_t                                      zsmp;
   // Channel activity for draining
   logic         [ NUM_CH-1:0]                 intake_busy;
   logic         [ NUM_CH-1:0]                 sched_busy;
@@ -160,10 +161,6 @@ module hth_rtsa
   logic         [ NUM_CH-1:0]                 det_busy;
   logic         [ NUM_CH-1:0]                 dma_busy;
   logic         [ NUM_CH-1:0]                 ch_busy;
-
-  // Tie off the zoom unit's saturations and the intake's restart counts until both are connected
-  assign zoom_sat      = '0;
-  assign zoom_restarts = '0;
 
   // Combine the activity of every unit
   always_comb begin
@@ -180,15 +177,29 @@ module hth_rtsa
     end
   end
 
+  // Zoom unit
+  hth_zoom u_zoom (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_s_tvalid (i_s_tvalid),
+      .o_s_tready (o_s_tready),
+      .i_s_tdata  (i_s_tdata),
+      .i_s_tdest  (i_s_tdest),
+      .i_s_tuser  (i_s_tuser),
+      .i_enable   (enable),
+      .i_zoom_cfg (zoom_cfg),
+      .i_restart  (zoom_restart),
+      .o_smp_valid(zsmp_valid),
+      .o_smp      (zsmp),
+      .o_sat      (zoom_sat)
+  );
+
   // Channel intake
   hth_intake u_intake (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_s_tvalid      (i_s_tvalid),
-      .o_s_tready      (o_s_tready),
-      .i_s_tdata       (i_s_tdata),
-      .i_s_tdest       (i_s_tdest),
-      .i_s_tuser       (i_s_tuser),
+      .i_smp_valid     (zsmp_valid),
+      .i_smp           (zsmp),
       .i_enable        (enable),
       .i_static_cfg    (static_cfg),
       .i_shadow_cfg    (shadow_cfg),
@@ -197,6 +208,10 @@ module hth_rtsa
       .o_commit_ack    (commit_ack),
       .o_arm_seq       (arm_seq),
       .i_restart_req   (restart_req),
+      .i_zoom_shadow   (zoom_shadow),
+      .i_zoom_cfg      (zoom_cfg),
+      .o_zoom_restart  (zoom_restart),
+      .o_zoom_restarts (zoom_restarts),
       .o_fs_wr_valid   (fs_wr_valid),
       .o_fs_wr         (fs_wr),
       .o_frm_valid     (frm_valid),
@@ -226,6 +241,7 @@ module hth_rtsa
       .i_enable        (enable),
       .i_wr_cnt        (wr_cnt),
       .i_intake_evt    (intake_evt),
+      .i_zoom_restarts (zoom_restarts),
       .i_cap_job_valid (cap_job_valid),
       .o_cap_job_ready (cap_job_ready),
       .i_cap_job       (cap_job),

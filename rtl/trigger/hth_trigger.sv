@@ -37,6 +37,8 @@ module hth_trigger
     logic [HOP_W-1:0]   hop;
     logic [14:0]        pre;
     logic [15:0]        post;
+    zset_t              zset;
+    logic [14:0]        set_pre;
     logic               wrapped;
   } frame_info_t;
 
@@ -166,6 +168,8 @@ module hth_trigger
         cmp_info_r[p].hop       <= i_trig_pt[p].desc.cfg.hop;
         cmp_info_r[p].pre       <= i_trig_pt[p].desc.cfg.pre;
         cmp_info_r[p].post      <= i_trig_pt[p].desc.cfg.post;
+        cmp_info_r[p].zset      <= i_trig_pt[p].desc.zset;
+        cmp_info_r[p].set_pre   <= i_trig_pt[p].desc.set_pre;
         cmp_info_r[p].wrapped   <= pt_wrapped[p];
       end
     end
@@ -314,12 +318,27 @@ module hth_trigger
 
   assign pick_info = slot_info_r[offer_pick];
 
+  // Start the capture at the first sample of the frame's zoom set when that set began less
+  // than PRE samples before the frame. A capture that would reach back before the enable is
+  // skipped as never stored instead.
+  logic        pick_never;
+  logic        pick_cut;
+  logic [14:0] pick_pre;
+
+  always_comb begin
+    pick_never = !pick_info.wrapped && (pick_info.start_cnt < SCNT_W'(pick_info.pre));
+    pick_cut   = !pick_never && (pick_info.set_pre < pick_info.pre);
+    pick_pre   = pick_cut ? pick_info.set_pre : pick_info.pre;
+  end
+
   always_ff @(posedge i_clk) begin
     if (offer_load) begin
       offer_r.ch           <= offer_pick;
-      offer_r.never_stored <= !pick_info.wrapped && (pick_info.start_cnt < SCNT_W'(pick_info.pre));
-      offer_r.first_cnt    <= pick_info.start_cnt - SCNT_W'(pick_info.pre);
-      offer_r.samples      <= 17'(pick_info.pre) + 17'(pick_info.post);
+      offer_r.never_stored <= pick_never;
+      offer_r.first_cnt    <= pick_info.start_cnt - SCNT_W'(pick_pre);
+      offer_r.samples      <= 17'(pick_pre) + 17'(pick_info.post);
+      offer_r.zset         <= pick_info.zset;
+      offer_r.cut_off      <= pick_info.pre - pick_pre;
       offer_r.seq          <= pick_info.seq;
       offer_r.ts           <= pick_info.ts;
       offer_r.log2n        <= pick_info.log2n;
@@ -501,8 +520,7 @@ module hth_trigger
   ))
   else $error("hth_trigger: capture job offer changed before it was taken");
   a_offer_waiting :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-    offer_valid_r |-> slot_valid_r[offer_r.ch])
+  assert property (@(posedge i_clk) disable iff (!rst_n) offer_valid_r |-> slot_valid_r[offer_r.ch])
   else $error("hth_trigger: offer of channel %0d has no waiting job", offer_r.ch);
 `endif
 

@@ -97,12 +97,9 @@ proc block_ports {in out} {
 
 switch -- $design {
   hth_intake {
-    block_ports [port_group i_s_t*] [port_group o_s_tready]
     # The commit handshake and the arm sequence pass on from the registers' outputs
     leave [port_group o_commit_ack* o_arm_seq*] $by_passed
     leave [port_group o_busy*] $by_busy
-    # The ready is the reset itself, as in the block's constraints
-    set_false_path -from [get_ports i_rst_n] -to [get_ports o_s_tready]
   }
   hth_fstore {
     # The trigger's job valid and the DMA's capture ready are reset-gated

@@ -9,28 +9,29 @@ module tb_fscap;
   localparam int unsigned PART_GRANULES = 8;
   localparam realtime PERIOD = 12.5;
 
-  logic                                  clk = 1'b0;
-  logic                                  rst_n = 1'b0;
-  static_cfg_t [ NUM_CH-1:0]             static_cfg;
-  logic                                  wr_valid;
-  fs_wr_t                                wr;
-  logic        [NUM_ENG-1:0]             req_valid;
-  logic        [NUM_ENG-1:0]             req_ready;
-  s1_req_t     [NUM_ENG-1:0]             req;
-  fs_stream_t  [NUM_ENG-1:0]             stream;
-  rd_prog_t    [NUM_ENG-1:0]             rd_prog;
-  logic        [ NUM_CH-1:0]             enable;
-  logic        [ NUM_CH-1:0][SCNT_W-1:0] wr_cnt;
-  ch_evt_t     [ NUM_CH-1:0]             intake_evt;
-  logic                                  job_valid;
-  logic                                  job_ready;
-  cap_job_t                              job;
-  logic        [ NUM_CH-1:0]             hold_valid;
-  logic        [ NUM_CH-1:0][SCNT_W-1:0] hold_cnt;
-  logic                                  cap_valid;
-  logic        [ NUM_CH-1:0]             cap_ready;
-  cap_beat_t                             cap;
-  ch_evt_t     [ NUM_CH-1:0]             evt;
+  logic                                   clk = 1'b0;
+  logic                                   rst_n = 1'b0;
+  static_cfg_t [ NUM_CH-1:0]              static_cfg;
+  logic                                   wr_valid;
+  fs_wr_t                                 wr;
+  logic        [NUM_ENG-1:0]              req_valid;
+  logic        [NUM_ENG-1:0]              req_ready;
+  s1_req_t     [NUM_ENG-1:0]              req;
+  fs_stream_t  [NUM_ENG-1:0]              stream;
+  rd_prog_t    [NUM_ENG-1:0]              rd_prog;
+  logic        [ NUM_CH-1:0]              enable;
+  logic        [ NUM_CH-1:0][ SCNT_W-1:0] wr_cnt;
+  ch_evt_t     [ NUM_CH-1:0]              intake_evt;
+  logic                                   job_valid;
+  logic                                   job_ready;
+  cap_job_t                               job;
+  logic        [ NUM_CH-1:0]              hold_valid;
+  logic        [ NUM_CH-1:0][ SCNT_W-1:0] hold_cnt;
+  logic                                   cap_valid;
+  logic        [ NUM_CH-1:0]              cap_ready;
+  cap_beat_t                              cap;
+  ch_evt_t     [ NUM_CH-1:0]              evt;
+  logic        [ NUM_CH-1:0][ZRCNT_W-1:0] zoom_restarts = '0;
 
   always #(PERIOD / 2) clk = !clk;
 
@@ -48,6 +49,7 @@ module tb_fscap;
       .i_enable        (enable),
       .i_wr_cnt        (wr_cnt),
       .i_intake_evt    (intake_evt),
+      .i_zoom_restarts (zoom_restarts),
       .i_cap_job_valid (job_valid),
       .o_cap_job_ready (job_ready),
       .i_cap_job       (job),
@@ -216,32 +218,47 @@ module tb_fscap;
     int unsigned     hdr_seen;
     int unsigned     reads;
     longint unsigned ready_since;
+    bit              trunc;
+    bit              zcut;
   } cap_ref_t;
 
-  cap_ref_t            cref              [NUM_CH];
-  logic        [127:0] beats             [NUM_CH] [$];
-  bit                  en_prev           [NUM_CH];
-  int unsigned         n_done = 0;
-  int unsigned         n_skipped = 0;
-  int unsigned         n_trunc = 0;
-  int unsigned         n_trunc_dis = 0;
-  int unsigned         n_rot             [     4];
-  int unsigned         n_zero = 0;
-  int unsigned         n_wait_post = 0;
-  int unsigned         interval_max = 0;
-  bit                  measure = 1'b0;
-  int unsigned         max_active = 0;
-  bit                  drop_seen         [NUM_CH];
-  int unsigned         drop_cnt          [NUM_CH];
-  int unsigned         last_len          [NUM_CH];
-  int unsigned         n_drop_cases = 0;
-  int unsigned         n_stalls = 0;
-  int unsigned         reads_lag         [NUM_CH];
-  realtime             taken_time        [NUM_CH];
-  bit                  rst_prev = 1'b1;
-  bit                  rst_prev2 = 1'b1;
-  bit                  stall_prev = 1'b0;
-  cap_beat_t           cap_prev;
+  cap_ref_t                  cref               [NUM_CH];
+  logic        [      127:0] beats              [NUM_CH] [$];
+  bit                        en_prev            [NUM_CH];
+  int unsigned               n_done = 0;
+  int unsigned               n_skipped = 0;
+  int unsigned               n_trunc = 0;
+  int unsigned               n_trunc_dis = 0;
+  int unsigned               n_rot              [     4];
+  int unsigned               n_zero = 0;
+  int unsigned               n_wait_post = 0;
+  int unsigned               interval_max = 0;
+  bit                        measure = 1'b0;
+  int unsigned               max_active = 0;
+  bit                        drop_seen          [NUM_CH];
+  int unsigned               drop_cnt           [NUM_CH];
+  int unsigned               last_len           [NUM_CH];
+  int unsigned               n_drop_cases = 0;
+  int unsigned               n_stalls = 0;
+  int unsigned               reads_lag          [NUM_CH];
+  realtime                   taken_time         [NUM_CH];
+  bit                        rst_prev = 1'b1;
+  bit                        rst_prev2 = 1'b1;
+  bit                        stall_prev = 1'b0;
+  cap_beat_t                 cap_prev;
+
+  // Zoom sets as the reader sees them: the restart count of the previous edge, and the first
+  // count of every set
+  logic        [ZRCNT_W-1:0] zseen              [NUM_CH];
+  int unsigned               zstart             [NUM_CH] [int unsigned];
+  bit                        zoom_random = 1'b0;
+  int unsigned               offer_set_age = 0;
+  int unsigned               offer_cut_off = 0;
+  int unsigned               n_zcut_start = 0;
+  int unsigned               n_zcut_take = 0;
+  int unsigned               n_zcut_wait = 0;
+  int unsigned               n_zlost = 0;
+  int unsigned               n_zrestarts = 0;
 
   function automatic void clear_ref(input int unsigned c);
     cref[c].busy = 1'b0;
@@ -255,6 +272,8 @@ module tb_fscap;
     cref[c].hdr_seen = 0;
     cref[c].reads = 0;
     cref[c].ready_since = 0;
+    cref[c].trunc = 1'b0;
+    cref[c].zcut = 1'b0;
     beats[c].delete();
   endfunction
 
@@ -263,7 +282,7 @@ module tb_fscap;
     logic [127:0] h0, h1;
     logic [15:0] flags;
     bit trunc;
-    trunc = cref[c].len < cref[c].samples;
+    trunc = cref[c].trunc;
     nb = (cref[c].len + 3) / 4;
     if (beats[c].size() != nb + HDR_BEATS) begin
       fail($sformatf(
@@ -295,11 +314,11 @@ module tb_fscap;
                ));
       end
     end
-    flags = 16'h0008 | (trunc ? 16'h0010 : 16'h0000);
+    flags = 16'h0008 | (trunc ? 16'h0010 : 16'h0000) | (cref[c].zcut ? 16'h0080 : 16'h0000);
     h0 = {cref[c].job.ts, cref[c].job.seq, 8'd0, 4'd0, cref[c].job.log2n, 5'd0, CH_W'(c), 8'd3};
     h1 = {
-      16'd0,
-      3'd0,
+      cref[c].job.zset,
+      2'd0,
       cref[c].job.hop,
       cref[c].job.post,
       1'b0,
@@ -311,8 +330,9 @@ module tb_fscap;
     if (beats[c][nb] !== h0) fail($sformatf("ch %0d: header beat 0 %032h", c, beats[c][nb]));
     if (beats[c][nb+1] !== h1)
       fail($sformatf("ch %0d: header beat 1 %032h want %032h", c, beats[c][nb+1], h1));
-    if (beats[c][nb+2] !== '0 || beats[c][nb+3] !== '0)
-      fail($sformatf("ch %0d: header beats 2 and 3 not zero", c));
+    if (beats[c][nb+2] !== 128'(cref[c].job.cut_off) || beats[c][nb+3] !== '0)
+      fail($sformatf("ch %0d: header beat 2 not the cut offset or beat 3 not zero", c));
+    if (cref[c].zcut && cref[c].job.cut_off != 0) n_zcut_start++;
     last_len[c] = cref[c].len;
     n_done++;
     if (trunc) n_trunc++;
@@ -338,7 +358,7 @@ module tb_fscap;
     cap_prev   = cap;
     if (stall_prev) n_stalls++;
     rst_prev2 = rst_prev;
-    rst_prev = rst_n;
+    rst_prev  = rst_n;
     if (rst_n) begin
       int unsigned active;
       active = 0;
@@ -349,14 +369,39 @@ module tb_fscap;
         taken_time[c] = $realtime;
         cref[c].skip = job.never_stored || (wr_cnt[c] - job.first_cnt > part_size[c]) ||
             (drop_seen[c] && (job.first_cnt < drop_cnt[c]));
+        cref[c].zcut = (job.cut_off != 0);
+        // A set that ended four or more restarts ago is no longer known, so its job is skipped
+        if (ZRCNT_W'(zseen[c] - job.zset.restarts) >= 4) begin
+          if (!cref[c].skip) n_zlost++;
+          cref[c].skip = 1'b1;
+        end else if (zseen[c] != job.zset.restarts) begin
+          int unsigned set_len;
+          set_len = zstart[c][ZRCNT_W'(job.zset.restarts+1)] - job.first_cnt;
+          if (set_len < cref[c].len) begin
+            cref[c].len  = set_len;
+            cref[c].zcut = 1'b1;
+            if (!cref[c].skip) n_zcut_take++;
+          end
+        end
       end
       for (int c = 0; c < NUM_CH; c++) begin
         if (cref[c].accepted && !cref[c].skip) begin
+          bit zend;
+          zend = (zoom_restarts[c] != zseen[c]);
           active++;
-          if ((intake_evt[c].sample_drop || !en_prev[c])
-              && (wr_cnt[c] - cref[c].first < cref[c].len))
+          if ((intake_evt[c].sample_drop || !en_prev[c] || zend)
+              && (wr_cnt[c] - cref[c].first < cref[c].len)) begin
             cref[c].len = wr_cnt[c] - cref[c].first;
+            if (intake_evt[c].sample_drop || !en_prev[c]) cref[c].trunc = 1'b1;
+            if (zend) begin
+              cref[c].zcut = 1'b1;
+              n_zcut_wait++;
+            end
+          end
         end
+        // The stored count at a restart is the first count of the next set
+        if (zoom_restarts[c] != zseen[c]) zstart[c][zoom_restarts[c]] = wr_cnt[c];
+        zseen[c] = zoom_restarts[c];
         if (evt[c].cap_skipped) begin
           if (!(cref[c].accepted && cref[c].skip)) fail($sformatf("ch %0d: unexpected skip", c));
           cref[c].busy = 1'b0;
@@ -457,6 +502,9 @@ module tb_fscap;
     j.hop = HOP_W'($urandom());
     j.pre = 15'(pre);
     j.post = 16'(samples - pre);
+    j.zset = zset_t'($urandom());
+    j.zset.restarts = ZRCNT_W'(zoom_restarts[c] - offer_set_age);
+    j.cut_off = 15'(offer_cut_off);
     clear_ref(c);
     cref[c].busy = 1'b1;
     cref[c].first = j.first_cnt;
@@ -560,7 +608,28 @@ module tb_fscap;
         if (kind == 1) samples = $urandom_range(1, 7);
         if (kind == 2 && wcnt[c] > part_size[c] + 8)
           back = $urandom_range(part_size[c] + 1, wcnt[c]);
+        offer_set_age = 0;
+        offer_cut_off = 0;
+        if (zoom_random) begin
+          // A job of an older zoom set starts shortly before that set's end
+          offer_set_age = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 4) : 0;
+          if (offer_set_age != 0 && zoom_restarts[c] >= offer_set_age) begin
+            int unsigned set_end;
+            set_end = zstart[c][ZRCNT_W'(zoom_restarts[c]-offer_set_age+1)];
+            if (set_end > 8 && wcnt[c] - set_end + 8 <= part_size[c])
+              back = wcnt[c] - set_end + $urandom_range(1, 8);
+          end
+          if ($urandom_range(0, 3) == 0) offer_cut_off = $urandom_range(1, 32767);
+        end
         offer(c, back, samples, kind == 3);
+        offer_set_age = 0;
+        offer_cut_off = 0;
+      end
+      if (zoom_random && $urandom_range(0, 199) == 0) begin
+        int unsigned z;
+        z = $urandom_range(0, NUM_CH - 1);
+        zoom_restarts[z] <= zoom_restarts[z] + 1'b1;
+        n_zrestarts++;
       end
     end
   endtask
@@ -581,7 +650,12 @@ module tb_fscap;
   task automatic do_reset();
     @(negedge clk);
     rst_n = 1'b0;
-    writing = 1'b0;
+    zoom_restarts <= '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      zseen[c] = '0;
+      zstart[c].delete();
+    end
+    writing   = 1'b0;
     job_valid = 1'b0;
     wr_valid <= 1'b0;
     repeat (3) @(negedge clk);
@@ -621,6 +695,7 @@ module tb_fscap;
       drop_seen[c] = 1'b0;
       drop_cnt[c] = 0;
       last_len[c] = 0;
+      zseen[c] = '0;
       clear_ref(c);
     end
     repeat (4) @(posedge clk);
@@ -645,6 +720,21 @@ module tb_fscap;
     drain_all();
     $display("tb_fscap:   cycle %0d, records %0d, skips %0d, truncated %0d, errors %0d", cycle,
              n_done, n_skipped, n_trunc, errors);
+
+    // Zoom restarts of the channels while captures wait, jobs of older sets and cut starts
+    $display("tb_fscap: random captures across zoom restarts, ready 70%%");
+    zoom_random  = 1'b1;
+    ready_random = 1'b1;
+    run_random(100_000, 2 * part_size[0]);
+    ready_random = 1'b0;
+    cap_ready <= '1;
+    drain_all();
+    zoom_random = 1'b0;
+    $display(
+        "tb_fscap:   %0d restarts, cut at the start %0d, at the take %0d, while waiting %0d, skipped as lost %0d, errors %0d",
+        n_zrestarts, n_zcut_start, n_zcut_take, n_zcut_wait, n_zlost, errors);
+    if (n_zcut_start == 0 || n_zcut_take == 0 || n_zcut_wait == 0 || n_zlost == 0)
+      fail("captures cut by a zoom set or skipped for a lost set not exercised");
 
     // Eight stored captures at once against full-rate writes, ready high
     $display("tb_fscap: eight captures at once, service interval");

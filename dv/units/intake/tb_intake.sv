@@ -10,29 +10,35 @@ module tb_intake;
   localparam int unsigned POST_HELD = 16;
   localparam int unsigned HOLD_LAG = 2;
 
-  logic                                  clk = 1'b0;
-  logic                                  rst_n = 1'b0;
-  logic                                  s_tvalid;
-  logic                                  s_tready;
-  logic        [       31:0]             s_tdata;
-  logic        [   CH_W-1:0]             s_tdest;
-  logic        [   TS_W-1:0]             s_tuser;
-  logic        [ NUM_CH-1:0]             enable;
-  static_cfg_t [ NUM_CH-1:0]             static_cfg;
-  shadow_cfg_t [ NUM_CH-1:0]             shadow;
-  shadow_cfg_t [ NUM_CH-1:0]             committed;
-  logic        [ NUM_CH-1:0]             commit_req;
-  logic        [ NUM_CH-1:0]             commit_ack;
-  logic        [ NUM_CH-1:0][ SEQ_W-1:0] arm_seq;
-  logic        [ NUM_CH-1:0]             restart_req;
-  logic                                  fs_wr_valid;
-  fs_wr_t                                fs_wr;
-  logic                                  frm_valid;
-  frame_desc_t                           frm_desc;
-  logic        [ NUM_CH-1:0]             hold_valid;
-  logic        [ NUM_CH-1:0][SCNT_W-1:0] hold_cnt;
-  rd_prog_t    [NUM_ENG-1:0]             rd_prog;
-  ch_evt_t     [ NUM_CH-1:0]             evt;
+  logic                                   clk = 1'b0;
+  logic                                   rst_n = 1'b0;
+  logic                                   s_tvalid;
+  logic                                   s_tready;
+  logic        [       31:0]              s_tdata;
+  logic        [   CH_W-1:0]              s_tdest;
+  logic        [   TS_W-1:0]              s_tuser;
+  logic        [ NUM_CH-1:0]              enable;
+  static_cfg_t [ NUM_CH-1:0]              static_cfg;
+  shadow_cfg_t [ NUM_CH-1:0]              shadow;
+  shadow_cfg_t [ NUM_CH-1:0]              committed;
+  logic        [ NUM_CH-1:0]              commit_req;
+  logic        [ NUM_CH-1:0]              commit_ack;
+  logic        [ NUM_CH-1:0][  SEQ_W-1:0] arm_seq;
+  logic        [ NUM_CH-1:0]              restart_req;
+  zoom_cfg_t   [ NUM_CH-1:0]              zoom_shadow;
+  zoom_cfg_t   [ NUM_CH-1:0]              zoom_committed;
+  logic        [ NUM_CH-1:0]              zoom_restart;
+  logic        [ NUM_CH-1:0][ZRCNT_W-1:0] zoom_restarts;
+  logic                                   smp_valid;
+  zsmp_t                                  smp;
+  logic                                   fs_wr_valid;
+  fs_wr_t                                 fs_wr;
+  logic                                   frm_valid;
+  frame_desc_t                            frm_desc;
+  logic        [ NUM_CH-1:0]              hold_valid;
+  logic        [ NUM_CH-1:0][ SCNT_W-1:0] hold_cnt;
+  rd_prog_t    [NUM_ENG-1:0]              rd_prog;
+  ch_evt_t     [ NUM_CH-1:0]              evt;
 
   always #6.25 clk = !clk;
 
@@ -48,14 +54,52 @@ module tb_intake;
   logic [NUM_CH-1:0][SCNT_W-1:0] wr_cnt;
   logic [NUM_CH-1:0]             busy;
 
+  // Zoom unit stand-in: every channel passes through after ZOOM_DELAY cycles, and a requested
+  // restart flips the channel's epoch at its next input sample while the channel is enabled
+  localparam int unsigned ZOOM_DELAY = 7;
+
+  logic        [    NUM_CH-1:0] z_pend;
+  logic        [    NUM_CH-1:0] z_epoch;
+  logic        [ZOOM_DELAY-1:0] z_valid;
+  zsmp_t       [ZOOM_DELAY-1:0] z_line;
+  int unsigned                  z_flips = 0;
+
+  assign s_tready  = rst_n && unit_rst_n;
+  assign smp_valid = z_valid[ZOOM_DELAY-1];
+  assign smp       = z_line[ZOOM_DELAY-1];
+
+  always @(posedge clk) begin
+    if (!unit_rst_n) begin
+      z_pend  <= '0;
+      z_epoch <= '0;
+      z_valid <= '0;
+    end else begin
+      logic  [NUM_CH-1:0] pend;
+      logic  [NUM_CH-1:0] epoch;
+      zsmp_t              in;
+      pend  = z_pend | zoom_restart;
+      epoch = z_epoch;
+      if (s_tvalid && s_tready && enable[s_tdest] && pend[s_tdest]) begin
+        pend[s_tdest]  = 1'b0;
+        epoch[s_tdest] = !epoch[s_tdest];
+        z_flips++;
+      end
+      in.ch    = s_tdest;
+      in.data  = s_tdata;
+      in.ts    = s_tuser;
+      in.epoch = epoch[s_tdest];
+      z_pend  <= pend;
+      z_epoch <= epoch;
+      z_valid <= {z_valid[ZOOM_DELAY-2:0], s_tvalid && s_tready};
+      z_line  <= {z_line[ZOOM_DELAY-2:0], in};
+    end
+  end
+
   hth_intake dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_s_tvalid      (s_tvalid),
-      .o_s_tready      (s_tready),
-      .i_s_tdata       (s_tdata),
-      .i_s_tdest       (s_tdest),
-      .i_s_tuser       (s_tuser),
+      .i_smp_valid     (smp_valid),
+      .i_smp           (smp),
       .i_enable        (enable),
       .i_static_cfg    (static_cfg),
       .i_shadow_cfg    (shadow),
@@ -64,6 +108,10 @@ module tb_intake;
       .o_commit_ack    (commit_ack),
       .o_arm_seq       (arm_seq),
       .i_restart_req   (restart_req),
+      .i_zoom_shadow   (zoom_shadow),
+      .i_zoom_cfg      (zoom_committed),
+      .o_zoom_restart  (zoom_restart),
+      .o_zoom_restarts (zoom_restarts),
       .o_fs_wr_valid   (fs_wr_valid),
       .o_fs_wr         (fs_wr),
       .o_frm_valid     (frm_valid),
@@ -104,6 +152,7 @@ module tb_intake;
     logic [CH_W-1:0]               ch;
     logic [31:0]                   data;
     logic [TS_W-1:0]               ts;
+    logic                          epoch;
     logic [NUM_CH-1:0]             en;
     logic [NUM_CH-1:0]             hold_valid;
     logic [NUM_CH-1:0][SCNT_W-1:0] hold_cnt;
@@ -112,61 +161,78 @@ module tb_intake;
     rd_prog_t [NUM_ENG-1:0]        rd_prog;
   } record_t;
 
-  logic                         m_en              [                 NUM_CH];
-  int unsigned                  m_cnt             [                 NUM_CH];
-  int unsigned                  m_woff            [                 NUM_CH];
-  int unsigned                  m_seq             [                 NUM_CH];
-  int unsigned                  m_next_start      [                 NUM_CH];
-  logic                         m_draining        [                 NUM_CH];
-  logic                         m_restart_pend    [                 NUM_CH];
-  logic                         m_disc_pend       [                 NUM_CH];
-  int unsigned                  m_grid_log2n      [                 NUM_CH];
-  int unsigned                  m_grid_hop        [                 NUM_CH];
-  frame_t                       m_open            [                 NUM_CH] [$];
-  frame_t                       m_closed          [                 NUM_CH] [$];
-  post_t                        m_post            [                 NUM_CH] [$];
-  logic            [      31:0] m_hist            [                 NUM_CH] [int unsigned];
+  logic m_en[NUM_CH];
+  int unsigned m_cnt[NUM_CH];
+  int unsigned m_woff[NUM_CH];
+  int unsigned m_seq[NUM_CH];
+  int unsigned m_next_start[NUM_CH];
+  logic m_draining[NUM_CH];
+  logic m_restart_pend[NUM_CH];
+  logic m_disc_pend[NUM_CH];
+  int unsigned m_grid_log2n[NUM_CH];
+  int unsigned m_grid_hop[NUM_CH];
+  frame_t m_open[NUM_CH][$];
+  frame_t m_closed[NUM_CH][$];
+  post_t m_post[NUM_CH][$];
+  logic [31:0] m_hist[NUM_CH][int unsigned];
+
+  // Zoom sets of the model: a restart waits for the next epoch, and an enable that finds one
+  // waiting asks for another after it
+  logic m_zwait[NUM_CH];
+  logic m_zcur[NUM_CH];
+  logic m_zagain[NUM_CH];
+  logic m_zdrain[NUM_CH];
+  zset_t m_zset[NUM_CH];
+  int unsigned m_set_cnt[NUM_CH];
+  logic [NUM_CH-1:0] m_zreq_prev = '0;
+  logic [NUM_CH-1:0][ZRCNT_W-1:0] m_zcount_prev = '0;
+  int unsigned zoom_commit_pct = 25;
+  int unsigned zoom_restarts_seen = 0;
+  int unsigned zoom_ends_by_drop = 0;
+  int unsigned zoom_agains = 0;
+  int unsigned zoom_ends_at_once = 0;
+  int unsigned zoom_sets_saturated = 0;
 
   // Totals, expected and seen
-  int unsigned                  exp_discard       [                 NUM_CH];
-  int unsigned                  exp_sample_drop   [                 NUM_CH];
-  int unsigned                  exp_frame_drop    [                 NUM_CH];
-  int unsigned                  got_discard       [                 NUM_CH];
-  int unsigned                  got_sample_drop   [                 NUM_CH];
-  int unsigned                  got_frame_drop    [                 NUM_CH];
-  int unsigned                  frames_seen       [                 NUM_CH];
-  int unsigned                  frames_opened     [                 NUM_CH];
-  int unsigned                  commits_seen = 0;
-  int unsigned                  arm_checks = 0;
-  logic            [NUM_CH-1:0] ack_prev = '0;
-  int unsigned                  ack_seq           [                 NUM_CH];
-  int unsigned                  grid_commits = 0;
-  int unsigned                  restarts_seen = 0;
-  int unsigned                  disc_seen = 0;
-  int unsigned                  post_drops = 0;
-  int unsigned                  cap_drops = 0;
-  int unsigned                  pin_drops = 0;
-  int unsigned                  flush_checks = 0;
-  int unsigned                  busy_max = 0;
-  int unsigned                  resets_seen = 0;
-  bit                           in_reset = 1'b0;
-  bit                           ran = 1'b0;
+  int unsigned exp_discard[NUM_CH];
+  int unsigned exp_sample_drop[NUM_CH];
+  int unsigned exp_frame_drop[NUM_CH];
+  int unsigned got_discard[NUM_CH];
+  int unsigned got_sample_drop[NUM_CH];
+  int unsigned got_frame_drop[NUM_CH];
+  int unsigned frames_seen[NUM_CH];
+  int unsigned frames_opened[NUM_CH];
+  int unsigned commits_seen = 0;
+  int unsigned arm_checks = 0;
+  logic [NUM_CH-1:0] ack_prev = '0;
+  int unsigned ack_seq[NUM_CH];
+  int unsigned grid_commits = 0;
+  int unsigned restarts_seen = 0;
+  int unsigned disc_seen = 0;
+  int unsigned post_drops = 0;
+  int unsigned cap_drops = 0;
+  int unsigned pin_drops = 0;
+  int unsigned flush_checks = 0;
+  int unsigned busy_max = 0;
+  int unsigned resets_seen = 0;
+  bit in_reset = 1'b0;
+  bit ran = 1'b0;
 
   // Pace one channel: never two samples in a row, and none for 15 cycles
   // after a frame closes. The design's hold timer stops in every cycle in
   // which the channel takes a sample (the full-rate test shows it), so the
   // paced channel leaves it to run, and its next sample lands in the last
   // cycles of the hold.
-  int unsigned                  pace_ch = NUM_CH;
-  int unsigned                  pace_pause = 0;
-  logic                         pace_last = 1'b0;
-  ch_evt_t         [NUM_CH-1:0] evt_expect;
-  logic            [NUM_CH-1:0] evt_check;
-  logic            [NUM_CH-1:0] ack_expect;
+  int unsigned pace_ch = NUM_CH;
+  int unsigned pace_pause = 0;
+  logic pace_last = 1'b0;
+  ch_evt_t [NUM_CH-1:0] evt_expect;
+  logic [NUM_CH-1:0] evt_check;
+  logic [NUM_CH-1:0] ack_expect;
 
   // Frame store image built from the writes
-  logic            [      31:0] fs_image          [FS_BANKS*FS_ROWS*FS_SPW];
-  longint unsigned              fs_written        [FS_BANKS*FS_ROWS*FS_SPW];
+  logic [31:0] fs_image[FS_BANKS*FS_ROWS*FS_SPW];
+  longint unsigned fs_written[FS_BANKS*FS_ROWS*FS_SPW];
 
   function automatic int unsigned part_size(input int unsigned c);
     return static_cfg[c].fs_count * FS_GRAN_SAMPLES;
@@ -193,7 +259,21 @@ module tb_intake;
     return (d.start_cnt < pin) ? 0 : d.start_cnt - pin;
   endfunction
 
+  function automatic logic zoom_differs(input zoom_cfg_t a, input zoom_cfg_t b);
+    return (a.en != b.en) || (a.log2d != b.log2d) || (a.gain != b.gain) || (a.freq != b.freq);
+  endfunction
+
+  task automatic model_zoom_reset(input int unsigned c);
+    m_zwait[c]  = 1'b0;
+    m_zcur[c]   = 1'b0;
+    m_zagain[c] = 1'b0;
+    m_zdrain[c] = 1'b0;
+    m_zset[c]   = '0;
+  endtask
+
   task automatic model_reset(input int unsigned c);
+    m_set_cnt[c] = 0;
+    m_zdrain[c] = 1'b0;
     m_cnt[c] = 0;
     m_woff[c] = 0;
     m_seq[c] = 0;
@@ -207,7 +287,8 @@ module tb_intake;
   endtask
 
   // One accepted sample of an enabled channel
-  task automatic model_sample(input record_t r, output logic acked);
+  task automatic model_sample(input record_t r, output logic acked, output logic end_set,
+                              output logic zoom_commit);
     int unsigned c;
     int unsigned size;
     logic drop;
@@ -217,6 +298,8 @@ module tb_intake;
     logic had_open;
     c = r.ch;
     acked = 1'b0;
+    end_set = 1'b0;
+    zoom_commit = 1'b0;
     size = part_size(c);
 
     // Overflow against every holder
@@ -260,6 +343,10 @@ module tb_intake;
       m_draining[c]   = 1'b0;
       m_next_start[c] = m_cnt[c];
       m_disc_pend[c]  = 1'b1;
+      if (m_zdrain[c]) begin
+        end_set = 1'b1;
+        zoom_ends_by_drop++;
+      end
       return;
     end
 
@@ -290,13 +377,22 @@ module tb_intake;
       restart = m_restart_pend[c];
       open_now = 1'b1;
       if (commit_req[c]) begin
+        logic zchange;
         acked = 1'b1;
         cfg = shadow[c];
         restart = restart || cfg_restarts(shadow[c], committed[c]);
-        if ((shadow[c].log2n != m_grid_log2n[c] || shadow[c].hop != m_grid_hop[c]) && had_open) begin
+        zchange = zoom_differs(zoom_shadow[c], zoom_committed[c]);
+        zoom_commit = zchange;
+        if ((shadow[c].log2n != m_grid_log2n[c] || shadow[c].hop != m_grid_hop[c] || zchange)
+            && had_open) begin
           open_now = 1'b0;
           m_draining[c] = 1'b1;
+          m_zdrain[c] = zchange;
           m_restart_pend[c] = restart;
+        end else if (zchange) begin
+          open_now = 1'b0;
+          end_set  = 1'b1;
+          zoom_ends_at_once++;
         end
       end
       if (open_now) begin
@@ -309,6 +405,9 @@ module tb_intake;
         f.d.start_off = FS_SADDR_W'(m_woff[c]);
         f.d.disc = m_disc_pend[c];
         f.d.restart = restart;
+        f.d.zset = m_zset[c];
+        f.d.set_pre = SET_PRE_W'((m_set_cnt[c] > 32767) ? 32767 : m_set_cnt[c]);
+        if (m_set_cnt[c] > 32767) zoom_sets_saturated++;
         f.d.cfg = cfg;
         m_open[c].push_back(f);
         m_seq[c]++;
@@ -327,7 +426,9 @@ module tb_intake;
     if (m_draining[c] && m_open[c].size() == 0) begin
       m_draining[c]   = 1'b0;
       m_next_start[c] = m_cnt[c] + 1;
+      if (m_zdrain[c]) end_set = 1'b1;
     end
+    m_set_cnt[c]++;
     m_cnt[c]++;
     m_woff[c] = (m_woff[c] + 1) % size;
   endtask
@@ -448,12 +549,14 @@ module tb_intake;
   // Cycle monitor: model, outputs and register updates
   always @(posedge clk) begin
     record_t r;
+    logic [NUM_CH-1:0] zreq_m;
+    logic [NUM_CH-1:0] zsrc_shadow;
+    logic [NUM_CH-1:0] znew_m;
     cycle++;
     if (cycle > WATCHDOG) begin
       $display("TEST FAILED watchdog at cycle %0d", cycle);
       $finish;
     end
-    if (s_tready !== (rst_n && unit_rst_n)) fail("tready not low in reset and until its lag ends");
     if (!unit_rst_n) begin
       // Outputs registered before the reset edge still count; the model then restarts. The
       // unit's reset register holds no value before the first edge, so the check of the
@@ -470,6 +573,7 @@ module tb_intake;
           m_open[c].delete();
           m_closed[c].delete();
           model_reset(c);
+          model_zoom_reset(c);
           m_en[c] = 1'b0;
         end
         fall_seen = '0;
@@ -485,6 +589,8 @@ module tb_intake;
       en_prev = '0;
       evt_check = '0;
       ack_expect = '0;
+      m_zreq_prev = '0;
+      m_zcount_prev = '0;
     end else begin
       in_reset = 1'b0;
       ran = 1'b1;
@@ -562,36 +668,100 @@ module tb_intake;
         if (ack_prev[c]) arm_checks++;
       end
 
+      // Zoom restart requests and counts of the previous cycle's model
+      if (zoom_restart !== m_zreq_prev)
+        fail($sformatf("zoom restart requests %08b want %08b", zoom_restart, m_zreq_prev));
+      if (zoom_restarts !== m_zcount_prev) fail("zoom restart counts differ from the model");
+
       // Model the sample taken in the previous cycle
       r = rec_prev;
       evt_expect = '0;
       evt_check = '1;
       ack_expect = '0;
+      zreq_m = '0;
+      zsrc_shadow = '0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        znew_m[c] = r.valid && (r.ch == CH_W'(c)) && m_zwait[c] && (r.epoch != m_zcur[c]);
+      end
       for (int c = 0; c < NUM_CH; c++) begin
         if (r.en[c] && !en_prev[c]) begin
           model_reset(c);
           m_en[c] = 1'b1;
+          // The enable restarts the zoom set, or asks for one more restart after a waiting one
+          if (!m_zwait[c] || znew_m[c]) zreq_m[c] = 1'b1;
+          else begin
+            m_zagain[c] = 1'b1;
+            zoom_agains++;
+          end
+          if (znew_m[c]) m_zcur[c] = r.epoch;
         end
         if (!r.en[c] && en_prev[c]) begin
           exp_frame_drop[c] += m_open[c].size();
           m_open[c].delete();
           m_post[c].delete();
           m_en[c] = 1'b0;
+          m_zdrain[c] = 1'b0;
           fall_seen[c] = 1'b1;
           evt_check[c] = 1'b0;
         end
       end
       if (r.valid) begin
+        logic acked;
+        logic end_set;
+        logic zoom_commit;
+        acked = 1'b0;
+        end_set = 1'b0;
+        zoom_commit = 1'b0;
         if (!r.en[r.ch]) begin
           exp_discard[r.ch]++;
           evt_expect[r.ch].discard = 1'b1;
+          if (znew_m[r.ch]) begin
+            m_zcur[r.ch]   = r.epoch;
+            m_zwait[r.ch]  = 1'b0;
+            m_zagain[r.ch] = 1'b0;
+          end
+        end else if (!en_prev[r.ch]) begin
+          // Skipped at the enable
+        end else if (m_zwait[r.ch]) begin
+          // Skipped until the first sample of the next epoch
+          if (znew_m[r.ch]) begin
+            m_zcur[r.ch] = r.epoch;
+            if (m_zagain[r.ch]) begin
+              zreq_m[r.ch] = 1'b1;
+            end else begin
+              m_zwait[r.ch] = 1'b0;
+              ack_seq[r.ch] = m_seq[r.ch];
+              model_sample(r, acked, end_set, zoom_commit);
+            end
+          end
         end else begin
-          logic acked;
           ack_seq[r.ch] = m_seq[r.ch];
-          model_sample(r, acked);
-          ack_expect[r.ch] = acked;
+          model_sample(r, acked, end_set, zoom_commit);
         end
+        ack_expect[r.ch] = acked;
+        if (end_set) zreq_m[r.ch] = 1'b1;
+        zsrc_shadow[r.ch] = zoom_commit;
       end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (zreq_m[c]) begin
+          zoom_cfg_t src;
+          src = zsrc_shadow[c] ? zoom_shadow[c] : zoom_committed[c];
+          m_zwait[c] = 1'b1;
+          m_zagain[c] = 1'b0;
+          m_zdrain[c] = 1'b0;
+          m_zset[c].restarts = m_zset[c].restarts + 1'b1;
+          m_zset[c].en = src.en;
+          m_zset[c].log2d = src.log2d;
+          m_zset[c].gain = src.gain;
+          m_set_cnt[c] = 0;
+          m_restart_pend[c] = 1'b1;
+          m_draining[c] = 1'b0;
+          m_next_start[c] = m_cnt[c];
+          zoom_restarts_seen++;
+        end
+        m_zcount_prev[c] = m_zset[c].restarts;
+      end
+      m_zreq_prev = zreq_m;
       for (int c = 0; c < NUM_CH; c++) begin
         if (restart_req[c] && r.en[c]) m_restart_pend[c] = 1'b1;
       end
@@ -607,7 +777,8 @@ module tb_intake;
             grid_commits++;
           if (shadow[c].log2n != committed[c].log2n && (shadow[c].log2n == 13 || committed[c].log2n == 13))
             grid_8192++;
-          committed[c]  <= shadow[c];
+          committed[c] <= shadow[c];
+          zoom_committed[c] <= zoom_shadow[c];
           commit_req[c] <= 1'b0;
         end
       end
@@ -615,10 +786,11 @@ module tb_intake;
     end
 
     // Capture this cycle's inputs for the next step
-    rec_prev.valid = s_tvalid && s_tready;
-    rec_prev.ch = s_tdest;
-    rec_prev.data = s_tdata;
-    rec_prev.ts = s_tuser;
+    rec_prev.valid = smp_valid && unit_rst_n;
+    rec_prev.ch = smp.ch;
+    rec_prev.data = smp.data;
+    rec_prev.ts = smp.ts;
+    rec_prev.epoch = smp.epoch;
     rec_prev.en = enable;
     rec_prev.hold_valid = hold_valid_prev;
     rec_prev.hold_cnt = hold_cnt_prev;
@@ -679,6 +851,8 @@ module tb_intake;
     @(negedge clk);
     shadow[c] = cfg;
     committed[c] = cfg;
+    if ($urandom_range(0, 1) == 0) zoom_committed[c] = random_zoom(zoom_committed[c]);
+    zoom_shadow[c] = zoom_committed[c];
     enable[c] = 1'b1;
   endtask
 
@@ -688,10 +862,25 @@ module tb_intake;
     commit_req[c] = 1'b0;
   endtask
 
+  function automatic zoom_cfg_t random_zoom(input zoom_cfg_t z);
+    case ($urandom_range(
+        0, 3
+    ))
+      0: z.en = !z.en;
+      1: z.log2d = LOG2D_W'($urandom_range(0, LOG2D_MAX));
+      2: z.gain = GAIN_W'($urandom());
+      default: z.freq = $urandom();
+    endcase
+    return z;
+  endfunction
+
+  // Some commits also change a zoom field, which ends the grid and restarts the set
   task automatic request_commit(input int unsigned c, input shadow_cfg_t cfg);
     @(negedge clk);
     if (!enable[c] || commit_req[c]) return;
     shadow[c] = cfg;
+    zoom_shadow[c] = zoom_committed[c];
+    if ($urandom_range(1, 100) <= zoom_commit_pct) zoom_shadow[c] = random_zoom(zoom_committed[c]);
     commit_req[c] = 1'b1;
   endtask
 
@@ -778,7 +967,7 @@ module tb_intake;
   // Compare the totals with no sample in flight
   task automatic check_quiet(input string phase);
     traffic_on = 0;
-    run(4);
+    run(4 + ZOOM_DELAY);
     check_totals(phase);
     traffic_on = 1;
   endtask
@@ -961,6 +1150,10 @@ module tb_intake;
       next_gran += grans[c];
       shadow[c] = make_cfg(6, 64);
       committed[c] = shadow[c];
+      zoom_shadow[c] = '0;
+      zoom_committed[c] = '0;
+      model_zoom_reset(c);
+      m_set_cnt[c] = 0;
       weight[c] = 1 + (12 - log2n_start[c]) * 2;
       m_en[c] = 1'b0;
       exp_discard[c] = 0;
@@ -1033,6 +1226,51 @@ module tb_intake;
     end
     run(9000);
     check_totals("commits");
+
+    // Zoom restarts: commits that change a zoom field, a second one as soon as the first is
+    // taken, drops while the old grid closes, and enables that meet a restart still waiting
+    // for its first sample
+    $display("tb_intake: zoom restarts");
+    zoom_commit_pct = 100;
+    repeat (60) begin
+      int unsigned c;
+      c = $urandom_range(0, NUM_CH - 1);
+      case ($urandom_range(
+          0, 3
+      ))
+        0: request_commit(c, committed[c]);
+        1: begin
+          request_commit(c, committed[c]);
+          for (int k = 0; k < 20000 && commit_req[c]; k++) @(negedge clk);
+          request_commit(c, committed[c]);
+        end
+        2: begin
+          request_commit(c, committed[c]);
+          squeeze(c, $urandom_range(0, 20), $urandom_range(50, 400));
+        end
+        default: begin
+          shadow_cfg_t cfg;
+          cfg = committed[c];
+          disable_channel(c);
+          settle_disabled();
+          traffic_on = 0;
+          run(ZOOM_DELAY + 2);
+          enable_channel(c, cfg);
+          run($urandom_range(1, 3));
+          disable_channel(c);
+          settle_disabled();
+          traffic_on = 1;
+          enable_channel(c, cfg);
+        end
+      endcase
+      run($urandom_range(200, 3000));
+    end
+    zoom_commit_pct = 25;
+    run(9000);
+    traffic_on = 0;
+    run(4 + ZOOM_DELAY);
+    check_totals("zoom restarts");
+    traffic_on = 1;
 
     // The mid-stream grid change of 4096 points, hop 1024, to 256 points, hop 64
     $display("tb_intake: 4096/1024 to 256/64 commit");
@@ -1165,7 +1403,7 @@ module tb_intake;
     run(6000);
     // Let the last events out before the totals are compared
     traffic_on = 0;
-    run(4);
+    run(4 + ZOOM_DELAY);
     check_totals("top granule");
     traffic_on = 1;
 
@@ -1212,7 +1450,7 @@ module tb_intake;
     rst_n = 1'b1;
     run(300);
     traffic_on = 0;
-    run(4);
+    run(4 + ZOOM_DELAY);
     check_totals("after reset");
     traffic_on = 1;
     // Enable every channel again on the first partition layout
@@ -1273,9 +1511,17 @@ module tb_intake;
                pin_drops);
       $display("tb_intake: %0d last samples checked in the store after a disable", flush_checks);
       $display("RESULT intake_busy_after_disable %0d cycles (target none)", busy_max);
+      $display("tb_intake: %0d zoom restarts, %0d epoch flips, %0d sets ended at their commit,",
+               zoom_restarts_seen, z_flips, zoom_ends_at_once);
+      $display(
+          "tb_intake:   %0d by a drop, %0d enables meeting a waiting restart, %0d frames with a saturated set count",
+          zoom_ends_by_drop, zoom_agains, zoom_sets_saturated);
       if (seen < 1000 || commits_seen < 20 || grid_commits < 5 || drops == 0 || disc_seen == 0
           || arm_checks == 0)
         fail("stimulus did not reach every case");
+      if (zoom_restarts_seen == 0 || zoom_ends_at_once == 0 || zoom_agains == 0
+          || zoom_sets_saturated == 0)
+        fail("zoom restarts at a commit, at an enable or with a saturated set count not exercised");
       if (cap_drops == 0 || pin_drops == 0 || flush_checks == 0)
         fail("capture hold, armed pin or partial word of a disable not exercised");
     end

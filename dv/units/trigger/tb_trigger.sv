@@ -24,8 +24,8 @@ module tb_trigger;
   logic      [ NUM_CH-1:0]            cap_end;
 
   // The unit's logic leaves reset two edges after the port and enters it one edge after
-  logic [1:0] rst_stage = '0;
-  logic       unit_rst_n;
+  logic      [        1:0]            rst_stage = '0;
+  logic                               unit_rst_n;
 
   always @(posedge clk) rst_stage <= rst_n ? {rst_stage[0], 1'b1} : 2'b00;
   assign unit_rst_n = rst_stage[1];
@@ -123,6 +123,7 @@ module tb_trigger;
   int unsigned                  n_jobs;
   int unsigned                  n_jobs_8192;
   int unsigned                  n_never_jobs;
+  int unsigned                  n_cut_jobs = 0;
   int unsigned                  n_wrap_kept;
   longint unsigned              next_start       [ NUM_CH];
   bit                           count_top_ref    [ NUM_CH];
@@ -150,10 +151,16 @@ module tb_trigger;
   function automatic cap_job_t job_of(input int unsigned ch, input frame_desc_t d,
                                       input bit wrapped);
     cap_job_t j;
+    int unsigned pre;
     j.ch = CH_W'(ch);
     j.never_stored = !wrapped && (d.start_cnt < SCNT_W'(d.cfg.pre));
-    j.first_cnt = d.start_cnt - SCNT_W'(d.cfg.pre);
-    j.samples = 17'(d.cfg.pre) + 17'(d.cfg.post);
+    // A zoom set that began less than PRE samples before the frame cuts the capture's start
+    pre = d.cfg.pre;
+    if (!j.never_stored && d.set_pre < d.cfg.pre) pre = d.set_pre;
+    j.first_cnt = d.start_cnt - SCNT_W'(pre);
+    j.samples = 17'(pre) + 17'(d.cfg.post);
+    j.zset = d.zset;
+    j.cut_off = 15'(d.cfg.pre - pre);
     j.seq = d.seq;
     j.ts = d.ts;
     j.log2n = d.cfg.log2n;
@@ -289,6 +296,7 @@ module tb_trigger;
             n_jobs++;
             if (p.desc.start_cnt < SCNT_W'(p.desc.cfg.pre)) n_never++;
             if (p.desc.start_cnt < SCNT_W'(p.desc.cfg.pre) && !p_wrapped) n_never_jobs++;
+            else if (p.desc.set_pre < p.desc.cfg.pre) n_cut_jobs++;
             if (p.desc.start_cnt < SCNT_W'(p.desc.cfg.pre) && p_wrapped) n_wrap_kept++;
           end
           if (p.armed) begin
@@ -478,6 +486,9 @@ module tb_trigger;
       desc.cfg.arm = armed;
       desc.cfg.pre = 15'($urandom());
       desc.cfg.post = 16'($urandom());
+      desc.zset = zset_t'($urandom());
+      // Half the frames lie deep in their zoom set, the others near its start
+      desc.set_pre = (($urandom % 2) == 0) ? '1 : SET_PRE_W'($urandom_range(0, 2 * desc.cfg.pre));
       desc.cfg.log2n = LOG2N_W'($urandom_range(LOG2N_MIN, LOG2N_MAX));
       desc.cfg.hop = HOP_W'($urandom());
       desc.start_cnt = SCNT_W'(next_start[ch]);
@@ -575,6 +586,7 @@ module tb_trigger;
     desc.cfg.arm = 1'b1;
     desc.cfg.pre = pre;
     desc.cfg.post = 200;
+    desc.set_pre = '1;
     trig_pt[e] = '0;
     trig_pt[e].valid = 1'b1;
     trig_pt[e].ch = CH_W'(ch);
@@ -930,6 +942,8 @@ module tb_trigger;
     end
     if (!cap_active[2]) fail("capture after reset not active");
     if (n_wrap == 0) fail("no frame older than its re-arm point across the wrap");
+    $display("jobs cut at the start of their zoom set: %0d", n_cut_jobs);
+    if (n_cut_jobs == 0) fail("no capture job cut at the start of its zoom set");
     if (n_jobs == 0 || n_cap_skips == 0 || n_never == 0 || n_job_wait == 0)
       fail("capture jobs, skips, never-stored jobs or a waiting job not exercised");
     repeat (8) @(negedge clk);
