@@ -1499,9 +1499,9 @@ at each 4 KB boundary in its payload, and the header), holds the port for
 other sources keep bursts ready. k is largest for the smallest records,
 41/9 at 64 points with the share off, and every raw record in a queue is at
 least as large as a raw record of ``N_min`` points. The tables assume that a
-queue fills with raw records only. A trace record is never split at a 4 KB
-boundary, because the ring base rule (see Rings) keeps every record of a
-slot of up to 4 KB inside one 4 KB page. A chain of 64-point trace records
+queue fills with raw records only. The ring base rule (see Rings) keeps
+every record of a slot of up to 4 KB inside one 4 KB page, so small trace
+records are never split at a 4 KB boundary. A chain of 64-point trace records
 split in this way would hold the port for 9 cycles a beat and could fill a
 queue beyond these charges, and the rule removes that case.
 
