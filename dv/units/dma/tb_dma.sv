@@ -579,6 +579,69 @@ module tb_dma;
     if (busy != '0) fail($sformatf("busy %b with nothing in the DMA", busy));
   endtask
 
+  // Start records of one channel on both sources in the same cycle. Source 0 takes the first
+  // slot, as the reference ring model assumes, and with one free slot source 1's record drops.
+  int unsigned n_same_starts = 0;
+  int unsigned n_same_drops = 0;
+  always @(posedge clk) begin
+    if (unit_rst_n && rec_valid[0] && rec_ready[0] && rec[0].first && rec_valid[1] &&
+        rec_ready[1] && rec[1].first && rec[0].ch == rec[1].ch) begin
+      n_same_starts++;
+      if (ring_next(ring_next(resv_model[rec[0].ch], scfg[rec[0].ch].slot_count),
+                    scfg[rec[0].ch].slot_count) == cons_idx[rec[0].ch])
+        n_same_drops++;
+    end
+  end
+
+  task automatic send_record(int s, int unsigned ch, int unsigned beats);
+    int unsigned id;
+    id = next_id++;
+    for (int b = 0; b < int'(beats); b++) begin
+      @(negedge clk);
+      rec_valid[s] = 1'b1;
+      rec[s].ch    = CH_W'(ch);
+      rec[s].beats = REC_BEATS_W'(beats);
+      rec[s].first = (b == 0);
+      rec[s].last  = (b == int'(beats) - 1);
+      rec[s].data  = beat_data(id, ch, b);
+      #1;
+      while (!rec_ready[s]) begin
+        @(negedge clk);
+        #1;
+      end
+      @(posedge clk);
+    end
+    @(negedge clk);
+    rec_valid[s] = 1'b0;
+  endtask
+
+  task automatic same_start_phase(int unsigned rounds);
+    int unsigned starts0;
+    int unsigned drops0;
+    starts0 = n_same_starts;
+    drops0  = n_same_drops;
+    $display("phase same start: %0d pairs of records of one channel started together", rounds);
+    for (int unsigned r = 0; r < rounds; r++) begin
+      int unsigned ch, beats0, beats1;
+      ch = r % NUM_CH;
+      beats0 = 5 + ($urandom % 36);
+      beats1 = 5 + ($urandom % 36);
+      while (int'(fifo_free[0]) < int'(beats0) || int'(fifo_free[1]) < int'(beats1))
+        @(posedge clk);
+      fork
+        send_record(0, ch, beats0);
+        send_record(1, ch, beats1);
+      join
+      repeat ($urandom % 3) @(negedge clk);
+    end
+    drain();
+    $display("phase same start: %0d pairs started in one cycle, %0d of them with one free slot",
+             n_same_starts - starts0, n_same_drops - drops0);
+    if (n_same_starts - starts0 < rounds / 2)
+      fail($sformatf("only %0d of %0d pairs started in one cycle", n_same_starts - starts0, rounds));
+    if (n_same_drops == drops0) fail("no pair started with one free slot");
+  endtask
+
   // Reset in mid-traffic and drop what the models expected of the abandoned transfers
   int unsigned n_abandoned_caps;
   int unsigned n_first_taken;
@@ -1291,24 +1354,27 @@ module tb_dma;
   // 2 and 3, eight rows and the detector's turn-around)
   localparam int unsigned TRACE64_BEATS = 12;
   localparam int unsigned TRACE64_GAP = 2 * (8 + 8) + 8 + 24;
+  localparam int unsigned TRACE64_RUN = 1000;
 
   bit chain_share;
+  bit trace_only;
   bit stop_stream;
 
   function automatic int unsigned stages_of_n(int unsigned log2n);
     return (log2n + 1) / 2;
   endfunction
 
-  // Rings of the chain test: raw 64-point records in 4 KB slots whose payload crosses a page,
-  // raw records of every N in 128 KB slots, raw 8192-point records on queue 1
+  // Rings of the chain test, each based at a multiple of its slot size up to 4 KB as the
+  // registers require: raw 64-point and 64-point trace records in 4 KB slots, which cross no
+  // page, raw records of every N in 128 KB slots, raw 8192-point records on queue 1
   task automatic configure_chain();
-    scfg[CHAIN_CH].ring_base = 32'h1000_0000 + 32'd3584;
+    scfg[CHAIN_CH].ring_base = 32'h1000_0000 + 32'd4096 * ($urandom % 16);
     scfg[CHAIN_CH].slot_log2 = SLOT_LOG2_W'(12);
     scfg[CHAIN_CH].slot_count = RING_IDX_W'(1000);
-    scfg[MEASURE_CH].ring_base = 32'h1100_0000 + 32'd64 * ($urandom % 64);
+    scfg[MEASURE_CH].ring_base = 32'h1100_0000 + 32'd4096 * ($urandom % 16);
     scfg[MEASURE_CH].slot_log2 = SLOT_LOG2_W'(17);
     scfg[MEASURE_CH].slot_count = RING_IDX_W'(100);
-    scfg[TRACE_CH].ring_base = 32'h1300_0000 + 32'd3968;
+    scfg[TRACE_CH].ring_base = 32'h1300_0000 + 32'd4096 * ($urandom % 16);
     scfg[TRACE_CH].slot_log2 = SLOT_LOG2_W'(12);
     scfg[TRACE_CH].slot_count = RING_IDX_W'(1000);
     scfg[STREAM_CH].ring_base = 32'h1200_0000;
@@ -1390,14 +1456,22 @@ module tb_dma;
   // Fill queue 0 with 64-point trace records, each sent once the queue has room for it as the
   // detector does, until it is full after three records in a row; then measure a further
   // trace frame's wait for room and a raw 4096-point unload behind such a queue
-  task automatic trace_chain(output int unsigned trace_wait, output int unsigned raw_unload);
-    int unsigned full_ends, unused, took, wait_start;
+  // Fill queue 0 with 64-point trace records at the engine's pace, until the queue has been
+  // found full three times in a row or TRACE64_RUN records are sent, then measure the wait for
+  // room of the next one and, in a second pass, the unload of a raw 4096-point record behind them
+  task automatic trace_chain(output int unsigned trace_wait, output int unsigned raw_unload,
+                             output int unsigned free_min);
+    int unsigned full_ends, unused, took, wait_start, sent_now;
+    free_min = int'(fifo_free[0]);
     for (int k = 0; k < 2; k++) begin
       full_ends = 0;
-      while (full_ends < 3) begin
+      sent_now  = 0;
+      while (full_ends < 3 && sent_now < TRACE64_RUN) begin
         repeat (TRACE64_GAP) @(posedge clk);
         while (int'(fifo_free[0]) < int'(TRACE64_BEATS)) @(posedge clk);
         send_from_offer(0, TRACE_CH, TRACE64_BEATS, unused, took);
+        sent_now++;
+        if (int'(fifo_free[0]) < int'(free_min)) free_min = int'(fifo_free[0]);
         if (int'(fifo_free[0]) < int'(TRACE64_BEATS) && pending[MEASURE_CH].size() == 0)
           full_ends++;
         else full_ends = 0;
@@ -1418,7 +1492,7 @@ module tb_dma;
     int unsigned phases_full[10] = '{0, 3, 7, 11, 16, 19, 23, 30, 37, 45};
     int unsigned phases_self[ 3] = '{0, 11, 30};
     int unsigned raw_worst[2][6:13], trace_worst[2][6:13];
-    int unsigned trace64_wait, raw4096_behind_trace;
+    int unsigned trace64_wait, raw4096_behind_trace, trace64_free_min;
     aw_ready_pct = 100;
     w_ready_pct = 100;
     b_delay_max = 0;
@@ -1443,36 +1517,44 @@ module tb_dma;
       run_hist();
       begin
         // Behind a queue full of raw 64-point records, the costliest content per beat
-        for (int log2n = 6; log2n <= 13; log2n++) begin
+        for (int log2n = 6; log2n <= 13 && !trace_only; log2n++) begin
           chain_sweep(6, log2n, phases_full, raw_worst[0][log2n], trace_worst[0][log2n]);
           $display(
               "port chain: N = %0d behind raw 64-point records, raw unload %0d cycles to the last row, trace wait for room %0d cycles",
               1 << log2n, raw_worst[0][log2n], trace_worst[0][log2n]);
         end
         // Behind a queue full of raw records of the same N
-        for (int log2n = 7; log2n <= 13; log2n++) begin
+        for (int log2n = 7; log2n <= 13 && !trace_only; log2n++) begin
           chain_sweep(log2n, log2n, phases_self, raw_worst[1][log2n], trace_worst[1][log2n]);
           $display(
               "port chain: N = %0d behind records of its own size, raw unload %0d cycles to the last row, trace wait for room %0d cycles",
               1 << log2n, raw_worst[1][log2n], trace_worst[1][log2n]);
         end
-        // Behind a queue full of 64-point trace records, which the charges do not cover
-        trace_chain(trace64_wait, raw4096_behind_trace);
-        $display(
-            "port chain: behind 64-point trace records, trace wait for room %0d cycles, raw 4096-point unload %0d cycles to the last row",
-            trace64_wait, raw4096_behind_trace);
+        // Behind a queue of 64-point trace records, the worst case before the ring base rule
+        if (trace_only) begin
+          trace_chain(trace64_wait, raw4096_behind_trace, trace64_free_min);
+          $display(
+              "port chain: behind 64-point trace records, %0d beats free at the least, trace wait for room %0d cycles, raw 4096-point unload %0d cycles to the last row",
+              trace64_free_min, trace64_wait, raw4096_behind_trace);
+        end
         stop_stream = 1'b1;
         u_caps.stop_plans = 1'b1;
         hist_stop = 1'b1;
       end
     join
     drain();
-    $display(
-        "RESULT dma_trace64_wait_behind_traces%s %0d cycles for room behind 64-point trace records (no target, not covered by the charges)",
-        chain_share ? "_share" : "", trace64_wait);
-    $display(
-        "RESULT dma_raw4096_unload_behind_traces%s %0d cycles to the last row behind 64-point trace records (no target, not covered by the charges)",
-        chain_share ? "_share" : "", raw4096_behind_trace);
+    if (trace_only) begin
+      $display(
+          "RESULT dma_trace64_wait_behind_traces%s %0d cycles for room behind 64-point trace records (no target)",
+          chain_share ? "_share" : "", trace64_wait);
+      $display(
+          "RESULT dma_raw4096_unload_behind_traces%s %0d cycles to the last row behind 64-point trace records (target at most %0d)",
+          chain_share ? "_share" : "", raw4096_behind_trace,
+          chain_share ? RAW_UNLOAD_ON[6][12] : RAW_UNLOAD_OFF[6][12]);
+      if (raw4096_behind_trace > (chain_share ? RAW_UNLOAD_ON[6][12] : RAW_UNLOAD_OFF[6][12]))
+        fail($sformatf("raw 4096-point unload of %0d cycles behind 64-point trace records",
+                       raw4096_behind_trace));
+    end
     if (chain_share && hist_published == 0)
       fail("no histogram record was written beside the unloads");
     if (n_published != n_accepted)
@@ -1486,7 +1568,7 @@ module tb_dma;
 
     // Check each unload against the charge less the trace follower's part, and each trace wait
     // against that part
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < 2 && !trace_only; k++) begin
       for (int log2n = 6 + k; log2n <= 13; log2n++) begin
         int unsigned log2m, charge, follower;
         log2m = (k == 0) ? 6 : log2n;
@@ -1571,6 +1653,7 @@ module tb_dma;
     end
     if ($test$plusargs("hist_share")) configure_hist(1'b1);
     chain_share = $test$plusargs("hist_share");
+    trace_only = $test$plusargs("trace_chain");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
@@ -1611,6 +1694,13 @@ module tb_dma;
     cons_pct = 3;
     n_caps = 24;
     run_phase("stalls", 150);
+
+    aw_ready_pct = 60;
+    w_ready_pct = 60;
+    b_delay_max = 20;
+    err_pct = 0;
+    cons_pct = 10;
+    same_start_phase(200);
 
     // Restart every ring from slot 0
     for (int c = 0; c < NUM_CH; c++) resv_model[c] = 0;

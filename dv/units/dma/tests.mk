@@ -38,3 +38,19 @@ dma_port_chain_share_FILES := $(dma_rings_FILES)
 dma_port_chain_share_SEED  := 6
 dma_port_chain_share_DUT   := hth_dma
 dma_port_chain_share_ARGS  := +port_chain +hist_share
+
+# A raw 4096-point unload behind a queue of 64-point trace records, with the histogram share
+# off and on
+TESTS += dma_trace_chain
+dma_trace_chain_TOP   := tb_dma
+dma_trace_chain_FILES := $(dma_rings_FILES)
+dma_trace_chain_SEED  := 7
+dma_trace_chain_DUT   := hth_dma
+dma_trace_chain_ARGS  := +port_chain +trace_chain
+
+TESTS += dma_trace_chain_share
+dma_trace_chain_share_TOP   := tb_dma
+dma_trace_chain_share_FILES := $(dma_rings_FILES)
+dma_trace_chain_share_SEED  := 8
+dma_trace_chain_share_DUT   := hth_dma
+dma_trace_chain_share_ARGS  := +port_chain +trace_chain +hist_share
