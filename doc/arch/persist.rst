@@ -215,6 +215,11 @@ Mode changes
      - At the new set's first frame, close the active page (flagged early
        when it holds fewer than PERIOD frames). Frames are skipped until
        both pages have been read out, whose zero writes clear them
+   * - The same while the pages are being cleared, after an enable, a take
+       that turns HIST_EN on or an earlier geometry change
+     - Close no page and take the new geometry at once. The frames stay
+       skipped until the clearing ends, and the page then counts with the
+       new geometry
    * - Take that turns HIST_EN off, and a disable
      - Close the active page as the final record at the new set's first frame,
        or once ``i_ch_busy`` has been low in three clocks in a row. The unit
@@ -317,7 +322,15 @@ still out, HIST_BUSY and ``freed``, and ``o_geom_busy``.
        geometry change whose first frame arrives one clock later in each of
        16 rounds, from the start of the other page's last sweep revolution,
        so that one round closes the filling page in the clock in which that
-       sweep ends (``close_at_done``, which fails if no round meets that clock)
+       sweep ends (``close_at_done``, which fails if no round meets that clock),
+       and the case of ``make test-persist_geom_clear``
+   * - ``make test-persist_geom_clear``
+     - A geometry commit whose first frame arrives during an enable's
+       clearing, then a LOG2P change whose first frame arrives after a
+       geometry change has closed a page and before that page's readout
+       starts. Neither closes a page, and the frames after the clearing
+       count with the newest geometry. It fails if either change does not
+       reach the clearing
    * - ``make test-persist_random``
      - Twelve rounds of random channels, geometry, values, ready rates,
        admitted frame spacing, geometry commits and HIST_EN toggles, each

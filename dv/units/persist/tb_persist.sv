@@ -142,6 +142,9 @@ module tb_persist;
   int unsigned        n_room_skips;
   int unsigned        n_early;
   int unsigned        n_over_period;
+  int unsigned        n_clear_changes;
+  int unsigned        rec_starts       [ NUM_CH];
+  int unsigned        geo_close_starts [ NUM_CH];
   bit                 overload;
   bit                 verbose;
   int unsigned        ready_pct;
@@ -189,14 +192,22 @@ module tb_persist;
     n_frames++;
     f.gen = ref_gen[ch];
     if (ref_have_last[ch] && geo_differs(f, ref_last[ch])) begin
-      if (geo_wait[ch] || cycle <= may_until[ch]) begin
+      // A change that surely finds the pages being cleared, after an enable or while the page
+      // closed by the last change has not started its readout, closes no page
+      if (cycle <= must_until[ch] || (geo_wait[ch] && rec_starts[ch] == geo_close_starts[ch]))
+      begin
+        n_clear_changes++;
+        f.must_skip = 1'b1;
+      end else if (geo_wait[ch] || cycle <= may_until[ch]) begin
         fail("tb: geometry change while the pages may still be cleared");
+      end else begin
+        ref_gen[ch]++;
+        f.gen = ref_gen[ch];
+        f.must_skip = 1'b1;
+        geo_wait[ch] = 1'b1;
+        geo_wait_seq[ch] = ref_last[ch].seq;
+        geo_close_starts[ch] = rec_starts[ch];
       end
-      ref_gen[ch]++;
-      f.gen = ref_gen[ch];
-      f.must_skip = 1'b1;
-      geo_wait[ch] = 1'b1;
-      geo_wait_seq[ch] = ref_last[ch].seq;
     end
     f.may_skip = overload || f.must_skip || geo_wait[ch] || cycle <= may_until[ch];
     if (cycle <= must_until[ch]) begin
@@ -293,6 +304,7 @@ module tb_persist;
         void'(done_fin.pop_front());
       end
       if (hist_valid && hist_ready) begin
+        if (hist.first) rec_starts[hist.ch]++;
         rec_beats.push_back(hist);
         if (hist.last) begin
           int unsigned t;
@@ -1097,6 +1109,55 @@ module tb_persist;
     wait_idle(40000);
   endtask
 
+  // Change the geometry while the pages are cleared after the enable, and change W while they
+  // are cleared after a geometry change, before the closed page's readout starts. Neither
+  // change closes a page, and the frames that follow count with the newest geometry.
+  task automatic test_geom_clear();
+    int unsigned changes0;
+    int unsigned records0;
+    $display("case geom_clear: geometry changes while the pages are being cleared");
+    changes0 = n_clear_changes;
+    set_static(1, 40, 8);
+    frame_log2p[1] = 7;
+    frame_log2n[1] = 9;
+    enable_ch(1, 1, 5, 3, 4000, 4);
+    for (int k = 0; k < 3; k++) begin
+      send_frame(k % 2, 1, 0, 0);
+      wait_cycles(100);
+    end
+    commit(1, 1, 6, 2, 3900, 4, 0);
+    for (int k = 0; k < 4; k++) begin
+      send_frame(k % 2, 1, 0, 0);
+      wait_cycles(100);
+    end
+    if (n_clear_changes == changes0) fail("geom_clear: no change reached the clearing");
+    wait_cycles(512 * 8 + 100);
+    records0 = n_records;
+    for (int k = 0; k < 10; k++) begin
+      send_frame(k % 2, 1, 1, 0);
+      wait_cycles(600);
+    end
+    if (n_records == records0) fail("geom_clear: no record of the new geometry");
+
+    // Close a page with a new geometry, then change W before its readout starts
+    wait_idle(40000);
+    ready_pct = 30;
+    changes0 = n_clear_changes;
+    commit(1, 1, 5, 4, 4100, 4, 0);
+    send_frame(0, 1, 0, 0);
+    frame_log2p[1] = 8;
+    send_frame(1, 1, 0, 0);
+    if (n_clear_changes == changes0) fail("geom_clear: no W change reached the clearing");
+    ready_pct = 90;
+    wait_cycles(6000);
+    for (int k = 0; k < 10; k++) begin
+      send_frame(k % 2, 1, 2, 0);
+      wait_cycles(900);
+    end
+    disable_ch(1);
+    wait_idle(60000);
+  endtask
+
   task automatic test_reset_mid();
     $display("case reset_mid: reset during a readout, then a clean histogram");
     set_static(4, 0, 32);
@@ -1125,7 +1186,7 @@ module tb_persist;
   // Count the clocks in which channel 6 closes a page as its other page's readout ends
   int unsigned close_at_done;
   always @(posedge clk) begin
-    if (rst_n && dut.g_ch[6].u_chan.close && dut.job_done[6]) close_at_done++;
+    if (unit_rst_n && dut.g_ch[6].u_chan.close && dut.job_done[6]) close_at_done++;
   end
 
   // Close the page being filled by a geometry change in the cycle in which the other page's
@@ -1386,6 +1447,7 @@ module tb_persist;
     if (name == "directed" || name == "all_ch") test_all_ch(300);
     if (name == "directed" || name == "reset_mid") test_reset_mid();
     if (name == "directed" || name == "close_at_done") test_close_at_done();
+    if (name == "directed" || name == "geom_clear") test_geom_clear();
     if (name == "rate") test_rate();
     if (name == "cap") test_cap();
     if (name == "random") test_random(12);

@@ -5,6 +5,14 @@ persist_directed_SEED  := 1
 persist_directed_DUT   := hth_persist
 persist_directed_ARGS  := +case=directed
 
+# Geometry changes that reach the unit while its pages are being cleared
+TESTS += persist_geom_clear
+persist_geom_clear_TOP   := tb_persist
+persist_geom_clear_FILES := $(persist_directed_FILES)
+persist_geom_clear_SEED  := 5
+persist_geom_clear_DUT   := hth_persist
+persist_geom_clear_ARGS  := +case=geom_clear
+
 TESTS += persist_random
 persist_random_TOP   := tb_persist
 persist_random_FILES := $(persist_directed_FILES)
