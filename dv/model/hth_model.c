@@ -1211,6 +1211,11 @@ int hth_m_commit(int ch) {
   if (!set_valid(c->shadow)) return 0;
   if (c->enabled && !set_fits(c, c->shadow)) return 0;
   if (c->enabled) {
+    /* A commit taken at the frame start that takes this one has no frame of its own */
+    if (c->pending) {
+      if (zoom_changed(c->committed, c->staged)) c->zoom_count = (c->zoom_count + 1) & 0xFF;
+      take_set(c, c->staged);
+    }
     memcpy(c->staged, c->shadow, sizeof(c->staged));
     c->pending = 1;
   } else {

@@ -49,9 +49,12 @@ class tb_track;
   bit [31:0] zdata[$];
   bit [63:0] zstamp[$];
   int unsigned zsrc[$];
+  bit zsat[$];
   int unsigned zoom_sats = 0;
+  int unsigned zoom_sats_open = 0;
   bit zoomed = 0;
   tb_zoom_restart restarts[$];
+  int unsigned set_starts[$];
 
   // Restart waiting for its first new sample
   bit restart_wait = 0;
@@ -61,7 +64,9 @@ class tb_track;
   int unsigned first_new_seq;
   bit [31:0] next_cfg;
   bit [31:0] next_freq;
-  int unsigned hold_at = 0;
+  int unsigned restart_steps;
+  int unsigned tail_src[$];
+  bit tail_sat[$];
 
   function new(int ch, tb_digitizer dig);
     this.ch = ch;
@@ -74,17 +79,26 @@ class tb_track;
     zoom_count = hth_m_zoom_count(ch);
     zoomed = zoom_cfg[0];
     fed = base;
+    set_starts.push_back(0);
     hth_mz_restart(ch, int'(zoom_cfg), int'(zoom_freq));
   endfunction
 
-  // Hand every accepted input to the chain, up to the end of a set being replaced
+  // Hand every accepted input to the chain. Past the end of a set being replaced, keep only
+  // what ZOOM_SATS needs until the restart is placed.
   function void pull();
-    while (fed < dig.accepted(ch) && !(restart_wait && old_done)) begin
+    while (fed < dig.accepted(ch)) begin
       if (hth_mz_push(ch, int'(dig.data[ch][fed])) != 0) begin
-        if (hth_mz_out_sat(ch) != 0) zoom_sats++;
-        zdata.push_back(hth_mz_out(ch));
-        zstamp.push_back(dig.stamp[ch][fed]);
-        zsrc.push_back(fed);
+        bit sat = hth_mz_out_sat(ch) != 0;
+        if (restart_wait && old_done) begin
+          tail_src.push_back(fed);
+          tail_sat.push_back(sat);
+        end else begin
+          zoom_sats += sat;
+          zdata.push_back(hth_mz_out(ch));
+          zstamp.push_back(dig.stamp[ch][fed]);
+          zsrc.push_back(fed);
+          zsat.push_back(sat);
+        end
       end
       fed++;
       if (restart_wait) end_old_set();
@@ -97,7 +111,9 @@ class tb_track;
     while (zdata.size() > old_end) begin
       void'(zdata.pop_back());
       void'(zstamp.pop_back());
-      void'(zsrc.pop_back());
+      tail_src.push_front(zsrc.pop_back());
+      tail_sat.push_front(zsat[$]);
+      zoom_sats -= zsat.pop_back();
     end
     restart_lo = old_end == 0 ? fed : zsrc[old_end-1] + 1;
     old_done = 1;
@@ -116,7 +132,7 @@ class tb_track;
     first_new_seq = seq;
     next_cfg = cfg;
     next_freq = freq;
-    hold_at = next_start + 1;
+    restart_steps = 1;
     end_old_set();
     if (!old_done) pull();
   endfunction
@@ -126,6 +142,9 @@ class tb_track;
     tb_zoom_restart r;
     int fill;
     longint found = -1;
+
+    // Take the frames and commits before this record, which may end the old set
+    if (!restart_wait) advance(rec_seq);
     if (!restart_wait) return;
     pull();
     if (!old_done || rec_seq < first_new_seq) return;
@@ -133,7 +152,7 @@ class tb_track;
     r = new();
     r.seq = first_new_seq;
     r.lo = restart_lo;
-    r.count = (zoom_count + 1) % 256;
+    r.count = (zoom_count + restart_steps) % 256;
     if (rec_seq != first_new_seq) begin
       tb_log::error($sformatf(
                     "ch%0d: first record after the zoom restart has sequence %0d, expected %0d",
@@ -167,10 +186,23 @@ class tb_track;
     r.lag_cycles = (r.first > 0 && r.first <= dig.taken_at[ch].size()) ?
         dig.taken_at[ch][r.first-1] - (restart_lo > 0 ? dig.taken_at[ch][restart_lo-1] : 0) : 0;
     restarts.push_back(r);
+    set_starts.push_back(old_end);
     zoom_cfg = next_cfg;
     zoom_freq = next_freq;
     zoom_count = r.count;
     zoomed = 1;
+
+    // Count the old set's outputs that the chain gave before the restart
+    // Count the old set's outputs that the chain can have given before the restart. Those still
+    // inside the chain at the restart are discarded uncounted, so each is counted as open.
+    foreach (tail_src[i]) begin
+      if (tail_src[i] < r.first) begin
+        zoom_sats += tail_sat[i];
+        zoom_sats_open += tail_sat[i];
+      end
+    end
+    tail_src.delete();
+    tail_sat.delete();
     fed = r.first;
     restart_wait = 0;
     hth_mz_restart(ch, int'(zoom_cfg), int'(zoom_freq));
@@ -179,8 +211,7 @@ class tb_track;
 
   // Apply the events due before the frame at next_start opens
   function void apply_events();
-    while (events.size() != 0 && events[0].at <= next_start && hold_at <= next_start &&
-           !restart_wait) begin
+    while (events.size() != 0 && events[0].at <= next_start) begin
       tb_cfg_event e = events.pop_front();
       foreach (e.offsets[i]) hth_m_reg_write(ch, int'(e.offsets[i]), int'(e.values[i]));
       if (e.restart) hth_m_restart(ch);
@@ -190,7 +221,8 @@ class tb_track;
         int new_hop = hth_m_reg_read(ch, 32'h44) & 32'h3FFF;
         bit [31:0] new_zoom_cfg = hth_m_reg_read(ch, 32'h60);
         bit [31:0] new_zoom_freq = hth_m_reg_read(ch, 32'h64);
-        bit zoom_change = new_zoom_cfg != zoom_cfg || new_zoom_freq != zoom_freq;
+        bit zoom_change = restart_wait ? new_zoom_cfg != next_cfg || new_zoom_freq != next_freq :
+            new_zoom_cfg != zoom_cfg || new_zoom_freq != zoom_freq;
         tb_log::check(accepted == !e.dut_refused, $sformatf(
                       "ch%0d: commit at sample %0d %s by the block, model says %s",
                       ch,
@@ -202,11 +234,19 @@ class tb_track;
           commits_applied++;
           if (new_log2n != log2n || new_hop != hop || zoom_change) begin
             // The new grid starts after the last sample of the last old frame
-            if (seq != 0) next_start = next_start - hop + (1 << log2n);
+            if (seq != 0 && !restart_wait) next_start = next_start - hop + (1 << log2n);
             log2n = new_log2n;
             hop   = new_hop;
           end
-          if (zoom_change) begin_restart(new_zoom_cfg, new_zoom_freq);
+
+          // A commit taken at the first sample of a pending set restarts again at once
+          if (zoom_change && restart_wait) begin
+            next_cfg = new_zoom_cfg;
+            next_freq = new_zoom_freq;
+            restart_steps++;
+          end else if (zoom_change) begin
+            begin_restart(new_zoom_cfg, new_zoom_freq);
+          end
         end
       end
     end

@@ -822,3 +822,11 @@ top_zoom_spurs_C     := $(TOP_TB_C)
 top_zoom_spurs_SEED  := 313
 top_zoom_spurs_DUT   := hth_rtsa
 top_zoom_spurs_ARGS  := +test=zoom_spurs +zoom_dir=$(BUILD)/test/top_zoom_spurs
+
+TESTS += top_zoom_capture
+top_zoom_capture_TOP   := tb_top
+top_zoom_capture_FILES := $(TOP_TB_FILES)
+top_zoom_capture_C     := $(TOP_TB_C)
+top_zoom_capture_SEED  := 314
+top_zoom_capture_DUT   := hth_rtsa
+top_zoom_capture_ARGS  := +test=zoom_capture

@@ -3125,6 +3125,10 @@ package tb_tests;
         test_zoom_disable t = new(env);
         test = t;
       end
+      "zoom_capture": begin
+        test_zoom_capture t = new(env);
+        test = t;
+      end
       "zoom_sqnr": begin
         test_zoom_sqnr t = new(env);
         test = t;

@@ -24,7 +24,7 @@ class tb_zoom_base extends tb_test;
     s.log2p = log2p > log2n ? log2n : log2p;
     s.detector = ch % 3;
     s.trace_mode = 0;
-    s.table_id = ch % 2;
+    s.table_id = 0;
     s.win_base = 0;
     s.slot_log2 = clog2(record_bytes(s)) < 6 ? 6 : clog2(record_bytes(s));
     s.slot_count = 16;
@@ -36,6 +36,7 @@ class tb_zoom_base extends tb_test;
     env.ch_write(ch, C_ZOOM_CFG, cfg);
     env.ch_write(ch, C_ZOOM_FREQ, freq);
     env.configure(ch, s);
+    env.apb.wr(ch_addr(ch, C_EVENTS), 32'hFFFF_FFFF);
     tb_log::info($sformatf("ch%0d: %s, zoom %s", ch, s.describe(), zoom_text(cfg, freq)));
   endtask
 
@@ -55,6 +56,9 @@ class tb_zoom_base extends tb_test;
   task automatic zoom_commit(int ch, bit [31:0] cfg, bit [31:0] freq, bit [7:0] offsets[$] = {},
                              bit [31:0] values[$] = {});
     settle(ch);
+
+    // Place an earlier restart first, so that the stored count that dates this commit is known
+    if (env.sb.track[ch].restart_wait) wait_all_records(ch);
     offsets.push_front(C_ZOOM_FREQ);
     values.push_front(freq);
     offsets.push_front(C_ZOOM_CFG);
@@ -101,7 +105,9 @@ class tb_zoom_base extends tb_test;
     env.ch_read(ch, C_ZOOM_STATUS, value);
     tb_log::check_eq(value & 32'hFF, t.zoom_count, $sformatf("ch%0d %s ZOOM_STATUS", ch, what));
     env.ch_read(ch, C_ZOOM_SATS, value);
-    tb_log::check_eq(value, t.zoom_sats, $sformatf("ch%0d %s ZOOM_SATS", ch, what));
+    tb_log::check(value <= t.zoom_sats && value + t.zoom_sats_open >= t.zoom_sats, $sformatf(
+                  "ch%0d %s: ZOOM_SATS %0d, expected %0d less at most %0d of ended sets", ch, what,
+                  value, t.zoom_sats, t.zoom_sats_open));
     env.ch_read(ch, C_EVENTS, value);
     tb_log::check(value[EV_ZOOM_SAT] == (t.zoom_sats != 0), $sformatf(
                   "ch%0d %s: EVENTS 0x%04h with %0d saturated zoomed samples", ch, what, value,
@@ -142,7 +148,8 @@ class tb_zoom_base extends tb_test;
   // A tone near the tuned frequency over a little noise
   function void tone_near(int ch, bit [31:0] cfg, bit [31:0] freq, int amplitude);
     int d = cfg[0] ? 1 << cfg[7:4] : 1;
-    real f = real'($signed(freq)) / 4294967296.0 + 0.3 / real'(d) * ($urandom_range(0, 200) - 100) / 100.0;
+    real f = real'($signed(freq)) / 4294967296.0 +
+        0.3 / real'(d) * real'(int'($urandom_range(0, 200)) - 100) / 100.0;
     int milli = $rtoi(f * 1000.0 + (f < 0.0 ? -0.5 : 0.5));
     if (milli <= 0) milli += 1000;
     if (milli >= 500) milli = 499;
@@ -264,11 +271,11 @@ class test_zoom_restart extends tb_zoom_base;
     tb_log::watchdog = 6_000_000;
   endfunction
 
-  // Stream the channel until the current set has given a number of frames past the stored count
-  task automatic stream_frames(int ch, bit [31:0] cfg, int frames);
+  // Stream enough to end the old set's grid and give frames of the new set
+  task automatic stream_frames(int ch, bit [31:0] old_cfg, bit [31:0] cfg, int frames);
     int unsigned n_points = 1 << env.sb.track[ch].log2n;
     env.dig.cfg[ch].period = $urandom_range(1, 2);
-    env.stream(ch, inputs_for(cfg, frames * n_points + n_points));
+    env.stream(ch, inputs_for(old_cfg, n_points) + inputs_for(cfg, frames * n_points + n_points));
   endtask
 
   task automatic body();
@@ -312,11 +319,11 @@ class test_zoom_restart extends tb_zoom_base;
       env.dig.cfg[ch].pattern = PAT_RANDOM;
       env.dig.cfg[ch].amplitude = 6000;
       env.dig.cfg[ch].stamp_mode = TS_GLOBAL;
-      stream_frames(ch, cfg, 2);
+      stream_frames(ch, cfg, cfg, 2);
       foreach (steps_cfg[i]) begin
         zoom_commit(ch, steps_cfg[i], steps_freq[i]);
         tb_log::info($sformatf("zoom_restart: k=%0d, %s", k, steps_what[i]));
-        stream_frames(ch, steps_cfg[i], 3);
+        stream_frames(ch, i == 0 ? cfg : steps_cfg[i-1], steps_cfg[i], 3);
       end
       wait_all_records(ch);
       tb_log::check_eq(env.sb.track[ch].restarts.size(), steps_cfg.size(), $sformatf(
@@ -351,8 +358,9 @@ class test_zoom_two_commits extends tb_zoom_base;
       bit [31:0] cfg = zoom_cfg_word(1, k, 1);
       bit [31:0] next = zoom_cfg_word(1, k == 8 ? 3 : k + 1, 2);
       bit [31:0] status;
-      int unsigned at, start, waited;
+      int unsigned at, start, waited, count_before;
       configure_zoom(ch, s, cfg, turn(0.3));
+      count_before = env.sb.track[ch].zoom_count;
       env.dig.cfg[ch].pattern = PAT_RANDOM;
       env.dig.cfg[ch].amplitude = 7000;
       env.dig.cfg[ch].period = 1;
@@ -384,10 +392,14 @@ class test_zoom_two_commits extends tb_zoom_base;
                    start,
                    env.sb.track[ch].stream_len()
                    ));
-      env.stream(ch, inputs_for(next, 600));
+      env.stream(ch, inputs_for(cfg, 1 << s.log2n) + inputs_for(next, 600));
       wait_all_records(ch);
-      tb_log::check_eq(env.sb.track[ch].restarts.size(), 2, $sformatf(
+      // The second commit is taken at the first sample of the zoom-off set, which so has no frame
+      tb_log::check_eq(env.sb.track[ch].restarts.size(), 1, $sformatf(
                        "zoom_two_commits: k=%0d restarts placed", k));
+      if (env.sb.track[ch].restarts.size() != 0)
+        tb_log::check_eq(env.sb.track[ch].restarts[0].count, (count_before + 2) % 256, $sformatf(
+                         "zoom_two_commits: k=%0d restart count of the zoom-on set", k));
       check_channel(ch, $sformatf("k=%0d", k));
       env.disable_channel(ch);
     end
@@ -427,16 +439,24 @@ class test_zoom_sat extends tb_zoom_base;
     tb_log::check(env.sb.track[ch].zoom_sats > 100, $sformatf(
                   "zoom_sat: only %0d saturated samples at GAIN 7", env.sb.track[ch].zoom_sats));
 
-    // Clear the event; it stays clear while nothing saturates
-    env.ch_write(ch, C_EVENTS, 32'(1) << EV_ZOOM_SAT);
-    expect_event(ch, EV_ZOOM_SAT, 0, "ZOOM_SAT after clearing");
+    // Back to GAIN 0, whose restart ends the saturation; clear the event, which must stay clear
     zoom_commit(ch, zoom_cfg_word(1, 2, 0), freq);
+    env.stream(ch, inputs_for(zoom_cfg_word(1, 2, 7), 256) + inputs_for(zoom_cfg_word(1, 2, 0), 600));
+    settle(ch);
+    wait_all_records(ch);
+    env.apb.wr(ch_addr(ch, C_EVENTS), 32'(1) << EV_ZOOM_SAT);
+    expect_event(ch, EV_ZOOM_SAT, 0, "ZOOM_SAT after clearing");
     env.stream(ch, inputs_for(zoom_cfg_word(1, 2, 0), 600));
     settle(ch);
     wait_all_records(ch);
     expect_event(ch, EV_ZOOM_SAT, 0, "ZOOM_SAT with GAIN 0 again");
     env.ch_read(ch, C_ZOOM_SATS, value);
-    tb_log::check_eq(value, env.sb.track[ch].zoom_sats, "zoom_sat: ZOOM_SATS at the end");
+    tb_log::check(value <= env.sb.track[ch].zoom_sats &&
+                      value + env.sb.track[ch].zoom_sats_open >= env.sb.track[ch].zoom_sats,
+                  $sformatf("zoom_sat: ZOOM_SATS %0d at the end, expected %0d less at most %0d",
+                            value, env.sb.track[ch].zoom_sats, env.sb.track[ch].zoom_sats_open));
+    tb_log::info($sformatf("zoom_sat: ZOOM_SATS %0d, %0d saturated outputs of the model, %0d of them from ended sets",
+                           value, env.sb.track[ch].zoom_sats, env.sb.track[ch].zoom_sats_open));
     env.disable_channel(ch);
   endtask
 endclass
@@ -703,5 +723,212 @@ class test_zoom_spurs extends tb_zoom_figure;
     end
     script($sformatf("python3 dv/scripts/zoom_figures.py spurs --draws 64 --seed 7 --freq%s",
                      freqs), "spurs");
+  endtask
+endclass
+
+// Captures cut at the first sample of the firing frame's set and at the last sample of that set
+class test_zoom_capture extends tb_zoom_base;
+  localparam int PRE = 600;
+  localparam int POST = 2000;
+  localparam int LEVEL = 6400;
+
+  function new(tb_env env);
+    super.new(env, "zoom_capture");
+    tb_log::watchdog = 3_000_000;
+  endfunction
+
+  function void signal(int ch, bit loud);
+    env.dig.cfg[ch].pattern = loud ? PAT_TONE : PAT_RANDOM;
+    env.dig.cfg[ch].amplitude = loud ? 20000 : 50;
+  endfunction
+
+  // Stream quiet samples until the first frame of the pending set has been queued and placed.
+  // With HOP = N the old grid still holds one open frame unless the commit fell on its boundary.
+  task automatic quiet_until_placed(int ch, bit [31:0] cfg, int unsigned at);
+    bit [31:0] frames_before, frames;
+    int unsigned chunks = 0;
+    int unsigned open = (at - env.sb.track[ch].set_starts[$]) % 256 != 0;
+    signal(ch, 0);
+    env.read_counter(ch, C_FRAMES, frames_before);
+    frames_before += open;
+    do begin
+      env.stream(ch, 1 << cfg[7:4]);
+      env.wait_cycles(ZOOM_SETTLE_CYCLES);
+      env.read_counter(ch, C_FRAMES, frames);
+      chunks++;
+    end while (frames <= frames_before && chunks < 4000);
+    wait_all_records(ch);
+    tb_log::check(!env.sb.track[ch].restart_wait, $sformatf(
+                  "zoom_capture: ch%0d restart not placed after %0d chunks", ch, chunks));
+  endtask
+
+  // Stream quiet frames of the current set up to stored position at, then loud ones
+  task automatic loud_frames(int ch, bit [31:0] cfg, int unsigned at, int frames);
+    tb_track t = env.sb.track[ch];
+    int d = 1 << cfg[7:4];
+    int unsigned first = t.restarts.size() == 0 ? t.base : t.restarts[$].first;
+    int unsigned quiet_end = first + hth_mz_fill(int'(cfg)) - 1 + (at - t.set_starts[$] - 1) * d;
+    signal(ch, 0);
+    if (env.dig.accepted(ch) <= quiet_end) env.stream(ch, quiet_end + 1 - env.dig.accepted(ch));
+    tb_log::check(env.dig.accepted(ch) <= quiet_end + d, $sformatf(
+                  "zoom_capture: %0d inputs taken, the loud frame at %0d starts at input %0d",
+                  env.dig.accepted(ch), at, quiet_end + 1));
+    signal(ch, 1);
+    env.stream(ch, (frames << t.log2n) * d);
+    signal(ch, 0);
+  endtask
+
+  // Wait for CAP_DONE and compare the capture record with the firing frame's set
+  task automatic check_capture(int ch, tb_setup s, string what, bit expect_cut);
+    tb_track t = env.sb.track[ch];
+    bit [31:0] events;
+    int unsigned waited = 0;
+    int unsigned fired = t.fired_start;
+    int unsigned set_first = 0;
+    int unsigned set_end = t.zdata.size();
+    longint start = longint'(fired) - PRE;
+    longint stop = fired + POST;
+    int unsigned offset = 0;
+    bit cut = 0;
+    int length;
+    int unsigned bad = 0;
+
+    // Bounds of the firing frame's set
+    foreach (t.set_starts[i]) begin
+      if (t.set_starts[i] <= fired) set_first = t.set_starts[i];
+      else if (t.set_starts[i] < set_end) set_end = t.set_starts[i];
+    end
+    if (start < set_first) begin
+      offset = set_first - start;
+      start = set_first;
+      cut = 1;
+    end
+    if (stop > set_end && set_end < t.zdata.size()) begin
+      stop = set_end;
+      cut = 1;
+    end
+    if (t.fired_seq < 0) return;
+    tb_log::check(cut == expect_cut, $sformatf(
+                  "zoom_capture: %s: the stimulus gave a capture %s", what, cut ? "cut" : "not cut"));
+    do begin
+      env.wait_cycles(100);
+      waited += 100;
+      env.ch_read(ch, C_EVENTS, events);
+    end while (!events[EV_CAP_DONE] && waited < 200000);
+    tb_log::check(events[EV_CAP_DONE] && !events[EV_CAP_SKIPPED], $sformatf(
+                  "zoom_capture: %s: EVENTS 0x%04h, CAP_DONE expected", what, events));
+    for (longint i = start; i < stop; i++)
+      hth_m_capture_sample(ch, int'(i - start), int'(t.zdata[i]));
+    if (cut) hth_m_capture_cut(ch, int'(offset));
+    length = hth_m_capture_run(ch, int'(stop - start), 0);
+    for (int i = 0; i < length; i++) begin
+      bit [7:0] seen = env.mem.read_byte(s.cap_base + i);
+      bit [7:0] expected = 8'(hth_m_cap_byte(ch, i));
+      if (seen != expected) begin
+        bad++;
+        if (bad <= 8)
+          tb_log::info($sformatf("  ch%0d capture byte %0d (%s): 0x%02h, expected 0x%02h", ch, i,
+                                 i < 32 ? tb_sb::field_of(i) : i < 36 ? "cut offset" : "payload",
+                                 seen, expected));
+      end
+    end
+    tb_log::check(bad == 0, $sformatf(
+                  "zoom_capture: %s: %0d of %0d capture bytes differ", what, bad, length));
+
+    // Name a sample past the expected end, to tell the next set's first sample from a dropped one
+    begin
+      bit [31:0] words = {env.mem.read_byte(s.cap_base + 23), env.mem.read_byte(s.cap_base + 22),
+                          env.mem.read_byte(s.cap_base + 21), env.mem.read_byte(s.cap_base + 20)};
+      if (words > 4 * (stop - start)) begin
+        bit [31:0] extra = {env.mem.read_byte(s.cap_base + length + 3),
+                            env.mem.read_byte(s.cap_base + length + 2),
+                            env.mem.read_byte(s.cap_base + length + 1),
+                            env.mem.read_byte(s.cap_base + length)};
+        tb_log::info($sformatf(
+                     "  ch%0d capture sample %0d past the set's end: 0x%08h; stored sample %0d is 0x%08h",
+                     ch, stop - start, extra, stop, stop < t.zdata.size() ? t.zdata[stop] : 0));
+      end
+    end
+    tb_log::info($sformatf(
+                 "zoom_capture: %s: frame %0d at stored sample %0d, set from %0d to %0d, capture of %0d samples from %0d, offset %0d",
+                 what, t.fired_seq, fired, set_first, set_end, stop - start, start, offset));
+    env.mem.poison(s.cap_base, s.cap_size);
+    env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
+  endtask
+
+  // Print the sample that a set would have stored first after its end, from a spare chain
+  function void old_sample(int ch, bit [31:0] cfg, bit [31:0] freq, int unsigned first_input,
+                           int unsigned set_first, int unsigned set_end);
+    int unsigned made = 0;
+    int spare = (ch + 1) % 8;
+    hth_mz_restart(spare, int'(cfg), int'(freq));
+    for (int unsigned i = first_input; i < env.dig.accepted(ch); i++) begin
+      if (hth_mz_push(spare, int'(env.dig.data[ch][i])) != 0) begin
+        if (made == set_end - set_first) begin
+          tb_log::info($sformatf(
+                       "zoom_capture: the ended set's output after its last stored sample is 0x%08h, from input %0d",
+                       hth_mz_out(spare), i));
+          return;
+        end
+        made++;
+      end
+    end
+  endfunction
+
+  task automatic body();
+    int ch = 2;
+    bit [31:0] cfg = zoom_cfg_word(1, 1, 0);
+    bit [31:0] freq = turn(0.2);
+    bit [31:0] value;
+    tb_setup s = zoom_setup(ch, 8, 256, 0, 5);
+    s.tr_base = 256;
+    s.tr_size = 64;
+    s.detector = 0;
+    s.arm = 1;
+    s.pre = PRE;
+    s.post = POST;
+    s.cap_size = 16384;
+    env.load_window(0, 0, 10, 1);
+    for (int j = 0; j < 32; j += 2) begin
+      env.apb.wr(MASK_BASE + 16'(2 * (s.tr_base + j)), {16'(LEVEL), 16'(LEVEL)});
+      hth_m_mask_write(s.tr_base + j, LEVEL);
+      hth_m_mask_write(s.tr_base + j + 1, LEVEL);
+    end
+    configure_zoom(ch, s, cfg, freq);
+    env.mem.poison(s.cap_base, s.cap_size);
+    env.dig.cfg[ch].period = 1;
+    env.dig.cfg[ch].stamp_mode = TS_GLOBAL;
+    env.dig.cfg[ch].tone_milli = 200;
+
+    // Set A quiet, then set B fires on its second frame, less than PRE after its first sample
+    signal(ch, 0);
+    env.stream(ch, inputs_for(cfg, 512));
+    wait_all_records(ch);
+    freq = turn(0.21);
+    zoom_commit(ch, cfg, freq);
+    quiet_until_placed(ch, cfg, env.sb.track[ch].stream_len());
+    loud_frames(ch, cfg, env.sb.track[ch].set_starts[$] + 256, 1);
+    env.stream(ch, inputs_for(cfg, 9 * 256));
+    wait_all_records(ch);
+    tb_log::check_eq(env.sb.track[ch].firings, 1, "zoom_capture: model firings in set B");
+    check_capture(ch, s, "cut at the start", 1);
+
+    // Set C fires on its fourth frame; set D starts before the capture has POST samples
+    freq = turn(0.19);
+    zoom_commit(ch, cfg, freq);
+    quiet_until_placed(ch, cfg, env.sb.track[ch].stream_len());
+    loud_frames(ch, cfg, env.sb.track[ch].set_starts[$] + 768, 1);
+    env.stream(ch, inputs_for(cfg, 256));
+    wait_all_records(ch);
+    tb_log::check_eq(env.sb.track[ch].firings, 2, "zoom_capture: model firings in set C");
+    expect_counter(ch, C_TRIGGERS, 2, "TRIGGERS");
+    zoom_commit(ch, cfg, turn(0.22));
+    env.stream(ch, inputs_for(cfg, 4 * 256));
+    wait_all_records(ch);
+    check_capture(ch, s, "cut at the end", 1);
+    old_sample(ch, cfg, freq, env.sb.track[ch].restarts[1].first, env.sb.track[ch].set_starts[2],
+               env.sb.track[ch].set_starts[3]);
+    check_channel(ch, "captures");
+    env.disable_channel(ch);
   endtask
 endclass
