@@ -43,34 +43,34 @@ module hth_detect
   localparam int unsigned WORD_ADDR_W = TP_W - 3;
   localparam int unsigned BLK_W = 9;
 
-  logic [NUM_ENG-1:0]                     pending;
-  logic [NUM_ENG-1:0]                     start;
-  logic [NUM_ENG-1:0]                     start_allow;
-  logic [NUM_ENG-1:0]                     busy;
-  logic [NUM_ENG-1:0][          CH_W-1:0] busy_ch;
-  logic [NUM_ENG-1:0]                     blk_first;
-  logic [NUM_ENG-1:0]                     blk_last;
-  logic [NUM_ENG-1:0][         BLK_W-1:0] blk_count;
-  logic [ NUM_CH-1:0][         BLK_W-1:0] blk_cnt_r;
-  logic [ NUM_CH-1:0][         BLK_W-1:0] blk_cnt_nxt;
-  logic [ NUM_CH-1:0][ FLAG_TRIG_FIRED:0] blk_flags_r;
-  logic [NUM_ENG-1:0][ FLAG_TRIG_FIRED:0] blk_prior;
-  logic [NUM_ENG-1:0]                     blk_save;
-  logic [NUM_ENG-1:0][ FLAG_TRIG_FIRED:0] blk_save_flags;
+  logic     [NUM_ENG-1:0]                     pending;
+  logic     [NUM_ENG-1:0]                     start;
+  logic     [NUM_ENG-1:0]                     start_allow;
+  logic     [NUM_ENG-1:0]                     busy;
+  logic     [NUM_ENG-1:0][          CH_W-1:0] busy_ch;
+  logic     [NUM_ENG-1:0]                     blk_first;
+  logic     [NUM_ENG-1:0]                     blk_last;
+  logic     [NUM_ENG-1:0][         BLK_W-1:0] blk_count;
+  logic     [ NUM_CH-1:0][         BLK_W-1:0] blk_cnt_r;
+  logic     [ NUM_CH-1:0][         BLK_W-1:0] blk_cnt_nxt;
+  logic     [ NUM_CH-1:0][ FLAG_TRIG_FIRED:0] blk_flags_r;
+  logic     [NUM_ENG-1:0][ FLAG_TRIG_FIRED:0] blk_prior;
+  logic     [NUM_ENG-1:0]                     blk_save;
+  logic     [NUM_ENG-1:0][ FLAG_TRIG_FIRED:0] blk_save_flags;
 
-  logic [NUM_ENG-1:0][               1:0] rd_group;
-  logic [NUM_ENG-1:0]                     rd_en;
-  logic [NUM_ENG-1:0][   WORD_ADDR_W-1:0] rd_addr;
-  logic [NUM_ENG-1:0][LANES*TSTATE_W-1:0] rd_state;
-  logic [NUM_ENG-1:0][  LANES*MASK_W-1:0] rd_mask;
-  logic [NUM_ENG-1:0]                     wr_en;
-  logic [NUM_ENG-1:0][   WORD_ADDR_W-1:0] wr_addr;
-  logic [NUM_ENG-1:0][LANES*TSTATE_W-1:0] wr_state;
+  logic     [NUM_ENG-1:0][               1:0] rd_group;
+  logic     [NUM_ENG-1:0]                     rd_en;
+  logic     [NUM_ENG-1:0][   WORD_ADDR_W-1:0] rd_addr;
+  logic     [NUM_ENG-1:0][LANES*TSTATE_W-1:0] rd_state;
+  logic     [NUM_ENG-1:0][  LANES*MASK_W-1:0] rd_mask;
+  logic     [NUM_ENG-1:0]                     wr_en;
+  logic     [NUM_ENG-1:0][   WORD_ADDR_W-1:0] wr_addr;
+  logic     [NUM_ENG-1:0][LANES*TSTATE_W-1:0] wr_state;
 
-  ul_info_t [NUM_ENG-1:0] ul_info_r;
-  logic                   mask_held_r;
-  mask_wr_t               mask_req_r;
-  logic                   mask_store_ready;
+  ul_info_t [NUM_ENG-1:0]                     ul_info_r;
+  logic                                       mask_held_r;
+  mask_wr_t                                   mask_req_r;
+  logic                                       mask_store_ready;
 
   // Register the unload information. The engine sets it three cycles before a frame's first
   // row and holds it to the last, so the copy is current whenever a row is offered.

@@ -831,8 +831,9 @@ module hth_dma
   assert property (@(posedge i_clk) disable iff (!rst_n) b_take |-> resp_valid)
   else $error("hth_dma: write response without a burst");
   a_bready_head :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-    $past(rst_n) |-> bready_r == !(resp_valid && resp_head.no_resp))
+  assert property (@(posedge i_clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> bready_r == !(resp_valid && resp_head.no_resp))
   else $error("hth_dma: response ready out of step with the head burst");
   a_no_resp_unused :
   assert property (@(posedge i_clk) disable iff (!rst_n) (no_resp_r >> resp_count) == '0)

@@ -619,15 +619,25 @@ module hth_fft_seq
     $error(
         "hth_fft_seq %0d: stage %0d reads a row twice in banks %b",
         ENG_ID,
-        $sampled(stage_r),
-        $sampled(rd_twice)
+        $sampled(
+            stage_r
+        ),
+        $sampled(
+            rd_twice
+        )
     );
   a_rd_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !rd_count_bad)
   else
     $error(
-        "hth_fft_seq %0d: stage %0d read %0d words", ENG_ID, $sampled(stage_r),
-        $sampled(rd_total) + ENG_BANKS
+        "hth_fft_seq %0d: stage %0d read %0d words",
+        ENG_ID,
+        $sampled(
+            stage_r
+        ),
+        $sampled(
+            rd_total
+        ) + ENG_BANKS
     );
   a_wr_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_twice == '0)
