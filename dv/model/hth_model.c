@@ -59,6 +59,7 @@ enum { KIND_TRACE = 1, KIND_RAW = 2, KIND_CAPTURE = 3 };
 #define ADM_LATENCY_SLACK 4000
 #define ADM_QUEUE_PERIODS 63
 #define TRIG_LAT 64
+#define ZOOM_PASS_LAT 9
 #define CAP_INTERVAL 32
 #define ADM_VERDICTS 16
 #define RAW_QUEUE_BEATS 2048
@@ -90,6 +91,7 @@ static const uint32_t static_mask[STATIC_REGS] = {0x00007F3Fu, 0x3FFF1FFFu, 0xFF
 typedef struct {
   int log2n, raw, log2p, hop, arm, pre;
   int log2n_min;
+  int zoom_lat;
 } adm_env_t;
 
 /* Decoded configuration */
@@ -582,6 +584,7 @@ enum {
 typedef struct {
   int counted;
   int log2n, raw, log2p, hop, arm, pre;
+  int zoom_en, log2d, zoom_lat;
   int hist, busy;
   int granules;
   int64_t reserve, period, quantum;
@@ -603,6 +606,30 @@ static int adm_request_rules;
 static adm_chan_t mix_chan[CHANNELS];
 static adm_result_t mix_last;
 
+/*
+ * ZOOM_CHAIN_LAT by LOG2D. The interface specification names the table in the latency bound but
+ * gives no values, so each entry is -1 until a test sets it with hth_m_zoom_chain_lat, and a
+ * zoomed set evaluated with an entry still unset is counted in hth_m_zoom_lat_missing.
+ */
+static int zoom_chain_lat[9] = {-1, -1, -1, -1, -1, -1, -1, -1, -1};
+static int zoom_lat_missing;
+
+void hth_m_zoom_chain_lat(int log2d, int cycles) {
+  if (log2d >= 0 && log2d <= 8) zoom_chain_lat[log2d] = cycles;
+}
+
+int hth_m_zoom_lat_missing(void) { return zoom_lat_missing; }
+
+/* Time Z that a set's samples spend in the zoom unit */
+static int zoom_time(int zoom_en, int log2d) {
+  if (!zoom_en) return ZOOM_PASS_LAT;
+  if (log2d > 8 || zoom_chain_lat[log2d] < 0) {
+    zoom_lat_missing++;
+    return ZOOM_PASS_LAT;
+  }
+  return ZOOM_PASS_LAT + zoom_chain_lat[log2d];
+}
+
 static void load_set(adm_chan_t *a, const uint32_t *set) {
   cfg_t cfg;
   decode(set, &cfg);
@@ -613,6 +640,9 @@ static void load_set(adm_chan_t *a, const uint32_t *set) {
   a->arm = cfg.arm;
   a->pre = cfg.pre;
   a->hist = (int)(set[6] & 1);
+  a->zoom_en = (int)(set[8] & 1);
+  a->log2d = (int)((set[8] >> 4) & 0xF);
+  a->zoom_lat = zoom_time(a->zoom_en, a->log2d);
 }
 
 /* The set of a channel as an envelope of one set */
@@ -625,6 +655,7 @@ static adm_env_t env_of(const adm_chan_t *a) {
   e.arm = a->arm;
   e.pre = a->pre;
   e.log2n_min = a->log2n;
+  e.zoom_lat = a->zoom_lat;
   return e;
 }
 
@@ -635,6 +666,7 @@ static adm_env_t env_merge(adm_env_t e, adm_env_t f) {
   if (f.hop > e.hop) e.hop = f.hop;
   if (f.pre > e.pre) e.pre = f.pre;
   if (f.log2n_min < e.log2n_min) e.log2n_min = f.log2n_min;
+  if (f.zoom_lat > e.zoom_lat) e.zoom_lat = f.zoom_lat;
   e.raw |= f.raw;
   e.arm |= f.arm;
   return e;
@@ -837,10 +869,12 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
   /* Each reserved channel */
   for (i = 0; i < CHANNELS; i++) {
     const adm_chan_t *a = &mix[i];
-    int64_t other_max = 0, bound, latency, spread;
+    int64_t other_max = 0, bound, latency, spread, zoom_lat = 0;
     int64_t frame_span = 0, hop_max = 0, hold_extra = 0;
     int reasons = 0;
     if (!a->counted || a->reserve < 1) continue;
+    for (v = 0; v < sets_of(a); v++)
+      if (set_of(a, v).zoom_lat > zoom_lat) zoom_lat = set_of(a, v).zoom_lat;
 
     for (j = 0; j < CHANNELS; j++)
       if (j != i && mix[j].counted && r->gcost[j] > other_max) other_max = r->gcost[j];
@@ -850,6 +884,7 @@ static int adm_eval(const adm_chan_t *mix, adm_result_t *r) {
 
     /* While the share is on, a histogram burst can take one grant in 17 of the writes */
     if (share) latency += 16 * ((3 * (b_max + beats[i]) + 255) / 256);
+    latency += zoom_lat;
     r->bound[i] = bound;
     r->latency[i] = latency;
 
@@ -977,7 +1012,8 @@ int hth_m_commit_request(int ch, int fft_cfg, int hop, int det_cfg, int trig_cfg
     mix[ch].hist |= (int)(c->committed[6] & 1);
 
     /* A change of N, HOP or RAW counts the set in force, and any old set, beside the new one */
-    regrid = now.log2n != mix[ch].log2n || now.hop != mix[ch].hop || now.raw != mix[ch].raw;
+    regrid = now.log2n != mix[ch].log2n || now.hop != mix[ch].hop || now.raw != mix[ch].raw ||
+             now.zoom_en != mix[ch].zoom_en || now.log2d != mix[ch].log2d;
     if (regrid) add_old(&mix[ch], env_of(&now));
     if (regrid || hist_on || now.log2p != mix[ch].log2p || now.arm != mix[ch].arm ||
         now.pre != mix[ch].pre) {
@@ -1136,6 +1172,9 @@ void hth_m_mix_set(int ch, int log2n, int raw, int log2p, int hop, int arm, int 
   if (ch < 0 || ch >= CHANNELS) return;
   a = &mix_chan[ch];
   a->counted = 1;
+  a->zoom_en = 0;
+  a->log2d = 0;
+  a->zoom_lat = ZOOM_PASS_LAT;
   a->log2n = log2n;
   a->raw = raw;
   a->log2p = log2p;
@@ -1158,7 +1197,15 @@ void hth_m_mix_old(int ch, int log2n, int raw, int log2p, int hop) {
   old.arm = 0;
   old.pre = 0;
   old.log2n_min = log2n;
+  old.zoom_lat = ZOOM_PASS_LAT;
   add_old(&mix_chan[ch], old);
+}
+
+void hth_m_mix_zoom(int ch, int zoom_en, int log2d) {
+  if (ch < 0 || ch >= CHANNELS) return;
+  mix_chan[ch].zoom_en = zoom_en ? 1 : 0;
+  mix_chan[ch].log2d = log2d;
+  mix_chan[ch].zoom_lat = zoom_time(mix_chan[ch].zoom_en, log2d);
 }
 
 void hth_m_mix_hist(int ch, int on) {

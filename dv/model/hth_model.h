@@ -160,6 +160,15 @@ void hth_m_mix_set(int ch, int log2n, int raw, int log2p, int hop, int arm, int 
                    int reserve, int period);
 void hth_m_mix_quantum(int ch, int quantum); /* QUANTUM of a trial channel, 0 after hth_m_mix_clear */
 void hth_m_mix_hist(int ch, int on);         /* HIST_EN of a trial channel, 0 after hth_m_mix_clear */
+void hth_m_mix_zoom(int ch, int zoom_en, int log2d); /* zoom set of a trial channel, off after hth_m_mix_set */
+
+/*
+ * ZOOM_CHAIN_LAT of the latency bound's zoom term, by LOG2D. The specification gives no values,
+ * so a test sets the ones it relies on. hth_m_zoom_lat_missing counts the zoomed sets evaluated
+ * with no value set, which are counted with ZOOM_PASS_LAT alone.
+ */
+void hth_m_zoom_chain_lat(int log2d, int cycles);
+int hth_m_zoom_lat_missing(void);
 void hth_m_mix_busy(int ch, int busy);       /* STATUS.HIST_BUSY of a trial channel */
 int hth_m_mix_share(void);                   /* histogram share of the last evaluated mix */
 void hth_m_mix_drop(int ch);

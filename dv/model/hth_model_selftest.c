@@ -961,7 +961,7 @@ static void test_admission(void) {
   CHECK(hth_m_mix_cost(0) == 3200, "cost %d, expected 3200", hth_m_mix_cost(0));
   CHECK(hth_m_mix_used() == 108800 && hth_m_mix_beats() == 4488, "A %d Q %d, expected 108800 and 4488",
         hth_m_mix_used(), hth_m_mix_beats());
-  CHECK(hth_m_mix_bound(0) == 640 && hth_m_mix_latency(0) == 5208, "B %d L %d, expected 640 and 5208",
+  CHECK(hth_m_mix_bound(0) == 640 && hth_m_mix_latency(0) == 5217, "B %d L %d, expected 640 and 5217",
         hth_m_mix_bound(0), hth_m_mix_latency(0));
   hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 10, 34, 2048);
   CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x20, "10 granules: rules 0x%x, expected 0x20",
@@ -1082,13 +1082,13 @@ static void test_admission(void) {
   hth_m_drained(1);
   CHECK(hth_m_adm_used() == 0 && hth_m_adm_beats() == 0, "drained channel still counted");
 
-  /* 8192-point trace, P = 4096, HOP 4096: c = 7312, B = 1168, L = 1168 + 7312 + 1024 + 64 + 3 * 1032 */
+  /* 8192-point trace, P = 4096, HOP 4096: c = 7312, B = 1168, L = 1168 + 7312 + 1024 + 64 + 3 * 1032 + 9 */
   hth_m_mix_clear();
   hth_m_mix_set(0, 13, 0, 12, 4096, 0, 0, 21, 16, 4447);
   CHECK(hth_m_mix_eval(), "8192 points at PERIOD 4447 refused, rules 0x%x", hth_m_mix_reasons());
   CHECK(hth_m_mix_cost(0) == 7312 && hth_m_mix_used() == 116992 && hth_m_mix_beats() == 8256,
         "8192 points: c %d A %d Q %d", hth_m_mix_cost(0), hth_m_mix_used(), hth_m_mix_beats());
-  CHECK(hth_m_mix_bound(0) == 1168 && hth_m_mix_latency(0) == 12664, "8192 points: B %d L %d",
+  CHECK(hth_m_mix_bound(0) == 1168 && hth_m_mix_latency(0) == 12673, "8192 points: B %d L %d",
         hth_m_mix_bound(0), hth_m_mix_latency(0));
   hth_m_mix_set(0, 13, 0, 12, 4096, 0, 0, 21, 16, 4446);
   CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x4, "8192 points at PERIOD 4446: rules 0x%x",
@@ -1137,15 +1137,16 @@ static void test_admission(void) {
 
   /*
    * Raw 8192-point frames alone: U 6696, c 12984, B = W = 12984 + 6696 - 7168 and
-   * L = 12512 + 12984 + 6696 + 64 + 3 * 8200, which needs 2 * PERIOD + 4000 >= 56856
+   * L = 12512 + 12984 + 6696 + 64 + 3 * 8200 + ZOOM_PASS_LAT, which needs
+   * 2 * PERIOD + 4000 >= 56865
    */
   hth_m_mix_clear();
-  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 26428);
-  CHECK(hth_m_mix_eval(), "raw 8192 points at PERIOD 26428 refused, rules 0x%x", hth_m_mix_reasons());
-  CHECK(hth_m_mix_cost(0) == 12984 && hth_m_mix_bound(0) == 12512 && hth_m_mix_latency(0) == 56856,
+  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 26433);
+  CHECK(hth_m_mix_eval(), "raw 8192 points at PERIOD 26433 refused, rules 0x%x", hth_m_mix_reasons());
+  CHECK(hth_m_mix_cost(0) == 12984 && hth_m_mix_bound(0) == 12512 && hth_m_mix_latency(0) == 56865,
         "raw 8192 points: c %d B %d L %d", hth_m_mix_cost(0), hth_m_mix_bound(0), hth_m_mix_latency(0));
-  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 26427);
-  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x8, "raw 8192 points at PERIOD 26427: rules 0x%x",
+  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 26432);
+  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x8, "raw 8192 points at PERIOD 26432: rules 0x%x",
         hth_m_mix_reasons());
   CHECK(hth_m_unload(13, 1) == 6696 && hth_m_unload(13, 0) == 1024 && hth_m_unload(12, 1) == 3888,
         "unloads %d %d %d", hth_m_unload(13, 1), hth_m_unload(13, 0), hth_m_unload(12, 1));
@@ -1157,15 +1158,15 @@ static void test_admission(void) {
 
   /* The histogram share raises the raw unload to 7536 and adds H = 16 * ceil(3 * 8200 / 256) to L */
   hth_m_mix_busy(5, 1);
-  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 28884);
-  CHECK(hth_m_mix_eval() && hth_m_mix_share() == 1, "raw 8192 points with the share at PERIOD 28884: rules 0x%x",
+  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 28889);
+  CHECK(hth_m_mix_eval() && hth_m_mix_share() == 1, "raw 8192 points with the share at PERIOD 28889: rules 0x%x",
         hth_m_mix_reasons());
   CHECK(hth_m_mix_cost(0) == 13824 && hth_m_mix_bound(0) == 13824 + 7536 - 7168 &&
-            hth_m_mix_latency(0) == 14192 + 13824 + 7536 + 64 + 24600 + 1552,
+            hth_m_mix_latency(0) == 14192 + 13824 + 7536 + 64 + 24600 + 1552 + 9,
         "raw 8192 points with the share: c %d B %d L %d", hth_m_mix_cost(0), hth_m_mix_bound(0),
         hth_m_mix_latency(0));
-  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 28883);
-  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x8, "raw 8192 points with the share at PERIOD 28883: 0x%x",
+  hth_m_mix_set(0, 13, 1, 12, 4096, 0, 0, 64, 4, 28888);
+  CHECK(!hth_m_mix_eval() && hth_m_mix_reasons() == 0x8, "raw 8192 points with the share at PERIOD 28888: 0x%x",
         hth_m_mix_reasons());
   hth_m_mix_busy(5, 0);
   hth_m_mix_hist(3, 1);
@@ -1198,6 +1199,22 @@ static void test_admission(void) {
   CHECK(hth_m_commit_request(2, 8, 256, 5, 1, 752, 0) == 2, "PRE 752 commit not refused by admission");
   CHECK(hth_m_commit_request(2, 8, 256, 5, 1, 700, 0) == 0, "PRE 700 commit refused");
 
+  /* A zoomed channel adds ZOOM_CHAIN_LAT[k] beside ZOOM_PASS_LAT, and an unset entry is counted */
+  {
+    int missing = hth_m_zoom_lat_missing();
+    hth_m_mix_clear();
+    hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 11, 34, 2048);
+    hth_m_zoom_chain_lat(3, 100);
+    hth_m_mix_zoom(0, 1, 3);
+    CHECK(hth_m_mix_eval() && hth_m_mix_latency(0) == 5217 + 100, "zoomed at k = 3: L %d, expected %d",
+          hth_m_mix_latency(0), 5217 + 100);
+    hth_m_zoom_chain_lat(3, -1);
+    CHECK(hth_m_zoom_lat_missing() == missing, "zoom latency counted as missing");
+    hth_m_mix_zoom(0, 1, 3);
+    CHECK(hth_m_zoom_lat_missing() == missing + 1 && hth_m_mix_eval() && hth_m_mix_latency(0) == 5217,
+          "unset zoom latency: missing %d, L %d", hth_m_zoom_lat_missing() - missing, hth_m_mix_latency(0));
+  }
+
   /* HIST_CFG is shadowed and committed, and a busy histogram turns the share on */
   hth_m_reset();
   CHECK(hth_m_reg_read(4, 0x58) == 0x40 && hth_m_reg_read(4, 0x5C) == 1 && hth_m_reg_read(4, 0x98) == 0x40,
@@ -1208,11 +1225,11 @@ static void test_admission(void) {
   hth_m_reg_write(4, 0x1C, 0x00020011);
   set_channel(4, 13 | 1 << 4, 4096, 12, 0);
   CHECK(hth_m_commit(4), "raw 8192-point commit refused");
-  CHECK(hth_m_resv_write(4, 0x28, 4) && hth_m_resv_write(4, 0x2C, 26428), "write to a disabled channel refused");
+  CHECK(hth_m_resv_write(4, 0x28, 4) && hth_m_resv_write(4, 0x2C, 26433), "write to a disabled channel refused");
   CHECK(hth_m_enable(4) && hth_m_adm_share() == 0 && hth_m_adm_used() == 4 * 12984,
         "raw 8192-point enable: refusal %d share %d A %d", hth_m_refusal(4), hth_m_adm_share(), hth_m_adm_used());
   hth_m_hist_busy(6, 1);
-  CHECK(hth_m_adm_share() == 1 && hth_m_adm_used() == 4 * 13824 && hth_m_adm_latency(4) > 2 * 26428 + 4000,
+  CHECK(hth_m_adm_share() == 1 && hth_m_adm_used() == 4 * 13824 && hth_m_adm_latency(4) > 2 * 26433 + 4000,
         "busy histogram of another channel: share %d A %d L %d", hth_m_adm_share(), hth_m_adm_used(),
         hth_m_adm_latency(4));
   hth_m_hist_busy(6, 0);

@@ -1353,8 +1353,8 @@ class test_hist_admission extends tb_hist_base;
     per = smallest_period(26000, res);
     tb_log::info($sformatf("hist_admission: raw 8192 alone, smallest PERIOD %0d with RESERVE %0d",
                            per, res));
-    tb_log::check_eq(per, 26428, "hist_admission: smallest PERIOD of a raw 8192-point channel");
-    tb_log::result("hist_admission_raw8192_period", $sformatf("%0d", per), "cycles", "26428");
+    tb_log::check_eq(per, 26433, "hist_admission: smallest PERIOD of a raw 8192-point channel");
+    tb_log::result("hist_admission_raw8192_period", $sformatf("%0d", per), "cycles", "26433");
     s0.fs_count = trial_granules[0];
     prepare(0, s0, res, per - 1);
     enable(0, 0, ok);
