@@ -124,10 +124,10 @@ package hth_pkg;
   localparam int unsigned ZOOM_PASS_LAT = 9;
   // verilog_format: off
   localparam int unsigned ZOOM_CHAIN_LAT[0:LOG2D_MAX] = '{
-      0, 65, 88, 127, 198, 333, 596, 1115, 2146
+      0, 136, 175, 246, 413, 740, 1387, 2674, 5241
   };
   // verilog_format: on
-  localparam int unsigned ZOOM_CHAIN_LAT_TOP = 2146;
+  localparam int unsigned ZOOM_CHAIN_LAT_TOP = 5241;
 
   // Samples and complex values
   typedef struct packed {

@@ -225,16 +225,19 @@ module hth_zoom
       };
 
   // Delay lines and job order
-  logic   [       1:0] due_valid;
-  job_t   [       1:0] due;
-  logic                res_wr_valid;
-  lwr_t                res_wr;
-  logic                eiss_valid;
-  job_t                eiss;
-  logic                fiss_valid;
-  job_t                fiss;
-  zline_t [M_TAPS-1:0] etaps;
-  zline_t [L_TAPS-1:0] ftaps;
+  logic   [       1:0]              wr_valid;
+  logic   [       1:0][   CH_W-1:0] wr_ch;
+  logic   [       1:0][STAGE_W-1:0] wr_stage;
+  logic   [       1:0]              due_valid;
+  job_t   [       1:0]              due;
+  logic                             res_wr_valid;
+  lwr_t                             res_wr;
+  logic                             eiss_valid;
+  job_t                             eiss;
+  logic                             fiss_valid;
+  job_t                             fiss;
+  zline_t [M_TAPS-1:0]              etaps;
+  zline_t [L_TAPS-1:0]              ftaps;
 
   hth_zoom_lines u_lines (
       .i_clk      (i_clk),
@@ -248,6 +251,9 @@ module hth_zoom
       .i_res      (res_wr),
       .o_due_valid(due_valid),
       .o_due      (due),
+      .o_wr_valid (wr_valid),
+      .o_wr_ch    (wr_ch),
+      .o_wr_stage (wr_stage),
       .i_erd_valid(eiss_valid),
       .i_erd      (eiss),
       .o_etaps    (etaps),
@@ -263,6 +269,9 @@ module hth_zoom
       .i_squash    (squash),
       .i_due_valid (due_valid),
       .i_due       (due),
+      .i_wr_valid  (wr_valid),
+      .i_wr_ch     (wr_ch),
+      .i_wr_stage  (wr_stage),
       .o_eiss_valid(eiss_valid),
       .o_eiss      (eiss),
       .o_fiss_valid(fiss_valid),
@@ -343,7 +352,7 @@ module hth_zoom
   logic              fcore_valid;
   zline_t            fcore_line;
   logic   [CH_W-1:0] fcore_tag;
-  mitem_t            fres_item;
+  qitem_t            fres_item;
 
   hth_zoom_track #(
       .DEPTH(2),
@@ -389,13 +398,10 @@ module hth_zoom
   );
 
   assign fres_item = '{
-          zoomed: 1'b1,
-          chain: 1'b1,
           ch: fres_ch,
           epoch: fres_job.epoch,
           gain: gain[fres_ch],
           ts: fres_job.ts,
-          raw: '0,
           data: fcore_line
       };
 

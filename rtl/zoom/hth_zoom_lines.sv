@@ -20,6 +20,10 @@ module hth_zoom_lines
     output logic [1:0] o_due_valid,
     output job_t [1:0] o_due,
 
+    output logic [1:0]              o_wr_valid,
+    output logic [1:0][   CH_W-1:0] o_wr_ch,
+    output logic [1:0][STAGE_W-1:0] o_wr_stage,
+
     input  logic                i_erd_valid,
     input  job_t                i_erd,
     output zline_t [M_TAPS-1:0] o_etaps,
@@ -62,6 +66,14 @@ module hth_zoom_lines
     for (int p = 0; p < 2; p++) begin
       wr_role[p] = role_of(wr[p].stage, i_log2d[wr[p].ch]);
       wr_sidx[p] = SIDX_W'(32'(wr[p].ch) * S_LINES + 32'(wr[p].stage) - 1);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      o_wr_valid[p] = wr_ok[p];
+      o_wr_ch[p]    = wr[p].ch;
+      o_wr_stage[p] = wr[p].stage;
     end
   end
 

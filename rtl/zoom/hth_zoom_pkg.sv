@@ -19,7 +19,7 @@ package hth_zoom_pkg;
   localparam int unsigned L_TAPS = ZOOM_HL_TAPS;
   localparam int unsigned S_SLACK = 5;
   localparam int unsigned M_SLACK = 5;
-  localparam int unsigned L_SLACK = 9;
+  localparam int unsigned L_SLACK = 17;
   localparam int unsigned S_LEN = S_TAPS + S_SLACK;
   localparam int unsigned M_LEN = M_TAPS + M_SLACK;
   localparam int unsigned L_LEN = L_TAPS + L_SLACK;
@@ -29,11 +29,14 @@ package hth_zoom_pkg;
   localparam int unsigned STAGE_W = 4;
 
   // Job pools, merge queue and the deadline clock
-  localparam int unsigned EPOOL = 24;
+  localparam int unsigned EPOOL = 48;
   localparam int unsigned FPOOL = 8;
-  localparam int unsigned MQ_BOUND = 47;
-  localparam int unsigned MQ_DEPTH = 48;
-  localparam int unsigned DL_W = 12;
+  localparam int unsigned MQ_BOUND = 96;
+  localparam int unsigned MQ_DEPTH = 96;
+  localparam int unsigned DL_W = 14;
+  localparam int unsigned DL_SCALE = 32;
+  localparam int unsigned DL_FINAL_SCALE = 8;
+  localparam int unsigned DL_FINAL_MIN = 32;
 
   // Where a sample goes after the mixer
   typedef enum logic [1:0] {
@@ -97,25 +100,42 @@ package hth_zoom_pkg;
     return ROLE_S;
   endfunction
 
-  // Latest clock, after the one in which it became due, at which a job may be chosen:
-  // its line fed at the highest rate it can be fed, one sample every 2^(j-1) clocks,
-  // would otherwise overwrite its oldest tap before the snapshot
-  function automatic logic [DL_W-1:0] rel_deadline(input role_e role,
-                                                   input logic [STAGE_W-1:0] stage);
-    int unsigned slack;
-    slack = (role == ROLE_L) ? L_SLACK : (role == ROLE_M) ? M_SLACK : S_SLACK;
-    return DL_W'(((slack + 1) << (stage - 1)) - 1);
+  function automatic int unsigned slack_of(input role_e role);
+    return (role == ROLE_L) ? L_SLACK : (role == ROLE_M) ? M_SLACK : S_SLACK;
   endfunction
 
-  // Worst port to intake latency of a zoomed sample when every output clock is free
+  // Latency deadline of a stage-j output in clocks after it became due: a multiple of the
+  // spacing of its line's samples at the channel's full rate, DL_SCALE for the early stages
+  // and DL_FINAL_SCALE for the final one, which eight channels at k = 1 need at least
+  // DL_FINAL_MIN clocks
+  function automatic logic [DL_W-1:0] rel_deadline(input logic [STAGE_W-1:0] stage,
+                                                   input logic final_stage);
+    int unsigned clocks;
+    clocks = (final_stage ? DL_FINAL_SCALE : DL_SCALE) << (stage - 1);
+    if (final_stage && clocks < DL_FINAL_MIN) clocks = DL_FINAL_MIN;
+    return DL_W'(clocks - 1);
+  endfunction
+
+  // Merge queue entry
+  typedef struct packed {
+    logic [CH_W-1:0]   ch;
+    logic              epoch;
+    logic [GAIN_W-1:0] gain;
+    logic [TS_W-1:0]   ts;
+    zline_t            data;
+  } qitem_t;
+
+  // Worst port to intake latency of a zoomed sample, with every job chosen by its latency
+  // deadline and at most MQ_BOUND - 1 queued samples ahead of it; clocks in which fixed-latency
+  // samples hold the output are not counted
   function automatic int unsigned chain_latency(input int unsigned log2d);
     int unsigned lat;
     if (log2d == 0) return PASS_LAT;
     lat = MIX_LAT;
     for (int unsigned j = 1; j < log2d; j++) begin
-      lat += 32'(rel_deadline(ROLE_S, STAGE_W'(j))) + 3 + EARLY_LAT;
+      lat += 32'(rel_deadline(STAGE_W'(j), 1'b0)) + 3 + EARLY_LAT;
     end
-    lat += 32'(rel_deadline(ROLE_L, STAGE_W'(log2d))) + 3 + FINAL_LAT;
+    lat += 32'(rel_deadline(STAGE_W'(log2d), 1'b1)) + 3 + FINAL_LAT;
     return lat + 2 + GAIN_LAT + MQ_BOUND - 1;
   endfunction
 

@@ -13,13 +13,18 @@ module hth_zoom_sched
     input logic [1:0] i_due_valid,
     input job_t [1:0] i_due,
 
+    input logic [1:0]              i_wr_valid,
+    input logic [1:0][   CH_W-1:0] i_wr_ch,
+    input logic [1:0][STAGE_W-1:0] i_wr_stage,
+
     output logic o_eiss_valid,
     output job_t o_eiss,
     output logic o_fiss_valid,
     output job_t o_fiss
 );
 
-  localparam int unsigned KEY_W = DL_W + STAGE_W;
+  localparam int unsigned KEY_W = DL_W + 1 + STAGE_W;
+  localparam int unsigned REM_W = $clog2(L_SLACK + 1);
 
   logic [$clog2(EPOOL+1)-1:0] ecount;
   logic [$clog2(FPOOL+1)-1:0] fcount;
@@ -39,6 +44,7 @@ module hth_zoom_sched
   logic [1:0] to_final;
   logic [1:0] to_early;
   logic [DL_W-1:0] due_dl[2];
+  logic [REM_W-1:0] due_rem[2];
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
@@ -46,7 +52,8 @@ module hth_zoom_sched
       role = role_of(i_due[p].stage, i_log2d[i_due[p].ch]);
       to_final[p] = i_due_valid[p] && role == ROLE_L;
       to_early[p] = i_due_valid[p] && role != ROLE_L;
-      due_dl[p] = now_r + rel_deadline(role, i_due[p].stage);
+      due_dl[p] = now_r + rel_deadline(i_due[p].stage, role == ROLE_L);
+      due_rem[p] = REM_W'(slack_of(role));
     end
   end
 
@@ -54,6 +61,7 @@ module hth_zoom_sched
   logic [        EPOOL-1:0] evalid_r;
   job_t [        EPOOL-1:0] ejob_r;
   logic [         DL_W-1:0] edl_r    [EPOOL];
+  logic [        REM_W-1:0] erem_r   [EPOOL];
   logic                     esel_any;
   logic [$clog2(EPOOL)-1:0] esel;
 
@@ -62,7 +70,7 @@ module hth_zoom_sched
       .KEY_W  (KEY_W)
   ) u_eedf (
       .i_valid(evalid_r & ~squashed(ejob_r)),
-      .i_key  (keys(edl_r, ejob_r)),
+      .i_key  (keys(edl_r, erem_r, ejob_r)),
       .o_any  (esel_any),
       .o_index(esel)
   );
@@ -71,6 +79,7 @@ module hth_zoom_sched
   logic [        FPOOL-1:0] fvalid_r;
   job_t [        FPOOL-1:0] fjob_r;
   logic [         DL_W-1:0] fdl_r    [FPOOL];
+  logic [        REM_W-1:0] frem_r   [FPOOL];
   logic                     fsel_any;
   logic [$clog2(FPOOL)-1:0] fsel;
   logic                     fgap_r;
@@ -80,7 +89,7 @@ module hth_zoom_sched
       .KEY_W  (KEY_W)
   ) u_fedf (
       .i_valid(fvalid_r & ~fsquashed(fjob_r)),
-      .i_key  (fkeys(fdl_r, fjob_r)),
+      .i_key  (fkeys(fdl_r, frem_r, fjob_r)),
       .o_any  (fsel_any),
       .o_index(fsel)
   );
@@ -93,22 +102,39 @@ module hth_zoom_sched
     for (int e = 0; e < FPOOL; e++) fsquashed[e] = i_squash[jobs[e].ch];
   endfunction
 
-  // Sort key: time left to the deadline, then the stage
-  function automatic logic [KEY_W-1:0] key_of(input logic [DL_W-1:0] dl,
-                                              input logic [STAGE_W-1:0] stage);
-    logic [DL_W-1:0] left;
-    left = dl - now_r;
-    return {~left[DL_W-1], left[DL_W-2:0], stage};
+  // Sort key: clocks left to the earlier of two deadlines, then the stage. The line deadline
+  // assumes a write in every clock from now on, so a job whose line can take rem more samples
+  // must be chosen within rem - 1 clocks. The latency deadline keeps a job whose line is no
+  // longer fed from waiting behind busier lines without end.
+  function automatic logic [KEY_W-1:0] key_of(
+      input logic [DL_W-1:0] dl, input logic [REM_W-1:0] rem, input logic [STAGE_W-1:0] stage);
+    logic signed [DL_W:0] by_time;
+    logic signed [DL_W:0] by_line;
+    logic signed [DL_W:0] left;
+    by_time = (DL_W + 1)'($signed(dl - now_r));
+    by_line = $signed((DL_W + 1)'(rem)) - 1;
+    left    = (by_line < by_time) ? by_line : by_time;
+    return {~left[DL_W], left[DL_W-1:0], stage};
   endfunction
 
   function automatic logic [EPOOL-1:0][KEY_W-1:0] keys(input logic [DL_W-1:0] dl[EPOOL],
+                                                       input logic [REM_W-1:0] rem[EPOOL],
                                                        input job_t [EPOOL-1:0] jobs);
-    for (int e = 0; e < EPOOL; e++) keys[e] = key_of(dl[e], jobs[e].stage);
+    for (int e = 0; e < EPOOL; e++) keys[e] = key_of(dl[e], rem[e], jobs[e].stage);
   endfunction
 
   function automatic logic [FPOOL-1:0][KEY_W-1:0] fkeys(input logic [DL_W-1:0] dl[FPOOL],
+                                                        input logic [REM_W-1:0] rem[FPOOL],
                                                         input job_t [FPOOL-1:0] jobs);
-    for (int e = 0; e < FPOOL; e++) fkeys[e] = key_of(dl[e], jobs[e].stage);
+    for (int e = 0; e < FPOOL; e++) fkeys[e] = key_of(dl[e], rem[e], jobs[e].stage);
+  endfunction
+
+  // Writes to the line of a pooled job
+  function automatic logic [1:0] line_hits(input logic [CH_W-1:0] ch,
+                                           input logic [STAGE_W-1:0] stage);
+    for (int p = 0; p < 2; p++) begin
+      line_hits[p] = i_wr_valid[p] && i_wr_ch[p] == ch && i_wr_stage[p] == stage;
+    end
   endfunction
 
   // Free entries for up to two insertions
@@ -164,20 +190,32 @@ module hth_zoom_sched
   end
 
   always_ff @(posedge i_clk) begin
+    for (int e = 0; e < EPOOL; e++) begin
+      if (line_hits(ejob_r[e].ch, ejob_r[e].stage) != '0 && erem_r[e] != '0)
+        erem_r[e] <= erem_r[e] - 1'b1;
+    end
+    for (int e = 0; e < FPOOL; e++) begin
+      if (line_hits(fjob_r[e].ch, fjob_r[e].stage) != '0 && frem_r[e] != '0)
+        frem_r[e] <= frem_r[e] - 1'b1;
+    end
     if (to_early[0]) begin
       ejob_r[efree[0]] <= i_due[0];
+      erem_r[efree[0]] <= due_rem[0];
       edl_r[efree[0]]  <= due_dl[0];
     end
     if (to_early[1]) begin
       ejob_r[efree[to_early[0]]] <= i_due[1];
+      erem_r[efree[to_early[0]]] <= due_rem[1];
       edl_r[efree[to_early[0]]]  <= due_dl[1];
     end
     if (to_final[0]) begin
       fjob_r[ffree[0]] <= i_due[0];
+      frem_r[ffree[0]] <= due_rem[0];
       fdl_r[ffree[0]]  <= due_dl[0];
     end
     if (to_final[1]) begin
       fjob_r[ffree[to_final[0]]] <= i_due[1];
+      frem_r[ffree[to_final[0]]] <= due_rem[1];
       fdl_r[ffree[to_final[0]]]  <= due_dl[1];
     end
   end
@@ -206,11 +244,11 @@ module hth_zoom_sched
   end
 
 `ifndef SYNTHESIS
-  logic [DL_W-1:0] esel_left;
-  logic [DL_W-1:0] fsel_left;
-
-  assign esel_left = edl_r[esel] - now_r;
-  assign fsel_left = fdl_r[fsel] - now_r;
+  function automatic logic late(input logic [DL_W-1:0] dl);
+    logic [DL_W-1:0] left;
+    left = dl - now_r;
+    return left[DL_W-1];
+  endfunction
 
   a_early_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -221,11 +259,26 @@ module hth_zoom_sched
     32'(fcount) + to_final[0] + to_final[1] <= FPOOL)
   else $error("hth_zoom_sched: final pool overflow");
   a_early_deadline :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) esel_any |-> !esel_left[DL_W-1])
-  else $error("hth_zoom_sched: early job chosen after its deadline");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) esel_any |-> !late(edl_r[esel]))
+  else $error("hth_zoom_sched: early job chosen after its latency deadline");
   a_final_deadline :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fiss |-> !fsel_left[DL_W-1])
-  else $error("hth_zoom_sched: final job chosen after its deadline");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fiss |-> !late(fdl_r[fsel]))
+  else $error("hth_zoom_sched: final job chosen after its latency deadline");
+  a_early_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    esel_any |-> erem_r[esel] != '0 || line_hits(
+      ejob_r[esel].ch, ejob_r[esel].stage
+  ) == '0)
+  else $error("hth_zoom_sched: early job chosen as its line overwrites its oldest tap");
+  a_final_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fiss |-> frem_r[fsel] != '0 || line_hits(
+      fjob_r[fsel].ch, fjob_r[fsel].stage
+  ) == '0)
+  else $error("hth_zoom_sched: final job chosen as its line overwrites its oldest tap");
+  a_early_two_hits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_valid[0] && i_wr_valid[1] |-> i_wr_ch[0] != i_wr_ch[1] || i_wr_stage[0] != i_wr_stage[1])
+  else $error("hth_zoom_sched: two writes to one line in a clock");
   a_final_rate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fiss_valid |=> !o_fiss_valid)
   else $error("hth_zoom_sched: final datapath issued in two clocks in a row");

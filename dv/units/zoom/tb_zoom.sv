@@ -241,8 +241,8 @@ module tb_zoom;
         role_e r;
         j = dut.u_sched.ejob_r[dut.u_sched.esel];
         r = role_of(j.stage, dut.log2d[j.ch]);
-        left = int'(dut.u_sched.esel_left);
-        w = int'(rel_deadline(r, j.stage)) - left - 1;
+        left = int'($signed(DL_W'(dut.u_sched.edl_r[dut.u_sched.esel] - dut.u_sched.now_r)));
+        w = int'(rel_deadline(j.stage, 1'b0)) - left - 1;
         if (w > int'(worst_ewait[j.stage])) worst_ewait[j.stage] = w;
       end
       if (dut.u_sched.fiss) begin
@@ -250,8 +250,8 @@ module tb_zoom;
         int   left;
         int   w;
         j = dut.u_sched.fjob_r[dut.u_sched.fsel];
-        left = int'(dut.u_sched.fsel_left);
-        w = int'(rel_deadline(ROLE_L, j.stage)) - left - 1;
+        left = int'($signed(DL_W'(dut.u_sched.fdl_r[dut.u_sched.fsel] - dut.u_sched.now_r)));
+        w = int'(rel_deadline(j.stage, 1'b1)) - left - 1;
         if (w > int'(worst_fwait[j.stage])) worst_fwait[j.stage] = w;
       end
       if (dut.u_lines.erd_valid_r) begin
@@ -533,11 +533,11 @@ module tb_zoom;
               j,
               worst_ewait[j],
               rel_deadline(
-                  ROLE_S, STAGE_W'(j)
+                  STAGE_W'(j), 1'b0
               )
           );
         $display("RESULT zoom_%s_wait_final_k%0d %0d clocks (deadline %0d)", mode, j,
-                 worst_fwait[j], rel_deadline(ROLE_L, STAGE_W'(j)));
+                 worst_fwait[j], rel_deadline(STAGE_W'(j), 1'b1));
       end
       $display("RESULT zoom_%s_line_offset %0d %0d %0d (H_S, H_M, H_L; slack %0d %0d %0d)", mode,
                worst_off[0], worst_off[1], worst_off[2], S_SLACK, M_SLACK, L_SLACK);
