@@ -277,13 +277,16 @@ zoomed sample is computed from samples of two sets.
 Enabling a channel restarts it in the same way, with the request at the
 enable, so the first frame after an enable starts at the first sample of the
 new epoch. An enable that finds an earlier request of the channel still
-waiting for its first sample, as after a disable and an enable in quick
-succession, requests one more restart when that sample arrives, because the
-zoom unit may already have taken the older set. The channel's frames then
-start at the first sample of the second restart, and both restarts are
-counted. A commit that changes no zoom field keeps the zoom set and its phase.
-While a restart is requested and its first new sample has not arrived, a
-further commit stays pending.
+waiting for its first sample takes that request over as its own restart when
+the zoom unit cannot have taken it yet: the enable was low for at least
+``ZOOM_PASS_LAT`` + 4 cycles before it rose, and the waiting set has
+``ZOOM_EN`` 0 or a sample of the channel's old epoch reached the intake after
+those cycles. Otherwise the enable requests one more restart when the first
+sample of the waiting restart arrives, because the zoom unit may already have
+taken the older set, and the channel's frames start at the first sample of the
+second restart. Every enable counts as a restart. A commit that changes no
+zoom field keeps the zoom set and its phase. While a restart is requested and
+its first new sample has not arrived, a further commit stays pending.
 
 A zoomed sample carries the time stamp of the input sample that completed
 it, and the records of a zoomed channel carry the time stamps of their

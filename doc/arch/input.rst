@@ -117,11 +117,16 @@ pending until the new set has begun. A sample of the new epoch clears the
 wait, stores as the first sample of the new set and opens its first frame. A
 disabled channel's samples still clear a wait, because the zoom unit
 restarts a channel only while it is enabled. An enable that meets a waiting
-request does not request again at once, because the zoom unit's restart may
-already be under way. It marks the channel, and the first sample of the
-waiting epoch is skipped too and triggers one more request. An assertion
-checks that no request is made while another waits, so every request flips
-the epoch exactly once.
+request does not request again at once, because the zoom unit may already
+have taken the request. When the channel has been disabled for
+``ZOOM_PASS_LAT`` + 4 cycles and the waiting set has no zoom, a taken restart
+would have shown its new epoch by then, and a sample of the old epoch that
+arrives after those cycles entered the zoom unit while the channel was
+disabled. In both cases the request still stands, and the enable takes it
+over, counting it and taking the committed zoom fields. Otherwise the enable
+marks the channel, and the first sample of the waiting epoch is skipped too
+and triggers one more request. An assertion checks that no request is made
+while another waits, so every request flips the epoch exactly once.
 
 The channel's zoom set (``zset_t``) is taken at the request, from the shadow
 zoom fields when the request comes in the cycle of the commit that ends the

@@ -157,12 +157,10 @@ module hth_fstore
   end
 
   // Find the banks free two cycles ahead, when a write granted in the next cycle reaches them
-  logic [ WHEEL_W-1:0] wheel_ahead;
   logic [  BANK_W-1:0] hand_ahead;
   logic [FS_BANKS-1:0] bank_free_ahead;
 
-  assign wheel_ahead = wheel_r + WHEEL_W'(2);
-  assign hand_ahead  = wheel_ahead[WHEEL_W-1:1];
+  assign hand_ahead = BANK_W'((wheel_r + WHEEL_W'(2)) >> 1);
 
   always_comb begin
     for (int b = 0; b < FS_BANKS; b++) begin

@@ -511,13 +511,53 @@ module hth_intake
     end
   end
 
+  // Find waiting restarts that the zoom unit has certainly not taken
+  // The zoom unit restarts a channel only at an enabled input sample. Once a channel has been
+  // disabled for longer than the pass-through latency, a taken restart of a set without zoom
+  // would have shown its new epoch here, and any sample of the old epoch entered the zoom unit
+  // while the channel was disabled. Either way the waiting request still stands in the zoom
+  // unit, and an enable can count it as its own restart without asking again.
+  localparam int unsigned ZQUIET = ZOOM_PASS_LAT + 4;
+  localparam int unsigned ZQUIET_W = $clog2(ZQUIET + 1);
+
+  logic [NUM_CH-1:0][ZQUIET_W-1:0] zquiet_r;
+  logic [NUM_CH-1:0]               zold_r;
+  logic [NUM_CH-1:0]               zsure;
+  logic [NUM_CH-1:0]               zkeep;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      zsure[c] = (32'(zquiet_r[c]) == ZQUIET) && (!zset_r[c].en || zold_r[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      zquiet_r <= '0;
+      zold_r   <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (en_r[c]) begin
+          zquiet_r[c] <= '0;
+          zold_r[c]   <= 1'b0;
+        end else if (32'(zquiet_r[c]) != ZQUIET) begin
+          zquiet_r[c] <= zquiet_r[c] + 1'b1;
+        end else if (in_valid_r && (in_ch_r == CH_W'(c)) && (in_epoch_r == zcur_r[c])) begin
+          zold_r[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Request zoom restarts: at an enable, at the end of a set, and once more after a waiting
   // restart's first sample when an enable came in between
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      zreq[c] = 1'b0;
+      zkeep[c] = 1'b0;
+      zreq[c]  = 1'b0;
       if (en_rise[c]) begin
-        zreq[c] = !zwait_r[c] || znew[c];
+        zreq[c]  = !zwait_r[c] || znew[c];
+        zkeep[c] = zwait_r[c] && !znew[c] && zsure[c];
       end else if (en_r[c] && zagain_r[c] && znew[c]) begin
         zreq[c] = 1'b1;
       end
@@ -552,6 +592,11 @@ module hth_intake
         end else if (znew[c]) begin
           zwait_r[c]  <= 1'b0;
           zagain_r[c] <= 1'b0;
+        end else if (zkeep[c]) begin
+          zset_r[c].restarts <= zset_r[c].restarts + 1'b1;
+          zset_r[c].en       <= i_zoom_cfg[c].en;
+          zset_r[c].log2d    <= i_zoom_cfg[c].log2d;
+          zset_r[c].gain     <= i_zoom_cfg[c].gain;
         end else if (en_rise[c] && zwait_r[c]) begin
           zagain_r[c] <= 1'b1;
         end

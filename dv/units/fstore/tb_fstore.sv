@@ -38,6 +38,7 @@ module tb_fstore;
       .i_enable        ('0),
       .i_wr_cnt        ('0),
       .i_intake_evt    ('0),
+      .i_zoom_restarts ('0),
       .i_cap_job_valid (1'b0),
       .o_cap_job_ready (),
       .i_cap_job       ('0),

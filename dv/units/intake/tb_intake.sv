@@ -190,6 +190,13 @@ module tb_intake;
   int unsigned zoom_restarts_seen = 0;
   int unsigned zoom_ends_by_drop = 0;
   int unsigned zoom_agains = 0;
+  int unsigned zoom_keeps = 0;
+  // A waiting restart is certainly not taken once the channel has been disabled for longer
+  // than the zoom unit's pass-through latency and its set has no zoom, or an old-epoch sample
+  // came in after that
+  localparam int unsigned ZQUIET = ZOOM_PASS_LAT + 4;
+  int unsigned m_zquiet[NUM_CH];
+  logic m_zold[NUM_CH];
   int unsigned zoom_ends_at_once = 0;
   int unsigned zoom_sets_saturated = 0;
 
@@ -264,6 +271,8 @@ module tb_intake;
   endfunction
 
   task automatic model_zoom_reset(input int unsigned c);
+    m_zquiet[c] = 0;
+    m_zold[c]   = 1'b0;
     m_zwait[c]  = 1'b0;
     m_zcur[c]   = 1'b0;
     m_zagain[c] = 1'b0;
@@ -552,6 +561,7 @@ module tb_intake;
     logic [NUM_CH-1:0] zreq_m;
     logic [NUM_CH-1:0] zsrc_shadow;
     logic [NUM_CH-1:0] znew_m;
+    logic [NUM_CH-1:0] zcur_before;
     cycle++;
     if (cycle > WATCHDOG) begin
       $display("TEST FAILED watchdog at cycle %0d", cycle);
@@ -682,14 +692,22 @@ module tb_intake;
       zsrc_shadow = '0;
       for (int c = 0; c < NUM_CH; c++) begin
         znew_m[c] = r.valid && (r.ch == CH_W'(c)) && m_zwait[c] && (r.epoch != m_zcur[c]);
+        zcur_before[c] = m_zcur[c];
       end
       for (int c = 0; c < NUM_CH; c++) begin
         if (r.en[c] && !en_prev[c]) begin
           model_reset(c);
           m_en[c] = 1'b1;
-          // The enable restarts the zoom set, or asks for one more restart after a waiting one
+          // The enable restarts the zoom set, takes over a waiting restart that is certainly not
+          // taken, or asks for one more restart after a waiting one
           if (!m_zwait[c] || znew_m[c]) zreq_m[c] = 1'b1;
-          else begin
+          else if (m_zquiet[c] == ZQUIET && (!m_zset[c].en || m_zold[c])) begin
+            m_zset[c].restarts = m_zset[c].restarts + 1'b1;
+            m_zset[c].en = zoom_committed[c].en;
+            m_zset[c].log2d = zoom_committed[c].log2d;
+            m_zset[c].gain = zoom_committed[c].gain;
+            zoom_keeps++;
+          end else begin
             m_zagain[c] = 1'b1;
             zoom_agains++;
           end
@@ -760,6 +778,14 @@ module tb_intake;
           zoom_restarts_seen++;
         end
         m_zcount_prev[c] = m_zset[c].restarts;
+        if (r.en[c]) begin
+          m_zquiet[c] = 0;
+          m_zold[c]   = 1'b0;
+        end else if (m_zquiet[c] != ZQUIET) begin
+          m_zquiet[c]++;
+        end else if (r.valid && r.ch == CH_W'(c) && r.epoch == zcur_before[c]) begin
+          m_zold[c] = 1'b1;
+        end
       end
       m_zreq_prev = zreq_m;
       for (int c = 0; c < NUM_CH; c++) begin
@@ -1516,11 +1542,12 @@ module tb_intake;
       $display(
           "tb_intake:   %0d by a drop, %0d enables meeting a waiting restart, %0d frames with a saturated set count",
           zoom_ends_by_drop, zoom_agains, zoom_sets_saturated);
+      $display("tb_intake: %0d enables took over a waiting restart", zoom_keeps);
       if (seen < 1000 || commits_seen < 20 || grid_commits < 5 || drops == 0 || disc_seen == 0
           || arm_checks == 0)
         fail("stimulus did not reach every case");
       if (zoom_restarts_seen == 0 || zoom_ends_at_once == 0 || zoom_agains == 0
-          || zoom_sets_saturated == 0)
+          || zoom_keeps == 0 || zoom_sets_saturated == 0)
         fail("zoom restarts at a commit, at an enable or with a saturated set count not exercised");
       if (cap_drops == 0 || pin_drops == 0 || flush_checks == 0)
         fail("capture hold, armed pin or partial word of a disable not exercised");
