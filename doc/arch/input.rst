@@ -112,29 +112,29 @@ the next stored sample start a grid.
 
 Each channel keeps the epoch of its current set. From a request until the
 first sample whose epoch differs, the channel's samples are skipped: they are
-neither stored nor counted, and they take no commit, so a commit stays
-pending until the new set has begun. A sample of the new epoch clears the
-wait, stores as the first sample of the new set and opens its first frame. A
-disabled channel's samples still clear a wait, because the zoom unit
-restarts a channel only while it is enabled. An enable that meets a waiting
-request does not request again at once, because the zoom unit may already
-have taken the request. When the channel has been disabled for
-``ZOOM_PASS_LAT`` + 4 cycles and the waiting set has no zoom, a taken restart
-would have shown its new epoch by then, and a sample of the old epoch that
-arrives after those cycles entered the zoom unit while the channel was
-disabled. In both cases the request still stands, and the enable takes it
-over, counting it and taking the committed zoom fields. Otherwise the enable
-marks the channel, and the first sample of the waiting epoch is skipped too
-and triggers one more request. An assertion checks that no request is made
-while another waits, so every request flips the epoch exactly once.
+neither stored nor counted, and they take no commit, so a commit stays pending
+until the new set has begun. A sample of the new epoch clears the wait, is
+stored as the first sample of the new set and opens its first frame. A sample
+of the new epoch also clears the wait on a disabled channel, because it shows
+that the zoom unit has taken the restart. An enable that meets a waiting
+request does not request again at once, because the zoom unit may already have
+taken the request. When the channel has been disabled for ``ZOOM_PASS_LAT`` +
+4 cycles and the waiting set has no zoom, a taken restart would have shown its
+new epoch by then, and a sample of the old epoch that arrives after those
+cycles entered the zoom unit while the channel was disabled. In both cases the
+request still stands, and the enable takes it over, counting it and taking the
+committed zoom fields. Otherwise the enable marks the channel, and the first
+sample of the waiting epoch is skipped too and triggers one more request. An
+assertion checks that no request is made while another waits, so every request
+flips the epoch exactly once.
 
 The channel's zoom set (``zset_t``) is taken at the request, from the shadow
 zoom fields when the request comes in the cycle of the commit that ends the
-set, and from the committed fields otherwise. Its restart count steps at
-every request and is given on ``o_zoom_restarts[ch]``. Every frame
-descriptor carries the set and, in ``set_pre``, the samples of the set stored
-before the frame's first sample, from a per-channel count that saturates at
-32,767.
+set, and from the committed fields otherwise. Its restart count steps at every
+request and every takeover and is given on ``o_zoom_restarts[ch]``. Every
+frame descriptor carries the set and, in ``set_pre``, the samples of the set
+stored before the frame's first sample, from a per-channel count that
+saturates at 32,767.
 
 Outputs to the capture path and the registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
