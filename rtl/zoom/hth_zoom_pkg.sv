@@ -32,7 +32,7 @@ package hth_zoom_pkg;
   localparam int unsigned EPOOL = 48;
   localparam int unsigned FPOOL = 8;
   localparam int unsigned MQ_BOUND = 96;
-  localparam int unsigned MQ_DEPTH = 96;
+  localparam int unsigned MQ_DEPTH = 128;
   localparam int unsigned DL_W = 14;
   localparam int unsigned DL_SCALE = 32;
   localparam int unsigned DL_FINAL_SCALE = 8;

@@ -244,6 +244,54 @@ module hth_zoom_sched
   end
 
 `ifndef SYNTHESIS
+  // Write count of each line's last chosen job: a line's jobs must leave in order, two samples
+  // apart, until its channel restarts
+  localparam int unsigned LINES = NUM_CH * (LOG2D_MAX + 1);
+
+  logic [LINES-1:0]             seen_r;
+  logic [LINES-1:0][WCNT_W-1:0] last_r;
+  logic                         eorder_ok;
+  logic                         forder_ok;
+  job_t                         ejob;
+  job_t                         fjob;
+  logic                         order_unused;
+
+  assign ejob = ejob_r[esel];
+  assign fjob = fjob_r[fsel];
+  assign order_unused = ^{ejob.epoch, ejob.ts, fjob.epoch, fjob.ts};
+  assign eorder_ok = !seen_r[32'(ejob.ch)*(LOG2D_MAX+1)+32'(ejob.stage)] ||
+      ejob.wcnt == WCNT_W'(last_r[32'(ejob.ch)*(LOG2D_MAX+1)+32'(ejob.stage)] + 2);
+  assign forder_ok = !seen_r[32'(fjob.ch)*(LOG2D_MAX+1)+32'(fjob.stage)] ||
+      fjob.wcnt == WCNT_W'(last_r[32'(fjob.ch)*(LOG2D_MAX+1)+32'(fjob.stage)] + 2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r <= '0;
+    end else begin
+      if (esel_any) begin
+        seen_r[32'(ejob.ch)*(LOG2D_MAX+1)+32'(ejob.stage)] <= 1'b1;
+        last_r[32'(ejob.ch)*(LOG2D_MAX+1)+32'(ejob.stage)] <= ejob.wcnt;
+      end
+      if (fiss) begin
+        seen_r[32'(fjob.ch)*(LOG2D_MAX+1)+32'(fjob.stage)] <= 1'b1;
+        last_r[32'(fjob.ch)*(LOG2D_MAX+1)+32'(fjob.stage)] <= fjob.wcnt;
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (i_squash[c]) begin
+          for (int j = 0; j <= LOG2D_MAX; j++) seen_r[c*(LOG2D_MAX+1)+j] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_early_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) esel_any |-> eorder_ok)
+  else
+    $error("hth_zoom_sched: early jobs of channel %0d stage %0d out of order", ejob.ch, ejob.stage);
+  a_final_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fiss |-> forder_ok)
+  else $error("hth_zoom_sched: final jobs of channel %0d out of order", fjob.ch);
+
   function automatic logic late(input logic [DL_W-1:0] dl);
     logic [DL_W-1:0] left;
     left = dl - now_r;

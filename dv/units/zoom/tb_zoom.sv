@@ -480,9 +480,11 @@ module tb_zoom;
     end else if (mode == "one") begin
       run_one();
     end else if (mode == "mix") begin
-      for (int round = 0; round < 6; round++) begin
+      int rounds;
+      if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
+      for (int round = 0; round < rounds; round++) begin
         int k;
-        k = round == 0 ? 8 : round == 1 ? 1 : -1;
+        k = round % 6 == 0 ? 8 : round % 6 == 1 ? 1 : -1;
         set_all(k);
         $display("tb_zoom: eight channels, round %0d", round);
         run_mix(round < 2 ? 30000 : 20000, 0, 1'b0);

@@ -24,7 +24,7 @@ zoom_mix_FILES := $(zoom_pass_FILES)
 zoom_mix_C     := dv/model/hth_model_zoom.c
 zoom_mix_SEED  := 3
 zoom_mix_DUT   := hth_zoom
-zoom_mix_ARGS  := +mode=mix
+zoom_mix_ARGS  := +mode=mix +rounds=30
 
 # Restarts, second commits, disables and reset under traffic at every k
 TESTS += zoom_restart
