@@ -596,6 +596,212 @@ band with a peak magnitude of 0.999 of full scale reach 86.6 to 88.9 dB at
 the chain's output over k = 0 to 8, as the table generator measured them
 (see the architecture notes on the zoom unit).
 
+Zoom latency and bounds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A sample of a pass-through channel, and the zoomed sample of a channel with
+k = 0, is offered to the intake in the cycle that begins ``ZOOM_PASS_LAT``
+= 9 clock edges after the edge at which the port took it, whatever the
+traffic. The samples of a chain with k of 1 or more take a latency that
+depends on the other channels.
+
+Each stage of each zoomed channel has its own delay line, which takes every
+sample of the stage's input on arrival. An output of the stage is due when
+its line has taken two new samples (the first on the line's L-th sample of
+the set). Two datapaths compute the due outputs: the early one gives one H_S
+or H_M output a clock, the final one one H_L output every second clock. In
+every clock each datapath serves the due output whose deadline is earliest.
+The deadline is the earlier of the clock at which its line, fed one sample a
+clock from then on, would overwrite the oldest tap the output still needs,
+and a latency deadline that the table below gives per stage. Ties go to the
+lower stage. A served output reads its taps in the next clock at the offset
+of the samples its line has taken since it became due.
+
+.. list-table:: Delay lines
+   :header-rows: 1
+
+   * - Filter
+     - Taps
+     - Line length (samples)
+     - Slack (samples a line may take while an output waits)
+   * - H_S
+     - 11
+     - 16
+     - 5
+   * - H_M
+     - 19
+     - 24
+     - 5
+   * - H_L
+     - 59
+     - 76
+     - 17
+
+.. list-table:: Latency deadlines (clocks after the output became due)
+   :header-rows: 1
+
+   * - Stage j
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - Early stage (H_S or H_M)
+     - 31
+     - 63
+     - 127
+     - 255
+     - 511
+     - 1023
+     - 2047
+     -
+   * - Final stage (H_L, j = k)
+     - 31
+     - 31
+     - 31
+     - 63
+     - 127
+     - 255
+     - 511
+     - 1023
+
+A chain output enters the merge queue 3 + ``ZOOM_FINAL_LAT`` clocks after
+it is served, and every earlier stage's output writes the next line 3 +
+``ZOOM_EARLY_LAT`` clocks after it is served. The merge queue hands its
+samples to the intake in the clocks that no fixed-latency sample takes.
+Each input of a chain leaves such a clock free ``ZOOM_PASS_LAT`` clocks
+later, so over any window the zoomed samples entering the queue are at most
+the chain inputs of the same window divided by 2^k, plus one per channel,
+plus the samples still in the chain when the window starts. With every
+output served by its latency deadline, a sample of a chain with k stages
+enters the queue at most Q_k clocks after the input that completed it, and
+the samples still in the chain are at most the inputs of each channel in
+the Q_k clocks before the window divided by 2^k. At one input a clock this
+sum is at most 88, so the merge queue holds at most 96 samples, and a
+sample waits for at most 95 free clocks.
+
+Z_k, the chain's worst latency, runs from the edge that took the input
+sample completing a zoomed sample (see Zoom arithmetic) to the cycle in
+which that sample is offered to the intake, and it does not count the
+cycles in which fixed-latency samples of other channels hold the output.
+Admission counts ``ZOOM_PASS_LAT`` for every channel and
+``ZOOM_CHAIN_LAT[k]`` = Z_k - ``ZOOM_PASS_LAT`` for a zoomed channel. The
+table gives the bounds, and the worst figures of the unit tests
+``make test-zoom_one`` (one channel at one sample a clock, each k in turn)
+and ``make test-zoom_mix`` (eight channels at one sample a clock in 30
+rounds of mixes and interleavings). Figures for a k that a test's drawn
+mixes did not reach are left out.
+
+.. list-table:: Chain latency per k (clocks)
+   :header-rows: 1
+
+   * - k
+     - Q_k, input to merge queue
+     - Z_k bound
+     - ``ZOOM_CHAIN_LAT``
+     - ``zoom_one`` worst
+     - ``zoom_mix`` worst
+   * - 0
+     -
+     - 9
+     - 0
+     - 9
+     - 9
+   * - 1
+     - 46
+     - 145
+     - 136
+     - 20
+     - 39
+   * - 2
+     - 85
+     - 184
+     - 175
+     - 29
+     - 47
+   * - 3
+     - 156
+     - 255
+     - 246
+     - 38
+     - 58
+   * - 4
+     - 323
+     - 422
+     - 413
+     - 48
+     - 97
+   * - 5
+     - 650
+     - 749
+     - 740
+     - 60
+     - 126
+   * - 6
+     - 1297
+     - 1396
+     - 1387
+     - 84
+     - 306
+   * - 7
+     - 2584
+     - 2683
+     - 2674
+     - 100
+     - 111
+   * - 8
+     - 5151
+     - 5250
+     - 5241
+     - 132
+     - 376
+
+.. list-table:: Queues, waits and line offsets
+   :header-rows: 1
+
+   * - Item
+     - Size or bound
+     - ``zoom_one`` worst
+     - ``zoom_mix`` worst
+   * - Early job pool (entries)
+     - 48
+     - 4
+     - 15
+   * - Final job pool (entries)
+     - 8
+     - 1
+     - 4
+   * - Merge queue (samples)
+     - 96
+     - 1
+     - 2
+   * - Samples taken by an H_S, H_M, H_L line while an output waits
+     - 5, 5, 17
+     - 1, 1, 1
+     - 3, 2, 7
+   * - Wait of an early output, stages 1 to 7 (clocks from due to served)
+     - the latency deadlines
+     - 0, 0, 1, 3, 15, 7, 23
+     - 5, 19, 124, 251, 507, 765, 800
+   * - Wait of a final output, k = 1 to 8
+     - the latency deadlines
+     - 0 at every k
+     - 19, 18, 20, 50, 70, 240, 2, 59
+
+The pool sizes, the line slack and the latency deadlines were chosen from
+these tests and from the same tests at further seeds. That every output is
+served by its latency deadline and before its line overwrites a tap is
+asserted in every test, but it is not proved for every arrival pattern, so
+the bounds of Z_k and of the merge queue rest on it.
+
+The intake must not request a further restart of a channel before the first
+sample of the previous restart's epoch has reached it, because the one epoch
+bit does not tell two restarts apart while the older set's samples are still
+in the zoom unit.
+
 Numeric processing
 ------------------
 
