@@ -35,6 +35,10 @@ module hth_zoom_lines
 
   localparam int unsigned SIDX_W = $clog2(NUM_CH * S_LINES);
 
+  function automatic logic s_ok(input logic [SIDX_W-1:0] sidx);
+    return 32'(sidx) < NUM_CH * S_LINES;
+  endfunction
+
   // Line storage, newest sample first
   zline_t [ S_LEN-1:0] sline_r [NUM_CH*S_LINES];
   zline_t [ M_LEN-1:0] mline_r [        NUM_CH];
@@ -127,9 +131,13 @@ module hth_zoom_lines
         if (wr_ok[p]) begin
           case (wr_role[p])
             ROLE_S: begin
-              swcnt_r[wr_sidx[p]] <= swcnt_r[wr_sidx[p]] + 1'b1;
-              sfill_r[wr_sidx[p]] <= fill_up(sfill_r[wr_sidx[p]], S_TAPS);
-              spar_r[wr_sidx[p]]  <= !spar_r[wr_sidx[p]];
+              for (int n = 0; n < NUM_CH * S_LINES; n++) begin
+                if (wr_sidx[p] == SIDX_W'(n)) begin
+                  swcnt_r[n] <= swcnt_r[n] + 1'b1;
+                  sfill_r[n] <= fill_up(sfill_r[n], S_TAPS);
+                  spar_r[n]  <= !spar_r[n];
+                end
+              end
             end
             ROLE_M: begin
               mwcnt_r[wr[p].ch] <= mwcnt_r[wr[p].ch] + 1'b1;
@@ -169,9 +177,9 @@ module hth_zoom_lines
       int unsigned              taps;
       case (wr_role[p])
         ROLE_S: begin
-          fill = sfill_r[wr_sidx[p]];
-          par  = spar_r[wr_sidx[p]];
-          wcnt = swcnt_r[wr_sidx[p]];
+          fill = s_ok(wr_sidx[p]) ? sfill_r[wr_sidx[p]] : '0;
+          par  = s_ok(wr_sidx[p]) ? spar_r[wr_sidx[p]] : 1'b0;
+          wcnt = s_ok(wr_sidx[p]) ? swcnt_r[wr_sidx[p]] : '0;
           taps = S_TAPS;
         end
         ROLE_M: begin
@@ -218,8 +226,8 @@ module hth_zoom_lines
       esel  = mline_r[i_erd.ch];
       ewcnt = mwcnt_r[i_erd.ch];
     end else begin
-      esel[S_LEN-1:0] = sline_r[erd_sidx];
-      ewcnt           = swcnt_r[erd_sidx];
+      esel[S_LEN-1:0] = s_ok(erd_sidx) ? sline_r[erd_sidx] : '0;
+      ewcnt           = s_ok(erd_sidx) ? swcnt_r[erd_sidx] : '0;
     end
   end
 
@@ -231,13 +239,20 @@ module hth_zoom_lines
     end
   end
 
+  // Limit the offset to the slack, which the assertions below check, so that no read
+  // passes the end of the snapshot
+  logic [WCNT_W-1:0] eoff_lim;
+
+  assign eoff_lim = (32'(eoff_r) > M_SLACK) ? WCNT_W'(M_SLACK) : eoff_r;
+
   // Taps oldest first with the newest in the last entry; H_S leaves the first entries unused
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < M_TAPS; t++) begin
-      if (eshort_r && t < M_TAPS - S_TAPS) begin
-        etaps_r[t] <= '0;
-      end else begin
-        etaps_r[t] <= esnap_r[32'(eoff_r)+M_TAPS-1-t];
+      etaps_r[t] <= '0;
+      if (!eshort_r || t >= M_TAPS - S_TAPS) begin
+        for (int o = 0; o <= M_SLACK; o++) begin
+          if (eoff_lim == WCNT_W'(o)) etaps_r[t] <= esnap_r[M_TAPS-1-t+o];
+        end
       end
     end
   end
@@ -256,9 +271,16 @@ module hth_zoom_lines
     end
   end
 
+  logic [WCNT_W-1:0] foff_lim;
+
+  assign foff_lim = (32'(foff_r) > L_SLACK) ? WCNT_W'(L_SLACK) : foff_r;
+
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < L_TAPS; t++) begin
-      ftaps_r[t] <= fsnap_r[32'(foff_r)+L_TAPS-1-t];
+      ftaps_r[t] <= '0;
+      for (int o = 0; o <= L_SLACK; o++) begin
+        if (foff_lim == WCNT_W'(o)) ftaps_r[t] <= fsnap_r[L_TAPS-1-t+o];
+      end
     end
   end
 

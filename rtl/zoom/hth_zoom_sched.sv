@@ -69,8 +69,8 @@ module hth_zoom_sched
       .ENTRIES(EPOOL),
       .KEY_W  (KEY_W)
   ) u_eedf (
-      .i_valid(evalid_r & ~squashed(ejob_r)),
-      .i_key  (keys(edl_r, erem_r, ejob_r)),
+      .i_valid(evalid_r & ~squashed(ejob_r, i_squash)),
+      .i_key  (keys(edl_r, erem_r, ejob_r, now_r)),
       .o_any  (esel_any),
       .o_index(esel)
   );
@@ -88,18 +88,20 @@ module hth_zoom_sched
       .ENTRIES(FPOOL),
       .KEY_W  (KEY_W)
   ) u_fedf (
-      .i_valid(fvalid_r & ~fsquashed(fjob_r)),
-      .i_key  (fkeys(fdl_r, frem_r, fjob_r)),
+      .i_valid(fvalid_r & ~fsquashed(fjob_r, i_squash)),
+      .i_key  (fkeys(fdl_r, frem_r, fjob_r, now_r)),
       .o_any  (fsel_any),
       .o_index(fsel)
   );
 
-  function automatic logic [EPOOL-1:0] squashed(input job_t [EPOOL-1:0] jobs);
-    for (int e = 0; e < EPOOL; e++) squashed[e] = i_squash[jobs[e].ch];
+  function automatic logic [EPOOL-1:0] squashed(input job_t [EPOOL-1:0] jobs,
+                                                input logic [NUM_CH-1:0] squash);
+    for (int e = 0; e < EPOOL; e++) squashed[e] = squash[jobs[e].ch];
   endfunction
 
-  function automatic logic [FPOOL-1:0] fsquashed(input job_t [FPOOL-1:0] jobs);
-    for (int e = 0; e < FPOOL; e++) fsquashed[e] = i_squash[jobs[e].ch];
+  function automatic logic [FPOOL-1:0] fsquashed(input job_t [FPOOL-1:0] jobs,
+                                                 input logic [NUM_CH-1:0] squash);
+    for (int e = 0; e < FPOOL; e++) fsquashed[e] = squash[jobs[e].ch];
   endfunction
 
   // Sort key: clocks left to the earlier of two deadlines, then the stage. The line deadline
@@ -107,26 +109,27 @@ module hth_zoom_sched
   // must be chosen within rem - 1 clocks. The latency deadline keeps a job whose line is no
   // longer fed from waiting behind busier lines without end.
   function automatic logic [KEY_W-1:0] key_of(
-      input logic [DL_W-1:0] dl, input logic [REM_W-1:0] rem, input logic [STAGE_W-1:0] stage);
+      input logic [DL_W-1:0] dl, input logic [REM_W-1:0] rem, input logic [STAGE_W-1:0] stage,
+      input logic [DL_W-1:0] now);
     logic signed [DL_W:0] by_time;
     logic signed [DL_W:0] by_line;
     logic signed [DL_W:0] left;
-    by_time = (DL_W + 1)'($signed(dl - now_r));
+    by_time = (DL_W + 1)'($signed(dl - now));
     by_line = $signed((DL_W + 1)'(rem)) - 1;
     left    = (by_line < by_time) ? by_line : by_time;
     return {~left[DL_W], left[DL_W-1:0], stage};
   endfunction
 
-  function automatic logic [EPOOL-1:0][KEY_W-1:0] keys(input logic [DL_W-1:0] dl[EPOOL],
-                                                       input logic [REM_W-1:0] rem[EPOOL],
-                                                       input job_t [EPOOL-1:0] jobs);
-    for (int e = 0; e < EPOOL; e++) keys[e] = key_of(dl[e], rem[e], jobs[e].stage);
+  function automatic logic [EPOOL-1:0][KEY_W-1:0] keys(
+      input logic [DL_W-1:0] dl[EPOOL], input logic [REM_W-1:0] rem[EPOOL],
+      input job_t [EPOOL-1:0] jobs, input logic [DL_W-1:0] now);
+    for (int e = 0; e < EPOOL; e++) keys[e] = key_of(dl[e], rem[e], jobs[e].stage, now);
   endfunction
 
-  function automatic logic [FPOOL-1:0][KEY_W-1:0] fkeys(input logic [DL_W-1:0] dl[FPOOL],
-                                                        input logic [REM_W-1:0] rem[FPOOL],
-                                                        input job_t [FPOOL-1:0] jobs);
-    for (int e = 0; e < FPOOL; e++) fkeys[e] = key_of(dl[e], rem[e], jobs[e].stage);
+  function automatic logic [FPOOL-1:0][KEY_W-1:0] fkeys(
+      input logic [DL_W-1:0] dl[FPOOL], input logic [REM_W-1:0] rem[FPOOL],
+      input job_t [FPOOL-1:0] jobs, input logic [DL_W-1:0] now);
+    for (int e = 0; e < FPOOL; e++) fkeys[e] = key_of(dl[e], rem[e], jobs[e].stage, now);
   endfunction
 
   // Writes to the line of a pooled job
@@ -232,7 +235,7 @@ module hth_zoom_sched
   end
 
   always_ff @(posedge i_clk) begin
-    o_eiss <= ejob_r[esel];
+    o_eiss <= (32'(esel) < EPOOL) ? ejob_r[esel] : '0;
     o_fiss <= fjob_r[fsel];
   end
 
