@@ -58,38 +58,50 @@ module hth_zoom_sched
   end
 
   // Early pool
-  logic [        EPOOL-1:0] evalid_r;
-  job_t [        EPOOL-1:0] ejob_r;
-  logic [         DL_W-1:0] edl_r    [EPOOL];
-  logic [        REM_W-1:0] erem_r   [EPOOL];
-  logic                     esel_any;
-  logic [$clog2(EPOOL)-1:0] esel;
+  logic [        EPOOL-1:0]            evalid_r;
+  job_t [        EPOOL-1:0]            ejob_r;
+  logic [         DL_W-1:0]            edl_r    [EPOOL];
+  logic [        REM_W-1:0]            erem_r   [EPOOL];
+  logic                                esel_any;
+  logic [$clog2(EPOOL)-1:0]            esel;
+
+  logic [        EPOOL-1:0]            eready;
+  logic [        EPOOL-1:0][KEY_W-1:0] ekey;
+
+  assign eready = evalid_r & ~squashed(ejob_r, i_squash);
+  assign ekey   = keys(edl_r, erem_r, ejob_r, now_r);
 
   hth_zoom_edf #(
       .ENTRIES(EPOOL),
       .KEY_W  (KEY_W)
   ) u_eedf (
-      .i_valid(evalid_r & ~squashed(ejob_r, i_squash)),
-      .i_key  (keys(edl_r, erem_r, ejob_r, now_r)),
+      .i_valid(eready),
+      .i_key  (ekey),
       .o_any  (esel_any),
       .o_index(esel)
   );
 
   // Final pool, one issue every second clock
-  logic [        FPOOL-1:0] fvalid_r;
-  job_t [        FPOOL-1:0] fjob_r;
-  logic [         DL_W-1:0] fdl_r    [FPOOL];
-  logic [        REM_W-1:0] frem_r   [FPOOL];
-  logic                     fsel_any;
-  logic [$clog2(FPOOL)-1:0] fsel;
-  logic                     fgap_r;
+  logic [        FPOOL-1:0]            fvalid_r;
+  job_t [        FPOOL-1:0]            fjob_r;
+  logic [         DL_W-1:0]            fdl_r    [FPOOL];
+  logic [        REM_W-1:0]            frem_r   [FPOOL];
+  logic                                fsel_any;
+  logic [$clog2(FPOOL)-1:0]            fsel;
+  logic                                fgap_r;
+
+  logic [        FPOOL-1:0]            fready;
+  logic [        FPOOL-1:0][KEY_W-1:0] fkey;
+
+  assign fready = fvalid_r & ~fsquashed(fjob_r, i_squash);
+  assign fkey   = fkeys(fdl_r, frem_r, fjob_r, now_r);
 
   hth_zoom_edf #(
       .ENTRIES(FPOOL),
       .KEY_W  (KEY_W)
   ) u_fedf (
-      .i_valid(fvalid_r & ~fsquashed(fjob_r, i_squash)),
-      .i_key  (fkeys(fdl_r, frem_r, fjob_r, now_r)),
+      .i_valid(fready),
+      .i_key  (fkey),
       .o_any  (fsel_any),
       .o_index(fsel)
   );
@@ -287,6 +299,38 @@ module hth_zoom_sched
     end
   end
 
+  // The chosen entry has the earliest deadline of the pool
+  function automatic logic earliest_e(input logic [$clog2(EPOOL)-1:0] sel,
+                                      input logic [EPOOL-1:0] ready,
+                                      input logic [EPOOL-1:0][KEY_W-1:0] key);
+    earliest_e = 1'b1;
+    for (int e = 0; e < EPOOL; e++) begin
+      if (ready[e] && key[e] < key[sel]) earliest_e = 1'b0;
+    end
+  endfunction
+
+  function automatic logic earliest_f(input logic [$clog2(FPOOL)-1:0] sel,
+                                      input logic [FPOOL-1:0] ready,
+                                      input logic [FPOOL-1:0][KEY_W-1:0] key);
+    earliest_f = 1'b1;
+    for (int e = 0; e < FPOOL; e++) begin
+      if (ready[e] && key[e] < key[sel]) earliest_f = 1'b0;
+    end
+  endfunction
+
+  a_early_edf :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) esel_any |-> eready[esel] && earliest_e(
+      esel, eready, ekey
+  ))
+  else $error("hth_zoom_sched: early job chosen ahead of an earlier deadline");
+  a_final_edf :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fsel_any |-> fready[fsel] && earliest_f(
+      fsel, fready, fkey
+  ))
+  else $error("hth_zoom_sched: final job chosen ahead of an earlier deadline");
+  a_early_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) esel_any == (eready != '0))
+  else $error("hth_zoom_sched: early pool holds a job but none is chosen");
   a_early_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) esel_any |-> eorder_ok)
   else
