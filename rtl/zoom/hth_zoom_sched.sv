@@ -29,21 +29,10 @@ module hth_zoom_sched
   logic [$clog2(EPOOL+1)-1:0] ecount;
   logic [$clog2(FPOOL+1)-1:0] fcount;
 
-  // Deadline clock
-  logic [DL_W-1:0] now_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      now_r <= '0;
-    end else begin
-      now_r <= now_r + 1'b1;
-    end
-  end
-
   // Route each due output to its datapath's pool, with its deadline
   logic [1:0] to_final;
   logic [1:0] to_early;
-  logic [DL_W-1:0] due_dl[2];
+  logic signed [DL_W:0] due_tl[2];
   logic [REM_W-1:0] due_rem[2];
 
   always_comb begin
@@ -52,24 +41,24 @@ module hth_zoom_sched
       role = role_of(i_due[p].stage, i_log2d[i_due[p].ch]);
       to_final[p] = i_due_valid[p] && role == ROLE_L;
       to_early[p] = i_due_valid[p] && role != ROLE_L;
-      due_dl[p] = now_r + rel_deadline(i_due[p].stage, role == ROLE_L);
+      due_tl[p] = $signed((DL_W + 1)'(rel_deadline(i_due[p].stage, role == ROLE_L))) - 1;
       due_rem[p] = REM_W'(slack_of(role));
     end
   end
 
   // Early pool
-  logic [        EPOOL-1:0]            evalid_r;
-  job_t [        EPOOL-1:0]            ejob_r;
-  logic [         DL_W-1:0]            edl_r    [EPOOL];
-  logic [        REM_W-1:0]            erem_r   [EPOOL];
-  logic                                esel_any;
-  logic [$clog2(EPOOL)-1:0]            esel;
+  logic        [        EPOOL-1:0]            evalid_r;
+  job_t        [        EPOOL-1:0]            ejob_r;
+  logic signed [           DL_W:0]            etl_r    [EPOOL];
+  logic        [        REM_W-1:0]            erem_r   [EPOOL];
+  logic                                       esel_any;
+  logic        [$clog2(EPOOL)-1:0]            esel;
 
-  logic [        EPOOL-1:0]            eready;
-  logic [        EPOOL-1:0][KEY_W-1:0] ekey;
+  logic        [        EPOOL-1:0]            eready;
+  logic        [        EPOOL-1:0][KEY_W-1:0] ekey;
 
   assign eready = evalid_r & ~squashed(ejob_r, i_squash);
-  assign ekey   = keys(edl_r, erem_r, ejob_r, now_r);
+
 
   hth_zoom_edf #(
       .ENTRIES(EPOOL),
@@ -82,19 +71,19 @@ module hth_zoom_sched
   );
 
   // Final pool, one issue every second clock
-  logic [        FPOOL-1:0]            fvalid_r;
-  job_t [        FPOOL-1:0]            fjob_r;
-  logic [         DL_W-1:0]            fdl_r    [FPOOL];
-  logic [        REM_W-1:0]            frem_r   [FPOOL];
-  logic                                fsel_any;
-  logic [$clog2(FPOOL)-1:0]            fsel;
-  logic                                fgap_r;
+  logic        [        FPOOL-1:0]            fvalid_r;
+  job_t        [        FPOOL-1:0]            fjob_r;
+  logic signed [           DL_W:0]            ftl_r    [FPOOL];
+  logic        [        REM_W-1:0]            frem_r   [FPOOL];
+  logic                                       fsel_any;
+  logic        [$clog2(FPOOL)-1:0]            fsel;
+  logic                                       fgap_r;
 
-  logic [        FPOOL-1:0]            fready;
-  logic [        FPOOL-1:0][KEY_W-1:0] fkey;
+  logic        [        FPOOL-1:0]            fready;
+  logic        [        FPOOL-1:0][KEY_W-1:0] fkey;
 
   assign fready = fvalid_r & ~fsquashed(fjob_r, i_squash);
-  assign fkey   = fkeys(fdl_r, frem_r, fjob_r, now_r);
+
 
   hth_zoom_edf #(
       .ENTRIES(FPOOL),
@@ -119,29 +108,20 @@ module hth_zoom_sched
   // Sort key: clocks left to the earlier of two deadlines, then the stage. The line deadline
   // assumes a write in every clock from now on, so a job whose line can take rem more samples
   // must be chosen within rem - 1 clocks. The latency deadline keeps a job whose line is no
-  // longer fed from waiting behind busier lines without end.
-  function automatic logic [KEY_W-1:0] key_of(
-      input logic [DL_W-1:0] dl, input logic [REM_W-1:0] rem, input logic [STAGE_W-1:0] stage,
-      input logic [DL_W-1:0] now);
-    logic signed [DL_W:0] by_time;
+  // longer fed from waiting behind busier lines without end. Keys are registered, so that the
+  // choice starts from flip-flops.
+  function automatic logic [KEY_W-1:0] key_of(input logic [REM_W-1:0] rem,
+                                              input logic signed [DL_W:0] time_left,
+                                              input logic [STAGE_W-1:0] stage);
     logic signed [DL_W:0] by_line;
     logic signed [DL_W:0] left;
-    by_time = (DL_W + 1)'($signed(dl - now));
     by_line = $signed((DL_W + 1)'(rem)) - 1;
-    left    = (by_line < by_time) ? by_line : by_time;
+    left    = (by_line < time_left) ? by_line : time_left;
     return {~left[DL_W], left[DL_W-1:0], stage};
   endfunction
 
-  function automatic logic [EPOOL-1:0][KEY_W-1:0] keys(
-      input logic [DL_W-1:0] dl[EPOOL], input logic [REM_W-1:0] rem[EPOOL],
-      input job_t [EPOOL-1:0] jobs, input logic [DL_W-1:0] now);
-    for (int e = 0; e < EPOOL; e++) keys[e] = key_of(dl[e], rem[e], jobs[e].stage, now);
-  endfunction
-
-  function automatic logic [FPOOL-1:0][KEY_W-1:0] fkeys(
-      input logic [DL_W-1:0] dl[FPOOL], input logic [REM_W-1:0] rem[FPOOL],
-      input job_t [FPOOL-1:0] jobs, input logic [DL_W-1:0] now);
-    for (int e = 0; e < FPOOL; e++) fkeys[e] = key_of(dl[e], rem[e], jobs[e].stage, now);
+  function automatic logic signed [DL_W:0] count_down(input logic signed [DL_W:0] time_left);
+    return (time_left == $signed({1'b1, DL_W'(0)})) ? time_left : time_left - 1;
   endfunction
 
   // Writes to the line of a pooled job
@@ -204,34 +184,55 @@ module hth_zoom_sched
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  // Pool entries: the passing clock and writes to their lines bring the deadlines nearer
+  job_t        [EPOOL-1:0] ejob_nxt;
+  logic        [REM_W-1:0] erem_nxt [EPOOL];
+  logic signed [   DL_W:0] etl_nxt  [EPOOL];
+  job_t        [FPOOL-1:0] fjob_nxt;
+  logic        [REM_W-1:0] frem_nxt [FPOOL];
+  logic signed [   DL_W:0] ftl_nxt  [FPOOL];
+
+  always_comb begin
+    ejob_nxt = ejob_r;
+    fjob_nxt = fjob_r;
     for (int e = 0; e < EPOOL; e++) begin
+      erem_nxt[e] = erem_r[e];
       if (line_hits(ejob_r[e].ch, ejob_r[e].stage) != '0 && erem_r[e] != '0)
-        erem_r[e] <= erem_r[e] - 1'b1;
+        erem_nxt[e] = erem_r[e] - 1'b1;
+      etl_nxt[e] = count_down(etl_r[e]);
     end
     for (int e = 0; e < FPOOL; e++) begin
+      frem_nxt[e] = frem_r[e];
       if (line_hits(fjob_r[e].ch, fjob_r[e].stage) != '0 && frem_r[e] != '0)
-        frem_r[e] <= frem_r[e] - 1'b1;
+        frem_nxt[e] = frem_r[e] - 1'b1;
+      ftl_nxt[e] = count_down(ftl_r[e]);
     end
-    if (to_early[0]) begin
-      ejob_r[efree[0]] <= i_due[0];
-      erem_r[efree[0]] <= due_rem[0];
-      edl_r[efree[0]]  <= due_dl[0];
+    for (int p = 0; p < 2; p++) begin
+      if (to_early[p]) begin
+        ejob_nxt[efree[p==1&&to_early[0]]] = i_due[p];
+        erem_nxt[efree[p==1&&to_early[0]]] = due_rem[p];
+        etl_nxt[efree[p==1&&to_early[0]]]  = due_tl[p];
+      end
+      if (to_final[p]) begin
+        fjob_nxt[ffree[p==1&&to_final[0]]] = i_due[p];
+        frem_nxt[ffree[p==1&&to_final[0]]] = due_rem[p];
+        ftl_nxt[ffree[p==1&&to_final[0]]]  = due_tl[p];
+      end
     end
-    if (to_early[1]) begin
-      ejob_r[efree[to_early[0]]] <= i_due[1];
-      erem_r[efree[to_early[0]]] <= due_rem[1];
-      edl_r[efree[to_early[0]]]  <= due_dl[1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    ejob_r <= ejob_nxt;
+    fjob_r <= fjob_nxt;
+    for (int e = 0; e < EPOOL; e++) begin
+      erem_r[e] <= erem_nxt[e];
+      etl_r[e]  <= etl_nxt[e];
+      ekey[e]   <= key_of(erem_nxt[e], etl_nxt[e], ejob_nxt[e].stage);
     end
-    if (to_final[0]) begin
-      fjob_r[ffree[0]] <= i_due[0];
-      frem_r[ffree[0]] <= due_rem[0];
-      fdl_r[ffree[0]]  <= due_dl[0];
-    end
-    if (to_final[1]) begin
-      fjob_r[ffree[to_final[0]]] <= i_due[1];
-      frem_r[ffree[to_final[0]]] <= due_rem[1];
-      fdl_r[ffree[to_final[0]]]  <= due_dl[1];
+    for (int e = 0; e < FPOOL; e++) begin
+      frem_r[e] <= frem_nxt[e];
+      ftl_r[e]  <= ftl_nxt[e];
+      fkey[e]   <= key_of(frem_nxt[e], ftl_nxt[e], fjob_nxt[e].stage);
     end
   end
 
@@ -339,11 +340,6 @@ module hth_zoom_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fiss |-> forder_ok)
   else $error("hth_zoom_sched: final jobs of channel %0d out of order", fjob.ch);
 
-  function automatic logic late(input logic [DL_W-1:0] dl);
-    logic [DL_W-1:0] left;
-    left = dl - now_r;
-    return left[DL_W-1];
-  endfunction
 
   a_early_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -354,10 +350,10 @@ module hth_zoom_sched
     32'(fcount) + to_final[0] + to_final[1] <= FPOOL)
   else $error("hth_zoom_sched: final pool overflow");
   a_early_deadline :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) esel_any |-> !late(edl_r[esel]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) esel_any |-> etl_r[esel] >= 0)
   else $error("hth_zoom_sched: early job chosen after its latency deadline");
   a_final_deadline :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fiss |-> !late(fdl_r[fsel]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fiss |-> ftl_r[fsel] >= 0)
   else $error("hth_zoom_sched: final job chosen after its latency deadline");
   a_early_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -241,7 +241,7 @@ module tb_zoom;
         role_e r;
         j = dut.u_sched.ejob_r[dut.u_sched.esel];
         r = role_of(j.stage, dut.log2d[j.ch]);
-        left = int'($signed(DL_W'(dut.u_sched.edl_r[dut.u_sched.esel] - dut.u_sched.now_r)));
+        left = int'(dut.u_sched.etl_r[dut.u_sched.esel]);
         w = int'(rel_deadline(j.stage, 1'b0)) - left - 1;
         if (w > int'(worst_ewait[j.stage])) worst_ewait[j.stage] = w;
       end
@@ -250,7 +250,7 @@ module tb_zoom;
         int   left;
         int   w;
         j = dut.u_sched.fjob_r[dut.u_sched.fsel];
-        left = int'($signed(DL_W'(dut.u_sched.fdl_r[dut.u_sched.fsel] - dut.u_sched.now_r)));
+        left = int'(dut.u_sched.ftl_r[dut.u_sched.fsel]);
         w = int'(rel_deadline(j.stage, 1'b1)) - left - 1;
         if (w > int'(worst_fwait[j.stage])) worst_fwait[j.stage] = w;
       end
