@@ -96,6 +96,11 @@ proc block_ports {in out} {
 }
 
 switch -- $design {
+  hth_zoom {
+    block_ports [port_group i_s_t*] [port_group o_s_tready]
+    # The ready is the unit's registered reset gated by the port's reset, as in the block's constraints
+    set_false_path -from [get_ports i_rst_n] -to [get_ports o_s_tready]
+  }
   hth_intake {
     # The commit handshake and the arm sequence pass on from the registers' outputs
     leave [port_group o_commit_ack* o_arm_seq*] $by_passed
