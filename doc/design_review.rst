@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second review of the plan added cases
 R2-1 to R2-6, the review of the plan for 8192-point frames added DR-10
-to DR-14, and the review of the plan for persistence histograms added DR-15
-to DR-19. Each row gives the failing case, its severity, what was done
+to DR-14, the review of the plan for persistence histograms added DR-15
+to DR-19, and the review of the plan for zoom added DR-20 to DR-24. Each row gives the failing case, its severity, what was done
 about it and the test or run that covers it. A row that names no test says
 so.
 
@@ -242,6 +242,58 @@ so.
        geometry change of a histogram that is already counting
      - ``top_hist_reset`` (reset in mid-readout then enable, and enable on
        granules released by another channel, first record from zero)
+   * - DR-20
+     - One channel at 80 MS/s with k = 3 gives stage 1 a sample every
+       clock. If a deeper stage is served first, the mixer's output of that
+       clock has no place to wait and a mixed sample is lost
+     - Lost samples, wrong records
+     - The zoom unit takes every beat and gives the intake at most one
+       sample a clock for any mix of channels and k (specification, Zoom),
+       so every stage must keep up with its own input rate
+     - ``top_zoom_k_sweep_0_2``, ``top_zoom_k_sweep_3_5`` and
+       ``top_zoom_k_sweep_6_8`` (every k at one sample a clock, every
+       record compared), ``top_zoom_mix``
+   * - DR-21
+     - A stage-1 job issued one clock before a restart computes with the
+       old FREQ and writes its output into the line that the restart has
+       just emptied, so the first output of the new set mixes two sets
+     - Data corruption in the first records after a restart
+     - No zoomed sample is computed from samples of two sets, and everything
+       of the old set still in the zoom unit is discarded at the restart
+       (specification, Zoom restarts)
+     - ``top_zoom_restart_0_2``, ``top_zoom_restart_3_5`` and
+       ``top_zoom_restart_6_8`` (seven restarts under traffic at every k,
+       the first records of each set compared)
+   * - DR-22
+     - Zoom is turned off, and a second zoom change is committed as soon as
+       the first is taken. Outputs of the old zoomed set still in the chain
+       overtake the pass-through samples or the new set's first outputs
+     - Records out of order or mixing sets
+     - A further commit stays pending while a restart is requested and its
+       first new sample has not arrived (specification, Zoom restarts)
+     - ``top_zoom_two_commits`` (order, stamps, contents and restart count
+       at k = 2, 0, 5 and 8)
+   * - DR-23
+     - The chain's roundings (mixer, every halfband stage and the 16-bit
+       output) add to the FFT's own error, so a zoomed frame could miss the
+       78 dB that the FFT reaches alone. The plan put the cost at 0.3 to
+       0.5 dB
+     - Accuracy target at risk
+     - The rounding budget keeps the output's own rounding dominant
+       (specification, Zoom arithmetic). The cost is measured, not fixed
+     - ``top_zoom_sqnr`` (chain SQNR at every k, and the frame SQNR of a
+       4096-point zoomed frame against the FFT of the chain's 16-bit output
+       and of the complex128 chain, whose difference is the chain's cost)
+   * - DR-24
+     - A zoom commit at the latency limit: a reserved zoomed channel whose
+       frames spend the chain's time in the zoom unit before they reach the
+       intake breaks its latency bound if admission does not count that
+       time
+     - Latency target missed in an accepted state
+     - Admission counts the zoom unit's time in the latency bound of a
+       zoomed channel, and a commit that changes ``ZOOM_EN`` or ``LOG2D`` is
+       checked by admission (specification, Commits)
+     - ``regs_zoom`` and ``top_zoom_isolation``
    * - R2-1
      - A channel disabled during its capture stops writing, so its capture
        never reaches POST, the channel drains for ever and the single capture

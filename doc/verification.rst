@@ -641,6 +641,126 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        capture and a reserved channel, and the port-hold sequence, each
        unload timed at the engines' unload ports against its charge
      - Unload, Admission
+   * - ``top_zoom_k_sweep_0_2``, ``top_zoom_k_sweep_3_5``,
+       ``top_zoom_k_sweep_6_8``
+     - One channel with a sample every clock, zoomed at each k of the range
+       with a drawn FREQ and a tone near it, six frames of 256 points (four
+       of 128 points from k = 6), trace and raw records in turn. Every
+       record is compared, and ``SAMPLE_DROPS``, ``FRAME_DROPS``,
+       ``RECORD_DROPS``, ``DISCARDS``, ``ZOOM_STATUS``, ``ZOOM_SATS`` and
+       ``ZOOM_SAT`` are checked
+     - Zoom, Zoom arithmetic
+   * - ``top_zoom_mix``
+     - Eight channels at one sample a clock in all, zoomed at k = 1, 2, 3, 5
+       and 8 and three with zoom off, first round robin, then 40 bursts of
+       one channel at a time, then with random gaps that change the order
+       from clock to clock. Every record of every channel is compared and
+       nothing may be dropped
+     - Zoom, Sample stream
+   * - ``top_zoom_restart_0_2``, ``top_zoom_restart_3_5``,
+       ``top_zoom_restart_6_8``
+     - At each k of the range, seven zoom commits on a channel (two retunes,
+       GAIN, LOG2D to another k and back, zoom off and zoom on) while a
+       channel with zoom off and a zoomed channel stream beside it. Each
+       restart is placed by the first record of its set, and every record,
+       the first after each restart included, is compared
+     - Zoom restarts
+   * - ``top_zoom_two_commits``
+     - At k = 2, 0, 5 and 8, a commit that turns zoom off, taken at a frame
+       start, and at once a commit that turns zoom on at another k and FREQ.
+       The records must keep their order, stamps and contents, and the
+       restart count must step by two
+     - Zoom restarts, Commits
+   * - ``top_zoom_sat``
+     - A full-scale tone at k = 2 with GAIN 0, 7 and 0 again. ``ZOOM_SATS``
+       must count the model's saturated outputs, ``ZOOM_SAT`` must be set
+       at GAIN 7 and stay clear once cleared at GAIN 0
+     - Zoom arithmetic, Events
+   * - ``top_zoom_disable``
+     - A zoomed channel disabled in the middle of its stream and enabled
+       again four times at k = 3, 3, 0 and 6. The restart count after each
+       enable and every record are checked
+     - Zoom restarts, Disabling a channel
+   * - ``top_zoom_capture``
+     - An armed zoomed channel fires on the second frame of a set, less
+       than PRE after the set's first sample, and later on the fourth frame
+       of a set that a retune ends before POST samples. Both capture records
+       are compared with the stored samples of the firing frame's set, the
+       cut flag and the offset
+     - Zoom restarts, Records
+   * - ``top_zoom_sqnr``, ``top_zoom_response``, ``top_zoom_spurs``
+     - The figures of Zoom figures, each run through the block with every
+       record compared
+     - Zoom arithmetic
+
+Zoom figures
+------------
+
+Each zoom figure comes from a stimulus that ``dv/scripts/zoom_figures.py``
+writes and the test streams through a zoomed channel at one sample a clock.
+Every record of the run (raw records of 256 or 4096 points, or trace
+records) is compared with the model, and the script then scores the model's
+zoomed samples of the run, which are the samples that the matched records
+were computed from. The reference is a complex128 copy of the same chain in
+``dv/scripts/zoom_chain.py`` (the same coefficients, an exact oscillator of
+amplitude 131071/131072 and no rounding). Run ``python3
+dv/scripts/zoom_chain.py`` to compare the C model with an independent NumPy
+copy of the integer chain, for every k with and without saturation, and the
+oscillator at 20,005 phases. Both copies follow the same reading of Zoom
+arithmetic, so a misreading common to both would not show.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Make target
+     - Target
+     - Measured
+   * - Chain SQNR at the 16-bit output, 40 tones in the usable band with a
+       peak magnitude of 0.999 of full scale, 1,024 zoomed samples (4,096 at
+       k = 2) at each k from 0 to 8
+     - ``make test-top_zoom_sqnr``
+     - at least 85 dB
+     - 87.09 dB (k = 3) to 89.08 dB (k = 1)
+   * - SQNR of a 4096-point raw record of that multitone at k = 2, against
+       the complex128 FFT of the chain's 16-bit output
+     - ``make test-top_zoom_sqnr``
+     - at least 78 dB
+     - 80.63 dB
+   * - The same record against the FFT of the complex128 chain, and the
+       chain's cost as the difference of the two
+     - ``make test-top_zoom_sqnr``
+     - none
+     - 80.37 dB, a cost of 0.26 dB
+   * - Passband ripple, nine tones from -0.4 to 0.4 of the output rate, 512
+       zoomed samples at each k from 1 to 8
+     - ``make test-top_zoom_response``
+     - at most 0.01 dB peak to peak
+     - 0.00027 dB (k = 1) to 0.00041 dB (k = 7)
+   * - Alias rejection, eight tones spread over each band that folds into
+       the usable band, every band at k = 1 to 3 and the two nearest bands
+       at k = 8
+     - ``make test-top_zoom_response``
+     - at least 90 dB
+     - 95.16 dB (k = 2) at worst, 95.36 dB at k = 1, 95.87 dB at k = 3,
+       95.28 dB at k = 8
+   * - Oscillator spurs, 64 drawn FREQ values, the six values run through
+       the block at k = 0 with a full-scale constant input, and 74 values of
+       short period, each over 65,536 samples with a Kaiser window (beta 20)
+     - ``make test-top_zoom_spurs``
+     - at most -100 dBc
+     - -114.3 dBc (FREQ 0x78000000)
+
+An alias below half an LSB would be rounded away at the 16-bit output, so
+the rejection runs add in-band tones away from the folded bins, which keep
+the output's rounding busy. Each run prints the rejection above which the
+floor of the bins beside the aliases hides an alias, between 109.9 and 115.7 dB
+in these runs. The rejection was measured at eight places of each band, not
+over the whole band. At k = 4 to 7, and in the bands of k = 8 beyond the two
+nearest, it was not measured in simulation, because covering every band at
+this resolution takes about 441 D^2 input samples (29 million at k = 8). The
+spur figure is computed from the model's oscillator. The block's oscillator
+is checked only through the records of the six runs at k = 0.
 
 Cover points
 ------------
@@ -736,6 +856,23 @@ reading below.
   were published during the last polling sweep, so a test fails when such a
   channel falls below 12 unread frames after its warm-up, because its queue
   may then have run dry.
+- The testbench cannot see at which input a zoom restart takes effect. The
+  scoreboard stops the old set where its grid ends and places the new set's
+  first input from the time stamp of the set's first record, which the fill
+  length F_k ties to one input. The stamp must be that of an input after the
+  old set's last stored sample. The restart's delay is printed but not
+  bounded, because the specification gives no value for it yet.
+- A commit that changes a zoom field and is written while a restart waits
+  for its first new sample is taken at the frame start of that sample. The
+  pending set then ends at its own first sample and gives no frame, and the
+  restart count steps twice.
+- ``ZOOM_SATS`` counts outputs that leave the chain. An old set's outputs
+  completed after its grid's end but before the restart may be discarded
+  inside the chain, so ``ZOOM_SATS`` may fall short of the model's count by
+  at most the saturated ones among them.
+- A raw record carries no restart flag, because it carries no trace, and an
+  enable counts as a restart, so the first set after the reset has count 1.
+  A pending commit that a disable takes at once counts no restart.
 
 Unit tests and other checks
 ---------------------------

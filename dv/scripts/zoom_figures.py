@@ -69,8 +69,8 @@ def quantize(x):
 def alias_bins(k, points, bands, places):
     """Input bins of tones at evenly spread places of each band that folds into the usable band.
 
-    Each band's tones are moved by a few bins of their own, so that no two tones fold onto
-    one output bin.
+    Each band's tones are moved inwards by a few bins of their own, so that no two tones fold
+    onto one output bin and every alias stays in the usable band.
     """
     d = 1 << k
     result = []
@@ -80,7 +80,8 @@ def alias_bins(k, points, bands, places):
         for sign in (1, -1):
             for place in np.linspace(-USABLE, USABLE, places):
                 offset = 4 * index + (2 if sign < 0 else 0)
-                b = sign * (m * points + int(round(place * points)) - offset)
+                folded = int(round(place * points)) - int(np.sign(place)) * offset
+                b = sign * m * points + folded
                 if -d * points // 2 <= b < d * points // 2:
                     result.append(b)
     return result

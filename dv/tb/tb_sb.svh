@@ -22,6 +22,11 @@ class tb_zoom_restart;
   int unsigned count;
 endclass
 
+// Told of each frame that a track runs, while the model still holds that frame
+virtual class tb_frame_watch;
+  pure virtual function void frame_run(int ch, int unsigned seq);
+endclass
+
 class tb_track;
   int ch;
   tb_digitizer dig;
@@ -58,6 +63,9 @@ class tb_track;
 
   // Restart waiting for its first new sample
   bit restart_wait = 0;
+
+  // Histogram scoreboard that takes each frame's points as it runs
+  tb_frame_watch watch;
   int unsigned old_end;
   bit old_done;
   int unsigned restart_lo;
@@ -125,8 +133,11 @@ class tb_track;
   endfunction
 
   // Stop the old set where its grid ends; the first record of the new set places the restart
-  function void begin_restart(bit [31:0] cfg, bit [31:0] freq);
+  function void begin_restart(bit [31:0] cfg, bit [31:0] freq, bit no_open);
     restart_wait = 1;
+
+    // Taken at a grid start with no open frame, the commit's own sample ends the old set
+    if (no_open) next_start++;
     old_end = next_start;
     old_done = 0;
     first_new_seq = seq;
@@ -186,7 +197,15 @@ class tb_track;
     r.lag_cycles = (r.first > 0 && r.first <= dig.taken_at[ch].size()) ?
         dig.taken_at[ch][r.first-1] - (restart_lo > 0 ? dig.taken_at[ch][restart_lo-1] : 0) : 0;
     restarts.push_back(r);
-    set_starts.push_back(old_end);
+
+    // Hold the place of each skipped set's one sample, which no frame or capture of it reads
+    while (zdata.size() < next_start) begin
+      zdata.push_back('0);
+      zstamp.push_back('0);
+      zsrc.push_back(r.first);
+      zsat.push_back(0);
+    end
+    set_starts.push_back(next_start);
     zoom_cfg = next_cfg;
     zoom_freq = next_freq;
     zoom_count = r.count;
@@ -231,6 +250,7 @@ class tb_track;
                       accepted ? "accept" : "refuse"
                       ));
         if (accepted) begin
+          bit no_open = seq == 0 || hop >= (1 << log2n);
           commits_applied++;
           if (new_log2n != log2n || new_hop != hop || zoom_change) begin
             // The new grid starts after the last sample of the last old frame
@@ -239,13 +259,14 @@ class tb_track;
             hop   = new_hop;
           end
 
-          // A commit taken at the first sample of a pending set restarts again at once
+          // A commit taken at the first sample of a pending set ends that set at this sample
           if (zoom_change && restart_wait) begin
             next_cfg = new_zoom_cfg;
             next_freq = new_zoom_freq;
             restart_steps++;
+            next_start++;
           end else if (zoom_change) begin
-            begin_restart(new_zoom_cfg, new_zoom_freq);
+            begin_restart(new_zoom_cfg, new_zoom_freq, no_open);
           end
         end
       end
@@ -277,6 +298,7 @@ class tb_track;
           expected[seq] = rec;
           records_expected++;
         end
+        if (watch != null) watch.frame_run(ch, seq);
       end
       seq++;
       next_start += hop;

@@ -75,6 +75,15 @@ class tb_capture_ref;
     widths[26] = 2;
     fields[28] = f.hop;
     widths[28] = 2;
+
+    // These tests commit no zoom field, so the committed zoom set is the firing frame's
+    begin
+      bit [31:0] zoom_cfg = hth_m_reg_read(f.ch, 32'hA8);
+      fields[30] = {zoom_cfg[10:8], zoom_cfg[7:4], zoom_cfg[0]};
+      widths[30] = 1;
+      fields[31] = hth_m_zoom_count(f.ch);
+      widths[31] = 1;
+    end
     foreach (fields[at]) for (int i = 0; i < widths[at]; i++) rec[at+i] = fields[at][8*i+:8];
 
     // Place the samples in the format of the stream
@@ -97,6 +106,8 @@ class tb_capture_ref;
       24, 25: return "PRE";
       26, 27: return "POST";
       28, 29: return "HOP";
+      30: return "zoom set";
+      31: return "restart count";
       default: return "reserved";
     endcase
   endfunction

@@ -271,11 +271,19 @@ class test_zoom_restart extends tb_zoom_base;
     tb_log::watchdog = 6_000_000;
   endfunction
 
-  // Stream enough to end the old set's grid and give frames of the new set
-  task automatic stream_frames(int ch, bit [31:0] old_cfg, bit [31:0] cfg, int frames);
-    int unsigned n_points = 1 << env.sb.track[ch].log2n;
+  // Stream what ends the old set's grid after a commit written at stored sample at, and then
+  // frames of the new set. Streaming more to the old set would give a set with zoom off that
+  // many frames of 64 points, more than the engines take.
+  task automatic stream_frames(int ch, bit [31:0] old_cfg, bit [31:0] cfg, int frames,
+                               int unsigned at);
+    tb_track t = env.sb.track[ch];
+    int unsigned n_points = 1 << t.log2n;
+    int unsigned origin = t.set_starts[$];
+    int unsigned start = origin + (at - origin + t.hop - 1) / t.hop * t.hop;
+    int unsigned old_end = t.hop >= n_points ? start + 1 : start - t.hop + n_points;
+    int unsigned old_inputs = old_end > at ? (old_end - at) << (old_cfg[0] ? old_cfg[7:4] : 0) : 0;
     env.dig.cfg[ch].period = $urandom_range(1, 2);
-    env.stream(ch, inputs_for(old_cfg, n_points) + inputs_for(cfg, frames * n_points + n_points));
+    env.stream(ch, old_inputs + inputs_for(cfg, frames * n_points + n_points));
   endtask
 
   task automatic body();
@@ -319,11 +327,13 @@ class test_zoom_restart extends tb_zoom_base;
       env.dig.cfg[ch].pattern = PAT_RANDOM;
       env.dig.cfg[ch].amplitude = 6000;
       env.dig.cfg[ch].stamp_mode = TS_GLOBAL;
-      stream_frames(ch, cfg, cfg, 2);
+      stream_frames(ch, cfg, cfg, 2, 0);
       foreach (steps_cfg[i]) begin
+        int unsigned at;
         zoom_commit(ch, steps_cfg[i], steps_freq[i]);
+        at = env.sb.track[ch].stream_len();
         tb_log::info($sformatf("zoom_restart: k=%0d, %s", k, steps_what[i]));
-        stream_frames(ch, i == 0 ? cfg : steps_cfg[i-1], steps_cfg[i], 3);
+        stream_frames(ch, i == 0 ? cfg : steps_cfg[i-1], steps_cfg[i], 3, at);
       end
       wait_all_records(ch);
       tb_log::check_eq(env.sb.track[ch].restarts.size(), steps_cfg.size(), $sformatf(
