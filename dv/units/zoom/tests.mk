@@ -2,7 +2,7 @@
 
 TESTS += zoom_pass
 zoom_pass_TOP   := tb_zoom
-zoom_pass_FILES := -f rtl/common.f -f rtl/zoom/zoom.f dv/units/zoom/tb_zoom.sv
+zoom_pass_FILES := -f rtl/common.f -f rtl/zoom/zoom.f dv/units/zoom/tb_zoom.sv dv/formal/hth_zoom_sva.sv
 zoom_pass_C     := dv/model/hth_model_zoom.c
 zoom_pass_SEED  := 1
 zoom_pass_DUT   := hth_zoom
