@@ -57,6 +57,7 @@ module tb_gls_reset;
   int unsigned         checks = 0;
   longint              cycle = 0;
   bit                  in_reset_seen = 1'b0;
+  int                  edges_out = 0;
   bit                  idle_phase = 1'b0;
   bit                  payload_when_valid;
 
@@ -153,7 +154,11 @@ module tb_gls_reset;
              m_wlast
              ));
       end
-      if (s_tready !== 1'b1) fail("o_s_tready low out of reset");
+      // The units leave reset two edges after the port, so tready rises after the second edge
+      if (edges_out >= 2 && s_tready !== 1'b1) fail("o_s_tready low out of reset");
+      if (edges_out < 2 && {s_tready, pready, m_awvalid, m_wvalid, m_bready} !== 5'b0)
+        fail($sformatf("handshake output high %0d edges out of reset: tready %b pready %b awvalid %b wvalid %b bready %b",
+                       edges_out, s_tready, pready, m_awvalid, m_wvalid, m_bready));
       if (idle_phase && m_awvalid !== 1'b0) fail("o_m_awvalid raised with no channel enabled");
       if (idle_phase && m_wvalid !== 1'b0) fail("o_m_wvalid raised with no channel enabled");
       if (idle_phase && irq !== 1'b0) fail("o_irq raised after reset");
@@ -162,6 +167,7 @@ module tb_gls_reset;
 
   always @(posedge clk) begin
     if (!rst_n) in_reset_seen <= 1'b1;
+    edges_out <= !rst_n ? 0 : (edges_out < 2 ? edges_out + 1 : 2);
   end
 
   // Drive random traffic on every input, as a reset may come in the middle of transfers

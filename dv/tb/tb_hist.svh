@@ -134,7 +134,7 @@ class tb_hist_rec;
   longint unsigned stalls;
 endclass
 
-class tb_hist;
+class tb_hist extends tb_frame_watch;
   tb_apb apb;
   tb_axi_mem mem;
   tb_digitizer dig;
@@ -346,6 +346,7 @@ class tb_hist;
   // Start following a channel that the scoreboard has just started
   function void start_session(int ch, tb_track t);
     tracked[ch] = t;
+    t.watch = this;
     follow[ch] = 1;
     closing[ch] = 0;
     final_seen[ch] = 0;
@@ -365,66 +366,77 @@ class tb_hist;
     for (int i = 0; i < cfg[ch].slot_count; i++) slot_mark[ch][i] = mem.bursts;
   endfunction
 
-  // Run the channel's newly completed frames through the model and keep their live values
+  // Run the channel's newly completed frames through the model; frame_run takes their live values
   function void capture(int ch);
     tb_track t = tracked[ch];
     forever begin
       int unsigned s = t.seq;
-      int unsigned start;
-      int log2n, log2p, geo;
-      bit raw, given;
       t.advance(longint'(t.seq));
       if (t.seq == s) break;
-      if (!t.frame_start.exists(s)) begin
-        tb_log::error($sformatf("ch%0d: frame %0d ran lazily, its points are lost", ch, s));
-        continue;
-      end
-      start = t.frame_start[s];
-      log2n = hth_m_reg_read(ch, 32'h80) & 32'hF;
-      raw = (hth_m_reg_read(ch, 32'h80) >> 4) & 1;
-      log2p = hth_m_reg_read(ch, 32'h88) & 32'hF;
+    end
+  endfunction
 
-      // The model keeps a commit pending until the frame that takes it runs, so its committed
-      // histogram set is frame s's even when the next frame's commit has been handed over
-      cur_cfg[ch] = hth_m_reg_read(ch, 32'h98);
-      cur_period[ch] = hth_m_reg_read(ch, 32'h9C) & 32'hFFFF;
-      given = cur_cfg[ch][0] && !raw;
-      f_given[ch][s] = given;
-      f_cfg[ch][s] = cur_cfg[ch];
-      f_period[ch][s] = cur_period[ch];
-      f_log2n[ch][s] = log2n;
-      f_log2p[ch][s] = log2p;
-      f_stamp[ch][s] = dig.stamp[ch][start];
-      f_done[ch][s] = dig.taken_at[ch][start+(1<<log2n)-1];
-      if (!given) continue;
-      void'(hth_mh_take_frame(ch, int'(s), log2p));
+  // Take each frame of a followed channel as its track runs it, also when the scoreboard runs it
+  // while it reads a record
+  virtual function void frame_run(int ch, int unsigned seq);
+    if (follow[ch] && tracked[ch] != null) take_frame(ch, seq);
+  endfunction
 
-      // Count the points that the row formula clamps to row 0 and to row R - 1
-      for (int j = 0; j < (1 << log2p); j++) begin
-        int v = hth_m_frame_point(ch, j);
-        if (v < int'(cur_cfg[ch][31:16])) below_floor[ch]++;
-        if (longint'(v) >= longint'(cur_cfg[ch][31:16]) +
-            (longint'(1 << cur_cfg[ch][7:4]) << cur_cfg[ch][11:8]))
-          above_top[ch]++;
-      end
-      geo = geometry(cur_cfg[ch], log2p);
+  // Keep a frame's set, stamps and live values, with the model still holding that frame
+  function void take_frame(int ch, int unsigned s);
+    tb_track t = tracked[ch];
+    int unsigned start;
+    int log2n, log2p, geo;
+    bit raw, given;
+    if (!t.frame_start.exists(s)) begin
+      tb_log::error($sformatf("ch%0d: frame %0d ran lazily, its points are lost", ch, s));
+      return;
+    end
+    start = t.frame_start[s];
+    log2n = hth_m_reg_read(ch, 32'h80) & 32'hF;
+    raw = (hth_m_reg_read(ch, 32'h80) >> 4) & 1;
+    log2p = hth_m_reg_read(ch, 32'h88) & 32'hF;
 
-      // A clearing starts at the session's first frame, at HIST_EN on and at a geometry change
-      if (last_given[ch] < 0 || !f_given[ch].exists(s - 1) || !f_given[ch][s-1]) begin
-        if (last_given[ch] < 0 || longint'(s) != last_given[ch] + 1) begin
-          clear_kind[ch][s] = 1;
-          clear_start[ch][s] = last_given[ch] < 0 && on_at_enable[ch] ? enable_cycle[ch] :
-              dig.taken_at[ch][start];
-          clear_cycles.push_back(clear_start[ch][s]);
-          clear_channels.push_back(ch);
-        end
-      end else if (geometry(f_cfg[ch][s-1], f_log2p[ch][s-1]) != geo) begin
-        clear_kind[ch][s] = 2;
-        clear_cycles.push_back(f_done[ch][s]);
+    // The model keeps a commit pending until the frame that takes it runs, so its committed
+    // histogram set is frame s's even when the next frame's commit has been handed over
+    cur_cfg[ch] = hth_m_reg_read(ch, 32'h98);
+    cur_period[ch] = hth_m_reg_read(ch, 32'h9C) & 32'hFFFF;
+    given = cur_cfg[ch][0] && !raw;
+    f_given[ch][s] = given;
+    f_cfg[ch][s] = cur_cfg[ch];
+    f_period[ch][s] = cur_period[ch];
+    f_log2n[ch][s] = log2n;
+    f_log2p[ch][s] = log2p;
+    f_stamp[ch][s] = t.zstamp[start];
+    f_done[ch][s] = dig.taken_at[ch][t.zsrc[start+(1<<log2n)-1]];
+    if (!given) return;
+    void'(hth_mh_take_frame(ch, int'(s), log2p));
+
+    // Count the points that the row formula clamps to row 0 and to row R - 1
+    for (int j = 0; j < (1 << log2p); j++) begin
+      int v = hth_m_frame_point(ch, j);
+      if (v < int'(cur_cfg[ch][31:16])) below_floor[ch]++;
+      if (longint'(v) >= longint'(cur_cfg[ch][31:16]) +
+          (longint'(1 << cur_cfg[ch][7:4]) << cur_cfg[ch][11:8]))
+        above_top[ch]++;
+    end
+    geo = geometry(cur_cfg[ch], log2p);
+
+    // A clearing starts at the session's first frame, at HIST_EN on and at a geometry change
+    if (last_given[ch] < 0 || !f_given[ch].exists(s - 1) || !f_given[ch][s-1]) begin
+      if (last_given[ch] < 0 || longint'(s) != last_given[ch] + 1) begin
+        clear_kind[ch][s] = 1;
+        clear_start[ch][s] = last_given[ch] < 0 && on_at_enable[ch] ? enable_cycle[ch] :
+            dig.taken_at[ch][t.zsrc[start]];
+        clear_cycles.push_back(clear_start[ch][s]);
         clear_channels.push_back(ch);
       end
-      last_given[ch] = s;
+    end else if (geometry(f_cfg[ch][s-1], f_log2p[ch][s-1]) != geo) begin
+      clear_kind[ch][s] = 2;
+      clear_cycles.push_back(f_done[ch][s]);
+      clear_channels.push_back(ch);
     end
+    last_given[ch] = s;
   endfunction
 
   // A clearing ends within 512 x COUNT + 2 cycles when no other clearing runs or waits, and
@@ -826,6 +838,15 @@ class tb_hist;
           sb.last_seq[ch] < last) begin
         sb.check_ring(ch);
         if (sb.last_seq[ch] < last) break;
+      end
+      // A record of a zoomed channel waits until its last frame has run, because the scoreboard
+      // places a zoom restart, and runs the frames after it, only once it has read the new set's
+      // first trace record
+      if (sb.active[ch] && sb.track[ch] != null && sb.track[ch].zoomed &&
+          !f_given[ch].exists(int'(last))) begin
+        sb.check_ring(ch);
+        capture(ch);
+        if (!f_given[ch].exists(int'(last))) break;
       end
       check_record(ch, cons[ch], addr, read_at);
       mem.poison(addr, 1 << cfg[ch].slot_log2);

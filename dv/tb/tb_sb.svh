@@ -27,6 +27,11 @@ virtual class tb_frame_watch;
   pure virtual function void frame_run(int ch, int unsigned seq);
 endclass
 
+// Told of each frame that a track runs, while the model still holds that frame
+virtual class tb_frame_watch;
+  pure virtual function void frame_run(int ch, int unsigned seq);
+endclass
+
 class tb_track;
   int ch;
   tb_digitizer dig;
@@ -63,6 +68,9 @@ class tb_track;
 
   // Restart waiting for its first new sample
   bit restart_wait = 0;
+
+  // Histogram scoreboard that takes each frame's points as it runs
+  tb_frame_watch watch;
 
   // Histogram scoreboard that takes each frame's points as it runs
   tb_frame_watch watch;
@@ -298,6 +306,7 @@ class tb_track;
           expected[seq] = rec;
           records_expected++;
         end
+        if (watch != null) watch.frame_run(ch, seq);
         if (watch != null) watch.frame_run(ch, seq);
       end
       seq++;
