@@ -678,8 +678,11 @@ Run a test with ``make test-NAME``. The log is in the build folder under
      - Zoom arithmetic, Events
    * - ``top_zoom_disable``
      - A zoomed channel disabled in the middle of its stream and enabled
-       again four times at k = 3, 3, 0 and 6. The restart count after each
-       enable and every record are checked
+       again four times at k = 3, 3, 0 and 6. Then an enable, a disable
+       before any sample and a second enable, once zoomed, where the block
+       must restart once more at the first sample, and once with zoom off,
+       where the second enable takes the waiting restart over. The restart
+       count after each enable and every record are checked
      - Zoom restarts, Disabling a channel
    * - ``top_zoom_capture``
      - An armed zoomed channel fires on the second frame of a set, less
@@ -860,8 +863,11 @@ reading below.
   scoreboard stops the old set where its grid ends and places the new set's
   first input from the time stamp of the set's first record, which the fill
   length F_k ties to one input. The stamp must be that of an input after the
-  old set's last stored sample. The restart's delay is printed but not
-  bounded, because the specification gives no value for it yet.
+  old set's last stored sample, and the inputs before the new set's first
+  must have been taken within Z_k of the old set's last stored sample (9
+  cycles with zoom off) plus 4 cycles. The specification gives no time for
+  the request to reach the zoom unit, and the 4 cycles are those of the
+  enable's takeover rule.
 - A commit that changes a zoom field and is written while a restart waits
   for its first new sample is taken at the frame start of that sample. The
   pending set then ends at its own first sample and gives no frame, and the

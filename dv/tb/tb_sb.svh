@@ -12,6 +12,16 @@ class tb_cfg_event;
   bit restart = 0;
 endclass
 
+// Z_k of the chain latency table, or ZOOM_PASS_LAT with zoom off
+function automatic int zoom_latency_bound(bit [31:0] zoom_cfg);
+  int z[9] = '{9, 145, 184, 255, 422, 749, 1396, 2683, 5250};
+  return zoom_cfg[0] && zoom_cfg[7:4] <= 8 ? z[zoom_cfg[7:4]] : 9;
+endfunction
+
+// Cycles that a restart request may take to reach the zoom unit, which the specification does
+// not give; the enable's takeover rule allows the same four cycles
+localparam int ZOOM_REQUEST_CYCLES = 4;
+
 // A zoom restart as placed by the first record of its new set
 class tb_zoom_restart;
   int unsigned seq;
@@ -20,11 +30,6 @@ class tb_zoom_restart;
   int unsigned lag;
   longint unsigned lag_cycles;
   int unsigned count;
-endclass
-
-// Told of each frame that a track runs, while the model still holds that frame
-virtual class tb_frame_watch;
-  pure virtual function void frame_run(int ch, int unsigned seq);
 endclass
 
 // Told of each frame that a track runs, while the model still holds that frame
@@ -68,9 +73,6 @@ class tb_track;
 
   // Restart waiting for its first new sample
   bit restart_wait = 0;
-
-  // Histogram scoreboard that takes each frame's points as it runs
-  tb_frame_watch watch;
 
   // Histogram scoreboard that takes each frame's points as it runs
   tb_frame_watch watch;
@@ -156,6 +158,19 @@ class tb_track;
     if (!old_done) pull();
   endfunction
 
+  // An enable that found the previous enable's restart still waiting restarts once more after the
+  // first sample, so the first record places the set's first input
+  function void restart_after_enable();
+    restart_wait = 1;
+    old_end = 0;
+    old_done = 1;
+    restart_lo = base + 1;
+    first_new_seq = seq;
+    next_cfg = zoom_cfg;
+    next_freq = zoom_freq;
+    restart_steps = 0;
+  endfunction
+
   // Start the new set at the input that the stamp of record seq points to
   function void resolve(int unsigned rec_seq, bit [63:0] rec_stamp);
     tb_zoom_restart r;
@@ -202,8 +217,15 @@ class tb_track;
       r.first = restart_lo;
     end
     r.lag = r.first - restart_lo;
-    r.lag_cycles = (r.first > 0 && r.first <= dig.taken_at[ch].size()) ?
-        dig.taken_at[ch][r.first-1] - (restart_lo > 0 ? dig.taken_at[ch][restart_lo-1] : 0) : 0;
+    r.lag_cycles = (r.first > restart_lo && restart_lo > 0) ?
+        dig.taken_at[ch][r.first-1] - dig.taken_at[ch][restart_lo-1] : 0;
+
+    // Every input before the restart was taken by the time the old set's last sample reached
+    // the intake and the request reached the zoom unit
+    if (restart_steps == 1)
+      tb_log::check(r.lag_cycles <= zoom_latency_bound(zoom_cfg) + ZOOM_REQUEST_CYCLES, $sformatf(
+                    "ch%0d seq %0d: the new set starts %0d cycles after the old set's last input, bound %0d + %0d",
+                    ch, rec_seq, r.lag_cycles, zoom_latency_bound(zoom_cfg), ZOOM_REQUEST_CYCLES));
     restarts.push_back(r);
 
     // Hold the place of each skipped set's one sample, which no frame or capture of it reads
@@ -306,7 +328,6 @@ class tb_track;
           expected[seq] = rec;
           records_expected++;
         end
-        if (watch != null) watch.frame_run(ch, seq);
         if (watch != null) watch.frame_run(ch, seq);
       end
       seq++;

@@ -404,7 +404,7 @@ class test_zoom_two_commits extends tb_zoom_base;
                    ));
       env.stream(ch, inputs_for(cfg, 1 << s.log2n) + inputs_for(next, 600));
       wait_all_records(ch);
-      // The second commit is taken at the first sample of the zoom-off set, which so has no frame
+      // The second commit is taken at the first sample of the zoom-off set, so that set has no frame
       tb_log::check_eq(env.sb.track[ch].restarts.size(), 1, $sformatf(
                        "zoom_two_commits: k=%0d restarts placed", k));
       if (env.sb.track[ch].restarts.size() != 0)
@@ -504,6 +504,41 @@ class test_zoom_disable extends tb_zoom_base;
       env.disable_channel(ch);
       env.ch_read(ch, C_ZOOM_STATUS, value);
       tb_log::info($sformatf("zoom_disable: ZOOM_STATUS 0x%0h after the disable", value));
+    end
+
+    // Enable, disable before any sample arrives and enable again; the second enable finds the
+    // first one's restart waiting, so the block restarts once more at the first sample
+    begin
+      tb_setup s = zoom_setup(ch, 7, 64, 1);
+      bit [31:0] cfg = zoom_cfg_word(1, 2, 1);
+      int unsigned count_before = env.sb.track[ch].zoom_count;
+      configure_zoom(ch, s, cfg, turn(-0.3));
+      env.disable_channel(ch);
+      configure_zoom(ch, s, cfg, turn(-0.3));
+      env.sb.track[ch].restart_after_enable();
+      env.dig.cfg[ch].period = 1;
+      env.stream(ch, inputs_for(cfg, 500));
+      wait_all_records(ch);
+      tb_log::check_eq(env.sb.track[ch].restarts.size(), 1,
+                       "zoom_disable: restart placed after the quick enable");
+      tb_log::check_eq(env.sb.track[ch].zoom_count, (count_before + 2) % 256,
+                       "zoom_disable: restart count after two enables");
+      check_channel(ch, "quick enable");
+      env.disable_channel(ch);
+    end
+
+    // The same with zoom off, where the second enable takes the waiting restart over
+    begin
+      tb_setup s = zoom_setup(ch, 7, 64, 0);
+      bit [31:0] cfg = zoom_cfg_word(0, 2, 1);
+      configure_zoom(ch, s, cfg, turn(0.1));
+      env.wait_cycles(20);
+      env.disable_channel(ch);
+      configure_zoom(ch, s, cfg, turn(0.1));
+      env.stream(ch, 500);
+      wait_all_records(ch);
+      check_channel(ch, "quick enable with zoom off");
+      env.disable_channel(ch);
     end
   endtask
 endclass
