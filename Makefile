@@ -24,9 +24,13 @@ LONG_TESTS := top_resv_mix3 sched_wrap top_resv_mix2 top_resv_mix4 top_adm_edges
   top_adm_commit_8192 top_resv_isolation_limit
 RUN_ORDER  := $(foreach t,$(LONG_TESTS),$(filter $(t),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS))
 
-# Stage times: each job adds its stage, name, start and end to this file
+# Stage times: each job adds its stage, name, start, end and processor seconds to
+# this file. The builtin times is written to a file, because in a pipe it would
+# run in a subshell that has no children.
 CI_TIMES  = $(BUILD)/ci/times.txt
-ci_note   = mkdir -p $(BUILD)/ci && echo "$(1) $$start $$(date +%s)" >> $(CI_TIMES)
+ci_note   = mkdir -p $(BUILD)/ci && times > $(BUILD)/ci/cpu.$$$$ && \
+  echo "$(1) $$start $$(date +%s) $$(awk 'function s(t) { split(t, p, "m"); return p[1] * 60 + p[2] } \
+  NR == 2 { printf "%.0f", s($$1) + s($$2) }' $(BUILD)/ci/cpu.$$$$)" >> $(CI_TIMES); rm -f $(BUILD)/ci/cpu.$$$$
 CI_JOBS  ?= $(shell nproc)
 
 include dv/coverage/coverage.mk
@@ -40,45 +44,54 @@ FORMAL_PROOFS := $(shell dv/formal/run_formal.sh --list)
 all: lint test elab
 
 # Continuous integration: every job of every stage shares one pool of job slots,
-# the longest first, and the verdicts of the stages follow at the end
+# and the verdicts of the stages follow at the end. The test stage is the runs of
+# the Verilator benches, which also give the coverage.
 ci:
-	@rm -rf $(BUILD)/ci $(BUILD)/test/*.result $(BUILD)/formal/*.result $(BUILD)/formal/*.time
+	@rm -rf $(BUILD)/ci $(BUILD)/test $(BUILD)/formal/*.result $(BUILD)/formal/*.time
 	@$(MAKE) --no-print-directory cov-clean
-	@mkdir -p $(BUILD)/ci
-	@echo "ci: $(words $(TESTS)) tests, $(words $(COV_BENCHES)) coverage benches," \
+	@mkdir -p $(BUILD)/ci $(BUILD)/test
+	@echo "ci: $(words $(TESTS)) tests on $(words $(COV_BENCHES)) Verilator benches," \
 	  "$(words $(FORMAL_PROOFS)) proofs, $(CI_JOBS) jobs at a time"
 	@start=$$(date +%s); $(MAKE) --no-print-directory -k -j$(CI_JOBS) ci-jobs; rc=$$?; \
+	  echo "$$start $$(date +%s)" > $(BUILD)/ci/wall.txt; \
 	  echo "ci: jobs ended after $$(( $$(date +%s) - start )) s, exit $$rc"; echo $$rc > $(BUILD)/ci/jobs.status
 	@$(MAKE) --no-print-directory ci-report
 
-# Make starts the jobs in this order: each coverage bench, which then runs its own
-# tests, the long proofs, the long tests and the mutant runner, which takes at
-# most CI_MUTANT_JOBS slots so that it leaves slots for the coverage runs
+# Make starts the jobs in this order: each bench, which then runs its own tests, the
+# long proofs, the mutant runner, which takes at most CI_MUTANT_JOBS slots so that
+# it leaves slots for the runs, and the rest
 CI_LONG_PROOFS := sched_bound_induct sched_bound_two sched_bound_one agen_n256 seq_n64 persist_update
 CI_MUTANT_JOBS ?= 3
 ci-jobs: $(COV_BENCH_JOBS) $(addprefix formal-,$(filter $(FORMAL_PROOFS),$(CI_LONG_PROOFS))) \
-  $(addprefix test-,$(RUN_ORDER)) ci-mutants $(addprefix formal-,$(FORMAL_PROOFS)) ci-lint ci-elab
+  ci-mutants $(addprefix formal-,$(FORMAL_PROOFS)) ci-lint ci-elab
 
 # Stages of one job: their output goes to a log and their exit status to a file
 ci-lint ci-elab:
 	@start=$$(date +%s); $(MAKE) --no-print-directory $(subst ci-,,$@) > $(BUILD)/ci/$(subst ci-,,$@).log 2>&1; \
 	  echo $$? > $(BUILD)/ci/$(subst ci-,,$@).status; $(call ci_note,$(subst ci-,,$@) $(subst ci-,,$@))
 
+# Each mutant row adds its own line to the stage times
 ci-mutants:
-	+@start=$$(date +%s); python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants \
+	+@python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --times $(CI_TIMES) \
 	  --jobs $(CI_MUTANT_JOBS) $(MUTANT_ARGS) 2>&1 | \
-	  tee $(BUILD)/ci/mutants.log; echo $${PIPESTATUS[0]} > $(BUILD)/ci/mutants.status; \
-	  $(call ci_note,mutants mutants)
+	  tee $(BUILD)/ci/mutants.log; echo $${PIPESTATUS[0]} > $(BUILD)/ci/mutants.status
 
-# Print each stage's verdict and length, the tests last
+# Print each stage's span, its job time and processor time summed with its share of
+# the whole, then the verdicts, the tests last
 ci-report:
 	@status=$$(cat $(BUILD)/ci/jobs.status 2>/dev/null || echo 1); \
-	echo "ci: stage times from the first job's start to the last job's end, and the job time summed"; \
-	awk '{ split($$1, part, "-"); for (k = 0; k < 2; k++) { s = k ? part[1] : $$1; if (k && s == $$1) continue; \
-	  if (!(s in first) || $$3 < first[s]) first[s] = $$3; if ($$4 > last[s]) last[s] = $$4; \
-	  sum[s] += $$4 - $$3; n[s]++ } } \
-	  END { for (s in first) printf "  %-16s %5d s, %6d s in %d jobs\n", s, last[s] - first[s], sum[s], n[s] }' \
-	  $(CI_TIMES) 2>/dev/null | sort; \
+	echo "ci: each stage from its first job's start to its last job's end, and its jobs' time summed"; \
+	awk 'FNR == NR { wall = $$2 - $$1; next } \
+	  { s = $$1; if (!(s in first) || $$3 < first[s]) first[s] = $$3; if ($$4 > last[s]) last[s] = $$4; \
+	    sum[s] += $$4 - $$3; cpu[s] += $$5; n[s]++; total += $$4 - $$3; cputotal += $$5 } \
+	  END { printf "  %-8s %8s %10s %6s %10s %6s %5s\n", "stage", "span s", "job s", "share", "cpu s", "share", "jobs"; \
+	    k = split("lint build test elab mutants formal", order, " "); \
+	    for (s in first) if (index(" lint build test elab mutants formal ", " " s " ") == 0) order[++k] = s; \
+	    for (i = 1; i <= k; i++) { s = order[i]; if (!(s in first)) continue; \
+	      printf "  %-8s %8d %10d %5.1f%% %10d %5.1f%% %5d\n", s, last[s] - first[s], sum[s], \
+	      100 * sum[s] / (total ? total : 1), cpu[s], 100 * cpu[s] / (cputotal ? cputotal : 1), n[s] }; \
+	    printf "ci: wall time %d s, job time summed %d s, processor time summed %d s\n", wall, total, cputotal }' \
+	  $(BUILD)/ci/wall.txt $(CI_TIMES) 2>/dev/null || echo "ci: no stage times"; \
 	for stage in lint elab; do \
 	  if [ "$$(cat $(BUILD)/ci/$$stage.status 2>/dev/null)" = 0 ]; then echo "ci: $$stage passed"; \
 	  else echo "ci: $$stage FAILED, log $(BUILD)/ci/$$stage.log"; tail -n 20 $(BUILD)/ci/$$stage.log; status=1; fi; \

@@ -11,28 +11,35 @@ How it is measured
 
 ``dv/coverage/coverage.mk`` reads the test list from the makefiles of
 ``dv/tests`` and ``dv/units`` and makes a target for each bench, each build
-and each run. Tests that share a top, a file list and C sources share one
-bench, which is built once with ``--coverage-line`` and ``--coverage-user``.
-Each test then runs on its bench with its seed and plusargs, and a file that a
-test writes into the build folder goes to ``build/cov/test/`` instead. The
-three reference model tests are skipped with a printed note, because their
-file lists hold no RTL. Tests listed in ``dv/known_failures.txt`` still run
-and their coverage counts, and the report prints them as known failures. Any
-other failing test, failed build, missing data file, waiver that matches no
-point or unparsed coverage line makes the report fail.
+and each run. Every test runs on the bench of its top, which is built once
+from the union of the file lists and C sources of the tests of that top, so a
+checker that one test binds (for example the scheduler's checkers of
+``frm_sched_sva``) is bound in every test of the bench. Each test then runs on
+its bench with its seed and plusargs, and a file that a test writes into the
+build folder goes to ``build/cov/test/`` instead. The three reference model
+tests run on a bench without RTL and give no coverage, which the report
+prints. Tests listed in ``dv/known_failures.txt`` still run and their
+coverage counts, and the report prints them as known failures. Any other
+failing test, failed build, missing data file, waiver that matches no point,
+unparsed coverage line or missed cover bin that the verification notes do not
+list makes the report fail.
 
 ``dv/coverage/run_coverage.sh`` does the three steps: ``build``, ``run`` and
-``report``. A build verilates the bench, with the generated files joined into
-at most 16 compiles, and compiles it with the job slots of the calling make.
-The two largest benches (``tb_regs_adm`` and ``tb_top``) also get four compile
-jobs of their own, because long runs wait for them. The generated C++ is
-compiled at ``-O1``, and the code that runs only once (construction and
-initial values) at ``-O0``. A bench's target builds it and then runs its
-tests, the long runs of ``LONG_TESTS`` first, with the slots of the calling
-make. ``make coverage`` runs every bench's target with ``JOBS`` slots (the
-core count by default), the two largest first, and then the report. A run is
-stopped after ``COV_RUN_LIMIT`` seconds (3,600 by default) and then fails.
-``make ci`` runs the same targets in its own pool (see :doc:`verification`).
+``report``. A build verilates the bench with ``--coverage-line``,
+``--coverage-user``, ``--assert`` and ``--x-initial unique``, with the
+generated files joined into at most 16 compiles, and compiles it with the job
+slots of the calling make. The generated C++ is compiled at ``-O1``, and the
+code that runs only once (construction and initial values) at ``-O0``. A run
+passes ``+verilator+rand+reset+2`` and the test's seed, so every variable
+without an initial value starts from a value drawn from the seed. The first
+bench, the block's, also gets compile jobs of its own (``COV_OWN_JOBS``, half
+the cores and at most four), because most runs wait for it. A bench's target
+builds it and then runs its tests, the long runs of ``LONG_TESTS`` first,
+with the slots of the calling make. ``make coverage`` runs every bench's
+target with ``JOBS`` slots (the core count by default) and then the report. A
+run is stopped after ``COV_RUN_LIMIT`` seconds (3,600 by default) and then
+fails. ``make ci`` runs the same targets in its own pool, and takes the test
+stage's verdicts from these runs (see :doc:`verification`).
 
 Verilator is kept off the testbench by ``dv/coverage/coverage.vlt``. The data
 files are merged with ``verilator_coverage``, which also writes annotated
@@ -198,8 +205,9 @@ Cover points
 ------------
 
 ``dv/coverage/hth_cov_points.sv`` is bound to ``hth_rtsa`` in the top-level
-build and collects the test plan's cover points that can be seen at the ports.
-The run hit 82 of its 86 bins.
+bench and collects the test plan's cover points that can be seen at the ports.
+It has 86 bins. A bin that no test hits fails the coverage stage, unless it
+is listed with its reason under Cover bins not hit in :doc:`verification`.
 
 .. list-table::
    :header-rows: 1
@@ -207,27 +215,37 @@ The run hit 82 of its 86 bins.
    * - Cover point
      - Collected
    * - Every LOG2N with HOP of N/4, N/2, N and odd
-     - Yes, crossed on each commit. All 28 crosses hit
+     - Yes, crossed on each commit
    * - Every detector, trace mode, window table and raw records
-     - Yes, from the register writes. All hit
+     - Yes, from the register writes
    * - Commit with and without a change of grid, refused commit, restart
-     - Yes. A change of grid and a refused commit were not hit
+     - Yes
    * - AW stalled while W runs ahead, eight bursts outstanding, SLVERR, DECERR
-     - Yes. All hit
+     - Yes
    * - Full ring, record dropped, consumer catching up
      - Only as a non-zero ``RECORD_DROPS`` read and a ``CONS_IDX`` write after
-       it. Both hit
+       it
    * - Reset with a burst, an APB access and a stream beat in flight
-     - Yes. The burst in flight was not hit
+     - Yes
    * - Every ``PSLVERR`` case of the register map
-     - Yes, classified by address. All hit
+     - Yes, classified by address
    * - Trigger fired, not fired again while ``FIRED``, re-armed by a commit
-     - Only a commit after ``STATUS.FIRED`` was read as 1, not hit. Not firing
-       again cannot be seen at the ports
+     - Only a commit after ``STATUS.FIRED`` was read as 1. Not firing again
+       cannot be seen at the ports
 
-Verilator appears to sample these covergroups after the registers of the
-sampling edge have been updated. The missed bins for a change of grid, a
-refused commit, the re-arm and the burst at reset all depend on state that
-changes on that edge, so they may be misses of the collector rather than of
-the tests. Verilator also returns 0 from ``get_coverage()``, so the bins are
-printed one by one and no cover point percentage is given.
+The covergroups have no clocking event of their own. One ``always_ff`` block
+calls each group's ``sample()`` in the clock of its event, so every value is
+read as it was before the edge. With a clocking event, Verilator judged the
+event before the edge but read the values after the registers of that edge
+had been loaded, as its generated code shows. A commit then saw its own new
+grid and cleared fired flag, a refused commit saw ``PSLVERR`` already low, and
+a reset saw its bursts already cleared, so four bins (a change of grid, the
+re-arm after a firing, a refused commit and a burst in flight at reset) were
+never hit, although the tests make all four. With the groups sampled from
+the ``always_ff`` block, runs of ``top_registers``, ``top_reset``,
+``top_commit`` and ``top_trigger`` on the coverage build of ``tb_top`` of
+commit c0d3009, started from zero initial values, hit all four (a refused
+commit 17 times, a change of grid 25 times, a burst in flight at 3 of 3
+resets and the re-arm once). Verilator also returns 0 from
+``get_coverage()``, so the bins are printed one by one and no cover point
+percentage is given.

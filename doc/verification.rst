@@ -801,6 +801,12 @@ the ports (see :doc:`coverage`).
    * - Capture jobs of both detector pipelines at once
      - ``top_capture_jobs``
 
+Cover bins not hit
+~~~~~~~~~~~~~~~~~~
+
+A bin of the port covergroups that no test hits fails the coverage stage
+unless it is listed here with its reason. No bin is listed.
+
 Reading of the specification
 ----------------------------
 
@@ -989,6 +995,13 @@ check's error or its closing line. A build error or a run stopped by the
 wall clock is never a kill, but the testbench's cycle watchdog is. Each test
 log is capped at 256 MiB. For every kill the runner prints the first error
 of each kind, so you can see which check caught the row.
+
+The runner reads the test log while the test runs and stops the test at the
+first error that a check prints (a failed assertion, or a testbench's error at
+a cycle or a time), because every testbench fails a test that has printed
+one. Such a row counts as killed. A row whose test ends on its own is judged
+as above. Each row adds its start, end and processor time to the stage times
+of ``make ci``.
 
 A row whose line has moved is followed to its new place while its text is
 unique, by the runner and by ``dv/mutants/prove_equivalent.sh``. A row whose
@@ -1276,13 +1289,16 @@ tool is installed, installs NumPy and SciPy into ``build/venv`` and calls
 folder.
 
 ``make ci`` runs the six stages below as one set of jobs that share a pool of
-job slots, one a core by default (``CI_JOBS``). Every test, coverage bench,
-coverage run and proof is a job of its own. Lint, elaboration and the mutant
-runner are one job each, and the runner takes a further slot from make's job
-server for every row that it runs beside the first. When every job has ended,
-``make ci`` prints the length of each stage, each stage's verdict, the
-coverage figures and the measured figures of the tests, and closes with the
-test count. It fails when any stage fails.
+job slots, one a core by default (``CI_JOBS``). Each Verilator bench is one
+job, which builds the bench and then runs its tests, each run in a slot of
+its own. Every proof is a job, lint and elaboration are one job each, and the
+mutant runner takes one slot for every row that it runs, at most
+``CI_MUTANT_JOBS`` (3) at a time. When every job has ended, ``make ci``
+prints a table of the stages with each stage's span, its job time and its
+processor time summed and their shares of the whole, then the wall time and
+the summed job and processor time of the run. The verdicts of the stages, the
+coverage figures and the measured figures of the tests follow, and the test
+count closes the run. It fails when any stage fails.
 
 .. list-table::
    :header-rows: 1
@@ -1293,154 +1309,95 @@ test count. It fails when any stage fails.
    * - Lint
      - Verilator and slang on ``rtl/hth_rtsa.f``
      - Any error or warning
+   * - Build
+     - One Verilator bench for each testbench top
+     - A bench that does not build, which fails all of its tests
    * - Tests
-     - Every test of ``dv/units/*/tests.mk`` and ``dv/tests/tests.mk`` in the
-       simulator
+     - Every test of ``dv/units/*/tests.mk`` and ``dv/tests/tests.mk``, run once
+       on its bench
      - A test that fails or leaves no result, unless
        ``dv/known_failures.txt`` lists it
+   * - Coverage
+     - The data of every run whose file list holds RTL, merged
+     - A run with no data, a waiver that matches no point, an unparsed line,
+       a figure below 90 %, a cover bin missed that `Cover bins not hit`_
+       does not list
    * - Elaboration
      - The whole block, as for synthesis
      - A latch, a loop, or an undriven or multiply driven net
    * - Mutants
-     - Every row of ``dv/mutants/mutants.tsv`` on a copy of the design
+     - Every row of ``dv/mutants/mutants.tsv`` on a copy of the design, in the
+       simulator
      - A survivor that is not proved equivalent, waived or listed as a test
        gap, a row that does not build, a row whose line is gone
-   * - Coverage
-     - Every distinct bench built once in Verilator, then every test on its
-       bench
-     - A failed build, a failing run unless it is a known failure, a run with
-       no data, a waiver that matches no point, an unparsed line, a figure
-       below 90 %
    * - Formal
      - Every proof of ``dv/formal/run_formal.sh``
      - A proof that fails, errors, times out or ends undecided, a task of a
        ``.sby`` file that the list leaves out
 
-A new test is picked up from its ``tests.mk`` entry by the test and coverage
-stages, and a new bench by the coverage stage. A new proof needs its line in
-the list of ``dv/formal/run_formal.sh``, and the formal stage fails until it
-has one.
+A new test is picked up from its ``tests.mk`` entry, and a new testbench top
+gets a bench of its own. Tests of one top share one bench, built from the
+union of their file lists, so a checker that one test binds runs in every
+test of that bench (the scheduler's, the DMA's and the sequencer's checkers
+of the ``frm_*_sva`` tests). A new proof needs its line in the list of
+``dv/formal/run_formal.sh``, and the formal stage fails until it has one.
 
-Each coverage bench is one job, which builds the bench and then runs its
-tests, the longest first, taking further slots from the pool. The jobs start
-in this order: the coverage benches, the six longest proofs, the tests in the
-simulator, the longest first (``LONG_TESTS`` in the Makefile), the mutant
-runner, and the other proofs, lint and elaboration. Make starts the jobs of its
-list in order, but it leaves a job whose prerequisites are still running until
-it has started every job of the list, so no job of the list depends on
-another. The two largest benches (``tb_regs_adm`` and ``tb_top``) compile with
-four jobs of their own beside the shared slots, because long runs wait for
-them, and the mutant runner takes at most three slots (``CI_MUTANT_JOBS``), so
-that it leaves slots for the coverage runs. A test whose run in Verilator
-takes more than about two minutes belongs in ``LONG_TESTS``.
+The jobs start in this order: the benches, in the order of their first test
+in the run order (``LONG_TESTS`` in the Makefile, then the test lists), the
+six longest proofs, the mutant runner, and the other proofs, lint and
+elaboration. Make starts the jobs of its list in order, but it leaves a job
+whose prerequisites are still running until it has started every job of the
+list, so no job of the list depends on another, and each bench's runs are
+made by the bench's own job after its build. The block's bench ``tb_top`` is
+first and compiles with compile jobs of its own beside the shared slots
+(``COV_OWN_JOBS``, half the cores and at most four), because most runs wait
+for it. A test whose run takes more than about two minutes belongs in
+``LONG_TESTS``.
 
-Simulators
-~~~~~~~~~~
+Verilator runs
+~~~~~~~~~~~~~~
 
-The test stage runs in the simulator, and the coverage stage runs every test
-again in Verilator. The simulator runs the testbench in four states and the
-unit or block under test in two, started from random values drawn from the
-test's seed. Verilator runs everything in two states from zero, and counts the
-lines and branches that the simulator does not count. If the tests ran only in
-Verilator, the testbenches' checks for unknown values could never fail (for
-example the SQNR test's check that its stimulus file is complete), and every
-test would start the block from the same state. Every test therefore runs in
-both, and a failure in either fails CI unless ``dv/known_failures.txt`` lists the
-test. The simulator's run is the shorter: ``top_resv_mix3``, the longest run
-in Verilator (1,156 s in the coverage run on 2350d72), took 539 s in the
-simulator on a machine that was loaded about twice as heavily.
+The test stage runs in Verilator, on the same build that gives the coverage,
+so each test runs once in CI. Each bench is built with ``--assert`` and
+``--x-initial unique``, and each run gets ``+verilator+rand+reset+2`` with the
+test's seed, so every four-state variable of the block and the testbench
+that has no initial value starts from a value drawn from the seed, and the
+tests still start the block from random state. The generated C++ is compiled
+at ``-O1`` and its construction code at ``-O0``. Built by hand with the
+commands of ``dv/coverage/run_coverage.sh`` on commit c0d3009, ``tb_top`` took
+332 s of processor time to compile at ``-O1`` and 580 s at ``-O2``, and the
+``-O2`` build ran ``top_commit`` in 10.3 s against 8.0 s and 9.0 s, so
+``-O2`` was not taken. No trace is written.
+
+A profile of a whole run of ``top_commit`` and of 45 s of ``top_resv_mix3``
+(``perf record`` on the Verilator build) put about 80 % of the processor time
+in the evaluation of the block and Verilator's scheduling, about 15 % in the
+testbench's processes with their coroutines and memory allocation, and 6 % in
+the checks of assertion control that Verilator makes at every concurrent
+assertion. The C model and the turn-order checker, which the testbench calls
+every clock, took under 0.5 %, so no testbench change would shorten the runs
+by much, and none was made.
+
+Verilator is two-state. The testbenches' checks for unknown values (for
+example the SQNR test's check that its stimulus file is complete) can
+therefore not fail in CI. They still run in the simulator, which runs the
+testbench in four states, with ``make test`` and ``make test-NAME``. The
+simulator's run of a test is the shorter: ``top_registers`` built and ran in
+4 s in the simulator.
 
 Stage times
 ~~~~~~~~~~~
 
-The table gives each stage run alone with ``BUILD=build/ci`` on 8 cores that
-other jobs loaded to a load average of 10 to 40, so every time is
-longer than it would be on an idle machine. ``make ci`` prints the same
-figures for its own run: each stage's span from the first job's start to the
-last job's end, and its job time summed.
+``make ci`` prints its own figures at the end of every run: each stage's span
+from its first job's start to its last job's end, its job time summed (the
+wall time of each job) and its processor time summed, each with its share
+of the whole, and then the wall time and both sums of the run.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Command
-     - Commit
-     - Time
-   * - Lint
-     - ``make lint``
-     - 2ef8e59
-     - 97 s
-   * - Elaboration
-     - ``make elab``
-     - 2ef8e59
-     - 11 s
-   * - Formal
-     - ``make formal`` (``JOBS`` = 4)
-     - 2ef8e59
-     - 25 minutes, with ``sched_bound_two`` stopped at its earlier limit
-       (see :doc:`formal`)
-   * - Coverage, script of 2350d72
-     - ``make coverage``
-     - 2350d72
-     - 52 minutes: 20 building 17 benches two at a time, then 31 running
-       105 tests in list order
-   * - Coverage
-     - ``make coverage``
-     - 2ef8e59
-     - Stopped after 47 minutes at a load average of 30 to 40, with 18 of its
-       19 benches built (``tb_regs_adm`` was still compiling) and 63 of 130
-       tests run
-
-The test and mutant stages were not run alone. The whole of ``.ci/run`` was
-run once on a clean clone of c0d3009 with an empty home folder, on 8 cores
-with unit layouts running beside it for its first 40 minutes, and it passed in 59
-minutes (3,520 s of jobs). ``make ci`` printed these spans:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Span (s)
-     - Job time summed (s)
-     - Jobs
-   * - Coverage, builds and runs
-     - 2,774
-     - 16,031
-     - 157
-   * - Coverage builds
-     - 1,776
-     - 4,352
-     - 19
-   * - Coverage runs
-     - 2,669
-     - 11,679
-     - 138
-   * - Formal
-     - 1,380
-     - 3,269
-     - 34
-   * - Tests
-     - 1,040
-     - 4,032
-     - 141
-   * - Mutants
-     - 654
-     - 654
-     - 1
-   * - Lint
-     - 18
-     - 18
-     - 1
-   * - Elaboration
-     - 2
-     - 2
-     - 1
-
-That run is over the 45 minutes aimed at, and the known issues list it.
-
-The coverage run of the earlier script built its 17 benches two at a time
-with four compile jobs each before it ran any test, and it ran the tests in
-list order, so that the reserved mixes started last. In the run on 2ef8e59
-every run was a job of its own that depended on its bench. Make left the long
-runs until it had started the short ones, so none of them had started when the
-run was stopped. Each bench now runs its own tests after its build.
+The layout before this one ran every test twice, once in the simulator and
+once in the coverage build. ``.ci/run`` on a clean clone of c0d3009, on 8
+cores with unit layouts beside it for its first 40 minutes, took 59 minutes
+(3,520 s) with about 25,000 s of jobs summed: coverage builds 4,352 s,
+coverage runs 11,679 s, tests in the simulator 4,032 s, proofs 3,269 s and
+mutants about 2,000 s. CI allows 120 minutes and may run on 2 cores, so the
+aim is at most 30 minutes on 8 cores and at most about 9,000 s of jobs
+summed.

@@ -97,11 +97,39 @@ def waived_lines(waiver, source):
     return lines
 
 
+# Read the missed cover bins that the verification notes list, each with its reason
+def read_listed_bins(path, heading="Cover bins not hit"):
+    lines = Path(path).read_text().splitlines() + [""]
+    if heading not in lines:
+        fail(f"{path}: no section '{heading}'")
+    start = lines.index(heading) + 2
+    underline = re.compile(r"[-=~^]{3,}")
+    listed = {}
+    name = None
+    for number in range(start, len(lines) - 1):
+        text = lines[number]
+        # Stop at the next heading
+        if text.strip() and underline.fullmatch(lines[number + 1].strip()):
+            break
+        match = re.match(r"\s*\* - ``([\w.]+)``\s*$", text)
+        if match:
+            name = match.group(1)
+            continue
+        match = re.match(r"\s+- (\S.*)$", text)
+        if match and name:
+            listed[name] = match.group(1)
+            name = None
+    if name:
+        fail(f"{path}: listed bin {name} has no reason")
+    return listed
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("merged")
     parser.add_argument("waivers")
     parser.add_argument("--uncovered", required=True)
+    parser.add_argument("--bins-listed", required=True)
     args = parser.parse_args()
 
     points = read_points(args.merged)
@@ -210,16 +238,30 @@ def main():
     Path(args.uncovered).write_text("\n".join(missed) + "\n")
     print(f"uncovered lines and branches: {args.uncovered} ({len(missed)} entries)")
 
-    # Print the covergroup bins
+    # Print the covergroup bins; a missed bin fails unless the notes list it
+    listed = read_listed_bins(args.bins_listed)
+    bins_failed = False
     if user:
         hit_bins = sum(1 for count in user.values() if count)
         print(f"covergroup bins: {hit_bins} of {len(user)} hit")
         for name, count in user.items():
-            print(f"  {name}: {count}{'' if count else '  MISSED'}")
+            if count:
+                note = "  (listed as not hit, take it off the list)" if name in listed else ""
+            elif name in listed:
+                note = "  MISSED, listed in the verification notes"
+            else:
+                note = "  MISSED"
+                bins_failed = True
+            print(f"  {name}: {count}{note}")
+        for name in sorted(set(listed) - set(user)):
+            print(f"coverage: ERROR listed bin {name} is not a bin of any covergroup")
+            bins_failed = True
 
     print(f"RESULT coverage_line {line_pct:.2f} % (target >= {TARGET:.0f})")
     print(f"RESULT coverage_branch {branch_pct:.2f} % (target >= {TARGET:.0f})")
-    return 0 if line_pct >= TARGET and branch_pct >= TARGET else 1
+    if bins_failed:
+        print("coverage: a cover bin was missed that the verification notes do not list")
+    return 0 if line_pct >= TARGET and branch_pct >= TARGET and not bins_failed else 1
 
 
 if __name__ == "__main__":

@@ -171,8 +171,7 @@ module hth_cov_points
   assign restart_taken = i_pwdata[2] && !o_pslverr;
 
   // Grid and detector settings taken by a commit
-  covergroup cg_commit @(posedge i_clk iff (apb_write_ok && channel_access && offset == OFS_CTRL
-                                          && i_pwdata[1]));
+  covergroup cg_commit;
     cp_log2n: coverpoint shadow_log2n[channel] {bins log2n[] = {[6 : 12]};}
     cp_hop: coverpoint hop_kind {
       bins quarter = {HOP_QUARTER};
@@ -186,24 +185,24 @@ module hth_cov_points
   endgroup
 
   // Detector, trace mode, window table and raw records written
-  covergroup cg_detector @(posedge i_clk iff (apb_write_ok && channel_access && offset == OFS_DET_CFG));
+  covergroup cg_detector;
     cp_detector: coverpoint i_pwdata[5:4] {bins detector[] = {[0 : 2]};}
     cp_trace_mode: coverpoint i_pwdata[10:8] {bins mode[] = {[0 : 4]};}
   endgroup
 
-  covergroup cg_fft_cfg @(posedge i_clk iff (apb_write_ok && channel_access && offset == OFS_FFT_CFG));
+  covergroup cg_fft_cfg;
     cp_raw: coverpoint i_pwdata[4] {bins trace = {1'b0}; bins raw = {1'b1};}
     cp_table: coverpoint i_pwdata[9:8] {bins table_index[] = {[0 : 3]};}
   endgroup
 
   // Refused and restarting control writes
-  covergroup cg_ctrl @(posedge i_clk iff (apb_done && i_pwrite && channel_access && offset == OFS_CTRL));
+  covergroup cg_ctrl;
     cp_commit: coverpoint commit_refused {bins refused = {1'b1};}
     cp_restart: coverpoint restart_taken {bins restart = {1'b1};}
   endgroup
 
   // Every kind of PSLVERR
-  covergroup cg_pslverr @(posedge i_clk iff (apb_done && o_pslverr));
+  covergroup cg_pslverr;
     cp_kind: coverpoint err_kind {
       bins unmapped = {ERR_UNMAPPED};
       bins static_field = {ERR_STATIC};
@@ -217,7 +216,7 @@ module hth_cov_points
   endgroup
 
   // AXI write channel
-  covergroup cg_axi @(posedge i_clk iff i_rst_n);
+  covergroup cg_axi;
     cp_outstanding: coverpoint outstanding {bins depth[] = {[0 : 8]};}
     cp_aw_stalled_w_ahead: coverpoint {
       o_m_awvalid && !i_m_awready && w_ahead > 0
@@ -231,14 +230,14 @@ module hth_cov_points
     }
   endgroup
 
-  covergroup cg_bresp @(posedge i_clk iff (i_rst_n && b_done));
+  covergroup cg_bresp;
     cp_resp: coverpoint i_m_bresp {
       bins okay = {2'b00}; bins slverr = {2'b10}; bins decerr = {2'b11};
     }
   endgroup
 
   // Ring full and the consumer catching up
-  covergroup cg_ring @(posedge i_clk iff (apb_done && channel_access && !o_pslverr));
+  covergroup cg_ring;
     cp_drop_read: coverpoint {
       !i_pwrite && offset == OFS_RECORD_DROPS && o_prdata != '0
     } {
@@ -252,7 +251,7 @@ module hth_cov_points
   endgroup
 
   // Transfers in flight at reset
-  covergroup cg_reset @(posedge i_clk iff (rst_n_r && !i_rst_n));
+  covergroup cg_reset;
     cp_burst: coverpoint burst_in_flight {bins in_flight = {1'b1};}
     cp_apb: coverpoint i_psel {bins in_flight = {1'b1};}
     cp_stream: coverpoint i_s_tvalid {bins in_flight = {1'b1};}
@@ -267,6 +266,22 @@ module hth_cov_points
   cg_bresp cg_bresp_inst = new();
   cg_ring cg_ring_inst = new();
   cg_reset cg_reset_inst = new();
+
+  // Sample each group in the clock of its event. A group's own clocking event was
+  // sampled by Verilator after the registers of that edge had been loaded, so a
+  // commit saw its new grid, a refused commit its cleared PSLVERR and a reset its
+  // cleared bursts. An always_ff block reads every value as it was before the edge.
+  always_ff @(posedge i_clk) begin
+    if (apb_write_ok && channel_access && offset == OFS_CTRL && i_pwdata[1]) cg_commit_inst.sample();
+    if (apb_write_ok && channel_access && offset == OFS_DET_CFG) cg_detector_inst.sample();
+    if (apb_write_ok && channel_access && offset == OFS_FFT_CFG) cg_fft_cfg_inst.sample();
+    if (apb_done && i_pwrite && channel_access && offset == OFS_CTRL) cg_ctrl_inst.sample();
+    if (apb_done && o_pslverr) cg_pslverr_inst.sample();
+    if (i_rst_n) cg_axi_inst.sample();
+    if (i_rst_n && b_done) cg_bresp_inst.sample();
+    if (apb_done && channel_access && !o_pslverr) cg_ring_inst.sample();
+    if (rst_n_r && !i_rst_n) cg_reset_inst.sample();
+  end
 
 endmodule
 

@@ -1,16 +1,16 @@
 #!/bin/bash
-# Line and branch coverage of the RTL in Verilator
+# Verilator builds, runs and coverage report
 #
 # usage: run_coverage.sh build BENCH TOP FILES C_FILES
 #        run_coverage.sh run TEST BENCH TOP SEED PLUSARGS
 #        run_coverage.sh report TESTS SKIPPED
-# make coverage calls these steps (dv/coverage/coverage.mk).
 
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 out=${COV_OUT:-build/cov}
 run_limit=${COV_RUN_LIMIT:-3600}
 waivers=dv/coverage/waivers.txt
+bins_listed=doc/verification.rst
 
 need() {
   for tool in "$@"; do
@@ -18,7 +18,8 @@ need() {
   done
 }
 
-# Verilate a bench, then compile it with the jobs of the calling make
+# Verilate a bench with coverage, assertions and random initial values, then
+# compile it with the jobs of the calling make
 build() {
   local bench=$1 top=$2 files=$3 csrc=$4
   local dir=$out/build/$bench start status
@@ -28,12 +29,10 @@ build() {
   start=$(date +%s)
   echo "coverage: building $bench ($top)"
 
-  # Join the generated files into at most 16 compiles. By default Verilator joins
-  # them into one a build job, and with four jobs the largest of tb_regs_adm took
-  # 7 minutes alone. One compile a file is no better for tb_top, whose 400 files
-  # would each load its precompiled header of 127 MB.
+  # Join the generated files into at most 16 compiles, because one compile a file
+  # would load the precompiled header of tb_top (over 100 MB) 400 times
   # shellcheck disable=SC2086
-  verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  verilator --cc --exe --main --timing --assert --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     --coverage-line --coverage-user --output-groups 16 --top-module "$top" -Mdir "$dir" \
     dv/coverage/coverage.vlt $files $csrc -CFLAGS "-I$PWD/dv/model" > "$dir/build.log" 2>&1
   status=$?
@@ -42,7 +41,7 @@ build() {
   # the calling make, else with one job a core. The code that runs once
   # (construction and initial values) is compiled without optimization.
   if [ $status -eq 0 ]; then
-    local opt=(OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0)
+    local opt=(OPT_FAST="${COV_OPT_FAST:--O1}" OPT_GLOBAL="${COV_OPT_GLOBAL:--O1}" OPT_SLOW=-O0)
     if [ -n "${COV_BUILD_JOBS:-}" ]; then
       MAKEFLAGS= make -C "$dir" -j "$COV_BUILD_JOBS" -f "V$top.mk" "${opt[@]}" >> "$dir/build.log" 2>&1
     elif [[ "${MAKEFLAGS:-}" == *jobserver* ]]; then
@@ -61,25 +60,34 @@ build() {
   return 1
 }
 
-# Run one test on its bench and write its verdict
+# Run one test on its bench from random initial values drawn from its seed, and
+# write its verdict. With TEST_OUT set, also write NAME.result and NAME.log there
+# for the test report.
 run() {
   local name=$1 bench=$2 top=$3 seed=$4 plusargs=$5
   local log=$out/run/$name.log start rc verdict
   mkdir -p "$out/run" "$out/dat" "$out/test"
   rm -f "$out/run/$name.verdict" "$out/dat/$name.dat"
+  echo "test $name: running on $bench"
   start=$(date +%s)
   # shellcheck disable=SC2086
-  timeout "$run_limit" "$out/build/$bench/V$top" +verilator+seed+"$seed" $plusargs \
-    +verilator+coverage+file+"$out/dat/$name.dat" > "$log" 2>&1
+  timeout "$run_limit" "$out/build/$bench/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    $plusargs +verilator+coverage+file+"$out/dat/$name.dat" > "$log" 2>&1
   rc=$?
   verdict=PASS
   if [ $rc -ne 0 ] || ! grep -q '^TEST PASSED' "$log" || grep -q '^TEST FAILED' "$log"; then
     verdict="FAIL (exit $rc)"
   fi
   [ $rc -eq 124 ] && verdict="FAIL (stopped after $run_limit s)"
-  [ -s "$out/dat/$name.dat" ] || verdict="$verdict, no coverage data"
   echo "$name|$verdict" > "$out/run/$name.verdict"
-  echo "coverage: ran $name in $(($(date +%s) - start)) s: $verdict"
+  if [ -n "${TEST_OUT:-}" ]; then
+    mkdir -p "$TEST_OUT"
+    cp "$log" "$TEST_OUT/$name.log"
+    if [ "$verdict" = PASS ]; then echo pass; else echo fail; fi > "$TEST_OUT/$name.result"
+  fi
+  echo "test $name: $verdict ($(($(date +%s) - start)) s)"
+  [ "$verdict" = PASS ] || tail -n 10 "$log"
+  grep '^RESULT ' "$log"
   return 0
 }
 
@@ -90,15 +98,19 @@ report() {
   [ -f "$waivers" ] || { echo "coverage: ERROR missing $waivers"; exit 1; }
   known=" $(sed -e 's/#.*//' dv/known_failures.txt 2> /dev/null | xargs) "
   for name in $skipped; do
-    echo "coverage: skipped $name, its file list holds no RTL"
+    echo "coverage: no coverage from $name, its file list holds no RTL"
   done
 
   for name in $tests; do
     count=$((count + 1))
     verdict=$(cut -d'|' -f2 "$out/run/$name.verdict" 2> /dev/null || echo "FAIL (no verdict)")
+    if [ ! -s "$out/dat/$name.dat" ]; then
+      echo "coverage: ERROR $name: no coverage data"
+      status=1
+    fi
     case "$verdict" in
       PASS) ;;
-      *"no coverage data"* | *"no verdict"*)
+      *"no verdict"*)
         echo "coverage: ERROR $name: $verdict"
         status=1
         ;;
@@ -127,11 +139,12 @@ report() {
     > "$out/annotate.log" 2>&1 || { echo "coverage: ERROR annotation failed, log $out/annotate.log"; exit 1; }
   echo "coverage: merged ${#dats[@]} data files of $count tests into $out/merged.dat"
 
-  python3 dv/coverage/cov_report.py "$out/merged.dat" "$waivers" --uncovered "$out/uncovered.txt" |
+  python3 dv/coverage/cov_report.py "$out/merged.dat" "$waivers" --uncovered "$out/uncovered.txt" \
+    --bins-listed "$bins_listed" |
     tee "$out/report.txt"
   result=${PIPESTATUS[0]}
   [ "$result" -eq 2 ] && { echo "coverage: ERROR the figures could not be computed"; exit 1; }
-  [ "$result" -ne 0 ] && { echo "coverage: a figure is below the target"; status=1; }
+  [ "$result" -ne 0 ] && { echo "coverage: a figure is below the target or a cover bin was missed"; status=1; }
   echo "coverage: done, exit $status"
   exit $status
 }

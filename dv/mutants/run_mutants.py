@@ -32,6 +32,13 @@ EXCERPT_BYTES = 65536
 # figure, a failed assertion's time and scope, or a testbench error at a cycle
 RAN = re.compile(r"^TEST |^RESULT |^\s*Time: \d+\s+Scope:|^ERROR (at )?cycle \d+", re.MULTILINE)
 
+# A check's error printed by a running simulation: a failed assertion, a unit
+# testbench's error at a cycle, or the top-level testbench's error at a time. Every
+# testbench fails a test that printed one, so the runner stops the test there.
+CHECK_ERROR = re.compile(
+    r"^\s*Time: \d+\s+Scope:|^ERROR (at )?cycle \d+|^\[[^\]]*\d[^\]]*\] ERROR ", re.MULTILINE)
+POLL_SECONDS = 1.0
+
 
 def read_list(path):
     if not path.exists():
@@ -101,10 +108,59 @@ class JobSlots:
             os.write(self.write_fd, token)
 
 
-def run(cmd, cwd, log, env=None):
+def run(cmd, cwd, log, env=None, watch=None):
+    """Run a command; return its exit status, processor seconds and whether it was
+    stopped at a check's error in the file watch."""
     with open(log, "w") as handle:
-        return subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                              env=env).returncode
+        child = subprocess.Popen(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                 env=env, start_new_session=True)
+        stopped = False
+        seen = 0
+        while watch is not None:
+            try:
+                pid, status, usage = os.wait4(child.pid, os.WNOHANG)
+            except ChildProcessError:
+                break
+            if pid:
+                child.returncode = os.waitstatus_to_exitcode(status)
+                return child.returncode, usage.ru_utime + usage.ru_stime, False
+            time.sleep(POLL_SECONDS)
+
+            # Read only what the test added since the last look
+            if watch.exists():
+                with watch.open("rb") as test_log:
+                    test_log.seek(seen)
+                    added = test_log.read()
+                added = added[: added.rfind(b"\n") + 1]
+                seen += len(added)
+                if CHECK_ERROR.search(added.decode(errors="replace")):
+                    stopped = True
+                    break
+
+        # Count the processor time of the whole group before it is stopped, because
+        # the stopped simulator is never waited for by this process
+        group_cpu = group_seconds(child.pid) if stopped else 0.0
+        if stopped:
+            os.killpg(child.pid, 15)
+        _, status, usage = os.wait4(child.pid, 0)
+        child.returncode = os.waitstatus_to_exitcode(status)
+        return child.returncode, max(group_cpu, usage.ru_utime + usage.ru_stime), stopped
+
+
+def group_seconds(group):
+    """Processor seconds of the live processes of a process group and of their
+    finished children."""
+    tick = os.sysconf("SC_CLK_TCK")
+    total = 0
+    for stat in pathlib.Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        # Fields after the name: the group is the third, utime to cstime the 12th to 15th
+        if int(fields[2]) == group:
+            total += sum(int(value) for value in fields[11:15])
+    return total / tick
 
 
 def excerpt(path):
@@ -167,7 +223,7 @@ def apply_row(row, build, equivalent, slots):
         if len(matches) != 1:
             notes.append(f"mutant {row['id']}: FAIL, the old text of "
                          f"{row['file']}:{row['line']} is gone")
-            return "stale", notes, False, 0.0, None, []
+            return "stale", notes, False, 0.0, None, [], None
         index = matches[0]
         notes.append(f"mutant {row['id']}: line moved from {row['line']} to {index + 1}")
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
@@ -175,17 +231,22 @@ def apply_row(row, build, equivalent, slots):
     target.write_text("".join(lines))
 
     log = build / f"{row['id']}.log"
+    begin = time.time()
     start = time.monotonic()
-    make = f"ulimit -f {LOG_LIMIT_KIB}; exec make --no-print-directory test-{row['test']} BUILD=build"
-    run(["bash", "-c", make], work, log)
-    seconds = time.monotonic() - start
     result = work / "build" / "test" / f"{row['test']}.result"
     test_log = work / "build" / "test" / f"{row['test']}.log"
+    make = f"ulimit -f {LOG_LIMIT_KIB}; exec make --no-print-directory test-{row['test']} BUILD=build"
+    _, cpu, stopped = run(["bash", "-c", make], work, log, watch=test_log)
+    seconds = time.monotonic() - start
     text = excerpt(test_log)
-    started = RAN.search(text) is not None
+    started = RAN.search(text) is not None or stopped
     if test_log.exists() and test_log.stat().st_size >= LOG_LIMIT_KIB * 1024:
         notes.append(f"mutant {row['id']}: test log stopped at its limit of {LOG_LIMIT_KIB} KiB")
-    status = result.read_text().strip() if result.exists() else "missing"
+    if stopped:
+        status = "fail"
+        notes.append(f"mutant {row['id']}: test stopped at its first error after {seconds:.0f} s")
+    else:
+        status = result.read_text().strip() if result.exists() else "missing"
 
     # Keep the two ends of the test log and drop the copy
     (build / f"{row['id']}.test.log").write_text(text)
@@ -199,12 +260,14 @@ def apply_row(row, build, equivalent, slots):
         spare = slots.take_spare(3)
         env = dict(os.environ, EQY_JOBS=str(1 + len(spare))) if slots.shared else None
         try:
-            proof = run([str(PROVE), row["id"], str(build / "eqy")], ROOT,
-                        build / f"{row['id']}.eqy.log", env)
+            proof, proof_cpu, _ = run([str(PROVE), row["id"], str(build / "eqy")], ROOT,
+                                      build / f"{row['id']}.eqy.log", env)
+            cpu += proof_cpu
         finally:
             for token in spare:
                 slots.give(token)
-    return status, notes, started, seconds, proof, errors
+    times = (begin, time.time(), cpu)
+    return status, notes, started, seconds, proof, errors, times
 
 
 def run_row(row, build, equivalent, slots):
@@ -219,6 +282,8 @@ def run_row(row, build, equivalent, slots):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--times", help="file to which each row adds its stage, id, start, end "
+                        "and processor seconds")
     parser.add_argument("--only", help="comma-separated row ids to run, such as M05,M48")
     parser.add_argument("--jobs", type=int,
                         default=int(os.environ.get("JOBS") or os.cpu_count() or 1),
@@ -274,7 +339,10 @@ def main():
         futures = {pool.submit(run_row, row, build, equivalent, slots): row for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            status, notes, started, seconds, proof, errors = future.result()
+            status, notes, started, seconds, proof, errors, times = future.result()
+            if args.times and times:
+                with open(args.times, "a") as handle:
+                    handle.write(f"mutants {row['id']} {times[0]:.0f} {times[1]:.0f} {times[2]:.0f}\n")
             for note in notes:
                 print(note, flush=True)
             if status == "stale":

@@ -127,7 +127,7 @@ localparam int EV_HIST_DONE = 11;
 localparam int EV_HIST_DROP = 12;
 localparam int EV_HIST_SKIP = 13;
 localparam int EV_HIST_FREE = 14;
-localparam int EV_ALL_COUNT = 15;
+localparam int EV_ALL_COUNT = 16;
 
 function automatic bit [31:0] hist_cfg_word(bit en, int log2r, int step, int floor);
   return 32'(en) | ((32'(log2r) & 32'hF) << 4) | ((32'(step) & 32'hF) << 8) |
@@ -146,6 +146,10 @@ localparam bit [7:0] C_ZOOM_SATS = 8'hB0;
 localparam bit [7:0] C_ZOOM_STATUS = 8'hB4;
 
 localparam int EV_ZOOM_SAT = 15;
+
+// A pass-through sample taken at edge T is offered to the intake in the cycle
+// that begins at edge T + ZOOM_PASS_LAT, so the intake takes it one edge later.
+localparam int ZOOM_PASS_LAT = 9;
 
 function automatic bit [31:0] zoom_cfg_word(bit en, int log2d, int gain);
   return 32'(en) | ((32'(log2d) & 32'hF) << 4) | ((32'(gain) & 32'h7) << 8);
