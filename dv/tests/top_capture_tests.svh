@@ -1300,8 +1300,12 @@ class test_capture_overflow extends tb_capture_test;
                     4000 * chunks
                     ));
     end
+
+    // Count the drops of 1000 samples once each has left the zoom unit's pass-through
+    env.wait_cycles(ZOOM_PASS_LAT + 1);
     env.read_counter(ch, C_SAMPLE_DROPS, drops_before);
     env.stream(ch, 1000);
+    env.wait_cycles(ZOOM_PASS_LAT + 1);
     env.read_counter(ch, C_SAMPLE_DROPS, drops_after);
     begin
       bit [31:0] counts [5];
