@@ -144,7 +144,6 @@ module hth_zoom
   end
 
   // Mixer and the lane beside it
-  logic                 lane_in_valid;
   logic   [MIX_LAT-1:0] lane_valid_r;
   lane_t  [MIX_LAT-1:0] lane_r;
   lane_t                in_lane;
@@ -176,13 +175,11 @@ module hth_zoom
   );
 
   // Drop the chain samples of a restarted channel; the lane's other samples keep their slot
-  assign lane_in_valid = in_valid_r;
-
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       lane_valid_r <= '0;
     end else begin
-      lane_valid_r[0] <= lane_in_valid;
+      lane_valid_r[0] <= in_valid_r;
       for (int s = 1; s < MIX_LAT; s++) begin
         lane_valid_r[s] <= lane_valid_r[s-1] &&
             !(lane_r[s-1].route == ROUTE_CHAIN && squash[lane_r[s-1].ch]);
