@@ -682,7 +682,13 @@ package tb_tests;
           C_TRIGGERS,
           C_FRAMES,
           C_PROD_IDX,
-          C_CONS_IDX
+          C_CONS_IDX,
+          C_ZOOM_CFG,
+          C_ZOOM_FREQ,
+          C_ZOOM_COMMITTED,
+          8'hAC,
+          C_ZOOM_SATS,
+          C_ZOOM_STATUS
       };
       foreach (offsets[i]) begin
         bit [31:0] expected = 0;
@@ -765,7 +771,7 @@ package tb_tests;
       // Check the read-write fields
       tb_log::info("registers: read-write fields and strobes");
       for (int ch = 0; ch < 8; ch += 3) begin
-        check_rw(ch, C_IRQ_EN, 32'h0000_7FFF, "IRQ_EN");
+        check_rw(ch, C_IRQ_EN, 32'h0000_FFFF, "IRQ_EN");
         check_rw(ch, C_FS_PART, 32'h0000_7F3F, "FS_PART");
         check_rw(ch, C_TR_PART, 32'h3FFF_1FFF, "TR_PART");
         check_rw(ch, C_RING_BASE, 32'hFFFF_FFFF, "RING_BASE");
@@ -779,12 +785,20 @@ package tb_tests;
         check_rw(ch, C_PRE, 32'h0000_7FFF, "PRE shadow");
         check_rw(ch, C_POST, 32'h0000_FFFF, "POST shadow");
         check_rw(ch, C_CONS_IDX, 32'h0000_FFFF, "CONS_IDX");
+        check_rw(ch, C_ZOOM_CFG, 32'h0000_07F1, "ZOOM_CFG shadow");
+        check_rw(ch, C_ZOOM_FREQ, 32'hFFFF_FFFF, "ZOOM_FREQ shadow");
         env.apb.read_check(ch_addr(ch, 8'h80), 32'h6, '1, "committed FFT_CFG old_value a commit");
         env.apb.read_check(ch_addr(ch, 8'h84), 64, '1, "committed HOP old_value a commit");
+        env.apb.read_check(ch_addr(ch, C_ZOOM_COMMITTED), 0, '1, "committed ZOOM_CFG, no commit");
+        env.apb.read_check(ch_addr(ch, 8'hAC), 0, '1, "committed ZOOM_FREQ, no commit");
         check_ro(ch_addr(ch, C_STATUS), "STATUS");
         check_ro(ch_addr(ch, C_RECORDS), "RECORDS");
         check_ro(ch_addr(ch, C_PROD_IDX), "PROD_IDX");
         check_ro(ch_addr(ch, 8'h80), "committed FFT_CFG");
+        check_ro(ch_addr(ch, C_ZOOM_COMMITTED), "committed ZOOM_CFG");
+        check_ro(ch_addr(ch, 8'hAC), "committed ZOOM_FREQ");
+        check_ro(ch_addr(ch, C_ZOOM_SATS), "ZOOM_SATS");
+        check_ro(ch_addr(ch, C_ZOOM_STATUS), "ZOOM_STATUS");
 
         // Reservation fields within the admission limit
         env.apb.write_check(ch_addr(ch, C_PERIOD), 32'hFFFF_FFFF, 0, "PERIOD");
@@ -821,15 +835,15 @@ package tb_tests;
           16'h00FC,
           16'h0100,
           16'h0FFC,
-          16'h1060,
-          16'h1064,
+          16'h1068,
           16'h107C,
           16'h11A4,
           16'h127C,
           16'h13A4,
           16'h14BC,
           16'h15BC,
-          16'h17A8,
+          16'h16B8,
+          16'h17A4,
           16'h1800,
           16'h2000,
           16'h3FFC,
@@ -858,7 +872,7 @@ package tb_tests;
       int ch = 6;
       tb_log::info("registers: W1C events and the interrupt");
       env.stream(ch, 3);
-      env.wait_cycles(10);
+      env.wait_cycles(10 + ZOOM_PASS_LAT + 1);
       expect_counter(ch, C_DISCARDS, 3, "DISCARDS");
       expect_event(ch, EV_DISCARD, 1, "DISCARD");
       tb_log::check(env.ctl.cb.irq == 0, "o_irq high with IRQ_EN clear");
@@ -881,7 +895,7 @@ package tb_tests;
       env.wait_cycles(40);
       env.apb.wr(ch_addr(ch, C_EVENTS), 32'h1 << EV_DISCARD);
       env.dig.wait_quiet(ch);
-      env.wait_cycles(5);
+      env.wait_cycles(5 + ZOOM_PASS_LAT + 1);
       expect_event(ch, EV_DISCARD, 1, "DISCARD set by the block around a clear");
       expect_counter(ch, C_DISCARDS, 203, "DISCARDS after 200 more");
       env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
