@@ -596,7 +596,9 @@ static void test_trace(void) {
         CHECK(hth_m_rec_byte(ch, 24) == detector && hth_m_rec_byte(ch, 25) == mode &&
                   hth_m_rec_byte(ch, 26) == shift && hth_m_rec_byte(ch, 27) == 1,
               "detector, mode, shift or table");
-        CHECK(rec16(ch, 28) == 200 && rec16(ch, 30) == 0, "HOP or reserved");
+        CHECK(rec16(ch, 28) == 200 && hth_m_rec_byte(ch, 30) == 0 &&
+                  hth_m_rec_byte(ch, 31) == hth_m_zoom_count(ch) && hth_m_zoom_count(ch) >= 1,
+              "HOP, zoom set or restart count");
         CHECK((rec16(ch, 18) & 4) == (same_record(mode, block, frame, 0) ? 4 : 0), "mode %d frame %d: restart flag",
               mode, frame);
         CHECK((rec16(ch, 18) & 1) == (same_record(mode, block, frame, 5) ? 1 : 0),
@@ -655,7 +657,9 @@ static void test_trigger(void) {
   CHECK(hth_m_cap_byte(ch, 24) == 0 && hth_m_cap_byte(ch, 26) == 0 && hth_m_cap_byte(ch, 28) == 64 &&
             hth_m_cap_byte(ch, 29) == 0,
         "capture PRE, POST or HOP");
-  for (j = 30; j < 64; j++) CHECK(hth_m_cap_byte(ch, j) == 0, "capture header byte %d not 0", j);
+  CHECK(hth_m_cap_byte(ch, 30) == 0 && hth_m_cap_byte(ch, 31) == hth_m_zoom_count(ch),
+        "capture zoom set or restart count");
+  for (j = 32; j < 64; j++) CHECK(hth_m_cap_byte(ch, j) == 0, "capture header byte %d not 0", j);
   CHECK(hth_m_capture_run(ch, 10, 0) == 104 && hth_m_cap_byte(ch, 18) == 0x08 && hth_m_cap_byte(ch, 104) == 0,
         "untruncated capture flags or padding");
   CHECK(hth_m_cap_byte(ch, 20) == 40 && hth_m_cap_byte(ch, 64) == 0x01 && hth_m_cap_byte(ch, 67) == 0x80 &&
