@@ -821,10 +821,12 @@ class test_capture_8192 extends tb_capture_test;
     env.dig.stop(ch);
     env.dig.wait_quiet(ch);
 
-    // Bound the stored samples by the cycles of the disabling write
+    // Bound the stored samples by the cycles of the disabling write, with
+    // each sample counted at the edge the intake takes it from the zoom unit
     for (int unsigned i = base; i < env.dig.accepted(ch); i++) begin
-      if (env.dig.taken_at[ch][i] <= disable_asked) low = i - base + 1;
-      if (env.dig.taken_at[ch][i] <= disable_done + 1) high = i - base + 1;
+      longint unsigned at_intake = env.dig.taken_at[ch][i] + ZOOM_PASS_LAT + 1;
+      if (at_intake <= disable_asked) low = i - base + 1;
+      if (at_intake <= disable_done + 1) high = i - base + 1;
     end
     tb_log::check(low % hop != 0 && (low + hop - 1) / hop == (high + hop - 1) / hop, $sformatf(
                   "capture_8192: the disable fell between samples %0d and %0d, not inside one frame",
