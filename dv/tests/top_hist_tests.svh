@@ -1594,7 +1594,7 @@ class test_hist_registers extends tb_hist_base;
     env.wait_cycles(4);
     tb_log::check(!env.ctl.irq, "hist_registers: o_irq high after W1C");
     env.apb.wr(ch_addr(2, C_IRQ_EN), 32'hFFFF_FFFF);
-    env.apb.read_check(ch_addr(2, C_IRQ_EN), 32'h0000_7FFF, '1, "IRQ_EN all ones");
+    env.apb.read_check(ch_addr(2, C_IRQ_EN), 32'h0000_FFFF, '1, "IRQ_EN all ones");
     env.apb.wr(ch_addr(2, C_IRQ_EN), 32'd1 << EV_HIST_FREE);
     env.disable_channel(2);
     begin
