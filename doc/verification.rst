@@ -147,10 +147,12 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        exponential-average records include the dropped frames
      - Rings, Events, Error cases
    * - ``top_reset``
-     - Three resets during stream, APB and AXI traffic. Checks that the
-       outputs stay quiet in reset, that an APB read and a stream beat
-       offered as the reset ends complete, that no abandoned burst reappears,
-       the reset values afterwards, and a normal run after each reset
+     - Three resets during stream, APB and AXI traffic, with a zoomed
+       channel keeping the zoom chain busy. Checks that the outputs stay
+       quiet in reset, that an APB read and a stream beat offered as the
+       reset ends complete, that no abandoned burst reappears, the reset
+       values afterwards (the zoom registers included), and a normal run
+       after each reset
      - Reset
    * - ``top_reset_first``
      - Steps edge by edge from E0, the first edge that samples ``i_rst_n``
@@ -641,6 +643,56 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        capture and a reserved channel, and the port-hold sequence, each
        unload timed at the engines' unload ports against its charge
      - Unload, Admission
+   * - ``top_split_queue``
+     - The case that the ring base rule removes. A chain of 64-point trace
+       records with 64 points fills one pipeline's queue beside a raw
+       8192-point unload in the other and a capture, and a raw 4096-point
+       frame unloads behind the chain. The small ring's slots are 256 bytes
+       at a multiple of 256, so every small record must take exactly two
+       bursts, and each raw unload, timed at the engines' unload ports, must
+       end within its charged U. Every record and the capture must match
+     - Unload, Rings
+   * - ``top_ring_align``
+     - Enables with ``RING_BASE`` 64 bytes and half the alignment past a
+       multiple of the slot size up to 4 KB, at the alignment, and for slots
+       above 4 KB at a multiple of 4 KB that is not one of the slot, for
+       every SLOT_LOG2 from 7 to 20. The first two must be refused with
+       ``PSLVERR`` and ``CFG_ERR``, the others enabled, each as the model
+       decides it, and each enabled channel must write a matching record
+     - Rings, Enabling a channel
+   * - ``top_zoom_isolation``
+     - The isolation mix with channel 1 zoomed (LOG2D 2, unreserved) and
+       retuned by a commit in the middle of every second frame, while channel
+       0's ring stays full. Every steady reserved channel must lose no frame and keep its
+       latency within L and two periods plus 4,000 cycles, and every record
+       of channel 1's sets must match, with each restart placed
+     - Zoom restarts, Admission
+   * - ``top_zoom_fire_commit``
+     - A zoom commit written while the frame that fires is open. The
+       stream waits until the frame has fired, so the new set's first frame
+       start comes after the firing. The frame and its capture keep the old
+       set, the capture is cut at the set's last sample, and the commit
+       clears ``STATUS.FIRED``
+     - Zoom restarts, Trigger and capture, Where requests meet
+   * - ``top_zoom_hist``
+     - Histograms of two zoomed channels (LOG2D 3 and 6) beside a
+       pass-through one, then a retune of the first with its histogram
+       fields unchanged. Every trace and histogram record must match
+     - Zoom, Persistence histograms
+   * - ``top_zoom_8192``
+     - 8192-point frames of a zoomed trace channel (LOG2D 3) and a zoomed
+       raw channel (LOG2D 2) side by side, then a retune of the trace
+       channel. Every record must match with no drop
+     - Zoom, 8192-point channels
+   * - ``top_zoom_adm_limit``
+     - A raw 8192-point channel alone with ``RESERVE`` 5 at the smallest
+       ``PERIOD`` that the model admits with zoom off (26,433 cycles), one
+       cycle less refused, then a commit of ``ZOOM_EN`` 1 with LOG2D 8, which
+       the block and the model must decide alike, a commit back to zoom off
+       and one of GAIN and FREQ alone, which admission does not check. The
+       model needs ``ZOOM_CHAIN_LAT[8]`` for the zoom commit, and the
+       specification gives no value, so the test fails until it does
+     - Admission, Zoom
    * - ``top_zoom_k_sweep_0_2``, ``top_zoom_k_sweep_3_5``,
        ``top_zoom_k_sweep_6_8``
      - One channel with a sample every clock, zoomed at each k of the range

@@ -693,6 +693,62 @@ top_port_hold_SEED  := 142
 top_port_hold_DUT   := hth_rtsa
 top_port_hold_ARGS  := +test=port_hold
 
+TESTS += top_split_queue
+top_split_queue_TOP   := tb_top
+top_split_queue_FILES := $(TOP_TB_FILES)
+top_split_queue_C     := $(TOP_TB_C)
+top_split_queue_SEED  := 139
+top_split_queue_DUT   := hth_rtsa
+top_split_queue_ARGS  := +test=split_queue
+
+TESTS += top_ring_align
+top_ring_align_TOP   := tb_top
+top_ring_align_FILES := $(TOP_TB_FILES)
+top_ring_align_C     := $(TOP_TB_C)
+top_ring_align_SEED  := 21
+top_ring_align_DUT   := hth_rtsa
+top_ring_align_ARGS  := +test=ring_align
+
+TESTS += top_zoom_isolation
+top_zoom_isolation_TOP   := tb_top
+top_zoom_isolation_FILES := $(TOP_TB_FILES)
+top_zoom_isolation_C     := $(TOP_TB_C)
+top_zoom_isolation_SEED  := 311
+top_zoom_isolation_DUT   := hth_rtsa
+top_zoom_isolation_ARGS  := +test=zoom_isolation
+
+TESTS += top_zoom_fire_commit
+top_zoom_fire_commit_TOP   := tb_top
+top_zoom_fire_commit_FILES := $(TOP_TB_FILES)
+top_zoom_fire_commit_C     := $(TOP_TB_C)
+top_zoom_fire_commit_SEED  := 312
+top_zoom_fire_commit_DUT   := hth_rtsa
+top_zoom_fire_commit_ARGS  := +test=zoom_fire_commit
+
+TESTS += top_zoom_hist
+top_zoom_hist_TOP   := tb_top
+top_zoom_hist_FILES := $(TOP_TB_FILES)
+top_zoom_hist_C     := $(TOP_TB_C)
+top_zoom_hist_SEED  := 313
+top_zoom_hist_DUT   := hth_rtsa
+top_zoom_hist_ARGS  := +test=zoom_hist
+
+TESTS += top_zoom_8192
+top_zoom_8192_TOP   := tb_top
+top_zoom_8192_FILES := $(TOP_TB_FILES)
+top_zoom_8192_C     := $(TOP_TB_C)
+top_zoom_8192_SEED  := 314
+top_zoom_8192_DUT   := hth_rtsa
+top_zoom_8192_ARGS  := +test=zoom_8192
+
+TESTS += top_zoom_adm_limit
+top_zoom_adm_limit_TOP   := tb_top
+top_zoom_adm_limit_FILES := $(TOP_TB_FILES)
+top_zoom_adm_limit_C     := $(TOP_TB_C)
+top_zoom_adm_limit_SEED  := 315
+top_zoom_adm_limit_DUT   := hth_rtsa
+top_zoom_adm_limit_ARGS  := +test=zoom_adm_limit
+
 TESTS += top_hist_isolation_share
 top_hist_isolation_share_TOP   := tb_top
 top_hist_isolation_share_FILES := $(TOP_TB_FILES)

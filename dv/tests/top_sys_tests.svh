@@ -1,5 +1,25 @@
 // System tests across units
 
+import "DPI-C" function void hth_m_zoom_chain_lat(
+  int log2d,
+  int cycles
+);
+import "DPI-C" function int hth_m_zoom_lat_missing();
+
+// Wait for every record of a channel whose zoom restarts are placed only once their first new
+// samples have been stored, as the scoreboard learns them
+task automatic wait_zoom_records(tb_env env, int ch, int unsigned limit = 800000);
+  for (int round = 0; round < 16; round++) begin
+    int unsigned want;
+    env.sb.track[ch].advance();
+    want = env.sb.track[ch].records_expected;
+    env.wait_records(ch, want, limit);
+    env.sb.check_ring(ch);
+    env.sb.track[ch].advance();
+    if (env.sb.track[ch].records_expected == want && !env.sb.track[ch].restart_wait) break;
+  end
+endtask
+
 // Accesses in the first cycle that each port takes after a reset
 class test_reset_first extends tb_test;
   localparam int LAST_EDGE = 40;
@@ -384,4 +404,664 @@ class test_drain_hist extends tb_hist_base;
                    $sformatf("at least 1 in every drain (fewest %0d)", hist_min));
     hist_results("drain_hist", chans);
   endtask
+endclass
+
+// A chain of 64-point trace records with 64 points in one pipeline's queue, beside a raw
+// 8192-point unload in the other and a capture, and a raw 4096-point frame unloaded behind the
+// chain. Ring bases are multiples of their slot size up to 4 KB, so no small record splits at a
+// 4 KB boundary, and each raw unload must stay within its charged U.
+class test_split_queue extends tb_port_base;
+  localparam int RAW_A = 0;
+  localparam int CAP = 2;
+  localparam int RAW_C = 3;
+  localparam int SMALL = 5;
+  localparam int CAP_PRE = 6000;
+  localparam int CAP_POST = 1000;
+  localparam int CAP_GRANULES = 26;
+  localparam int CAP_SAMPLE_PERIOD = 4;
+  localparam int SMALL_HOP = 32;
+  localparam int SMALL_FRAMES = 320;
+  localparam int C_LATE = 4300;
+
+  function new(tb_env env);
+    super.new(env, "split_queue");
+    tb_log::watchdog = 64'd2_000_000;
+  endfunction
+
+  task automatic body();
+    int chans[$] = '{RAW_A, RAW_C, SMALL, CAP};
+    int raws[$] = '{RAW_A, RAW_C};
+    int unsigned none[8] = '{default: 0};
+    int fs = 0;
+    int unsigned cap_first, small_first;
+    int unsigned found[$];
+    int unsigned held_cycles = 0;
+    longint unsigned t1;
+    tb_capture_test cap = new(env, name);
+    tb_setup s[8];
+    tb_firing f;
+    bit ok, seen;
+    bit [31:0] events;
+
+    load_window_8192(0, 1);
+    env.load_window(2, 0, 12, 2);
+    env.load_window(3, 0, 9, 2);
+    foreach (chans[i]) begin
+      int ch = chans[i];
+      case (ch)
+        RAW_A: begin
+          s[ch] = setup_8192(ch, 1, 10, 8192, 16, fs);
+          s[ch].tr_base = 1024 * ch;
+        end
+        RAW_C: s[ch] = make_setup(ch, 12, 1, 10, 4096, 8, fs);
+        SMALL: s[ch] = make_setup(ch, 6, 0, 6, SMALL_HOP, 6, fs);
+        default: begin
+          s[ch] = cap.armed(ch, 9, 512, 6, CAP_PRE, CAP_POST);
+          s[ch].fs_base = fs;
+          s[ch].fs_count = CAP_GRANULES;
+          s[ch].tr_base = 1024 * ch;
+        end
+      endcase
+      if (ch != RAW_A) s[ch].table_id = ch == RAW_C ? 2 : 3;
+      s[ch].slot_count = ch == SMALL ? 512 : (ch == CAP ? 64 : 8);
+      fs += s[ch].fs_count;
+      set_stream(ch, 1);
+      prepare(ch, s[ch], 0, 0);
+      enable(ch, 1, ok);
+      if (!ok) begin
+        tb_log::error($sformatf("split_queue: ch%0d was not enabled", ch));
+        return;
+      end
+    end
+    tb_log::info($sformatf("split_queue: small records of %0d bytes in slots of %0d at 0x%08h",
+                           record_bytes(s[SMALL]), 1 << s[SMALL].slot_log2, s[SMALL].ring_base));
+    cap.set_mask(s[CAP].tr_base, 64, 6400);
+    env.mem.poison(s[CAP].cap_base, s[CAP].cap_size);
+    cap_first = env.mem.bursts;
+    small_first = env.mem.bursts;
+    env.apb.wr(ch_addr(CAP, C_EVENTS), 32'h7FF);
+    env.sb.auto_poll = 0;
+
+    // The small chain starts beside A's samples and runs on after A takes an engine. C's frame
+    // gets all but its last samples at once and completes C_LATE cycles after A, while A still
+    // transforms, so that it takes the engine of the small chain and unloads behind its records
+    // while A unloads. The capture channel's loud span comes as A completes.
+    env.dig.cfg[CAP] = tb_capture_test::quiet(CAP_SAMPLE_PERIOD);
+    env.dig.start(CAP);
+    t1 = env.ctl.cycle;
+    env.dig.cfg[SMALL].period = 3;
+    env.dig.start(RAW_A, 8192);
+    env.dig.start(RAW_C, 4096 - 64);
+    env.dig.start(SMALL, 64 + SMALL_HOP * (SMALL_FRAMES - 1));
+    env.dig.wait_quiet(RAW_A);
+    tb_log::info($sformatf("split_queue: A complete at cycle %0d", env.ctl.cycle));
+    env.dig.burst(CAP, tb_capture_test::loud(CAP_SAMPLE_PERIOD), 0, 300);
+    fork
+      begin
+        longint unsigned cap_end = env.dig.offered[CAP] + 300 + CAP_POST + 1024;
+        while (env.dig.offered[CAP] < cap_end) env.wait_cycles(16);
+        env.dig.stop(CAP);
+      end
+    join_none
+    env.wait_cycles(C_LATE);
+    env.dig.start(RAW_C, 64);
+    env.dig.wait_quiet(RAW_C);
+    tb_log::info($sformatf("split_queue: C complete at cycle %0d", env.ctl.cycle));
+    run_streams(chans, none, 400000, "split_queue");
+    cap.wait_event(CAP, EV_CAP_DONE, 100000, seen);
+    expect_counter(CAP, C_FRAME_DROPS, 0, "FRAME_DROPS of the capture channel");
+    expect_counter(CAP, C_SAMPLE_DROPS, 0, "SAMPLE_DROPS of the capture channel");
+
+    // Every raw unload against its charge beside a 64-point N_min
+    report_unloads("split_queue", t1, raws, 6, s[CAP].cap_base, s[CAP].cap_size);
+    foreach (tb_unloads::done[i])
+    if (tb_unloads::done[i].first >= t1 && tb_unloads::done[i].ch == RAW_C)
+      held_cycles = int'(tb_unloads::done[i].last - tb_unloads::done[i].first + 1);
+    tb_log::result("split_queue_raw4096_unload", $sformatf("%0d", held_cycles), "cycles",
+                   $sformatf("<= U %0d", hth_m_unload_in(12, 1, 6, 0)));
+    tb_log::check(unloads_timed == 2, $sformatf(
+                  "split_queue: %0d raw unloads timed, expected 2", unloads_timed));
+    tb_log::check(held_cycles != 0, "split_queue: the raw 4096-point unload was not seen");
+    tb_log::result("split_queue_unloads_over_charge", $sformatf("%0d", unloads_over),
+                   "raw unloads", "0");
+
+    // Each small record is one payload burst and its header
+    env.mem.bursts_in(s[SMALL].ring_base, longint'(s[SMALL].slot_count) << s[SMALL].slot_log2,
+                      small_first, found);
+    tb_log::check_eq(found.size(), 2 * env.sb.published[SMALL],
+                     "split_queue: bursts of the small records, two a record");
+    tb_log::result("split_queue_small_records", $sformatf("%0d", env.sb.published[SMALL]),
+                   "records", $sformatf("%0d bursts", found.size()));
+
+    // Every channel loses nothing and every record matches the model
+    foreach (chans[i]) if (chans[i] != CAP) expect_lossless(chans[i], "split_queue");
+    env.ch_read(CAP, C_EVENTS, events);
+    tb_log::check(events[EV_TRIGGER] && events[EV_CAP_DONE], $sformatf(
+                  "split_queue: capture channel EVENTS 0x%03h, TRIGGER and CAP_DONE expected",
+                  events));
+    tb_log::check_eq(env.sb.mismatched[CAP], 0, "split_queue: capture channel records that differ");
+    f = cap.firing(CAP, 9, 512, CAP_PRE, CAP_POST);
+    if (events[EV_CAP_DONE])
+      cap.check_capture(f, s[CAP].cap_base, s[CAP].cap_size, cap_first, CAP_PRE + CAP_POST, 0,
+                        "split_queue capture");
+    foreach (chans[i]) retire(chans[i]);
+  endtask
+endclass
+
+// Enables with ring bases on and off the rule that a base is a multiple of its slot size up to
+// 4 KB, for slots of 128 bytes to 1 MB
+class test_ring_align extends tb_test;
+  function new(tb_env env);
+    super.new(env, "ring_align");
+    tb_log::watchdog = 2_000_000;
+  endfunction
+
+  task automatic try_base(int ch, int slot_log2, bit [31:0] base, string what);
+    tb_setup s = new(ch);
+    int align = slot_log2 < 12 ? 1 << slot_log2 : 4096;
+    bit refused = base % align != 0;
+    bit [31:0] events;
+    s.log2n = 6;
+    s.hop = 64;
+    s.log2p = 3;
+    s.fs_count = 1;
+    s.slot_log2 = slot_log2;
+    s.slot_count = 2;
+    s.ring_base = base;
+    env.apb.wr(ch_addr(ch, C_EVENTS), 32'hFFFF);
+    env.configure(ch, s, 0, !refused);
+    env.ch_read(ch, C_EVENTS, events);
+    tb_log::check(events[EV_CFG_ERR] == refused, $sformatf(
+                  "ring_align: %s, slot of %0d bytes at 0x%08h: CFG_ERR %0d, expected %0d", what,
+                  1 << slot_log2, base, events[EV_CFG_ERR], refused));
+    tb_log::info($sformatf("ring_align: %s, slot of %0d bytes at 0x%08h %s", what, 1 << slot_log2,
+                           base, refused ? "refused" : "enabled"));
+    if (!refused) begin
+      env.dig.cfg[ch].period = 2;
+      env.stream(ch, 64);
+      env.sb.track[ch].advance();
+      env.wait_records(ch, env.sb.track[ch].records_expected, 20000);
+      env.disable_channel(ch);
+      tb_log::check(env.sb.matched[ch] == 1 && env.sb.mismatched[ch] == 0, $sformatf(
+                    "ring_align: %s: %0d records matched, %0d differ", what, env.sb.matched[ch],
+                    env.sb.mismatched[ch]));
+    end
+  endtask
+
+  task automatic body();
+    int refused = 0;
+    int taken = 0;
+    env.load_window(0, 0, 6, 1);
+    for (int slot_log2 = 7; slot_log2 <= 20; slot_log2++) begin
+      int align = slot_log2 < 12 ? 1 << slot_log2 : 4096;
+      bit [31:0] base = 32'h2000_0000;
+      try_base(1, slot_log2, base + 64, "64 bytes past the alignment");
+      try_base(1, slot_log2, base + align / 2, "half the alignment");
+      try_base(1, slot_log2, base + align, "at the alignment");
+      if (slot_log2 > 12) try_base(1, slot_log2, base + 4096 * 3, "4 KB aligned, not slot aligned");
+      refused += 2;
+      taken += slot_log2 > 12 ? 2 : 1;
+    end
+    tb_log::result("ring_align_refused", $sformatf("%0d", refused), "enables", "all with CFG_ERR");
+    tb_log::result("ring_align_enabled", $sformatf("%0d", taken), "enables", "all records match");
+  endtask
+endclass
+
+// Reserved channels beside a zoomed channel that retunes every frame and a channel whose ring
+// stays full
+class test_zoom_isolation extends tb_resv_base;
+  localparam int RETUNE_K = 2;
+  int b_frames = 0;
+  bit b_running = 0;
+  bit b_done = 0;
+
+  function new(tb_env env);
+    super.new(env, "zoom_isolation");
+    tb_log::watchdog = 64'd4_000_000;
+  endfunction
+
+  // Retune in the middle of every second frame: stream the rest of the open frame, which
+  // completes on the old set, then the new set's fill, one frame and half the next. The
+  // scoreboard places a zoom restart from the new set's first record, so the commit waits for it.
+  task automatic retune_every_frame(int ch);
+    bit [31:0] cfg = zoom_cfg_word(1, RETUNE_K, 1);
+    int unsigned n_points = 1 << cfg_log2n(ch);
+    int d = 1 << RETUNE_K;
+    while (b_running) begin
+      bit [31:0] freq = tb_zoom_base::turn(real'((b_frames * 37) % 101) / 126.25 - 0.4);
+      int unsigned waited = 0;
+      if (b_frames != 0) env.stream(ch, n_points / 2 * d);
+      env.stream(ch, hth_mz_fill(int'(cfg)) + (n_points + n_points / 2 - 1) * d);
+      env.wait_cycles(ZOOM_SETTLE_CYCLES);
+      while (env.sb.track[ch].restart_wait && waited < 100000) begin
+        env.wait_cycles(64);
+        waited += 64;
+      end
+      tb_log::check(!env.sb.track[ch].restart_wait, $sformatf(
+                    "zoom_isolation: ch%0d restart %0d not placed after %0d cycles", ch, b_frames,
+                    waited));
+      env.commit_running(ch, '{C_ZOOM_CFG, C_ZOOM_FREQ}, '{cfg, freq});
+      b_frames++;
+    end
+    env.stream(ch, n_points / 2 * d + hth_mz_fill(int'(cfg)) + (n_points + n_points / 2 - 1) * d);
+    b_done = 1;
+  endtask
+
+  function int cfg_log2n(int ch);
+    return cfg[ch].log2n;
+  endfunction
+
+  task automatic body();
+    localparam int RUN_CYCLES = 400000;
+    localparam int FRAME_PERIOD = 8192;
+    int a = 0;
+    int b = 1;
+    int steady[5] = '{2, 3, 4, 5, 6};
+    int loose = 7;
+    int sizes[8] = '{10, 8, 11, 8, 8, 7, 6, 12};
+    int hops[8] = '{512, 256, 1024, 256, 256, 64, 32, 2048};
+    int raws[8] = '{0, 0, 0, 1, 0, 0, 0, 0};
+    int points[8] = '{8, 6, 8, 8, 6, 5, 4, 8};
+    int parts[8] = '{6, 5, 12, 6, 3, 1, 1, 16};
+    int reserves[8] = '{11, 0, 11, 11, 11, 11, 11, 0};
+    int fs = 0;
+    int chans[$];
+    longint unsigned t0;
+    bit [31:0] value;
+    bit ok;
+    int unsigned limit = 2 * FRAME_PERIOD + 4000;
+    int unsigned dropped = 0;
+
+    env.load_window(0, 0, 12, 1);
+    env.load_window(1, 0, 9, 2);
+    for (int ch = 0; ch < 8; ch++) begin
+      tb_setup s = make_setup(ch, sizes[ch], raws[ch], points[ch], hops[ch], parts[ch], fs);
+      fs += parts[ch];
+      if (ch == a) s.slot_count = 2;
+      if (ch == b) begin
+        s.table_id = 1;
+        env.ch_write(ch, C_ZOOM_CFG, zoom_cfg_word(1, RETUNE_K, 1));
+        env.ch_write(ch, C_ZOOM_FREQ, tb_zoom_base::turn(0.1));
+      end
+      set_stream(ch, ch == b ? 1 : FRAME_PERIOD / hops[ch]);
+      prepare(ch, s, reserves[ch], reserves[ch] != 0 ? FRAME_PERIOD : 0);
+      enable(ch, 1, ok);
+    end
+    tb_log::info({"zoom_isolation: ch0 ring never consumed, ch1 zoomed and retuned every frame, ",
+                  "ch2 to ch6 steady, ch7 unreserved"});
+
+    env.sb.auto_poll = 0;
+    env.sb.active[a] = 0;
+    wait_window();
+    env.dig.start(a);
+    env.dig.start(loose);
+    foreach (steady[i]) env.dig.start(steady[i]);
+    b_running = live[b];
+    b_done = !live[b];
+    fork
+      if (live[b]) retune_every_frame(b);
+    join_none
+
+    // Poll the rings often, so each record is timed close to when it appears
+    t0 = env.dig.cycle;
+    foreach (steady[i]) chans.push_back(steady[i]);
+    chans.push_back(loose);
+    chans.push_back(b);
+    while (env.dig.cycle - t0 < RUN_CYCLES) begin
+      longint unsigned sweep_start = env.dig.cycle;
+      poll_rings(chans);
+      env.wait_cycles(16);
+      if (env.dig.cycle - sweep_start > sweep_max) sweep_max = env.dig.cycle - sweep_start;
+    end
+    b_running = 0;
+    env.dig.stop(a);
+    env.dig.stop(loose);
+    foreach (steady[i]) env.dig.stop(steady[i]);
+    while (!b_done) env.wait_cycles(1);
+    foreach (chans[i]) env.dig.wait_quiet(chans[i]);
+    env.wait_cycles(ZOOM_SETTLE_CYCLES);
+    begin
+      int unsigned none[8] = '{default: 0};
+      run_streams(chans, none, 200000, "zoom_isolation");
+    end
+    if (live[b]) wait_zoom_records(env, b);
+
+    // Check the steady reserved channels for loss and for latency within L and two periods plus 4000
+    foreach (steady[i]) begin
+      int ch = steady[i];
+      if (!live[ch]) continue;
+      expect_lossless(ch, "zoom_isolation");
+      dropped += env.sb.unpublished(ch);
+      measure_latency(ch, 1 << sizes[ch]);
+      check_latency_bound(ch, "zoom_isolation");
+      tb_log::check(latency_count[ch] == env.sb.matched[ch], $sformatf(
+                    "zoom_isolation: ch%0d latency measured on %0d of %0d records", ch,
+                    latency_count[ch], env.sb.matched[ch]));
+      tb_log::check(latency_max[ch] <= limit, $sformatf(
+                    "zoom_isolation: ch%0d latency %0d cycles over %0d", ch, latency_max[ch], limit));
+      tb_log::result($sformatf("zoom_isolation_latency_ch%0d", ch), $sformatf(
+                     "%0d", latency_max[ch]), "cycles", $sformatf(
+                     "<= L %0d, <= %0d", hth_m_adm_latency(ch), limit));
+    end
+    tb_log::result("zoom_isolation_dropped_frames", $sformatf("%0d", dropped), "frames", "0");
+
+    // The retuned channel: every restart placed and every record of its sets matched
+    if (live[b]) begin
+      tb_track t = env.sb.track[b];
+      t.advance();
+      tb_log::check(b_frames >= 8, $sformatf("zoom_isolation: only %0d retunes of ch1", b_frames));
+      tb_log::check_eq(t.restarts.size(), b_frames, "zoom_isolation: ch1 restarts placed");
+      tb_log::check(env.sb.matched[b] != 0 && env.sb.mismatched[b] == 0, $sformatf(
+                    "zoom_isolation: ch1 %0d of %0d records matched, %0d missing, %0d differ",
+                    env.sb.matched[b], t.records_expected, env.sb.missing[b],
+                    env.sb.mismatched[b]));
+      env.read_counter(b, C_FRAME_DROPS, value);
+      tb_log::info($sformatf("zoom_isolation: ch1 unreserved, %0d records matched, FRAME_DROPS %0d",
+                             env.sb.matched[b], value));
+      env.ch_read(b, C_ZOOM_STATUS, value);
+      tb_log::check_eq(value & 32'hFF, t.zoom_count, "zoom_isolation: ch1 ZOOM_STATUS");
+      tb_log::result("zoom_isolation_retunes", $sformatf("%0d", b_frames), "commits",
+                     "every record matched");
+    end
+
+    // Check the records of the unreserved channel and report its drops
+    if (live[loose])
+      tb_log::check_eq(env.sb.mismatched[loose], 0, "zoom_isolation: ch7 records that differ");
+
+    // The full ring
+    if (!live[a]) return;
+    env.ch_read(a, C_PROD_IDX, value);
+    tb_log::check_eq(value, cfg[a].slot_count - 1, "zoom_isolation: ch0 PROD_IDX of its full ring");
+    env.read_counter(a, C_RECORD_DROPS, value);
+    tb_log::check(value > 0, "zoom_isolation: ch0 dropped no record, so its ring was never full");
+    env.read_counter(a, C_FRAME_DROPS, value);
+    tb_log::check_eq(value, 0, "zoom_isolation: ch0 FRAME_DROPS");
+
+    for (int ch = 1; ch < 8; ch++) if (live[ch]) retire(ch);
+    env.apb.wr(ch_addr(a, C_CTRL), 32'h0);
+    hth_m_disable(a);
+    env.wait_cycles(40000);
+    env.ch_status(a, value);
+    tb_log::check(!value[ST_DRAINING], "zoom_isolation: ch0 still draining");
+    hth_m_drained(a);
+    check_adm_regs("zoom_isolation: all drained");
+  endtask
+endclass
+
+// A zoom commit written while the firing frame is open: the frame and its capture keep the old
+// set, the capture is cut at the set's last sample, and the commit clears STATUS.FIRED
+class test_zoom_fire_commit extends test_zoom_capture;
+  localparam int FIRE_WAIT = 3000;
+
+  function new(tb_env env);
+    super.new(env);
+    name = "zoom_fire_commit";
+  endfunction
+
+  task automatic body();
+    int ch = 3;
+    bit [31:0] cfg = zoom_cfg_word(1, 1, 0);
+    bit [31:0] freq = turn(0.2);
+    bit [31:0] value;
+    int unsigned at, d;
+    tb_setup s = zoom_setup(ch, 8, 256, 0, 5);
+    s.tr_base = 256;
+    s.tr_size = 64;
+    s.detector = 0;
+    s.arm = 1;
+    s.pre = PRE;
+    s.post = POST;
+    s.cap_size = 16384;
+    env.load_window(0, 0, 10, 1);
+    for (int j = 0; j < 32; j += 2) begin
+      env.apb.wr(MASK_BASE + 16'(2 * (s.tr_base + j)), {16'(LEVEL), 16'(LEVEL)});
+      hth_m_mask_write(s.tr_base + j, LEVEL);
+      hth_m_mask_write(s.tr_base + j + 1, LEVEL);
+    end
+    configure_zoom(ch, s, cfg, freq);
+    env.mem.poison(s.cap_base, s.cap_size);
+    env.dig.cfg[ch].period = 1;
+    env.dig.cfg[ch].stamp_mode = TS_GLOBAL;
+    env.dig.cfg[ch].tone_milli = 200;
+    d = 1 << cfg[7:4];
+
+    // Quiet frames, then the first half of a loud frame
+    signal(ch, 0);
+    env.stream(ch, inputs_for(cfg, 4 * 256));
+    wait_all_records(ch);
+    at = env.sb.track[ch].set_starts[$] + 5 * 256;
+    begin
+      tb_track t = env.sb.track[ch];
+      int unsigned first = t.restarts.size() == 0 ? t.base : t.restarts[$].first;
+      int unsigned loud_first = first + hth_mz_fill(int'(cfg)) - 1 + (at - t.set_starts[$] - 1) * d;
+      if (env.dig.accepted(ch) <= loud_first) env.stream(ch, loud_first + 1 - env.dig.accepted(ch));
+    end
+    signal(ch, 1);
+    env.stream(ch, 128 * d);
+    tb_log::info($sformatf("zoom_fire_commit: loud frame from stored sample %0d half streamed", at));
+
+    // Retune while the firing frame is open, then complete it and run the new set
+    zoom_commit(ch, cfg, turn(0.23));
+    env.ch_status(ch, value);
+    tb_log::check(value[ST_COMMIT_PENDING], $sformatf(
+                  "zoom_fire_commit: STATUS 0x%02h, commit not pending in the open frame", value));
+    env.stream(ch, 128 * d);
+    signal(ch, 0);
+
+    // Hold the stream until the firing frame has been decided, so that the new set's first frame
+    // start, which takes the commit and re-arms the trigger, comes after the firing
+    env.wait_cycles(FIRE_WAIT);
+    env.ch_status(ch, value);
+    tb_log::check(value[ST_FIRED] && value[ST_COMMIT_PENDING], $sformatf(
+                  "zoom_fire_commit: STATUS 0x%02h, FIRED and COMMIT_PENDING expected before the new set",
+                  value));
+    env.stream(ch, inputs_for(cfg, 6 * 256));
+    wait_all_records(ch);
+    tb_log::check_eq(env.sb.track[ch].firings, 1, "zoom_fire_commit: model firings");
+    tb_log::check_eq(env.sb.track[ch].fired_start, at, "zoom_fire_commit: firing frame");
+    expect_counter(ch, C_TRIGGERS, 1, "TRIGGERS");
+    check_capture(ch, s, "commit on the firing frame", 1);
+
+    // The commit took effect and cleared FIRED
+    env.ch_status(ch, value);
+    tb_log::check(!value[ST_FIRED] && !value[ST_COMMIT_PENDING], $sformatf(
+                  "zoom_fire_commit: STATUS 0x%02h after the commit, FIRED and COMMIT_PENDING clear",
+                  value));
+    env.ch_read(ch, C_ZOOM_COMMITTED + 4, value);
+    tb_log::check_eq(value, turn(0.23), "zoom_fire_commit: committed FREQ");
+    check_channel(ch, "fire commit");
+    env.disable_channel(ch);
+  endtask
+endclass
+
+// Histograms of zoomed channels beside a pass-through one, with a retune that keeps the geometry
+class test_zoom_hist extends tb_hist_base;
+  function new(tb_env env);
+    super.new(env, "zoom_hist");
+    tb_log::watchdog = 64'd4_000_000;
+  endfunction
+
+  task automatic body();
+    int chans[$] = '{0, 1, 2};
+    int ks[3] = '{3, -1, 6};
+    int sizes[3] = '{8, 8, 6};
+    int hops[3] = '{128, 256, 64};
+    int points[3] = '{6, 6, 5};
+    bit [31:0] cfgs[3];
+    tb_setup s[3];
+    tb_hist_set h[3];
+    env.load_window(0, 0, 8, 1);
+    foreach (chans[i]) begin
+      int ch = chans[i];
+      s[i] = make_setup(ch, sizes[i], 0, points[i], hops[i], 4, 4 * ch);
+      h[i] = hist_set(ch, points[i], 4, 6, 1400, 4, ch, 1);
+      cfgs[i] = ks[i] < 0 ? zoom_cfg_word(0, 0, 0) : zoom_cfg_word(1, ks[i], 1);
+      env.ch_write(ch, C_ZOOM_CFG, cfgs[i]);
+      env.ch_write(ch, C_ZOOM_FREQ, tb_zoom_base::turn(0.05 * (ch + 1)));
+      start_hist(ch, s[i], h[i], 1);
+      env.dig.cfg[ch].pattern = PAT_TONE;
+      env.dig.cfg[ch].tone_milli = 50 * (ch + 1) + 3;
+      env.dig.cfg[ch].amplitude = 12000;
+      env.dig.cfg[ch].noise = 40;
+    end
+
+    // Stream the three channels side by side
+    foreach (chans[i])
+      env.dig.start(chans[i], tb_zoom_base::inputs_for(cfgs[i], (1 << sizes[i]) + 23 * hops[i]));
+    foreach (chans[i]) env.dig.wait_quiet(chans[i]);
+    env.wait_cycles(ZOOM_SETTLE_CYCLES);
+    foreach (chans[i]) wait_traces(chans[i]);
+
+    // Retune the first zoomed channel with its histogram fields unchanged, then run on
+    hist_commit(0, '{C_ZOOM_CFG, C_ZOOM_FREQ}, '{cfgs[0], tb_zoom_base::turn(-0.12)},
+                h[0].cfg_word(), h[0].period);
+    foreach (chans[i])
+      env.dig.start(chans[i], tb_zoom_base::inputs_for(cfgs[i], (1 << sizes[i]) + 15 * hops[i]));
+    foreach (chans[i]) env.dig.wait_quiet(chans[i]);
+    env.wait_cycles(ZOOM_SETTLE_CYCLES);
+    foreach (chans[i]) wait_zoom_records(env, chans[i]);
+    tb_log::check_eq(env.sb.track[0].restarts.size(), 1, "zoom_hist: ch0 restarts placed");
+    foreach (chans[i]) begin
+      tb_log::check(env.sb.mismatched[chans[i]] == 0 && env.sb.missing[chans[i]] == 0, $sformatf(
+                    "zoom_hist: ch%0d %0d records differ, %0d missing", chans[i],
+                    env.sb.mismatched[chans[i]], env.sb.missing[chans[i]]));
+      finish_hist(chans[i], "zoom_hist");
+    end
+    hist_results("zoom_hist", chans);
+  endtask
+endclass
+
+// 8192-point frames of zoomed channels, a trace and a raw one, with a retune of the trace channel
+class test_zoom_8192 extends tb_8192_base;
+  function new(tb_env env);
+    super.new(env, "zoom_8192");
+    tb_log::watchdog = 64'd4_000_000;
+  endfunction
+
+  task automatic body();
+    bit [31:0] trace_cfg = zoom_cfg_word(1, 3, 1);
+    bit [31:0] raw_cfg = zoom_cfg_word(1, 2, 0);
+    tb_setup t = setup_8192(0, 0, 10, 4096, 24, 0);
+    tb_setup r = setup_8192(1, 1, 10, 8192, 28, 24);
+    bit ok;
+    load_window_8192(0, 1);
+    r.tr_base = 1024;
+    t.slot_count = 8;
+    r.slot_count = 4;
+    env.ch_write(0, C_ZOOM_CFG, trace_cfg);
+    env.ch_write(0, C_ZOOM_FREQ, tb_zoom_base::turn(0.11));
+    env.ch_write(1, C_ZOOM_CFG, raw_cfg);
+    env.ch_write(1, C_ZOOM_FREQ, tb_zoom_base::turn(-0.2));
+    set_stream(0, 1);
+    set_stream(1, 1);
+    prepare(0, t, 0, 0);
+    enable(0, 1, ok);
+    prepare(1, r, 0, 0);
+    enable(1, 1, ok);
+
+    // Three trace frames and two raw frames, then a retune of the trace channel and two more
+    env.dig.start(0, tb_zoom_base::inputs_for(trace_cfg, 8192 + 2 * 4096));
+    env.dig.start(1, tb_zoom_base::inputs_for(raw_cfg, 2 * 8192));
+    env.dig.wait_quiet(0);
+    env.wait_cycles(ZOOM_SETTLE_CYCLES);
+    env.commit_running(0, '{C_ZOOM_CFG, C_ZOOM_FREQ}, '{trace_cfg, tb_zoom_base::turn(0.07)});
+    env.stream(0, tb_zoom_base::inputs_for(trace_cfg, 4096 + 8192 + 4096));
+    env.dig.wait_quiet(1);
+    env.wait_cycles(ZOOM_SETTLE_CYCLES);
+    for (int ch = 0; ch < 2; ch++) begin
+      tb_track k = env.sb.track[ch];
+      wait_zoom_records(env, ch);
+      tb_log::check(env.sb.matched[ch] == k.records_expected && env.sb.missing[ch] == 0 &&
+                    env.sb.mismatched[ch] == 0 && k.records_expected >= 2, $sformatf(
+                    "zoom_8192: ch%0d %0d of %0d records matched, %0d missing, %0d differ", ch,
+                    env.sb.matched[ch], k.records_expected, env.sb.missing[ch],
+                    env.sb.mismatched[ch]));
+      expect_counter(ch, C_FRAME_DROPS, 0, "FRAME_DROPS");
+      expect_counter(ch, C_SAMPLE_DROPS, 0, "SAMPLE_DROPS");
+    end
+    tb_log::check_eq(env.sb.track[0].restarts.size(), 1, "zoom_8192: ch0 restarts placed");
+    tb_log::result("zoom_8192_records", $sformatf("%0d", env.sb.matched[0] + env.sb.matched[1]),
+                   "records", "all match");
+    env.disable_channel(0);
+    env.disable_channel(1);
+  endtask
+endclass
+
+// A zoom commit on a raw 8192-point channel at the smallest PERIOD that admission gives it with
+// zoom off: ZOOM_EN 1 with LOG2D 8 must be decided as the latency rule gives it, and a commit of
+// GAIN and FREQ alone is not checked
+class test_zoom_adm_limit extends tb_resv_base;
+  // ZOOM_CHAIN_LAT by LOG2D as the interface specification gives it, -1 where it gives none
+  int zoom_chain_lat[9] = '{default: -1};
+
+  function new(tb_env env);
+    super.new(env, "zoom_adm_limit");
+    tb_log::watchdog = 64'd2_000_000;
+  endfunction
+
+  task automatic body();
+    tb_setup s = make_setup(0, 13, 1, 10, 4096, 64, 0);
+    int per = -1;
+    int missing;
+    int want;
+    bit ok;
+    bit [31:0] value;
+    foreach (zoom_chain_lat[k]) if (zoom_chain_lat[k] >= 0) hth_m_zoom_chain_lat(k, zoom_chain_lat[k]);
+    s.slot_log2 = 17;
+    s.slot_count = 2;
+    s.table_id = 0;
+    s.tr_base = 0;
+
+    // The smallest PERIOD with zoom off, RESERVE 5
+    for (int p = 26000; p <= 27000 && per < 0; p++) begin
+      trial_on = '{default: 0};
+      trial_set(0, 13, 1, 10, 4096, 64, p);
+      trial_reserve[0] = 5;
+      if (trial_eval()) per = p;
+    end
+    tb_log::check_eq(per, 26433, "zoom_adm_limit: smallest PERIOD of a raw 8192-point channel");
+    tb_log::result("zoom_adm_limit_period_zoom_off", $sformatf("%0d", per), "cycles", "26433");
+    if (per < 0) return;
+    prepare(0, s, 5, per);
+    enable(0, 1, ok);
+    if (!ok) return;
+    resv_write(0, C_PERIOD, per - 1, want);
+    tb_log::check(want == 2, "zoom_adm_limit: the model admits one cycle less");
+    resv_write(0, C_PERIOD, per, want);
+
+    // ZOOM_EN 1 with LOG2D 8 at that PERIOD
+    missing = hth_m_zoom_lat_missing();
+    env.ch_write(0, C_ZOOM_CFG, zoom_cfg_word(1, 8, 0));
+    env.ch_write(0, C_ZOOM_FREQ, 32'h1000_0000);
+    commit_checked(0, no_offsets, no_values, "ZOOM_EN 1, LOG2D 8", want);
+    tb_log::check(hth_m_zoom_lat_missing() == missing, {
+                  "zoom_adm_limit: the interface specification gives no ZOOM_CHAIN_LAT[8], so ",
+                  "the model counts ZOOM_PASS_LAT alone and cannot decide the zoom commit"});
+    env.ch_read(0, C_ZOOM_COMMITTED, value);
+    tb_log::check_eq(value, 0, "zoom_adm_limit: committed ZOOM_CFG before a frame start");
+    env.ch_status(0, value);
+    tb_log::check(value[ST_COMMIT_PENDING] == (want == 0), $sformatf(
+                  "zoom_adm_limit: STATUS 0x%02h after the zoom commit, the model says %s", value,
+                  cause_name(want)));
+    tb_log::result("zoom_adm_limit_k8_commit", cause_name(want), "commit",
+                   "refused with ADM_REFUSED when ZOOM_CHAIN_LAT[8] is 2 or more");
+
+    // Back to zoom off, taken at the first frame start, then GAIN and FREQ alone, which
+    // admission does not check
+    env.ch_write(0, C_ZOOM_CFG, zoom_cfg_word(0, 0, 0));
+    commit_checked(0, no_offsets, no_values, "zoom off", want);
+    env.stream(0, 64);
+    env.wait_cycles(ZOOM_SETTLE_CYCLES);
+    env.ch_status(0, value);
+    tb_log::check(!value[ST_COMMIT_PENDING], $sformatf(
+                  "zoom_adm_limit: STATUS 0x%02h, commit still pending after a frame start", value));
+    env.ch_write(0, C_ZOOM_CFG, zoom_cfg_word(0, 0, 3));
+    env.ch_write(0, C_ZOOM_FREQ, 32'h2000_0000);
+    commit_checked(0, no_offsets, no_values, "GAIN and FREQ", want);
+    tb_log::check_eq(want, 0, "zoom_adm_limit: GAIN and FREQ commit refused by the model");
+    retire(0);
+  endtask
+
+  bit [7:0] no_offsets[$];
+  bit [31:0] no_values[$];
 endclass

@@ -539,6 +539,9 @@ package tb_tests;
         env.apb.read_check(ch_addr(ch, C_PROD_IDX), 0, '1, "PROD_IDX after reset");
         env.apb.read_check(ch_addr(ch, C_RECORDS), 0, '1, "RECORDS after reset");
         env.apb.read_check(ch_addr(ch, C_FRAMES), 0, '1, "FRAMES after reset");
+        env.apb.read_check(ch_addr(ch, C_ZOOM_COMMITTED), 0, '1, "committed ZOOM_CFG after reset");
+        env.apb.read_check(ch_addr(ch, C_ZOOM_STATUS), 0, '1, "ZOOM_STATUS after reset");
+        env.apb.read_check(ch_addr(ch, C_ZOOM_SATS), 0, '1, "ZOOM_SATS after reset");
       end
       tb_log::check(env.ctl.cb.irq == 0, "reset: o_irq high after reset");
     endtask
@@ -546,6 +549,7 @@ package tb_tests;
     task automatic start_traffic();
       tb_setup a = new(0);
       tb_setup b = new(1);
+      tb_setup z = new(5);
       env.load_window(0, 0, 10, 1);
       a.log2n = 10;
       a.raw = 1;
@@ -570,6 +574,22 @@ package tb_tests;
       env.dig.cfg[1].period = 2;
       env.dig.start(0);
       env.dig.start(1);
+
+      // A zoomed channel keeps the zoom chain busy when the reset comes
+      z.log2n = 7;
+      z.hop = 128;
+      z.log2p = 6;
+      z.fs_base = 24;
+      z.fs_count = 4;
+      z.tr_base = 3072;
+      z.tr_size = 128;
+      z.slot_log2 = 9;
+      z.slot_count = 4;
+      env.ch_write(5, C_ZOOM_CFG, zoom_cfg_word(1, 3, 1));
+      env.ch_write(5, C_ZOOM_FREQ, 32'h0800_0000);
+      env.configure(5, z);
+      env.dig.cfg[5].period = 1;
+      env.dig.start(5);
     endtask
 
     task automatic body();
@@ -2809,6 +2829,34 @@ package tb_tests;
       end
       "drain_hist": begin
         test_drain_hist t = new(env);
+        test = t;
+      end
+      "split_queue": begin
+        test_split_queue t = new(env);
+        test = t;
+      end
+      "ring_align": begin
+        test_ring_align t = new(env);
+        test = t;
+      end
+      "zoom_isolation": begin
+        test_zoom_isolation t = new(env);
+        test = t;
+      end
+      "zoom_fire_commit": begin
+        test_zoom_fire_commit t = new(env);
+        test = t;
+      end
+      "zoom_hist": begin
+        test_zoom_hist t = new(env);
+        test = t;
+      end
+      "zoom_8192": begin
+        test_zoom_8192 t = new(env);
+        test = t;
+      end
+      "zoom_adm_limit": begin
+        test_zoom_adm_limit t = new(env);
         test = t;
       end
       "registers": begin
