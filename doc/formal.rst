@@ -22,11 +22,14 @@ formal``. It runs every proof of its list, the longest first, prints a line as
 each one starts and ends, and closes with each proof's time against its limit
 and ``formal: N passed, N failed``. It exits non-zero when any proof fails,
 errors, times out or ends undecided, when ``sby`` or ``yosys`` is missing, and
-when a task of a ``.sby`` file in ``dv/formal`` is missing from the list or a
-listed task does not exist. A new proof therefore needs its line in the list,
-with a name, the ``.sby`` file, the task and a limit.
+when a listed task does not exist. Every task of every ``.sby`` file in
+``dv/formal`` is a proof. A task that the list leaves out runs after the
+listed ones, named after its file and task (for example ``zoom_k1``), with
+the default limit, and the report names it. Give a new proof its line in the
+list, with a name, the ``.sby`` file, the task and a limit, once its time is
+known.
 
-Every proof has a wall-clock limit of its own in the list, at least three
+Every listed proof has a wall-clock limit of its own, at least three
 times the longest time that it took on a loaded machine (see the results
 below), and a proof stopped at its limit fails. You can set these variables:
 
@@ -245,37 +248,37 @@ table passed. Their times and limits are given in the next section.
    * - ``agen_n16``
      - Generators
      - N = 16, 4-bit addresses
-     - smtbmc yices
+     - abc bmc3
      - 6, whole stage
      - pass
    * - ``agen_n32``
      - Generators
      - N = 32, 6-bit addresses
-     - smtbmc yices
+     - abc bmc3
      - 10, whole stage
      - pass
    * - ``agen_n16w12``, ``agen_n32w12``
      - Generators
      - N = 16 and 32, 12-bit addresses
-     - smtbmc yices
+     - abc bmc3
      - 6 and 10, whole stage
      - pass
    * - ``agen_n64``
      - Generators
      - N = 64
-     - smtbmc yices
+     - abc bmc3
      - 14, whole stage
      - pass
    * - ``agen_n128``
      - Generators
      - N = 128
-     - smtbmc yices
+     - abc bmc3
      - 22, whole stage
      - pass
    * - ``agen_n256``
      - Generators
      - N = 256
-     - smtbmc yices
+     - abc bmc3
      - 38, whole stage
      - pass
    * - ``seq_n64``
@@ -287,13 +290,13 @@ table passed. Their times and limits are given in the next section.
    * - ``queue_order``
      - ``hth_sched_queue``
      - 8 channels of 64
-     - smtbmc yices
+     - abc bmc3
      - 12
      - pass
    * - ``queue_kept``
      - ``hth_sched_queue``
      - 8 channels of 64
-     - smtbmc yices
+     - abc bmc3
      - 14
      - pass
    * - ``queue_conserve``
@@ -335,7 +338,7 @@ table passed. Their times and limits are given in the next section.
    * - ``persist_update``
      - Histogram update lanes
      - Four update lanes on the bank wheel
-     - smtbmc bitwuzla
+     - abc bmc3
      - 32
      - pass
 

@@ -1384,15 +1384,16 @@ count closes the run. It fails when any stage fails.
        gap, a row that does not build, a row whose line is gone
    * - Formal
      - Every proof of ``dv/formal/run_formal.sh``
-     - A proof that fails, errors, times out or ends undecided, a task of a
-       ``.sby`` file that the list leaves out
+     - A proof that fails, errors, times out or ends undecided, a listed task
+       that no ``.sby`` file holds
 
 A new test is picked up from its ``tests.mk`` entry, and a new testbench top
 gets a bench of its own. Tests of one top share one bench, built from the
 union of their file lists, so a checker that one test binds runs in every
 test of that bench (the scheduler's, the DMA's and the sequencer's checkers
-of the ``frm_*_sva`` tests). A new proof needs its line in the list of
-``dv/formal/run_formal.sh``, and the formal stage fails until it has one.
+of the ``frm_*_sva`` tests). Every task of a ``.sby`` file in ``dv/formal``
+is a proof of the formal stage, with the default limit until the list of
+``dv/formal/run_formal.sh`` gives it one of its own.
 
 The jobs start in this order: the benches, in the order of their first test
 in the run order (``LONG_TESTS`` in the Makefile, then the test lists), the

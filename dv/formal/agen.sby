@@ -33,7 +33,8 @@ n128_cfg: depth 22
 n256_cfg: depth 38
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cov: smtbmc yices
 
 [script]
 n16_cfg: read_slang -DFORMAL -G ADDR_W=4 -G LOG2N=4 --top hth_formal_agen hth_pkg.sv hth_engine_pkg.sv hth_fft_stage_cfg.sv hth_fft_agen.sv hth_formal_agen.sv

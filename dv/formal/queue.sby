@@ -14,7 +14,7 @@ deep: mode bmc
 deep: depth 16
 
 [engines]
-bmc: smtbmc yices
+bmc: abc bmc3
 cov: smtbmc yices
 deep: abc bmc3
 

@@ -9,8 +9,10 @@ out=${FORMAL_OUT:-$root/build/formal}
 default_limit=${FORMAL_LIMIT:-300}
 jobs=${JOBS:-4}
 
-# Proofs: name, sby file, task and limit in seconds, the longest first. Each limit is
-# at least three times the time that the proof took on a loaded machine.
+# Proofs with a limit of their own: name, sby file, task and limit in seconds, the
+# longest first. Each limit is at least three times the time that the proof took on
+# a loaded machine. A task of a .sby file that the list leaves out runs after them
+# with the default limit.
 proofs=(
   "sched_bound_induct sched_bound.sby induct 3600"
   "sched_bound_two sched_bound.sby two 5100"
@@ -53,6 +55,13 @@ usage() {
   exit 2
 }
 
+# Tasks of a .sby file, one a line
+sby_tasks() {
+  awk '/^\[/ { inside = ($0 == "[tasks]"); next }
+    inside && NF { sub(/:.*/, ""); for (i = 1; i <= NF; i++) print $i }' "$1"
+}
+
+
 mode=all
 only=
 case "${1:-}" in
@@ -67,6 +76,22 @@ case "${1:-}" in
   *) usage ;;
 esac
 
+# Add every task that the list leaves out, named after its file and task
+listed_count=${#proofs[@]}
+for file in "$here"/*.sby; do
+  base=$(basename "$file" .sby)
+  while read -r task; do
+    found=no
+    for entry in "${proofs[@]:0:$listed_count}"; do
+      set -- $entry
+      if [ "$2" = "$base.sby" ] && [ "$3" = "$task" ]; then
+        found=yes
+      fi
+    done
+    [ $found = yes ] || proofs+=("${base}_$task $base.sby $task $default_limit")
+  done < <(sby_tasks "$file")
+done
+
 # Print the proof names in start order
 if [ "$mode" = list ]; then
   for entry in "${proofs[@]}"; do
@@ -76,31 +101,16 @@ if [ "$mode" = list ]; then
   exit 0
 fi
 
-# Find sby tasks missing from the list and listed tasks that no sby file holds
+# Name the tasks that run with the default limit and fail on listed tasks that no
+# sby file holds
 check_list() {
-  local file task listed bad=0
-  for file in "$here"/*.sby; do
-    file=$(basename "$file")
-    while read -r task; do
-      listed=no
-      for entry in "${proofs[@]}"; do
-        set -- $entry
-        if [ "$2" = "$file" ] && [ "$3" = "$task" ]; then
-          listed=yes
-        fi
-      done
-      if [ $listed = no ]; then
-        echo "formal: ERROR task $task of $file is not in the proof list of run_formal.sh"
-        bad=1
-      fi
-    done < <(awk '/^\[/ { inside = ($0 == "[tasks]"); next }
-      inside && NF { sub(/:.*/, ""); for (i = 1; i <= NF; i++) print $i }' "$here/$file")
-  done
+  local bad=0 index=0
   for entry in "${proofs[@]}"; do
     set -- $entry
-    if [ ! -f "$here/$2" ] || ! awk '/^\[/ { inside = ($0 == "[tasks]"); next }
-      inside && NF { sub(/:.*/, ""); for (i = 1; i <= NF; i++) print $i }' "$here/$2" |
-      grep -qx "$3"; then
+    index=$((index + 1))
+    if [ $index -gt "$listed_count" ]; then
+      echo "formal: task $3 of $2 is not in the list of run_formal.sh, so it has the default limit of $4 s"
+    elif [ ! -f "$here/$2" ] || ! sby_tasks "$here/$2" | grep -qx "$3"; then
       echo "formal: ERROR proof $1 names task $3 of $2, which does not exist"
       bad=1
     fi
