@@ -11,8 +11,8 @@ localparam int CAP_INTERVAL = 32;
 localparam int TRIG_LAT = 64;
 localparam longint unsigned DRAIN_LIMIT = 32768;
 
-// The stream gives no store latency, so a word counts as complete this many
-// cycles after its last sample was taken.
+// The specification gives no store latency, so a word counts as complete this
+// many cycles after the intake took its last sample from the zoom unit.
 localparam int STORE_SLACK = 32;
 
 // A firing frame and the configuration it started with
@@ -255,7 +255,8 @@ class tb_capture_test extends tb_test;
     longint unsigned served = fired_at;
     for (int unsigned w = 0; w < (count + 3) / 4; w++) begin
       int unsigned last = 4 * w + 3 < count ? 4 * w + 3 : count - 1;
-      longint unsigned ready = env.dig.taken_at[f.ch][t.base+f.start-f.pre+last] + STORE_SLACK;
+      longint unsigned ready =
+          env.dig.taken_at[f.ch][t.base+f.start-f.pre+last] + ZOOM_PASS_LAT + 1 + STORE_SLACK;
       served = (ready > served ? ready : served) + CAP_INTERVAL;
     end
     return served + TRIG_LAT + 3 * (b_max + 20);
