@@ -40,6 +40,9 @@ SKIP = re.compile(r"^\s*(//|assert|assume|cover|\$|`|import|module|endmodule|loc
                   r"begin\b|for\b|\w+_[te]\s)|else \$error|\$display|\$error|a_\w+\s*:|"
                   r"i_rst_n")
 
+# A row that left the table stays in it commented out, with its reason in the note
+REMOVED = re.compile(r"^#M\d+\t")
+
 # Left-hand side of an assignment, which no operator may touch
 ASSIGNMENT = re.compile(r"^\s*(assign\s+)?[\w.\[\]:+\-*'` ]+?\s*(<=|=)(?!=)\s*")
 
@@ -55,6 +58,7 @@ UNITS = {
     "dma": "dma_rings",
     "regs": "regs_rules",
     "persist": "persist_directed",
+    "zoom": "zoom_mix",
 }
 
 
@@ -194,11 +198,17 @@ def shuf(items, count, seed_file):
 
 
 def read_table():
+    """Rows of the table, with the rows that left it (commented out) kept in place."""
     if not TABLE.exists():
         return []
     with TABLE.open() as handle:
         return [row for row in csv.DictReader(
-            (line for line in handle if not line.startswith("#")), delimiter="\t")]
+            (line for line in handle if not line.startswith("#") or REMOVED.match(line)),
+            delimiter="\t")]
+
+
+def removed(row):
+    return row["id"].startswith("#")
 
 
 def write_table(rows):
@@ -216,6 +226,8 @@ def move_rows(rows, since, rev):
     """Point every row whose line moved between since and rev at its new line."""
     gone = 0
     for row in rows:
+        if removed(row):
+            continue
         line = int(row["line"])
         new = follow(row, since, rev)
         if new is None:
@@ -250,7 +262,7 @@ def main():
         print(f"move: rows followed from {args.move_from} to {rev}, {gone} lines gone")
         return 1 if gone else 0
 
-    taken = {(row["file"], int(row["line"])) for row in existing}
+    taken = {(row["file"], int(row["line"])) for row in existing if not removed(row)}
     pool = {"control": [], "data": []}
     for unit in args.unit or UNITS:
         for file, line, kind in candidates(unit, rev, args.since, args.match):
@@ -265,7 +277,7 @@ def main():
     drawn = shuf(pool["control"], control, args.seed_file)
     drawn += shuf(pool["data"], data, args.seed_file)
 
-    next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
+    next_id = 1 + max((int(row["id"].lstrip("#")[1:]) for row in existing), default=0)
     rows = list(existing)
     for unit, file, line, kind in drawn:
         text = read_lines(rev, file)[line - 1]
