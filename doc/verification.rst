@@ -743,6 +743,13 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        are compared with the stored samples of the firing frame's set, the
        cut flag and the offset
      - Zoom restarts, Records
+   * - ``top_zoom_ties``
+     - Three runs at k = 0 of inputs drawn so that about a fifth of the
+       mixer's sums fall exactly halfway, through raw records of 256 points
+       and a rectangular window, so that rounding those ties upwards instead
+       of to even changes about 3% of the zoomed samples. The halfband
+       stages' ties are not drawn on purpose
+     - Zoom arithmetic
    * - ``top_zoom_sqnr``, ``top_zoom_response``, ``top_zoom_spurs``
      - The figures of Zoom figures, each run through the block with every
        record compared

@@ -87,6 +87,27 @@ def alias_bins(k, points, bands, places):
     return result
 
 
+def mixer_ties(count, freq, rng):
+    """Inputs whose mixer sums fall exactly halfway, I's sum on even samples and Q's on odd ones."""
+    cos, sin = zoom_chain.oscillator(zoom_chain.phases(count, freq))
+    i_part = rng.integers(-32768, 32768, count)
+    q_part = rng.integers(-32768, 32768, count)
+    half = 1 << 14
+    for n in range(count):
+        c, s = int(cos[n]), int(sin[n])
+        if n % 2 == 0 and c % 2:
+            value = (half - int(q_part[n]) * s) * pow(c, -1, 1 << 15) % (1 << 15)
+            i_part[n] = value - (1 << 15) * int(rng.integers(0, 2))
+        elif n % 2 == 1 and c % 2:
+            value = (half + int(i_part[n]) * s) * pow(c, -1, 1 << 15) % (1 << 15)
+            q_part[n] = value - (1 << 15) * int(rng.integers(0, 2))
+    re = i_part * cos + q_part * sin
+    im = q_part * cos - i_part * sin
+    ties = int(np.sum((re & 0x7FFF) == half) + np.sum((im & 0x7FFF) == half))
+    print(f"zoom_figures: {ties} of {2 * count} mixer sums are ties")
+    return i_part, q_part
+
+
 def stimulus(args):
     rng = np.random.default_rng(args.seed)
     d = 1 << args.k
@@ -106,6 +127,14 @@ def stimulus(args):
     else:
         bins = np.array([], dtype=int)
     phases = rng.uniform(0.0, 2.0 * np.pi, len(bins))
+    if args.kind == "ties":
+        i_part, q_part = mixer_ties(count, args.freq, rng)
+        write_words(args.out, i_part, q_part)
+        with open(args.out + ".json", "w") as f:
+            json.dump({"kind": args.kind, "k": args.k, "freq": args.freq & 0xFFFFFFFF,
+                       "points": points, "bins": [], "count": count}, f)
+        print(f"zoom_figures: mixer tie stimulus, {count} input samples, written to {args.out}")
+        return 0
     if args.kind == "constant":
         x = np.full(count, FULL_SCALE + 0j)
     elif args.kind == "alias":
@@ -281,7 +310,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
 
     p = sub.add_parser("stimulus", help="write a stimulus of hex words and its tones")
-    p.add_argument("kind", choices=["multitone", "ripple", "alias", "constant"])
+    p.add_argument("kind", choices=["multitone", "ripple", "alias", "constant", "ties"])
     p.add_argument("--k", type=int, required=True)
     p.add_argument("--freq", type=lambda v: int(v, 0), required=True)
     p.add_argument("--points", type=int, default=1024, help="zoomed samples of the run")

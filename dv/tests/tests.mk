@@ -886,3 +886,11 @@ top_zoom_capture_C     := $(TOP_TB_C)
 top_zoom_capture_SEED  := 314
 top_zoom_capture_DUT   := hth_rtsa
 top_zoom_capture_ARGS  := +test=zoom_capture
+
+TESTS += top_zoom_ties
+top_zoom_ties_TOP   := tb_top
+top_zoom_ties_FILES := $(TOP_TB_FILES)
+top_zoom_ties_C     := $(TOP_TB_C)
+top_zoom_ties_SEED  := 315
+top_zoom_ties_DUT   := hth_rtsa
+top_zoom_ties_ARGS  := +test=zoom_ties +zoom_dir=$(BUILD)/test/top_zoom_ties

@@ -3187,6 +3187,10 @@ package tb_tests;
         test_zoom_disable t = new(env);
         test = t;
       end
+      "zoom_ties": begin
+        test_zoom_ties t = new(env);
+        test = t;
+      end
       "zoom_capture": begin
         test_zoom_capture t = new(env);
         test = t;

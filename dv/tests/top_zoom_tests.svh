@@ -977,3 +977,25 @@ class test_zoom_capture extends tb_zoom_base;
     env.disable_channel(ch);
   endtask
 endclass
+
+// Inputs whose mixer sums fall exactly halfway, so that the mixer's ties to even show at k = 0
+class test_zoom_ties extends tb_zoom_figure;
+  function new(tb_env env);
+    super.new(env, "zoom_ties");
+    tb_log::watchdog = 1_000_000;
+  endfunction
+
+  task automatic body();
+    int ch = 4;
+    bit [31:0] zoomed[$];
+    env.load_window(0, 0, 10, 0);
+    for (int r = 0; r < 3; r++) begin
+      bit [31:0] freq = $urandom();
+      string stim = $sformatf("%s/ties_%0d.hex", dir, r);
+      script(stim_command("ties", 0, freq, 2048, stim, $sformatf("--seed %0d", 60 + r)), "stimulus");
+      run_file(ch, stim, zoom_cfg_word(1, 0, 0), freq, 8, 1, zoomed);
+      tb_log::check(env.sb.matched[ch] == 8, $sformatf(
+                    "zoom_ties: run %0d matched %0d raw records of 8", r, env.sb.matched[ch]));
+    end
+  endtask
+endclass
