@@ -712,10 +712,24 @@ static int64_t later_stages(int log2n) {
   return ((log2n + 1) / 2 - 1) * (n_points / 8 + 8);
 }
 
+/*
+ * Port cycles per beat of the costliest content that a full queue can hold, by smallest N, as
+ * a fraction, for 32 and 35 cycles a grant (Unload). dv/units/dma/raw_unload.py prints them.
+ */
+static const int64_t queue_cost[2][8][2] = {
+    {{313, 65}, {265, 68}, {6391, 1775}, {5389, 1597}, {283267, 88787}, {809, 257}, {1609, 513},
+     {3209, 1025}},
+    {{9196, 1601}, {256, 59}, {3868, 983}, {11446, 3151}, {85958, 25183}, {3443, 1028},
+     {6847, 2052}, {2731, 820}}};
+
+static const int64_t *queue_cost_of(int log2m, int64_t per_grant) {
+  return queue_cost[per_grant > 32 ? 1 : 0][log2m - (LOG2NMAX - 7)];
+}
+
 /* Stage-2 wait that a trace record left in the queue can cause, beside a smallest N of 2^log2m */
 static int64_t trace_wait(int log2m, int64_t per_grant, int64_t phase) {
-  int64_t b_m = raw_beats((int64_t)1 << log2m);
-  int64_t per = b_m + per_grant * raw_grants((int64_t)1 << log2m);
+  int64_t b_m = queue_cost_of(log2m, per_grant)[1];
+  int64_t per = queue_cost_of(log2m, per_grant)[0];
   int64_t worst = 0;
   int log2n;
   for (log2n = log2m; log2n <= LOG2NMAX; log2n++) {
@@ -730,8 +744,8 @@ static int64_t trace_wait(int log2m, int64_t per_grant, int64_t phase) {
 
 /*
  * Unload cycles U of a frame (Unload). A trace frame unloads at a row a cycle. A raw frame's
- * queue drains at the port's shared rate, whose cost per beat k(M) = (b(M) + q g(M)) / b(M)
- * follows from the smallest N of the mix, and beyond a full queue from its own N.
+ * queue drains at the port's shared rate, whose cost per beat follows from the costliest content
+ * that a queue can hold beside the smallest N of the mix, and beyond a full queue from its own N.
  */
 static int64_t unload_terms(int log2n, int raw, int log2m, int64_t per_grant, int64_t phase) {
   int64_t n_points = (int64_t)1 << log2n;
@@ -740,9 +754,9 @@ static int64_t unload_terms(int log2n, int raw, int log2m, int64_t per_grant, in
   if (log2m > log2n) log2m = log2n;
   first = half < RAW_QUEUE_BEATS ? half : RAW_QUEUE_BEATS;
   rest = half > RAW_QUEUE_BEATS ? half - RAW_QUEUE_BEATS : 0;
-  b_m = raw_beats((int64_t)1 << log2m);
+  b_m = queue_cost_of(log2m, per_grant)[1];
   b_n = raw_beats(n_points);
-  per_m = b_m + per_grant * raw_grants((int64_t)1 << log2m);
+  per_m = queue_cost_of(log2m, per_grant)[0];
   per_n = b_n + per_grant * raw_grants(n_points);
 
   /* Round the sum of the two ratios up once */
@@ -2209,7 +2223,7 @@ static void turn_each(int ch, int kind, int value) {
         break;
       case 4: /* a lowered QUANTUM, cut at any of the largest charged costs the rules have had */
         if (w.lo[ch] > value + 15112) w.lo[ch] = value + 15112;
-        if (w.hi[ch] > value + 18220) w.hi[ch] = value + 18220;
+        if (w.hi[ch] > value + 20233) w.hi[ch] = value + 20233;
         break;
       default: /* a charge within a range */
       {

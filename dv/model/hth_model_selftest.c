@@ -927,19 +927,19 @@ static void test_8192(void) {
  */
 /* Raw unload tables of Unload, histogram share off and on, rows N_min 64 to 8192 */
 static const int raw_unload_table[2][8][8] = {
-    {{300, 406, 650, 1065, 1975, 3531, 6916, 9736},
-     {0, 319, 516, 837, 1560, 2742, 5377, 8197},
-     {0, 0, 451, 721, 1342, 2319, 4545, 7365},
-     {0, 0, 0, 600, 1167, 2037, 4050, 6869},
-     {0, 0, 0, 0, 1144, 1991, 3958, 6778},
+    {{343, 457, 717, 1165, 2142, 3831, 7482, 10302},
+     {0, 327, 528, 859, 1601, 2820, 5531, 8350},
+     {0, 0, 479, 772, 1438, 2505, 4912, 7732},
+     {0, 0, 0, 646, 1254, 2206, 4381, 7201},
+     {0, 0, 0, 0, 1154, 2011, 3998, 6818},
      {0, 0, 0, 0, 0, 1968, 3911, 6731},
      {0, 0, 0, 0, 0, 0, 3888, 6708},
      {0, 0, 0, 0, 0, 0, 0, 6696}},
-    {{399, 515, 780, 1238, 2234, 3961, 7687, 10916},
-     {0, 390, 604, 959, 1750, 3067, 5973, 9202},
-     {0, 0, 532, 831, 1510, 2604, 5063, 8292},
-     {0, 0, 0, 706, 1326, 2303, 4528, 7757},
-     {0, 0, 0, 0, 1270, 2222, 4397, 7625},
+    {{688, 832, 1152, 1719, 2933, 5098, 9700, 12929},
+     {0, 415, 645, 1032, 1887, 3333, 6496, 9725},
+     {0, 0, 578, 914, 1665, 2904, 5653, 8882},
+     {0, 0, 0, 774, 1448, 2532, 4972, 8201},
+     {0, 0, 0, 0, 1290, 2262, 4477, 7706},
      {0, 0, 0, 0, 0, 2196, 4346, 7575},
      {0, 0, 0, 0, 0, 0, 4320, 7549},
      {0, 0, 0, 0, 0, 0, 0, 7536}}};
@@ -990,7 +990,7 @@ static void test_admission(void) {
   hth_m_mix_set(0, 12, 1, 12, 4096, 0, 0, 16, 8, 32768);
   hth_m_mix_set(1, 6, 0, 3, 64, 0, 0, 1, 0, 0);
   hth_m_mix_eval();
-  CHECK(hth_m_mix_cost(0) == 3200 + 6916 - 8 && hth_m_mix_cost(1) == 104, "costs %d and %d",
+  CHECK(hth_m_mix_cost(0) == 3200 + 7482 - 8 && hth_m_mix_cost(1) == 104, "costs %d and %d",
         hth_m_mix_cost(0), hth_m_mix_cost(1));
 
   /* Unreserved channels only: always admitted, nothing used */
@@ -1136,7 +1136,7 @@ static void test_admission(void) {
   hth_m_mix_old(0, 13, 0, 12, 8192);
   hth_m_mix_old(0, 7, 1, 7, 128);
   hth_m_mix_eval();
-  CHECK(hth_m_mix_cost(0) == 7312 + 9736 - 8 && hth_m_mix_beats() == 2 * 4100,
+  CHECK(hth_m_mix_cost(0) == 7312 + 10302 - 8 && hth_m_mix_beats() == 2 * 4100,
         "envelope of 8192-point trace and 128-point raw: c %d Q %d", hth_m_mix_cost(0), hth_m_mix_beats());
 
   /*
@@ -1154,9 +1154,9 @@ static void test_admission(void) {
         hth_m_mix_reasons());
   CHECK(hth_m_unload(13, 1) == 6696 && hth_m_unload(13, 0) == 1024 && hth_m_unload(12, 1) == 3888,
         "unloads %d %d %d", hth_m_unload(13, 1), hth_m_unload(13, 0), hth_m_unload(12, 1));
-  CHECK(hth_m_cost(13, 1, 13) == 12984 && hth_m_cost(13, 1, 6) == 17040 && hth_m_cost(13, 0, 6) == 8328,
+  CHECK(hth_m_cost(13, 1, 13) == 12984 && hth_m_cost(13, 1, 6) == 17606 && hth_m_cost(13, 0, 6) == 8328,
         "raw 8192-point costs %d and %d", hth_m_cost(13, 1, 13), hth_m_cost(13, 1, 6));
-  CHECK(hth_m_cost_in(13, 1, 13, 1) == 13824 && hth_m_cost_in(13, 1, 6, 1) == 18220,
+  CHECK(hth_m_cost_in(13, 1, 13, 1) == 13824 && hth_m_cost_in(13, 1, 6, 1) == 20233,
         "raw 8192-point costs with the histogram share %d and %d", hth_m_cost_in(13, 1, 13, 1),
         hth_m_cost_in(13, 1, 6, 1));
 
@@ -1179,7 +1179,7 @@ static void test_admission(void) {
   hth_m_mix_set(3, 8, 0, 5, 256, 0, 0, 2, 0, 0);
   hth_m_mix_hist(3, 1);
   hth_m_mix_eval();
-  CHECK(hth_m_mix_share() == 1 && hth_m_mix_cost(0) == 7312 + 8292 - 32, "share of a counted histogram: c %d",
+  CHECK(hth_m_mix_share() == 1 && hth_m_mix_cost(0) == 7312 + 8882 - 32, "share of a counted histogram: c %d",
         hth_m_mix_cost(0));
   hth_m_mix_set(0, 13, 0, 12, 4096, 0, 0, 64, 14, 100000);
   hth_m_mix_set(1, 6, 0, 3, 64, 0, 0, 1, 0, 0);

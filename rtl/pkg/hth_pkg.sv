@@ -424,29 +424,30 @@ package hth_pkg;
   // Raw unload of N points (column) in a mix whose smallest N is N_min (row), in engine cycles,
   // without and with the histogram share. It covers the output queue's wait for the shared port
   // and the stall that the unload leaves to the next frame on its engine. N is never below N_min.
+  // Both tables are generated, as dv/units/dma/raw_unload.py prints them.
   // verilog_format: off
   localparam int unsigned RAW_UNLOAD_OFF[LOG2N_MIN:LOG2N_MAX][LOG2N_MIN:LOG2N_MAX] = '{
-      '{300, 406, 650, 1065, 1975, 3531, 6916, 9736},
-      '{  0, 319, 516,  837, 1560, 2742, 5377, 8197},
-      '{  0,   0, 451,  721, 1342, 2319, 4545, 7365},
-      '{  0,   0,   0,  600, 1167, 2037, 4050, 6869},
-      '{  0,   0,   0,    0, 1144, 1991, 3958, 6778},
-      '{  0,   0,   0,    0,    0, 1968, 3911, 6731},
-      '{  0,   0,   0,    0,    0,    0, 3888, 6708},
-      '{  0,   0,   0,    0,    0,    0,    0, 6696}
+      '{343, 457, 717, 1165, 2142, 3831, 7482, 10302},
+      '{  0, 327, 528,  859, 1601, 2820, 5531,  8350},
+      '{  0,   0, 479,  772, 1438, 2505, 4912,  7732},
+      '{  0,   0,   0,  646, 1254, 2206, 4381,  7201},
+      '{  0,   0,   0,    0, 1154, 2011, 3998,  6818},
+      '{  0,   0,   0,    0,    0, 1968, 3911,  6731},
+      '{  0,   0,   0,    0,    0,    0, 3888,  6708},
+      '{  0,   0,   0,    0,    0,    0,    0,  6696}
   };
   localparam int unsigned RAW_UNLOAD_ON[LOG2N_MIN:LOG2N_MAX][LOG2N_MIN:LOG2N_MAX] = '{
-      '{399, 515, 780, 1238, 2234, 3961, 7687, 10916},
-      '{  0, 390, 604,  959, 1750, 3067, 5973,  9202},
-      '{  0,   0, 532,  831, 1510, 2604, 5063,  8292},
-      '{  0,   0,   0,  706, 1326, 2303, 4528,  7757},
-      '{  0,   0,   0,    0, 1270, 2222, 4397,  7625},
-      '{  0,   0,   0,    0,    0, 2196, 4346,  7575},
-      '{  0,   0,   0,    0,    0,    0, 4320,  7549},
-      '{  0,   0,   0,    0,    0,    0,    0,  7536}
+      '{688, 832, 1152, 1719, 2933, 5098, 9700, 12929},
+      '{  0, 415,  645, 1032, 1887, 3333, 6496,  9725},
+      '{  0,   0,  578,  914, 1665, 2904, 5653,  8882},
+      '{  0,   0,    0,  774, 1448, 2532, 4972,  8201},
+      '{  0,   0,    0,    0, 1290, 2262, 4477,  7706},
+      '{  0,   0,    0,    0,    0, 2196, 4346,  7575},
+      '{  0,   0,    0,    0,    0,    0, 4320,  7549},
+      '{  0,   0,    0,    0,    0,    0,    0,  7536}
   };
   // verilog_format: on
-  localparam int unsigned RAW_UNLOAD_TOP = 10916;
+  localparam int unsigned RAW_UNLOAD_TOP = 12929;
   localparam int unsigned CHARGED_UNLOAD_W = 14;
 
   // Charged unload U of a frame in a mix of smallest N 2^nmin, histogram share off or on

@@ -53,8 +53,8 @@ PY
   fi
 }
 
-run raw_unload hth_pkg.sv "'{300, 406, 650, 1065, 1975, 3531, 6916, 9736}," \
-  "'{300, 406, 650, 1065, 1975, 3531, 6916, 7808},"
+run raw_unload hth_pkg.sv "'{343, 457, 717, 1165, 2142, 3831, 7482, 10302}," \
+  "'{343, 457, 717, 1165, 2142, 3831, 7482, 7808},"
 run cost13 hth_regs_adm_terms.sv "term.cost       = COST_W'(wide.cost);" \
   "term.cost       = COST_W'(wide.cost[12:0]);"
 run beats12 hth_regs_pkg.sv "ADM_BEAT_W = REC_BEATS_W;" "ADM_BEAT_W = 12;"

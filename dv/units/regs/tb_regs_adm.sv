@@ -14,24 +14,24 @@ module tb_regs_adm;
   // histogram share, as admission takes it
   // verilog_format: off
   localparam longint SPEC_RAW_UNLOAD[6:13][6:13] = '{
-      '{300, 406, 650, 1065, 1975, 3531, 6916, 9736},
-      '{ -1, 319, 516,  837, 1560, 2742, 5377, 8197},
-      '{ -1,  -1, 451,  721, 1342, 2319, 4545, 7365},
-      '{ -1,  -1,  -1,  600, 1167, 2037, 4050, 6869},
-      '{ -1,  -1,  -1,   -1, 1144, 1991, 3958, 6778},
-      '{ -1,  -1,  -1,   -1,   -1, 1968, 3911, 6731},
-      '{ -1,  -1,  -1,   -1,   -1,   -1, 3888, 6708},
-      '{ -1,  -1,  -1,   -1,   -1,   -1,   -1, 6696}
+      '{343, 457, 717, 1165, 2142, 3831, 7482, 10302},
+      '{ -1, 327, 528,  859, 1601, 2820, 5531,  8350},
+      '{ -1,  -1, 479,  772, 1438, 2505, 4912,  7732},
+      '{ -1,  -1,  -1,  646, 1254, 2206, 4381,  7201},
+      '{ -1,  -1,  -1,   -1, 1154, 2011, 3998,  6818},
+      '{ -1,  -1,  -1,   -1,   -1, 1968, 3911,  6731},
+      '{ -1,  -1,  -1,   -1,   -1,   -1, 3888,  6708},
+      '{ -1,  -1,  -1,   -1,   -1,   -1,   -1,  6696}
   };
   localparam longint SPEC_RAW_UNLOAD_SHARE[6:13][6:13] = '{
-      '{399, 515, 780, 1238, 2234, 3961, 7687, 10916},
-      '{ -1, 390, 604,  959, 1750, 3067, 5973,  9202},
-      '{ -1,  -1, 532,  831, 1510, 2604, 5063,  8292},
-      '{ -1,  -1,  -1,  706, 1326, 2303, 4528,  7757},
-      '{ -1,  -1,  -1,   -1, 1270, 2222, 4397,  7625},
-      '{ -1,  -1,  -1,   -1,   -1, 2196, 4346,  7575},
-      '{ -1,  -1,  -1,   -1,   -1,   -1, 4320,  7549},
-      '{ -1,  -1,  -1,   -1,   -1,   -1,   -1,  7536}
+      '{688, 832, 1152, 1719, 2933, 5098, 9700, 12929},
+      '{ -1, 415,  645, 1032, 1887, 3333, 6496,  9725},
+      '{ -1,  -1,  578,  914, 1665, 2904, 5653,  8882},
+      '{ -1,  -1,   -1,  774, 1448, 2532, 4972,  8201},
+      '{ -1,  -1,   -1,   -1, 1290, 2262, 4477,  7706},
+      '{ -1,  -1,   -1,   -1,   -1, 2196, 4346,  7575},
+      '{ -1,  -1,   -1,   -1,   -1,   -1, 4320,  7549},
+      '{ -1,  -1,   -1,   -1,   -1,   -1,   -1,  7536}
   };
   // verilog_format: on
 
@@ -1200,7 +1200,7 @@ module tb_regs_adm;
     c = blank_channel(2);
     c.log2n = 6;
     c.log2p = 6;
-    c.frames = 328;
+    c.frames = 313;
     c.period = 200;
     c.fs_base = 48;
     c.fs_count = 12;
@@ -1267,21 +1267,22 @@ module tb_regs_adm;
     c.raw = 1;
     c.log2p = 3;
     c.hop = 1024;
-    c.frames = 17;
-    c.period = 8000;
+    c.frames = 5;
+    c.period = 20000;
     c.fs_count = 16;
     setup_channel(0, c);
     req_enable(0, 1);
-    req_resv(0, 1, 4238, 1);
-    expect_eq("rate margin at RESERVE 17 and PERIOD 4238", rate_margin[0], 0);
+    req_resv(0, 1, 16957, 1);
+    expect_eq("rate margin at RESERVE 5 and PERIOD 16957", rate_margin[0], 0);
     probe = model;
-    probe[0].period = 4237;
+    probe[0].period = 16956;
     checks++;
     if (spec_admit(probe, a_sum, q_sum, why) || why != " rate0") begin
       fail($sformatf("rate edge is not refused by the rate alone:%s", why));
     end
-    req_resv(0, 1, 4237, 0);
-    req_resv(0, 0, 16, 0);
+    req_resv(0, 1, 16956, 0);
+    req_resv(0, 0, 4, 0);
+    req_resv(0, 0, 17, 1);
 
     $display("regs_adm: latency edge found by the testbench's own formulas");
     req_resv(0, 1, 8000, 1);
@@ -2276,15 +2277,15 @@ module tb_regs_adm;
     release_channel(0);
 
     $display(
-        "regs_adm: raw 8192-point channel beside a 64-point channel, cost 17,040, 4,100 beats");
+        "regs_adm: raw 8192-point channel beside a 64-point channel, cost 17,606, 4,100 beats");
     c.raw = 1;
     c.log2p = 3;
     c.frames = 4;
-    c.period = 40000;
+    c.period = 42000;
     setup_channel(0, c);
     wr(ch_addr(0, 'h1C), 32'd17 | (32'd4 << 16));
     req_enable(0, 1);
-    rd_expect(16'h0010, 32'd68576, "ADM_USED of 4 raw 8192-point frames and 4 of 104");
+    rd_expect(16'h0010, 32'd70840, "ADM_USED of 4 raw 8192-point frames and 4 of 104");
     rd_expect(16'h0018, 32'd16420, "ADM_BEATS of 4 records of 4,100 beats and 4 of 5");
     req_resv(0, 0, 8, 0);
     req_disable(0);
@@ -2317,7 +2318,7 @@ module tb_regs_adm;
     $display("regs_adm: histogram share beside a raw 8192-point channel at its limit");
     c = blank_channel(2);
     c.frames = 4;
-    c.period = 70000;
+    c.period = 90000;
     c.fs_base = 40;
     c.fs_count = 1;
     setup_channel(2, c);
@@ -2355,7 +2356,7 @@ module tb_regs_adm;
     setup_channel(0, c);
     wr(ch_addr(0, 'h1C), 32'd17 | (32'd4 << 16));
     req_enable(0, 1);
-    rd_expect(16'h0010, 32'd68576,
+    rd_expect(16'h0010, 32'd70840,
               "ADM_USED of 4 raw 8192-point frames and 4 of 104, no histogram");
     rd_expect(16'h0018, 32'd16420, "ADM_BEATS with no histogram");
     check_cost_table(0, "no histogram");

@@ -31,3 +31,9 @@ regs_adm_search_FILES := -f rtl/common.f -f rtl/regs/regs.f dv/units/regs/tb_reg
 regs_adm_search_SEED  := 1
 regs_adm_search_DUT   := hth_regs
 regs_adm_search_ARGS  := +search=200000
+
+# Raw unload tables of the package against the queue model of every record kind
+TESTS += regs_unload_tables
+regs_unload_tables_TOP   := tb_unload_tables
+regs_unload_tables_FILES := -f rtl/common.f dv/units/regs/tb_unload_tables.sv
+regs_unload_tables_SEED  := 1
