@@ -747,8 +747,9 @@ Run a test with ``make test-NAME``. The log is in the build folder under
      - Three runs at k = 0 of inputs drawn so that about a fifth of the
        mixer's sums fall exactly halfway, through raw records of 256 points
        and a rectangular window, so that rounding those ties upwards instead
-       of to even changes about 3% of the zoomed samples. The halfband
-       stages' ties are not drawn on purpose
+       of to even changes about 3% of the zoomed samples. A fourth run at
+       k = 1 with GAIN 2 puts H_L's sums halfway with impulses on the centre
+       tap. Ties of H_S and H_M are not drawn on purpose
      - Zoom arithmetic
    * - ``top_zoom_sqnr``, ``top_zoom_response``, ``top_zoom_spurs``
      - The figures of Zoom figures, each run through the block with every

@@ -108,6 +108,33 @@ def mixer_ties(count, freq, rng):
     return i_part, q_part
 
 
+def stage_ties(count, freq, rng):
+    """Impulses 64 samples apart that put H_L's sums exactly halfway at k = 1 with GAIN 2.
+
+    With FREQ a multiple of 2^26 every impulse sees the same phase, and an impulse whose mixer
+    output is 1 modulo 4 in I and Q, alone on the centre tap, gives a sum halfway between two
+    odd and even outputs.
+    """
+    if freq % (1 << 26):
+        raise InputError("stage ties need FREQ a multiple of 2^26")
+    phase = np.array([(29 * freq) & 0xFFFFFFFF], np.uint64)
+    cos, sin = (int(v[0]) for v in zoom_chain.oscillator(phase))
+    for _ in range(200000):
+        a, b = (int(v) for v in rng.integers(-9000, 9000, 2))
+        re = int(zoom_chain.round_even(np.array([a * cos + b * sin]), 15)[0])
+        im = int(zoom_chain.round_even(np.array([b * cos - a * sin]), 15)[0])
+        if re % 4 == 1 and im % 4 == 1:
+            break
+    else:
+        raise InputError(f"no impulse gives stage ties at FREQ 0x{freq:08x}")
+    i_part = np.zeros(count, dtype=np.int64)
+    q_part = np.zeros(count, dtype=np.int64)
+    i_part[29::64] = a
+    q_part[29::64] = b
+    print(f"zoom_figures: impulses ({a}, {b}) give mixer outputs ({re}, {im})")
+    return i_part, q_part
+
+
 def stimulus(args):
     rng = np.random.default_rng(args.seed)
     d = 1 << args.k
@@ -127,13 +154,16 @@ def stimulus(args):
     else:
         bins = np.array([], dtype=int)
     phases = rng.uniform(0.0, 2.0 * np.pi, len(bins))
-    if args.kind == "ties":
-        i_part, q_part = mixer_ties(count, args.freq, rng)
+    if args.kind in ("ties", "stage_ties"):
+        if args.kind == "ties":
+            i_part, q_part = mixer_ties(count, args.freq, rng)
+        else:
+            i_part, q_part = stage_ties(count, args.freq, rng)
         write_words(args.out, i_part, q_part)
         with open(args.out + ".json", "w") as f:
             json.dump({"kind": args.kind, "k": args.k, "freq": args.freq & 0xFFFFFFFF,
                        "points": points, "bins": [], "count": count}, f)
-        print(f"zoom_figures: mixer tie stimulus, {count} input samples, written to {args.out}")
+        print(f"zoom_figures: {args.kind} stimulus, {count} input samples, written to {args.out}")
         return 0
     if args.kind == "constant":
         x = np.full(count, FULL_SCALE + 0j)
@@ -310,7 +340,8 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
 
     p = sub.add_parser("stimulus", help="write a stimulus of hex words and its tones")
-    p.add_argument("kind", choices=["multitone", "ripple", "alias", "constant", "ties"])
+    p.add_argument("kind", choices=["multitone", "ripple", "alias", "constant", "ties",
+                                          "stage_ties"])
     p.add_argument("--k", type=int, required=True)
     p.add_argument("--freq", type=lambda v: int(v, 0), required=True)
     p.add_argument("--points", type=int, default=1024, help="zoomed samples of the run")

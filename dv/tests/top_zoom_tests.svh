@@ -997,5 +997,14 @@ class test_zoom_ties extends tb_zoom_figure;
       tb_log::check(env.sb.matched[ch] == 8, $sformatf(
                     "zoom_ties: run %0d matched %0d raw records of 8", r, env.sb.matched[ch]));
     end
+
+    // Impulses that put H_L's sums halfway at k = 1, with GAIN 2 so that every line LSB shows
+    begin
+      string stim = $sformatf("%s/stage_ties.hex", dir);
+      script(stim_command("stage_ties", 1, 32'h0400_0000, 1024, stim, "--seed 63"), "stimulus");
+      run_file(ch, stim, zoom_cfg_word(1, 1, 2), 32'h0400_0000, 8, 1, zoomed);
+      tb_log::check(env.sb.matched[ch] == 4, $sformatf(
+                    "zoom_ties: stage ties matched %0d raw records of 4", env.sb.matched[ch]));
+    end
   endtask
 endclass
