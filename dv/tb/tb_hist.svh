@@ -392,7 +392,8 @@ class tb_hist extends tb_frame_watch;
       tb_log::error($sformatf("ch%0d: frame %0d ran lazily, its points are lost", ch, s));
       return;
     end
-    start = t.frame_start[s];
+    // Index the stored stream from the enable, not from the digitizer's first input
+    start = t.frame_start[s] - t.base;
     log2n = hth_m_reg_read(ch, 32'h80) & 32'hF;
     raw = (hth_m_reg_read(ch, 32'h80) >> 4) & 1;
     log2p = hth_m_reg_read(ch, 32'h88) & 32'hF;
