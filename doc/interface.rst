@@ -1357,10 +1357,10 @@ With ``Q_j`` the ``QUANTUM`` of channel j and ``c_j`` the largest charged cost
 of its frames, the deficit of channel j stays within ``-(Q_j + c_j)`` and
 ``Q_j + c_j`` for any run length, because a frame is charged only to a
 deficit of at least ``-Q_j`` and an addition stops at ``Q_j + c_j``. The
-largest charged cost of any frame is 18,220 cycles (raw bins of 8192 points
+largest charged cost of any frame is 20,233 cycles (raw bins of 8192 points
 beside 64-point frames with the histogram share on), so no deficit leaves
-plus or minus 83,755. When ``QUANTUM`` is lowered, a larger deficit is cut at
-once to the new ``QUANTUM`` plus 18,220 and comes within the bound as the
+plus or minus 85,768. When ``QUANTUM`` is lowered, a larger deficit is cut at
+once to the new ``QUANTUM`` plus 20,233 and comes within the bound as the
 channel is served.
 The deficit saturates at plus and minus 2^17 as a safeguard, which these
 bounds never reach.
@@ -1538,50 +1538,50 @@ never larger than the frame's own N.
      - N = 4,096
      - N = 8,192
    * - 64
-     - 300
-     - 406
-     - 650
-     - 1,065
-     - 1,975
-     - 3,531
-     - 6,916
-     - 9,736
+     - 343
+     - 457
+     - 717
+     - 1,165
+     - 2,142
+     - 3,831
+     - 7,482
+     - 10,302
    * - 128
      - 
-     - 319
-     - 516
-     - 837
-     - 1,560
-     - 2,742
-     - 5,377
-     - 8,197
+     - 327
+     - 528
+     - 859
+     - 1,601
+     - 2,820
+     - 5,531
+     - 8,350
    * - 256
      - 
      - 
-     - 451
-     - 721
-     - 1,342
-     - 2,319
-     - 4,545
-     - 7,365
+     - 479
+     - 772
+     - 1,438
+     - 2,505
+     - 4,912
+     - 7,732
    * - 512
      - 
      - 
      - 
-     - 600
-     - 1,167
-     - 2,037
-     - 4,050
-     - 6,869
+     - 646
+     - 1,254
+     - 2,206
+     - 4,381
+     - 7,201
    * - 1,024
      - 
      - 
      - 
      - 
-     - 1,144
-     - 1,991
-     - 3,958
-     - 6,778
+     - 1,154
+     - 2,011
+     - 3,998
+     - 6,818
    * - 2,048
      - 
      - 
@@ -1623,50 +1623,50 @@ never larger than the frame's own N.
      - N = 4,096
      - N = 8,192
    * - 64
-     - 399
-     - 515
-     - 780
-     - 1,238
-     - 2,234
-     - 3,961
-     - 7,687
-     - 10,916
+     - 688
+     - 832
+     - 1,152
+     - 1,719
+     - 2,933
+     - 5,098
+     - 9,700
+     - 12,929
    * - 128
      - 
-     - 390
-     - 604
-     - 959
-     - 1,750
-     - 3,067
-     - 5,973
-     - 9,202
+     - 415
+     - 645
+     - 1,032
+     - 1,887
+     - 3,333
+     - 6,496
+     - 9,725
    * - 256
      - 
      - 
-     - 532
-     - 831
-     - 1,510
-     - 2,604
-     - 5,063
-     - 8,292
+     - 578
+     - 914
+     - 1,665
+     - 2,904
+     - 5,653
+     - 8,882
    * - 512
      - 
      - 
      - 
-     - 706
-     - 1,326
-     - 2,303
-     - 4,528
-     - 7,757
+     - 774
+     - 1,448
+     - 2,532
+     - 4,972
+     - 8,201
    * - 1,024
      - 
      - 
      - 
      - 
-     - 1,270
-     - 2,222
-     - 4,397
-     - 7,625
+     - 1,290
+     - 2,262
+     - 4,477
+     - 7,706
    * - 2,048
      - 
      - 
@@ -1705,14 +1705,29 @@ the share on), a raw record of N points, ``b(N) = N/2 + 4`` beats in
 ``g(N) = N/32 + ceil(N/512) + 1`` grants (bursts of 16 beats, one more burst
 at each 4 KB boundary in its payload, and the header), holds the port for
 ``k(N) = (b(N) + q * g(N)) / b(N)`` cycles per beat of the queue while the
-other sources keep bursts ready. k is largest for the smallest records,
-41/9 at 64 points with the share off, and every raw record in a queue is at
-least as large as a raw record of ``N_min`` points. The tables assume that a
-queue fills with raw records only. The ring base rule (see Rings) keeps
-every record of a slot of up to 4 KB inside one 4 KB page, so small trace
-records are never split at a 4 KB boundary. A chain of 64-point trace records
-split in this way would hold the port for 9 cycles a beat and could fill a
-queue beyond these charges, and the rule removes that case.
+other sources keep bursts ready. k is 41/9 at 64 points with the share off.
+A trace record of P points has ``P/8 + 4`` beats, and its grants are counted
+in the same way. The ring base rule (see Rings) keeps every record of a slot
+of up to 4 KB inside one 4 KB page, so such a record has no page term, and
+an 8-point trace takes 2 grants for 5 beats, 69 cycles of the port (75 with
+the share on). A chain of 64-point trace records split at a page would hold
+the port for 9 cycles a beat, and the rule removes that case.
+
+Small trace records cost the port more per beat than any raw record, but a
+queue stays full only of records that the port takes longer to send than the
+engine takes to bring them. In an admitted mix a pipeline's frames of N
+points come at most once every ``S * (N/8 + 16) + 32`` cycles (see Histogram
+throughput), and a raw frame also needs its beats and its stages 2 to S
+between two records. A record kind fills a queue when its port time is at
+least that spacing, and a kind that drains can stay in a full queue only
+mixed with one that fills, at most in the proportion at which the two
+balance. The cost per beat of a full queue, ``k_q(N_min)``, is the largest
+over every kind that fills and every such balanced pair, taken over raw
+records and traces of every P of every N from ``N_min`` up, and never below
+``k(N_min)``. A mix of three kinds is never costlier than the best of its
+pairs. ``k_q`` is 313/65 (4.82) at ``N_min`` = 64 with the share off and 5.74
+with it on, both for raw 256-point records mixed with 8-point traces of
+64-point frames, and it equals ``k(N_min)`` from ``N_min`` = 2,048 on.
 
 A raw unload takes a beat a cycle, and it checks no room before it starts.
 So a chain of raw frames on one engine, beside raw frames on the other
@@ -1724,7 +1739,7 @@ them belong to older records and the rest, at 8192 points only, to the
 frame's own record, so with e = 64 cycles for the position in the turn and
 the alignment of short bursts (86 with the share on)
 
-``T = k(N_min) * min(N/2, 2048) + max(0, N/2 - 2048) * k(N) + e``
+``T = k_q(N_min) * min(N/2, 2048) + max(0, N/2 - 2048) * k(N) + e``
 
 ``U_raw = max(N/2, ceil(T) - G(N))``
 
@@ -1732,13 +1747,14 @@ A trace frame starts its unload only when the queue has room for its record,
 ``P/8 + 4`` beats, so behind a queue that a raw frame left full it waits up
 to
 
-``W_t = max(0, ceil(min(N'/8 + 4, 516) * k(N_min) + e - G(N')))``
+``W_t = max(0, ceil(min(N'/8 + 4, 516) * k_q(N_min) + e - G(N')))``
 
 over every N' from ``N_min`` up. Because the raw frame left the queue full,
 this wait is charged to the raw frame, and the tables hold ``U = U_raw +
-W_t``. W_t is 0 from ``N_min`` = 512 on with the share off and from
-``N_min`` = 1024 on with it on. The script ``dv/units/dma/raw_unload.py``
-computes both tables.
+W_t``. W_t is 0 from ``N_min`` = 1,024 on, with the share off and on. The
+script ``dv/units/dma/raw_unload.py`` computes both tables, and ``make
+test-regs_unload_tables`` recomputes the model and checks every entry of the
+register package against it.
 
 The DMA publishes the records of a channel in slot order whichever queue
 completes them first, so a queue keeps draining while an older record of its
@@ -1748,6 +1764,20 @@ of at most 257 slots never has, and the tables do not cover that wait. ``make te
 test-dma_port_chain_share`` measure the unloads of every N behind a queue
 full of raw 64-point records and behind one full of records of the same N,
 with the histogram share off and on, and check each against the tables.
+``make test-dma_trace_chain`` and ``make test-dma_trace_chain_share`` fill a
+queue with 64-point trace records at a record every 76 cycles, faster than
+the spacing above, and a raw 4096-point unload behind them took 2,045 cycles
+against 7,482 and 7,965 cycles against 9,700 with the share on.
+
+The tables first counted raw records of ``N_min`` points alone in a full
+queue. Counting trace records raised every entry for ``N_min`` up to 1,024,
+by up to 2,013 cycles (``N_min`` = 64 with the share on). The entries for
+``N_min`` from 2,048 up did not change, and no entry fell. The admitted
+figures that follow from them moved too: the largest charged cost from 18,220
+to 20,233 cycles and with it the deficit bound of Scheduling, the c and
+``RESERVE`` of one raw channel alone of 64 to 1,024 points in the table below,
+and the rates of every mix of a raw channel with frames of up to 1,024
+points.
 
 These charges change the admitted rates of raw frames from those of the
 first release, which charged U = N/2 (7,808 at 8192 points). For one raw
@@ -1766,39 +1796,39 @@ limit allows are:
      - RESERVE, share on
    * - 64
      - 128
-     - 396
-     - 495
+     - 439
+     - 784
      - 921
-     - 297
-     - 238
+     - 268
+     - 150
    * - 128
      - 208
-     - 463
-     - 534
+     - 471
+     - 559
      - 567
-     - 254
-     - 220
+     - 250
+     - 211
    * - 256
      - 320
-     - 643
-     - 724
+     - 671
+     - 770
      - 368
-     - 183
-     - 162
+     - 175
+     - 153
    * - 512
      - 624
-     - 968
-     - 1,074
+     - 1,014
+     - 1,142
      - 189
-     - 121
-     - 109
+     - 116
+     - 103
    * - 1,024
      - 1,136
-     - 1,768
-     - 1,894
+     - 1,778
+     - 1,914
      - 103
      - 66
-     - 62
+     - 61
    * - 2,048
      - 2,432
      - 3,376

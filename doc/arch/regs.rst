@@ -244,16 +244,16 @@ and share.
      - Largest value
      - Field width
    * - c (COST register fields, ``COST_W``)
-     - 18,220
+     - 20,233
      - 15
    * - g
-     - 28,112
+     - 32,138
      - 15
    * - W
-     - 21,968
+     - 25,994
      - 15
    * - U
-     - 10,916
+     - 12,929
      - 14
    * - b
      - 4,100
@@ -390,16 +390,24 @@ within about 12,400 cycles of its unload's start. A beat-by-beat model of
 the arbitration described in the output path notes, with both other
 sources always holding a burst, puts the last beat at 24,809 cycles after
 the disable, which leaves about 7,900 cycles for the last response and the
-eight quiet cycles. The model is ``dv/units/regs/unload_model.py``. It
-also checks the raw unload charges of admission with the histogram share off
-against its own unloads: a raw 8192-point unload from an empty queue takes
-6,197 cycles against a charge of 6,696, and every frame kind that follows it
-on the same engine ends within the leading frame's charge for the mix of the
-two. It is not part of the test suite, and no simulation drains a channel at
-8192 points from this unit. The model has no histogram bursts. With the
-histogram share on, the port grants a histogram burst at most once in 17
-grants, which lengthens the other sources' turns by up to about a sixteenth,
-and this bound was not recomputed for it.
+eight quiet cycles. With the histogram share on, a histogram burst after
+every 16 grants of the other sources, the last beat comes 26,264 cycles
+after the disable. The model is ``dv/units/regs/unload_model.py``, which you
+run from the repository root. It also checks the raw unload charges of the
+register package against its own unloads. A raw 8192-point unload from an
+empty queue takes 6,197 cycles against a charge of 6,696, and every frame
+kind that follows it on the same engine ends within the leading frame's
+charge for the mix of the two. For every N and smallest N, with the share
+off and on, it keeps a queue full of the costliest content of Unload (a
+filling kind, and the draining kind wherever the queue stays full without
+the filling one) and then unloads a raw frame after its stages. Every such
+unload stays within its charge less the part for a following trace frame,
+the closest at 302 cycles of 443 (N = 256 beside 128 points, share off), and
+a raw 4096-point unload beside 64-point frames takes 6,222 cycles against
+9,700 with the share on. The model is not part of the test suite, and no
+simulation drains a channel at 8192 points from this unit. ``make
+test-regs_unload_tables`` recomputes the closed-form charges of Unload in
+simulation and checks every entry of the package against them.
 
 Table and mask writes
 ---------------------
@@ -679,7 +687,7 @@ engine's widths. It runs these cases:
   admits, ``ADM_BEATS`` 34,884 and ``ADM_USED`` 111,792 at RESERVE 17, and
   RESERVE 18 refused,
 - the rate rule ``(R - 1) P >= 65536 + B`` met with no cycle to spare and
-  missed, on a raw 1024-point channel (RESERVE 17, PERIOD 4,238), a 64-point
+  missed, on a raw 1024-point channel (RESERVE 5, PERIOD 16,957), a 64-point
   channel and a 4096-point trace channel, and a period of 0,
 - the latency edge of a raw 1024-point channel with RESERVE 66, found by the
   testbench's formulas, and RESERVE 67 refused by the engine limit,
@@ -722,7 +730,7 @@ engine's widths. It runs these cases:
 - an 8192-point trace channel with RESERVE 14 beside a 64-point channel,
   ``ADM_USED`` 117,008, and RESERVE 15 and 16 refused (a 13-bit cost field
   would hold 8,328 as 136), then a raw 8192-point channel with RESERVE 4
-  and PERIOD 40,000, ``ADM_USED`` 68,576 and ``ADM_BEATS`` 16,420
+  and PERIOD 42,000, ``ADM_USED`` 70,840 and ``ADM_BEATS`` 16,420
   (4,100-beat records), and RESERVE 8 refused,
 - the old-set sequence: with that trace channel beside the 64-point one, a
   commit to raw 1024 points refused although its new set alone is admitted,
@@ -743,11 +751,12 @@ engine's widths. It runs these cases:
   points, and refused as a running commit into an 8 KB slot, as is LOG2P
   13,
 - the histogram share beside a raw 8192-point channel with RESERVE 4 and
-  HOP 4096 and a 64-point channel with RESERVE 4. The testbench finds the
-  raw channel's smallest admitted PERIOD with the share off (38,620) and on
-  (42,357), and the case fails if the share does not raise it. At the first
+  HOP 4096 and a 64-point channel with RESERVE 4 and PERIOD 90,000. The
+  testbench finds the raw channel's smallest admitted PERIOD with the share
+  off (40,039) and on (47,406), and the case fails if the share does not
+  raise it. At the first
   PERIOD the enable is admitted and one cycle less refused, with
-  ``ADM_USED`` 68,576, ``ADM_BEATS`` 16,420 and the COST registers as
+  ``ADM_USED`` 70,840, ``ADM_BEATS`` 16,420 and the COST registers as
   without histograms. A commit that turns HIST_EN on for the 64-point
   channel is then refused with ``ADM_REFUSED`` and the committed set kept,
   as is the enable of a third channel with HIST_EN 1, while the same enable

@@ -199,7 +199,7 @@ The deficits therefore stay within ``QUANTUM + c`` of zero, c being the
 channel's largest charged cost, and never within 50,000 cycles of the
 saturation at plus and minus 2^17, which stays as a safeguard. A second cut
 in every cycle, at ``QUANTUM`` plus the largest charged cost of the block
-(18,220), acts only after ``QUANTUM`` is lowered, so the bound holds at once.
+(20,233), acts only after ``QUANTUM`` is lowered, so the bound holds at once.
 Assertions check both bounds, that the saturation is never reached, that
 every charge finds a deficit of at least ``-QUANTUM`` and that an addition
 raises no deficit past its cut. The formal harness of the service bound also
@@ -213,7 +213,7 @@ from N_min, following the Admission formula with the stage gap and setup of
 the cost model. Raw bins are charged the unload that Admission gives them
 (``charged_unload`` in the package, from N, N_min and the histogram share,
 which the registers drive on ``i_hist_share``), while the order rule below
-times their unload at four cycles a row. The largest charge is 18,220 cycles
+times their unload at four cycles a row. The largest charge is 20,233 cycles
 within the 15-bit charge field and the largest time estimate 11,408 within
 the 14-bit time fields, which an assertion checks, as it checks every charge
 and estimate. The scheduler takes N_min as the smallest N among the last
@@ -546,7 +546,7 @@ The testbench checks:
   before the offer,
 - every deficit in every cycle: at least minus ``QUANTUM`` and the largest
   charge of the channel's last round-robin frame, at most ``QUANTUM`` plus
-  the largest charged cost (18,220), and at most ``QUANTUM + c`` while the
+  the largest charged cost (20,233), and at most ``QUANTUM + c`` while the
   mix is fixed (phases 5 to 7 and the two cases),
 - in the held case, the engine cycles of channels 2 and 3 within 5% of 1:3
   over the whole run and over its last quarter, at least 640 frames of 1024

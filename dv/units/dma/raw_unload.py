@@ -11,6 +11,7 @@ fails when an entry is below it.
 import math
 import re
 import sys
+from collections import namedtuple
 from fractions import Fraction
 
 LOG2N = range(6, 14)
@@ -79,51 +80,67 @@ def frame_spacing(log2n):
     return stages(log2n) * (n // 8 + 16) + 32
 
 
+Kind = namedtuple("Kind", "name log2n p_points beats grants spacing")
+
+
 def record_kinds(log2m):
     """Every record that a mix of smallest N 2^log2m can put in a queue.
 
-    Each kind is (name, beats, grants, spacing): raw bins and traces of every P, of every N
-    from the smallest up.
+    These are raw bins and traces of every P, of every N from the smallest up. A raw kind has
+    p_points 0.
     """
     kinds = []
     for log2n in range(log2m, LOG2N[-1] + 1):
         n = 1 << log2n
         spacing = frame_spacing(log2n)
-        kinds.append((f"raw {n}", beats(n), record_grants(n // 2),
-                      max(spacing, beats(n) + gap(log2n))))
+        kinds.append(Kind(f"raw {n}", log2n, 0, beats(n), record_grants(n // 2),
+                          max(spacing, beats(n) + gap(log2n))))
         for log2p in range(3, min(log2n, 12) + 1):
             p_points = 1 << log2p
-            kinds.append((f"trace {p_points} of {n}", p_points // 8 + HDR_BEATS,
-                          record_grants(p_points // 8), spacing))
+            kinds.append(Kind(f"trace {p_points} of {n}", log2n, p_points,
+                              p_points // 8 + HDR_BEATS, record_grants(p_points // 8), spacing))
     return kinds
 
 
-def queue_cost(log2m, per_grant):
-    """Port cycles per beat of the costliest content that a queue can keep while it is full.
+def queue_content(log2m, per_grant):
+    """Costliest content that a queue can keep while it is full, and its port cycles per beat.
 
     A queue stays full only of records whose port time is at least the time in which the
     engine brings them. Content mixed from a kind that fills and one that drains is worst when
-    the two balance, and no content of three kinds is worse than the best of two. The result
-    is never below the raw record of the smallest N, the content of the first tables.
+    the two balance, and no content of three kinds is worse than the best of two. The cost is
+    never below that of the raw record of the smallest N, the content of the first tables.
+    Returns the cost and the content as (kind, weight) pairs.
     """
+    kinds = record_kinds(log2m)
     worst = cost_per_beat(1 << log2m, per_grant)
-    where = f"raw {1 << log2m}"
-    kinds = [(name, b, b + per_grant * g, b + per_grant * g - spacing)
-             for name, b, g, spacing in record_kinds(log2m)]
-    for name, b, cost, growth in kinds:
-        if growth >= 0 and Fraction(cost, b) > worst:
-            worst, where = Fraction(cost, b), name
-    for name_fill, b_fill, cost_fill, growth_fill in kinds:
-        if growth_fill <= 0:
+    content = [(kinds[0], 1)]
+
+    def cost(kind):
+        return kind.beats + per_grant * kind.grants
+
+    def growth(kind):
+        return cost(kind) - kind.spacing
+
+    for kind in kinds:
+        if growth(kind) >= 0 and Fraction(cost(kind), kind.beats) > worst:
+            worst, content = Fraction(cost(kind), kind.beats), [(kind, 1)]
+    for fill in kinds:
+        if growth(fill) <= 0:
             continue
-        for name_drain, b_drain, cost_drain, growth_drain in kinds:
-            if growth_drain >= 0:
+        for drain in kinds:
+            if growth(drain) >= 0:
                 continue
-            mixed = Fraction(-growth_drain * cost_fill + growth_fill * cost_drain,
-                             -growth_drain * b_fill + growth_fill * b_drain)
+            mixed = Fraction(-growth(drain) * cost(fill) + growth(fill) * cost(drain),
+                             -growth(drain) * fill.beats + growth(fill) * drain.beats)
             if mixed > worst:
-                worst, where = mixed, f"{name_fill} with {name_drain}"
-    return worst, where
+                worst, content = mixed, [(fill, -growth(drain)), (drain, growth(fill))]
+    return worst, content
+
+
+def queue_cost(log2m, per_grant):
+    """Port cycles per beat of a full queue, and the names of the kinds in it."""
+    worst, content = queue_content(log2m, per_grant)
+    return worst, " with ".join(kind.name for kind, _ in content)
 
 
 def trace_wait(log2m, per_grant, phase):

@@ -1,13 +1,18 @@
 #!/usr/bin/env python3
 """Worst-case unload of records through one pipeline's output queue with the port shared three ways.
 
-The raw unload charges that it checks are those of admission with the histogram share off, by N
-and by the smallest N of the mix. The share adds the histogram bursts, which this model counts only
-in the draining time.
+It checks the raw unload charges of admission in the register package, by N and by the smallest N
+of the mix, behind a queue kept full of its costliest content with the histogram share off and on,
+and after a raw 8192-point unload. Run it from the repository root.
 """
 
 import argparse
+import bisect
+import os
 import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dma"))
+import raw_unload  # noqa: E402
 
 QUEUE_BEATS = 2048
 BURST_BEATS = 16
@@ -21,17 +26,12 @@ OTHERS_CYCLES = 2 * BURST_BEATS
 # three other sources
 HIST_EVERY = 16
 
-# Charged raw unload by log2(smallest N) and log2(N), histogram share off
-RAW_UNLOAD = {
-    6: {6: 300, 7: 406, 8: 650, 9: 1065, 10: 1975, 11: 3531, 12: 6916, 13: 9736},
-    7: {7: 319, 8: 516, 9: 837, 10: 1560, 11: 2742, 12: 5377, 13: 8197},
-    8: {8: 451, 9: 721, 10: 1342, 11: 2319, 12: 4545, 13: 7365},
-    9: {9: 600, 10: 1167, 11: 2037, 12: 4050, 13: 6869},
-    10: {10: 1144, 11: 1991, 12: 3958, 13: 6778},
-    11: {11: 1968, 12: 3911, 13: 6731},
-    12: {12: 3888, 13: 6708},
-    13: {13: 6696},
-}
+# Charged raw unload by share, log2(smallest N) and log2(N), from the register package
+TABLES = raw_unload.package_tables()
+
+
+def charge(share, log2m, log2n):
+    return TABLES[share][log2m - 6][log2n - 6]
 
 
 def bursts_of(payload_beats):
@@ -134,21 +134,88 @@ def follower_cases():
             gap = stages_between(log2n)
             _, end = unload(queue, lead_end + gap, raw, n_points, p_points)
             if raw:
-                own = RAW_UNLOAD[log2n][log2n]
+                own = charge("off", log2n, log2n)
             else:
                 own = n_points // 8 + HDR_BEATS
             # Charge that the leading frame needs for the follower to end as if unstalled
             need = end - lead_start - gap - own
-            charge = RAW_UNLOAD[log2n][13]
-            rows.append((need - charge, need, charge, "raw" if raw else f"trace P={p_points}",
+            lead = charge("off", log2n, 13)
+            rows.append((need - lead, need, lead, "raw" if raw else f"trace P={p_points}",
                          n_points))
+    return rows
+
+
+def content_case(share, log2m, log2n):
+    """A raw frame of 2^log2n points behind a queue kept full of the costliest content.
+
+    The queue first fills with the kind of the content that fills alone. Then it takes the
+    draining kind whenever the queue stays full without the filling one, until more than two
+    queues of records have passed. Each record comes at its frame spacing and after its stages.
+    Returns the raw unload and the queue's fill before it.
+    """
+    per_grant, _ = raw_unload.TERMS[share]
+    _, content = raw_unload.queue_content(log2m, per_grant)
+    queue = Queue(share == "on")
+    fill = content[0][0]
+    drain = content[-1][0]
+    begin = end = -(10 ** 6)
+    passed = 0
+
+    def next_start(kind):
+        return max(0, begin + kind.spacing, end + raw_unload.gap(kind.log2n))
+
+    def occupancy(time):
+        queue.drain_until(len(queue.enq))
+        return bisect.bisect_right(queue.enq, time) - bisect.bisect_right(queue.deq, time)
+
+    # Fill with the filling kind alone
+    for _ in range(4 * QUEUE_BEATS):
+        start = next_start(fill)
+        if occupancy(start) >= QUEUE_BEATS - fill.beats:
+            break
+        begin, end = unload(queue, start, not fill.p_points, 1 << fill.log2n, fill.p_points)
+
+    # Keep it full, with the draining kind wherever the queue allows
+    while passed < 2 * QUEUE_BEATS:
+        kind = drain if occupancy(next_start(drain)) >= QUEUE_BEATS - fill.beats else fill
+        begin, end = unload(queue, next_start(kind), not kind.p_points, 1 << kind.log2n,
+                            kind.p_points)
+        passed += kind.beats
+
+    # The measured raw frame after its stages
+    start = end + raw_unload.gap(log2n)
+    held = occupancy(start)
+    first, last = unload(queue, start, 1, 1 << log2n, 0)
+    return last - first, held
+
+
+def content_cases():
+    """Every raw N behind its smallest N's costliest content, histogram share off and on.
+
+    Each row gives the unload, its charge less the part that covers a trace frame after it, and
+    the case.
+    """
+    rows = []
+    for share in ("off", "on"):
+        per_grant, phase = raw_unload.TERMS[share]
+        for log2m in range(6, 14):
+            follower = max(0, raw_unload.trace_wait(log2m, per_grant, phase))
+            worst = None
+            for log2n in range(log2m, 14):
+                took, held = content_case(share, log2m, log2n)
+                limit = charge(share, log2m, log2n) - follower
+                rows.append((took - limit, took, limit, share, log2m, log2n, held))
+                if worst is None or took - limit > worst[0]:
+                    worst = rows[-1]
+            print(f"unload_model: share {share}, N_min {1 << log2m}: closest raw unload "
+                  f"{worst[1]} of {worst[2]} at N {1 << worst[5]}, {worst[6]} beats held before it")
     return rows
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.parse_args()
-    alone = RAW_UNLOAD[13][13]
+    alone = charge("off", 13, 13)
 
     queue = Queue()
     start, end = unload(queue, 0, 1, 8192, 0)
@@ -176,9 +243,15 @@ def main():
               f"{'on' if share else 'off'}, last beat out {queue.deq[-1]} cycles after the first "
               f"unload started (draining bound 32768)")
 
-    ok = end - start <= alone and worst[0] <= 0
+    contents = content_cases()
+    closest = max(contents)
+    print(f"unload_model: {len(contents)} raw unloads behind full queues, closest {closest[1]} "
+          f"cycles of {closest[2]} (N {1 << closest[5]}, N_min {1 << closest[4]}, share "
+          f"{closest[3]})")
+
+    ok = end - start <= alone and worst[0] <= 0 and closest[0] <= 0
     print(f"unload_model: the charges {'cover' if ok else 'do not cover'} the unload alone "
-          f"({end - start} of {alone}) and every follower")
+          f"({end - start} of {alone}), every follower and every full queue")
     return 0 if ok else 1
 
 
