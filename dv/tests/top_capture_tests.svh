@@ -1674,9 +1674,10 @@ class test_capture_truncate extends tb_capture_test;
       drop_seen_at = env.dig.cycle;
     end
     tb_log::check(drops != 0, "capture_truncate: no sample dropped with the port held");
+    // Count only the samples that had passed the zoom unit when the drop was seen
     dropped_by = 0;
     for (int unsigned i = base; i < env.dig.accepted(ch); i++)
-      if (env.dig.taken_at[ch][i] <= drop_seen_at) dropped_by = i - base + 1;
+      if (env.dig.taken_at[ch][i] + ZOOM_PASS_LAT + 1 <= drop_seen_at) dropped_by = i - base + 1;
     env.wait_cycles(2000);
     env.mem.hold_aw = 0;
     env.mem.hold_w  = 0;
