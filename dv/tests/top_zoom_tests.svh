@@ -330,8 +330,14 @@ class test_zoom_restart extends tb_zoom_base;
       stream_frames(ch, cfg, cfg, 2, 0);
       foreach (steps_cfg[i]) begin
         int unsigned at;
+        bit [31:0] status;
         zoom_commit(ch, steps_cfg[i], steps_freq[i]);
         at = env.sb.track[ch].stream_len();
+
+        // With HOP = N/2 a frame is still open, so no restart is requested yet
+        env.ch_read(ch, C_ZOOM_STATUS, status);
+        tb_log::check_eq(status & 32'hFF, env.sb.track[ch].zoom_count, $sformatf(
+                         "zoom_restart: k=%0d ZOOM_STATUS before the %s restart", k, steps_what[i]));
         tb_log::info($sformatf("zoom_restart: k=%0d, %s", k, steps_what[i]));
         stream_frames(ch, i == 0 ? cfg : steps_cfg[i-1], steps_cfg[i], 3, at);
       end
