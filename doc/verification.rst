@@ -808,7 +808,7 @@ arithmetic, so a misreading common to both would not show.
      - 95.16 dB (k = 2) at worst, 95.36 dB at k = 1, 95.87 dB at k = 3,
        95.28 dB at k = 8
    * - Oscillator spurs, 64 drawn FREQ values, the six values run through
-       the block at k = 0 with a full-scale constant input, and 74 values of
+       the block at k = 0 with a full-scale constant input, and 75 values of
        short period, each over 65,536 samples with a Kaiser window (beta 20)
      - ``make test-top_zoom_spurs``
      - at most -100 dBc
