@@ -737,8 +737,10 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        count after each enable and every record are checked
      - Zoom restarts, Disabling a channel
    * - ``top_zoom_capture``
-     - An armed zoomed channel fires on the second frame of a set, less
-       than PRE after the set's first sample, and later on the fourth frame
+     - An armed zoomed channel fires on its first frame, whose capture
+       would start before the enable and must be skipped, not cut. It then
+       fires on the second frame of a set, less than PRE after the set's
+       first sample, and later on the fourth frame
        of a set that a retune ends before POST samples. Both capture records
        are compared with the stored samples of the firing frame's set, the
        cut flag and the offset

@@ -951,17 +951,27 @@ class test_zoom_capture extends tb_zoom_base;
     env.dig.cfg[ch].stamp_mode = TS_GLOBAL;
     env.dig.cfg[ch].tone_milli = 200;
 
-    // Set A quiet, then set B fires on its second frame, less than PRE after its first sample
+    // Set A fires on its first frame, whose capture would start before the enable: skipped, not cut
+    signal(ch, 1);
+    env.stream(ch, inputs_for(cfg, 256));
     signal(ch, 0);
-    env.stream(ch, inputs_for(cfg, 512));
+    env.stream(ch, 256 << cfg[7:4]);
     wait_all_records(ch);
+    env.wait_cycles(2000);
+    tb_log::check_eq(env.sb.track[ch].firings, 1, "zoom_capture: model firings in set A");
+    expect_event(ch, EV_CAP_SKIPPED, 1, "CAP_SKIPPED of the capture before the enable");
+    expect_event(ch, EV_CAP_DONE, 0, "CAP_DONE of the capture before the enable");
+    expect_counter(ch, C_CAP_SKIPS, 1, "CAP_SKIPS");
+    env.apb.wr(ch_addr(ch, C_EVENTS), 32'h7FF);
+
+    // Set B fires on its second frame, less than PRE after its first sample
     freq = turn(0.21);
     zoom_commit(ch, cfg, freq);
     quiet_until_placed(ch, cfg, env.sb.track[ch].stream_len());
     loud_frames(ch, cfg, env.sb.track[ch].set_starts[$] + 256, 1);
     env.stream(ch, inputs_for(cfg, 9 * 256));
     wait_all_records(ch);
-    tb_log::check_eq(env.sb.track[ch].firings, 1, "zoom_capture: model firings in set B");
+    tb_log::check_eq(env.sb.track[ch].firings, 2, "zoom_capture: model firings in set B");
     check_capture(ch, s, "cut at the start", 1);
 
     // Set C fires on its fourth frame; set D starts before the capture has POST samples
@@ -971,8 +981,8 @@ class test_zoom_capture extends tb_zoom_base;
     loud_frames(ch, cfg, env.sb.track[ch].set_starts[$] + 768, 1);
     env.stream(ch, inputs_for(cfg, 256));
     wait_all_records(ch);
-    tb_log::check_eq(env.sb.track[ch].firings, 2, "zoom_capture: model firings in set C");
-    expect_counter(ch, C_TRIGGERS, 2, "TRIGGERS");
+    tb_log::check_eq(env.sb.track[ch].firings, 3, "zoom_capture: model firings in set C");
+    expect_counter(ch, C_TRIGGERS, 3, "TRIGGERS");
     zoom_commit(ch, cfg, turn(0.22));
     env.stream(ch, inputs_for(cfg, 4 * 256));
     wait_all_records(ch);
