@@ -11,6 +11,9 @@ import subprocess
 import sys
 from fractions import Fraction
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "units", "dma"))
+import raw_unload  # noqa: E402
+
 CHANNELS = 8
 WINDOW = 65536
 ENGINE_LIMIT = 117964
@@ -58,11 +61,13 @@ def unload_of(log2n, raw, log2m, share):
     if not raw:
         return n // 8
     per_grant, phase = SHARE_TERMS[share]
-    drain = per_beat(1 << log2m, per_grant) * min(n // 2, QUEUE_BEATS) + phase
+    # Cost per beat of the costliest content of a full queue beside the smallest N
+    full, _ = raw_unload.queue_cost(log2m, per_grant)
+    drain = full * min(n // 2, QUEUE_BEATS) + phase
     if n // 2 > QUEUE_BEATS:
         drain += (n // 2 - QUEUE_BEATS) * per_beat(n, per_grant)
     own = max(n // 2, math.ceil(drain) - later_stages(log2n))
-    waits = [math.ceil(min((1 << k) // 8 + 4, TRACE_BEATS_MAX) * per_beat(1 << log2m, per_grant) + phase
+    waits = [math.ceil(min((1 << k) // 8 + 4, TRACE_BEATS_MAX) * full + phase
                        - later_stages(k)) for k in range(log2m, 14)]
     return own + max([0] + waits)
 

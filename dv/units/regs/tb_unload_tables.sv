@@ -15,6 +15,10 @@ module tb_unload_tables;
   // port's turn, histogram share off and on
   localparam longint PER_GRANT[2] = '{32, 35};
   localparam longint PHASE[2] = '{64, 86};
+  localparam string MODEL_RUNS[2] = '{
+      "python3 dv/units/dma/raw_unload.py --check",
+      "python3 dv/units/regs/unload_model.py"
+  };
 
   typedef struct {
     longint beats;
@@ -189,7 +193,22 @@ module tb_unload_tables;
     $display(
         "RESULT unload_table_margin %0d cycles, the least of the charge over the model (N %0d, N_min %0d, share %s, target at least 0)",
         margin_min, 1 << margin_at_n, 1 << margin_at_m, margin_at_share ? "on" : "off");
-    if (errors == 0) $display("TEST PASSED unload tables: %0d charges cover the model", checked);
+
+    // Run the closed-form model and the beat-by-beat queue model on the package
+    foreach (MODEL_RUNS[k]) begin
+      int rc;
+      $display("unload tables: %s", MODEL_RUNS[k]);
+      $fflush();
+      rc = $system(MODEL_RUNS[k]);
+      checked++;
+      if (rc != 0) begin
+        errors++;
+        $display("unload tables: ERROR '%s' exited with %0d", MODEL_RUNS[k], rc);
+      end
+    end
+
+    if (errors == 0)
+      $display("TEST PASSED unload tables: %0d charges and model runs cover the model", checked);
     else $display("TEST FAILED unload tables: %0d errors", errors);
     $finish;
   end
