@@ -1017,6 +1017,11 @@ with expected values from the specification or the reference model.
      - Registers
      - Histogram registers, checks, refusals, the commit hold, the take
        pulse, counters, events and the interrupt
+   * - ``regs_unload_tables``
+     - Registers
+     - Raw unload tables of the package against the queue model of every
+       record kind, recomputed in the testbench, and the two Python unload
+       models run on the package
    * - ``model_selftest``, ``model_sqnr``
      - Reference model
      - Properties of the model itself, and its SQNR on the multitone
