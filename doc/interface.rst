@@ -1708,8 +1708,8 @@ at each 4 KB boundary in its payload, and the header), holds the port for
 other sources keep bursts ready. k is 41/9 at 64 points with the share off.
 A trace record of P points has ``P/8 + 4`` beats, and its grants are counted
 in the same way. The ring base rule (see Rings) keeps every record of a slot
-of up to 4 KB inside one 4 KB page, so such a record has no page term, and
-an 8-point trace takes 2 grants for 5 beats, 69 cycles of the port (75 with
+of up to 4 KB inside one 4 KB page, so a record in such a slot has no page
+term, and an 8-point trace takes 2 grants for 5 beats, 69 cycles of the port (75 with
 the share on). A chain of 64-point trace records split at a page would hold
 the port for 9 cycles a beat, and the rule removes that case.
 
@@ -1728,6 +1728,11 @@ records and traces of every P of every N from ``N_min`` up, and never below
 pairs. ``k_q`` is 313/65 (4.82) at ``N_min`` = 64 with the share off and 5.74
 with it on, both for raw 256-point records mixed with 8-point traces of
 64-point frames, and it equals ``k(N_min)`` from ``N_min`` = 2,048 on.
+The tables rest on that spacing. An engine can take frames outside the
+reservations faster, because stages 2 and 3 of a 64-point frame take 32
+cycles after the previous unload's 8 rows. 8-point traces brought at that
+pace fill a queue on their own at 69 cycles of the port a record, and the
+tables do not cover a queue filled in this way.
 
 A raw unload takes a beat a cycle, and it checks no room before it starts.
 So a chain of raw frames on one engine, beside raw frames on the other
