@@ -1709,9 +1709,9 @@ other sources keep bursts ready. k is 41/9 at 64 points with the share off.
 A trace record of P points has ``P/8 + 4`` beats, and its grants are counted
 in the same way. The ring base rule (see Rings) keeps every record of a slot
 of up to 4 KB inside one 4 KB page, so a record in such a slot has no page
-term, and an 8-point trace takes 2 grants for 5 beats, 69 cycles of the port (75 with
-the share on). A chain of 64-point trace records split at a page would hold
-the port for 9 cycles a beat, and the rule removes that case.
+term, and an 8-point trace takes 2 grants for 5 beats, 69 cycles of the port
+(75 with the share on). A chain of 64-point trace records split at a page
+would hold the port for 9 cycles a beat, and the rule removes that case.
 
 Small trace records cost the port more per beat than any raw record, but a
 queue stays full only of records that the port takes longer to send than the
