@@ -36,9 +36,9 @@ name. A test is chosen with ``+test=NAME``.
        and time stamp (the shared 64-bit cycle counter or a per-channel count)
    * - Memory
      - ``dv/tb/tb_axi_mem.svh``
-     - AXI4 write slave with random ``AWREADY`` and ``WREADY`` stalls, random
-       response delays, SLVERR or DECERR on chosen bursts, and a sparse
-       memory
+     - AXI4 write slave with random ``AWREADY`` and ``WREADY`` stalls, or
+       both held high in and out of reset, random response delays, SLVERR or
+       DECERR on chosen bursts, and a sparse memory
    * - Scoreboard
      - ``dv/tb/tb_sb.svh``
      - Follows each channel's frame grid, runs each frame through the model,

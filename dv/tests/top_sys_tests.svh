@@ -633,11 +633,14 @@ class test_zoom_isolation extends tb_resv_base;
       if (b_frames != 0) env.stream(ch, n_points / 2 * d);
       env.stream(ch, hth_mz_fill(int'(cfg)) + (n_points + n_points / 2 - 1) * d);
       env.wait_cycles(ZOOM_SETTLE_CYCLES);
-      while (env.sb.track[ch].restart_wait && waited < 100000) begin
+      while ((env.sb.track[ch].events.size() != 0 || env.sb.track[ch].restart_wait) &&
+             waited < 100000) begin
+        env.sb.track[ch].advance();
+        env.sb.check_ring(ch);
         env.wait_cycles(64);
         waited += 64;
       end
-      tb_log::check(!env.sb.track[ch].restart_wait, $sformatf(
+      tb_log::check(!env.sb.track[ch].restart_wait && env.sb.track[ch].events.size() == 0, $sformatf(
                     "zoom_isolation: ch%0d restart %0d not placed after %0d cycles", ch, b_frames,
                     waited));
       env.commit_running(ch, '{C_ZOOM_CFG, C_ZOOM_FREQ}, '{cfg, freq});
@@ -991,8 +994,8 @@ endclass
 // zoom off: ZOOM_EN 1 with LOG2D 8 must be decided as the latency rule gives it, and a commit of
 // GAIN and FREQ alone is not checked
 class test_zoom_adm_limit extends tb_resv_base;
-  // ZOOM_CHAIN_LAT by LOG2D as the interface specification gives it, -1 where it gives none
-  int zoom_chain_lat[9] = '{default: -1};
+  // ZOOM_CHAIN_LAT by LOG2D, from the table Chain latency per k of the interface specification
+  int zoom_chain_lat[9] = '{0, 136, 175, 246, 413, 740, 1387, 2674, 5241};
 
   function new(tb_env env);
     super.new(env, "zoom_adm_limit");
@@ -1035,8 +1038,8 @@ class test_zoom_adm_limit extends tb_resv_base;
     env.ch_write(0, C_ZOOM_FREQ, 32'h1000_0000);
     commit_checked(0, no_offsets, no_values, "ZOOM_EN 1, LOG2D 8", want);
     tb_log::check(hth_m_zoom_lat_missing() == missing, {
-                  "zoom_adm_limit: the interface specification gives no ZOOM_CHAIN_LAT[8], so ",
-                  "the model counts ZOOM_PASS_LAT alone and cannot decide the zoom commit"});
+                  "zoom_adm_limit: the model holds no ZOOM_CHAIN_LAT[8], so it counts ",
+                  "ZOOM_PASS_LAT alone and cannot decide the zoom commit"});
     env.ch_read(0, C_ZOOM_COMMITTED, value);
     tb_log::check_eq(value, 0, "zoom_adm_limit: committed ZOOM_CFG before a frame start");
     env.ch_status(0, value);
