@@ -38,9 +38,14 @@ mkdir -p "$work/gold" "$work/gate"
 cp -r "$ROOT/rtl" "$work/gold/rtl"
 cp -r "$ROOT/rtl" "$work/gate/rtl"
 
-# Copy the proof's own reader modules, which both designs read unchanged
-for extra in "$ROOT/dv/mutants/eqy/${ID}"_*.sv; do
-  [ -e "$extra" ] && cp "$extra" "$work/"
+# Copy the proof's own reader modules, and the shared ones that its configuration
+# names, which both designs read unchanged
+for extra in "$ROOT/dv/mutants/eqy/"*.sv; do
+  name=$(basename "$extra")
+  case $name in
+    "${ID}"_*.sv) cp "$extra" "$work/" ;;
+    *) grep -qw "$name" "$CONFIG" && cp "$extra" "$work/" ;;
+  esac
 done
 ROW="$row" python3 - "$work/gate" <<'EOF' || fail "mutant line does not match the table"
 import os, pathlib, sys
