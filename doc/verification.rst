@@ -687,11 +687,13 @@ Run a test with ``make test-NAME``. The log is in the build folder under
    * - ``top_zoom_adm_limit``
      - A raw 8192-point channel alone with ``RESERVE`` 5 at the smallest
        ``PERIOD`` that the model admits with zoom off (26,433 cycles), one
-       cycle less refused, then a commit of ``ZOOM_EN`` 1 with LOG2D 8, which
-       the block and the model must decide alike, a commit back to zoom off
-       and one of GAIN and FREQ alone, which admission does not check. The
-       model needs ``ZOOM_CHAIN_LAT[8]`` for the zoom commit, and the
-       specification gives no value, so the test fails until it does
+       cycle less refused, and a commit of GAIN and FREQ alone, which
+       admission does not check. A commit of ``ZOOM_EN`` 1 with LOG2D 8 must
+       then be refused with ``PSLVERR`` and ``ADM_REFUSED`` and the committed
+       zoom set kept. At the smallest ``PERIOD`` that the model admits with
+       LOG2D 8 (29,053 cycles, with ``ZOOM_CHAIN_LAT[8]`` of the Zoom
+       section) the commit must be admitted, one cycle less refused while it
+       is pending, and the set committed at the next grid point
      - Admission, Zoom
    * - ``top_zoom_k_sweep_0_2``, ``top_zoom_k_sweep_3_5``,
        ``top_zoom_k_sweep_6_8``

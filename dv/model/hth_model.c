@@ -607,11 +607,11 @@ static adm_chan_t mix_chan[CHANNELS];
 static adm_result_t mix_last;
 
 /*
- * ZOOM_CHAIN_LAT by LOG2D. The interface specification names the table in the latency bound but
- * gives no values, so each entry is -1 until a test sets it with hth_m_zoom_chain_lat, and a
- * zoomed set evaluated with an entry still unset is counted in hth_m_zoom_lat_missing.
+ * ZOOM_CHAIN_LAT by LOG2D, from the table Chain latency per k of the Zoom section. A test can
+ * change an entry with hth_m_zoom_chain_lat, and a zoomed set with no entry (LOG2D above 8 or an
+ * entry set to -1) is counted in hth_m_zoom_lat_missing.
  */
-static int zoom_chain_lat[9] = {-1, -1, -1, -1, -1, -1, -1, -1, -1};
+static int zoom_chain_lat[9] = {0, 136, 175, 246, 413, 740, 1387, 2674, 5241};
 static int zoom_lat_missing;
 
 void hth_m_zoom_chain_lat(int log2d, int cycles) {

@@ -163,9 +163,9 @@ void hth_m_mix_hist(int ch, int on);         /* HIST_EN of a trial channel, 0 af
 void hth_m_mix_zoom(int ch, int zoom_en, int log2d); /* zoom set of a trial channel, off after hth_m_mix_set */
 
 /*
- * ZOOM_CHAIN_LAT of the latency bound's zoom term, by LOG2D. The specification gives no values,
- * so a test sets the ones it relies on. hth_m_zoom_lat_missing counts the zoomed sets evaluated
- * with no value set, which are counted with ZOOM_PASS_LAT alone.
+ * ZOOM_CHAIN_LAT of the latency bound's zoom term, by LOG2D, preset to the specification's
+ * table. hth_m_zoom_lat_missing counts the zoomed sets evaluated with no value (-1), which are
+ * counted with ZOOM_PASS_LAT alone.
  */
 void hth_m_zoom_chain_lat(int log2d, int cycles);
 int hth_m_zoom_lat_missing(void);

@@ -1203,20 +1203,21 @@ static void test_admission(void) {
   CHECK(hth_m_commit_request(2, 8, 256, 5, 1, 752, 0) == 2, "PRE 752 commit not refused by admission");
   CHECK(hth_m_commit_request(2, 8, 256, 5, 1, 700, 0) == 0, "PRE 700 commit refused");
 
-  /* A zoomed channel adds ZOOM_CHAIN_LAT[k] beside ZOOM_PASS_LAT, and an unset entry is counted */
+  /* A zoomed channel adds ZOOM_CHAIN_LAT[k] (246 at k = 3) beside ZOOM_PASS_LAT, and an unset
+     entry is counted */
   {
     int missing = hth_m_zoom_lat_missing();
     hth_m_mix_clear();
     hth_m_mix_set(0, 12, 0, 10, 2048, 0, 0, 11, 34, 2048);
-    hth_m_zoom_chain_lat(3, 100);
     hth_m_mix_zoom(0, 1, 3);
-    CHECK(hth_m_mix_eval() && hth_m_mix_latency(0) == 5217 + 100, "zoomed at k = 3: L %d, expected %d",
-          hth_m_mix_latency(0), 5217 + 100);
-    hth_m_zoom_chain_lat(3, -1);
+    CHECK(hth_m_mix_eval() && hth_m_mix_latency(0) == 5217 + 246, "zoomed at k = 3: L %d, expected %d",
+          hth_m_mix_latency(0), 5217 + 246);
     CHECK(hth_m_zoom_lat_missing() == missing, "zoom latency counted as missing");
+    hth_m_zoom_chain_lat(3, -1);
     hth_m_mix_zoom(0, 1, 3);
     CHECK(hth_m_zoom_lat_missing() == missing + 1 && hth_m_mix_eval() && hth_m_mix_latency(0) == 5217,
           "unset zoom latency: missing %d, L %d", hth_m_zoom_lat_missing() - missing, hth_m_mix_latency(0));
+    hth_m_zoom_chain_lat(3, 246);
   }
 
   /* HIST_CFG is shadowed and committed, and a busy histogram turns the share on */

@@ -5,6 +5,11 @@ import "DPI-C" function void hth_m_zoom_chain_lat(
   int cycles
 );
 import "DPI-C" function int hth_m_zoom_lat_missing();
+import "DPI-C" function void hth_m_mix_zoom(
+  int ch,
+  int zoom_en,
+  int log2d
+);
 
 // Wait for every record of a channel whose zoom restarts are placed only once their first new
 // samples have been stored, as the scoreboard learns them
@@ -994,9 +999,6 @@ endclass
 // zoom off: ZOOM_EN 1 with LOG2D 8 must be decided as the latency rule gives it, and a commit of
 // GAIN and FREQ alone is not checked
 class test_zoom_adm_limit extends tb_resv_base;
-  // ZOOM_CHAIN_LAT by LOG2D, from the table Chain latency per k of the interface specification
-  int zoom_chain_lat[9] = '{0, 136, 175, 246, 413, 740, 1387, 2674, 5241};
-
   function new(tb_env env);
     super.new(env, "zoom_adm_limit");
     tb_log::watchdog = 64'd2_000_000;
@@ -1005,11 +1007,11 @@ class test_zoom_adm_limit extends tb_resv_base;
   task automatic body();
     tb_setup s = make_setup(0, 13, 1, 10, 4096, 64, 0);
     int per = -1;
+    int per_zoom;
     int missing;
     int want;
     bit ok;
     bit [31:0] value;
-    foreach (zoom_chain_lat[k]) if (zoom_chain_lat[k] >= 0) hth_m_zoom_chain_lat(k, zoom_chain_lat[k]);
     s.slot_log2 = 17;
     s.slot_count = 2;
     s.table_id = 0;
@@ -1032,6 +1034,17 @@ class test_zoom_adm_limit extends tb_resv_base;
     tb_log::check(want == 2, "zoom_adm_limit: the model admits one cycle less");
     resv_write(0, C_PERIOD, per, want);
 
+    // GAIN and FREQ alone, which admission does not check, taken at the first frame start
+    env.ch_write(0, C_ZOOM_CFG, zoom_cfg_word(0, 0, 3));
+    env.ch_write(0, C_ZOOM_FREQ, 32'h2000_0000);
+    commit_checked(0, no_offsets, no_values, "GAIN and FREQ", want);
+    tb_log::check_eq(want, 0, "zoom_adm_limit: GAIN and FREQ commit refused by the model");
+    env.stream(0, 64);
+    env.wait_cycles(ZOOM_SETTLE_CYCLES);
+    env.ch_status(0, value);
+    tb_log::check(!value[ST_COMMIT_PENDING], $sformatf(
+                  "zoom_adm_limit: STATUS 0x%02h, commit still pending after a frame start", value));
+
     // ZOOM_EN 1 with LOG2D 8 at that PERIOD
     missing = hth_m_zoom_lat_missing();
     env.ch_write(0, C_ZOOM_CFG, zoom_cfg_word(1, 8, 0));
@@ -1040,28 +1053,43 @@ class test_zoom_adm_limit extends tb_resv_base;
     tb_log::check(hth_m_zoom_lat_missing() == missing, {
                   "zoom_adm_limit: the model holds no ZOOM_CHAIN_LAT[8], so it counts ",
                   "ZOOM_PASS_LAT alone and cannot decide the zoom commit"});
+    tb_log::check(want == 2, $sformatf("zoom_adm_limit: the model says %s to LOG2D 8 at PERIOD %0d",
+                                       cause_name(want), per));
     env.ch_read(0, C_ZOOM_COMMITTED, value);
-    tb_log::check_eq(value, 0, "zoom_adm_limit: committed ZOOM_CFG before a frame start");
-    env.ch_status(0, value);
-    tb_log::check(value[ST_COMMIT_PENDING] == (want == 0), $sformatf(
-                  "zoom_adm_limit: STATUS 0x%02h after the zoom commit, the model says %s", value,
-                  cause_name(want)));
+    tb_log::check_eq(value, zoom_cfg_word(0, 0, 3), "zoom_adm_limit: committed ZOOM_CFG kept");
     tb_log::result("zoom_adm_limit_k8_commit", cause_name(want), "commit",
-                   "refused with ADM_REFUSED when ZOOM_CHAIN_LAT[8] is 2 or more");
+                   "refused with ADM_REFUSED");
 
-    // Back to zoom off, taken at the first frame start, then GAIN and FREQ alone, which
-    // admission does not check
-    env.ch_write(0, C_ZOOM_CFG, zoom_cfg_word(0, 0, 0));
-    commit_checked(0, no_offsets, no_values, "zoom off", want);
-    env.stream(0, 64);
+    // The smallest PERIOD with LOG2D 8: the commit is admitted there, and with it pending one
+    // cycle less is refused
+    per_zoom = -1;
+    for (int p = per; p <= per + 4000 && per_zoom < 0; p++) begin
+      hth_m_mix_clear();
+      hth_m_mix_set(0, 13, 1, 10, 4096, 0, 0, 64, 5, p);
+      hth_m_mix_zoom(0, 1, 8);
+      if (hth_m_mix_eval() != 0) per_zoom = p;
+    end
+    tb_log::check(per_zoom > per, $sformatf(
+                  "zoom_adm_limit: smallest PERIOD %0d with LOG2D 8, %0d with zoom off", per_zoom,
+                  per));
+    tb_log::result("zoom_adm_limit_period_k8", $sformatf("%0d", per_zoom), "cycles",
+                   "the latency rule with ZOOM_CHAIN_LAT[8]");
+    if (per_zoom < 0) return;
+    resv_write(0, C_PERIOD, per_zoom, want);
+    commit_checked(0, no_offsets, no_values, "ZOOM_EN 1, LOG2D 8 at its PERIOD", want);
+    tb_log::check_eq(want, 0, "zoom_adm_limit: LOG2D 8 commit at its own smallest PERIOD refused");
+    resv_write(0, C_PERIOD, per_zoom - 1, want);
+    tb_log::check(want == 2, "zoom_adm_limit: one cycle less admitted with the LOG2D 8 set pending");
+
+    // The commit is taken at the next grid point
+    env.stream(0, 4096 + 64);
     env.wait_cycles(ZOOM_SETTLE_CYCLES);
     env.ch_status(0, value);
     tb_log::check(!value[ST_COMMIT_PENDING], $sformatf(
-                  "zoom_adm_limit: STATUS 0x%02h, commit still pending after a frame start", value));
-    env.ch_write(0, C_ZOOM_CFG, zoom_cfg_word(0, 0, 3));
-    env.ch_write(0, C_ZOOM_FREQ, 32'h2000_0000);
-    commit_checked(0, no_offsets, no_values, "GAIN and FREQ", want);
-    tb_log::check_eq(want, 0, "zoom_adm_limit: GAIN and FREQ commit refused by the model");
+                  "zoom_adm_limit: STATUS 0x%02h, LOG2D 8 commit still pending after a frame start",
+                  value));
+    env.ch_read(0, C_ZOOM_COMMITTED, value);
+    tb_log::check_eq(value, zoom_cfg_word(1, 8, 0), "zoom_adm_limit: committed ZOOM_CFG");
     retire(0);
   endtask
 
