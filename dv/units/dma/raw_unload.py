@@ -12,6 +12,7 @@ import math
 import re
 import sys
 from collections import namedtuple
+from functools import lru_cache
 from fractions import Fraction
 
 LOG2N = range(6, 14)
@@ -102,6 +103,7 @@ def record_kinds(log2m):
     return kinds
 
 
+@lru_cache(maxsize=None)
 def queue_content(log2m, per_grant):
     """Costliest content that a queue can keep while it is full, and its port cycles per beat.
 
