@@ -366,6 +366,50 @@ the suite to pass. It shows how far into the behaviour a depth reaches:
        (``dma_outstanding_cover``)
      - 11
 
+Engines
+-------
+
+The bounded tasks of the address generators and the ready queue run on ABC's
+``bmc3`` and the cover tasks on smtbmc with yices. The proofs below were run
+with ``sby`` on commit aaee926 with the engines of the table, on 8 cores
+loaded to a load average of 25 to 50 by other jobs. Every run reached the
+proof's depth and passed. The processor times were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Engine tried
+     - Processor time (s)
+     - Taken
+   * - ``agen_n256``
+     - smtbmc yices, abc bmc3
+     - 110, 29
+     - abc bmc3
+   * - ``queue_order``
+     - smtbmc yices, abc bmc3
+     - 57, 30
+     - abc bmc3
+   * - ``queue_kept``
+     - abc bmc3
+     - 27
+     - abc bmc3
+   * - ``dma_burst``
+     - smtbmc bitwuzla, abc bmc3
+     - 113, 154
+     - smtbmc bitwuzla, as before
+   * - ``sched_bound_induct``
+     - smtbmc bitwuzla
+     - 300
+     - smtbmc yices, as before
+
+The smaller generator tasks took 24 to 33 s each with ``bmc3``, most of it
+in reading and preparing the design. ``sched_bound_induct`` also closed with
+bitwuzla at depth 20, but its time with yices was not measured under the
+same load, so the engine was left as it was. The other engines of
+``sched_bound_one``, ``sched_bound_two``, ``seq_n64`` and ``persist_update``
+were not tried.
+
 Limits and times
 ----------------
 
@@ -379,6 +423,12 @@ earlier run with fewer other jobs). The suite took 25 minutes. In that run
 ``sched_bound_two`` was stopped by its earlier limit of 600 s at depth 41, so
 it was run again with ``sby`` under the same load, and the table gives that
 run. It took 1,688 s of wall clock for 280 s of processor time.
+
+The times of the generator and queue tasks in the table are those of the
+earlier engine (yices). Their limits were set again from their times with
+``bmc3`` under a load average of 25 to 50: at most 103 s for the smaller
+generator tasks, 363 s for ``agen_n256`` (``make formal-agen_n256``), and
+91 s and 159 s for ``queue_order`` and ``queue_kept``, whose limits stayed.
 
 .. list-table::
    :header-rows: 1
@@ -397,7 +447,7 @@ run. It took 1,688 s of wall clock for 280 s of processor time.
      - 3,300
    * - ``agen_n256``
      - 608
-     - 2,100
+     - 1,200
    * - ``seq_n64``
      - 553
      - 1,800
@@ -433,19 +483,19 @@ run. It took 1,688 s of wall clock for 280 s of processor time.
      - 300
    * - ``agen_n16w14``
      - 37
-     - 300
+     - 400
    * - ``agen_n16w12``
      - 32
-     - 300
+     - 400
    * - ``agen_n16``
      - 29
-     - 300
+     - 400
    * - ``agen_n32_cover``
      - 28
      - 300
    * - ``agen_n64w14``
      - 28
-     - 300
+     - 400
    * - ``agen_n64w14_cover``
      - 28
      - 300
@@ -454,7 +504,7 @@ run. It took 1,688 s of wall clock for 280 s of processor time.
      - 300
    * - ``agen_n64``
      - 24
-     - 300
+     - 400
    * - ``agen_n32w12_cover``
      - 23
      - 300
@@ -463,16 +513,16 @@ run. It took 1,688 s of wall clock for 280 s of processor time.
      - 300
    * - ``agen_n32w14``
      - 21
-     - 300
+     - 400
    * - ``agen_n16_cover``
      - 20
      - 300
    * - ``agen_n32w12``
      - 19
-     - 300
+     - 400
    * - ``agen_n32``
      - 13
-     - 300
+     - 400
    * - ``dma_outstanding_cover``
      - 10
      - 300
