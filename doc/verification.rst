@@ -614,9 +614,10 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        reserved frame lost, latencies within L and two periods plus 4,000
        cycles, pages swapped and nothing skipped. ``top_hist_mix`` reruns a
        mix drawn with the histogram share off, so it expects each enable as
-       the mix with the share on gives it. Its last channel (N 512,
-       ``RESERVE`` 32, ``PERIOD`` 2,368) must be refused with ``PSLVERR`` and
-       ``ADM_REFUSED``, and the seven admitted channels run to their checks
+       the mix with the share on gives it. Each refused enable must get
+       ``PSLVERR`` and ``ADM_REFUSED``, and the admitted channels run to
+       their checks. With the unload tables of this release, channels 3, 4,
+       5 and 7 are refused (``make test-top_hist_mix``)
      - Persistence histograms, Admission
    * - ``top_hist_geometry``, ``top_hist_commit_hold``,
        ``top_hist_commit_readout``, ``top_hist_disable_readout``,
