@@ -635,14 +635,15 @@ class tb_resv_base extends tb_test;
   endfunction
 
   // Check an unreserved channel's worst wait against V. The wait is read at the ports, so it also
-  // holds the frame's own processing, the terms that L adds to B, and one polling sweep.
+  // holds the frame's own processing, the terms that L adds to B, and one polling sweep. Of those
+  // terms, Z is ZOOM_PASS_LAT here, since these channels have zoom off.
   task automatic check_wait_bound(int ch, string what);
     longint bound = hth_m_adm_wait(ch);
     longint allowance;
     int b_max = 0;
     foreach (live[j]) if (live[j] && record_beats(j) > b_max) b_max = record_beats(j);
     allowance = hth_m_adm_cost(ch) + (cfg[ch].raw ? 4 : 1) * (1 << cfg[ch].log2n) / 8 + 64 +
-        3 * (b_max + record_beats(ch)) + longint'(sweep_max);
+        3 * (b_max + record_beats(ch)) + ZOOM_PASS_LAT + longint'(sweep_max);
     tb_log::info($sformatf(
                  "%s: ch%0d worst wait %0d cycles, V %0d plus %0d for processing and polling",
                  what,
