@@ -4,36 +4,36 @@ module hth_zoom_sva
   import hth_pkg::*;
   import hth_zoom_pkg::*;
 (
-    input logic                                i_clk,
-    input logic                                rst_n,
-    input logic                   [NUM_CH-1:0] squash,
-    input zoom_cfg_t              [NUM_CH-1:0] set_r,
-    input logic                                in_valid_r,
-    input route_e                              in_route,
-    input logic                   [  CH_W-1:0] in_ch_r,
-    input logic                   [MIX_LAT-1:0] lane_valid_r,
-    input lane_t                  [MIX_LAT-1:0] lane_r,
-    input logic                   [       1:0] wr_valid,
-    input logic                   [       1:0][   CH_W-1:0] wr_ch,
-    input logic                   [       1:0][STAGE_W-1:0] wr_stage,
-    input logic                   [       1:0] due_valid,
-    input job_t                   [       1:0] due,
-    input logic                                eiss_valid,
-    input job_t                                eiss,
-    input logic                                fiss_valid,
-    input job_t                                fiss,
-    input logic                                eres_valid,
-    input logic                   [  CH_W-1:0] eres_ch,
-    input job_t                                eres_job,
-    input logic                                fres_valid,
-    input logic                   [  CH_W-1:0] fres_ch,
-    input job_t                                fres_job,
-    input logic                                mrg_valid,
-    input mitem_t                              mrg,
-    input logic                   [GAIN_LAT-1:0] out_valid_r,
-    input mitem_t                 [GAIN_LAT-1:0] out_r,
-    input logic                                o_smp_valid,
-    input mitem_t                              out
+    input logic                                  i_clk,
+    input logic                                  rst_n,
+    input logic      [  NUM_CH-1:0]              squash,
+    input zoom_cfg_t [  NUM_CH-1:0]              set_r,
+    input logic                                  in_valid_r,
+    input route_e                                in_route,
+    input logic      [    CH_W-1:0]              in_ch_r,
+    input logic      [ MIX_LAT-1:0]              lane_valid_r,
+    input lane_t     [ MIX_LAT-1:0]              lane_r,
+    input logic      [         1:0]              wr_valid,
+    input logic      [         1:0][   CH_W-1:0] wr_ch,
+    input logic      [         1:0][STAGE_W-1:0] wr_stage,
+    input logic      [         1:0]              due_valid,
+    input job_t      [         1:0]              due,
+    input logic                                  eiss_valid,
+    input job_t                                  eiss,
+    input logic                                  fiss_valid,
+    input job_t                                  fiss,
+    input logic                                  eres_valid,
+    input logic      [    CH_W-1:0]              eres_ch,
+    input job_t                                  eres_job,
+    input logic                                  fres_valid,
+    input logic      [    CH_W-1:0]              fres_ch,
+    input job_t                                  fres_job,
+    input logic                                  mrg_valid,
+    input mitem_t                                mrg,
+    input logic      [GAIN_LAT-1:0]              out_valid_r,
+    input mitem_t    [GAIN_LAT-1:0]              out_r,
+    input logic                                  o_smp_valid,
+    input mitem_t                                out
 );
 
   localparam int unsigned STAGES = LOG2D_MAX + 1;
@@ -125,10 +125,10 @@ module hth_zoom_sva
   end
 
   // Counts since each channel's last restart or drop; a restart's own sample is counted
-  int taken_r [NUM_CH];
-  int wr_r    [NUM_CH] [STAGES];
-  int due_r   [NUM_CH] [STAGES];
-  int done_r  [NUM_CH] [STAGES];
+  int taken_r[NUM_CH];
+  int wr_r   [NUM_CH] [STAGES];
+  int due_r  [NUM_CH] [STAGES];
+  int done_r [NUM_CH] [STAGES];
   int left_r [NUM_CH];
 
   always_ff @(posedge i_clk) begin
@@ -139,7 +139,7 @@ module hth_zoom_sva
       leave = o_smp_valid && out.chain && 32'(out.ch) == c;
       if (!rst_n || squash[c]) begin
         taken_r[c] <= (rst_n && in_chain) ? 1 : 0;
-        left_r[c] <= 0;
+        left_r[c]  <= 0;
         for (int j = 0; j < STAGES; j++) begin
           wr_r[c][j]   <= 0;
           due_r[c][j]  <= 0;
@@ -147,7 +147,7 @@ module hth_zoom_sva
         end
       end else begin
         taken_r[c] <= taken_r[c] + int'(in_chain);
-        left_r[c] <= left_r[c] + int'(leave);
+        left_r[c]  <= left_r[c] + int'(leave);
         for (int j = 0; j < STAGES; j++) begin
           wr_r[c][j]   <= wr_r[c][j] + wr[c][j];
           due_r[c][j]  <= due_r[c][j] + dues[c][j];
@@ -176,21 +176,42 @@ module hth_zoom_sva
     a_sva_zoom_lane :
     assert property (@(posedge i_clk) disable iff (!rst_n)
         !squash[c] |-> taken_r[c] == wr_r[c][1] + in_lane[c])
-    else $error("hth_zoom_sva: channel %0d took %0d chain samples, wrote %0d, %0d in the lane",
-                c, taken_r[c], wr_r[c][1], in_lane[c]);
+    else
+      $error(
+          "hth_zoom_sva: channel %0d took %0d chain samples, wrote %0d, %0d in the lane",
+          c,
+          taken_r[c],
+          wr_r[c][1],
+          in_lane[c]
+      );
 
     for (genvar j = 1; j < STAGES; j++) begin : g_stage
       a_sva_zoom_due :
       assert property (@(posedge i_clk) disable iff (!rst_n)
           !squash[c] && 32'(set_r[c].log2d) >= j |->
-          due_r[c][j] == due_count(wr_r[c][j], taps_of(j, 32'(set_r[c].log2d))))
-      else $error("hth_zoom_sva: channel %0d stage %0d raised %0d outputs from %0d writes",
-                  c, j, due_r[c][j], wr_r[c][j]);
+          due_r[c][j] == due_count(
+          wr_r[c][j], taps_of(j, 32'(set_r[c].log2d))
+      ))
+      else
+        $error(
+            "hth_zoom_sva: channel %0d stage %0d raised %0d outputs from %0d writes",
+            c,
+            j,
+            due_r[c][j],
+            wr_r[c][j]
+        );
       a_sva_zoom_jobs :
       assert property (@(posedge i_clk) disable iff (!rst_n)
           !squash[c] |-> due_r[c][j] == done_r[c][j] + held[c][j])
-      else $error("hth_zoom_sva: channel %0d stage %0d due %0d, done %0d, held %0d",
-                  c, j, due_r[c][j], done_r[c][j], held[c][j]);
+      else
+        $error(
+            "hth_zoom_sva: channel %0d stage %0d due %0d, done %0d, held %0d",
+            c,
+            j,
+            due_r[c][j],
+            done_r[c][j],
+            held[c][j]
+        );
       a_sva_zoom_idle :
       assert property (@(posedge i_clk) disable iff (!rst_n)
           !squash[c] && 32'(set_r[c].log2d) < j |-> wr_r[c][j] == 0)
@@ -199,14 +220,26 @@ module hth_zoom_sva
         a_sva_zoom_link :
         assert property (@(posedge i_clk) disable iff (!rst_n)
             !squash[c] && 32'(set_r[c].log2d) != j |-> wr_r[c][j+1] == done_r[c][j])
-        else $error("hth_zoom_sva: channel %0d stage %0d results %0d, next line took %0d",
-                    c, j, done_r[c][j], wr_r[c][j+1]);
+        else
+          $error(
+              "hth_zoom_sva: channel %0d stage %0d results %0d, next line took %0d",
+              c,
+              j,
+              done_r[c][j],
+              wr_r[c][j+1]
+          );
       end
       a_sva_zoom_final :
       assert property (@(posedge i_clk) disable iff (!rst_n)
           !squash[c] && 32'(set_r[c].log2d) == j |-> done_r[c][j] == left_r[c] + queued[c])
-      else $error("hth_zoom_sva: channel %0d final results %0d, left %0d, queued %0d",
-                  c, done_r[c][j], left_r[c], queued[c]);
+      else
+        $error(
+            "hth_zoom_sva: channel %0d final results %0d, left %0d, queued %0d",
+            c,
+            done_r[c][j],
+            left_r[c],
+            queued[c]
+        );
     end
   end
 
