@@ -1,12 +1,12 @@
 // Zoom delay lines in the zoom unit's traffic
 
-// The proofs of M123, M124 and M126 compare the delay lines only for the inputs that
-// the zoom unit can give them. A channel's k is at most LOG2D_MAX, because the register
-// block accepts no larger zoom set. A mixed sample is written to stage 1 of a chain
-// (a_mix_stage), a stage output to a stage from 2 to k (a_stage_range), and an early
-// read is of a stage from 1 to k - 1 (a_early_role). A channel's first write after a
-// reset follows a squash of that channel, because its chain starts only with the take
-// of a restart, which squashes it. Other writes and reads are dropped here.
+// The proofs of M122, M123, M124 and M126 compare the delay lines only for the inputs
+// that the zoom unit can give them. A channel's k is at most LOG2D_MAX, because the
+// register block accepts no larger zoom set. A mixed sample is written to stage 1 of a
+// chain (a_mix_stage), a stage output to a stage from 2 to k (a_stage_range), and an
+// early read is of a stage from 1 to k - 1 (a_early_role). A channel's first write
+// after a reset follows a squash of that channel, because its chain starts only with
+// the take of a restart, which squashes it. Other writes and reads are dropped here.
 module hth_mutant_lines_env
   import hth_pkg::*;
   import hth_zoom_tables_pkg::*;
