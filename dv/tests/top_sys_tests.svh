@@ -628,6 +628,8 @@ class test_zoom_isolation extends tb_resv_base;
   // Retune in the middle of every second frame: stream the rest of the open frame, which
   // completes on the old set, then the new set's fill, one frame and half the next. The
   // scoreboard places a zoom restart from the new set's first record, so the commit waits for it.
+  // The old set also takes the grid-start sample that ends it (d inputs) and every input that
+  // arrives while the request waits for that sample's chain latency, at most one a clock.
   task automatic retune_every_frame(int ch);
     bit [31:0] cfg = zoom_cfg_word(1, RETUNE_K, 1);
     int unsigned n_points = 1 << cfg_log2n(ch);
@@ -635,7 +637,8 @@ class test_zoom_isolation extends tb_resv_base;
     while (b_running) begin
       bit [31:0] freq = tb_zoom_base::turn(real'((b_frames * 37) % 101) / 126.25 - 0.4);
       int unsigned waited = 0;
-      if (b_frames != 0) env.stream(ch, n_points / 2 * d);
+      if (b_frames != 0)
+        env.stream(ch, n_points / 2 * d + d + zoom_latency_bound(cfg) + ZOOM_REQUEST_CYCLES);
       env.stream(ch, hth_mz_fill(int'(cfg)) + (n_points + n_points / 2 - 1) * d);
       env.wait_cycles(ZOOM_SETTLE_CYCLES);
       while ((env.sb.track[ch].events.size() != 0 || env.sb.track[ch].restart_wait) &&
@@ -651,7 +654,8 @@ class test_zoom_isolation extends tb_resv_base;
       env.commit_running(ch, '{C_ZOOM_CFG, C_ZOOM_FREQ}, '{cfg, freq});
       b_frames++;
     end
-    env.stream(ch, n_points / 2 * d + hth_mz_fill(int'(cfg)) + (n_points + n_points / 2 - 1) * d);
+    env.stream(ch, n_points / 2 * d + d + zoom_latency_bound(cfg) + ZOOM_REQUEST_CYCLES +
+               hth_mz_fill(int'(cfg)) + (n_points + n_points / 2 - 1) * d);
     b_done = 1;
   endtask
 
