@@ -84,9 +84,11 @@ mkdir -p "$work/in"
 cp -l "$dir/synth/$top.v" "$work/in/net.v"
 cp -al "$dir/synth/stages" "$work/in/stages"
 echo "eqcheck: writing the reference"
+# Keep every macro in the reference, because synthesis keeps a macro whose read data nothing uses (the
+# padding slice of a RAM wider than its entries) and the checker refuses a box without a partner
 lib_args=()
 for lib in "$std_lib" "${sram_libs[@]}"; do lib_args+=(--lib "$lib"); done
-(cd "$dir/src" && gatesyn ref --top "$top" "${lib_args[@]}" -D HTH_SRAM_MACROS \
+(cd "$dir/src" && gatesyn ref --top "$top" "${lib_args[@]}" -D HTH_SRAM_MACROS --all-boxes \
   -o "$work/in/ref.v" --findings "$work/in/findings.txt" -f rtl/hth_rtsa.f) > "$work/ref.log" 2>&1 || {
   tail -n 20 "$work/ref.log"
   echo "eqcheck: the reference could not be written"
@@ -163,7 +165,7 @@ read -r _ synth_seconds < "$work/result"
   echo "synthesized netlist against the RTL"
   echo "  netlist: $(awk '/cells$/ { print $1 }' "$dir/synth/cells.txt") cells, of which $(grep -c '^ *RM_IHPSG13_' "$work/in/net.v") SRAM macros compared at their pins"
   echo "  reference findings: $(awk '$1 == "x" { n++ } END { print n + 0 }' "$work/in/findings.txt") x values in the RTL, taken as don't care"
-  echo "  job: flat, mode replace, golden_x dont_care, clock i_clk, synthesis stages as hints"
+  echo "  job: flat, mode replace, golden_x dont_care, clock i_clk, every macro kept, synthesis stages as hints"
   echo "  exit: $(cut -d' ' -f1 "$work/result")"
   echo "  time: $synth_seconds s"
   echo "  verdict: $(cat "$work/verdict")"
