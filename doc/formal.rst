@@ -669,3 +669,143 @@ the testbench increments per channel. ``hth_sched_queue_sva`` checks the
 conservation sum on every channel. The room in the engine's unload FIFO
 (``a_seq_fifo_room``) is checked in simulation by ``a_ul_fifo_room`` in
 ``hth_engine``.
+
+Zoom chain
+----------
+
+``hth_formal_zoom`` drives ``hth_zoom`` with one beat a clock at most, on
+any channel in any order, with enables, zoom sets and restart requests that
+are free in every clock. Restarts therefore come at any time, also more
+often than the intake's rule allows. From the channel's last restart or drop
+of its zoom state, the harness counts the chain samples that the input
+register takes, the writes to each stage's line, the due outputs, the
+results that leave either core and the chain outputs that leave the unit.
+The samples and jobs still inside the unit are counted from its registers:
+the mixer lane, both job pools, the issue registers, the job tracking beside
+both cores, the merge queue's live entries, the merge register and the gain
+stage. The properties below hold for every stage j of the checked channel's
+chain of k stages. Together they say that every sample taken reaches its
+stage-1 line, that each line raises exactly the outputs that the
+specification gives for the samples it has taken, and that no due output is
+lost or computed twice on its way to the next line or out of the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_zoom_lane``
+     - Chain samples taken equal the stage-1 line's writes plus the chain
+       samples in the mixer lane
+   * - ``a_zoom_due``
+     - Due outputs of stage j equal (w - L) / 2 + 1, rounded down, for
+       w >= L writes to its line of L taps, and 0 for fewer
+   * - ``a_zoom_jobs``
+     - Due outputs of stage j equal its results plus its jobs held in the
+       pools, issue registers and job tracking
+   * - ``a_zoom_link``
+     - For j < k, the line of stage j + 1 has taken every result of stage j
+       and nothing else
+   * - ``a_zoom_idle``
+     - No line of a stage past k is written
+   * - ``a_zoom_final``
+     - Results of stage k equal the chain outputs that left plus those in
+       the merge queue, the merge register and the gain stage
+   * - ``a_zoom_epool``, ``a_zoom_fpool``
+     - A due output always finds a free entry in its pool (48 early, 8 final)
+   * - ``a_zoom_mqueue``
+     - The merge queue holds at most 96 samples
+   * - ``a_zoom_eslack``, ``a_zoom_fslack``
+     - A job reads its line at an offset within the slack (5 for H_S and
+       H_M, 17 for H_L)
+
+The proof is made at a reduced size:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reduction
+     - Reason and effect
+   * - Traffic on channels 0 and 1 only, the other six never enabled
+     - ``NUM_CH`` is a package constant, so the RTL keeps eight channels and
+       six of them stay idle. Channel 1 is free in every way, so it contends
+       with channel 0 for the input, both datapaths, the pools and the merge
+       queue, and it can restart while channel 0's jobs are in flight.
+   * - Counts checked on channel 0
+     - The RTL treats channels alike, so channel 0 stands for any channel.
+       Counting both doubled the harness without adding a path.
+   * - k at most 1 (``zoom_k1``) or 2 (``zoom_k2``)
+     - k = 1 has the H_L stage, the final datapath and the merge queue.
+       k = 2 adds the H_M stage, the early datapath and the link between
+       two stages. H_S stages (k of 3 or more) are not proved.
+   * - Arithmetic cut
+     - The outputs of the mixer, both filter cores and the gain stage are
+       free values. No control decision reads a sample value, so the counts
+       and bounds do not depend on them.
+   * - One reset
+     - The unit is reset once at the start. Reset under traffic is not
+       proved.
+
+Both proofs are bounded, and the depth is what limits them. The stage-1
+line takes its first sample 10 clocks after the start, so the first H_L
+output is due after 68 clocks and its result leaves the final core about 11
+clocks later. ``zoom_k1`` at depth 77 therefore reaches the first few final
+jobs in the pool and beside the core, and no sample in the merge queue, so
+``a_zoom_final`` and ``a_zoom_mqueue`` hold there only in the state with no
+final output yet. ``zoom_k2`` at depth 50 reaches the first H_M outputs
+from clock 28 and their writes into the stage-2 line, and no H_L output.
+The cover task ``zoom_cover`` (k up to 2, depth 16) shows that channel 0
+can restart with samples of its old set in the lane or in its line (clock
+6), that channel 1 writes its line after channel 0 has written its own
+(clock 12) and that a chain of two stages takes samples (clock 13). Its run
+cuts the merge queue's read data, which no cover reads. Due outputs and
+held jobs start at clock 28, which the cover engine did not reach in the
+time available, so their situations are not covered.
+
+k-induction (smtbmc with yices, depth 8) was started on the ``zoom_k1``
+configuration and stopped undecided after 4 minutes, with its base case at
+step 4. No strengthening invariants were written. The counts alone are not
+expected to be inductive, because an induction step can start from pool and
+tracking contents that no run from reset reaches.
+
+The pool, queue and slack bounds are therefore checked here only for the
+traffic that two channels can bring in the first 77 clocks, far below the
+pools' 48 and 8 entries and the queue's 96. The bounds for eight channels at
+one sample a clock rest on the simulation checker below and on the unit
+tests.
+
+``hth_zoom_sva`` holds the same properties as concurrent assertions for all
+eight channels and every stage at once, and is bound into ``hth_zoom`` in
+the zoom unit tests (``make test-zoom_pass``, ``test-zoom_one``,
+``test-zoom_mix`` and ``test-zoom_restart``), so it covers k up to 8,
+reset under traffic and full queues as far as those tests drive them.
+
+The proofs use ABC's ``bmc3`` and the cover uses ``btormc``. The times below
+were taken with ``sby`` on the RTL of commit 1913e9f, with the three runs
+side by side and the machine at a load average of 40 to 58, so they are
+several times what a proof takes alone (``zoom_k2`` used 1,174 s of
+processor time). ``zoom_k1`` was run to depth 80 and stopped after frame 76,
+so its time is the time to that frame, and its depth is set to 77. The
+limits of the two proofs are above the time that a CI run is given, so a CI
+run on a machine as loaded as this one can stop them at the CI limit. ``zoom_cover`` also passed in 35 s under
+``run_formal.sh --only``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Depth
+     - Time (s)
+     - Limit (s)
+   * - ``zoom_k1``
+     - 77
+     - 2,724
+     - 8,400
+   * - ``zoom_k2``
+     - 50
+     - 2,762
+     - 8,400
+   * - ``zoom_cover``
+     - 16
+     - 74
+     - 300

@@ -14,6 +14,8 @@ jobs=${JOBS:-4}
 # a loaded machine. A task of a .sby file that the list leaves out runs after them
 # with the default limit.
 proofs=(
+  "zoom_k1 zoom.sby k1 8400"
+  "zoom_k2 zoom.sby k2 8400"
   "sched_bound_induct sched_bound.sby induct 3600"
   "sched_bound_two sched_bound.sby two 5100"
   "sched_bound_one sched_bound.sby one 3300"
@@ -48,6 +50,7 @@ proofs=(
   "agen_n128_cover agen.sby n128_cover 300"
   "agen_n256_cover agen.sby n256_cover 300"
   "queue_cover queue.sby cover 300"
+  "zoom_cover zoom.sby cover 300"
 )
 
 usage() {
