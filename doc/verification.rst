@@ -1059,6 +1059,9 @@ as ``hist_valid_r``), because the detectors' histogram lines offer no other
 operator. Because it comes last, no earlier row changes its fault, but a draw
 repeated with it can find more lines than it did before. When one kind of
 line runs short, the draw fills its half with lines of the other kind.
+An operator can also change the nonblocking assignment that follows an
+``if`` condition on the same line, as it did for M119, and such a row does
+not build.
 
 A row is killed only when its test fails after the simulation has printed a
 check's error or its closing line. A build error or a run stopped by the
@@ -1106,6 +1109,20 @@ real fault in the same module (``done_r`` not set in the freeze branch,
 the fresh flag inverted, the wait count stepping by two), and eqy refused
 all three.
 
+The proofs of M124 and M126 read the zoom unit's delay lines through
+``dv/mutants/eqy/lines_env.sv``, which passes on only the writes and reads
+that the zoom unit can make (k at most LOG2D_MAX, stages in the ranges that
+the delay lines' assertions check, and a channel's first write after a
+squash of that channel). These limits are argued from the zoom unit and
+checked by those assertions in simulation, not proved. A configuration
+reads such a shared module by naming it, and the script copies it beside
+both designs. Where a fault selects bits past the top of a vector (M118 and
+M127), the mutated copy is read with slang's ``-Wno-range-oob``, because
+slang refuses such a select, which the language allows. The configuration of
+M127 was also run once on a copy with a real fault in the same line (the
+input written into the first two stages of the channel shift), and eqy
+refused it.
+
 ``make mutants`` runs ``JOBS`` rows at once (the core count by default).
 Under ``make ci`` the rows take their slots from make's job server instead,
 and a proof takes the slots that are free, up to four. The runner
@@ -1148,6 +1165,21 @@ The rows were drawn as follows.
        the three lines of the detectors that the operators can change, and
        the one line of the scheduler's raw charge, chosen with
        ``--match 'charged_unload|out_raw'``
+   * - M116 to M127
+     - Twelve lines of the zoom unit, six of them control lines, drawn with
+       ``--unit zoom --count 12`` on commit e9b401d
+   * - M128 to M137
+     - Lines changed since commit 52927ff (the zoom unit's wiring, the
+       registered reset distributions, the capture cuts, the zoom registers
+       and admission terms, and the ring base rule), drawn with ``--since
+       52927ff --count 10`` and every unit but the zoom unit on commit
+       e9b401d: three lines of the frame store's capture reader, two each of
+       the trigger and the detectors, and one each of the scheduler, the DMA
+       and the engine. Four of them are reset conditions of the registered
+       reset distributions.
+   * - M138 and M139
+     - Two lines of the zoom unit, one of them a control line, drawn with
+       ``--unit zoom --count 2`` on commit e9b401d in place of M119
 
 A row whose code was removed is replaced by a row of a later draw, and a row
 whose text moved to another line or file is re-pointed to the same fault.
@@ -1167,15 +1199,25 @@ is listed as failing, and it was killed there on commit f3d1be8. The runner
 fails when a row's test is listed in ``dv/known_failures.txt``, because a
 test that fails without the fault cannot kill it.
 
-The last run of the whole table gave the results below. It ran the command
-of ``make mutants`` as ``python3 dv/mutants/run_mutants.py --jobs 2`` with
-``EQY_JOBS=1`` on a clean export of commit ec40ed6, on a machine shared with
-other jobs (load average about 30 on 8 cores). It took 36 minutes, with 29
-minutes of test time over the 107 rows and 28 minutes of proof time. The
-two admission proofs, M45 and M47, with about 110 partitions each, took 7
-and 8 minutes of that. The stage has not been timed on CI's 8 cores. These
-times add up to about 56 minutes of work, so with eight slots of its own the
-stage would take 7 to 8 minutes. This is an estimate, not a measurement.
+A row that leaves the table stays in it, commented out, with its reason in
+the note, and the draw script keeps such rows when it rewrites the table.
+M111 left with the commit hold's wait count, and M119 because its fault does
+not build. After the zoom work the old text of every row was checked
+against its line on commit e9b401d, and every row matched. The zoom unit's
+rows run in ``zoom_mix``, which covered the most lines of the zoom unit's
+tests in the Verilator bench (607 of the 634 lines that the line coverage
+counts there, against 605 for ``zoom_restart``). ``zoom_arith`` runs on
+a bench of its own and was not measured, and ``zoom_one`` and ``zoom_pass``
+stop at an assertion 6 ns into the run in that bench. M118 runs in
+``zoom_arith`` instead, as described below.
+
+The last run of the whole table gave the results below. It ran
+``python3 dv/mutants/run_mutants.py --jobs 3`` with ``EQY_JOBS=2`` and
+``EQY_TIMEOUT=2400`` on a clean export of commit f0f8ee4, on a machine shared
+with other jobs (load average about 50 on 8 cores). It took 911 s, with
+473 s of test time over the 129 rows and 37 minutes of proof time. The two
+admission proofs, M45 and M47, took 8 minutes each, and no proof came near
+the default limit of 900 s. The stage has not been timed on CI's 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -1185,19 +1227,30 @@ stage would take 7 to 8 minutes. This is an estimate, not a measurement.
      - Count
    * - Killed
      - Every row not listed below
-     - 95
+     - 111
    * - Proved equivalent
-     - M16, M23, M29, M45, M47, M55, M86, M87, M108, M111
-     - 10
+     - M16, M23, M29, M45, M47, M55, M86, M87, M108, M118, M124, M126, M127
+     - 13
    * - Waived
      - M24, M66
      - 2
    * - Survived, listed as test gaps
-     - None
-     - 0
+     - M122, M123, M136
+     - 3
    * - In all
-     - M02 to M115, less the numbers of removed rows
-     - 107
+     - M02 to M139, less the numbers of rows that left the table
+     - 129
+
+The runner itself counted 112 rows killed, 11 proved equivalent and one
+survivor in that run, and two of its verdicts were corrected. It stopped
+the tests of M13 and M108 at the first warning of ``a_same_ch_first`` in
+``dma_rings``, because the simulator prints a warning's time and scope
+line as it does an error's. Both tests were then run to their end. M13 was
+killed at cycle 205,463, and M108 passed and its proof was run on its own.
+The proof of M124 failed in the run because its configuration left the
+parity array as a memory, which the solver does not take. Its
+configuration now maps the array to flip-flops, and the proof was run again
+on its own.
 
 Of the 21 rows drawn after the histogram work (M95 to M115), 19 were
 killed and M108 and M111 were proved equivalent. In that run M100 survived
@@ -1208,6 +1261,24 @@ readout sweep ends. The case ``close_at_done`` of ``persist_directed`` was
 then added for it, and the ten rows of the histogram unit were run again on
 commit f3d1be8, after a change of the readout had moved M96 to line 267.
 All ten were killed, M100 by that case.
+
+Of the 23 rows drawn after the zoom work that stay in the table (M116 to
+M139, less M119), 16 were killed, four were proved equivalent and three are
+listed as test gaps. M118, M122 and M127 widen the part select of a shift
+register three places past its top, and the assignment cuts the extra bits
+off again, so they cannot change the design. Even so, ``zoom_mix`` failed
+M118, because the simulator's two-state mode, which the zoom unit's tests
+use, reads such a select wrongly (a 20-line example shows the same). In
+four-state mode ``zoom_mix`` passes M118, which is why the row runs in
+``zoom_arith``. M123, M124 and M126 change the range check, the reset value
+and the out-of-range choice of a short line's fill parity, which the zoom
+unit never reaches. The proofs of M122 and M123 keep the whole delay lines
+(about 2,900 partitions) and would take longer than the limit, so those two
+rows are listed as test gaps although no test can kill them. M136 leaves
+the cut flag of a capture clear where a zoom restart falls in the clock in
+which the capture reader takes a job of the current set. ``fs_capture`` at
+seeds 1 to 8 and ``top_zoom_capture`` never meet that clock, and a directed
+case for it is still missing.
 
 Delays of the round robin
 ~~~~~~~~~~~~~~~~~~~~~~~~~
