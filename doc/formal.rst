@@ -320,7 +320,7 @@ table passed. Their times and limits are given in the next section.
    * - ``sched_bound_induct``
      - ``hth_sched`` with invariants
      - 1 reserved and 1 unreserved channel, queues of 2, window of 32
-     - smtbmc yices, k-induction
+     - smtbmc bitwuzla, k-induction
      - 20, every depth
      - pass
    * - ``dma_burst``
@@ -399,14 +399,17 @@ proof's depth and passed. The processor times were:
      - 113, 154
      - smtbmc bitwuzla, as before
    * - ``sched_bound_induct``
+     - smtbmc yices, smtbmc bitwuzla
+     - not known, 300
      - smtbmc bitwuzla
-     - 300
-     - smtbmc yices, as before
 
 The smaller generator tasks took 24 to 33 s each with ``bmc3``, most of it
-in reading and preparing the design. ``sched_bound_induct`` also closed with
-bitwuzla at depth 20, but its time with yices was not measured under the
-same load, so the engine was left as it was. The other engines of
+in reading and preparing the design. ``sched_bound_induct`` closed at depth
+20 with bitwuzla in 866 s of wall clock at a load average of about 38. With
+yices it was stopped at its limit of 3,600 s (``make
+formal-sched_bound_induct`` at a load average of 40 to 58), and its
+processor time was lost with the stopped solver, so bitwuzla was taken. The
+other engines of
 ``sched_bound_one``, ``sched_bound_two``, ``seq_n64`` and ``persist_update``
 were not tried.
 
@@ -429,6 +432,13 @@ earlier engine (yices). Their limits were set again from their times with
 ``bmc3`` under a load average of 25 to 50: at most 103 s for the smaller
 generator tasks, 363 s for ``agen_n256`` (``make formal-agen_n256``), and
 91 s and 159 s for ``queue_order`` and ``queue_kept``, whose limits stayed.
+
+In runs of ``make formal-NAME`` on commit c0d3009 at a load average of 40 to
+58, ``sched_bound_two`` passed in 3,070 s (273 s of processor time),
+``seq_n64`` in 1,158 s and ``queue_order`` in 197 s, and ``sched_bound_one``
+was stopped at its limit of 3,300 s at depth 43 of 48, when ABC had counted
+2,504 s. Its limit was left at three times its earlier time, because a
+larger one would not fit the time that CI allows.
 
 .. list-table::
    :header-rows: 1
@@ -617,8 +627,8 @@ depth 12, each of which started in an unreachable state that the next
 invariant excludes. The last of them started with a stale reserved pick of
 an unreserved channel (``a_inv_pick``). The proof then closed at depth 20,
 which exceeds the bound of 14, so that a whole wait lies inside the
-induction trace. Depth 12 with the full set was not run. smtbmc with yices
-runs the base case and the induction step side by side.
+induction trace. Depth 12 with the full set was not run. smtbmc with
+bitwuzla runs the base case and the induction step side by side.
 
 Two other routes were tried first and did not close. The unbounded engine
 (abc pdr) on the model after signal correspondence (843 to 378 registers)

@@ -16,7 +16,7 @@ prv: depth 20
 [engines]
 bmc: abc scorr; dc2; scorr -F 2; dc2; bmc3
 cov: smtbmc yices
-prv: smtbmc yices
+prv: smtbmc bitwuzla
 
 [script]
 r1: read_slang -DFORMAL -DSYNTHESIS -G RESERVED=1 --top hth_formal_sched hth_pkg.sv hth_ram_tp.sv hth_sched_arb.sv hth_sched_queue.sv hth_sched_resv.sv hth_sched_drr.sv hth_sched_hold.sv hth_sched.sv hth_formal_sched_bound.sv hth_formal_sched.sv
