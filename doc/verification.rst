@@ -1109,15 +1109,16 @@ real fault in the same module (``done_r`` not set in the freeze branch,
 the fresh flag inverted, the wait count stepping by two), and eqy refused
 all three.
 
-The proofs of M124 and M126 read the zoom unit's delay lines through
+The proofs of M122, M123, M124 and M126 read the zoom unit's delay lines
+through
 ``dv/mutants/eqy/lines_env.sv``, which passes on only the writes and reads
 that the zoom unit can make (k at most LOG2D_MAX, stages in the ranges that
 the delay lines' assertions check, and a channel's first write after a
 squash of that channel). These limits are argued from the zoom unit and
 checked by those assertions in simulation, not proved. A configuration
 reads such a shared module by naming it, and the script copies it beside
-both designs. Where a fault selects bits past the top of a vector (M118 and
-M127), the mutated copy is read with slang's ``-Wno-range-oob``, because
+both designs. Where a fault selects bits past the top of a vector (M118,
+M122 and M127), the mutated copy is read with slang's ``-Wno-range-oob``, because
 slang refuses such a select, which the language allows. The configuration of
 M127 was also run once on a copy with a real fault in the same line (the
 input written into the first two stages of the channel shift), and eqy
@@ -1229,14 +1230,15 @@ the default limit of 900 s. The stage has not been timed on CI's 8 cores.
      - Every row not listed below
      - 111
    * - Proved equivalent
-     - M16, M23, M29, M45, M47, M55, M86, M87, M108, M118, M124, M126, M127
-     - 13
+     - M16, M23, M29, M45, M47, M55, M86, M87, M108, M118, M122, M124,
+       M126, M127
+     - 14
    * - Waived
      - M24, M66
      - 2
    * - Survived, listed as test gaps
-     - M122, M123, M136
-     - 3
+     - M123, M136
+     - 2
    * - In all
      - M02 to M139, less the numbers of rows that left the table
      - 129
@@ -1250,7 +1252,11 @@ killed at cycle 205,463, and M108 passed and its proof was run on its own.
 The proof of M124 failed in the run because its configuration left the
 parity array as a memory, which the solver does not take. Its
 configuration now maps the array to flip-flops, and the proof was run again
-on its own.
+on its own. M122 was listed as a test gap in that run, because its proof
+was taken to be too large, and was then proved on its own on the same
+export. With three eqy jobs each, the proof of M124 took 454 s and that of
+M122 took 889 s, just under the default limit, so M122 can time out in
+``make ci`` on a loaded machine.
 
 Of the 21 rows drawn after the histogram work (M95 to M115), 19 were
 killed and M108 and M111 were proved equivalent. In that run M100 survived
@@ -1263,7 +1269,7 @@ commit f3d1be8, after a change of the readout had moved M96 to line 267.
 All ten were killed, M100 by that case.
 
 Of the 23 rows drawn after the zoom work that stay in the table (M116 to
-M139, less M119), 16 were killed, four were proved equivalent and three are
+M139, less M119), 16 were killed, five were proved equivalent and two are
 listed as test gaps. M118, M122 and M127 widen the part select of a shift
 register three places past its top, and the assignment cuts the extra bits
 off again, so they cannot change the design. Even so, ``zoom_mix`` failed
@@ -1272,9 +1278,10 @@ use, reads such a select wrongly (a 20-line example shows the same). In
 four-state mode ``zoom_mix`` passes M118, which is why the row runs in
 ``zoom_arith``. M123, M124 and M126 change the range check, the reset value
 and the out-of-range choice of a short line's fill parity, which the zoom
-unit never reaches. The proofs of M122 and M123 keep the whole delay lines
-(about 2,900 partitions) and would take longer than the limit, so those two
-rows are listed as test gaps although no test can kill them. M136 leaves
+unit never reaches. M123 is still listed as a test gap, because its proof
+failed on 37 of its 614 partitions while the arrays of the lines were read
+as memories, whose entries the proof does not match between the two
+designs. M136 leaves
 the cut flag of a capture clear where a zoom restart falls in the clock in
 which the capture reader takes a job of the current set. ``fs_capture`` at
 seeds 1 to 8 and ``top_zoom_capture`` never meet that clock, and a directed
