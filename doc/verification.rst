@@ -1550,3 +1550,56 @@ coverage runs 11,679 s, tests in the simulator 4,032 s, proofs 3,269 s and
 mutants about 2,000 s. CI allows 120 minutes and may run on 2 cores, so the
 aim is at most 30 minutes on 8 cores and at most about 9,000 s of jobs
 summed.
+
+This layout was timed in parts on commit c0d3009 with the flow of this
+release, because the machine was shared: other jobs kept the load average at
+40 to 58 on its 8 cores, so each job got a small share of a core and the
+wall times are several times the processor times. The processor times are
+therefore the figures to compare.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Command
+     - Jobs timed
+     - Job time summed (s)
+     - Processor time summed (s)
+   * - Build
+     - ``make coverage`` (``JOBS`` = 8)
+     - 13 of 18 benches
+     - 11,490
+     - 1,357, of which ``tb_top`` 364
+   * - Tests
+     - ``make coverage`` (``JOBS`` = 8)
+     - 38 runs: every unit and model test and ``top_resv_mix4``
+     - 8,691
+     - 745, of which ``top_resv_mix4`` 163
+   * - Mutants
+     - ``run_mutants.py --jobs 2``
+     - All 107 rows, passed in 968 s
+     - 1,869
+     - 1,679, of which 1,340 in the six longest equivalence proofs
+   * - Formal
+     - ``make formal-NAME`` for every proof (``-j4``)
+     - 7 of 34 proofs, five passed
+     - 12,498
+     - 594 for the five that passed
+
+Of the top-level runs only ``top_resv_mix4`` had ended 45 minutes after
+``tb_top`` was built, and the other runs had had about a tenth of a core
+each. ``sched_bound_one`` was stopped at its limit at depth 43 of 48 and
+``sched_bound_induct`` (then still with yices) at its limit too, and the
+processor time of a stopped solver is lost, so neither is in the sums. Every
+finished test passed, ``sched_stall`` among them, which the known failures
+list for the simulator.
+
+The whole of ``make ci`` was not run, so the wall time and the summed job
+time of a run on a quiet machine are not known yet, and the aim of 9,000 s is
+not shown to be met. Of the earlier 25,000 s, the 4,032 s of the second run of
+every test in the simulator are gone, the mutant stage stops 92 of its 107
+rows at their first error (M34 and M42 had run to the 256 MiB log cap
+before), and the proofs of the generators and the queue take a quarter to a
+half of their earlier processor time. The runs of the top-level tests in
+Verilator, 11,679 s of jobs in the earlier run, are unchanged, and they
+decide whether the aim is met.
