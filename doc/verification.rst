@@ -1279,9 +1279,11 @@ four-state mode ``zoom_mix`` passes M118, which is why the row runs in
 ``zoom_arith``. M123, M124 and M126 change the range check, the reset value
 and the out-of-range choice of a short line's fill parity, which the zoom
 unit never reaches. M123 is still listed as a test gap, because its proof
-failed on 37 of its 614 partitions while the arrays of the lines were read
-as memories, whose entries the proof does not match between the two
-designs. M136 leaves
+through the same module failed on 37 of its 614 partitions (the due outputs
+and the early snapshot). Those partitions read the arrays of the lines as
+memories, whose entries may not be matched between the two designs, but
+this was not shown. A second attempt with the arrays mapped to flip-flops
+was killed while reading the design. M136 leaves
 the cut flag of a capture clear where a zoom restart falls in the clock in
 which the capture reader takes a job of the current set. ``fs_capture`` at
 seeds 1 to 8 and ``top_zoom_capture`` never meet that clock, and a directed
