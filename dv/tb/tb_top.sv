@@ -138,6 +138,15 @@ module tb_top;
     end
   end
 
+  // Hold the block's assertions off for the first clocks of the power-up reset.
+  // Each unit's registered reset distribution starts from a random value, so
+  // before the port reset has reached it an assertion sees the unit's random state.
+  initial begin
+    $assertoff(0, dut);
+    repeat (4) @(posedge clk);
+    $asserton(0, dut);
+  end
+
   // Build the environment and run the chosen test
   initial begin
     string name;
