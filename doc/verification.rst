@@ -1513,7 +1513,13 @@ so each test runs once in CI. Each bench is built with ``--assert`` and
 ``--x-initial unique``, and each run gets ``+verilator+rand+reset+2`` with the
 test's seed, so every four-state variable of the block and the testbench
 that has no initial value starts from a value drawn from the seed, and the
-tests still start the block from random state. The generated C++ is compiled
+tests still start the block from random state. Each unit's registered reset
+distribution then also starts from a random value, so an assertion can see a
+unit's random state at the first edges, before the port reset has reached
+it. ``tb_top`` therefore holds the block's assertions off for the first four
+clocks of the power-up reset. The unit testbenches do not yet, and
+``in_frames_s2`` and ``in_frames_full_rate`` failed at the first edge in this
+way on the intake's testbench. The generated C++ is compiled
 at ``-O1`` and its construction code at ``-O0``. Built by hand with the
 commands of ``dv/coverage/run_coverage.sh`` on commit c0d3009, ``tb_top`` took
 332 s of processor time to compile at ``-O1`` and 580 s at ``-O2``, and the
