@@ -1462,4 +1462,13 @@ module tb_persist;
     $finish;
   end
 
+  // Hold assertions off for the first clocks of the power-up reset. The unit's registered
+  // reset distribution starts from a random value, so before the port reset reaches it an
+  // assertion sees the unit's random state.
+  initial begin
+    $assertoff;
+    repeat (4) @(posedge clk);
+    $asserton;
+  end
+
 endmodule
