@@ -19,6 +19,10 @@ fail() {
 }
 
 [ -f "$CONFIG" ] || fail "no eqy configuration $CONFIG"
+
+# Take a row's own limit from its configuration unless EQY_TIMEOUT is set
+own=$(sed -n 's/^# limit \([0-9][0-9]*\) s$/\1/p' "$CONFIG" | head -n 1)
+[ -n "$own" ] && [ -z "${EQY_TIMEOUT:-}" ] && LIMIT=$own
 command -v eqy >/dev/null || fail "eqy is not installed"
 
 # Find the row

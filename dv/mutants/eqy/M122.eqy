@@ -1,3 +1,5 @@
+# Its proof took 889 s on a loaded machine, close to the default limit, so it has three times that.
+# limit 2700 s
 # Final line shift of the delay lines: the part select reaches three entries past the
 # top of the line, but the concatenation is cut back to the width of the line on
 # assignment, so only its low part, the entries of the original select, reaches the

@@ -1,3 +1,5 @@
+# Its proof took 454 s on a loaded machine, so it has three times that.
+# limit 1400 s
 # Reset value of a short line's fill parity: a channel's lines are written only after
 # a squash of that channel, which clears the parity, so the reset value never reaches
 # a due output (lines_env.sv). The parity is no match point, so that the partition

@@ -1,3 +1,5 @@
+# Admission proofs took 5 to 15 minutes each on a loaded machine, so each has three times the longest.
+# limit 2700 s
 # Rate flag reset value: phase 6 of every channel loads the flag before phase 8 reads it
 # Keep only ports and register outputs as match points, so that every partition is
 # the next-state logic of one register or the logic of one output.

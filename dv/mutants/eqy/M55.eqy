@@ -1,3 +1,5 @@
+# Admission proofs took 5 to 15 minutes each on a loaded machine, so each has three times the longest.
+# limit 2700 s
 # Stage-2 wait term: where umax equals n8 the difference is 0, the value both compares give
 # Keep only ports and register outputs as match points, so that every partition is
 # the next-state logic of one register or the logic of one output.

@@ -1,3 +1,5 @@
+# Admission proofs took 5 to 15 minutes each on a loaded machine, so each has three times the longest.
+# limit 2700 s
 # Larger beats of the two sets: where they are equal either compare keeps the same value
 # Keep only ports and register outputs as match points, so that every partition is
 # the next-state logic of one register or the logic of one output.
