@@ -34,9 +34,11 @@ RAN = re.compile(r"^TEST |^RESULT |^\s*Time: \d+\s+Scope:|^ERROR (at )?cycle \d+
 
 # A check's error printed by a running simulation: a failed assertion, a unit
 # testbench's error at a cycle, or the top-level testbench's error at a time. Every
-# testbench fails a test that printed one, so the runner stops the test there.
+# testbench fails a test that printed one, so the runner stops the test there. An
+# assertion whose action only warns prints WARNING ahead of its time and scope, and
+# fails no test, so only an ERROR or FATAL header counts.
 CHECK_ERROR = re.compile(
-    r"^\s*Time: \d+\s+Scope:|^ERROR (at )?cycle \d+|^\[[^\]]*\d[^\]]*\] ERROR ", re.MULTILINE)
+    r"^(ERROR|FATAL): \S+:\d+: |^ERROR (at )?cycle \d+|^\[[^\]]*\d[^\]]*\] ERROR ", re.MULTILINE)
 POLL_SECONDS = 1.0
 
 
