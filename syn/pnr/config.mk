@@ -58,15 +58,17 @@ export PLACE_DENSITY ?= 0.60
 # detectors are built from the two largest buffers with leaf clusters of at
 # most 24 sinks within 80 um, which clocked the frame store's registers at
 # 2.0 ns where the default tree took 2.5 ns. The DMA keeps the default cells
-# in clusters of at most 12 sinks within 40 um (2.13 against 2.53 ns). The
-# other units keep the flow's default tree.
+# in clusters of at most 32 sinks within 120 um. On the placement of 37ba1f8
+# these clocked its registers at 2.31 to 2.37 ns, where clusters of at most
+# 12 within 40 um took 2.49 to 2.57 ns and the default tree 2.41 to 2.46 ns.
+# The other units keep the flow's default tree.
 ifneq ($(filter $(DESIGN_NAME),hth_fstore hth_detect),)
   export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -root_buf sg13g2_buf_16 \
     -buf_list {sg13g2_buf_16 sg13g2_buf_8} -sink_clustering_size 24 -sink_clustering_max_diameter 80
 endif
 ifeq ($(DESIGN_NAME),hth_dma)
-  export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -sink_clustering_size 12 \
-    -sink_clustering_max_diameter 40
+  export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -sink_clustering_size 32 \
+    -sink_clustering_max_diameter 120
 endif
 
 # Time the reset once placement has buffered it
