@@ -797,8 +797,9 @@ several times what a proof takes alone (``zoom_k2`` used 1,174 s of
 processor time). ``zoom_k1`` was run to depth 80 and stopped after frame 76,
 so its time is the time to that frame, and its depth is set to 77. The
 limits of the two proofs are above the time that a CI run is given, so a CI
-run on a machine as loaded as this one can stop them at the CI limit. ``zoom_cover`` also passed in 35 s under
-``run_formal.sh --only``.
+run on a machine as loaded as this one can stop them at the CI limit. On commit 83767ee under ``run_formal.sh
+--only``, at a load average near 40, ``zoom_k1`` passed in 1,142 s,
+``zoom_k2`` in 844 s and ``zoom_cover`` in 35 s.
 
 .. list-table::
    :header-rows: 1
