@@ -57,7 +57,12 @@ export PLACE_DENSITY ?= 0.60
 # trees built on the unit's own placement. The frame store and the
 # detectors are built from the two largest buffers with leaf clusters of at
 # most 24 sinks within 80 um, which clocked the frame store's registers at
-# 2.0 ns where the default tree took 2.5 ns. The DMA keeps the default cells
+# 2.0 ns where the default tree took 2.5 ns. On the frame store's placement
+# of 314e178, with the write registers beside the banks, this setting took
+# 2.81 to 2.86 ns and the default tree 2.19 to 2.32 ns, but the frame store
+# has not been laid out with another tree since. On the detectors' placement
+# of f0f8ee4 it took 2.39 to 2.44 ns, against 2.45 to 2.52 ns with the
+# default tree. The DMA keeps the default cells
 # in clusters of at most 32 sinks within 120 um. On the placement of 37ba1f8
 # these clocked its registers at 2.31 to 2.37 ns, where clusters of at most
 # 12 within 40 um took 2.49 to 2.57 ns and the default tree 2.41 to 2.46 ns.
