@@ -560,12 +560,18 @@ module tb_engine;
         repeat (hold) @(posedge clk);
       end
     join_any
-    disable fork;
+
+    // Stop the traffic a clock after the port reset falls, when the engine's registered reset
+    // takes hold. The stage-1 source in the block has the same reset lag. A stream cut at the
+    // port edge stalls a stream that the engine still runs for one clock, and whether that
+    // edge's assertions are disabled then depends on the simulator.
     rst_n <= 1'b0;
+    @(posedge clk);
+    disable fork;
     disp_valid <= 1'b0;
     s1_req_ready <= 1'b0;
     s1 <= '0;
-    repeat (3) @(posedge clk);
+    repeat (2) @(posedge clk);
     if (disp_ready || stat.computing || stat.result_held || ul_valid || s1_req_valid || busy != '0)
       fail("engine not idle in reset");
     pending.delete();
