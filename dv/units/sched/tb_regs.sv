@@ -295,7 +295,7 @@ module tb_regs;
 
   // Unload U of raw bins in a mix whose smallest N is the same N, histogram share off
   function automatic int unsigned raw_unload(int unsigned log2n);
-    int unsigned unload[6:13] = '{300, 319, 451, 600, 1144, 1968, 3888, 6696};
+    int unsigned unload[6:13] = '{343, 327, 479, 646, 1154, 1968, 3888, 6696};
     return unload[log2n];
   endfunction
 
