@@ -152,6 +152,7 @@ module tb_dma_caps
     capture_t p;
     longint unsigned a, size;
     int unsigned rem, len, kind;
+    bit at_top;
     p.id = next_id++;
     case ($urandom % 20)
       0: p.beats = 0;
@@ -159,6 +160,9 @@ module tb_dma_caps
       6: p.beats = 300 + ($urandom % 700);
       default: p.beats = 20 + ($urandom % 200);
     endcase
+    // Leave payload out of the first capture, so an empty one is sent whatever the random
+    // stream of the simulator
+    if (n_empty == 0 && !full_share) p.beats = 0;
     p.base = REGION + (c << 24) + 4096 * (1 + ($urandom % 3)) - 64 * (1 + ($urandom % 8));
     kind   = $urandom % 20;
     size   = 64 + 16 * p.beats;
@@ -172,11 +176,14 @@ module tb_dma_caps
       size    = 64 + 16 * p.beats;
     end
     // The last channel's window sometimes runs past the top of the address space, with half
-    // of the payload above it
-    if (c == NUM_CH - 1 && !no_top && ($urandom % 3) == 0) begin
+    // of the payload above it. Outside a full share, every window of that channel is placed
+    // there until one has run past, because the draw alone comes out differently in each
+    // simulator.
+    at_top = c == NUM_CH - 1 && !no_top && (($urandom % 3) == 0 || (n_top == 0 && !full_share));
+    if (at_top) begin
       p.base = ADDR_TOP - 64 * (1 + ($urandom % 8)) - 16 * (p.beats / 2);
       size   = 64 + 16 * p.beats + (($urandom % 2) ? 4096 : 0);
-      n_top++;
+      if (p.base + size > ADDR_TOP) n_top++;
     end
     p.wend = p.base + size;
     p.sent = 0;
