@@ -184,9 +184,6 @@ module tb_detect;
   int unsigned model_state  [      NUM_CH] [4096];
   int unsigned mask_ref     [TRACE_POINTS];
   int unsigned seq_next     [      NUM_CH];
-
-  // Place each re-arm point at the channel's next frame
-  always_comb for (int c = 0; c < NUM_CH; c++) arm_seq[c] = SEQ_W'(seq_next[c]);
   int unsigned seq_started  [      NUM_CH];
   int unsigned seq_offered  [      NUM_CH];
   bit          early_offers;
@@ -209,6 +206,17 @@ module tb_detect;
   int unsigned n_log2d      [          11];
   int unsigned n_raw;
   int unsigned d_next;
+
+  // Re-arm channels at their next frames. Drive the pulse and its points from a falling edge,
+  // because a frame picked in the time step of the sampling edge would move a point first.
+  task automatic rearm_channels(logic [NUM_CH-1:0] channels);
+    @(negedge clk);
+    rearm = channels;
+    for (int c = 0; c < NUM_CH; c++) arm_seq[c] = SEQ_W'(seq_next[c]);
+    @(negedge clk);
+    rearm = '0;
+    for (int c = 0; c < NUM_CH; c++) if (channels[c]) fired_ref[c] = 0;
+  endtask
 
   // Pick the next frame of a channel; a change of N, P, detector or mode restarts the trace
   function automatic frame_t pick_frame(int unsigned ch);
@@ -980,6 +988,24 @@ module tb_detect;
   logic        check_first_cycle;
   logic        rst_q;
 
+  // Forget the traffic cut off by a reset
+  function automatic void clear_models();
+    for (int e = 0; e < NUM_ENG; e++) begin
+      expect_q[e].delete();
+      rec_pos[e]   = 0;
+      tail_open[e] = 1'b0;
+    end
+    for (int c = 0; c < NUM_CH; c++) begin
+      seq_started[c] = seq_next[c];
+      seq_offered[c] = seq_next[c];
+      blk_count[c] = 0;
+      blk_flags[c] = 0;
+      fired_ref[c] = 0;
+      trig_expected[c] = trig_seen[c];
+      ch_used[c] = 0;
+    end
+  endfunction
+
   task automatic reset_mid_traffic();
     frame_t f;
     bins_t  fb;
@@ -1005,24 +1031,13 @@ module tb_detect;
     mask_wr.entry_en = 2'b11;
     mask_wr.data = ~{16'(mask_ref[scfg[0].tr_base+1]), 16'(mask_ref[scfg[0].tr_base])};
     rst_n = 1'b0;
-    for (int e = 0; e < NUM_ENG; e++) begin
-      expect_q[e].delete();
-      rec_pos[e]   = 0;
-      tail_open[e] = 1'b0;
-    end
-    for (int c = 0; c < NUM_CH; c++) begin
-      seq_started[c] = seq_next[c];
-      seq_offered[c] = seq_next[c];
-      blk_count[c] = 0;
-      blk_flags[c] = 0;
-      fired_ref[c] = 0;
-      trig_expected[c] = trig_seen[c];
-      ch_used[c] = 0;
-    end
     // The unit's reset starts a cycle after rst_n falls, and the handshakes are registered, so
     // they fall from the third cycle, when the engine and the queue are reset as well
     for (int i = 0; i < 5; i++) begin
       @(posedge clk);
+      // Clear the models once the sink and the event count are in reset. A record beat or
+      // trigger event of the first cycle still comes from the old traffic and is checked.
+      if (i == 1) clear_models();
       if (dut.u_tstore.mask_write)
         fail($sformatf("mask RAM written in reset cycle %0d", i));
       if (i > 1 && (ul_ready != '0 || rec_valid != '0))
@@ -1108,6 +1123,7 @@ module tb_detect;
     mask_wr_valid = 1'b0;
     mask_wr = '0;
     rearm = '0;
+    arm_seq = '0;
     check_first_cycle = 1'b0;
     n_first_rows = 0;
     n_first_masks = 0;
@@ -1144,15 +1160,9 @@ module tb_detect;
     $display("masks loaded at cycle %0d", cycle);
 
     run_phase("steady", 60, 0, 100);
-    rearm <= '1;
-    @(posedge clk);
-    rearm <= '0;
-    for (int c = 0; c < NUM_CH; c++) fired_ref[c] = 0;
+    rearm_channels('1);
     run_phase("gaps", 60, 20, 40);
-    rearm <= 8'h55;
-    @(posedge clk);
-    rearm <= '0;
-    for (int c = 0; c < NUM_CH; c += 2) fired_ref[c] = 0;
+    rearm_channels(8'h55);
     run_phase("slow queue", 40, 5, 10);
     early_offers = 1'b1;
     run_phase("early offers", 40, 5, 30);
@@ -1162,10 +1172,7 @@ module tb_detect;
     directed_lanes();
     // New masks between frames
     load_masks();
-    rearm <= '1;
-    @(posedge clk);
-    rearm <= '0;
-    for (int c = 0; c < NUM_CH; c++) fired_ref[c] = 0;
+    rearm_channels('1);
     run_phase("new masks", 40, 0, 100);
     reset_mid_traffic();
     run_phase("after reset", 30, 5, 60);
