@@ -243,20 +243,20 @@ module hth_detect
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NUM_ENG; p++) begin : g_chk
     a_ul_info_current :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       i_ul_valid[p] |-> ul_info_r[p] == i_ul_info[p])
     else $error("hth_detect: unload information of pipeline %0d changed a cycle before a row", p);
   end
   a_no_shared_start :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     start[0] && start[1] |-> ul_info_r[0].desc.ch != ul_info_r[1].desc.ch)
   else $error("hth_detect: both pipelines start channel %0d", ul_info_r[0].desc.ch);
   a_no_shared_busy :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     busy[0] && busy[1] |-> busy_ch[0] != busy_ch[1])
   else $error("hth_detect: both pipelines hold channel %0d", busy_ch[0]);
   a_blk_save_busy :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     blk_save[0] && blk_save[1] |-> busy_ch[0] != busy_ch[1])
   else $error("hth_detect: both pipelines save block flags of channel %0d", busy_ch[0]);
 `endif

@@ -799,69 +799,69 @@ module hth_dma
   ))
   else $error("hth_dma: address changed while stalled");
   a_aw_len :
-  assert property (@(posedge i_clk) disable iff (!rst_n) o_m_awvalid |-> o_m_awlen < 8'd16)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) o_m_awvalid |-> o_m_awlen < 8'd16)
   else $error("hth_dma: burst of %0d beats", o_m_awlen + 1);
   a_aw_page :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     o_m_awvalid |-> aw_addr_r[31:12] == 20'(32'(aw_end - 1'b1) >> 12))
   else $error("hth_dma: burst at %h crosses a 4 KB boundary", aw_addr_r);
   a_aw_in_ring :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     o_m_awvalid && !aw_cap_r && !aw_hist_r |->
       aw_addr_r >= static_cfg_r[aw_ch_r].ring_base && aw_end <= ring_end_r[aw_ch_r])
   else $error("hth_dma: burst at %h outside the ring of channel %0d", aw_addr_r, aw_ch_r);
   a_aw_in_hist_ring :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     o_m_awvalid && aw_hist_r |-> aw_addr_r >= i_hist_static[aw_ch_r].ring_base &&
       aw_end <= {1'b0, i_hist_static[aw_ch_r].ring_base} +
       ((AXI_ADDR_W + 1)'(i_hist_static[aw_ch_r].slot_count) << i_hist_static[aw_ch_r].slot_log2))
   else $error("hth_dma: burst at %h outside the histogram ring of channel %0d", aw_addr_r, aw_ch_r);
   a_aw_in_window :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     o_m_awvalid && aw_cap_r |-> aw_addr_r >= static_cfg_r[aw_ch_r].cap_base &&
       aw_end <= {1'b0, static_cfg_r[aw_ch_r].cap_base} + {1'b0, static_cfg_r[aw_ch_r].cap_size})
   else $error("hth_dma: burst at %h outside the capture window of channel %0d", aw_addr_r, aw_ch_r);
   a_aw_align :
-  assert property (@(posedge i_clk) disable iff (!rst_n) o_m_awvalid |-> aw_addr_r[3:0] == 4'd0)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) o_m_awvalid |-> aw_addr_r[3:0] == 4'd0)
   else $error("hth_dma: unaligned burst address %h", aw_addr_r);
   a_outstanding :
-  assert property (@(posedge i_clk) disable iff (!rst_n) 32'(resp_count) <= AXI_MAX_OUTSTANDING)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) 32'(resp_count) <= AXI_MAX_OUTSTANDING)
   else $error("hth_dma: %0d bursts outstanding", resp_count);
   a_b_expected :
-  assert property (@(posedge i_clk) disable iff (!rst_n) b_take |-> resp_valid)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) b_take |-> resp_valid)
   else $error("hth_dma: write response without a burst");
   a_bready_head :
-  assert property (@(posedge i_clk) disable iff (!rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) $past(
       rst_n
   ) |-> bready_r == !(resp_valid && resp_head.no_resp))
   else $error("hth_dma: response ready out of step with the head burst");
   a_no_resp_unused :
-  assert property (@(posedge i_clk) disable iff (!rst_n) (no_resp_r >> resp_count) == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) (no_resp_r >> resp_count) == '0)
   else $error("hth_dma: no-response flag beyond the queued bursts");
   a_bid :
-  assert property (@(posedge i_clk) disable iff (!rst_n) b_take |-> i_m_bid == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) b_take |-> i_m_bid == '0)
   else $error("hth_dma: response ID %0d", i_m_bid);
   a_wdata_room :
-  assert property (@(posedge i_clk) disable iff (!rst_n) pend_valid_r |-> wdata_ready)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) pend_valid_r |-> wdata_ready)
   else $error("hth_dma: write data queue overflow");
   a_wbeat_count :
-  assert property (@(posedge i_clk) disable iff (!rst_n) wbeat_count <= resp_count)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) wbeat_count <= resp_count)
   else $error("hth_dma: more bursts being read than outstanding");
   a_hist_share :
-  assert property (@(posedge i_clk) disable iff (!rst_n) 32'(share_r) <= HIST_SHARE)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) 32'(share_r) <= HIST_SHARE)
   else $error("hth_dma: %0d grants counted against the histogram share", share_r);
   a_hist_forced :
-  assert property (@(posedge i_clk) disable iff (!rst_n) issue && hist_force |-> grant[HIST_SRC])
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) issue && hist_force |-> grant[HIST_SRC])
   else $error("hth_dma: histogram burst passed over after its share");
   a_reorder_window :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     rec_retire && !pub_direct[resp_head.ch] |-> !done_r[resp_head.ch][resp_head.pos])
   else
     $error(
         "hth_dma: channel %0d record %0d completed twice in the window", resp_head.ch, resp_head.pos
     );
   a_same_ch_first :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     stg_first[0] && stg_first[1] |-> stg_ch[0] != stg_ch[1])
   else $warning("hth_dma: both sources start records of channel %0d", stg_ch[0]);
 `endif

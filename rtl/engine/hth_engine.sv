@@ -279,21 +279,21 @@ module hth_engine
 `ifndef SYNTHESIS
   // One stream per set in a cycle, so no bank sees two accesses
   a_set_exclusive :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       32'(wr_en && wr_set == 1'b0) + 32'(rd_en && rd_set == 1'b0) + 32'(ul_en && ul_set == 1'b0) <= 1
       && 32'(wr_en && wr_set == 1'b1) + 32'(rd_en && rd_set == 1'b1) + 32'(ul_en && ul_set == 1'b1) <= 1)
   else $error("hth_engine %0d: two streams on one set", ENG_ID);
 
   a_ul_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!rst_n) ul_push |-> ul_fifo_ready)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) ul_push |-> ul_fifo_ready)
   else $error("hth_engine %0d: unload FIFO overflow", ENG_ID);
 
   a_stream_exclusive :
-  assert property (@(posedge i_clk) disable iff (!rst_n) !(i_s1.valid && !bf_stream))
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) !(i_s1.valid && !bf_stream))
   else $error("hth_engine %0d: stage-1 beat while not streaming", ENG_ID);
 
   a_ul_stable :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       o_ul_valid && !i_ul_ready |=> o_ul_valid && $stable(
       o_ul_row
   ) && $stable(
@@ -305,21 +305,21 @@ module hth_engine
 
   // Busy covers every frame from its accept to its last unloaded row
   a_busy_accept :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       i_disp_valid && o_disp_ready |-> o_busy[i_disp_desc.ch])
   else $error("hth_engine %0d: accepted frame not marked busy", ENG_ID);
 
   a_busy_unload :
-  assert property (@(posedge i_clk) disable iff (!rst_n) o_ul_valid |-> o_busy[o_ul_info.desc.ch])
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) o_ul_valid |-> o_busy[o_ul_info.desc.ch])
   else $error("hth_engine %0d: unload row of a channel not marked busy", ENG_ID);
 
   a_busy_held :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       o_stat.computing || o_stat.result_held |-> o_busy != '0)
   else $error("hth_engine %0d: frame held with no channel busy", ENG_ID);
 
   a_disp_accept :
-  assert property (@(posedge i_clk) disable iff (!rst_n) o_stat.accept == o_disp_ready)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) o_stat.accept == o_disp_ready)
   else $error("hth_engine %0d: accept differs from ready", ENG_ID);
 `endif
 

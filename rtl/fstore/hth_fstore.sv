@@ -396,7 +396,7 @@ module hth_fstore
 `ifndef SYNTHESIS
   // Buffer bound and bank ownership
   a_wb_room :
-  assert property (@(posedge i_clk) disable iff (!rst_n) i_wr_valid |-> !(&wb_valid_r))
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) i_wr_valid |-> !(&wb_valid_r))
   else $error("hth_fstore: write buffer overflow");
   logic wr_in_some_part;
   always_comb begin
@@ -409,7 +409,7 @@ module hth_fstore
     end
   end
   a_wr_in_partition :
-  assert property (@(posedge i_clk) disable iff (!rst_n) i_wr_valid |-> wr_in_some_part)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) i_wr_valid |-> wr_in_some_part)
   else $error("hth_fstore: write to word %0d outside every partition", i_wr.waddr);
   // Check the registered grant against one formed from the present state for the next cycle
   logic [WB_DEPTH-1:0] wb_grant_now;
@@ -430,18 +430,18 @@ module hth_fstore
     end
   end
   a_grant_ahead :
-  assert property (@(posedge i_clk) disable iff (!rst_n) wb_grant_r == wb_grant_now)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) wb_grant_r == wb_grant_now)
   else $error("hth_fstore: grant %b, expected %b", $sampled(wb_grant_r), $sampled(wb_grant_now));
   for (genvar i = 0; i < WB_DEPTH; i++) begin : g_wb_chk
     a_wb_wait :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       wb_valid_r[i] |-> 32'(wb_age_r[i]) < WR_WAIT_MAX)
     else $error("hth_fstore: write waited %0d cycles", wb_age_r[i]);
   end
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_lane_chk
     for (genvar k = 0; k < 2; k++) begin : g_slot
       a_slot_lane :
-      assert property (@(posedge i_clk) disable iff (!rst_n) slot_bank[e][k][1:0] == hand[1:0])
+      assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) slot_bank[e][k][1:0] == hand[1:0])
       else $error("hth_fstore: engine %0d slot %0d off the wheel's place in its group", e, k);
     end
   end
@@ -455,19 +455,19 @@ module hth_fstore
       end
     end
     a_one_reader :
-    assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(readers))
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) $onehot0(readers))
     else $error("hth_fstore: bank %0d read by two slots", b);
     a_read_owned :
-    assert property (@(posedge i_clk) disable iff (!rst_n) |readers |-> !bank_free[b])
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) |readers |-> !bank_free[b])
     else $error("hth_fstore: bank %0d read outside an owned slot", b);
     a_write_owned :
-    assert property (@(posedge i_clk) disable iff (!rst_n) bank_we_r[b] |-> bank_free[b])
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) bank_we_r[b] |-> bank_free[b])
     else $error("hth_fstore: write register of bank %0d meets an engine's slot", b);
     a_write_free :
-    assert property (@(posedge i_clk) disable iff (!rst_n) ram_we[b] |-> !(|readers))
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) ram_we[b] |-> !(|readers))
     else $error("hth_fstore: bank %0d read and written together", b);
     a_capture_alone :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       cap_rd_valid && (cap_rd_bank == BANK_W'(b)) |-> !ram_we[b] && !(|readers))
     else $error("hth_fstore: capture read of bank %0d meets another access", b);
   end

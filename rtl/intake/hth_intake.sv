@@ -799,14 +799,14 @@ module hth_intake
 `ifndef SYNTHESIS
   // Bounds, open frames and descriptor slots
   a_wr_in_partition :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     smp_store |-> (SIZE_W'(view.woff) < part_size)
       && (wr_addr >= FS_WADDR_W'({i_static_cfg[in_ch_r].fs_base, 7'd0}))
       && (32'(wr_addr) < 32'({i_static_cfg[in_ch_r].fs_base, 7'd0})
           + 32'({i_static_cfg[in_ch_r].fs_count, 7'd0})))
   else $error("hth_intake: write outside channel %0d partition", in_ch_r);
   a_open_limit :
-  assert property (@(posedge i_clk) disable iff (!rst_n) smp_store |-> upd.n_open <= 3'(MAX_OPEN))
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) smp_store |-> upd.n_open <= 3'(MAX_OPEN))
   else $error("hth_intake: channel %0d has more than %0d open frames", in_ch_r, MAX_OPEN);
   logic [NUM_CH-1:0][4:0] flush_wait_r;
   always_ff @(posedge i_clk) begin
@@ -817,20 +817,20 @@ module hth_intake
   // The capture reader waits 24 cycles after the enable falls before it reads a partial word
   for (genvar c = 0; c < NUM_CH; c++) begin : g_flush_chk
     a_flush_wait :
-    assert property (@(posedge i_clk) disable iff (!rst_n) flush_wait_r[c] < 5'd16)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) flush_wait_r[c] < 5'd16)
     else $error("hth_intake: channel %0d partial word waited %0d cycles", c, flush_wait_r[c]);
   end
   a_flush_disabled :
-  assert property (@(posedge i_clk) disable iff (!rst_n) (flush_pend_r & en_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) (flush_pend_r & en_r) == '0)
   else $error("hth_intake: partial word flush pending on an enabled channel");
   a_one_desc :
-  assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(o_commit_ack))
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) $onehot0(o_commit_ack))
   else $error("hth_intake: two commits acknowledged at once");
   // The open frames share one grid, so frame k starts k hops after the oldest one
   for (genvar c = 0; c < NUM_CH; c++) begin : g_grid_chk
     for (genvar j = 0; j < MAX_OPEN; j++) begin : g_slot
       a_slot_start :
-      assert property (@(posedge i_clk) disable iff (!rst_n)
+      assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
         open_valid[c][j] |-> st_r[c].start[j] == st_r[c].open_start
             + SCNT_W'(2'(2'(j) - 2'(st_r[c].slot_next - SLOT_W'(st_r[c].n_open))))
             * SCNT_W'(st_r[c].grid_hop))
@@ -838,18 +838,18 @@ module hth_intake
     end
   end
   a_ack_exact :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     o_commit_ack == ((smp_store && commit) ? NUM_CH'(1) << in_ch_r : '0))
   else $error("hth_intake: commit acknowledgement differs from the sample's commit");
   a_zoom_one_request :
-  assert property (@(posedge i_clk) disable iff (!rst_n) (zreq & zwait_r & ~znew) == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) (zreq & zwait_r & ~znew) == '0)
   else $error("hth_intake: zoom restart requested while an earlier one still waits");
   a_zoom_no_old_store :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     smp_store |-> !zwait_r[in_ch_r] || (znew[in_ch_r] && !zagain_r[in_ch_r]))
   else $error("hth_intake: channel %0d stored a sample while its zoom restart waits", in_ch_r);
   a_desc_slot_free :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     desc_re && smp_store && opens |-> desc_raddr != {in_ch_r, view.slot_next})
   else $error("hth_intake: descriptor slot reused before it was read");
 `endif

@@ -342,7 +342,7 @@ module hth_persist
     for (genvar v = 0; v < NUM_LANES; v++) begin : g_other
       for (genvar s = 0; s < UPD_LAT; s++) begin : g_stage
         a_no_overlap :
-        assert property (@(posedge i_clk) disable iff (!rst_n)
+        assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
           !(upd_rd_en[u] && fl_valid_r[v][s] && fl_cell_r[v][s] == iss_cell[u]))
         else
           $error(
@@ -389,7 +389,7 @@ module hth_persist
 
   for (genvar u = 0; u < NUM_LANES; u++) begin : g_increment
     a_increment :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       upd_wr_en[u] && wb_known[u] |-> upd_wr_data[u] == wb_before[u] + 1'b1)
     else
       $error(
@@ -402,7 +402,7 @@ module hth_persist
   end
 
   a_hist_hold :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     o_hist_valid && !i_hist_ready |=> o_hist_valid && $stable(
       o_hist
   ))

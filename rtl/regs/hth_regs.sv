@@ -830,51 +830,51 @@ module hth_regs
 
 `ifndef SYNTHESIS
   a_table_wait :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     state_r == ACC_TABLE |-> ##[0:24] state_r != ACC_TABLE)
   else $error("hth_regs: table or mask write not accepted within 24 cycles");
   a_coef_stable :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     o_coef_wr_valid && !i_coef_wr_ready |=> o_coef_wr_valid && $stable(
       o_coef_wr
   ))
   else $error("hth_regs: coefficient write changed while waiting");
   a_mask_stable :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     o_mask_wr_valid && !i_mask_wr_ready |=> o_mask_wr_valid && $stable(
       o_mask_wr
   ))
   else $error("hth_regs: mask write changed while waiting");
   a_commit_enabled :
-  assert property (@(posedge i_clk) disable iff (!rst_n) (o_commit_req & ~o_enable) == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) (o_commit_req & ~o_enable) == '0)
   else $error("hth_regs: commit requested on a disabled channel");
   a_pready_pulse :
-  assert property (@(posedge i_clk) disable iff (!rst_n) o_pready |=> !o_pready)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) o_pready |=> !o_pready)
   else $error("hth_regs: PREADY held for two cycles");
   a_access_time :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     state_r == ACC_IDLE && i_psel && i_penable |-> ##[1:ACCESS_CYCLES_MAX] o_pready)
   else $error("hth_regs: access not completed within %0d cycles", ACCESS_CYCLES_MAX);
   // The decision state is the fourth cycle of the access phase
   a_plain_time :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     state_r == ACC_ADMIT && !(adm_need && write_r) |-> ##[1:PLAIN_CYCLES_MAX-3] o_pready)
   else
     $error(
         "hth_regs: access without a checked write not completed within %0d cycles", PLAIN_CYCLES_MAX
     );
   a_commit_held :
-  assert property (@(posedge i_clk) disable iff (!rst_n) (o_commit_req & commit_hold) == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) (o_commit_req & commit_hold) == '0)
   else $error("hth_regs: histogram change requested while the pages are rebuilt");
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_take_check
     a_take_after_commit :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       commit_take[ch] |=> o_hist_take[ch] && o_hist_cfg[ch] == $past(
         hist_shadow_r[ch]
     ))
     else $error("hth_regs: histogram take of channel %0d without the new set", ch);
     a_take_pulse :
-    assert property (@(posedge i_clk) disable iff (!rst_n) o_hist_take[ch] |-> $past(
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) o_hist_take[ch] |-> $past(
         commit_take[ch]
     ))
     else $error("hth_regs: histogram take of channel %0d without a taken commit", ch);
@@ -883,7 +883,7 @@ module hth_regs
   // rebuild busy, raised within HIST_RISE_CYCLES of the take, reaches its register
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_geom_check
     a_geom_request_late :
-    assert property (@(posedge i_clk) disable iff (!rst_n) commit_take[ch] && hist_geom_change(
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) commit_take[ch] && hist_geom_change(
         hist_shadow_r[ch], hist_committed_r[ch]
     ) |=> !(commit_req[ch] && hist_geom_change(
         hist_shadow_r[ch], hist_committed_r[ch]
@@ -891,24 +891,24 @@ module hth_regs
     else $error("hth_regs: geometry change of channel %0d requested before the rebuild shows", ch);
   end
   a_admit_idle :
-  assert property (@(posedge i_clk) disable iff (!rst_n) adm_busy |-> state_r == ACC_WAIT)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) adm_busy |-> state_r == ACC_WAIT)
   else $error("hth_regs: admission engine busy outside a checked access");
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_drain_check
     a_drain_resv_kept :
-    assert property (@(posedge i_clk) disable iff (!rst_n) draining[ch] |=> $stable(resv_r[ch]))
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) draining[ch] |=> $stable(resv_r[ch]))
     else $error("hth_regs: reservation of draining channel %0d changed", ch);
     a_drain_set_kept :
-    assert property (@(posedge i_clk) disable iff (!rst_n) draining[ch] |=> $stable(
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) draining[ch] |=> $stable(
         committed_r[ch]
     ))
     else $error("hth_regs: committed set of draining channel %0d changed", ch);
   end
   a_drain_disabled :
-  assert property (@(posedge i_clk) disable iff (!rst_n) (draining & enable_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) (draining & enable_r) == '0)
   else $error("hth_regs: channel both enabled and draining");
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_part_check
     a_part_holds_frame :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       enable_r[ch] |-> (17'd1 << committed_r[ch].log2n) <= (17'(static_r[ch].fs_count) << 9) &&
           (!pending_r[ch] || (17'd1 << shadow_r[ch].log2n) <= (17'(static_r[ch].fs_count) << 9)))
     else $error("hth_regs: set of enabled channel %0d larger than its partition", ch);

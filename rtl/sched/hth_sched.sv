@@ -597,23 +597,23 @@ module hth_sched
 `ifndef SYNTHESIS
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_check_eng
     a_offer_held :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       o_disp_valid[e] && !i_disp_ready[e] |=> o_disp_valid[e] && $stable(
         o_disp_desc[e]
     ))
     else $error("hth_sched: offer to engine %0d withdrawn or changed", e);
     a_offer_busy :
-    assert property (@(posedge i_clk) disable iff (!rst_n) o_disp_valid[e] |-> !busy_r[e])
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) o_disp_valid[e] |-> !busy_r[e])
     else $error("hth_sched: offer to busy engine %0d", e);
     a_done_busy :
-    assert property (@(posedge i_clk) disable iff (!rst_n) i_eng_stat[e].frame_done |-> busy_r[e])
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) i_eng_stat[e].frame_done |-> busy_r[e])
     else $error("hth_sched: frame_done from idle engine %0d", e);
     a_in_flight :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       TAG_W'(accept_tag_r[e] - unload_tag_r[e]) <= TAG_W'(2))
     else $error("hth_sched: more than two frames in flight on engine %0d", e);
     a_bill_cost :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       accepted[e] && !offer_resv_r[e] |=> bill_valid_r[e] && bill_cost_r[e] == $past(
         accept_cost[e]
     ) && bill_cost_r[e] != '0)
@@ -621,18 +621,18 @@ module hth_sched
   end
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_check_desc
     a_offer_desc :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       o_disp_valid[e] |-> o_disp_desc[e] == head_desc[offer_ch_r[e]] && head_valid[offer_ch_r[e]])
     else $error("hth_sched: offered descriptor on engine %0d is not its channel's head", e);
   end
   a_offer_one :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     !(offer_valid_r[0] && offer_valid_r[NUM_ENG-1] && offer_ch_r[0] == offer_ch_r[NUM_ENG-1]
       && NUM_ENG > 1))
   else $error("hth_sched: one head offered to two engines");
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check_ch
     a_busy_queued :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       head_valid[ch] || pending[ch] || push_taken[ch] |=> o_busy[ch])
     else $error("hth_sched: channel %0d holds frames and is not busy", ch);
   end
@@ -642,15 +642,15 @@ module hth_sched
   else $error("hth_sched: a charge or time estimate does not fit %0d bits", REM_W);
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check_charge
     a_charge_fits :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       head_valid[ch] |=> 32'(charge_r[ch]) <= CHARGE_MAX)
     else $error("hth_sched: charge of channel %0d above the largest charged cost", ch);
     a_estimate_fits :
-    assert property (@(posedge i_clk) disable iff (!rst_n) 32'(pred_rem_r[ch]) <= ESTIMATE_MAX)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) 32'(pred_rem_r[ch]) <= ESTIMATE_MAX)
     else $error("hth_sched: time estimate of channel %0d above its largest value", ch);
   end
   a_desc_channel :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     i_frm_valid |-> i_frm_desc.cfg.log2n >= LOG2N_W'(LOG2N_MIN) &&
       i_frm_desc.cfg.log2n <= LOG2N_W'(LOG2N_MAX))
   else $error("hth_sched: descriptor with log2(N) %0d out of range", i_frm_desc.cfg.log2n);

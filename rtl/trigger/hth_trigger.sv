@@ -427,11 +427,11 @@ module hth_trigger
 `ifndef SYNTHESIS
   // Two pipelines never finish frames of one channel in the same cycle
   a_one_frame_per_ch :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     frame_end[0] && frame_end[1] |-> cmp_ch_r[0] != cmp_ch_r[1])
   else $error("hth_trigger: both pipelines end a frame of channel %0d", cmp_ch_r[0]);
   a_end_not_active :
-  assert property (@(posedge i_clk) disable iff (!rst_n) (i_cap_end & ~cap_active_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) (i_cap_end & ~cap_active_r) == '0)
   else $error("hth_trigger: capture end without an active capture");
 
   // Frames of one channel arrive in sequence order, which the re-arm points rely on. An enable
@@ -458,17 +458,17 @@ module hth_trigger
 
   // A rearm never meets a firing of its channel
   a_rearm_no_fire :
-  assert property (@(posedge i_clk) disable iff (!rst_n) (fire_set & i_rearm) == '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) (fire_set & i_rearm) == '0)
   else $error("hth_trigger: a channel fired in the cycle of its rearm");
 
   for (genvar p = 0; p < NUM_ENG; p++) begin : g_chk
     // The channel of a frame holds from its first to its last point
     a_ch_stable :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       cmp_valid_r[p] && !cmp_last_r[p] && i_trig_pt[p].valid |-> i_trig_pt[p].ch == cmp_ch_r[p])
     else $error("hth_trigger: channel changed inside a frame on pipeline %0d", p);
     a_seq_order :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       frame_end[p] && seen_r[cmp_ch_r[p]] |-> seq_before(
         seen_seq_r[cmp_ch_r[p]], cmp_info_r[p].seq
     ))
@@ -491,36 +491,36 @@ module hth_trigger
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_job_chk
     a_job_room :
-    assert property (@(posedge i_clk) disable iff (!rst_n) slot_start[c] |-> !slot_valid_r[c])
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) slot_start[c] |-> !slot_valid_r[c])
     else $error("hth_trigger: job of channel %0d written over", c);
     a_job_wait :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       slot_valid_r[c] |-> 32'(job_wait_r[c]) < JOB_WAIT_MAX)
     else $error("hth_trigger: job of channel %0d waited %0d cycles", c, job_wait_r[c]);
     a_job_stable :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       slot_valid_r[c] && !slot_take[c] |=> slot_valid_r[c] && $stable(
         slot_info_r[c]
     ))
     else $error("hth_trigger: job of channel %0d changed before it was taken", c);
     // The held decisions fit their counters, and none is ahead of a job that is taken
     a_held_room :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       (behind_r[c] != '1) && (ahead_r[c] != '1))
     else $error("hth_trigger: channel %0d holds too many decisions", c);
     a_take_in_order :
-    assert property (@(posedge i_clk) disable iff (!rst_n) slot_take[c] |-> ahead_r[c] == '0)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) slot_take[c] |-> ahead_r[c] == '0)
     else $error("hth_trigger: job of channel %0d taken before older decisions", c);
   end
 
   a_offer_stable :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     o_cap_job_valid && !i_cap_job_ready |=> o_cap_job_valid && $stable(
       o_cap_job
   ))
   else $error("hth_trigger: capture job offer changed before it was taken");
   a_offer_waiting :
-  assert property (@(posedge i_clk) disable iff (!rst_n) offer_valid_r |-> slot_valid_r[offer_r.ch])
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) offer_valid_r |-> slot_valid_r[offer_r.ch])
   else $error("hth_trigger: offer of channel %0d has no waiting job", offer_r.ch);
 `endif
 

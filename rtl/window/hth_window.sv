@@ -260,7 +260,7 @@ module hth_window
     assign rel = (QTR < 2) ? 2'(rd_addr[r][2:0] - hand - 3'(2 * ENG))
                            : 2'(rd_addr[r][2:0] + hand - 3'(2 * ENG));
     a_owned :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       rd_valid[r] |-> (rel == 2'd0) && (wheel_r[0] == 1'(QTR >= 2)))
     else $error("hth_window: stream %0d read off its slot", r);
   end
@@ -272,14 +272,14 @@ module hth_window
       end
     end
     a_one_access :
-    assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) $onehot0(
         {readers, wr_go && (wr_addr_r[2:0] == 3'(b))}
     ))
     else $error("hth_window: bank %0d accessed twice", b);
   end
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_eng_chk
     a_lead :
-    assert property (@(posedge i_clk) disable iff (!rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
       i_stream[e].go |-> ##GO_LEAD i_stream[e].valid)
     else $error("hth_window: engine %0d data not %0d cycles after go", e, GO_LEAD);
   end
@@ -296,11 +296,11 @@ module hth_window
       end
     end
     a_input_range :
-    assert property (@(posedge i_clk) disable iff (!rst_n) out_r[e].valid |-> in_range)
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) out_r[e].valid |-> in_range)
     else $error("hth_window: engine %0d stage-1 input outside +/-131070", e);
   end
   a_wr_hold :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     i_coef_wr_valid && !o_coef_wr_ready |=> i_coef_wr_valid && $stable(
       i_coef_wr
   ))

@@ -512,30 +512,30 @@ module hth_zoom
   assert property (@(posedge i_clk) !i_rst_n |-> !o_s_tready)
   else $error("hth_zoom: TREADY high in reset");
   a_restart_enabled :
-  assert property (@(posedge i_clk) disable iff (!rst_n) take |-> in_en)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) take |-> in_en)
   else $error("hth_zoom: restart of a disabled channel");
   a_epoch_order :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     o_smp_valid && o_smp.epoch != epoch_r[o_smp.ch] |-> !new_seen_r[o_smp.ch])
   else $error("hth_zoom: old-epoch sample of channel %0d after a new-epoch one", o_smp.ch);
   a_mix_aligned :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     mix_wr_valid |-> mix_valid && mix_tag == lane_end.ch)
   else $error("hth_zoom: mixer output out of step with its lane");
   a_early_aligned :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     eres_valid |-> ecore_valid && ecore_tag == eres_ch)
   else $error("hth_zoom: early core output out of step with its job");
   a_final_aligned :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     fres_valid |-> fcore_valid && fcore_tag == fres_ch)
   else $error("hth_zoom: final core output out of step with its job");
   a_gain_aligned :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     o_smp_valid && out.zoomed |-> gain_valid && gain_tag == out.ch)
   else $error("hth_zoom: gain output out of step with its sample");
   a_one_writer :
-  assert property (@(posedge i_clk) disable iff (!rst_n) !(dir_valid && mix_wr_valid))
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) !(dir_valid && mix_wr_valid))
   else $error("hth_zoom: lane end both written and passed");
 `endif
 
