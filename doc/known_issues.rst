@@ -26,27 +26,10 @@ Features not built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``top_hist_mix``
-     - The rerun of drawn mix 0 with a histogram on every channel. The mix
-       was drawn without the histogram share, near the engine and latency
-       limits, and with the share on, admission refuses the enable of its
-       last channel (N 512, ``RESERVE`` 32, ``PERIOD`` 2,368) with
-       ``ADM_REFUSED``, as the specification and the model give it. The
-       test expects the enable admitted. ``top_hist_mix_share`` draws a
-       mix with the share on and passes
-   * - ``sched_stall``
-     - The test requires at least one frame that finishes before its
-       predecessor's unload ends within the stalled cycles. After the round
-       robin began to charge raw frames the unload tables of Admission, its
-       stimulus at seed 3 produces none, and the check fails with no other
-       error. ``sched_stall_s4`` runs the same test at seed 4, where three
-       frames finish early, by at most 139 cycles, each within its
-       predecessor's stalls
+No test is listed in ``dv/known_failures.txt``. The tests listed before,
+``top_hist_mix`` (which now expects the refusals that the specification
+gives with the histogram share on) and ``sched_stall`` (whose stimulus now
+backlogs raw 4096-point frames, so 43 frames finish early at seed 3), pass.
 
 Targets and figures
 -------------------
@@ -60,25 +43,27 @@ Targets and figures
    * - Clock at the slow corner
      - 80 MHz (12.5 ns) after place and route
      - Not measured on the whole block, which does not route. Laid out
-       alone, the registers meet it by 0.51 ns, the window by 0.45 ns, the
-       scheduler by 0.38 ns, the trigger by 0.25 ns, the engine by 0.19 ns
-       and the intake by 0.13 ns. After two attempts each, the DMA misses by
-       0.125 ns on 7 paths from ``i_rst_n`` into ``u_cap.room_r`` and
-       ``stg_beat_r``, the histogram unit by 0.133 ns on 6 paths from a bank
-       macro's read data into the readout's assembly register
-       (``u_rdout.asm_r``) and output queue, the frame store by 0.178 ns on
-       9 paths (a write-buffer path into a macro's data pin, and the
-       reset-gated ``i_cap_ready`` into ``u_cap.out_r``), and the detectors
-       by 0.394 ns on 70 input paths (``i_mask_wr`` and ``i_rst_n`` to
-       macro pins behind the delay cells of hold repair, and ``i_ul_info``
-       into ``bexp_r`` and ``desc_r``). Every register-to-register path of
-       the detectors meets (``make pnr PNR_TOP=...``, see Layout under
+       alone, after the registered reset distribution and the boundary
+       registers, the histogram unit meets it by 0.342 ns, the DMA by 0.278
+       ns (second layout, new clock-tree setting), the intake by 0.242 ns,
+       the registers by 0.060 ns and the detectors by 0.026 ns. The frame
+       store misses by 0.894 ns on 1,128 output endpoints (its capture
+       output ``o_cap`` is selected by the read pointer ``u_cap.out_rd_r``
+       after the register, and its clock tree clocks registers up to 3.19 ns
+       late, against 2.19 to 2.32 ns for the default tree on the same
+       placement, which was not laid out), and the zoom unit by 0.263 ns on
+       40 endpoints (``o_smp`` and ``o_sat`` pass the select between the
+       gain stage and the pass-through lane and the channel decode after
+       their registers). Each of these two had one layout after its RTL
+       change. Their register-to-register paths meet (0.284 and 0.843 ns).
+       The window (+0.45 ns), scheduler (+0.38 ns), engine (+0.19 ns) and
+       trigger (+0.25 ns) figures are of older commits, before the
+       registered reset (``make pnr PNR_TOP=...``, see Layout under
        Weaknesses)
    * - Hold at the fast corner
      - No violation after place and route
-     - Met by every unit laid out alone but the DMA, which misses by
-       0.003 ns at one pin, by 0.06 to 0.17 ns at the fast corner (``make
-       pnr PNR_TOP=...``)
+     - Met by every unit laid out alone, by 0.005 ns (frame store) to
+       0.176 ns (``make pnr PNR_TOP=...``)
    * - Stage-1 start after the engine's request (``make test-fs_wheel``)
      - Wheel wait of at most 15 cycles
      - 17 cycles from the request, of which 2 are the request's own
@@ -100,17 +85,18 @@ Targets and figures
        ``top_resv_mix3``), because the blocking term, the sum C and the
        latency rule of admission refuse more
    * - Layouts of the final RTL
-     - Every unit laid out from the RTL that is released
-     - The histogram unit's readout registers its bank word since d178879,
-       to mend its layout's worst paths, and that commit has no layout; its
-       figures are of d7f416e. The registers gained the histogram registers
-       after their last layout (5d72f56) and were not laid out again. The
-       intake, window, engine and trigger figures are of older commits
-       whose unit RTL matches the release but for the package's raw unload
-       tables, which they do not synthesize. The scheduler, frame store,
-       detectors and DMA were laid out from RTL that matches the release.
-       Each figure and routed-netlist proof is of the commit its report
-       names
+     - Every unit laid out from the RTL that is released, on one commit
+     - Not met. The zoom unit, intake, frame store, detectors, DMA,
+       registers and histogram unit were laid out this release, each from
+       its own commit (af83b0a, aad8509, 314e178, f0f8ee4, 35b9be8, 6922b97
+       and 785165d). The window, scheduler, engine and trigger were not laid
+       out again after their registered reset. The frame store's capture reader
+       gained the zoom capture cut after its layout (06956e4), and the later
+       commits to the other laid-out units change assertions only (2ef601a)
+       or package tables that they do not synthesize. A layout of every
+       unit on one commit takes about two hours of the machine at four
+       cores a layout and did not fit the time left. Each figure and
+       routed-netlist proof is of the commit its report names
    * - Continuous integration time
      - Under 45 minutes on this machine kind, aiming at 30
      - 59 minutes for ``.ci/run`` on a clean clone of c0d3009 with an empty
@@ -182,12 +168,11 @@ Scheduling and admission:
   so the first figure is not explained. Taking ``i_enable`` through a flop
   for the refill would delay the flush of a disabled channel by a cycle,
   and it was not done. The layout of the unit decides.
-- ``sched_stall`` and ``sched_stall_s4`` require at least one frame that
-  finishes before its predecessor's unload ends within the stalled cycles.
-  Such frames are rare (none at seed 3 since the raw charges changed, three
-  at seed 4, ``make test-sched_stall_s4``), so the early-finish rule is
-  checked on a few frames, and a change of stimulus or rule can leave a
-  seed with none.
+- ``sched_stall`` and ``sched_stall_s4`` check the early-finish rule on the
+  frames that finish before their predecessor's unload ends. The stimulus
+  makes them by backlogging one channel with raw 4096-point frames, which
+  gave 43 such frames at seed 3 and 48 at seed 4, and the test fails below
+  10.
 - A channel stays busy, and so draining never ends, if a mask decision never
   arrives for one of its dispatched armed frames. No such case is known.
 - At the specification's engine limit the beats limit and the ready-queue
@@ -207,18 +192,29 @@ Scheduling and admission:
   rewritten while frames of the old set still wait for an engine and read
   it later. This holds for every N.
 - The raw unload tables of Admission come from a model of the port's
-  arbitration (``dv/units/dma/raw_unload.py``) with an allowance for the
-  place in the port's turn of 64 cycles (86 with the histogram share on)
-  that was sized by test. The tightest measured case is 573 cycles against
-  600 (``make test-dma_port_chain``). They assume a memory that takes every
-  beat at once.
-- No charge covers a record queue filled by small trace records whose
-  bursts are split. A chain of 64-point traces whose payloads cross a 4 KB
-  page fills a queue at 108 port cycles per 12-beat record, and a raw
-  4096-point unload behind it took 15,761 cycles (17,153 with the histogram
-  share on) against a charge of 6,916 (``make test-dma_port_chain``). Mixes
-  of trace records alone can fill a queue in the same way, and the unload
-  of a trace frame behind such a queue then waits longer than its U.
+  arbitration (``dv/units/dma/raw_unload.py``) that counts every record kind
+  a queue can hold ahead of a raw frame (raw records and traces of every P
+  at every N from the mix's smallest up), with an allowance for the place
+  in the port's turn of 64 cycles (86 with the histogram share on) that was
+  sized by test. The model rests on the frame spacing of an admitted mix.
+  Frames outside the reservations can come at the engines' own pace (a
+  64-point frame about every 40 to 50 cycles), and a queue filled with
+  their 8-point traces would need about 28,000 cycles (30,700 with the
+  share on), which the 14-bit unload field cannot hold, so that case is not
+  covered, as the specification says. The closed form checks one greedy
+  near-full sequence per N, smallest N and share, not every admitted mix
+  (``make test-regs_unload_tables``). The tables assume a memory that takes
+  every beat at once.
+- Ring bases are multiples of their slot size up to 4 KB, so small records
+  are no longer split at a 4 KB page. Behind a queue of 64-point trace
+  records a raw 4096-point unload took 2,045 cycles against a charge of
+  7,482 with the histogram share off and 7,965 against 9,700 with it on
+  (``make test-dma_trace_chain``, ``dma_trace_chain_share``).
+  ``top_split_queue`` could not fill a queue at the top level, because
+  aligned 64-point records drain faster than the engines make them, so its
+  unloads (2,046 and 4,094 cycles) lie far below their charges.
+- The largest charged cost g of a raw 8192-point frame beside 64 points with
+  the share on is 32,138, 629 below the limit of its 15-bit field.
 - The top-level port tests reach the worst cases of the unload tables only
   in part. In ``top_port_chain`` a capture took its share of the port
   beside one raw 4096-point unload only (2,171 cycles against 4,545), the
@@ -290,22 +286,17 @@ Histograms:
   The intake of points and the channel control are checked in simulation
   only, as are the DMA's histogram source and reorder window, whose proof
   harness ties the histogram inputs idle.
-- A geometry change that reaches the unit while its pages are being
-  cleared closes no page, and no test makes this case.
-- The register block's hold of a histogram commit has a wait flag that no
-  legal stimulus shows, and its fallback after four cycles is not tested
-  (mutant M111, see the mutant section of :doc:`verification`).
-- The argument that the beats limit and the ready-queue bound of admission
-  never refuse on their own (register notes, Known limits) was not redone
-  for the raw unload tables and the histogram share. A random search of
-  about 3.5 million admitted states found no such refusal, and that search
-  was not kept.
-- The draining bound's model (``dv/units/regs/unload_model.py``) does not
-  include histogram bursts, and no test drains a channel while the port is
-  kept busy by histogram records of other channels.
-- The scheduler's testbench drives the histogram share low only, so the
-  round robin's raw charges with the share on are exercised in the
-  top-level histogram tests alone.
+- The argument that the beats limit and the ready-queue bound never refuse
+  on their own was redone for the raw unload tables, the histogram share and
+  the zoom term (register notes), and a search of 600,000 admitted states
+  checks it (``make test-regs_adm_search``). The search and the argument use
+  the specification's formulas, not the admission RTL.
+- The draining time with histogram bursts counted comes from the unload
+  model (26,264 cycles with the share on) measured from the first unload's
+  start, not from the disable, and is printed, not checked against 32,768.
+  ``top_drain_hist`` drained channels with 201 histogram bursts in their
+  draining times (longest drain 8,760 cycles), but never disabled a channel
+  at its worst phase.
 - The specification gives no number for how long a page's readout can take
   while the other sources keep the port busy. ``top_hist_port_busy`` checks
   a 16,384-cell page's readout (45,600 cycles for 130 bursts under 20% write
@@ -328,6 +319,72 @@ Histograms:
   bits), and its reorder window adds 2,048 flags. Its cells grew from 31,013
   to 69,678 in synthesis of the unit alone.
 
+Zoom:
+
+- The zoom chain's line slack, job pool sizes and the rule that every due
+  output is served by its latency deadline are asserted in every
+  simulation and tested (``make test-zoom_one``, ``zoom_mix``,
+  ``zoom_restart``), and proved only at a reduced size by bounded proofs
+  (depth 77 at k up to 1 and depth 50 at k up to 2, two channels of traffic,
+  the arithmetic cut, see :doc:`formal`). The chain latency bounds
+  ``ZOOM_CHAIN_LAT`` and the merge queue bound of 96 rest on them. The
+  deadline order was chosen after ordering by clock deadline alone lost
+  taps in about half of 30 extra eight-channel seeds.
+- The chain latency Z_k does not count the clocks in which pass-through
+  samples of other channels hold the output. The merge queue hands a
+  zoomed sample to the intake only in a clock that no pass-through sample
+  takes, so when a zoomed channel stops sending while the other channels
+  fill every clock of the port, its last zoomed samples wait until a clock
+  is free, without a bound. Admission does not count that wait.
+- The delay lines are flip-flop banks of 62,720 bits in all, not behind the
+  RAM wrapper, because each line is read whole in one clock. That is above
+  the plan's 40 to 50 kbit. Synthesized alone the unit has 404,524 cells and
+  82,486 registers (7.57 mm2), about half the size of the rest of the block.
+- H_S and H_M have 11 and 19 taps, not the plan's 15 and 23, as the
+  shortest lengths that pass the generator's checks with margin.
+- Alias rejection was measured in simulation at eight places in every band
+  that folds into the usable band at k = 1 to 3 and in the two nearest
+  bands at k = 8 (worst 95.16 dB, ``make test-top_zoom_response``), not at
+  k = 4 to 7 or every band at k = 8, which would take about 441 D^2 input
+  samples. The generator checks every band of every k in floating point.
+- The spur figure (-114.3 dBc, ``make test-top_zoom_spurs``) is computed from
+  the model's oscillator, which the block matches bit for bit in every zoom
+  test, and the generator bounds every spur at -103.3 dBc from the table's
+  worst error. The block's oscillator itself is compared through records
+  only.
+- The C model and the NumPy copy of the chain follow one reading of the Zoom
+  arithmetic section, so a misreading common to both and to the block would
+  not show.
+- The restart delay check of the tests allows Z_k plus 4 cycles for the
+  request to reach the zoom unit, which the specification does not give.
+- ``ZOOM_SATS`` is checked as a range when a restart ends a saturating set,
+  because samples still in the chain are discarded uncounted.
+- No stimulus puts the sums of H_S or H_M exactly halfway, so their ties to
+  even are not targeted (``top_zoom_ties`` targets the mixer's and H_L's).
+- Not tested: a sample drop while a restart is pending, a capture skipped
+  because its set ended four or more restarts before it starts (the capture
+  reader keeps the first counts of a channel's last four sets), and
+  ``ZOOM_STATUS`` in the cycle of the request.
+- An enable that finds a zoom restart still waiting, with no sample of the
+  old epoch arrived while the channel was disabled, asks for a second
+  restart, so more samples are discarded than one restart would take. The
+  specification says so.
+- A commit written while a restart waits for its first sample is taken at
+  that sample, so the waiting set gives no frame. The block and the tests do
+  this, and the Zoom restarts section does not say it in so many words.
+- ``top_zoom_isolation`` retunes the zoomed channel every second frame, not
+  every frame, because its scoreboard places a restart from the new set's
+  first record. Its stimulus streams, for each retune, the inputs that the
+  restart takes from the old set (the grid-start sample and the inputs that
+  arrive while the request waits up to Z_k plus 4 cycles).
+- ``top_zoom_fire_commit`` holds the stream until after the firing, because
+  the specification lets a retune on an armed channel fire or not,
+  depending on whether the new set's first frame start comes before the
+  firing frame's decision, and the scoreboard does not time that.
+- The intake's new skip logic sits at the start of its sample path and the
+  capture reader's job take now looks up the channel's set counts. Neither
+  unit has been laid out since (the intake's last layout met by 0.128 ns).
+
 Timing and structure:
 
 - The reset input gates the five handshake outputs through one gate each.
@@ -341,7 +398,8 @@ Timing and structure:
   a cycle later, and a frame that started before the re-arm point could
   then fire in that cycle. Their paths behind the registers were shortened
   instead, and they have not been laid out since.
-- ``hth_regs.sv``, ``hth_det_pipe.sv`` and ``hth_dma.sv`` are between 600
+- ``hth_regs.sv`` has 918 lines with the zoom registers, and
+  ``hth_det_pipe.sv`` and ``hth_dma.sv`` are between 600
   and 780 lines including declarations and assertions, with about 410 to
   510 lines of logic each in the detector pipeline and the DMA.
 - The intake decides overflow from holder positions two cycles old, and the
@@ -358,8 +416,6 @@ Timing and structure:
 - The log conversion constant 49321/256 exceeds 640 log10(2) by about 0.001,
   so L can be up to about 1.2 units (1/64 dB) above 640 log10 of the true
   power at the largest exponents. This is the specified arithmetic.
-- The case in which both DMA sources start records of one channel in the
-  same cycle is not reached by any simulation test.
 - The engine's ``o_disp_ready``, ``o_s1_req_valid`` and ``o_ul_valid`` have
   no reset gate, so in the first cycle of reset they still show their
   earlier values. A transfer in that cycle is abandoned, because the engine
@@ -372,10 +428,6 @@ Timing and structure:
   of at most 257 slots never reaches. The unload tables do not cover that
   wait (``make test-dma_port_hold`` drives it: 5,667 cycles with 300 records
   ahead).
-- The DMA's final unit layout and its equivalence proof are of commit
-  51aef31. The later changes to the ring check and to the counting of
-  dropped records, which split the paths that missed in that layout and in
-  whole-block synthesis, have not been laid out.
 - ``dma_port_share`` measures the raw 8192-point unload beside captures
   that take about 30% of the port, not the full third that the charge
   allows for, so its 5,922 cycles lie below the charge of 6,696 and below
@@ -413,48 +465,52 @@ Layout:
   detectors). Counting the port budgets from the registers' own clock
   arrival, for example through a virtual clock with each unit's insertion
   delay, would remove this, and was not done.
-- Each unit had two layout attempts. Units that still miss:
+- After the registered reset and the boundary registers, the DMA, the
+  histogram unit and the detectors, which missed in the last release, meet
+  (+0.278, +0.342 and +0.026 ns). The DMA met on its second layout of this
+  release with a new clock-tree setting (its first, on the same RTL, missed
+  by 0.114 ns from the staged beat's channel through the slot decision into
+  the load enable of ``wr_data_r``, 0.30 ns clear on the second). The
+  detectors meet with 0.026 ns at a state macro's address pin. Units that
+  still miss, each after one layout of its changed RTL:
 
   .. list-table::
      :header-rows: 1
 
      * - Unit, commit
-       - Best setup WNS, slow corner
+       - Setup WNS, slow corner
        - Worst paths
-     * - DMA, 8fb747b (DMA RTL of 2de7fff)
-       - -0.125 ns, TNS -0.33 ns, 7 endpoints, and hold -0.003 ns at one
-         pin at the fast corner (the first attempt, at 79a3b7d, had
-         -0.322 ns on 333 registered outputs)
-       - From ``i_rst_n`` into ``u_cap.room_r`` and ``stg_beat_r``
-     * - Histogram unit, d7f416e (RTL of 071a2f0)
-       - -0.133 ns, TNS -0.54 ns, 6 endpoints (the first attempt, at
-         4b1c3f5, was stopped at global routing with its clock tree 0.4 ns
-         late)
-       - From a bank macro's ``A_DOUT`` through the bank select into
-         ``u_rdout.asm_r`` and the output queue. d178879 registers the
-         selected bank word for these paths and has no layout
-     * - Frame store, c6c413f
-       - -0.178 ns, TNS -0.62 ns, 9 endpoints, at 55% utilization with
-         placed macros (the first attempt with placed macros, 6d647ac, had
-         -0.293 ns, and the release's at 25% -1.349 ns)
-       - One write-buffer path into a macro's data pin through about a
-         millimetre of wire, and eight paths from the reset-gated
-         ``i_cap_ready`` (8.0 ns arrival) into ``u_cap.out_r``. Registering
-         ``i_cap_ready`` and leaving out the channel taken in the previous
-         cycle would mend them, and was not done
-     * - Detectors, 9e0c412 (detector RTL of a872ad0)
-       - -0.394 ns, TNS -6.38 ns, 70 endpoints (the first attempt, at
-         a136ec5, had -0.473 ns on 6 endpoints)
-       - Input ports only: ``i_mask_wr`` and ``i_rst_n`` to mask and state
-         macro pins, behind up to 13 delay cells (about 8 ns at the slow
-         corner) that hold repair put in, and ``i_ul_info`` into
-         ``bexp_r`` and ``desc_r``. Every register-to-register path and
-         every ``o_trig_pt`` and ``o_hist_pt`` output meets
+     * - Frame store, 314e178 (RTL of a94d379)
+       - -0.894 ns, TNS -248.4 ns, 1,128 endpoints, all outputs (the
+         last release's best was -0.178 ns)
+       - ``u_cap.out_rd_r`` to ``o_cap`` (-0.89 ns), the two-entry
+         capture queue read by its pointer after the register with about
+         0.84 ns of buffering. Registered outputs (``o_rd_prog`` -0.60,
+         ``o_stream`` -0.39, ``o_cap_hold_cnt`` -0.37 ns) miss because the
+         clock tree setting of the frame store clocks its registers up to
+         3.19 ns late through 18 levels. ``o_cap`` needs its own head
+         register, and the frame store's tree setting needs to be chosen
+         again on this placement
+     * - Zoom unit, af83b0a (RTL of 1913e9f)
+       - -0.263 ns, TNS -4.31 ns, 40 endpoints, all outputs
+       - ``out_r`` (the zoomed flag) and ``u_gain.sat_r`` to ``o_smp`` and
+         ``o_sat`` through the select between the gain stage and the
+         pass-through lane and the channel decode, after registers clocked
+         at about 2.1 ns against the 3.0 ns output budget. Both outputs need
+         to leave from registers
 
+- The zoom unit routes at 70% utilization with 602,523 cells after repair,
+  9.56 mm2 of cell area and 208 mW at the slow corner. Hold repair added
+  more than 100,000 buffers. Its two-port macros have only 4 of 212 and 6
+  of 372 pin places on the routing grid, which the router warns of, and it
+  still routes with no DRC violation.
 - The clock tree settings differ by unit, each taken from trees built on
   the unit's own placement: the frame store and the detectors use the two
-  largest buffers in clusters of 24, the DMA the default cells in clusters
-  of 12, and the other units the flow's default. The default tree clocked
+  largest buffers in clusters of 24, the DMA clusters of at most 32 sinks
+  within 120 um, and the other units the flow's default. On the frame
+  store's latest placement its setting clocked registers later than the
+  default tree would have (3.19 against about 2.3 ns), which was seen in
+  trees built alone and not in a full layout. The default tree clocked
   the frame store's registers up to 2.5 ns after the edge. The effect of a
   setting varied by up to 0.6 ns between units.
 - The frame store's 32 macros are placed by a file derived from the map of
