@@ -60,7 +60,7 @@ ci:
 # Make starts the jobs in this order: each bench, which then runs its own tests, the
 # long proofs, the mutant runner, which takes at most CI_MUTANT_JOBS slots so that
 # it leaves slots for the runs, and the rest
-CI_LONG_PROOFS := sched_bound_induct sched_bound_two sched_bound_one seq_n64 persist_update dma_burst
+CI_LONG_PROOFS := sched_bound_induct sched_bound_two sched_bound_one zoom_k1 zoom_k2 seq_n64 persist_update dma_burst
 CI_MUTANT_JOBS ?= 3
 ci-jobs: $(COV_BENCH_JOBS) $(addprefix formal-,$(filter $(FORMAL_PROOFS),$(CI_LONG_PROOFS))) \
   ci-mutants $(addprefix formal-,$(FORMAL_PROOFS)) ci-lint ci-elab
