@@ -537,6 +537,46 @@ Layout:
   about 2.4 mm2 over the 32 banks, but the SRAM wrapper does not split a
   word over two macro widths, and this was not done.
 
+Sign-off:
+
+- Synthesis of the whole block on 773ef50 (the synthesis that ``make gls``
+  runs, the same script as ``make synth``) misses 80 MHz by 3.259 ns, with
+  1,260,877 cells, 192,478 registers and 161 SRAM macros. Every one of the
+  ten worst endpoints is a write-mask pin (``A_BM``) of the detectors' mask
+  macros, from ``u_detect.mask_req_r``, the mask write registered at the
+  detectors' inputs this release: one gate drives 64 mask pins, which
+  synthesis does not buffer (0.43 pF, 8.1 ns slew). The detectors' unit
+  layout buffers the net and meets, so the miss is the estimate's, but
+  copies of the register per macro group would remove it and were not
+  made. ``make synth`` itself was stopped by the system for lack of memory
+  while other jobs shared the machine.
+- The whole block's synthesized netlist was not proved equal to its RTL,
+  because the proof of about 1.26 million cells would not fit the memory
+  beside the other jobs (the last whole-block proof peaked at 12 GB for
+  812,588 cells). The thirteen units' netlists of 773ef50 were proved one
+  by one (``make eqcheck SIGNOFF_TOP=UNIT``, summaries in
+  ``tools/results/block_by_unit/``), the zoom unit's in the proof of its
+  layout on af83b0a, whose zoom RTL is the same. The logic and wiring of
+  ``hth_rtsa`` itself are not proved, and the engine is proved with
+  ``ENG_ID`` 0 only.
+- At gate level (``make gls`` on 773ef50) the six reset checks,
+  ``top_capture`` and ``top_b2b_8192`` pass. ``top_one_channel`` and
+  ``top_one_channel_8192`` were stopped after 46 minutes at about half
+  their cycles, with no check failed, and the summary lists them as failed.
+- Mutants M123 (a zoom delay line's index bound) and M136 (the capture cut
+  at a job take) are listed as test gaps. No test can reach M123's line,
+  and its equivalence proof failed on 37 of 614 partitions for a reason not
+  found. No test puts a zoom restart in the clock in which the capture
+  reader takes a job, which M136 needs. The proofs of M122, M124 and M126
+  rest on input limits of a small harness that are argued from the zoom
+  unit and checked in simulation only. The whole table's run on f0f8ee4
+  (911 s, three jobs, under load) counted M108 and M13 killed when the
+  mutant runner stopped their test at the DMA's warning, which full runs
+  corrected (M108 proved equivalent, M13 killed), and the runner now stops a
+  test only at an error.
+- The scheduler's queue keeps one 512 by 32 SRAM macro whose read data is
+  never used (padding of the queue's last 64-bit slice).
+
 Verification:
 
 - ``.ci/run`` passed on a clean clone of c0d3009 with an empty home folder
