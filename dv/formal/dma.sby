@@ -18,7 +18,7 @@ cov: smtbmc yices
 deep: abc bmc3
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS --top hth_formal_dma hth_pkg.sv hth_ram_tp.sv hth_fifo.sv hth_skid.sv hth_dma_src.sv hth_dma_cap.sv hth_dma_hist.sv hth_dma_busy.sv hth_dma.sv hth_formal_dma.sv
+read_slang -DFORMAL -DSYNTHESIS --top hth_formal_dma hth_pkg.sv hth_formal_rst_dist.sv hth_ram_tp.sv hth_fifo.sv hth_skid.sv hth_dma_src.sv hth_dma_cap.sv hth_dma_hist.sv hth_dma_busy.sv hth_dma.sv hth_formal_dma.sv
 full: cutpoint w:*u_beats.o_rdata
 full: cutpoint w:*u_buf.o_rdata
 # Leave the capture beat addresses free. Every check holds for any address, and the
@@ -31,6 +31,7 @@ prep -top hth_formal_dma
 
 [files]
 ../../rtl/pkg/hth_pkg.sv
+hth_formal_rst_dist.sv
 ../../rtl/common/hth_ram_tp.sv
 ../../rtl/common/hth_fifo.sv
 ../../rtl/common/hth_skid.sv
