@@ -71,6 +71,12 @@ Where a RAM's read data cannot affect a property, the read data is replaced by
 a free value (a cut point), so the RAM drops out of the model. This widens the
 behaviour the proof covers, so a pass still holds for the real RAM.
 
+The scheduler and DMA harnesses reset the unit in their first cycle only. They
+read a reset distribution without stages (``dv/formal/hth_formal_rst_dist.sv``)
+in place of the unit's registered one, so the unit leaves reset with the
+harness. The two-stage release of the real distribution is checked in
+simulation only. The zoom harness reads the real distribution.
+
 Address generators
 ------------------
 

@@ -98,15 +98,24 @@ Targets and figures
        cores a layout and did not fit the time left. Each figure and
        routed-netlist proof is of the commit its report names
    * - Continuous integration time
-     - Under 45 minutes on this machine kind, aiming at 30
-     - 59 minutes for ``.ci/run`` on a clean clone of c0d3009 with an empty
-       home folder (its jobs 3,520 s), within the 120 minutes CI allows.
-       Two layouts of the CI were made: the release's two stages side by
-       side (48 minutes, and 68 minutes in a later run whose proof timed
-       out) and this one pool of jobs. The coverage stage takes longest
-       (2,774 s, 19 benches built in 1,776 s and 138 runs in Verilator),
-       beside the tests (1,040 s), the proofs (1,380 s) and the mutants
-       (654 s)
+     - At most 30 minutes on 8 cores, and a summed job time that lets a
+       2-core machine finish well inside 120 minutes
+     - Not met, and not measured in full. CI now builds each testbench once
+       in Verilator and runs every test once on it. ``.ci/run`` on a clean
+       clone of 3c6698b with an empty home folder was stopped after 51
+       minutes, on a machine that other jobs kept at a load average of 10 to
+       26, with 78 of 177 tests run (62 passed, 16 failed, each mended
+       afterwards, see Verification under Weaknesses), 6 of 37 proofs ended
+       (4 of them stopped at elaboration by a file list that missed the
+       reset distribution, mended afterwards) and 33 of 129 mutant rows run.
+       The block's bench took 607 s to build, and single top-level runs took
+       up to 1,363 s (``top_resv_mix3``). The zoom unit, about a third of the
+       block's cells, is simulated in every top-level test. From the stage
+       figures of the earlier runs and of this one, the whole run needs an
+       estimated 30,000 s of processor time (about an hour on 8 cores), far
+       above the 9,000 s aimed at, so a 2-core machine would not finish
+       within 120 minutes. This is an estimate, not a measurement. The run
+       was not repeated after the mends
 
 Weaknesses
 ----------
@@ -579,6 +588,23 @@ Sign-off:
 
 Verification:
 
+- In the CI's Verilator runs from random initial values
+  (``+verilator+rand+reset+2``), the first APB access after reset timed out
+  in most top-level tests (``top_registers`` at seed 19, ``top_one_channel``
+  at seed 11, and ``top_resv_leftover``, ``top_resv_enable_credit`` and
+  ``top_raw_8192`` in the CI run of 3c6698b), and passed from zero. The same
+  tests pass in the simulator with the block started from random state, and
+  the gate-level reset checks pass from random flip-flop values, so the
+  cause may lie in the testbench's or Verilator's start rather than in the
+  block, but it was not found. The runs on ``tb_top`` in CI therefore start
+  from zero, and the top-level tests start the block from random state only
+  in ``make test``.
+- The same random start in Verilator found four testbench races at a reset
+  that the simulator had hidden (the engine's, detectors' and DMA's
+  testbenches and the trigger's assertions), which were mended.
+- The scheduler and DMA proofs read a reset distribution without stages, so
+  the unit leaves reset with the harness, and the distribution's two-stage
+  release is checked in simulation only (:doc:`formal`).
 - ``.ci/run`` passed on a clean clone of c0d3009 with an empty home folder
   in 59 minutes, over the 45 aimed at (see Targets and figures). Every
   test runs twice, once in the simulator and once in the coverage build,
