@@ -26,7 +26,12 @@ Features not built
 Failing tests
 -------------
 
-No test is listed in ``dv/known_failures.txt``. The tests listed before,
+``top_zoom_mix`` passes in the simulator (``make test-top_zoom_mix``) but
+its run in CI's Verilator bench ends with the C library's ``free(): invalid
+size`` (exit 134 or 139) after its three phases and the first channel's
+summary (494 records matched), a heap corruption in the testbench or the C
+model that the simulator's run does not show. The cause was not found, and
+the test is listed in ``dv/known_failures.txt``. The tests listed before,
 ``top_hist_mix`` (which now expects the refusals that the specification
 gives with the histogram share on) and ``sched_stall`` (whose stimulus now
 backlogs raw 4096-point frames, so 43 frames finish early at seed 3), pass.
