@@ -5,6 +5,11 @@
 
 #include "zoom_arith_tables.h"
 
+/* Verilator compiles this file as C++; the DPI imports have C linkage */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define HS_TAPS 11
 #define HM_TAPS 19
 #define HL_TAPS 59
@@ -144,3 +149,7 @@ int zoom_ref_gain(int re, int im, int gain)
 int zoom_ref_re(void) { return (int)result_re; }
 int zoom_ref_im(void) { return (int)result_im; }
 int zoom_ref_sat(void) { return result_sat; }
+
+#ifdef __cplusplus
+}
+#endif
