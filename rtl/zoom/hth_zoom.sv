@@ -425,31 +425,41 @@ module hth_zoom
   sample_t                gain_sample;
   logic                   gain_sat;
   logic    [    CH_W-1:0] gain_tag;
+  sample_t                gain_sample_nxt;
+  logic                   gain_sat_nxt;
+  mitem_t                 last;
+  logic                   last_keep;
   mitem_t                 out;
 
   hth_zoom_gain #(
       .TAG_W(CH_W)
   ) u_gain (
-      .i_clk   (i_clk),
-      .i_rst_n (rst_n),
-      .i_valid (mrg_valid && mrg.zoomed),
-      .i_gain  (mrg.gain),
-      .i_line  (mrg.data),
-      .i_tag   (mrg.ch),
-      .o_valid (gain_valid),
-      .o_sample(gain_sample),
-      .o_sat   (gain_sat),
-      .o_tag   (gain_tag)
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n),
+      .i_valid     (mrg_valid && mrg.zoomed),
+      .i_gain      (mrg.gain),
+      .i_line      (mrg.data),
+      .i_tag       (mrg.ch),
+      .o_valid     (gain_valid),
+      .o_sample    (gain_sample),
+      .o_sat       (gain_sat),
+      .o_tag       (gain_tag),
+      .o_sample_nxt(gain_sample_nxt),
+      .o_sat_nxt   (gain_sat_nxt)
   );
+
+  assign last = out_r[GAIN_LAT-2];
+  assign last_keep = out_valid_r[GAIN_LAT-2] && !(last.chain && squash[last.ch]);
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       out_valid_r <= '0;
     end else begin
       out_valid_r[0] <= mrg_valid && !(mrg.chain && squash[mrg.ch]);
-      for (int s = 1; s < GAIN_LAT; s++) begin
+      for (int s = 1; s < GAIN_LAT - 1; s++) begin
         out_valid_r[s] <= out_valid_r[s-1] && !(out_r[s-1].chain && squash[out_r[s-1].ch]);
       end
+      out_valid_r[GAIN_LAT-1] <= last_keep;
     end
   end
 
@@ -457,19 +467,32 @@ module hth_zoom
     out_r <= {out_r[GAIN_LAT-2:0], mrg};
   end
 
+  // Port registers: choose the sample and build the saturation mask a clock ahead, because
+  // the port's output budget leaves no room for logic behind the last register
+  sample_t              smp_data_r;
+  logic    [NUM_CH-1:0] sat_r;
+
+  always_ff @(posedge i_clk) begin
+    smp_data_r <= last.zoomed ? gain_sample_nxt : last.raw;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      sat_r <= '0;
+    end else begin
+      sat_r <= (last_keep && last.zoomed && gain_sat_nxt) ? NUM_CH'(1) << last.ch : '0;
+    end
+  end
+
   assign out = out_r[GAIN_LAT-1];
   assign o_smp_valid = out_valid_r[GAIN_LAT-1];
-  assign o_smp = '{
-          ch: out.ch,
-          data: out.zoomed ? gain_sample : out.raw,
-          ts: out.ts,
-          epoch: out.epoch
-      };
-  assign o_sat = (o_smp_valid && out.zoomed && gain_sat) ? NUM_CH'(1) << out.ch : '0;
+  assign o_smp = '{ch: out.ch, data: smp_data_r, ts: out.ts, epoch: out.epoch};
+  assign o_sat = sat_r;
 
   logic job_unused;
   assign job_unused = ^{eres_job.ch, eres_job.wcnt, fres_job.ch, fres_job.stage, fres_job.wcnt,
-                        out.chain, out.gain, out.data};
+                        last.epoch, last.gain, last.ts, last.data, out.chain, out.gain, out.data,
+                        out.raw};
 
 `ifndef SYNTHESIS
   // Epoch order per channel: once a sample of the new epoch has left, no older one follows
@@ -534,6 +557,14 @@ module hth_zoom
   assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     o_smp_valid && out.zoomed |-> gain_valid && gain_tag == out.ch)
   else $error("hth_zoom: gain output out of step with its sample");
+  a_port_sample :
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
+    o_smp_valid |-> o_smp.data == (out.zoomed ? gain_sample : out.raw))
+  else $error("hth_zoom: port register holds another sample than the gain stage");
+  a_port_sat :
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
+    o_sat == ((o_smp_valid && out.zoomed && gain_sat) ? NUM_CH'(1) << out.ch : '0))
+  else $error("hth_zoom: saturation mask %0h out of step with its sample", o_sat);
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n) !(dir_valid && mix_wr_valid))
   else $error("hth_zoom: lane end both written and passed");

@@ -15,7 +15,9 @@ module hth_zoom_gain
     output logic                 o_valid,
     output sample_t              o_sample,
     output logic                 o_sat,
-    output logic    [ TAG_W-1:0] o_tag
+    output logic    [ TAG_W-1:0] o_tag,
+    output sample_t              o_sample_nxt,
+    output logic                 o_sat_nxt
 );
 
   localparam int unsigned GAIN_MAX = (1 << GAIN_W) - 1;
@@ -69,18 +71,23 @@ module hth_zoom_gain
     return SAMPLE_W'(value);
   endfunction
 
+  sample_t sample_nxt;
   sample_t sample_r;
+  logic    sat_nxt;
   logic    sat_r;
 
+  assign sample_nxt = '{i: clip(re_r), q: clip(im_r)};
+  assign sat_nxt = valid_r[0] && (re_r > OUT_HI || re_r < OUT_LO || im_r > OUT_HI || im_r < OUT_LO);
+
   always_ff @(posedge i_clk) begin
-    sample_r <= '{i: clip(re_r), q: clip(im_r)};
+    sample_r <= sample_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sat_r <= 1'b0;
     end else begin
-      sat_r <= valid_r[0] && (re_r > OUT_HI || re_r < OUT_LO || im_r > OUT_HI || im_r < OUT_LO);
+      sat_r <= sat_nxt;
     end
   end
 
@@ -88,6 +95,11 @@ module hth_zoom_gain
   assign o_sample = sample_r;
   assign o_sat    = sat_r;
   assign o_tag    = tag_r[ZOOM_GAIN_LAT-1];
+
+  // Give the stage-2 results a clock early too, so that a caller can merge them into a
+  // register of its own in front of an output port
+  assign o_sample_nxt = sample_nxt;
+  assign o_sat_nxt    = sat_nxt;
 
 `ifndef SYNTHESIS
   a_input_bound :
