@@ -123,16 +123,19 @@ module hth_fstore
   end
 
   // Allocate the lowest free entry
+  logic [WB_DEPTH-1:0] wb_free_first;
+
   always_comb begin
     logic found;
-    found    = 1'b0;
-    wb_alloc = '0;
+    found         = 1'b0;
+    wb_free_first = '0;
     for (int i = 0; i < WB_DEPTH; i++) begin
-      if (i_wr_valid && !wb_valid_r[i] && !found) begin
-        wb_alloc[i] = 1'b1;
-        found       = 1'b1;
+      if (!wb_valid_r[i] && !found) begin
+        wb_free_first[i] = 1'b1;
+        found            = 1'b1;
       end
     end
+    wb_alloc = i_wr_valid ? wb_free_first : '0;
   end
 
   // Form the buffer's next state
@@ -206,10 +209,13 @@ module hth_fstore
     end
   end
 
+  // Load the lowest free entry in every cycle
+  // An entry counts only once its valid is set, so the write valid reaches the valid bits alone
+  // and not the load enable of every data bit, which kept the input's path too long.
   always_ff @(posedge i_clk) begin
     wb_older_r <= wb_older_nxt;
     for (int i = 0; i < WB_DEPTH; i++) begin
-      if (wb_alloc[i]) begin
+      if (wb_free_first[i]) begin
         wb_r[i].row   <= i_wr.waddr[FS_WADDR_W-1:BANK_W];
         wb_r[i].bank  <= i_wr.waddr[BANK_W-1:0];
         wb_r[i].smask <= i_wr.smask;

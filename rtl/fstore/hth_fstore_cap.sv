@@ -533,10 +533,12 @@ module hth_fstore_cap
   logic      [   NUM_CH-1:0] ready_r;
   logic      [   NUM_CH-1:0] taken_r;
   logic      [FS_WORD_W-1:0] hdr_beat;
-  cap_beat_t                 out_head;
+  cap_beat_t                 out_beat;
+  cap_beat_t                 out_head_r;
+  cap_beat_t                 head_stay;
+  cap_beat_t                 head_next;
 
-  assign out_head = out_q_r[out_rd_r];
-  assign out_take = out_valid_r && i_cap_ready[out_head.ch];
+  assign out_take = out_valid_r && i_cap_ready[out_head_r.ch];
 
   always_comb begin
     out_queued = '0;
@@ -617,22 +619,44 @@ module hth_fstore_cap
       ready_r     <= i_cap_ready;
       taken_r     <= '0;
       if (out_take) begin
-        taken_r[out_head.ch] <= 1'b1;
+        taken_r[out_head_r.ch] <= 1'b1;
       end
     end
   end
 
+  always_comb begin
+    out_beat.ch   = out_ch;
+    out_beat.hdr  = hdr_phase[out_ch];
+    out_beat.last = hdr_phase[out_ch] && (hdr_idx_r[out_ch] == 2'd3);
+    out_beat.data = hdr_phase[out_ch] ? hdr_beat : fifo_r[out_ch][fifo_rd_r[out_ch]];
+  end
+
   always_ff @(posedge i_clk) begin
     if (out_load) begin
-      out_q_r[out_wr_r].ch   <= out_ch;
-      out_q_r[out_wr_r].hdr  <= hdr_phase[out_ch];
-      out_q_r[out_wr_r].last <= hdr_phase[out_ch] && (hdr_idx_r[out_ch] == 2'd3);
-      out_q_r[out_wr_r].data <= hdr_phase[out_ch] ? hdr_beat : fifo_r[out_ch][fifo_rd_r[out_ch]];
+      out_q_r[out_wr_r] <= out_beat;
     end
   end
 
+  // Prefetch the head into a register that drives the port
+  // The head register always holds the entry at the read pointer. Both of its next values are
+  // formed from registered state, so the DMA's ready only chooses between them.
+  always_comb begin
+    head_stay = out_head_r;
+    head_next = out_q_r[!out_rd_r];
+    if (out_load && (out_wr_r == out_rd_r)) begin
+      head_stay = out_beat;
+    end
+    if (out_load && (out_wr_r != out_rd_r)) begin
+      head_next = out_beat;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_head_r <= out_take ? head_next : head_stay;
+  end
+
   assign o_cap_valid = out_valid_r;
-  assign o_cap       = out_head;
+  assign o_cap       = out_head_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -837,6 +861,10 @@ module hth_fstore_cap
       o_cap
   ))
   else $error("hth_fstore_cap: beat of channel %0d changed before it was taken", $past(o_cap.ch));
+  a_head_mirror :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_used_r[out_rd_r] |-> out_head_r == out_q_r[out_rd_r])
+  else $error("hth_fstore_cap: head register differs from the queue entry it mirrors");
   a_job_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_take |-> !act_r[i_job.ch])
   else $error("hth_fstore_cap: job of channel %0d taken while its slot is busy", i_job.ch);

@@ -55,6 +55,8 @@ module hth_fstore_rd
 
   // Request and timing state
   logic                                     busy_r;
+  logic                                     busy_nxt;
+  logic                                     ready_r;
   s1_req_t                                  req_r;
   logic                                     small_r;
   logic       [  CNT_W-1:0]                 cnt_r;
@@ -105,7 +107,7 @@ module hth_fstore_rd
   logic       [     NQ-1:0][           3:0] iss_rel;
 
   assign accept      = i_req_valid && !busy_r;
-  assign o_req_ready = !busy_r;
+  assign o_req_ready = ready_r;
   assign cnt_nxt     = cnt_r + 1'b1;
   assign wheel_nxt   = i_wheel + 1'b1;
 
@@ -132,6 +134,17 @@ module hth_fstore_rd
     wait_cycles = pre_cycles + CNT_W'(c_min[0]) + CNT_W'({phase_gap, 1'b0});
     req_size_w  = SIZE_W'({i_static_cfg[i_req.ch].fs_count, 7'd0});
     req_pairs   = PAIR_W'(((LOG2N_MAX + 1)'(1) << i_req.log2n) >> 3);
+  end
+
+  // Register the ready, which is the complement of busy
+  assign busy_nxt = accept || (busy_r && (cnt_r != vend_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b1;
+    end else begin
+      ready_r <= !busy_nxt;
+    end
   end
 
   // Request, counters and stream windows
@@ -378,6 +391,9 @@ module hth_fstore_rd
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(on_slot))
     else $error("hth_fstore_rd %0d: two quarters on slot %0d", ENG_ID, s);
   end
+  a_ready_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r == !busy_r)
+  else $error("hth_fstore_rd %0d: ready register disagrees with busy", ENG_ID);
   a_start_even :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     busy_r && !accept && cnt_nxt == t0_r |-> !wheel_nxt[0])
