@@ -69,7 +69,6 @@ module hth_detect
 
   ul_info_t [NUM_ENG-1:0]                     ul_info_r;
   logic                                       mask_held_r;
-  mask_wr_t                                   mask_req_r;
   logic                                       mask_store_ready;
 
   // Register the unload information. The engine sets it three cycles before a frame's first
@@ -78,7 +77,8 @@ module hth_detect
     ul_info_r <= i_ul_info;
   end
 
-  // Register a mask write until the trace store has a slot for it
+  // Hold a mask write until the trace store has a slot for it. The store registers the write
+  // itself, with copies for each of its groups.
   assign o_mask_wr_ready = !mask_held_r && rst_n;
 
   always_ff @(posedge i_clk) begin
@@ -88,12 +88,6 @@ module hth_detect
       mask_held_r <= 1'b1;
     end else if (mask_store_ready) begin
       mask_held_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_mask_wr_valid && !mask_held_r) begin
-      mask_req_r <= i_mask_wr;
     end
   end
 
@@ -237,7 +231,7 @@ module hth_detect
       .i_wr_state     (wr_state),
       .i_mask_wr_valid(mask_held_r),
       .o_mask_wr_ready(mask_store_ready),
-      .i_mask_wr      (mask_req_r)
+      .i_mask_wr      (i_mask_wr)
   );
 
 `ifndef SYNTHESIS
