@@ -233,6 +233,9 @@ module hth_fstore_cap
   logic                                 job_set_over;
   logic                                 job_set_lost;
   logic [ SCNT_W-1:0]                   job_set_len;
+  logic                                 job_dist_short;
+  logic                                 job_set_short;
+  logic                                 job_set_within;
 
   // Take no job in the cycle after one was taken
   // The ready does not look at the job's channel. The trigger offers no job for a channel whose
@@ -249,7 +252,34 @@ module hth_fstore_cap
 
   assign o_job_ready = job_ready_r;
   assign job_take = i_job_valid && o_job_ready;
-  assign job_dist = i_wr_cnt[i_job.ch] - i_job.first_cnt;
+
+  // Measure the job against every channel, then take its own channel's results
+  // The channel chooses among finished compares, because choosing the counts first put the
+  // channel's selects and their fan-out in front of the subtractions, and that input path into
+  // the staged length missed the clock.
+  logic [NUM_CH-1:0][SCNT_W-1:0] ch_dist;
+  logic [NUM_CH-1:0][SCNT_W-1:0] ch_set_len;
+  logic [NUM_CH-1:0]             ch_set_over;
+  logic [NUM_CH-1:0]             ch_dist_short;
+  logic [NUM_CH-1:0]             ch_set_short;
+  logic [NUM_CH-1:0]             ch_set_within;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      ch_dist[c]       = i_wr_cnt[c] - i_job.first_cnt;
+      ch_set_len[c]    = zstart_r[c][SET_W'(i_job.zset.restarts+1'b1)] - i_job.first_cnt;
+      ch_set_over[c]   = (zcnt_r[c] != i_job.zset.restarts);
+      ch_dist_short[c] = (ch_dist[c] < SCNT_W'(i_job.samples));
+      ch_set_short[c]  = ch_set_over[c] && (ch_set_len[c] < SCNT_W'(i_job.samples));
+      ch_set_within[c] = ch_set_over[c] && (ch_set_len[c] <= ch_dist[c]);
+    end
+  end
+
+  assign job_dist = ch_dist[i_job.ch];
+  assign job_set_len = ch_set_len[i_job.ch];
+  assign job_dist_short = ch_dist_short[i_job.ch];
+  assign job_set_short = ch_set_short[i_job.ch];
+  assign job_set_within = ch_set_within[i_job.ch];
 
   // Refuse a job that starts after a drop and reaches back before it
   assign job_drop_dist = i_wr_cnt[i_job.ch] - drop_cnt_r[i_job.ch];
@@ -258,7 +288,6 @@ module hth_fstore_cap
   assign job_sets_on = zcnt_r[i_job.ch] - i_job.zset.restarts;
   assign job_set_over = (job_sets_on != '0);
   assign job_set_lost = (job_sets_on >= ZRCNT_W'(SETS));
-  assign job_set_len = zstart_r[i_job.ch][SET_W'(i_job.zset.restarts+1'b1)] - i_job.first_cnt;
 
   assign job_keep = !i_job.never_stored && !job_joins && !job_set_lost
       && (job_dist <= SCNT_W'(part_size[i_job.ch]));
@@ -288,15 +317,14 @@ module hth_fstore_cap
       stage_len_r   <= i_job.samples;
       stage_trunc_r <= 1'b0;
       stage_zcut_r  <= (i_job.cut_off != '0);
-      if (job_set_over && (job_set_len < SCNT_W'(i_job.samples))) begin
+      if (job_set_short) begin
         stage_len_r  <= LEN_W'(job_set_len);
         stage_zcut_r <= 1'b1;
-      end else if (zend[i_job.ch] && (job_dist < SCNT_W'(i_job.samples))) begin
+      end else if (zend[i_job.ch] && job_dist_short) begin
         stage_len_r  <= LEN_W'(job_dist);
         stage_zcut_r <= 1'b1;
       end
-      if (cut[i_job.ch] && (job_dist < SCNT_W'(i_job.samples))
-          && !(job_set_over && (job_set_len <= job_dist))) begin
+      if (cut[i_job.ch] && job_dist_short && !job_set_within) begin
         stage_len_r   <= LEN_W'(job_dist);
         stage_trunc_r <= 1'b1;
       end
@@ -861,6 +889,12 @@ module hth_fstore_cap
       o_cap
   ))
   else $error("hth_fstore_cap: beat of channel %0d changed before it was taken", $past(o_cap.ch));
+  a_job_compares :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_job_valid |-> (job_set_over == ch_set_over[i_job.ch])
+      && (job_set_short == (job_set_over && (job_set_len < SCNT_W'(i_job.samples))))
+      && (job_dist_short == (job_dist < SCNT_W'(i_job.samples))))
+  else $error("hth_fstore_cap: channel compares of the job disagree with its own");
   a_head_mirror :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_used_r[out_rd_r] |-> out_head_r == out_q_r[out_rd_r])
