@@ -54,22 +54,26 @@ export PLACE_DENSITY ?= 0.60
 # Clock tree
 # The tree's latency moves by up to 0.6 ns with its cells and leaf clusters,
 # and differently from unit to unit, so each setting below was taken from
-# trees built on the unit's own placement. The frame store and the
-# detectors are built from the two largest buffers with leaf clusters of at
-# most 24 sinks within 80 um, which clocked the frame store's registers at
-# 2.0 ns where the default tree took 2.5 ns. On the frame store's placement
-# of 314e178, with the write registers beside the banks, this setting took
-# 2.81 to 2.86 ns and the default tree 2.19 to 2.32 ns, but the frame store
-# has not been laid out with another tree since. On the detectors' placement
-# of f0f8ee4 it took 2.39 to 2.44 ns, against 2.45 to 2.52 ns with the
-# default tree. The DMA keeps the default cells
+# trees built on the unit's own placement. The detectors are built from the
+# two largest buffers with leaf clusters of at most 24 sinks within 80 um. On
+# the detectors' placement of f0f8ee4 this took 2.39 to 2.44 ns, against 2.45
+# to 2.52 ns with the default tree. The DMA keeps the default cells
 # in clusters of at most 32 sinks within 120 um. On the placement of 37ba1f8
 # these clocked its registers at 2.31 to 2.37 ns, where clusters of at most
 # 12 within 40 um took 2.49 to 2.57 ns and the default tree 2.41 to 2.46 ns.
 # The other units keep the flow's default tree.
-ifneq ($(filter $(DESIGN_NAME),hth_fstore hth_detect),)
+ifeq ($(DESIGN_NAME),hth_detect)
   export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -root_buf sg13g2_buf_16 \
     -buf_list {sg13g2_buf_16 sg13g2_buf_8} -sink_clustering_size 24 -sink_clustering_max_diameter 80
+endif
+# The frame store's port budgets count its tree's latency, and the detectors'
+# setting moved most with its placement: before routing it took 2.81 to 2.86 ns
+# on the placement of 314e178 and 2.39 to 2.45 ns on that of 1d5d952. The
+# default tree with twice the library's slew aim took 2.15 to 2.23 ns and 2.02
+# to 2.15 ns there, the lowest of the trees tried, where the default tree took
+# 2.19 to 2.32 ns and 2.22 to 2.29 ns.
+ifeq ($(DESIGN_NAME),hth_fstore)
+  export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -load_ratio 1.2
 endif
 ifeq ($(DESIGN_NAME),hth_dma)
   export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -sink_clustering_size 32 \
