@@ -23,6 +23,8 @@ class tb_apb;
     lock = new(1);
   endfunction
 
+  // Idle the port and its clocking outputs alike. Verilator drives a clocking output only
+  // when its value changes, so one left at a different power-up value would drop the next drive.
   function void idle();
     vif.psel = 0;
     vif.penable = 0;
@@ -31,6 +33,13 @@ class tb_apb;
     vif.pwdata = '0;
     vif.pstrb = '0;
     vif.pprot = '0;
+    vif.cb.psel <= 0;
+    vif.cb.penable <= 0;
+    vif.cb.pwrite <= 0;
+    vif.cb.paddr <= '0;
+    vif.cb.pwdata <= '0;
+    vif.cb.pstrb <= '0;
+    vif.cb.pprot <= '0;
   endfunction
 
   // Run one transfer, returning done = 0 when a reset abandoned it

@@ -87,12 +87,19 @@ class tb_axi_mem;
     for (int ch = 0; ch < 8; ch++) errors_sent[ch] = 0;
   endfunction
 
+  // Idle the port and its clocking outputs alike, because Verilator drives a clocking
+  // output only when its value changes
   function void idle();
     vif.awready = 0;
     vif.wready = 0;
     vif.bvalid = 0;
     vif.bid = '0;
     vif.bresp = '0;
+    vif.cb.awready <= 0;
+    vif.cb.wready <= 0;
+    vif.cb.bvalid <= 0;
+    vif.cb.bid <= '0;
+    vif.cb.bresp <= '0;
   endfunction
 
   function void add_region(bit [31:0] base, longint unsigned size, int ch, string name);

@@ -100,11 +100,17 @@ class tb_digitizer;
     alt[ch] = null;
   endfunction
 
+  // Idle the port and its clocking outputs alike, because Verilator drives a clocking
+  // output only when its value changes
   function void idle();
     vif.tvalid = 0;
     vif.tdata  = '0;
     vif.tdest  = '0;
     vif.tuser  = '0;
+    vif.cb.tvalid <= 0;
+    vif.cb.tdata <= '0;
+    vif.cb.tdest <= '0;
+    vif.cb.tuser <= '0;
   endfunction
 
   // Start a channel, optionally stopping after count samples
