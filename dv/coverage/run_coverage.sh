@@ -18,6 +18,20 @@ need() {
   done
 }
 
+# Run a bench's make with jobs of its own when COV_BUILD_JOBS is set, else with the
+# slots of the calling make, else with one job a core
+compile() {
+  local dir=$1 top=$2
+  shift 2
+  if [ -n "${COV_BUILD_JOBS:-}" ]; then
+    MAKEFLAGS= make -C "$dir" -j "$COV_BUILD_JOBS" -f "V$top.mk" "$@"
+  elif [[ "${MAKEFLAGS:-}" == *jobserver* ]]; then
+    make -C "$dir" -f "V$top.mk" "$@"
+  else
+    make -C "$dir" -j "$(nproc)" -f "V$top.mk" "$@"
+  fi >> "$dir/build.log" 2>&1
+}
+
 # Verilate a bench with coverage, assertions and random initial values, then
 # compile it with the jobs of the calling make
 build() {
@@ -29,26 +43,28 @@ build() {
   start=$(date +%s)
   echo "coverage: building $bench ($top)"
 
-  # Join the generated files into at most 16 compiles, because one compile a file
-  # would load the precompiled header of tb_top (over 100 MB) 400 times
   # shellcheck disable=SC2086
   verilator --cc --exe --main --timing --assert --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-    --coverage-line --coverage-user --output-groups 16 --top-module "$top" -Mdir "$dir" \
+    --coverage-line --coverage-user --top-module "$top" -Mdir "$dir" \
     dv/coverage/coverage.vlt $files $csrc -CFLAGS "-I$PWD/dv/model" > "$dir/build.log" 2>&1
   status=$?
 
-  # Compile with jobs of its own when COV_BUILD_JOBS is set, else with the slots of
-  # the calling make, else with one job a core. The code that runs once
-  # (construction and initial values) is compiled without optimization.
+  # Join the generated files into about 16 compiles, because one compile a file
+  # would load the precompiled header of tb_top (over 100 MB) 400 times. Files that
+  # hold only testbench processes go with the code that runs once (construction
+  # and initial values), which is compiled without optimization: the processes of
+  # tb_regs_adm, with every task inlined, took six times longer at -O1.
+  local classes=()
+  if [ $status -eq 0 ]; then
+    mapfile -t classes < <(python3 dv/coverage/group_classes.py "$dir" "V$top" 2>> "$dir/build.log")
+    grep -q '^VM_CLASSES_FAST=' <<< "${classes[0]:-}" || status=1
+    printf '%s\n' "${classes[@]}" | grep '^#' >> "$dir/build.log"
+    classes=("${classes[@]:0:2}")
+  fi
+
   if [ $status -eq 0 ]; then
     local opt=(OPT_FAST="${COV_OPT_FAST:--O1}" OPT_GLOBAL="${COV_OPT_GLOBAL:--O1}" OPT_SLOW=-O0)
-    if [ -n "${COV_BUILD_JOBS:-}" ]; then
-      MAKEFLAGS= make -C "$dir" -j "$COV_BUILD_JOBS" -f "V$top.mk" "${opt[@]}" >> "$dir/build.log" 2>&1
-    elif [[ "${MAKEFLAGS:-}" == *jobserver* ]]; then
-      make -C "$dir" -f "V$top.mk" "${opt[@]}" >> "$dir/build.log" 2>&1
-    else
-      make -C "$dir" -j "$(nproc)" -f "V$top.mk" "${opt[@]}" >> "$dir/build.log" 2>&1
-    fi
+    compile "$dir" "$top" "${opt[@]}" "${classes[@]}"
     status=$?
   fi
   if [ $status -eq 0 ] && [ -x "$dir/V$top" ]; then
