@@ -32,6 +32,37 @@ compile() {
   fi >> "$dir/build.log" 2>&1
 }
 
+# Copy Verilator's runtime objects into a bench. The first bench that gets here
+# compiles them for all, keyed by the switches and flags that they depend on, and
+# the copies are touched because make rebuilds them when older than the bench's
+# makefile.
+runtime() {
+  local dir top=$2 key shared objects
+  dir=$(cd "$1" && pwd)
+  shift 2
+  objects=$(awk '/^VM_GLOBAL_(FAST|SLOW) \+=/ { on = 1; next } on && !NF { on = 0 }
+    on && $1 != "\\" { print $1 ".o" }' "$dir/V${top}_classes.mk")
+  [ -n "$objects" ] || { echo "coverage: no runtime objects in $dir/V${top}_classes.mk" >> "$dir/build.log"; return 1; }
+  key=$({
+    verilator --version
+    grep -E '^VM_[A-Z0-9_]+ = ' "$dir/V${top}_classes.mk"
+    sed -n '/^VM_USER_CFLAGS/,/^$/p' "$dir/V$top.mk"
+    echo "$@"
+  } | md5sum | cut -c1-12)
+  shared=$(cd "$out/build" && pwd)/runtime_$key
+  (
+    flock 9
+    if [ ! -f "$shared/done" ]; then
+      # shellcheck disable=SC2086
+      compile "$dir" "$top" "$@" $objects || exit 1
+      mkdir -p "$shared"
+      (cd "$dir" && cp $objects "$shared/") && touch "$shared/done"
+    fi
+  ) 9> "$out/build/runtime.lock" || return 1
+  # shellcheck disable=SC2086
+  (cd "$shared" && cp $objects "$dir/" && cd "$dir" && touch $objects)
+}
+
 # Verilate a bench with coverage, assertions and random initial values, then
 # compile it with the jobs of the calling make
 build() {
@@ -62,8 +93,13 @@ build() {
     classes=("${classes[@]:0:2}")
   fi
 
+  # Compile the runtime once for every bench, then the bench
+  local opt=(OPT_FAST="${COV_OPT_FAST:--O1}" OPT_GLOBAL="${COV_OPT_GLOBAL:--O1}" OPT_SLOW=-O0)
   if [ $status -eq 0 ]; then
-    local opt=(OPT_FAST="${COV_OPT_FAST:--O1}" OPT_GLOBAL="${COV_OPT_GLOBAL:--O1}" OPT_SLOW=-O0)
+    runtime "$dir" "$top" "${opt[@]}"
+    status=$?
+  fi
+  if [ $status -eq 0 ]; then
     compile "$dir" "$top" "${opt[@]}" "${classes[@]}"
     status=$?
   fi
