@@ -251,9 +251,15 @@ class test_zoom_mix extends tb_zoom_base;
     env.wait_cycles(ZOOM_SETTLE_CYCLES);
     for (int ch = 0; ch < 8; ch++) wait_all_records(ch);
     for (int ch = 0; ch < 8; ch++) begin
+      string what = $sformatf("k=%0d", ks[ch]);
       tb_log::check(env.sb.matched[ch] >= 2, $sformatf(
                     "zoom_mix: ch%0d gave %0d records", ch, env.sb.matched[ch]));
-      check_channel(ch, ks[ch] < 0 ? "pass-through" : $sformatf("k=%0d", ks[ch]));
+
+      // Name the set before the call. With the conditional operator inside the task call,
+      // GCC 12 compiled Verilator's coroutine for this body so that it freed the string from
+      // a wrong address, and the run ended in a heap corruption.
+      if (ks[ch] < 0) what = "pass-through";
+      check_channel(ch, what);
     end
     for (int ch = 0; ch < 8; ch++) env.disable_channel(ch);
   endtask
