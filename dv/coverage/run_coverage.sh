@@ -112,9 +112,9 @@ build() {
   return 1
 }
 
-# Run one test on its bench, from random initial values drawn from its seed but for the
-# block's bench, and write its verdict. With TEST_OUT set, also write NAME.result and
-# NAME.log there for the test report.
+# Run one test on its bench, from random initial values drawn from its seed, and write
+# its verdict. With TEST_OUT set, also write NAME.result and NAME.log there for the test
+# report.
 run() {
   local name=$1 bench=$2 top=$3 seed=$4 plusargs=$5
   local log=$out/run/$name.log start rc verdict
@@ -122,12 +122,8 @@ run() {
   rm -f "$out/run/$name.verdict" "$out/dat/$name.dat"
   echo "test $name: running on $bench"
   start=$(date +%s)
-  # The block's bench starts from zero, because from random values its first APB
-  # access times out in most tests, a fault not yet found (see the known issues)
-  local init=2
-  [ "$top" = tb_top ] && init=0
   # shellcheck disable=SC2086
-  timeout "$run_limit" "$out/build/$bench/V$top" +verilator+seed+"$seed" +verilator+rand+reset+$init \
+  timeout "$run_limit" "$out/build/$bench/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     $plusargs +verilator+coverage+file+"$out/dat/$name.dat" > "$log" 2>&1
   rc=$?
   verdict=PASS
