@@ -220,10 +220,16 @@ module hth_fstore_cap
   logic [   CH_W-1:0]                   stage_ch_r;
   logic [ SCNT_W-1:0]                   stage_first_r;
   logic                                 stage_keep_r;
-  logic                                 stage_trunc_r;
-  logic                                 stage_zcut_r;
-  logic [  LEN_W-1:0]                   stage_len_r;
+  logic [  LEN_W-1:0]                   stage_samples_r;
+  logic [ SCNT_W-1:0]                   stage_span_r;
+  logic [ SCNT_W-1:0]                   stage_set_len_r;
+  logic                                 stage_set_over_r;
+  logic                                 stage_zend_r;
+  logic                                 stage_cut_r;
   logic [ SIZE_W-1:0]                   stage_dist_r;
+  logic                                 stage_trunc;
+  logic                                 stage_zcut;
+  logic [  LEN_W-1:0]                   stage_len;
   logic                                 job_take;
   logic [ SCNT_W-1:0]                   job_dist;
   logic [ SCNT_W-1:0]                   job_drop_dist;
@@ -233,9 +239,6 @@ module hth_fstore_cap
   logic                                 job_set_over;
   logic                                 job_set_lost;
   logic [ SCNT_W-1:0]                   job_set_len;
-  logic                                 job_dist_short;
-  logic                                 job_set_short;
-  logic                                 job_set_within;
 
   // Take no job in the cycle after one was taken
   // The ready does not look at the job's channel. The trigger offers no job for a channel whose
@@ -252,34 +255,7 @@ module hth_fstore_cap
 
   assign o_job_ready = job_ready_r;
   assign job_take = i_job_valid && o_job_ready;
-
-  // Measure the job against every channel, then take its own channel's results
-  // The channel chooses among finished compares, because choosing the counts first put the
-  // channel's selects and their fan-out in front of the subtractions, and that input path into
-  // the staged length missed the clock.
-  logic [NUM_CH-1:0][SCNT_W-1:0] ch_dist;
-  logic [NUM_CH-1:0][SCNT_W-1:0] ch_set_len;
-  logic [NUM_CH-1:0]             ch_set_over;
-  logic [NUM_CH-1:0]             ch_dist_short;
-  logic [NUM_CH-1:0]             ch_set_short;
-  logic [NUM_CH-1:0]             ch_set_within;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CH; c++) begin
-      ch_dist[c]       = i_wr_cnt[c] - i_job.first_cnt;
-      ch_set_len[c]    = zstart_r[c][SET_W'(i_job.zset.restarts+1'b1)] - i_job.first_cnt;
-      ch_set_over[c]   = (zcnt_r[c] != i_job.zset.restarts);
-      ch_dist_short[c] = (ch_dist[c] < SCNT_W'(i_job.samples));
-      ch_set_short[c]  = ch_set_over[c] && (ch_set_len[c] < SCNT_W'(i_job.samples));
-      ch_set_within[c] = ch_set_over[c] && (ch_set_len[c] <= ch_dist[c]);
-    end
-  end
-
-  assign job_dist = ch_dist[i_job.ch];
-  assign job_set_len = ch_set_len[i_job.ch];
-  assign job_dist_short = ch_dist_short[i_job.ch];
-  assign job_set_short = ch_set_short[i_job.ch];
-  assign job_set_within = ch_set_within[i_job.ch];
+  assign job_dist = i_wr_cnt[i_job.ch] - i_job.first_cnt;
 
   // Refuse a job that starts after a drop and reaches back before it
   assign job_drop_dist = i_wr_cnt[i_job.ch] - drop_cnt_r[i_job.ch];
@@ -288,6 +264,7 @@ module hth_fstore_cap
   assign job_sets_on = zcnt_r[i_job.ch] - i_job.zset.restarts;
   assign job_set_over = (job_sets_on != '0);
   assign job_set_lost = (job_sets_on >= ZRCNT_W'(SETS));
+  assign job_set_len = zstart_r[i_job.ch][SET_W'(i_job.zset.restarts+1'b1)] - i_job.first_cnt;
 
   assign job_keep = !i_job.never_stored && !job_joins && !job_set_lost
       && (job_dist <= SCNT_W'(part_size[i_job.ch]));
@@ -302,32 +279,46 @@ module hth_fstore_cap
 
   always_ff @(posedge i_clk) begin
     if (job_take) begin
-      stage_ch_r    <= i_job.ch;
-      stage_first_r <= i_job.first_cnt;
-      stage_hdr_r.seq   <= i_job.seq;
-      stage_hdr_r.ts    <= i_job.ts;
-      stage_hdr_r.log2n <= i_job.log2n;
-      stage_hdr_r.hop   <= i_job.hop;
-      stage_hdr_r.pre   <= i_job.pre;
-      stage_hdr_r.post  <= i_job.post;
-      stage_hdr_r.zset  <= i_job.zset;
+      stage_ch_r          <= i_job.ch;
+      stage_first_r       <= i_job.first_cnt;
+      stage_hdr_r.seq     <= i_job.seq;
+      stage_hdr_r.ts      <= i_job.ts;
+      stage_hdr_r.log2n   <= i_job.log2n;
+      stage_hdr_r.hop     <= i_job.hop;
+      stage_hdr_r.pre     <= i_job.pre;
+      stage_hdr_r.post    <= i_job.post;
+      stage_hdr_r.zset    <= i_job.zset;
       stage_hdr_r.cut_off <= i_job.cut_off;
-      stage_keep_r  <= job_keep;
-      stage_dist_r  <= SIZE_W'(job_dist);
-      stage_len_r   <= i_job.samples;
-      stage_trunc_r <= 1'b0;
-      stage_zcut_r  <= (i_job.cut_off != '0);
-      if (job_set_short) begin
-        stage_len_r  <= LEN_W'(job_set_len);
-        stage_zcut_r <= 1'b1;
-      end else if (zend[i_job.ch] && job_dist_short) begin
-        stage_len_r  <= LEN_W'(job_dist);
-        stage_zcut_r <= 1'b1;
-      end
-      if (cut[i_job.ch] && job_dist_short && !job_set_within) begin
-        stage_len_r   <= LEN_W'(job_dist);
-        stage_trunc_r <= 1'b1;
-      end
+      stage_keep_r        <= job_keep;
+      stage_dist_r        <= SIZE_W'(job_dist);
+      stage_samples_r     <= i_job.samples;
+      stage_span_r        <= job_dist;
+      stage_set_len_r     <= job_set_len;
+      stage_set_over_r    <= job_set_over;
+      stage_zend_r        <= zend[i_job.ch];
+      stage_cut_r         <= cut[i_job.ch];
+    end
+  end
+
+  // Cut the staged length at the end of its zoom set, at a set that ended, or at a drop
+  // The compares work on the job's counts as they were when it was taken, and are made in the
+  // stage and not before it, because on the job's input path they missed the clock.
+  always_comb begin
+    logic dist_short;
+    dist_short  = (stage_span_r < SCNT_W'(stage_samples_r));
+    stage_len   = stage_samples_r;
+    stage_trunc = 1'b0;
+    stage_zcut  = (stage_hdr_r.cut_off != '0);
+    if (stage_set_over_r && (stage_set_len_r < SCNT_W'(stage_samples_r))) begin
+      stage_len  = LEN_W'(stage_set_len_r);
+      stage_zcut = 1'b1;
+    end else if (stage_zend_r && dist_short) begin
+      stage_len  = LEN_W'(stage_span_r);
+      stage_zcut = 1'b1;
+    end
+    if (stage_cut_r && dist_short && !(stage_set_over_r && (stage_set_len_r <= stage_span_r))) begin
+      stage_len   = LEN_W'(stage_span_r);
+      stage_trunc = 1'b1;
     end
   end
 
@@ -346,8 +337,8 @@ module hth_fstore_cap
       stage_off = stage_off + part_size[stage_ch];
     end
     stage_rel   = i_wr_cnt[stage_ch] - stage_first_r;
-    stage_cut   = cut[stage_ch] && (stage_rel < SCNT_W'(stage_len_r));
-    stage_zend  = zend[stage_ch] && (stage_rel < SCNT_W'(stage_len_r));
+    stage_cut   = cut[stage_ch] && (stage_rel < SCNT_W'(stage_len));
+    stage_zend  = zend[stage_ch] && (stage_rel < SCNT_W'(stage_len));
     stage_start = stage_valid_r && stage_keep_r;
   end
 
@@ -792,9 +783,9 @@ module hth_fstore_cap
       end
       if (stage_start && (stage_ch == CH_W'(c))) begin
         first_r[c] <= stage_first_r;
-        len_r[c]   <= (stage_cut || stage_zend) ? LEN_W'(stage_rel) : stage_len_r;
-        trunc_r[c] <= stage_trunc_r || stage_cut;
-        zcut_r[c]  <= stage_zcut_r || stage_zend;
+        len_r[c]   <= (stage_cut || stage_zend) ? LEN_W'(stage_rel) : stage_len;
+        trunc_r[c] <= stage_trunc || stage_cut;
+        zcut_r[c]  <= stage_zcut || stage_zend;
         step_r[c]  <= '0;
         roff_r[c]  <= FS_WADDR_W'(stage_off >> 2);
         hold_r[c]  <= stage_first_r;
@@ -889,12 +880,6 @@ module hth_fstore_cap
       o_cap
   ))
   else $error("hth_fstore_cap: beat of channel %0d changed before it was taken", $past(o_cap.ch));
-  a_job_compares :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_job_valid |-> (job_set_over == ch_set_over[i_job.ch])
-      && (job_set_short == (job_set_over && (job_set_len < SCNT_W'(i_job.samples))))
-      && (job_dist_short == (job_dist < SCNT_W'(i_job.samples))))
-  else $error("hth_fstore_cap: channel compares of the job disagree with its own");
   a_head_mirror :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_used_r[out_rd_r] |-> out_head_r == out_q_r[out_rd_r])
