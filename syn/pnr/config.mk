@@ -66,14 +66,15 @@ ifeq ($(DESIGN_NAME),hth_detect)
   export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -root_buf sg13g2_buf_16 \
     -buf_list {sg13g2_buf_16 sg13g2_buf_8} -sink_clustering_size 24 -sink_clustering_max_diameter 80
 endif
-# The frame store's port budgets count its tree's latency, and the detectors'
-# setting moved most with its placement: before routing it took 2.81 to 2.86 ns
-# on the placement of 314e178 and 2.39 to 2.45 ns on that of 1d5d952. The
-# default tree with twice the library's slew aim took 2.15 to 2.23 ns and 2.02
-# to 2.15 ns there, the lowest of the trees tried, where the default tree took
-# 2.19 to 2.32 ns and 2.22 to 2.29 ns.
+# The frame store's port budgets count its tree's latency, so it takes the
+# tree whose latency moved least with its placement. Before routing, the
+# default tree took 2.19 to 2.32 ns, 2.22 to 2.29 ns and 2.18 to 2.29 ns on
+# the placements of 314e178, 1d5d952 and 7950ba4, where the detectors' setting
+# took 2.81 to 2.86 ns, 2.39 to 2.45 ns and 2.29 to 2.35 ns, and the default
+# tree with twice the library's slew aim 2.15 to 2.23 ns, 2.02 to 2.15 ns and
+# 2.25 to 2.41 ns.
 ifeq ($(DESIGN_NAME),hth_fstore)
-  export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -load_ratio 1.2
+  export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets
 endif
 ifeq ($(DESIGN_NAME),hth_dma)
   export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -sink_clustering_size 32 \
