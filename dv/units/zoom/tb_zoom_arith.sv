@@ -271,8 +271,14 @@ module tb_zoom_arith;
     mix_sample <= '{i: SAMPLE_W'(i), q: SAMPLE_W'(q)};
     mix_tag <= tag;
     @(posedge clk);
-    mix_valid <= 1'b0;
-    if ($urandom_range(4) == 0) @(posedge clk);
+    // Drop valid only for a gap, and leave it high from one input to the next.
+    // With --timing, the Verilator bench keeps the first of two nonblocking
+    // writes to one variable in a time step from a resumed process, so a drop
+    // followed by the next input's raise held valid low on back-to-back inputs.
+    if ($urandom_range(4) == 0) begin
+      mix_valid <= 1'b0;
+      @(posedge clk);
+    end
   endtask
 
   // Largest input magnitude per filter that keeps every output within its bound
@@ -344,8 +350,10 @@ module tb_zoom_arith;
     early_use_hm <= use_hm;
     early_tag <= tag;
     @(posedge clk);
-    early_valid <= 1'b0;
-    if ($urandom_range(4) == 0) @(posedge clk);
+    if ($urandom_range(4) == 0) begin
+      early_valid <= 1'b0;
+      @(posedge clk);
+    end
   endtask
 
   task automatic final_put(input int pattern);
@@ -384,8 +392,10 @@ module tb_zoom_arith;
     gain_line  <= '{re: ZOOM_LINE_W'(re), im: ZOOM_LINE_W'(im)};
     gain_tag   <= tag;
     @(posedge clk);
-    gain_valid <= 1'b0;
-    if ($urandom_range(4) == 0) @(posedge clk);
+    if ($urandom_range(4) == 0) begin
+      gain_valid <= 1'b0;
+      @(posedge clk);
+    end
   endtask
 
   // Tables of the package against the specification's formulas and the generator's header
@@ -481,6 +491,7 @@ module tb_zoom_arith;
         found++;
       end
     end
+    mix_valid <= 1'b0;
     idle(ZOOM_MIX_LAT + 2);
     $display("tb_zoom_arith: mixer done, %0d outputs checked, %0d oscillator values, %0d ties",
              mix_checked, osc_checked, ties_mix);
@@ -489,6 +500,7 @@ module tb_zoom_arith;
   task automatic run_early();
     for (int n = 0; n < 20000; n++) early_put($urandom_range(1), 0);
     for (int n = 0; n < 400; n++) early_put($urandom_range(1), 1 + $urandom_range(2));
+    early_valid <= 1'b0;
     idle(ZOOM_EARLY_LAT + 2);
     $display("tb_zoom_arith: early stages done, %0d outputs checked, %0d ties", early_checked,
              ties_early);
@@ -523,6 +535,7 @@ module tb_zoom_arith;
     end
     gain_put(ZOOM_LINE_MAX, -ZOOM_LINE_MAX, 7);
     gain_put(-ZOOM_LINE_MAX, ZOOM_LINE_MAX, 0);
+    gain_valid <= 1'b0;
     idle(ZOOM_GAIN_LAT + 2);
     $display("tb_zoom_arith: gain done, %0d outputs checked, %0d ties, %0d saturated",
              gain_checked, ties_gain, sats);
