@@ -57,13 +57,18 @@ ci:
 	  echo "ci: jobs ended after $$(( $$(date +%s) - start )) s, exit $$rc"; echo $$rc > $(BUILD)/ci/jobs.status
 	@$(MAKE) --no-print-directory ci-report
 
-# Make starts the jobs in this order: each bench, which then runs its own tests, the
-# long proofs, the mutant runner, which takes at most CI_MUTANT_JOBS slots so that
-# it leaves slots for the runs, and the rest
-CI_LONG_PROOFS := sched_bound_induct sched_bound_two sched_bound_one zoom_k1 zoom_k2 seq_n64 persist_update dma_burst
+# Make starts the jobs in this order: the block's bench, which then runs its own
+# tests, the long proofs, the longest first, the mutant runner, which takes at most
+# CI_MUTANT_JOBS slots so that it leaves slots for the runs, the other benches and
+# the rest. Each bench job holds its slot until its last run ends, so a job listed
+# after all the benches started only when most of them had ended, and the long
+# proofs then ran last.
+CI_LONG_PROOFS := zoom_k1 zoom_k2 sched_bound_one sched_bound_two sched_bound_induct agen_n256 \
+  seq_n64 persist_update queue_order dma_burst
 CI_MUTANT_JOBS ?= 3
-ci-jobs: $(COV_BENCH_JOBS) $(addprefix formal-,$(filter $(FORMAL_PROOFS),$(CI_LONG_PROOFS))) \
-  ci-mutants $(addprefix formal-,$(FORMAL_PROOFS)) ci-lint ci-elab
+ci-jobs: $(firstword $(COV_BENCH_JOBS)) $(addprefix formal-,$(filter $(FORMAL_PROOFS),$(CI_LONG_PROOFS))) \
+  ci-mutants $(wordlist 2,$(words $(COV_BENCH_JOBS)),$(COV_BENCH_JOBS)) $(addprefix formal-,$(FORMAL_PROOFS)) \
+  ci-lint ci-elab
 
 # Stages of one job: their output goes to a log and their exit status to a file
 ci-lint ci-elab:
