@@ -39,6 +39,14 @@ ifeq ($(DESIGN_NAME),hth_fstore)
   export CORE_ASPECT_RATIO ?= 0.79
   export MACRO_PLACEMENT_TCL = $(PNR_DIR)/fstore_macros.tcl
 endif
+# The scheduler's queue macros are placed in rows along the top and bottom
+# edges (sched_macros.tcl). Left to the macro placer on f718f1d, they stood
+# among the round robin's logic, whose wires then detoured by up to 1,300 um
+# around them. The ports go to the left and right edges, clear of the rows.
+ifeq ($(DESIGN_NAME),hth_sched)
+  export MACRO_PLACEMENT_TCL = $(PNR_DIR)/sched_macros.tcl
+  export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
+endif
 export CORE_UTILIZATION ?= 55
 export CORE_ASPECT_RATIO ?= 1
 export MACRO_PLACE_HALO = 20 20
