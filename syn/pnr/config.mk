@@ -80,7 +80,9 @@ endif
 # the placements of 314e178, 1d5d952 and 7950ba4, where the detectors' setting
 # took 2.81 to 2.86 ns, 2.39 to 2.45 ns and 2.29 to 2.35 ns, and the default
 # tree with twice the library's slew aim 2.15 to 2.23 ns, 2.02 to 2.15 ns and
-# 2.25 to 2.41 ns.
+# 2.25 to 2.41 ns. Routed, the default tree reached the registers at up to
+# 2.86 ns on 8a95122 and the detectors' setting at up to 2.36 ns on 1d5d952,
+# so these estimates do not rank the trees of the routed layout.
 ifeq ($(DESIGN_NAME),hth_fstore)
   export CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets
 endif
