@@ -1493,17 +1493,22 @@ of the ``frm_*_sva`` tests). Every task of a ``.sby`` file in ``dv/formal``
 is a proof of the formal stage, with the default limit until the list of
 ``dv/formal/run_formal.sh`` gives it one of its own.
 
-The jobs start in this order: the benches, in the order of their first test
-in the run order (``LONG_TESTS`` in the Makefile, then the test lists), the
-six longest proofs, the mutant runner, and the other proofs, lint and
-elaboration. Make starts the jobs of its list in order, but it leaves a job
-whose prerequisites are still running until it has started every job of the
-list, so no job of the list depends on another, and each bench's runs are
-made by the bench's own job after its build. The block's bench ``tb_top`` is
-first and compiles with compile jobs of its own beside the shared slots
-(``COV_OWN_JOBS``, half the cores and at most four), because most runs wait
-for it. A test whose run takes more than about two minutes belongs in
-``LONG_TESTS``.
+The jobs start in this order: the block's bench ``tb_top``, the long proofs
+of ``CI_LONG_PROOFS`` in the Makefile, the longest first, the mutant runner,
+the other benches in the order of their first test in the run order
+(``LONG_TESTS`` in the Makefile, then the test lists), and the other proofs,
+lint and elaboration. Make starts the jobs of its list in order, but it
+leaves a job whose prerequisites are still running until it has started
+every job of the list, so no job of the list depends on another, and each
+bench's runs are made by the bench's own job after its build. A bench job
+holds its slot until the last run of its bench has ended. With every bench
+listed ahead of the proofs, no proof and no mutant row had started 70
+minutes into a run of ``.ci/run`` on f718f1d, which is why the long proofs
+now follow the block's bench. ``tb_top`` compiles with compile jobs of its
+own beside the shared slots (``COV_OWN_JOBS``, half the cores and at most
+four), because most runs wait for it. A test whose run takes more than about
+two minutes belongs in ``LONG_TESTS``, and a proof that takes more than a few
+minutes belongs in ``CI_LONG_PROOFS``.
 
 Verilator runs
 ~~~~~~~~~~~~~~
@@ -1528,8 +1533,22 @@ block from random state in ``make test`` only. The generated C++ is compiled
 at ``-O1`` and its construction code at ``-O0``. Built by hand with the
 commands of ``dv/coverage/run_coverage.sh`` on commit c0d3009, ``tb_top`` took
 332 s of processor time to compile at ``-O1`` and 580 s at ``-O2``, and the
-``-O2`` build ran ``top_commit`` in 10.3 s against 8.0 s and 9.0 s, so
+``-O2`` build ran ``top_commit`` in 10.3 s against 8.0 s and 9.0 s. On
+f718f1d, run side by side (``make cov-run-top_resv_drr_shares``), the
+``-O2`` build took 93 s of processor time and the ``-O1`` build 85 s, so
 ``-O2`` was not taken. No trace is written.
+
+Verilator inlines every task of a testbench into the initial block that
+calls it, so the test sequence of a unit bench can grow to hundreds of
+megabytes of C++ (191 MB of coroutines in ``tb_regs_adm``), which the compiler
+takes about six times longer to compile at ``-O1`` than at ``-O0``.
+``dv/coverage/group_classes.py`` therefore moves every generated file that
+holds only the processes of initial blocks to the ``-O0`` list, and joins the
+files into about 16 compiles, because one compile a file would load the
+precompiled header of ``tb_top`` (over 100 MB) 400 times. ``tb_top`` keeps
+its testbench in classes, so none of its files move. Verilator's runtime
+library is compiled once, by the first bench to get there, and copied into
+every other bench.
 
 A profile of a whole run of ``top_commit`` and of 45 s of ``top_resv_mix3``
 (``perf record`` on the Verilator build) put about 80 % of the processor time
@@ -1607,12 +1626,71 @@ processor time of a stopped solver is lost, so neither is in the sums. Every
 finished test passed, ``sched_stall`` among them, which the known failures
 list for the simulator.
 
-The whole of ``make ci`` was not run, so the wall time and the summed job
-time of a run on a quiet machine are not known yet, and the aim of 9,000 s is
-not shown to be met. Of the earlier 25,000 s, the 4,032 s of the second run of
-every test in the simulator are gone, the mutant stage stops 92 of its 107
-rows at their first error (M34 and M42 had run to the 256 MiB log cap
-before), and the proofs of the generators and the queue take a quarter to a
-half of their earlier processor time. The runs of the top-level tests in
-Verilator, 11,679 s of jobs in the earlier run, are unchanged, and they
-decide whether the aim is met.
+A run of ``.ci/run`` on a clean clone of f718f1d, with 8 jobs and other
+work keeping the load average at 20 to 34, was stopped after about 90
+minutes, before any proof had ended and before its mutant stage had
+started. By then 19 of the 20
+builds had taken 1,980 s of processor time (``tb_top`` 472 s) and 75 runs
+5,058 s, of which 13 top-level runs took 4,194 s. With the earlier run on
+3c6698b, the 15 longest top-level runs are timed at 5,359 s and 63 unit and
+model runs at 1,091 s, so the runs on ``tb_top`` are the largest part of the
+whole. Verilator took 1.6 to 2.3 times the processor time of the simulator on the
+same test (``top_resv_drr_shares`` 68 s against 43 s and ``top_resv_mix0``
+143 s against 63 s, on b662617 at a load average of about 6).
+
+The changes below were each timed on the jobs that they affect, with at most
+four jobs of the timing at once on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Jobs timed, command and commit
+     - Processor time before (s)
+     - Processor time after (s)
+   * - Testbench processes compiled at ``-O0``
+     - Build of ``tb_regs_adm`` (``run_coverage.sh build``, 4 jobs) on
+       79ef9db, against the CI run of 3c6698b
+     - 1,872
+     - 692
+   * - The same, with the runtime library compiled once
+     - Builds of ``tb_regs`` and ``tb_regs_hist`` (``make cov-build-NAME``,
+       ``-j3``) on b662617 at a load average of about 6, against the run on
+       f718f1d at 20 to 34
+     - 155 and 177
+     - 85 and 73
+   * - Runs on the new builds
+     - ``make cov-run-NAME`` for the four runs of ``tb_regs_adm`` on 79ef9db,
+       the nine of ``tb_dma`` on b662617, and ``regs_rules``, ``regs_hist``,
+       ``fs_wheel``, ``top_registers``, ``top_resv_drr_shares``,
+       ``top_resv_mix0``, the three of ``tb_model`` and ``zoom_arith``
+     - ``regs_adm`` 143, ``dma_port_chain`` 19
+     - ``regs_adm`` 143, ``dma_port_chain`` 21, every run passed
+   * - Long proofs and the mutant runner started with ``tb_top``
+     - The run on f718f1d, with the benches listed first
+     - No proof and no mutant row started in 70 minutes
+     - Started with the first jobs (273ea7b)
+
+Other ways were tried and not taken. ``-O2`` did not shorten the runs (see
+above). The simulator's option for a cache of compiled work left no cache on
+a run of ``top_registers``, and the simulator's parse and elaboration take
+about 1.5 s of the 15 s of processor time of that run, so a mutant row
+already builds little beyond the test that it runs. For ``zoom_k2`` (depth 50),
+``abc bmc3`` took 734 s of processor time on e18db7a at a load average of
+about 22. The same proof with ``scorr`` and ``dc2`` ahead of ``bmc3`` had
+used 725 s of ABC's processor time at depth 45, ``smtbmc bitwuzla`` had
+reached step 17 after 8 minutes and ``btor btormc`` bound 14 after 9 minutes,
+so those three were stopped and ``bmc3`` kept. Most of the processor time of
+the mutant stage is in its equivalence proofs, where one partition of M45
+took 17 s with yices, 20 s with bitwuzla or boolector and 24 s with ABC's
+``pdr``, most of it in Yosys's preparation, so the engine was kept.
+
+``tb_top`` moves no file, so its build and runs are unchanged. The whole of
+``make ci`` was not run again, so the wall time and the summed job time of
+this release are not known yet. From the builds timed, all builds together
+now take about 2,300 s of processor time instead of about 3,900 s, but the 15 longest top-level runs,
+the 63 unit and model runs, the builds, ``zoom_k2`` and the 1,679 s of the
+last timed mutant stage already come to about 11,000 s of processor time,
+before 96 top-level runs and 36 proofs are added. The aim of 9,000 s summed
+is therefore not met, and the margin of a machine with 2 cores to the 120
+minutes that CI allows is not shown.
