@@ -44,13 +44,11 @@ module hth_sched_hold
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Whether the second of two points is the older in wrapped time
-  function automatic logic takes_second(input point_t a, input point_t b);
-    return !a.valid || (b.valid && $signed(b.cnt - a.cnt) < 0);
-  endfunction
-
+  // Older of two points in wrapped time
   function automatic point_t older(input point_t a, input point_t b);
-    return takes_second(a, b) ? b : a;
+    if (!a.valid) return b;
+    if (!b.valid) return a;
+    return ($signed(b.cnt - a.cnt) < 0) ? b : a;
   endfunction
 
   // Dispatched frames held per engine until their stage-1 read is issued
@@ -217,7 +215,7 @@ module hth_sched_hold
   // Take the oldest point of each channel through a tree of compares
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      point_t eng_point[NUM_ENG];
+      point_t eng_point  [NUM_ENG];
       point_t engines;
       point_t armed;
       point_t head;
@@ -225,11 +223,7 @@ module hth_sched_hold
       point_t dip;
       point_t push;
       point_t dispatched;
-      point_t stored;
       point_t queued;
-      logic push_first;
-      logic stored_first;
-      logic queued_first;
       for (int unsigned e = 0; e < NUM_ENG; e++) begin
         eng_point[e].valid = eng_hold_r[e] && 32'(eng_hold_ch_r[e]) == ch;
         eng_point[e].cnt   = eng_hold_cnt_r[e];
@@ -238,41 +232,22 @@ module hth_sched_hold
       for (int unsigned e = 1; e < NUM_ENG; e++) begin
         engines = older(engines, eng_point[e]);
       end
-      armed.valid = (arm_cnt_r[ch] != '0);
-      armed.cnt   = arm_point_r[ch][0];
-      head.valid  = i_head_valid[ch];
-      head.cnt    = point_of(i_head_desc[ch], wrapped_r[ch]);
+      armed.valid  = (arm_cnt_r[ch] != '0);
+      armed.cnt    = arm_point_r[ch][0];
+      head.valid   = i_head_valid[ch];
+      head.cnt     = point_of(i_head_desc[ch], wrapped_r[ch]);
 
       // Keep the last hold while the next head is read from the RAM
-      carry.valid = !i_head_valid[ch] && i_pending[ch] && hold_valid_r[ch];
-      carry.cnt   = hold_cnt_r[ch];
-      dip.valid   = dip_valid_r[ch];
-      dip.cnt     = dip_point_r[ch];
-      push.valid  = i_push_taken[ch];
-      push.cnt    = push_point;
+      carry.valid  = !i_head_valid[ch] && i_pending[ch] && hold_valid_r[ch];
+      carry.cnt    = hold_cnt_r[ch];
+      dip.valid    = dip_valid_r[ch];
+      dip.cnt      = dip_point_r[ch];
+      push.valid   = i_push_taken[ch];
+      push.cnt     = push_point;
 
-      dispatched  = older(engines, armed);
-      stored      = older(head, carry);
-
-      // Compare the pushed point with the others side by side and pick as the tree
-      // older(dispatched, older(stored, older(dip, push))) would. The push comes from an
-      // input port late in the cycle, and this way it passes one compare instead of three.
-      push_first  = takes_second(dip, push);
-      if (push_first) begin
-        stored_first = !takes_second(stored, push);
-        queued       = stored_first ? stored : push;
-      end else begin
-        stored_first = !takes_second(stored, dip);
-        queued       = stored_first ? stored : dip;
-      end
-      if (stored_first) begin
-        queued_first = takes_second(dispatched, stored);
-      end else if (push_first) begin
-        queued_first = takes_second(dispatched, push);
-      end else begin
-        queued_first = takes_second(dispatched, dip);
-      end
-      hold_nxt[ch] = queued_first ? queued : dispatched;
+      dispatched   = older(engines, armed);
+      queued       = older(older(head, carry), older(dip, push));
+      hold_nxt[ch] = older(dispatched, queued);
     end
   end
 
