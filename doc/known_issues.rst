@@ -26,15 +26,10 @@ Features not built
 Failing tests
 -------------
 
-``top_zoom_mix`` passes in the simulator (``make test-top_zoom_mix``) but
-its run in CI's Verilator bench ends with the C library's ``free(): invalid
-size`` (exit 134 or 139) after its three phases and the first channel's
-summary (494 records matched), a heap corruption in the testbench or the C
-model that the simulator's run does not show. The cause was not found, and
-the test is listed in ``dv/known_failures.txt``. The tests listed before,
-``top_hist_mix`` (which now expects the refusals that the specification
-gives with the histogram share on) and ``sched_stall`` (whose stimulus now
-backlogs raw 4096-point frames, so 43 frames finish early at seed 3), pass.
+No test is listed as failing. ``top_zoom_mix``, which ended in a heap
+corruption in CI's Verilator bench, and ``zoom_arith``, whose Verilator
+bench sent only part of its inputs, were mended in their testbenches (see
+Verification under Weaknesses).
 
 Targets and figures
 -------------------
@@ -48,27 +43,16 @@ Targets and figures
    * - Clock at the slow corner
      - 80 MHz (12.5 ns) after place and route
      - Not measured on the whole block, which does not route. Laid out
-       alone, after the registered reset distribution and the boundary
-       registers, the histogram unit meets it by 0.342 ns, the DMA by 0.278
-       ns (second layout, new clock-tree setting), the intake by 0.242 ns,
-       the registers by 0.060 ns and the detectors by 0.026 ns. The frame
-       store misses by 0.894 ns on 1,128 output endpoints (its capture
-       output ``o_cap`` is selected by the read pointer ``u_cap.out_rd_r``
-       after the register, and its clock tree clocks registers up to 3.19 ns
-       late, against 2.19 to 2.32 ns for the default tree on the same
-       placement, which was not laid out), and the zoom unit by 0.263 ns on
-       40 endpoints (``o_smp`` and ``o_sat`` pass the select between the
-       gain stage and the pass-through lane and the channel decode after
-       their registers). Each of these two had one layout after its RTL
-       change. Their register-to-register paths meet (0.284 and 0.843 ns).
-       The window (+0.45 ns), scheduler (+0.38 ns), engine (+0.19 ns) and
-       trigger (+0.25 ns) figures are of older commits, before the
-       registered reset (``make pnr PNR_TOP=...``, see Layout under
-       Weaknesses)
+       alone on the release's RTL, every unit meets it but two: the frame
+       store misses by 0.842 ns (best 0.353 ns, on an earlier RTL of this
+       release) and the scheduler by 0.090 ns, each after two attempts
+       (``make pnr PNR_TOP=...``, see Layout under Weaknesses). The other
+       units meet by 0.060 ns (registers) to 4.091 ns (window). Synthesis
+       of the whole block meets it by 0.293 ns (``make synth``)
    * - Hold at the fast corner
      - No violation after place and route
-     - Met by every unit laid out alone, by 0.005 ns (frame store) to
-       0.176 ns (``make pnr PNR_TOP=...``)
+     - Met by every unit laid out alone, by 0.021 ns (engine) to 0.189 ns
+       (trigger) (``make pnr PNR_TOP=...``)
    * - Stage-1 start after the engine's request (``make test-fs_wheel``)
      - Wheel wait of at most 15 cycles
      - 17 cycles from the request, of which 2 are the request's own
@@ -91,17 +75,13 @@ Targets and figures
        latency rule of admission refuse more
    * - Layouts of the final RTL
      - Every unit laid out from the RTL that is released, on one commit
-     - Not met. The zoom unit, intake, frame store, detectors, DMA,
-       registers and histogram unit were laid out this release, each from
-       its own commit (af83b0a, aad8509, 314e178, f0f8ee4, 35b9be8, 6922b97
-       and 785165d). The window, scheduler, engine and trigger were not laid
-       out again after their registered reset. The frame store's capture reader
-       gained the zoom capture cut after its layout (06956e4), and the later
-       commits to the other laid-out units change assertions only (2ef601a)
-       or package tables that they do not synthesize. A layout of every
-       unit on one commit takes about two hours of the machine at four
-       cores a layout and did not fit the time left. Each figure and
-       routed-netlist proof is of the commit its report names
+     - Met in substance, not in form. Every unit's layout is of the
+       release's RTL, but from five commits (f718f1d for seven units,
+       e18db7a, 6b8d303, 856ebc4 and 8a95122 for the zoom unit, detectors,
+       scheduler and frame store), between which and the release ``git
+       diff`` shows no change to the unit's RTL, ``rtl/pkg`` or
+       ``rtl/common``. Each figure and routed-netlist proof is of the
+       commit its report names
    * - Continuous integration time
      - At most 30 minutes on 8 cores, and a summed job time that lets a
        2-core machine finish well inside 120 minutes
@@ -401,6 +381,16 @@ Zoom:
 
 Timing and structure:
 
+- The detectors' mask store decodes its byte enables on the assumption
+  that the mask width is a multiple of 8 bits (it is 16), which nothing
+  checks at elaboration. Its group copies of the mask write data load in
+  every cycle without a waiting write, so the macros' data and bit-mask
+  pins toggle on idle cycles, and the frame store's free write-buffer
+  entries also load in every cycle. Both cost switching power only.
+- The frame store's capture head register is not cleared by reset, so
+  ``o_cap`` may differ from its value before the change while
+  ``o_cap_valid`` is low. An assertion checks the head against the queue
+  whenever the head is in use.
 - The reset input gates the five handshake outputs through one gate each.
   That port-to-port path is declared false in the constraints, with its
   reason.
@@ -479,14 +469,12 @@ Layout:
   detectors). Counting the port budgets from the registers' own clock
   arrival, for example through a virtual clock with each unit's insertion
   delay, would remove this, and was not done.
-- After the registered reset and the boundary registers, the DMA, the
-  histogram unit and the detectors, which missed in the last release, meet
-  (+0.278, +0.342 and +0.026 ns). The DMA met on its second layout of this
-  release with a new clock-tree setting (its first, on the same RTL, missed
-  by 0.114 ns from the staged beat's channel through the slot decision into
-  the load enable of ``wr_data_r``, 0.30 ns clear on the second). The
-  detectors meet with 0.026 ns at a state macro's address pin. Units that
-  still miss, each after one layout of its changed RTL:
+- Every unit was laid out from RTL that is the release's (the README's
+  layout table). The zoom unit meets (+0.487 ns) with its outputs driven by
+  registers, the detectors (+0.356 ns) with their mask write copied per
+  group of macros, and the engine, window, trigger, intake, registers,
+  histogram unit and DMA meet on f718f1d. Two units still miss after two
+  attempts each:
 
   .. list-table::
      :header-rows: 1
@@ -494,39 +482,53 @@ Layout:
      * - Unit, commit
        - Setup WNS, slow corner
        - Worst paths
-     * - Frame store, 314e178 (RTL of a94d379)
-       - -0.894 ns, TNS -248.4 ns, 1,128 endpoints, all outputs (the
-         last release's best was -0.178 ns)
-       - ``u_cap.out_rd_r`` to ``o_cap`` (-0.89 ns), the two-entry
-         capture queue read by its pointer after the register with about
-         0.84 ns of buffering. Registered outputs (``o_rd_prog`` -0.60,
-         ``o_stream`` -0.39, ``o_cap_hold_cnt`` -0.37 ns) miss because the
-         clock tree setting of the frame store clocks its registers up to
-         3.19 ns late through 18 levels. ``o_cap`` needs its own head
-         register, and the frame store's tree setting needs to be chosen
-         again on this placement
-     * - Zoom unit, af83b0a (RTL of 1913e9f)
-       - -0.263 ns, TNS -4.31 ns, 40 endpoints, all outputs
-       - ``out_r`` (the zoomed flag) and ``u_gain.sat_r`` to ``o_smp`` and
-         ``o_sat`` through the select between the gain stage and the
-         pass-through lane and the channel decode, after registers clocked
-         at about 2.1 ns against the 3.0 ns output budget. Both outputs need
-         to leave from registers
+     * - Frame store, 8a95122 (RTL of 38f0f71, the release's)
+       - -0.842 ns, TNS -5.81 ns, 29 endpoints. Its best layout, of
+         1d5d952 (an earlier RTL of this release with every output
+         registered), missed by 0.353 ns on 9 endpoints
+       - ``wb_valid_r`` to the load enables of ``wb_r`` (-0.84 ns),
+         ``b_read_r`` to ``fifo_r`` and ``i_wr_cnt`` to ``avail_r``
+         (-0.35 ns), ``stage_span_r`` to ``len_r`` (-0.10 ns) and
+         ``o_cap[1]`` (-0.08 ns), most of them through the smallest cells
+         driving 0.2 to 0.4 pF of routed wire, with the clock at the
+         registers up to 2.86 ns after the edge. Registering the write
+         buffer's free-entry select, so that its enables leave a register,
+         was not tried. A third layout, of 7950ba4, stopped in global
+         routing on congestion and gave no figures
+     * - Scheduler, 856ebc4 (RTL of f718f1d)
+       - -0.090 ns, TNS -0.63 ns, 9 endpoints
+       - ``i_frm_desc[27]`` to ``u_hold.hold_cnt_r`` (-0.090 to
+         -0.055 ns), where hold repair made the input buffer a delay cell
+         and put two more at the endpoint (1.76 ns). Unit inputs are
+         constrained with a 0.5 ns minimum delay against an ideal clock
+         while the registers are clocked 0.7 to 1.9 ns late, so hold
+         repair pads input paths. The first layout on f718f1d, with the
+         queue macros placed by the macro placer among the round robin,
+         missed by 0.917 ns. A second attempt that shortened the hold
+         unit's compares (dce9dbd) laid out worse (-0.325 ns) and was
+         reverted
 
-- The zoom unit routes at 70% utilization with 602,523 cells after repair,
-  9.56 mm2 of cell area and 208 mW at the slow corner. Hold repair added
-  more than 100,000 buffers. Its two-port macros have only 4 of 212 and 6
-  of 372 pin places on the routing grid, which the router warns of, and it
-  still routes with no DRC violation.
+- The zoom unit routes at 70% utilization with 613,908 cells after repair.
+  Hold repair hit its buffer limit (91,812 hold buffers, with the router's
+  warnings of a limit reached) and still met hold by 0.121 ns at the fast
+  corner. Its two-port macros have only 4 of 212 and 6 of 372 pin places on
+  the routing grid, which the router warns of, and it still routes with no
+  DRC violation.
+- The engine meets hold at the fast corner by 0.021 ns only.
+- The unit layouts' reports do not count unrouted nets. A separate count
+  (every net with two or more pins and no routed wire) found none in the
+  engine, window, scheduler, trigger, intake, registers, histogram unit and
+  DMA, and was not run on the other units.
+- The scheduler's ports are placed on the left and right edges of its die
+  only, because its macro rows fill the top and bottom edges. The top level
+  does not use these places.
 - The clock tree settings differ by unit, each taken from trees built on
-  the unit's own placement: the frame store and the detectors use the two
-  largest buffers in clusters of 24, the DMA clusters of at most 32 sinks
-  within 120 um, and the other units the flow's default. On the frame
-  store's latest placement its setting clocked registers later than the
-  default tree would have (3.19 against about 2.3 ns), which was seen in
-  trees built alone and not in a full layout. The default tree clocked
-  the frame store's registers up to 2.5 ns after the edge. The effect of a
-  setting varied by up to 0.6 ns between units.
+  the unit's own placement: the detectors use the two largest buffers in
+  clusters of 24, the DMA clusters of at most 32 sinks within 120 um, and
+  the other units the flow's default. For the frame store, the latencies
+  estimated before routing did not rank the trees of the routed layouts
+  (the default tree, estimated at 2.2 to 2.3 ns, reached 2.86 ns routed).
+  The effect of a setting varied by up to 0.6 ns between units.
 - The frame store's 32 macros are placed by a file derived from the map of
   banks to read groups (the layout section of the README), and it routes at
   the other units' 55% utilization. Without it, its macros needed 25%.
@@ -553,26 +555,21 @@ Layout:
 
 Sign-off:
 
-- Synthesis of the whole block on 773ef50 (the synthesis that ``make gls``
-  runs, the same script as ``make synth``) misses 80 MHz by 3.259 ns, with
-  1,260,877 cells, 192,478 registers and 161 SRAM macros. Every one of the
-  ten worst endpoints is a write-mask pin (``A_BM``) of the detectors' mask
-  macros, from ``u_detect.mask_req_r``, the mask write registered at the
-  detectors' inputs this release: one gate drives 64 mask pins, which
-  synthesis does not buffer (0.43 pF, 8.1 ns slew). The detectors' unit
-  layout buffers the net and meets, so the miss is the estimate's, but
-  copies of the register per macro group would remove it and were not
-  made. ``make synth`` itself was stopped by the system for lack of memory
-  while other jobs shared the machine.
-- The whole block's synthesized netlist was not proved equal to its RTL,
-  because the proof of about 1.26 million cells would not fit the memory
-  beside the other jobs (the last whole-block proof peaked at 12 GB for
-  812,588 cells). The thirteen units' netlists of 773ef50 were proved one
-  by one (``make eqcheck SIGNOFF_TOP=UNIT``, summaries in
-  ``tools/results/block_by_unit/``), the zoom unit's in the proof of its
-  layout on af83b0a, whose zoom RTL is the same. The logic and wiring of
-  ``hth_rtsa`` itself are not proved, and the engine is proved with
-  ``ENG_ID`` 0 only.
+- Synthesis of the whole block (``make synth`` on bb0ef74, the release's
+  RTL) meets 80 MHz by 0.044 ns with 1,259,669 cells, 192,783 registers and
+  161 SRAM macros, after the detectors' mask write was copied for each
+  group of macros (on 773ef50 one register drove 64 macro mask pins
+  through one gate, and the block missed by 3.259 ns). It is an estimate
+  without placement, and its worst paths run through a detector
+  pipeline's squaring.
+- The whole block's synthesized netlist was not proved equal to its RTL
+  in this release. The proof of about 1.26 million cells was estimated
+  from the last whole-block proof (12 GB for 812,588 cells) to need more
+  memory than was left beside the gate-level runs and the CI run, and it
+  was not started. Every unit's synthesized and routed netlists were
+  proved against the release's RTL with its layout (``tools/results/``).
+  The logic and wiring of ``hth_rtsa`` itself are not proved, and the
+  engine is proved with ``ENG_ID`` 0 only.
 - At gate level (``make gls`` on 773ef50) the six reset checks,
   ``top_capture`` and ``top_b2b_8192`` pass. ``top_one_channel`` and
   ``top_one_channel_8192`` were stopped after 46 minutes at about half
@@ -593,17 +590,24 @@ Sign-off:
 
 Verification:
 
-- In the CI's Verilator runs from random initial values
-  (``+verilator+rand+reset+2``), the first APB access after reset timed out
-  in most top-level tests (``top_registers`` at seed 19, ``top_one_channel``
-  at seed 11, and ``top_resv_leftover``, ``top_resv_enable_credit`` and
-  ``top_raw_8192`` in the CI run of 3c6698b), and passed from zero. The same
-  tests pass in the simulator with the block started from random state, and
-  the gate-level reset checks pass from random flip-flop values, so the
-  cause may lie in the testbench's or Verilator's start rather than in the
-  block, but it was not found. The runs on ``tb_top`` in CI therefore start
-  from zero, and the top-level tests start the block from random state only
-  in ``make test``.
+- The Verilator benches depend on three behaviours of Verilator and of the
+  compiler that differ from the language, each found by a failing CI run
+  and worked around in the testbench. A clocking block's output is driven
+  only when its value changes, so the testbenches' idle tasks set the
+  clocking outputs as well as the ports (from random initial values the
+  first APB access of most top-level tests had timed out, because PSEL's
+  clocking copy started at 1). With timing on, of two nonblocking writes
+  to one variable in one time step from a resumed process the first is
+  kept, so the zoom arithmetic testbench keeps an input's valid high
+  between back-to-back inputs (before, only about one input in five
+  reached the mixer there). A string made by a conditional operator inside
+  a task call in a coroutine is freed wrongly by the compiler of this
+  machine, so ``top_zoom_mix`` builds its label before the call (it had
+  ended in a heap corruption). Nothing checks that new testbench code
+  avoids these forms.
+- The zoom arithmetic reference returns each result through variables
+  shared by the forked stimulus processes, which is safe only because no
+  process waits between a call and reading its result.
 - The same random start in Verilator found four testbench races at a reset
   that the simulator had hidden (the engine's, detectors' and DMA's
   testbenches and the trigger's assertions), which were mended.
