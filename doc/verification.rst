@@ -1680,17 +1680,33 @@ already builds little beyond the test that it runs. For ``zoom_k2`` (depth 50),
 about 22. The same proof with ``scorr`` and ``dc2`` ahead of ``bmc3`` had
 used 725 s of ABC's processor time at depth 45, ``smtbmc bitwuzla`` had
 reached step 17 after 8 minutes and ``btor btormc`` bound 14 after 9 minutes,
-so those three were stopped and ``bmc3`` kept. Most of the processor time of
+so those three were stopped and ``bmc3`` kept. ``sched_bound_one`` passed in
+288 s on dce9dbd at a load average of about 8, where ``bmc3`` without the
+``scorr`` and ``dc2`` steps had taken 412 s of ABC's time to depth 45, so its
+engine was kept too (both with ``sby`` on the task, as ``make
+formal-sched_bound_one`` runs it). Most of the processor time of
 the mutant stage is in its equivalence proofs, where one partition of M45
 took 17 s with yices, 20 s with bitwuzla or boolector and 24 s with ABC's
 ``pdr``, most of it in Yosys's preparation, so the engine was kept.
+
+The mutant stage alone (``run_mutants.py --jobs 4`` with ``EQY_JOBS=1``, on
+an export of dce9dbd at a load average of about 9) took 926 s, with 2,642 s
+of job time and 2,844 s of processor time summed over its 129 rows. The 14
+rows proved equivalent took 2,462 s of that processor time, M47 and M45
+about 400 s each. 110 rows were killed, 2 were waived, 2 survived as listed
+test gaps, and M120 survived ``zoom_mix``, so the stage failed. M120 was
+killed on 773ef50 by the zoom unit's check at time 0 of its chain latency
+against the package, and it survives on dac44a1, which holds every unit
+testbench's assertions off for the first four clocks of the power-up reset,
+and on every later commit tried (3c6698b, f718f1d, e18db7a, 46409a0 and
+dce9dbd). Whether that hold hides the check was not examined.
 
 ``tb_top`` moves no file, so its build and runs are unchanged. The whole of
 ``make ci`` was not run again, so the wall time and the summed job time of
 this release are not known yet. From the builds timed, all builds together
 now take about 2,300 s of processor time instead of about 3,900 s, but the 15 longest top-level runs,
-the 63 unit and model runs, the builds, ``zoom_k2`` and the 1,679 s of the
-last timed mutant stage already come to about 11,000 s of processor time,
+the 63 unit and model runs, the builds, ``zoom_k2`` and the mutant stage
+already come to about 12,300 s of processor time,
 before 96 top-level runs and 36 proofs are added. The aim of 9,000 s summed
 is therefore not met, and the margin of a machine with 2 cores to the 120
 minutes that CI allows is not shown.
