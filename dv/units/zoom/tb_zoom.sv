@@ -464,6 +464,20 @@ module tb_zoom;
     string mode;
     if (!$value$plusargs("mode=%s", mode)) mode = "pass";
     $display("tb_zoom: mode %s, pass-through latency %0d", mode, ZOOM_PASS_LAT);
+
+    // Check the latency table against the unit's deadlines here, because the unit's own
+    // check runs at time zero while assertions are held off
+    for (int k = 0; k <= LOG2D_MAX; k++) begin
+      if (ZOOM_PASS_LAT + ZOOM_CHAIN_LAT[k] != chain_latency(k))
+        fail($sformatf(
+             "chain latency at k %0d is %0d by the deadlines, %0d by the table",
+             k,
+             chain_latency(
+                 k
+             ),
+             ZOOM_PASS_LAT + ZOOM_CHAIN_LAT[k]
+             ));
+    end
     hth_mz_reset();
     do_reset(1'b0);
     enable = 8'hff;
