@@ -26,7 +26,16 @@ Features not built
 Failing tests
 -------------
 
-No test is listed as failing. ``top_zoom_mix``, which ended in a heap
+``top_hist_isolation`` fails in the simulator and in CI's Verilator bench.
+Its unreserved channel 7 (4096 points, P = 256, a histogram of its own) is
+refused at its enable with ``ADM_REFUSED`` (rules 0x4) by the block and by
+the model alike, because the histogram share would break another channel's
+bound, while the test expects the enable admitted. The testbench then reads
+the tracker of the channel that never started and stops on a null handle.
+The test, which puts a histogram on every channel that can have one, needs
+to give that channel no histogram or to check the refusal and go on without
+the channel, and neither was done. It is listed in
+``dv/known_failures.txt``. ``top_zoom_mix``, which ended in a heap
 corruption in CI's Verilator bench, and ``zoom_arith``, whose Verilator
 bench sent only part of its inputs, were mended in their testbenches (see
 Verification under Weaknesses).
@@ -570,10 +579,6 @@ Sign-off:
   proved against the release's RTL with its layout (``tools/results/``).
   The logic and wiring of ``hth_rtsa`` itself are not proved, and the
   engine is proved with ``ENG_ID`` 0 only.
-- At gate level (``make gls`` on 773ef50) the six reset checks,
-  ``top_capture`` and ``top_b2b_8192`` pass. ``top_one_channel`` and
-  ``top_one_channel_8192`` were stopped after 46 minutes at about half
-  their cycles, with no check failed, and the summary lists them as failed.
 - Mutants M123 (a zoom delay line's index bound) and M136 (the capture cut
   at a job take) are listed as test gaps. No test can reach M123's line,
   and its equivalence proof failed on 37 of 614 partitions for a reason not
@@ -605,6 +610,12 @@ Verification:
   machine, so ``top_zoom_mix`` builds its label before the call (it had
   ended in a heap corruption). Nothing checks that new testbench code
   avoids these forms.
+- Every testbench holds assertions off for the first four clocks, so the
+  parameter checks that the reset distribution, the zoom unit and its
+  tracker make at time zero as immediate assertions never fire in
+  simulation. Mutant M120 (a zoom deadline) survived for this reason until
+  the zoom testbench checked the latency table against the unit's deadlines
+  itself. The other time-zero checks are not repeated in a testbench.
 - The zoom arithmetic reference returns each result through variables
   shared by the forked stimulus processes, which is safe only because no
   process waits between a call and reading its result.
