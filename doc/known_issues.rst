@@ -94,22 +94,20 @@ Targets and figures
    * - Continuous integration time
      - At most 30 minutes on 8 cores, and a summed job time that lets a
        2-core machine finish well inside 120 minutes
-     - Not met, and not measured in full. CI now builds each testbench once
-       in Verilator and runs every test once on it. ``.ci/run`` on a clean
-       clone of 3c6698b with an empty home folder was stopped after 51
-       minutes, on a machine that other jobs kept at a load average of 10 to
-       26, with 78 of 177 tests run (62 passed, 16 failed, each mended
-       afterwards, see Verification under Weaknesses), 6 of 37 proofs ended
-       (4 of them stopped at elaboration by a file list that missed the
-       reset distribution, mended afterwards) and 33 of 129 mutant rows run.
-       The block's bench took 607 s to build, and single top-level runs took
-       up to 1,363 s (``top_resv_mix3``). The zoom unit, about a third of the
-       block's cells, is simulated in every top-level test. From the stage
-       figures of the earlier runs and of this one, the whole run needs an
-       estimated 30,000 s of processor time (about an hour on 8 cores), far
-       above the 9,000 s aimed at, so a 2-core machine would not finish
-       within 120 minutes. This is an estimate, not a measurement. The run
-       was not repeated after the mends
+     - Not met after two attempts (one bench build per testbench with every
+       test run once on it, then testbench code compiled without
+       optimization, one runtime library for all benches and the long
+       proofs and mutants started first). ``.ci/run`` on a clean clone of
+       ec35a9f with an empty home folder took 2,679 s (44.7 minutes) on 8
+       cores, of which ``make ci``'s jobs 2,655 s, with 19,076 s of job time
+       summed (tests 57%, formal 20%, mutants 15%, builds 8%), while three
+       gate-level runs shared the machine for its first 16 minutes. On 2
+       cores that sum alone is about 159 minutes. The runs on the block's
+       Verilator bench are the largest part: Verilator takes 1.6 to 2.3
+       times the simulator's processor time on the same test, and the zoom
+       unit, about a third of the block's cells, is simulated in every
+       top-level test. Moving the long top-level runs to the simulator would
+       halve their cost but lose their coverage, and was not done
 
 Weaknesses
 ----------
@@ -625,18 +623,13 @@ Verification:
 - The scheduler and DMA proofs read a reset distribution without stages, so
   the unit leaves reset with the harness, and the distribution's two-stage
   release is checked in simulation only (:doc:`formal`).
-- ``.ci/run`` passed on a clean clone of c0d3009 with an empty home folder
-  in 59 minutes, over the 45 aimed at (see Targets and figures). Every
-  test runs twice, once in the simulator and once in the coverage build,
-  because the test stage's checks of unknown values and random start state
-  need the four-state simulator. The stage times are in
-  :doc:`verification`, Continuous integration.
-- Line coverage of the RTL is 99.51% and branch coverage 99.19% (``make
-  coverage`` in that run), against 99.43% and 99.20% in the previous
-  release, so branch coverage is 0.01 points lower. The histogram unit
-  reaches 99.8% of lines and 98.5% of branches. The 68 lines and branches
-  not reached are listed by the coverage run in ``uncovered.txt`` and were
-  not worked through.
+- CI runs every test once, on Verilator benches, which are two-state, so
+  the testbenches' checks of unknown values can fail only in the
+  simulator's runs (``make test``), which CI does not make.
+- Line coverage of the RTL is 99.70% and branch coverage 99.53% in the CI
+  run of ec35a9f, the zoom unit 99.3% and 98.9%, the scheduler 98.9% and
+  97.8%. The 24 lines and 20 branches not reached are listed by the
+  coverage run in ``uncovered.txt`` and were not worked through.
 
 - The formal proofs are bounded, except the scheduler's service bound with
   one reserved channel. That proof took 1,173 s on a loaded machine (limit

@@ -1701,12 +1701,65 @@ testbench's assertions off for the first four clocks of the power-up reset,
 and on every later commit tried (3c6698b, f718f1d, e18db7a, 46409a0 and
 dce9dbd). Whether that hold hides the check was not examined.
 
-``tb_top`` moves no file, so its build and runs are unchanged. The whole of
-``make ci`` was not run again, so the wall time and the summed job time of
-this release are not known yet. From the builds timed, all builds together
-now take about 2,300 s of processor time instead of about 3,900 s, but the 15 longest top-level runs,
-the 63 unit and model runs, the builds, ``zoom_k2`` and the mutant stage
-already come to about 12,300 s of processor time,
-before 96 top-level runs and 36 proofs are added. The aim of 9,000 s summed
-is therefore not met, and the margin of a machine with 2 cores to the 120
-minutes that CI allows is not shown.
+M120 was hidden by that hold: the zoom unit's check of its latency table
+runs at time zero, while the testbench holds assertions off. The zoom
+testbench now makes the same check itself, and M120 is killed.
+
+``.ci/run`` on a clean clone of ec35a9f with an empty home folder, on 8 cores
+with three gate-level runs beside it for its first 16 minutes, took 2,679 s.
+Its figures, as ``make ci`` printed them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Span (s)
+     - Job time summed (s)
+     - Share
+     - Processor time summed (s)
+     - Jobs
+   * - Lint
+     - 21
+     - 21
+     - 0.1%
+     - 21
+     - 1
+   * - Build
+     - 1,911
+     - 1,513
+     - 7.9%
+     - 1,736
+     - 20
+   * - Test
+     - 2,435
+     - 10,897
+     - 57.1%
+     - 10,243
+     - 177
+   * - Elaboration
+     - 1
+     - 1
+     - 0.0%
+     - 1
+     - 1
+   * - Mutants
+     - 1,592
+     - 2,794
+     - 14.6%
+     - 3,077
+     - 129
+   * - Formal
+     - 2,060
+     - 3,850
+     - 20.2%
+     - 3,312
+     - 37
+
+The jobs took 2,655 s of wall time, with 19,076 s of job time and 18,390 s of
+processor time summed. Lint, elaboration, the 129 mutant rows (111 killed,
+14 proved equivalent, 2 waived, 2 listed test gaps), the 37 proofs and the
+coverage (99.70% of lines, 99.53% of branches, 86 of 86 cover bins) passed,
+and 176 of 177 tests passed. ``top_hist_isolation`` failed, in the simulator
+as well, and is listed as a known failure. Neither aim is met: the run took
+45 minutes on 8 cores, and on 2 cores its summed job time alone would take
+about 159 minutes.
