@@ -17,7 +17,7 @@ Features not built
    * - Place and route of the whole block
      - The block does not route at 65% and 55% utilization, and a third
        layout at 35% was stopped unfinished (see Layout under Weaknesses).
-       The layout is therefore closed unit by unit. Each of the ten units
+       The layout is therefore closed unit by unit. Each of the eleven units
        is laid out alone with unit constraints whose port budgets add up to
        the period (Timing in the architecture notes), and its figures are in
        ``syn/pnr/report_hth_*.txt`` (``make pnr PNR_TOP=UNIT``). The
