@@ -1515,21 +1515,18 @@ Verilator runs
 
 The test stage runs in Verilator, on the same build that gives the coverage,
 so each test runs once in CI. Each bench is built with ``--assert`` and
-``--x-initial unique``. Each run of a unit bench gets
+``--x-initial unique``. Each run gets
 ``+verilator+rand+reset+2`` with the test's seed, so every four-state
-variable of the unit and the testbench that has no initial value starts from
-a value drawn from the seed. Each unit's registered reset distribution then
-also starts from a random value, so an assertion can see a unit's random
-state at the first edges, before the port reset has reached it, and every
-testbench holds the design's assertions off for the first four clocks of the
-power-up reset. The runs on ``tb_top`` start from zero
-(``+verilator+rand+reset+0``). From random values, the first APB access of
-most top-level tests timed out after reset in Verilator (for example
-``top_registers`` at seed 19 and ``top_one_channel`` at seed 11), while the
-same tests pass in the simulator with the block started from random state,
-and the gate-level reset checks pass from random flip-flop values. The cause
-was not found, and the known issues list it. The top-level tests start the
-block from random state in ``make test`` only. The generated C++ is compiled
+variable of the design and the testbench that has no initial value starts
+from a value drawn from the seed. Each unit's registered reset distribution
+then also starts from a random value, so an assertion can see a unit's
+random state at the first edges, before the port reset has reached it, and
+every testbench holds the design's assertions off for the first four clocks
+of the power-up reset. Verilator drives a clocking block's output only when
+its value changes, so the testbenches' idle tasks set the clocking outputs
+as well as the ports. Before they did, the first APB access of most
+top-level tests timed out from random values, because PSEL's clocking copy
+started at 1 and the first drive of 1 was lost. The generated C++ is compiled
 at ``-O1`` and its construction code at ``-O0``. Built by hand with the
 commands of ``dv/coverage/run_coverage.sh`` on commit c0d3009, ``tb_top`` took
 332 s of processor time to compile at ``-O1`` and 580 s at ``-O2``, and the
