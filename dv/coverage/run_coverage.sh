@@ -156,9 +156,14 @@ report() {
   for name in $tests; do
     count=$((count + 1))
     verdict=$(cut -d'|' -f2 "$out/run/$name.verdict" 2> /dev/null || echo "FAIL (no verdict)")
+    # A listed failure that stops before its end leaves no data, and only its failure is known
     if [ ! -s "$out/dat/$name.dat" ]; then
-      echo "coverage: ERROR $name: no coverage data"
-      status=1
+      if [[ "$known" == *" $name "* ]] && [[ "$verdict" != PASS ]]; then
+        echo "coverage: note $name: no coverage data from this known failure, none counted"
+      else
+        echo "coverage: ERROR $name: no coverage data"
+        status=1
+      fi
     fi
     case "$verdict" in
       PASS) ;;
@@ -168,7 +173,7 @@ report() {
         ;;
       *)
         if [[ "$known" == *" $name "* ]]; then
-          echo "coverage: note $name: $verdict, a known failure, its coverage is counted"
+          echo "coverage: note $name: $verdict, a known failure, its coverage data counted if any"
         else
           echo "coverage: ERROR $name: $verdict"
           status=1
