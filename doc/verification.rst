@@ -1760,3 +1760,16 @@ and 176 of 177 tests passed. ``top_hist_isolation`` failed, in the simulator
 as well, and is listed as a known failure. Neither aim is met: the run took
 45 minutes on 8 cores, and on 2 cores its summed job time alone would take
 about 159 minutes.
+
+A second run of ``.ci/run``, on a clean clone of 9b4ce31 with an empty home
+folder and nothing else on the machine, took 2,163 s (36 minutes), with
+2,144 s of wall time for the jobs and 15,664 s of job time summed (tests
+54.6%, formal 21.1%, mutants 16.2%, builds 8.0%, lint 0.1%), about 131
+minutes on 2 cores. Lint, elaboration, the mutants, the 37 proofs, the
+coverage figures (99.70% of lines, 99.53% of branches) and the tests (176 of
+177, ``top_hist_isolation`` listed) passed, but the coverage report failed
+the run on the missing coverage data of ``top_hist_isolation``, which stops
+on a null handle before it writes any. The report now takes a listed failure
+without data as a note, and ``make cov-report`` and ``make test-report`` on
+that run's results (626ad03) pass. ``.ci/run`` was not run again after that
+change. Neither time aim is met.
