@@ -79,11 +79,10 @@ set inputs [all_inputs -no_clocks]
 arrive $inputs $at_registered
 leave [all_outputs] $by_registered
 
-# The reset input takes the register-to-register budget of every other input. In a unit
-# it reaches only the first stage of the unit's own reset register and the gates that hold
-# a port handshake low, and the unit's logic is reset from that register. The block's reset
-# arrives 2.0 ns later than this budget, which the one gate in front of the first stage
-# leaves ample room for.
+# The reset reaches every unit straight from the block's port, at the block's arrival. In a
+# unit it drives the first stage of the unit's own reset register and the gates that hold a
+# port handshake low, so a gated output has the gate's share after it.
+arrive [get_ports i_rst_n] $reset_arrival
 
 # Block ports keep the budgets of the block's own constraints
 proc block_ports {in out} {
@@ -92,14 +91,12 @@ proc block_ports {in out} {
     set_input_delay -clock clk -min 0.5 $in
   }
   set_output_delay -clock clk -max 4.0 $out
-  set_output_delay -clock clk -min 0.5 $out
+  set_output_delay -clock clk -min [expr { $::clock_uncertainty - 0.5 }] $out
 }
 
 switch -- $design {
   hth_zoom {
     block_ports [port_group i_s_t*] [port_group o_s_tready]
-    # The ready is the unit's registered reset gated by the port's reset, as in the block's constraints
-    set_false_path -from [get_ports i_rst_n] -to [get_ports o_s_tready]
   }
   hth_intake {
     # The commit handshake and the arm sequence pass on from the registers' outputs
@@ -137,18 +134,15 @@ switch -- $design {
   hth_dma {
     block_ports [port_group i_m_*] [port_group o_m_*]
     leave [port_group o_rec_ready* o_cap_ready* o_hist_ready] $by_gated
-    # These valids and the response ready are reset-gated, as in the block's constraints
-    set_false_path -from [get_ports i_rst_n] -to [get_ports {o_m_awvalid o_m_wvalid o_m_bready}]
   }
   hth_regs {
     block_ports [port_group i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*] \
       [port_group o_pready o_prdata* o_pslverr]
-    arrive [port_group i_commit_ack* i_mask_wr_ready] $at_passed
+    # The commit handshake and the arm sequence pass through the intake
+    arrive [port_group i_commit_ack* i_mask_wr_ready i_arm_seq*] $at_passed
     arrive [port_group i_coef_wr_ready] $at_gated
     # Busy reaches the registers through the top-level OR of every unit's busy
     arrive [port_group i_ch_busy*] $at_busy
-    # The ready is reset-gated, as in the block's constraints
-    set_false_path -from [get_ports i_rst_n] -to [get_ports o_pready]
   }
   hth_persist {
     # Busy reaches the unit through the top-level OR of every unit's busy
