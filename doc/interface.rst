@@ -931,9 +931,12 @@ Trace modes
 
 Each trace point keeps a 24-bit state s, and the record carries ``s >> 8``.
 A trace restarts on the first frame after the channel is enabled, after a
-commit that changes N, P, the detector or the trace mode, and after a write of
-``CTRL.RESTART``. On the first frame of a restart every mode sets ``s = v << 8``.
-After that:
+commit that changes N, P, the detector or the trace mode, after a commit that
+changes AVG_SHIFT in block averaging, and after a write of ``CTRL.RESTART``.
+The restart is taken by the first trace frame after the event that reaches the
+detectors. Raw frames leave a restart pending for the next trace frame, and so
+do frames that are dropped. On the first frame of a restart every mode other
+than block averaging sets ``s = v << 8``. After that:
 
 .. list-table::
    :header-rows: 1
@@ -949,7 +952,8 @@ After that:
      - ``s = s + (((v << 8) - s) >> AVG_SHIFT)`` with a signed difference
    * - Block average
      - 2
-     - Frames are counted in blocks of 2^AVG_SHIFT from the restart. The first
+     - Frames are counted in blocks of 2^AVG_SHIFT from the restart. Only
+       frames that reach the detectors are counted. The first
        frame of a block sets ``s = v``, the others add v. Only the last frame of
        a block produces a record, whose points are ``s >> AVG_SHIFT``.
        AVG_SHIFT is at most 8
@@ -1233,7 +1237,8 @@ Mode changes
   detectors (for a disable, when draining ends, and for a commit with no
   frame of the new set, once the channel has had no frame in the block for
   three cycles), and it is read out as a
-  record flagged final, also when it holds no frame. Draining ends as
+  record flagged final, also when it holds no frame. An open frame counts as
+  a frame in the block. Draining ends as
   described in Disabling a channel and does not wait for this record.
   ``STATUS.HIST_BUSY`` is set from the disable or commit until that
   record's last write response or its drop, and then clears with the
@@ -2115,8 +2120,8 @@ Accesses are served in the order they arrive.
      - Masks, write only, points 2i and 2i+1 at ``0x8000 + 4*i`` in bits 15:0
        and 31:16
 
-Table and mask words read as 0. A table entry or mask point is written only
-when both of its byte strobes are set.
+Table and mask words read as 0 without ``PSLVERR``. A table entry or mask
+point is written only when both of its byte strobes are set.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -2576,6 +2581,12 @@ enable is checked and refused with ``PSLVERR`` and ``CFG_ERR`` unless:
   ``STATUS.HIST_BUSY`` is set,
 - the channel's own ``STATUS.HIST_BUSY`` is clear.
 
+The write's PREADY edge is edge 0, and edges are counted in clocks from it.
+On a pass-through channel the first frame after an enable starts with a
+sample that the port takes at edge 2 or later. On a zoomed channel it starts
+with the first zoomed sample completed from input samples taken at edge 2 or
+later.
+
 A refused enable leaves the channel disabled. An enable that passes these
 checks is then checked by admission (see Admission) and refused with
 ``PSLVERR`` and ``ADM_REFUSED`` if the mix would not be admitted. An enable of
@@ -2614,7 +2625,23 @@ the old grid instead, and so does a commit that changes a zoom field (see
 Zoom restarts). The frame that would have started is not opened, no new
 frame opens until the old grid's open frames have completed, and the new grid
 starts at the sample after the last sample of the last old frame. No sample
-is lost and frames complete in order. A write to a shadowed field while a
+is lost and frames complete in order.
+
+Counted from the PREADY edge of the ``CTRL`` write (edge 0), a frame of a
+pass-through channel whose first sample the port took at edge -14 or earlier
+keeps the old set or trace, and every frame whose first sample the port took
+at edge -10 or later takes the commit or the ``CTRL.RESTART``. For a frame
+started at edges -13 to -11 the order is free. On a zoomed channel the
+figures hold for the cycle in which the intake is offered the frame's first
+zoomed sample: offered at edge -5 or earlier, the frame keeps the old state,
+and offered at edge -1 or later, it takes the new one. Counted at the port, a
+frame whose first zoomed sample was completed by an input sample taken at
+edge -1 or later takes the new state, one completed at or before edge -5
+less Z_k and the clocks in which other channels' samples held the output (see
+Zoom latency and bounds) keeps the old state, and the order is free in
+between.
+
+A write to a shadowed field while a
 commit is pending gets ``PSLVERR`` and changes nothing. A frame keeps the
 configuration it started with until its record is published.
 

@@ -57,7 +57,8 @@ Targets and figures
        release) and the scheduler by 0.090 ns, each after two attempts
        (``make pnr PNR_TOP=...``, see Layout under Weaknesses). The other
        units meet by 0.060 ns (registers) to 4.091 ns (window). Synthesis
-       of the whole block meets it by 0.293 ns (``make synth``)
+       of the whole block meets it by 0.044 ns on bb0ef74, the release's
+       RTL (``make synth``)
    * - Hold at the fast corner
      - No violation after place and route
      - Met by every unit laid out alone, by 0.021 ns (engine) to 0.189 ns
