@@ -60,6 +60,10 @@ module tb_gls_reset;
   int                  edges_out = 0;
   bit                  idle_phase = 1'b0;
   bit                  payload_when_valid;
+  bit                  from_x;
+  int unsigned         control_checks = 0;
+  longint              first_control_cycle = -1;
+  int unsigned         unknown_at_start = 0;
 
   // Run at 80 MHz
   always #6.25 clk = ~clk;
@@ -107,10 +111,37 @@ module tb_gls_reset;
       .o_irq      (irq)
   );
 
+  function automatic logic [244:0] outputs_now();
+    return {s_tready, pready, prdata, pslverr, m_awvalid, m_awid, m_awaddr, m_awlen, m_awsize,
+            m_awburst, m_awlock, m_awcache, m_awprot, m_awqos, m_wvalid, m_wdata, m_wstrb,
+            m_wlast, m_bready, irq};
+  endfunction
+
   function automatic void fail(string what);
     errors++;
     if (errors <= 20) $display("ERROR %0t cycle %0d: %s", $time, cycle, what);
   endfunction
+
+  // Check the control outputs in every cycle from the first reset edge on
+  always @(negedge clk) begin
+    if (in_reset_seen) begin
+      control_checks++;
+      if (first_control_cycle < 0) first_control_cycle = cycle;
+      if ($isunknown({s_tready, pready, pslverr, m_awvalid, m_wvalid, m_bready, irq})) begin
+        fail($sformatf(
+             "control output unknown %s reset: tready %b pready %b pslverr %b awvalid %b wvalid %b bready %b irq %b",
+             rst_n ? "after" : "in",
+             s_tready,
+             pready,
+             pslverr,
+             m_awvalid,
+             m_wvalid,
+             m_bready,
+             irq
+             ));
+      end
+    end
+  end
 
   // Check the handshake outputs in reset and every output after it
   always @(negedge clk) begin
@@ -124,17 +155,6 @@ module tb_gls_reset;
     end
     if (rst_n) begin
       checks++;
-      if ($isunknown({s_tready, pready, m_awvalid, m_wvalid, m_bready, irq})) begin
-        fail($sformatf(
-             "handshake unknown: tready %b pready %b awvalid %b wvalid %b bready %b irq %b",
-             s_tready,
-             pready,
-             m_awvalid,
-             m_wvalid,
-             m_bready,
-             irq
-             ));
-      end
       if ((!payload_when_valid || pready) && $isunknown({prdata, pslverr})) begin
         fail($sformatf(
              "APB read data unknown: pready %b prdata %h pslverr %b", pready, prdata, pslverr));
@@ -249,17 +269,27 @@ module tb_gls_reset;
 
   initial begin
     int seed;
+    logic [244:0] start_outputs;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
     // With unknown RAM contents, check the payload only while it is offered
-    payload_when_valid = $test$plusargs("payload_when_valid");
-    $display("gls reset: random start state, seed %0d, payload checked %s", seed,
-             payload_when_valid ? "while valid" : "in every cycle");
+    from_x = $test$plusargs("from_x");
+    payload_when_valid = from_x || $test$plusargs("payload_when_valid");
+    $display("gls reset: %s start state, seed %0d, payload checked %s", from_x ? "unknown" : "random",
+             seed, payload_when_valid ? "while valid" : "in every cycle");
 
     // Hold reset with random traffic on the inputs
     rst_n = 1'b0;
     drive_random();
+
+    // Count the output bits still unknown before the first edge
+    #1;
+    start_outputs = outputs_now();
+    foreach (start_outputs[i]) if ($isunknown(start_outputs[i])) unknown_at_start++;
+    $display("gls reset: %0d of %0d output bits unknown before the first edge", unknown_at_start,
+             $bits(start_outputs));
+    if (from_x && unknown_at_start == 0) fail("no output unknown before the first edge, so the run did not start from X");
     repeat (RESET_CYCLES) begin
       @(posedge clk);
       #1;
@@ -299,6 +329,19 @@ module tb_gls_reset;
     end
 
     repeat (16) @(posedge clk);
+
+    // Require a control check in every cycle since the first reset edge
+    @(negedge clk);
+    #1;
+    if (first_control_cycle < 0 || control_checks != cycle - first_control_cycle + 1) begin
+      fail($sformatf("%0d control checks from cycle %0d to %0d", control_checks, first_control_cycle,
+                     cycle));
+    end
+    if (control_checks < RESET_CYCLES + IDLE_CYCLES) begin
+      fail($sformatf("only %0d control checks", control_checks));
+    end
+    $display("gls reset: control outputs checked in %0d cycles from cycle %0d", control_checks,
+             first_control_cycle);
     $display("gls reset: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
