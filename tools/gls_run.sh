@@ -1,13 +1,6 @@
 #!/usr/bin/env bash
 # Gate-level runs of the top-level netlist
 # Usage: gls_run.sh SOURCE_DIR NETLIST OUT_DIR SUMMARY RESET_SEEDS "TEST SEED ARGS.." ..
-#
-# Runs the reset check twice for each seed, then each top-level test, on the
-# netlist with the kit's cell models and SRAM models, every flip-flop starting
-# from a random value. The first reset check also fills the SRAM models with
-# random words and checks every output in every cycle. The second leaves the
-# SRAM contents unknown, as the tests do, and checks a payload only while it
-# is offered. Two runs go at a time.
 
 set -uo pipefail
 
@@ -50,23 +43,30 @@ models=(
   -y "$sram" +libext+.v -DFUNCTIONAL -nospecify
 )
 
-# Run one simulation: name, seed, then the simulator's arguments
+# Run one simulation: name, seed, start state (x or random), then the simulator's arguments
 run_one() {
-  local name=$1 seed=$2
-  shift 2
-  local log=$out/$name.log start rc
+  local name=$1 seed=$2 start_state=$3
+  shift 3
+  local log=$out/$name.log start rc init=()
+  # Without -initreg the kit's flip-flop tables start unknown
+  case $start_state in
+    random) init=(-initreg "random:$seed") ;;
+    x) ;;
+    *) echo "gls $name: unknown start state $start_state"; return 1 ;;
+  esac
   start=$(date +%s)
-  echo "gls $name: running, seed $seed"
-  (cd "$src" && poppy sim "$@" "${models[@]}" -initreg "random:$seed" --seed "$seed") > "$log" 2>&1
+  echo "gls $name: running, seed $seed, flip-flops from $start_state"
+  (cd "$src" && poppy sim "$@" "${models[@]}" "${init[@]}" --seed "$seed") > "$log" 2>&1
   rc=$?
   local seconds=$(($(date +%s) - start))
-  local cycles
+  local cycles checks
   cycles=$(grep -o 'done at cycle [0-9]*' "$log" | tail -n 1 | awk '{ print $4 }')
+  checks=$(grep -o 'control outputs checked in [0-9]*' "$log" | tail -n 1 | awk '{ print $5 }')
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
-    echo "pass $seconds ${cycles:--}" > "$out/$name.result"
+    echo "pass $seconds ${cycles:--} $start_state ${checks:--}" > "$out/$name.result"
     echo "gls $name: PASS ($seconds s)"
   else
-    echo "fail $seconds ${cycles:--} exit $rc" > "$out/$name.result"
+    echo "fail $seconds ${cycles:--} $start_state ${checks:--} exit $rc" > "$out/$name.result"
     echo "gls $name: FAIL (exit $rc, log $log)"
     grep -m 10 -E '^ERROR|error|TEST FAILED' "$log" || tail -n 10 "$log"
   fi
@@ -75,23 +75,30 @@ run_one() {
 rm -f "$out"/*.result
 names=()
 
-# Reset check from random flip-flops and SRAM contents, then with the SRAM contents unknown
+# Reset check from unknown flip-flops and SRAM contents
+for seed in $reset_seeds; do
+  names+=("reset_x_seed$seed")
+  run_one "reset_x_seed$seed" "$seed" x --top tb_gls_reset dv/gls/tb_gls_reset.sv "+seed=$seed" +from_x &
+  while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
+done
+
+# Reset check from random flip-flops, with random and then unknown SRAM contents
 for seed in $reset_seeds; do
   names+=("reset_seed$seed" "reset_ram_x_seed$seed")
-  run_one "reset_seed$seed" "$seed" --top tb_gls_reset dv/gls/tb_gls_reset.sv dv/gls/gls_sram_fill.sv \
+  run_one "reset_seed$seed" "$seed" random --top tb_gls_reset dv/gls/tb_gls_reset.sv dv/gls/gls_sram_fill.sv \
     "+seed=$seed" &
   while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
-  run_one "reset_ram_x_seed$seed" "$seed" --top tb_gls_reset dv/gls/tb_gls_reset.sv "+seed=$seed" \
+  run_one "reset_ram_x_seed$seed" "$seed" random --top tb_gls_reset dv/gls/tb_gls_reset.sv "+seed=$seed" \
     +payload_when_valid &
   while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
 done
 
-# Top-level tests on the netlist
+# Top-level tests on the netlist from random flip-flops, because unreset data registers stay unknown from X
 for spec in "$@"; do
   read -r name seed args <<< "$spec"
   names+=("$name")
   # shellcheck disable=SC2086
-  run_one "$name" "$seed" --top tb_gls -f dv/gls/gls.f "${c_files[@]}" $args &
+  run_one "$name" "$seed" random --top tb_gls -f dv/gls/gls.f "${c_files[@]}" $args &
   while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
 done
 wait
@@ -104,19 +111,21 @@ fail=0
   echo "revision: $(cat "$out/../commit" 2>/dev/null || echo unknown)"
   echo "rtl last changed: $(cat "$out/../rtl_commit" 2>/dev/null || echo unknown)"
   echo "netlist: ${GLS_NETLIST_KIND:-synthesized}, $(grep -c '^ *sg13g2_\|^ *RM_IHPSG13' "$netlist") cell instances"
-  echo "models: kit standard cells and SRAM models, four-state, no timing, flip-flops from random values,"
+  echo "models: kit standard cells and SRAM models, four-state, no timing"
+  echo "start: flip-flops unknown in reset_x runs and random in the others (the top-level tests included),"
   echo "  SRAM contents random in reset_seed runs and unknown in the others"
+  echo "control checks: cycles in which the reset check tested every control output for an unknown value"
   echo "simulator: $(poppy --version 2>&1 | head -n 1)"
   echo
-  printf '%-24s %-6s %10s %10s\n' run result seconds cycles
+  printf '%-24s %-6s %-8s %10s %10s %14s\n' run result start seconds cycles "control checks"
   for name in "${names[@]}"; do
     if [ -f "$out/$name.result" ]; then
-      read -r result seconds cycles _ < "$out/$name.result"
+      read -r result seconds cycles start_state checks _ < "$out/$name.result"
     else
-      result=fail seconds=- cycles=-
+      result=fail seconds=- cycles=- start_state=- checks=-
     fi
     if [ "$result" = pass ]; then pass=$((pass + 1)); else fail=$((fail + 1)); fi
-    printf '%-24s %-6s %10s %10s\n' "$name" "$result" "$seconds" "$cycles"
+    printf '%-24s %-6s %-8s %10s %10s %14s\n' "$name" "$result" "$start_state" "$seconds" "$cycles" "$checks"
   done
   echo
   echo "$pass passed, $fail failed"
