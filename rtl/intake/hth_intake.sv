@@ -70,6 +70,7 @@ module hth_intake
     logic [POST_W-1:0]               post_timer;
     logic [MAX_OPEN-1:0][PRE_W-1:0]  pin;
     logic [MAX_OPEN-1:0][SCNT_W-1:0] start;
+    logic [MAX_OPEN-1:0]             slot_restart;
     logic [PRE_W-1:0]                post_pin;
     logic                            zdrain;
     logic [SET_PRE_W-1:0]            set_cnt;
@@ -253,6 +254,7 @@ module hth_intake
   logic                         commit;
   logic                         grid_change;
   logic                         cfg_restart;
+  logic                         restart_due;
   logic                         zoom_change;
   logic                         end_set;
   logic                         opens;
@@ -310,12 +312,14 @@ module hth_intake
     grid_change = commit && ((shadow.log2n != view.grid_log2n) || (shadow.hop != view.grid_hop)
         || zoom_change);
     cfg_restart = commit && ((shadow.log2n != committed.log2n) || (shadow.log2p != committed.log2p)
-        || (shadow.det_mode != committed.det_mode) || (shadow.trace_mode != committed.trace_mode));
+        || (shadow.det_mode != committed.det_mode) || (shadow.trace_mode != committed.trace_mode)
+        || ((shadow.trace_mode == TRACE_BLOCK) && (shadow.avg_shift != committed.avg_shift)));
     opens = at_start && !(grid_change && (view.n_open != '0)) && !zoom_change;
     enter_drain = at_start && grid_change && (view.n_open != '0);
     end_set = (smp_store && (view.zdrain || zoom_change) && (n_left == '0))
         || (smp_drop && view.zdrain);
     snap = commit ? shadow : committed;
+    restart_due = view.restart_pend || cfg_restart;
 
     // Staging word
     lane = view.woff[1:0];
@@ -332,7 +336,7 @@ module hth_intake
     new_desc.start_cnt = view.cnt;
     new_desc.start_off = view.woff;
     new_desc.disc = view.disc_pend;
-    new_desc.restart = view.restart_pend || cfg_restart;
+    new_desc.restart = restart_due && !snap.out_raw;
     new_desc.zset = zset_r[in_ch_r];
     new_desc.set_pre = view.set_cnt;
     new_desc.cfg = snap;
@@ -343,6 +347,12 @@ module hth_intake
       upd.gap       = '0;
       upd.draining  = 1'b0;
       upd.disc_pend = 1'b1;
+
+      // Owe the restart again when a dropped frame carried it
+      if (view.slot_restart != '0) begin
+        upd.restart_pend = 1'b1;
+      end
+      upd.slot_restart = '0;
     end else if (smp_store) begin
       upd.stage[32*lane+:32] = in_data_r;
       upd.cnt                = view.cnt + 1'b1;
@@ -363,19 +373,22 @@ module hth_intake
         upd.post_start = view.open_start;
         upd.post_pin   = view.pin[close_slot[1:0]];
         upd.post_timer = POST_W'(POST_HOLD);
+        upd.slot_restart[close_slot[1:0]] = 1'b0;
       end
 
       // Open a frame, or wait for the old grid to close
+      // A raw frame carries no trace, so it leaves the restart owed to the next trace frame.
       if (opens) begin
-        upd.seq                        = view.seq + 1'b1;
-        upd.slot_next                  = view.slot_next + 1'b1;
-        upd.grid_log2n                 = snap.log2n;
-        upd.grid_hop                   = snap.hop;
-        upd.gap                        = snap.hop - 1'b1;
-        upd.restart_pend               = 1'b0;
-        upd.pin[view.slot_next[1:0]]   = pin_of(snap.arm, snap.pre, snap.log2n, part_size);
-        upd.start[view.slot_next[1:0]] = view.cnt;
-        upd.disc_pend                  = 1'b0;
+        upd.seq                               = view.seq + 1'b1;
+        upd.slot_next                         = view.slot_next + 1'b1;
+        upd.grid_log2n                        = snap.log2n;
+        upd.grid_hop                          = snap.hop;
+        upd.gap                               = snap.hop - 1'b1;
+        upd.restart_pend                      = restart_due && snap.out_raw;
+        upd.pin[view.slot_next[1:0]]          = pin_of(snap.arm, snap.pre, snap.log2n, part_size);
+        upd.start[view.slot_next[1:0]]        = view.cnt;
+        upd.slot_restart[view.slot_next[1:0]] = new_desc.restart;
+        upd.disc_pend                         = 1'b0;
         if (n_left == '0) begin
           upd.open_start = view.cnt;
         end
@@ -441,10 +454,11 @@ module hth_intake
         end
       end
       if (en_fall[c]) begin
-        st_nxt[c].n_open     = '0;
-        st_nxt[c].post_valid = 1'b0;
-        st_nxt[c].draining   = 1'b0;
-        st_nxt[c].zdrain     = 1'b0;
+        st_nxt[c].n_open       = '0;
+        st_nxt[c].slot_restart = '0;
+        st_nxt[c].post_valid   = 1'b0;
+        st_nxt[c].draining     = 1'b0;
+        st_nxt[c].zdrain       = 1'b0;
       end
     end
   end
@@ -848,6 +862,17 @@ module hth_intake
   assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     smp_store |-> !zwait_r[in_ch_r] || (znew[in_ch_r] && !zagain_r[in_ch_r]))
   else $error("hth_intake: channel %0d stored a sample while its zoom restart waits", in_ch_r);
+  a_raw_no_restart :
+  assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
+    smp_store && opens && snap.out_raw |-> !new_desc.restart && (upd.restart_pend || !restart_due))
+  else $error("hth_intake: channel %0d raw frame took the trace restart", in_ch_r);
+  // Only an open frame may hold the restart, or a sample drop would lose it
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_restart_chk
+    a_restart_slot_open :
+    assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
+      !en_r[c] || ((st_r[c].slot_restart & ~open_valid[c]) == '0))
+    else $error("hth_intake: channel %0d restart held by a slot without an open frame", c);
+  end
   a_desc_slot_free :
   assert property (@(posedge i_clk) disable iff (!rst_n || !i_rst_n)
     desc_re && smp_store && opens |-> desc_raddr != {in_ch_r, view.slot_next})

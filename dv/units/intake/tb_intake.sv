@@ -215,6 +215,11 @@ module tb_intake;
   int unsigned ack_seq[NUM_CH];
   int unsigned grid_commits = 0;
   int unsigned restarts_seen = 0;
+  int unsigned restarts_reowed = 0;
+  int unsigned raw_kept = 0;
+  int unsigned avg_restarts = 0;
+  int unsigned raw_seen = 0;
+  int unsigned raw_restarts = 0;
   int unsigned disc_seen = 0;
   int unsigned post_drops = 0;
   int unsigned cap_drops = 0;
@@ -249,9 +254,12 @@ module tb_intake;
     return 1 << cfg.log2n;
   endfunction
 
+  // A commit restarts the trace when it changes N, P, the detector or the mode, or AVG_SHIFT
+  // of a block average
   function automatic logic cfg_restarts(input shadow_cfg_t a, input shadow_cfg_t b);
     return (a.log2n != b.log2n) || (a.log2p != b.log2p) || (a.det_mode != b.det_mode)
-        || (a.trace_mode != b.trace_mode);
+        || (a.trace_mode != b.trace_mode)
+        || (a.trace_mode == TRACE_BLOCK && a.avg_shift != b.avg_shift);
   endfunction
 
   // First sample an open or just-closed frame holds: PRE earlier for an armed frame,
@@ -344,6 +352,13 @@ module tb_intake;
     if (post_drop && !drop) post_drops++;
     drop = drop || post_drop;
     if (drop) begin
+      // A dropped frame that carried the restart leaves it owed to the next trace frame
+      foreach (m_open[c][k]) begin
+        if (m_open[c][k].d.restart && !m_restart_pend[c]) begin
+          m_restart_pend[c] = 1'b1;
+          restarts_reowed++;
+        end
+      end
       exp_sample_drop[c]++;
       exp_frame_drop[c] += m_open[c].size();
       evt_expect[c].sample_drop = 1'b1;
@@ -389,6 +404,12 @@ module tb_intake;
         logic zchange;
         acked = 1'b1;
         cfg = shadow[c];
+        if (!restart && shadow[c].trace_mode == TRACE_BLOCK
+            && shadow[c].trace_mode == committed[c].trace_mode
+            && shadow[c].log2n == committed[c].log2n && shadow[c].log2p == committed[c].log2p
+            && shadow[c].det_mode == committed[c].det_mode
+            && shadow[c].avg_shift != committed[c].avg_shift)
+          avg_restarts++;
         restart = restart || cfg_restarts(shadow[c], committed[c]);
         zchange = zoom_differs(zoom_shadow[c], zoom_committed[c]);
         zoom_commit = zchange;
@@ -413,7 +434,8 @@ module tb_intake;
         f.d.start_cnt = m_cnt[c];
         f.d.start_off = FS_SADDR_W'(m_woff[c]);
         f.d.disc = m_disc_pend[c];
-        f.d.restart = restart;
+        // A raw frame carries no trace, so the restart stays owed to the next trace frame
+        f.d.restart = restart && !cfg.out_raw;
         f.d.zset = m_zset[c];
         f.d.set_pre = SET_PRE_W'((m_set_cnt[c] > 32767) ? 32767 : m_set_cnt[c]);
         if (m_set_cnt[c] > 32767) zoom_sets_saturated++;
@@ -424,7 +446,8 @@ module tb_intake;
         m_grid_log2n[c] = cfg.log2n;
         m_grid_hop[c] = cfg.hop;
         m_next_start[c] = m_cnt[c] + cfg.hop;
-        m_restart_pend[c] = 1'b0;
+        m_restart_pend[c] = restart && cfg.out_raw;
+        if (restart && cfg.out_raw) raw_kept++;
         m_disc_pend[c] = 1'b0;
         if (m_open[c].size() > MAX_OPEN)
           fail($sformatf("model: channel %0d over four open frames", c));
@@ -530,6 +553,8 @@ module tb_intake;
            ));
     end
     if (d.restart) restarts_seen++;
+    if (d.cfg.out_raw) raw_seen++;
+    if (d.cfg.out_raw && d.restart) raw_restarts++;
     if (d.disc) disc_seen++;
     for (int k = 0; k < int'(frame_n(f.d.cfg)); k++) begin
       int unsigned abs;
@@ -1152,11 +1177,149 @@ module tb_intake;
     $finish;
   endtask
 
+  // Trace restarts on one channel: a restart whose frame is dropped with the samples, restarts
+  // across raw frames, and commits of AVG_SHIFT in block averaging
+  function automatic logic [LOG2P_W-1:0] other_log2p(input shadow_cfg_t cfg);
+    logic [LOG2P_W-1:0] p;
+    do p = LOG2P_W'($urandom_range(3, cfg.log2n)); while (p == cfg.log2p);
+    return p;
+  endfunction
+
+  task automatic pulse_restart(input int unsigned c);
+    @(negedge clk);
+    restart_req[c] = 1'b1;
+    @(negedge clk);
+    restart_req[c] = 1'b0;
+  endtask
+
+  task automatic run_restart(input string kind);
+    shadow_cfg_t cfg;
+    for (int c = 0; c < NUM_CH; c++) weight[c] = (c == 0) ? 1 : 0;
+    traffic_on = 1;
+
+    if (kind == "drop") begin
+      $display("tb_intake: restarts whose frame is dropped with the samples");
+      enable_channel(0, make_cfg(8, 64));
+      run(3000);
+      repeat (40) begin
+        // Ask for a restart by a write of RESTART or by a commit of P
+        if ($urandom_range(0, 1) == 0) begin
+          pulse_restart(0);
+        end else begin
+          cfg = committed[0];
+          cfg.log2p = other_log2p(cfg);
+          request_commit(0, cfg);
+        end
+
+        // Wait for the frame that takes it and drop it while it is open
+        for (int k = 0; k < 5000; k++) begin
+          if (m_open[0].size() != 0 && m_open[0][m_open[0].size()-1].d.restart) break;
+          @(negedge clk);
+        end
+        squeeze(0, $urandom_range(0, 40), $urandom_range(5, 200));
+        run($urandom_range(500, 3000));
+      end
+    end else if (kind == "raw") begin
+      $display("tb_intake: restarts across raw frames");
+      cfg = make_cfg(8, 128);
+      cfg.out_raw = 1'b1;
+      enable_channel(0, cfg);
+      run(3000);
+      cfg.out_raw = 1'b0;
+      request_commit(0, cfg);
+      run(3000);
+      repeat (50) begin
+        cfg = committed[0];
+        case ($urandom_range(0, 3))
+          0: cfg.out_raw = !cfg.out_raw;
+          1: begin
+            cfg.out_raw = !cfg.out_raw;
+            cfg.log2p   = other_log2p(cfg);
+          end
+          2: pulse_restart(0);
+          default: cfg.det_mode = det_mode_e'((cfg.det_mode + 1) % 3);
+        endcase
+        request_commit(0, cfg);
+        run($urandom_range(300, 3000));
+      end
+    end else if (kind == "avg") begin
+      $display("tb_intake: commits of AVG_SHIFT in block averaging");
+      cfg = make_cfg(8, 256);
+      cfg.trace_mode = TRACE_BLOCK;
+      cfg.avg_shift = 2;
+      enable_channel(0, cfg);
+      run(3000);
+      repeat (50) begin
+        cfg = committed[0];
+        case ($urandom_range(0, 3))
+          0, 1: begin
+            if (cfg.trace_mode == TRACE_BLOCK) begin
+              logic [AVG_W-1:0] shift;
+              do shift = AVG_W'($urandom_range(0, 8)); while (shift == cfg.avg_shift);
+              cfg.avg_shift = shift;
+            end else begin
+              cfg.trace_mode = TRACE_BLOCK;
+            end
+          end
+          // AVG_SHIFT of an exponential average keeps the trace
+          2: begin
+            if (cfg.trace_mode == TRACE_EXP) cfg.avg_shift = AVG_W'($urandom_range(0, 8));
+            else cfg.trace_mode = TRACE_EXP;
+          end
+          default: cfg.win_table = 2'($urandom());
+        endcase
+        request_commit(0, cfg);
+        run($urandom_range(300, 3000));
+      end
+    end else begin
+      fail($sformatf("unknown restart case %s", kind));
+    end
+    finish_restart(kind);
+  endtask
+
+  // Close a restart run and account for every frame
+  task automatic finish_restart(input string kind);
+    traffic_on = 0;
+    run(40);
+    for (int c = 0; c < NUM_CH; c++) disable_channel(c);
+    settle_disabled();
+    run(40);
+    check_totals($sformatf("end of the %s restart run", kind));
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (frames_seen[c] + got_frame_drop[c] != frames_opened[c])
+        fail($sformatf(
+             "channel %0d: %0d described + %0d dropped != %0d opened",
+             c,
+             frames_seen[c],
+             got_frame_drop[c],
+             frames_opened[c]
+             ));
+      if (got_frame_drop[c] != exp_frame_drop[c])
+        fail($sformatf(
+             "channel %0d: frame drops %0d want %0d", c, got_frame_drop[c], exp_frame_drop[c]));
+    end
+    $display("tb_intake: %0d frames described, %0d restarts, %0d commits", frames_seen[0],
+             restarts_seen, commits_seen);
+    $display("tb_intake: %0d restarts owed again after a drop, %0d kept over a raw frame,",
+             restarts_reowed, raw_kept);
+    $display("tb_intake:   %0d raw frames, %0d of them with the restart, %0d AVG_SHIFT restarts",
+             raw_seen, raw_restarts, avg_restarts);
+    if (raw_restarts != 0) fail("a raw frame carried the trace restart");
+    if (kind == "drop" && restarts_reowed < 20) fail("fewer than 20 restarts met a sample drop");
+    if (kind == "raw" && (raw_kept < 10 || raw_seen == 0))
+      fail("fewer than 10 restarts were kept over a raw frame");
+    if (kind == "avg" && avg_restarts < 10) fail("fewer than 10 commits of AVG_SHIFT alone");
+    if (errors == 0) $display("TEST PASSED tb_intake: %s restarts", kind);
+    else $display("TEST FAILED tb_intake: %0d errors", errors);
+    $finish;
+  endtask
+
   int unsigned grans[NUM_CH] = '{9, 9, 9, 9, 5, 5, 2, 2};
   int unsigned log2n_start[NUM_CH] = '{12, 11, 10, 9, 8, 7, 6, 6};
 
   initial begin
     int unsigned next_gran;
+    string restart_kind;
     $display("tb_intake: start");
     full_rate = $test$plusargs("full_rate");
     n8192 = $test$plusargs("n8192");
@@ -1202,6 +1365,7 @@ module tb_intake;
       run_8192();
       finish_8192();
     end
+    if ($value$plusargs("restart=%s", restart_kind)) run_restart(restart_kind);
 
     // Grid: every N, hops from N/4 to N, odd hops included
     $display("tb_intake: grid and hops");

@@ -25,3 +25,26 @@ in_frames_8192_FILES := -f rtl/common.f -f rtl/intake/intake.f dv/units/intake/t
 in_frames_8192_SEED  := 4
 in_frames_8192_DUT   := hth_intake
 in_frames_8192_ARGS  := +n8192=1
+
+# Trace restarts: a restart whose frame is dropped with the samples, restarts across raw
+# frames, and commits of AVG_SHIFT in block averaging
+TESTS += in_restart_drop
+in_restart_drop_TOP   := tb_intake
+in_restart_drop_FILES := -f rtl/common.f -f rtl/intake/intake.f dv/units/intake/tb_intake.sv
+in_restart_drop_SEED  := 5
+in_restart_drop_DUT   := hth_intake
+in_restart_drop_ARGS  := +restart=drop
+
+TESTS += in_restart_raw
+in_restart_raw_TOP   := tb_intake
+in_restart_raw_FILES := -f rtl/common.f -f rtl/intake/intake.f dv/units/intake/tb_intake.sv
+in_restart_raw_SEED  := 6
+in_restart_raw_DUT   := hth_intake
+in_restart_raw_ARGS  := +restart=raw
+
+TESTS += in_restart_avg
+in_restart_avg_TOP   := tb_intake
+in_restart_avg_FILES := -f rtl/common.f -f rtl/intake/intake.f dv/units/intake/tb_intake.sv
+in_restart_avg_SEED  := 7
+in_restart_avg_DUT   := hth_intake
+in_restart_avg_ARGS  := +restart=avg
