@@ -1382,10 +1382,18 @@ was changed to an OR-AND-invert gate was refused, with the difference found
 at ``o_irq`` (exit 1 after 31 minutes).
 
 ``make gls`` runs the same netlist in the simulator with the kit's cell
-models and SRAM models, in four states and without timing, with every
-flip-flop starting from a random value drawn from the run's seed. The SRAM
-contents start unknown unless a run fills them. The results are in
-``tools/results/gls_summary.txt``.
+models and SRAM models, in four states and without timing. The ``reset_x``
+runs start every flip-flop and every SRAM word unknown. The other runs start
+every flip-flop from a random value drawn from the run's seed, because the
+top-level tests would otherwise see unknown data from registers that have no
+reset, which is not a fault. The SRAM contents start unknown unless a run
+fills them. The results are in ``tools/results/gls_summary.txt``.
+
+Every reset check tests the control outputs (``o_s_tready``, ``o_pready``,
+``o_pslverr``, ``o_m_awvalid``, ``o_m_wvalid``, ``o_m_bready`` and ``o_irq``)
+for an unknown value in every cycle from the first clock edge in reset to the
+end of the run. It fails unless the number of these checks equals the number
+of cycles in that span.
 
 .. list-table::
    :header-rows: 1
@@ -1393,6 +1401,11 @@ contents start unknown unless a run fills them. The results are in
    * - Run
      - Testbench
      - What it checks
+   * - ``reset_x_seedN``
+     - ``dv/gls/tb_gls_reset.sv`` with ``+from_x``
+     - Flip-flops and SRAM contents unknown at the start, at least one output
+       bit unknown before the first edge, and otherwise the checks of
+       ``reset_ram_x_seedN``
    * - ``reset_seedN``
      - ``dv/gls/tb_gls_reset.sv`` with ``dv/gls/gls_sram_fill.sv``
      - The SRAM models filled with random words. Eight cycles of reset with
