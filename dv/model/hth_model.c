@@ -559,7 +559,7 @@ static int restart_needed(const uint32_t *old_set, const uint32_t *new_set) {
   decode(old_set, &a);
   decode(new_set, &b);
   return a.log2n != b.log2n || a.log2p != b.log2p || a.detector != b.detector || a.mode != b.mode ||
-         zoom_changed(old_set, new_set);
+         (b.mode == MODE_BLOCK && a.avg_shift != b.avg_shift) || zoom_changed(old_set, new_set);
 }
 
 static void take_set(chan_t *c, const uint32_t *set) {

@@ -722,6 +722,87 @@ static void test_trigger(void) {
   CHECK((rec16(ch, 18) & 4) != 0, "detector change without restart");
 }
 
+/* Run one frame of a tone and return whether it gave a record */
+static int run_tone(int ch, int log2n, int seq, int bin, int amplitude) {
+  feed_tone(ch, 1 << log2n, bin, amplitude);
+  return hth_m_frame_run(ch, seq, seq, 0);
+}
+
+/* Check that the last record restarted and holds the last frame's own values */
+static void check_own_frame(int ch, int points, const char *what) {
+  int j;
+  CHECK((rec16(ch, 18) & 4) != 0, "%s: no restart flag", what);
+  for (j = 0; j < points; j++)
+    CHECK(rec16(ch, 64 + 2 * j) == hth_m_frame_point(ch, j), "%s: point %d is %d, its frame's value %d", what, j,
+          rec16(ch, 64 + 2 * j), hth_m_frame_point(ch, j));
+}
+
+/* Trace restarts at AVG_SHIFT commits and across raw frames */
+static void test_restarts(void) {
+  static int32_t sum[NMAX];
+  const int ch = 4;
+  const int log2n = 8;
+  const int log2p = 4;
+  const int points = 1 << log2p;
+  int seq = 0;
+  int frame, j;
+
+  /* Enable a block average of four frames */
+  hth_m_reset();
+  hth_m_reg_write(ch, 0x10, 0x0400);
+  hth_m_reg_write(ch, 0x14, 0x00400000);
+  hth_m_reg_write(ch, 0x1C, 0x0010000C);
+  set_channel(ch, log2n, 256, log2p | 2 << 8 | 2 << 12, 0);
+  CHECK(hth_m_commit(ch) && hth_m_enable(ch), "block average refused");
+  for (frame = 0; frame < 9; frame++)
+    CHECK(run_tone(ch, log2n, seq++, 30, 20000) == (frame % 4 == 3), "block of four: frame %d record", frame);
+
+  /* Lower AVG_SHIFT in the third block */
+  hth_m_reg_write(ch, 0x48, log2p | 2 << 8);
+  CHECK(hth_m_commit(ch), "AVG_SHIFT 0 refused");
+  CHECK(run_tone(ch, log2n, seq++, 30, 600), "AVG_SHIFT 0: no record");
+  check_own_frame(ch, points, "AVG_SHIFT lowered");
+
+  /* Raise AVG_SHIFT in a block of two */
+  hth_m_reg_write(ch, 0x48, log2p | 2 << 8 | 1 << 12);
+  CHECK(hth_m_commit(ch), "AVG_SHIFT 1 refused");
+  for (frame = 0; frame < 3; frame++) CHECK(run_tone(ch, log2n, seq++, 30, 9000) == (frame % 2 == 1), "pair");
+  hth_m_reg_write(ch, 0x48, log2p | 2 << 8 | 3 << 12);
+  CHECK(hth_m_commit(ch), "AVG_SHIFT 3 refused");
+  memset(sum, 0, sizeof(sum));
+  for (frame = 0; frame < 8; frame++) {
+    int produced = run_tone(ch, log2n, seq++, 30, 1000 + 300 * frame);
+    CHECK(produced == (frame == 7), "AVG_SHIFT raised: frame %d record %d", frame, produced);
+    for (j = 0; j < points; j++) sum[j] += hth_m_frame_point(ch, j);
+  }
+  CHECK((rec16(ch, 18) & 4) != 0, "AVG_SHIFT raised: no restart flag");
+  for (j = 0; j < points; j++)
+    CHECK(rec16(ch, 64 + 2 * j) == sum[j] >> 3, "AVG_SHIFT raised: point %d is %d, expected %d", j,
+          rec16(ch, 64 + 2 * j), sum[j] >> 3);
+
+  /* Keep the trace of an exponential average whose AVG_SHIFT changes */
+  hth_m_reg_write(ch, 0x48, log2p | 1 << 8 | 2 << 12);
+  CHECK(hth_m_commit(ch), "exponential average refused");
+  CHECK(run_tone(ch, log2n, seq++, 30, 20000), "exponential average: no record");
+  hth_m_reg_write(ch, 0x48, log2p | 1 << 8 | 4 << 12);
+  CHECK(hth_m_commit(ch), "AVG_SHIFT 4 refused");
+  CHECK(run_tone(ch, log2n, seq++, 30, 20000), "exponential average: no record");
+  CHECK((rec16(ch, 18) & 4) == 0, "AVG_SHIFT change restarted an exponential average");
+
+  /* Keep a restart pending across raw frames */
+  hth_m_reg_write(ch, 0x48, log2p | 3 << 8);
+  CHECK(hth_m_commit(ch), "max hold refused");
+  CHECK(run_tone(ch, log2n, seq++, 30, 30000), "max hold: no record");
+  set_channel(ch, log2n | 1 << 4, 256, (log2p + 1) | 3 << 8, 0);
+  CHECK(hth_m_commit(ch), "raw commit refused");
+  CHECK(run_tone(ch, log2n, seq++, 30, 30000) && hth_m_rec_byte(ch, 0) == 2, "no raw record");
+  CHECK(run_tone(ch, log2n, seq++, 30, 30000) && (rec16(ch, 18) & 4) == 0, "restart flag on a raw record");
+  set_channel(ch, log2n, 256, (log2p + 1) | 3 << 8, 0);
+  CHECK(hth_m_commit(ch), "trace commit refused");
+  CHECK(run_tone(ch, log2n, seq++, 30, 800) && hth_m_rec_byte(ch, 0) == 1, "no trace record after raw frames");
+  check_own_frame(ch, 2 * points, "trace after raw frames");
+}
+
 /* Raw records */
 static void test_raw(void) {
   const int ch = 1;
@@ -1322,6 +1403,7 @@ static const group_t groups[] = {
     {"full-scale square waves", test_overflow},
     {"trace records in every mode", test_trace},
     {"mask and trigger", test_trigger},
+    {"trace restarts", test_restarts},
     {"raw records", test_raw},
     {"commit and enable checks", test_checks},
     {"8192-point frames", test_8192},
