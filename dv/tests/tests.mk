@@ -894,3 +894,59 @@ top_zoom_ties_C     := $(TOP_TB_C)
 top_zoom_ties_SEED  := 315
 top_zoom_ties_DUT   := hth_rtsa
 top_zoom_ties_ARGS  := +test=zoom_ties +zoom_dir=$(BUILD)/test/top_zoom_ties
+
+TESTS += top_restart_commit_drops
+top_restart_commit_drops_TOP   := tb_top
+top_restart_commit_drops_FILES := $(TOP_TB_FILES)
+top_restart_commit_drops_C     := $(TOP_TB_C)
+top_restart_commit_drops_SEED  := 401
+top_restart_commit_drops_DUT   := hth_rtsa
+top_restart_commit_drops_ARGS  := +test=restart_commit_drops
+
+TESTS += top_restart_ctrl
+top_restart_ctrl_TOP   := tb_top
+top_restart_ctrl_FILES := $(TOP_TB_FILES)
+top_restart_ctrl_C     := $(TOP_TB_C)
+top_restart_ctrl_SEED  := 402
+top_restart_ctrl_DUT   := hth_rtsa
+top_restart_ctrl_ARGS  := +test=restart_ctrl
+
+TESTS += top_restart_ctrl_drops
+top_restart_ctrl_drops_TOP   := tb_top
+top_restart_ctrl_drops_FILES := $(TOP_TB_FILES)
+top_restart_ctrl_drops_C     := $(TOP_TB_C)
+top_restart_ctrl_drops_SEED  := 403
+top_restart_ctrl_drops_DUT   := hth_rtsa
+top_restart_ctrl_drops_ARGS  := +test=restart_ctrl_drops
+
+TESTS += top_restart_queue_full
+top_restart_queue_full_TOP   := tb_top
+top_restart_queue_full_FILES := $(TOP_TB_FILES)
+top_restart_queue_full_C     := $(TOP_TB_C)
+top_restart_queue_full_SEED  := 404
+top_restart_queue_full_DUT   := hth_rtsa
+top_restart_queue_full_ARGS  := +test=restart_queue_full
+
+TESTS += top_restart_raw
+top_restart_raw_TOP   := tb_top
+top_restart_raw_FILES := $(TOP_TB_FILES)
+top_restart_raw_C     := $(TOP_TB_C)
+top_restart_raw_SEED  := 405
+top_restart_raw_DUT   := hth_rtsa
+top_restart_raw_ARGS  := +test=restart_raw
+
+TESTS += top_restart_avg_lower
+top_restart_avg_lower_TOP   := tb_top
+top_restart_avg_lower_FILES := $(TOP_TB_FILES)
+top_restart_avg_lower_C     := $(TOP_TB_C)
+top_restart_avg_lower_SEED  := 406
+top_restart_avg_lower_DUT   := hth_rtsa
+top_restart_avg_lower_ARGS  := +test=restart_avg_lower
+
+TESTS += top_restart_avg_raise
+top_restart_avg_raise_TOP   := tb_top
+top_restart_avg_raise_FILES := $(TOP_TB_FILES)
+top_restart_avg_raise_C     := $(TOP_TB_C)
+top_restart_avg_raise_SEED  := 407
+top_restart_avg_raise_DUT   := hth_rtsa
+top_restart_avg_raise_ARGS  := +test=restart_avg_raise

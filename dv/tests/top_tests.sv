@@ -2795,6 +2795,7 @@ package tb_tests;
   `include "dv/tests/top_hist_tests.svh"
   `include "dv/tests/top_zoom_tests.svh"
   `include "dv/tests/top_sys_tests.svh"
+  `include "dv/tests/top_restart_tests.svh"
 
   task automatic run(string name, tb_env env);
     tb_test test;
@@ -3205,6 +3206,34 @@ package tb_tests;
       end
       "zoom_spurs": begin
         test_zoom_spurs t = new(env);
+        test = t;
+      end
+      "restart_commit_drops": begin
+        test_restart_commit_drops t = new(env);
+        test = t;
+      end
+      "restart_ctrl": begin
+        test_restart_ctrl t = new(env, 0);
+        test = t;
+      end
+      "restart_ctrl_drops": begin
+        test_restart_ctrl t = new(env, 1);
+        test = t;
+      end
+      "restart_queue_full": begin
+        test_restart_queue_full t = new(env);
+        test = t;
+      end
+      "restart_raw": begin
+        test_restart_raw t = new(env);
+        test = t;
+      end
+      "restart_avg_lower": begin
+        test_restart_avg t = new(env, 0);
+        test = t;
+      end
+      "restart_avg_raise": begin
+        test_restart_avg t = new(env, 3);
         test = t;
       end
       default: begin
