@@ -40,6 +40,22 @@ corruption in CI's Verilator bench, and ``zoom_arith``, whose Verilator
 bench sent only part of its inputs, were mended in their testbenches (see
 Verification under Weaknesses).
 
+``top_restart_queue_full`` fails: a ``CTRL.RESTART`` whose first frame is
+dropped at a full ready queue is not taken by the next trace frame. The
+intake keeps a restart owed across raw frames and sample drops, but the
+scheduler's queue does not yet keep it owed across a push that it drops. It
+is listed in ``dv/known_failures.txt``.
+
+The gate-level reset check from unknown flip-flops and SRAM contents
+(``make gls``, runs ``reset_x_seed1`` to ``reset_x_seed3``) fails on the
+synthesized netlist of 6b86b66: ``o_pslverr`` and ``o_irq`` are unknown in the
+first cycle of the reset, because the registers that drive them are reset
+from the registers block's own reset register one cycle later. Every control
+output is known from the second cycle of the reset to the end of each run.
+The runs from random flip-flops pass, and ``tools/results/gls_summary.txt``
+still holds the runs of bb0ef74, which had no run from unknown values. The
+gate-level runs were not repeated on the present RTL.
+
 Targets and figures
 -------------------
 
@@ -52,17 +68,24 @@ Targets and figures
    * - Clock at the slow corner
      - 80 MHz (12.5 ns) after place and route
      - Not measured on the whole block, which does not route. Laid out
-       alone on the release's RTL, every unit meets it but two: the frame
-       store misses by 0.842 ns (best 0.353 ns, on an earlier RTL of this
-       release) and the scheduler by 0.090 ns, each after two attempts
-       (``make pnr PNR_TOP=...``, see Layout under Weaknesses). The other
-       units meet by 0.060 ns (registers) to 4.091 ns (window). Synthesis
-       of the whole block meets it by 0.044 ns on bb0ef74, the release's
-       RTL (``make synth``)
+       alone on b534c20 under the constraints that time the reset-gated
+       outputs, the frame store misses by 0.842 ns (best 0.353 ns, on an
+       earlier RTL), the DMA by 0.433 ns (input i_m_wready into the write
+       data register, and registered outputs behind a clock tree that
+       reaches its registers at up to 2.68 ns) and the zoom unit by 0.164
+       ns, one layout each under these constraints (``make pnr
+       PNR_TOP=...``). The scheduler missed by 0.090 ns under the earlier
+       constraints, and the scheduler and the intake, whose RTL changed
+       with the restart mend, were not laid out again. The other six units
+       meet by 0.019 ns (trigger) to 4.091 ns (window). Synthesis of the
+       whole block met it by 0.044 ns on bb0ef74 under the earlier
+       constraints and was not repeated (``make synth``)
    * - Hold at the fast corner
      - No violation after place and route
-     - Met by every unit laid out alone, by 0.021 ns (engine) to 0.189 ns
-       (trigger) (``make pnr PNR_TOP=...``)
+     - Missed by the DMA by 0.030 ns on b534c20 (two endpoints), met by
+       the other eight units laid out on b534c20, by 0.052 ns (engine) to
+       0.188 ns (registers), and by the intake and the scheduler on their
+       earlier layouts (``make pnr PNR_TOP=...``)
    * - Stage-1 start after the engine's request (``make test-fs_wheel``)
      - Wheel wait of at most 15 cycles
      - 17 cycles from the request, of which 2 are the request's own
