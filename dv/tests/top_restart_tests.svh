@@ -54,10 +54,13 @@ class tb_restart_base extends tb_corner_base;
     marks[ch].push_back(m);
   endtask
 
-  // Pause the stream of the given channels so that no sample arrives during the writes
+  // Pause the stream of the given channels before a write
   task automatic pause(int channels[$]);
     foreach (channels[i]) env.dig.stop(channels[i]);
     foreach (channels[i]) env.dig.wait_quiet(channels[i]);
+
+    // Keep every frame start at least 14 edges before the write's PREADY, where the old state is kept
+    env.wait_cycles(16);
   endtask
 
   task automatic resume(int channels[$]);
