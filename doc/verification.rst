@@ -437,6 +437,50 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        must be set when the largest point is above both levels, clear when
        it is above neither, and the rest of the record must match the model
      - Commits, Coefficient tables and masks, Where requests meet
+   * - ``top_restart_commit_drops``
+     - A 64-point max-hold channel at HOP 16 and a sample every cycle in one
+       granule, so that it drops samples and frames all the time. Three
+       commits of a new DETECTOR, each with the tone 40 dB quieter from the
+       commit on. Each record is placed by its time stamp and compared with
+       the model, which runs only the frames that have a record. The first
+       trace record after each commit must have the restart flag and the
+       model's points, which are those of its own frame
+     - Trace modes, Commits, Frame store partitions
+   * - ``top_restart_ctrl``, ``top_restart_ctrl_drops``
+     - A max-hold and a min-hold 64-point channel at HOP 16 with five writes
+       of ``CTRL.RESTART`` 5,500 cycles apart, the tone's level flipped by
+       40 dB at each write, once with no drop (one sample in 12 cycles, four
+       granules) and once with a sample in every second cycle in one
+       granule. The first trace record after each write must restart with
+       the model's points, and every record is compared
+     - Trace modes, Registers, Frame store partitions
+   * - ``top_restart_queue_full``
+     - A 64-point max-hold channel at HOP 16 and a sample every cycle in 24
+       granules, so that its ready queue stays full and drops frames with no
+       sample dropped. Five writes of ``CTRL.RESTART``, each followed by a
+       quiet tone. The test checks the restart of the first trace record
+       after each write and that at least one write's first frame was lost
+       at the queue. It fails at present because the restart is lost with
+       that frame, and the record keeps the loud maximum
+     - Trace modes, Error cases
+   * - ``top_restart_raw``
+     - A 256-point max-hold channel enabled with a loud tone, then enabled
+       again with raw records and a quiet tone and taken back to trace
+       records by a commit of RAW 0 alone. Then, on the running trace, a
+       commit of RAW 1 with a new P followed by a commit of RAW 0. The first
+       trace record after the raw frames must restart with its own frame's
+       points
+     - Trace modes, Records, Commits
+   * - ``top_restart_avg_lower``, ``top_restart_avg_raise``
+     - Three 256-point block averages with AVG_SHIFT 2 that receive exactly
+       9, 10 and 11 frames, then a commit of AVG_SHIFT 0 or 3 with the
+       stream paused. The first record of the new set must restart, with the
+       frame's own values at AVG_SHIFT 0 and the first block of eight counted
+       from the commit at AVG_SHIFT 3. A fourth channel in exponential
+       averaging changes AVG_SHIFT from 2 to 0 or 3, and its next record must
+       not restart. Every frame is run through the model and every record is
+       compared
+     - Trace modes, Commits
    * - ``top_rate_8192_50``, ``top_rate_8192_75``
      - One 8192-point trace channel (P of 4096) at HOP 4096 and at HOP 2048.
        The test takes from the model the smallest frame period that
@@ -885,8 +929,11 @@ reading below.
   ``PSLVERR`` is not checked.
 - ``RING_BASE`` and ``CAP_BASE`` keep all 32 bits, so that the enable can
   refuse a base that is not a multiple of 64.
-- A write of ``CTRL.RESTART`` is taken, like a commit, by the first frame
-  that starts after the write. Frames already open keep their trace.
+- The restart tests pause the stream from at least 16 cycles before each
+  ``CTRL`` write until after it, so that no frame starts in the edges
+  before the write where the specification leaves the order free. A frame
+  that starts after the pause takes the event, and an earlier frame keeps
+  the old set and trace.
 - The trace and raw costs in ``COST`` are checked against the formulas of
   the register map.
 - ``FRAMES`` counts the frames that entered the ready queue, so a frame

@@ -121,15 +121,16 @@ Readings of the specification
 The model takes the following readings where the interface specification
 leaves a choice.
 
-- In block averaging, the first frame of a restart is also the first frame
-  of a block and sets ``s = v``, not ``v << 8``. Blocks are counted from the
-  restart in frames, with the current AVG_SHIFT.
+- Blocks are counted with the current AVG_SHIFT in the frames that you run,
+  so you run only the frames that reach the detectors.
 - A block-average record carries the sequence number, time stamp and E of the
   last frame of its block. Its flags are those of every frame since the
   channel's previous trace record, so the restart, mask-hit, fired and
   discontinuity flags of a frame without a record appear in the next one.
-- The restart that follows an enable, a commit or ``CTRL.RESTART`` is taken
-  by the next trace frame. Raw frames leave it pending.
+- The restart that follows an enable, a commit or ``CTRL.RESTART`` is kept
+  pending until the next trace frame that you run. A frame that you do not
+  run, because it was dropped, and a raw frame leave it pending. Place
+  ``hth_m_restart`` before the first frame that takes the write.
 - Raw frames are not compared with the mask and never fire the trigger.
 - A raw record has every peak entry unused and carries the committed
   detector, trace mode, AVG_SHIFT and window table in bytes 24 to 27.
@@ -173,6 +174,12 @@ prints each group's count of checks and failures.
    * - Trace records
      - Every detector in every mode, recomputed outside the model, with the
        header, flags, payload and peaks
+   * - Trace restarts
+     - A block average of four frames whose AVG_SHIFT is lowered to 0 in its
+       third block and raised from 1 to 3 in a block, each restarting with
+       the next frame as a new block, an exponential average that keeps its
+       trace when AVG_SHIFT changes, and a max hold whose restart waits
+       through raw frames after a commit that changes P
    * - Mask and trigger, raw records, checks
      - Hit and fire once, re-arm on commit, no firing of a frame marked as
        decided after a re-arm point, capture record, raw payload, refused
