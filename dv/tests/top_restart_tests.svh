@@ -11,7 +11,6 @@ class tb_restart_mark;
   bit [31:0] values[$];
   bit applied = 0;
   bit taken = 0;
-  longint unsigned taker_start;
 endclass
 
 class tb_restart_base extends tb_corner_base;
@@ -130,7 +129,6 @@ class tb_restart_base extends tb_corner_base;
       int unsigned own = 0;
       if (m.taken || !m.applied) continue;
       m.taken = 1;
-      m.taker_start = start;
       marks_checked++;
       tb_log::check(flags[2] == m.expect_restart, $sformatf(
                     "%s: restart flag %0d, expected %0d", what, flags[2], m.expect_restart));
