@@ -53,6 +53,7 @@ module hth_sched_queue
   logic        [    NUM_CH-1:0]             evt_queued_r;
   logic        [    NUM_CH-1:0][       2:0] evt_drop_r;
   logic        [    NUM_CH-1:0][       2:0] evt_drop_nxt;
+  logic        [    NUM_CH-1:0]             restart_owed_r;
 
   // Head refill
   logic                                     fill_valid_r;
@@ -72,6 +73,7 @@ module hth_sched_queue
   logic        [    NUM_CH-1:0][       2:0] emitted;
 
   // Descriptor RAM
+  frame_desc_t                              store_desc;
   logic        [     PAD_W-1:0]             ram_wdata;
   // The pad bits above the ready time are written as zero and never read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -178,6 +180,32 @@ module hth_sched_queue
     end
   end
 
+  // Owe a trace restart whose frame was dropped to the channel's next stored trace frame.
+  // The owed bit only sets the stored restart bit, which keeps it off the paths from the
+  // pushed descriptor into the hold counts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_owed_r <= '0;
+    end else begin
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        if (!i_enable[ch]) begin
+          restart_owed_r[ch] <= 1'b0;
+        end else if (push_drop[ch] && i_push_desc.restart) begin
+          restart_owed_r[ch] <= 1'b1;
+        end else if (push_here[ch] && !i_push_desc.cfg.out_raw) begin
+          restart_owed_r[ch] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    store_desc = i_push_desc;
+    if (restart_owed_r[push_ch] && !i_push_desc.cfg.out_raw) begin
+      store_desc.restart = 1'b1;
+    end
+  end
+
   // Load a head from the RAM
   always_ff @(posedge i_clk) begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -189,7 +217,7 @@ module hth_sched_queue
   end
 
   // Store the ready time above the descriptor and split the entry over several RAMs
-  assign ram_wdata = PAD_W'({i_now, i_push_desc});
+  assign ram_wdata = PAD_W'({i_now, store_desc});
   assign ram_waddr = {push_ch, wr_ptr_r[push_ch]};
   assign ram_raddr = {fill_ch, rd_ptr_r[fill_ch]};
 
@@ -241,6 +269,16 @@ module hth_sched_queue
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       PTR_W'(wr_ptr_r[ch] - rd_ptr_r[ch]) == PTR_W'(ram_cnt_r[ch]))
     else $error("hth_sched_queue: pointers and count disagree on channel %0d", ch);
+  end
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check_owed
+    a_owed_from_drop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $rose(restart_owed_r[ch]) |-> $past(push_drop[ch] && i_push_desc.restart && i_enable[ch]))
+    else $error("hth_sched_queue: channel %0d owes a restart that no dropped frame carried", ch);
+    a_owed_given :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push_here[ch] && !i_push_desc.cfg.out_raw |=> !restart_owed_r[ch])
+    else $error("hth_sched_queue: channel %0d still owes a restart after a stored trace frame", ch);
   end
   a_fill_not_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -45,6 +45,8 @@ module tb_sched;
     bit          raw;
     bit          arm;
     bit          dip;
+    bit          restart;
+    bit          given;
     int unsigned ready;
     int unsigned disp_idx;
     int unsigned release_at;
@@ -195,6 +197,22 @@ module tb_sched;
   int unsigned accepted              [ NUM_CH];
   int unsigned dispatched            [ NUM_CH];
   int unsigned full_drops = 0;
+
+  // Trace restarts: the owed bit of each channel, and frames pushed by the restart case
+  typedef struct {
+    int unsigned ch;
+    bit          raw;
+    bit          restart;
+  } directed_t;
+
+  bit          restart_owed_m        [ NUM_CH];
+  directed_t   directed_q            [$];
+  int unsigned restart_mode = 0;
+  int unsigned restarts_lost = 0;
+  int unsigned restarts_given = 0;
+  int unsigned restarts_over_raw = 0;
+  int unsigned restarts_cleared = 0;
+  int unsigned restart_checks = 0;
   int unsigned flush_drops = 0;
   int unsigned disabled_drops = 0;
   int unsigned disp_count            [ NUM_CH];
@@ -756,6 +774,8 @@ module tb_sched;
                            count_wrapped_m[ch]);
         f.log2n = int'(frm_desc.cfg.log2n);
         f.raw = frm_desc.cfg.out_raw;
+        f.restart = frm_desc.restart;
+        f.given = 1'b0;
         f.ready = now;
         f.disp_idx = 0;
         f.release_at = 0;
@@ -768,7 +788,18 @@ module tb_sched;
           expect_drops[ch]++;
           full_drops++;
           phase_drops[ch]++;
+          if (f.restart) begin
+            restart_owed_m[ch] = 1'b1;
+            restarts_lost++;
+          end
         end else begin
+          // A restart lost at a full queue goes to the channel's next stored trace frame
+          if (restart_owed_m[ch] && f.raw) restarts_over_raw++;
+          if (restart_owed_m[ch] && !f.raw) begin
+            f.given = !f.restart;
+            f.restart = 1'b1;
+            restart_owed_m[ch] = 1'b0;
+          end
           if (queue_m[ch].size() == 0) begin
             front_since[ch]  = cycle;
             front_stalls[ch] = stall_total;
@@ -789,6 +820,8 @@ module tb_sched;
       // Flush disabled channels, keeping a head that is under offer
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (!enable[ch]) begin
+          if (restart_owed_m[ch]) restarts_cleared++;
+          restart_owed_m[ch] = 1'b0;
           last_dl_valid[ch] = 1'b0;
           count_top_m[ch] = 1'b0;
           count_wrapped_m[ch] = 1'b0;
@@ -923,6 +956,17 @@ module tb_sched;
               fail($sformatf(
                    "channel %0d: dispatched seq %0d, expected %0d", ch, disp_desc[e].seq, f.seq));
             end
+            if (disp_desc[e].restart !== f.restart) begin
+              fail($sformatf(
+                   "channel %0d: seq %0d dispatched with restart %0b, expected %0b",
+                   ch,
+                   disp_desc[e].seq,
+                   disp_desc[e].restart,
+                   f.restart
+                   ));
+            end
+            restart_checks++;
+            if (f.given) restarts_given++;
 
             // Class against the credit model, and EDF order among reserved heads
             if (cycle - last_refill_at >= 4 && cycle - credit_event_at[ch] >= 4) class_checks++;
@@ -1396,6 +1440,8 @@ module tb_sched;
       end else if (dip_backlog != 0) begin
         ch = 0;
         dip_backlog--;
+      end else if (directed_q.size() != 0) begin
+        ch = int'(directed_q[0].ch);
       end else if (pushing) begin
         for (int c = NUM_CH - 1; c >= 0; c--) begin
           if (period_push[c] != 0 && cycle >= due_at[c]) ch = c;
@@ -1421,6 +1467,13 @@ module tb_sched;
         d.start_off = FS_SADDR_W'($urandom);
         d.cfg.log2n = LOG2N_W'(pick_log2n(ch, next_seq[ch]));
         d.cfg.out_raw = raw_always[ch] || (raw_allowed[ch] && !arm_now[ch] && ($urandom % 8 == 0));
+        // Every fifth trace frame carries a restart, as the intake gives it
+        d.restart = !d.cfg.out_raw && (next_seq[ch] % 5 == 0);
+        if (directed_q.size() != 0 && int'(directed_q[0].ch) == ch) begin
+          d.cfg.out_raw = directed_q[0].raw;
+          d.restart = directed_q[0].restart;
+          void'(directed_q.pop_front());
+        end
         d.cfg.hop = HOP_W'(hop[ch]);
         d.cfg.arm = arm_now[ch];
         d.cfg.pre = 15'(pre_now[ch]);
@@ -1550,6 +1603,7 @@ module tb_sched;
   // Clear the scoreboard for a reset
   task automatic reset_model();
     for (int ch = 0; ch < NUM_CH; ch++) begin
+      restart_owed_m[ch] = 1'b0;
       queue_m[ch].delete();
       live_disp[ch].delete();
       decide_q[ch].delete();
@@ -1610,6 +1664,67 @@ module tb_sched;
       while (dip_wait || dip_now) @(posedge clk);
       drain("dip phase drain");
     end
+  endtask
+
+  // Push one frame of the restart case and wait until it has left the source
+  task automatic push_directed(int unsigned ch, bit raw, bit restart);
+    directed_q.push_back('{ch: ch, raw: raw, restart: restart});
+    while (directed_q.size() != 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic wait_full(int unsigned ch);
+    while (queue_m[ch].size() < RQ_DEPTH) push_directed(ch, 1'b0, 1'b0);
+  endtask
+
+  task automatic wait_room(int unsigned ch);
+    while (queue_m[ch].size() >= RQ_DEPTH) @(posedge clk);
+  endtask
+
+  // Restarts dropped at a full queue: given to the next stored trace frame, kept over a stored
+  // raw frame, and cleared by a disable, whose enable restarts the trace anyway
+  task automatic restart_phase();
+    start_phase("restart phase, restarts dropped at a full queue");
+    clear_channels();
+    fixed_log2n[2] = 11;
+    mix_log2n[2] = 11;
+    for (int round = 0; round < 8; round++) begin
+      $display("sched: round %0d of the restart case, cycle %0d", round, cycle);
+      wait_full(2);
+      push_directed(2, 1'b0, 1'b1);
+      case (round % 4)
+        0: begin
+          wait_room(2);
+          push_directed(2, 1'b0, 1'b0);
+        end
+        1: begin
+          wait_room(2);
+          push_directed(2, 1'b1, 1'b0);
+          wait_room(2);
+          push_directed(2, 1'b0, 1'b0);
+        end
+        2: begin
+          enable[2] <= 1'b0;
+          repeat (4) @(posedge clk);
+          enable[2] <= 1'b1;
+          repeat (4) @(posedge clk);
+          push_directed(2, 1'b0, 1'b0);
+        end
+        default: begin
+          push_directed(2, 1'b1, 1'b0);
+          push_directed(2, 1'b0, 1'b1);
+          wait_room(2);
+          push_directed(2, 1'b0, 1'b0);
+        end
+      endcase
+      drain("restart phase drain");
+    end
+    $display("sched: %0d restarts lost at a full queue, %0d dispatched with a later frame,", restarts_lost,
+             restarts_given);
+    $display("sched:   %0d owed over a stored raw frame, %0d cleared by a disable, %0d checked",
+             restarts_over_raw, restarts_cleared, restart_checks);
+    if (restarts_lost < 8 || restarts_given < 4 || restarts_over_raw < 2 || restarts_cleared < 2)
+      fail("the restart case did not reach every kind of lost restart");
   endtask
 
   // Clear every channel's traffic and settings
@@ -1822,6 +1937,7 @@ module tb_sched;
     void'($value$plusargs("held_quantum=%d", held_quantum));
     void'($value$plusargs("held_windows=%d", held_windows));
     void'($value$plusargs("long_hold=%d", long_hold_mode));
+    void'($value$plusargs("restart=%d", restart_mode));
     enable = '0;
     resv_cfg = '0;
     bound_check = '0;
@@ -1840,6 +1956,7 @@ module tb_sched;
       raw_always[ch] = 1'b0;
       arm_now[ch] = 1'b0;
       pre_now[ch] = 0;
+      restart_owed_m[ch] = 1'b0;
       arm_toggles[ch] = (ch == 3 || ch == 6);
       period_push[ch] = 0;
       due_at[ch] = 0;
@@ -1879,6 +1996,18 @@ module tb_sched;
       end
       $display("sched: %0d dips, %0d met a head refill, %0d hold checks, %0d exact", dips,
                dip_refills, hold_checks, hold_exact);
+      if (errors == 0) begin
+        $display("TEST PASSED sched: %0d frames, %0d cycles", total_push, cycle);
+      end else begin
+        $display("TEST FAILED sched: %0d errors", errors);
+      end
+      $finish;
+    end
+
+    // Directed restart case alone with +restart=1
+    if (restart_mode != 0) begin
+      restart_phase();
+      check_conservation();
       if (errors == 0) begin
         $display("TEST PASSED sched: %0d frames, %0d cycles", total_push, cycle);
       end else begin

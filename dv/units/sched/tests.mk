@@ -128,3 +128,12 @@ sched_resv_raw8192_FILES := -f rtl/common.f -f rtl/sched/sched.f \
 sched_resv_raw8192_SEED  := 10
 sched_resv_raw8192_DUT   := hth_sched
 sched_resv_raw8192_ARGS  := +raw_background=1 +raw_log2n=13
+
+# Trace restarts of frames dropped at a full queue, given to the next stored trace frame
+TESTS += sched_restart
+sched_restart_TOP   := tb_sched
+sched_restart_FILES := -f rtl/common.f -f rtl/sched/sched.f dv/formal/hth_formal_sched_bound.sv \
+  dv/units/sched/tb_sched.sv
+sched_restart_SEED  := 11
+sched_restart_DUT   := hth_sched
+sched_restart_ARGS  := +restart=1
