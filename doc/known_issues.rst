@@ -40,12 +40,6 @@ corruption in CI's Verilator bench, and ``zoom_arith``, whose Verilator
 bench sent only part of its inputs, were mended in their testbenches (see
 Verification under Weaknesses).
 
-``top_restart_queue_full`` fails: a ``CTRL.RESTART`` whose first frame is
-dropped at a full ready queue is not taken by the next trace frame. The
-intake keeps a restart owed across raw frames and sample drops, but the
-scheduler's queue does not yet keep it owed across a push that it drops. It
-is listed in ``dv/known_failures.txt``.
-
 The gate-level reset check from unknown flip-flops and SRAM contents
 (``make gls``, runs ``reset_x_seed1`` to ``reset_x_seed3``) fails on the
 synthesized netlist of 6b86b66: ``o_pslverr`` and ``o_irq`` are unknown in the
@@ -75,8 +69,9 @@ Targets and figures
        reaches its registers at up to 2.68 ns) and the zoom unit by 0.164
        ns, one layout each under these constraints (``make pnr
        PNR_TOP=...``). The scheduler missed by 0.090 ns under the earlier
-       constraints, and the scheduler and the intake, whose RTL changed
-       with the restart mend, were not laid out again. The other six units
+       constraints. The intake and the scheduler, whose RTL changed with
+       the restart mend, were not laid out again, so their figures are of
+       the RTL before it. The other six units
        meet by 0.019 ns (trigger) to 4.091 ns (window). Synthesis of the
        whole block met it by 0.044 ns on bb0ef74 under the earlier
        constraints and was not repeated (``make synth``)
