@@ -460,8 +460,7 @@ Run a test with ``make test-NAME``. The log is in the build folder under
        sample dropped. Five writes of ``CTRL.RESTART``, each followed by a
        quiet tone. The test checks the restart of the first trace record
        after each write and that at least one write's first frame was lost
-       at the queue. It fails at present because the restart is lost with
-       that frame, and the record keeps the loud maximum
+       at the queue
      - Trace modes, Error cases
    * - ``top_restart_raw``
      - A 256-point max-hold channel enabled with a loud tone, then enabled
