@@ -394,7 +394,7 @@ module hth_formal_sched
         ok_queue[ch] = held <= DEPTH &&
             PTR_W'(u_sched.u_queue.wr_ptr_r[ch] - rd) == PTR_W'(u_sched.u_queue.ram_cnt_r[ch]) &&
             !(u_sched.u_queue.fill_busy[ch] && u_sched.u_queue.head_valid_r[ch]) &&
-            u_sched.u_queue.owed_r[ch] == '0;
+            u_sched.u_queue.owed_r[ch] == '0 && !u_sched.u_queue.restart_owed_r[ch];
         ok_ram[ch] = 1'b1;
         for (int unsigned k = 0; k < DEPTH; k++) begin
           if (k < 32'(u_sched.u_queue.ram_cnt_r[ch]) &&

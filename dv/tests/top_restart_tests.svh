@@ -344,8 +344,15 @@ endclass
 class test_restart_ctrl extends tb_restart_base;
   bit drops;
 
+  // Name the test in a function, because the conditional as a base constructor argument
+  // builds to C++ that does not compile in the coverage bench
+  static function string test_name(bit drops);
+    if (drops) return "restart_ctrl_drops";
+    return "restart_ctrl";
+  endfunction
+
   function new(tb_env env, bit drops);
-    super.new(env, drops ? "restart_ctrl_drops" : "restart_ctrl");
+    super.new(env, test_name(drops));
     this.drops = drops;
     tb_log::watchdog = 200_000;
   endfunction
@@ -489,8 +496,14 @@ endclass
 class test_restart_avg extends tb_restart_base;
   int new_shift;
 
+  // Name the test in a function, for the reason given in test_restart_ctrl
+  static function string test_name(int new_shift);
+    if (new_shift < 2) return "restart_avg_lower";
+    return "restart_avg_raise";
+  endfunction
+
   function new(tb_env env, int new_shift);
-    super.new(env, new_shift < 2 ? "restart_avg_lower" : "restart_avg_raise");
+    super.new(env, test_name(new_shift));
     this.new_shift = new_shift;
     tb_log::watchdog = 200_000;
   endfunction
