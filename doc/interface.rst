@@ -2583,10 +2583,10 @@ enable is checked and refused with ``PSLVERR`` and ``CFG_ERR`` unless:
 - the channel's own ``STATUS.HIST_BUSY`` is clear.
 
 The write's PREADY edge is edge 0, and edges are counted in clocks from it.
-On a pass-through channel the first frame after an enable starts with a
-sample that the port takes at edge 2 or later. On a zoomed channel it starts
-with the first zoomed sample completed from input samples taken at edge 2 or
-later.
+On a pass-through channel the first frame after an enable starts with the
+first sample of the channel that the port takes at edge 2 or later. On a
+zoomed channel it starts with the first zoomed sample completed from input
+samples taken at edge 2 or later.
 
 A refused enable leaves the channel disabled. An enable that passes these
 checks is then checked by admission (see Admission) and refused with

@@ -1487,11 +1487,9 @@ of cycles in that span.
        points
 
 ``top_reset_x`` makes the same check of the control outputs on the RTL in
-``make test`` and in CI. It does not replace the gate-level run. On commit
-1f69389, before ``o_pslverr`` and ``o_irq`` were held low in reset, it found
-``o_irq`` unknown in the first reset cycle but gave ``o_pslverr`` as 0,
-where the gate-level reset check of the netlist of 6b86b66, whose register
-unit and top level are the same RTL, had found both unknown.
+``make test`` and in CI. It does not replace the gate-level run, because the
+RTL in four states can give a known value where the netlist gives an unknown
+one.
 
 The gate-level testbench is ``tb_top`` without the service-bound checker,
 which reads nets inside the RTL hierarchy that a flat netlist does not keep.
