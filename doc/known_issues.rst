@@ -657,6 +657,11 @@ Verification:
 - CI runs every test once, on Verilator benches, which are two-state, so
   the testbenches' checks of unknown values can fail only in the
   simulator's runs (``make test``), which CI does not make.
+- The top-level environment's enable and ``top_resv_enable_credit`` start a
+  channel's stream after its enable write, and the other top-level tests
+  were not searched for one that feeds a channel through it. So no test is
+  known to check that the first frame after an enable starts with the first
+  sample that the port takes at edge 2 or later (Enabling a channel).
 - Line coverage of the RTL is 99.70% and branch coverage 99.53% in the CI
   run of ec35a9f, the zoom unit 99.3% and 98.9%, the scheduler 98.9% and
   97.8%. The 24 lines and 20 branches not reached are listed by the
