@@ -654,9 +654,10 @@ Verification:
 - The scheduler and DMA proofs read a reset distribution without stages, so
   the unit leaves reset with the harness, and the distribution's two-stage
   release is checked in simulation only (:doc:`formal`).
-- CI runs every test once, on Verilator benches, which are two-state, so
-  the testbenches' checks of unknown values can fail only in the
-  simulator's runs (``make test``), which CI does not make.
+- CI runs every test once, on Verilator benches, which are two-state, but
+  ``top_reset_x``, which it runs in the simulator. So the other testbenches'
+  checks of unknown values can fail only in the simulator's runs
+  (``make test``), which CI does not make.
 - The top-level environment's enable and ``top_resv_enable_credit`` start a
   channel's stream after its enable write, and the other top-level tests
   were not searched for one that feeds a channel through it. So no test is
