@@ -176,29 +176,47 @@ synth:
 	@$(call SYNTH_CHECK,$(BUILD)/synth/synth.log)
 	@echo "synth: passed"
 
-# Synthesize, lay out at both corners and report the figures of the layout,
-# of the block or with PNR_TOP of one unit alone
-PNR_TOP ?= $(TOP)
-PNR_OUT  = $(BUILD)/pnr/$(PNR_TOP)
-PNR_SDC  = $(if $(filter $(TOP),$(PNR_TOP)),syn/hth_rtsa.sdc,syn/pnr/hth_unit.sdc)
+# Units of the layout, the longest first. The block is laid out unit by unit,
+# because it is far past the size at which the requirements let a layout take
+# it whole (README, Place and route).
+PNR_UNITS := hth_zoom hth_fstore hth_persist hth_detect hth_engine hth_dma hth_sched \
+  hth_regs hth_intake hth_window hth_trigger
+PNR_JOBS  ?= 2
+PNR_TOP   ?=
 
+# Lay out every unit, or with PNR_TOP one unit or the whole block, and fail
+# unless every layout passed
 pnr:
-	@mkdir -p $(PNR_OUT)/synth
-	@echo "pnr: synthesizing $(PNR_TOP)"
-	@$(call SYNTH_RUN,$(PNR_TOP),$(RTL_F),$(PNR_SDC),$(PNR_OUT)/synth) \
-	  2>&1 | tee $(PNR_OUT)/synth/synth.log; test $${PIPESTATUS[0]} -eq 0
-	@echo "pnr: laying out $(PNR_TOP), log $(PNR_OUT)/flow.log"
-	@rm -rf $(PNR_OUT)/flow
-	@$(call PNR_RUN,$(PNR_OUT)/flow,$(PNR_OUT)/synth/$(PNR_TOP).v,DESIGN_NAME=$(PNR_TOP) finish) \
-	  > $(PNR_OUT)/flow.log 2>&1 || { tail -n 30 $(PNR_OUT)/flow.log; exit 1; }
-	@python3 syn/pnr/report.py $(PNR_OUT)/flow $(PNR_TOP) > $(PNR_OUT)/report.txt || \
-	  { cat $(PNR_OUT)/report.txt; exit 1; }
-	@cp $(PNR_OUT)/report.txt syn/pnr/report_$(PNR_TOP).txt
-	@cat syn/pnr/report_$(PNR_TOP).txt
-	@awk '/violating endpoints|DRC violations|Antenna violations/ { if ($$NF != 0) bad = 1 } \
-	  END { exit bad }' syn/pnr/report_$(PNR_TOP).txt || \
-	  { echo "pnr: failed, with the violations counted above"; exit 1; }
-	@echo "pnr: passed"
+	@rm -f $(foreach unit,$(or $(PNR_TOP),$(PNR_UNITS)),$(BUILD)/pnr/$(unit)/verdict)
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(or $(PNR_TOP),$(PNR_UNITS))); \
+	  bad=0; for unit in $(or $(PNR_TOP),$(PNR_UNITS)); do \
+	    verdict=$$(cat $(BUILD)/pnr/$$unit/verdict 2>/dev/null || echo "not finished"); \
+	    echo "pnr: $$unit $$verdict"; test "$$verdict" = passed || bad=1; done; \
+	  if [ $$bad -ne 0 ]; then echo "pnr: FAILED"; exit 1; fi; echo "pnr: passed"
+
+# Synthesize one unit or the block, lay it out at both corners and check the
+# figures of syn/pnr/report.py against the requirements. The flow runs without
+# this make's -k and job slots, which its rules do not expect.
+PNR_SDC = $(if $(filter $(TOP),$(1)),syn/hth_rtsa.sdc,syn/pnr/hth_unit.sdc)
+
+$(addprefix pnr-,$(PNR_UNITS) $(TOP)): pnr-%:
+	@mkdir -p $(BUILD)/pnr/$*/synth
+	@echo "pnr: synthesizing $*"
+	@$(call SYNTH_RUN,$*,$(RTL_F),$(call PNR_SDC,$*),$(BUILD)/pnr/$*/synth) \
+	  > $(BUILD)/pnr/$*/synth/synth.log 2>&1 || { tail -n 30 $(BUILD)/pnr/$*/synth/synth.log; exit 1; }
+	@echo "pnr: laying out $*, log $(BUILD)/pnr/$*/flow.log"
+	@rm -rf $(BUILD)/pnr/$*/flow
+	@MAKEFLAGS= $(call PNR_RUN,$(BUILD)/pnr/$*/flow,$(BUILD)/pnr/$*/synth/$*.v,DESIGN_NAME=$* finish) \
+	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -n 30 $(BUILD)/pnr/$*/flow.log; exit 1; }
+	@python3 syn/pnr/report.py $(BUILD)/pnr/$*/flow $* > $(BUILD)/pnr/$*/report.txt || \
+	  { cat $(BUILD)/pnr/$*/report.txt; exit 1; }
+	@cp $(BUILD)/pnr/$*/report.txt syn/pnr/report_$*.txt
+	@cat syn/pnr/report_$*.txt
+	@awk -F '  +' '/WNS|TNS/ && $$2 < 0 { bad = 1 } /violating endpoints|violations|Unrouted nets/ && $$2 != 0 { bad = 1 } \
+	  END { exit bad }' syn/pnr/report_$*.txt || \
+	  { echo "pnr: $* failed, with the figures above"; echo failed > $(BUILD)/pnr/$*/verdict; exit 1; }
+	@echo passed > $(BUILD)/pnr/$*/verdict
+	@echo "pnr: $* passed"
 
 # Line and branch coverage of the RTL in Verilator, each bench built once
 coverage:
@@ -235,7 +253,7 @@ gls:
 	@$(SIGNOFF_SYNTH)
 	@$(GLS_RUN)
 
-.PHONY: eqcheck gls
+.PHONY: eqcheck gls $(addprefix pnr-,$(PNR_UNITS) $(TOP))
 
 clean:
 	rm -rf $(BUILD)

@@ -39,6 +39,19 @@ puts $handle "standard_cells $standard_cells"
 puts $handle "registers [expr { [llength [all_registers -cells]] - $macros }]"
 puts $handle "macros $macros"
 
+# Count the signal nets of two or more pins that have no routed wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net isSpecial] } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins >= 2 && [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+puts $handle "unrouted_nets $unrouted"
+
 # Write the earliest and latest clock arrival at a register over both corners,
 # which the unit budgets count in the shares of the unit's ports
 set latencies {}
