@@ -34,6 +34,13 @@ read_lef $ref/sg13g2_stdcell/lef/sg13g2_tech.lef
 puts "synth: reading $top"
 read_rtl -top $top -define HTH_SRAM_MACROS {*}[expand_list $file_list]
 set_design_rules -same_polarity
+# The block is laid out unit by unit: keep the units' borders, so that each is
+# built as it is laid out and the top level's port-to-port paths do not set
+# the period the units are built for
+if {$top eq "hth_rtsa"} {
+  set_keep_hierarchy hth_zoom hth_intake hth_fstore hth_window hth_sched hth_engine \
+    hth_detect hth_trigger hth_dma hth_regs hth_persist
+}
 link_design $top
 read_sdc $sdc
 
@@ -45,7 +52,7 @@ puts "synth: reports"
 report_estimate -path_count 4
 puts "=== worst slack against the constraints"
 report_worst_slack -as_given
-report_checks -as_given -path_count 10 -format end
+report_checks -as_given -path_count 50 -format end
 report_cell_usage > $out/cells.txt
 write_netlist $out/$top.v
 puts "synth: done"
