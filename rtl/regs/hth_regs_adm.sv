@@ -42,6 +42,7 @@ module hth_regs_adm
   localparam int unsigned OP_B_W = B_W + 1;
   localparam int unsigned PROD_W = OP_A_W + OP_B_W;
   localparam int unsigned A_W = 29;
+  localparam int unsigned A_LOW_W = 15;
   localparam int unsigned Q_W = 28;
   localparam int unsigned C_W = 18;
   localparam int unsigned CH_INTERVAL = 7;
@@ -65,8 +66,10 @@ module hth_regs_adm
 
   adm_state_e                                  state_r;
   adm_kind_e                                   kind_r;
-  logic       [        CH_W-1:0]               target_r;
-  logic                                        target_shadow_r;
+  logic       [      NUM_CH-1:0]               shadow_forced_r;
+  logic       [      NUM_CH-1:0]               shadow_pending_r;
+  logic       [      NUM_CH-1:0]               opens_allowed_r;
+  logic       [      NUM_CH-1:0]               resv_new_hit_r;
   resv_cfg_t                                   resv_new_r;
   logic       [      NUM_CH-1:0]               counted_r;
   logic                                        share;
@@ -81,6 +84,9 @@ module hth_regs_adm
   logic       [BOUND_PHASES-1:0]               bound_tok_r;
 
   adm_ch_t    [      NUM_CH-1:0]               cand;
+  logic       [      NUM_CH-1:0][ LOG2N_W-1:0] nmin_key;
+  logic       [             3:0][ LOG2N_W-1:0] nmin_pair;
+  logic       [             1:0][ LOG2N_W-1:0] nmin_quad;
   logic       [     LOG2N_W-1:0]               nmin;
   logic       [      NUM_CH-1:0][UNLOAD_W-1:0] ch_unload;
   logic       [      NUM_CH-1:0][UNLOAD_W-1:0] ch_unload_r;
@@ -119,6 +125,7 @@ module hth_regs_adm
   logic       [  ADM_BEAT_W-1:0]               prod_beats_r;
   logic       [         A_W-1:0]               sum_a_r;
   logic       [         Q_W-1:0]               sum_q_r;
+  logic       [         A_W-1:0]               sum_a_next;
   logic       [         C_W-1:0]               sum_c_r;
   logic       [      COST_W-1:0]               busy_max_r;
   logic       [        CH_W-1:0]               busy_max_ch_r;
@@ -129,9 +136,13 @@ module hth_regs_adm
   logic       [    OTHERS_W-1:0]               others;
   logic       [      COST_W-1:0]               blocking;
   logic       [         B_W-1:0]               bound_r;
+  logic       [         B_W-1:0]               bound_base_r;
   logic       [         B_W-1:0]               ceil_term;
-  logic       [      PROD_W-1:0]               rate_need;
+  logic       [        PROD_W:0]               rate_room_r;
   logic       [       B_W+1-1:0]               latency;
+  logic       [       B_W+1-1:0]               latency_rest_r;
+  logic       [       B_W+1-1:0]               latency_limit_r;
+  logic       [            31:0]               queue_limit_r;
   logic       [  ADM_HLAT_W-1:0]               hist_lat_r;
   logic       [       B_W+1-1:0]               hold_time;
   logic                                        fail_rate_r;
@@ -166,30 +177,17 @@ module hth_regs_adm
       shadow_cfg_t                  cfg;
       shadow_cfg_t                  old_cfg;
       resv_cfg_t                    resv;
-      logic                         is_target;
       logic                         use_shadow;
       logic                         opens_old;
       logic        [   LOG2N_W-1:0] old_nmin;
       zoom_cfg_t                    zoom;
       logic        [ADM_ZLAT_W-1:0] old_zoom_lat;
-      is_target = (CH_W'(ch) == target_r);
-      // Others take their pending set, which is in force from their next frame
-      if (kind_r == ADM_SUMS) begin
-        use_shadow = 1'b0;
-      end else if (!is_target) begin
-        use_shadow = i_pending[ch];
-      end else begin
-        case (kind_r)
-          ADM_COMMIT: use_shadow = 1'b1;
-          ADM_ENABLE: use_shadow = target_shadow_r;
-          default:    use_shadow = i_pending[ch];
-        endcase
-      end
+      use_shadow = shadow_forced_r[ch] || (shadow_pending_r[ch] && i_pending[ch]);
       cfg = use_shadow ? i_shadow[ch] : i_committed[ch];
       zoom = use_shadow ? i_zoom_shadow[ch] : i_zoom_committed[ch];
-      resv = (is_target && kind_r == ADM_RESV) ? resv_new_r : i_resv[ch];
+      resv = resv_new_hit_r[ch] ? resv_new_r : i_resv[ch];
       // A pending set that admission checks counts beside the committed one, as it will once taken
-      opens_old = use_shadow && !(is_target && kind_r == ADM_ENABLE) &&
+      opens_old = use_shadow && opens_allowed_r[ch] &&
           (adm_change(i_shadow[ch], i_committed[ch]) ||
            zoom_adm_change(i_zoom_shadow[ch], i_zoom_committed[ch]));
       old_cfg = i_committed[ch];
@@ -218,14 +216,18 @@ module hth_regs_adm
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Find the smallest counted frame size
+  // Find the smallest counted frame size through a tree of compares
   always_comb begin
-    nmin = LOG2N_W'(LOG2N_MAX);
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      if (cand[ch].counted && cand[ch].nmin_log < nmin) begin
-        nmin = cand[ch].nmin_log;
-      end
+      nmin_key[ch] = cand[ch].counted ? cand[ch].nmin_log : LOG2N_W'(LOG2N_MAX);
     end
+    for (int unsigned k = 0; k < 4; k++) begin
+      nmin_pair[k] = (nmin_key[2*k+1] < nmin_key[2*k]) ? nmin_key[2*k+1] : nmin_key[2*k];
+    end
+    for (int unsigned k = 0; k < 2; k++) begin
+      nmin_quad[k] = (nmin_pair[2*k+1] < nmin_pair[2*k]) ? nmin_pair[2*k+1] : nmin_pair[2*k];
+    end
+    nmin = (nmin_quad[1] < nmin_quad[0]) ? nmin_quad[1] : nmin_quad[0];
   end
 
   // Look up each channel's larger unload of its two sets, which depends on the smallest N
@@ -335,21 +337,38 @@ module hth_regs_adm
   // Hold the request for the whole check
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      kind_r          <= ADM_SUMS;
-      target_r        <= '0;
-      target_shadow_r <= 1'b0;
-      resv_new_r      <= '0;
-      counted_r       <= '0;
-      share_r         <= 1'b0;
+      kind_r     <= ADM_SUMS;
+      resv_new_r <= '0;
+      counted_r  <= '0;
+      share_r    <= 1'b0;
     end else if (state_r == ADM_IDLE && i_start) begin
-      kind_r          <= i_kind;
-      target_r        <= i_target;
-      target_shadow_r <= i_target_shadow;
-      resv_new_r      <= i_resv_new;
-      counted_r       <= i_counted;
-      share_r         <= share;
+      kind_r     <= i_kind;
+      resv_new_r <= i_resv_new;
+      counted_r  <= i_counted;
+      share_r    <= share;
       if (i_kind == ADM_ENABLE) begin
         counted_r[i_target] <= 1'b1;
+      end
+    end
+  end
+
+  // Decode the request per channel when it is taken, to keep the target compare off the live sets
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_forced_r  <= '0;
+      shadow_pending_r <= '0;
+      opens_allowed_r  <= '1;
+      resv_new_hit_r   <= '0;
+    end else if (state_r == ADM_IDLE && i_start) begin
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        logic is_target;
+        is_target = (CH_W'(ch) == i_target);
+        // Others take their pending set, which is in force from their next frame
+        shadow_forced_r[ch] <= is_target &&
+            (i_kind == ADM_COMMIT || (i_kind == ADM_ENABLE && i_target_shadow));
+        shadow_pending_r[ch] <= (i_kind != ADM_SUMS) && (!is_target || i_kind == ADM_RESV);
+        opens_allowed_r[ch] <= !(is_target && i_kind == ADM_ENABLE);
+        resv_new_hit_r[ch] <= is_target && i_kind == ADM_RESV;
       end
     end
   end
@@ -461,6 +480,19 @@ module hth_regs_adm
     prod_beats_r <= ops_beats_r;
   end
 
+  // Add the low half of A and the high half for both carries, then select
+  always_comb begin
+    logic [A_LOW_W:0] low;
+    logic [A_W-A_LOW_W-1:0] high;
+    logic [A_W-A_LOW_W-1:0] high_carry;
+    low = (A_LOW_W + 1)'(sum_a_r[A_LOW_W-1:0]) + (A_LOW_W + 1)'(prod0_r[A_LOW_W-1:0]);
+    high = sum_a_r[A_W-1:A_LOW_W] + prod0_r[A_W-1:A_LOW_W];
+    // The low pair of ones adds the carry in without a second adder behind the first
+    high_carry = (A_W - A_LOW_W)'(({sum_a_r[A_W-1:A_LOW_W], 1'b1} +
+        {prod0_r[A_W-1:A_LOW_W], 1'b1}) >> 1);
+    sum_a_next = {low[A_LOW_W] ? high_carry : high, low[A_LOW_W-1:0]};
+  end
+
   // Add up the reserved work, the two longest engine holds and the largest record
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -481,7 +513,7 @@ module hth_regs_adm
       beats_max_r   <= '0;
     end else if (sum_tok_r[4]) begin
       if (prod_reserved_r) begin
-        sum_a_r <= sum_a_r + A_W'(prod0_r);
+        sum_a_r <= sum_a_next;
         sum_q_r <= sum_q_r + Q_W'(prod1_r);
         sum_c_r <= sum_c_r + C_W'(prod_cost_r);
       end
@@ -501,11 +533,9 @@ module hth_regs_adm
 
   // Service bound, latency and hold time of the channel in flight
   always_comb begin
-    blocking = (term_r.chan == busy_max_ch_r) ? busy_next_r : busy_max_r;
+    blocking  = (term_r.chan == busy_max_ch_r) ? busy_next_r : busy_max_r;
     ceil_term = B_W'((prod0_r + PROD_W'(WINDOW_CYCLES - 1)) >> 16);
-    rate_need = PROD_W'(WINDOW_CYCLES) + PROD_W'(bound_r) + PROD_W'(term_r.period);
-    latency   = (B_W + 1)'(bound_r) + (B_W + 1)'(term_r.lat_const) + (B_W + 1)'(hist_lat_r) +
-        (B_W + 1)'(3) * (B_W + 1)'(beats_max_r);
+    latency   = (B_W + 1)'(bound_r) + latency_rest_r;
     hold_time = (B_W + 1)'(bound_r) + (B_W + 1)'(term_r.hold_const);
   end
 
@@ -516,10 +546,25 @@ module hth_regs_adm
     end
   end
 
+  // Add the bound's terms a cycle before the round-up of the product is ready
+  always_ff @(posedge i_clk) begin
+    if (bound_tok_r[5]) begin
+      bound_base_r <= B_W'(term_r.own_wait) + B_W'(blocking) + B_W'(sum_c_r) - B_W'(term_r.cost);
+    end
+    if (bound_tok_r[6]) begin
+      bound_r <= bound_base_r + ceil_term;
+    end
+  end
+
+  // Form the other sides of the rate and bound rules while the bound is added
   always_ff @(posedge i_clk) begin
     if (bound_tok_r[6]) begin
-      bound_r <= B_W'(term_r.own_wait) + B_W'(blocking) + B_W'(sum_c_r) - B_W'(term_r.cost) +
-          ceil_term;
+      rate_room_r     <= (PROD_W + 1)'(prod1_r) - (PROD_W + 1)'(WINDOW_CYCLES) -
+          (PROD_W + 1)'(term_r.period);
+      latency_rest_r  <= (B_W + 1)'(term_r.lat_const) + (B_W + 1)'(hist_lat_r) +
+          (B_W + 1)'(3) * (B_W + 1)'(beats_max_r);
+      latency_limit_r <= (B_W + 1)'(2 * term_r.period) + (B_W + 1)'(LATENCY_SLACK);
+      queue_limit_r <= QUEUE_PERIODS * 32'(term_r.period);
     end
   end
 
@@ -534,12 +579,13 @@ module hth_regs_adm
       if (state_r == ADM_MIN) begin
         refuse_r <= 1'b0;
       end
-      // R P still sits in the second product, so (R - 1) P >= 65536 + B is R P >= 65536 + B + P
+      // R P still sits in the second product, so (R - 1) P >= 65536 + B is R P - 65536 - P >= B
       if (bound_tok_r[7]) begin
-        fail_rate_r <= (term_r.period == '0) || (prod1_r < rate_need);
+        fail_rate_r <= (term_r.period == '0) || rate_room_r[PROD_W] ||
+            (rate_room_r[PROD_W-1:0] < PROD_W'(bound_r));
         bound_resv_r <= term_r.reserved;
-        fail_bound_r <= (latency > (B_W + 1)'(2 * term_r.period) + (B_W + 1)'(LATENCY_SLACK)) ||
-            (32'(bound_r) > QUEUE_PERIODS * 32'(term_r.period)) || term_r.slack[ADM_SLACK_W-1];
+        fail_bound_r <= (latency > latency_limit_r) || (32'(bound_r) > queue_limit_r) ||
+            term_r.slack[ADM_SLACK_W-1];
       end
       if (bound_tok_r[BOUND_PHASES-1] && bound_resv_r) begin
         if (fail_rate_r || fail_bound_r || (prod0_r > prod1_r)) begin
@@ -618,6 +664,23 @@ module hth_regs_adm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bound_tok_r[6] |-> bound_wide < (64'd1 << B_W))
   else $error("hth_regs_adm: service bound too wide");
+
+  // Terms formed a cycle early must equal those formed where they are used
+  a_bound_base_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bound_tok_r[6] |-> bound_base_r == B_W'(term_r.own_wait) + B_W'(blocking) + B_W'(sum_c_r) -
+        B_W'(term_r.cost))
+  else $error("hth_regs_adm: bound terms changed between their add and the round-up");
+  a_rules_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bound_tok_r[7] |->
+        rate_room_r == (PROD_W + 1)'(prod1_r) - (PROD_W + 1)'(WINDOW_CYCLES) -
+            (PROD_W + 1)'(term_r.period) &&
+        latency_rest_r == (B_W + 1)'(term_r.lat_const) + (B_W + 1)'(hist_lat_r) +
+            (B_W + 1)'(3) * (B_W + 1)'(beats_max_r) &&
+        latency_limit_r == (B_W + 1)'(2 * term_r.period) + (B_W + 1)'(LATENCY_SLACK) &&
+        queue_limit_r == QUEUE_PERIODS * 32'(term_r.period))
+  else $error("hth_regs_adm: rate or bound rule terms changed before the rules");
 `endif
 
 endmodule
