@@ -230,10 +230,13 @@ N of the mix and on the histogram share. It is a pair of tables in
 scheduler's charges use too, so both take the same values. The values are those
 of the admission rules that the DMA's port model gives, and
 ``dv/units/dma/raw_unload.py`` prints them. Because every unload depends on
-``N_min``, the engine finds ``N_min`` in its first cycle, looks up each
-counted channel's unload with it in the second, keeping the larger of the
-channel's two sets, and takes ``U_max`` from the eight registered values in
-the third through a tree of three levels of compares. ``hth_regs_adm_terms``
+``N_min``, the engine finds ``N_min`` in its first cycle, through a tree of
+three levels of compares over the eight channels, looks up each counted
+channel's unload with it in the second, keeping the larger of the channel's
+two sets, and takes ``U_max`` from the eight registered values in the third
+through a tree of the same shape. The kind and target of the check are
+decoded into one set of select bits per channel when the check starts, so
+the channel compare is not repeated on the way to ``N_min``. ``hth_regs_adm_terms``
 looks up the unload of the selected channel with the registered ``N_min``
 and share.
 
@@ -322,9 +325,14 @@ enters it seven cycles later, after the last use of the first channel's
 terms. The blocking term k of a channel is the second largest g when the
 channel holds the largest, and the largest otherwise, with ``g = c +
 max(0, U_max - N/8)``. A value equal to the largest moves into second place,
-so two channels of equal largest g each take the other's. The rate rule ``(R - 1) P >= 65536 + B`` is compared as ``R P
->= 65536 + B + P``, because R P is still in the second product when B is
-ready. The histogram term of the latency, ``16 * ceil(3 (b_max + b) / 256)``
+so two channels of equal largest g each take the other's. B is added in two
+steps. Its terms other than the round-up are added in the cycle before the
+product ``P (A - R c)`` is ready, and the round-up is added to them in the
+next. The rate rule ``(R - 1) P >= 65536 + B`` is compared as ``R P - 65536 -
+P >= B``, because R P is still in the second product when B is ready. The
+left side, the latency terms other than B and the limits of the latency and
+queue rules are registered in the cycle in which B is added, so only the
+compares with B are left for the cycle after. The histogram term of the latency, ``16 * ceil(3 (b_max + b) / 256)``
 while the share is on, is registered in the fourth cycle of a channel's
 bound pipeline from the largest record and the channel's own, with an add
 and shifts. The cross-multiplied compares need no division. The round-up of
