@@ -34,10 +34,13 @@ export CORNERS = slow fast
 # The frame store's macros are placed in rows of tiles around a central band
 # (fstore_macros.tcl), so that every macro's read data reaches its group's
 # select within one channel. The die is wider than high to leave the band
-# about 580 um beside four macro widths.
+# about 580 um beside four macro widths. Its clock enters at the middle of the
+# bottom edge (fstore_pins.tcl), where the tree reached the registers up to
+# 0.15 ns earlier than from the pin placer's place near the left corner.
 ifeq ($(DESIGN_NAME),hth_fstore)
   export CORE_ASPECT_RATIO ?= 0.79
   export MACRO_PLACEMENT_TCL = $(PNR_DIR)/fstore_macros.tcl
+  export IO_CONSTRAINTS = $(PNR_DIR)/fstore_pins.tcl
 endif
 # The scheduler's queue macros are placed in rows along the top and bottom
 # edges (sched_macros.tcl). Left to the macro placer on f718f1d, they stood
@@ -115,6 +118,15 @@ export PRE_CTS_TCL = $(PNR_DIR)/time_reset.tcl
 # reach these pins and padded every short path with delay that setup missed.
 ifeq ($(DESIGN_NAME),hth_dma)
   export POST_DETAIL_ROUTE_TCL = $(PNR_DIR)/dma_route_hold.tcl
+endif
+# The frame store repairs setup and hold once more on the routed wires
+# (fstore_route_repair.tcl), aiming 0.25 ns past zero setup slack, because its
+# long nets come out of routing far slower than estimated. On 19163f4, with
+# the clock pin moved too, the finished layout met setup by 0.239 ns, where it
+# missed by 0.584 ns with neither change and by 0.090 ns with the repair aimed
+# at zero.
+ifeq ($(DESIGN_NAME),hth_fstore)
+  export POST_DETAIL_ROUTE_TCL = $(PNR_DIR)/fstore_route_repair.tcl
 endif
 export HOLD_SLACK_MARGIN ?= 0.2
 # The frame store's repairs left cells of size 1 on long nets near their load
