@@ -52,11 +52,9 @@ Targets and figures
    * - Clock at the slow corner
      - 80 MHz (12.5 ns) after place and route
      - Not measured on the whole block, which does not route. Laid out
-       alone under the present constraints, ten units meet, by 0.019 ns
-       (trigger) to 4.091 ns (window), and the frame store misses by 0.584
-       ns on d8ddb7e after two attempts under these constraints (0.842 ns
-       before the second, and 0.353 ns on an earlier RTL under the earlier
-       constraints), ``make pnr PNR_TOP=...``. Synthesis of the whole block
+       alone under the present constraints, all eleven units meet, by
+       0.019 ns (trigger) to 4.091 ns (window), the frame store by 0.239 ns
+       on 653d89e, ``make pnr PNR_TOP=...``. Synthesis of the whole block
        on 88f6b5a misses by 2.666 ns (``make synth``). Its layout estimate
        charges the reset-gated outputs' port-to-port paths with the clock
        tree and port buffers, so the one gate from ``i_rst_n`` to
@@ -69,7 +67,7 @@ Targets and figures
    * - Hold at the fast corner
      - No violation after place and route
      - Met by all eleven units laid out alone under the present
-       constraints, by 0.029 ns (frame store) to 0.175 ns (trigger)
+       constraints, by 0.052 ns (engine) to 0.175 ns (trigger)
        (``make pnr PNR_TOP=...``)
    * - Stage-1 start after the engine's request (``make test-fs_wheel``)
      - Wheel wait of at most 15 cycles
@@ -95,7 +93,7 @@ Targets and figures
      - Every unit laid out from the RTL that is released, on one commit
      - Met in substance, not in form. Every unit's layout is of the
        release's RTL, but from six commits (b534c20, 03a949a, b80ebed,
-       d8ddb7e, 4fe8129 and 54dcd9f, listed by unit in the README), between
+       653d89e, 4fe8129 and 54dcd9f, listed by unit in the README), between
        which and the release ``git diff`` shows no change to the unit's RTL,
        ``rtl/pkg`` or ``rtl/common``. Each figure and routed-netlist proof is
        of the commit its report names
@@ -499,36 +497,32 @@ Layout:
   arrival, for example through a virtual clock with each unit's insertion
   delay, would remove this, and was not done.
 - Every unit was laid out from RTL that is the release's (the README's
-  layout table), under the present constraints. The frame store still
-  misses after two attempts under them:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Unit, commit
-       - Setup WNS, slow corner
-       - Worst paths
-     * - Frame store, d8ddb7e (the release's RTL)
-       - -0.584 ns, TNS -14.38 ns, 66 endpoints. The first layout under
-         these constraints, on b534c20, missed by 0.842 ns, and the best
-         under the earlier constraints, of 1d5d952 (an earlier RTL with
-         every output registered), by 0.353 ns
-       - ``wb_valid_r`` to the load enables of ``wb_r`` (-0.584 ns),
-         ``u_cap.b_read_r`` to ``u_cap.fifo_r`` (-0.556 ns), an entry's
-         bank field in ``wb_r`` to ``bank_data_r`` (-0.554 ns) and
-         ``i_wr_cnt`` to ``u_cap.len_r`` (-0.501 ns). Buffers and hold
-         delay cells take 7 to 10 ns of these paths over about 2 mm. The
-         flow's tree gives late clocks of up to 2.56 ns to the registers
-         that take late inputs, so hold repair pads the inputs, whose
-         minimum delay is 0.5 ns. Registering the write buffer's lowest free
-         entry (b8df6b9) laid out at -1.050 ns, and also registering each
-         bank's grant (0ff54d4) at -1.768 ns, because repair built their
-         fan-out from single flip-flops as chains of the smallest cells.
-         Both were taken back. Repairs with 50% of the slew and load limits
-         in hand and a 0.3 ns setup margin added about 7,800 buffers and did
-         not finish detailed routing in 25 minutes. A tree whose skew is
-         bounded gave 2.04 to 2.28 ns before routing, but the bound is not
-         among the flow's clock tree options and was not used
+  layout table), under the present constraints, and every one meets them.
+  The frame store meets setup by 0.239 ns on 653d89e only behind a second
+  repair of setup and hold on its routed wires, which aims 0.25 ns past
+  zero setup slack, and with its clock pin at the middle of its bottom
+  edge. The repairs before routing leave cells of size 1 and 2 on long nets
+  from the write buffer, the capture reader and the count inputs, which
+  come out of detailed routing with 0.2 to 0.6 pF, far above the global
+  route's estimate. On 19163f4, without either change, each such cell took
+  1.2 to 2.4 ns and the unit missed by 0.584 ns on 66 endpoints (from
+  ``wb_valid_r`` to the load enables of ``wb_r``, from
+  ``u_cap.b_read_r`` to ``u_cap.fifo_r``, from the entries' bank fields to
+  ``bank_data_r`` and from ``i_wr_cnt`` to ``u_cap.len_r``). With the
+  routed repair aimed at zero slack it still missed by 0.090 ns on 5
+  endpoints, because the metal fill of the finished layout adds
+  capacitance after that repair, so the margin of 0.25 ns carries about
+  0.1 ns of fill. The hold padding of the inputs remains: the tree reaches
+  the registers at 0.96 to 2.41 ns against the inputs' minimum delay of
+  0.5 ns. The finished frame store layout also has 210 pins over their
+  slew limit and 144 nets over their load limit in the flow's final report
+  (311 and 234 on 19163f4 before the change), which the layout report does
+  not count and which were not looked at for the other units. Earlier
+  attempts that were taken back: registering the write buffer's lowest
+  free entry (b8df6b9, -1.050 ns) and also each bank's grant (0ff54d4,
+  -1.768 ns), and repairs with 50% of the slew and load limits in hand and
+  a 0.3 ns setup margin before routing, which did not finish detailed
+  routing in 25 minutes
 
 - The zoom unit routes at 69% utilization with 608,231 cells after repair
   on b80ebed. Hold repair after clock tree synthesis stopped at its buffer
@@ -561,7 +555,8 @@ Layout:
   the unit's own placement: the detectors use the two largest buffers in
   clusters of 24, the DMA clusters of at most 32 sinks within 120 um with
   its clock pin at the middle of its right edge, the zoom unit clusters of
-  at most 40 sinks within 120 um, and the other units the flow's default. For the frame store, the latencies
+  at most 40 sinks within 120 um, and the other units the flow's default, the
+  frame store with its clock pin at the middle of its bottom edge. For the frame store, the latencies
   estimated before routing did not rank the trees of the routed layouts
   (the default tree, estimated at 2.2 to 2.3 ns, reached 2.86 ns routed).
   The effect of a setting varied by up to 0.6 ns between units.
