@@ -778,8 +778,8 @@ module hth_fstore_cap
       if (step_now[c]) begin
         step_r[c] <= step_r[c] + 1'b1;
         roff_r[c] <= (WSIZE_W'(roff_r[c]) + 1'b1 == part_words[c]) ? '0 : roff_r[c] + 1'b1;
-        hold_r[c] <= hold_r[c] + ((step_r[c] == '0) ? SCNT_W'(3'd4 - 3'(first_r[c][1:0])) :
-            SCNT_W'(4));
+        hold_r[c] <= (step_r[c] == '0) ? hold_r[c] + SCNT_W'(3'd4 - 3'(first_r[c][1:0])) :
+            hold_r[c] + SCNT_W'(4);
       end
       if (stage_start && (stage_ch == CH_W'(c))) begin
         first_r[c] <= stage_first_r;
