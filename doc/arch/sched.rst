@@ -182,12 +182,12 @@ of the accept, and the cost is kept per channel as its last charge.
 
 When no eligible head can be picked by either arbiter, quanta are added in
 two steps. Every cycle, each channel registers which of the 18 values
-``QUANTUM << k`` (k = 0 to 17) cover the debt of its next deficit, one compare
-each, so the marks always match the deficits. In a cycle in which the
-condition holds and no addition is under way, the smallest k marked by any
-eligible head is found by an OR per k and a priority encoder and registered.
-In the next cycle ``QUANTUM << k``, limited to 2^18, is added to every channel
-with a round-robin head, eligible or held. The sum is cut at ``QUANTUM`` plus
+``QUANTUM << k`` (k = 0 to 17) cover the debt of its next deficit, so the
+marks always match the deficits. In a cycle in which the condition holds
+and no addition is under way, the smallest k marked by any eligible head is
+found by an OR per k and a priority encoder and registered. In the next
+cycle ``QUANTUM << k``, limited to 2^18, is added to every channel with a
+round-robin head, eligible or held. The sum is cut at ``QUANTUM`` plus
 the channel's last charge, and a deficit already above that is left as it is.
 A frame served in that cycle is charged after the addition. A ``QUANTUM`` of
 0 is used as 1. Each quantum and its two cuts are registered, because they
@@ -207,6 +207,16 @@ asserts that every deficit stays within ``QUANTUM + c`` of zero and never
 saturates, which is proved by induction with one reserved channel
 (``sched_bound_induct``) and to depth 48 with two (``sched_bound_two``), for
 the harness's small frames only.
+
+The addition is arranged for timing, without changing its results. Each
+doubling is limited to 2^18 before the registered k selects it. The balance
+with the quanta added and the balance without them are both charged and
+marked, and the compare of the quanta with the room left below the first cut
+only picks one of the two. The room cannot wrap, because both cuts stay
+below 2^17, as an assertion checks. The marks compare the deficit with the
+complement of each doubling instead of negating the deficit, and the
+saturation and the drops are applied to the marks of each balance as they
+are to the deficit.
 
 The charged cost is registered for every head from its size and format and
 from N_min, following the Admission formula with the stage gap and setup of

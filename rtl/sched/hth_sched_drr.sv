@@ -54,6 +54,7 @@ module hth_sched_drr
   logic [ NUM_CH-1:0]                req_any;
   logic [ NUM_CH-1:0]                saturated;
   logic [ NUM_CH-1:0][  SHIFT_MAX:0] covers_r;
+  logic [ NUM_CH-1:0][  SHIFT_MAX:0] covers_nxt;
   logic [SHIFT_MAX:0]                covered;
   logic                              jump_go;
   logic [SHIFT_W-1:0]                jump_shift;
@@ -143,14 +144,37 @@ module hth_sched_drr
     end
   endfunction
 
-  // Register the marks from the next deficits, so that they match the deficits in every cycle
+  // Doublings of a quantum that would cover a debt, the same marks without negating the deficit
+  function automatic logic [SHIFT_MAX:0] marks_of(input logic [QUANTUM_W-1:0] quant,
+                                                  input logic [DEF_W-1:0] deficit);
+    for (int unsigned k = 0; k <= SHIFT_MAX; k++) begin
+      logic [WIDE_W-1:0] step;
+      step = WIDE_W'(quant) << k;
+      marks_of[k] = step[WIDE_W-1:DEF_W] != '0 || deficit == '0 || deficit > ~step[DEF_W-1:0];
+    end
+  endfunction
+
+  // Marks of a charged deficit, taken after its saturation and drops as the next deficit is
+  function automatic logic [SHIFT_MAX:0] marks_after(input logic [QUANTUM_W-1:0] quant,
+                                                     input logic signed [SUM_W-1:0] left,
+                                                     input logic keep, input logic enable);
+    marks_after = marks_of(quant, DEF_W'(left));
+    if (left > SUM_W'(DEF_LIMIT)) begin
+      marks_after = marks_of(quant, DEF_W'(DEF_LIMIT));
+    end else if (left < -SUM_W'(DEF_LIMIT)) begin
+      marks_after = marks_of(quant, DEF_W'(-DEF_LIMIT));
+    end
+    if (!enable || (!keep && left > 0)) begin
+      marks_after = '1;
+    end
+  endfunction
+
+  // Register the marks of the next deficits, so that they match the deficits in every cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       covers_r <= '1;
     end else begin
-      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        covers_r[ch] <= covers_of(quantum[ch], deficit_nxt[ch]);
-      end
+      covers_r <= covers_nxt;
     end
   end
 
@@ -190,29 +214,46 @@ module hth_sched_drr
   always_comb begin
     saturated = '0;
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      logic        [WIDE_W-1:0] wide;
-      logic        [ ADD_W-1:0] add;
-      logic signed [ SUM_W-1:0] sum;
-      wide = WIDE_W'(quantum[ch]) << jump_shift_r;
-      add  = (wide >= WIDE_W'(1 << (ADD_W - 1))) ? ADD_W'(1 << (ADD_W - 1)) : ADD_W'(wide);
-      sum  = SUM_W'($signed(deficit_r[ch]));
+      logic        [ADD_W-1:0] add;
+      logic signed [SUM_W-1:0] sum;
+      logic signed [SUM_W-1:0] cost;
+      logic signed [SUM_W-1:0] raised;
+      logic signed [SUM_W-1:0] kept;
+      logic                    fits;
+
+      // Limit every doubling to 2^18 ahead of the select by the shift
+      add = '0;
+      for (int unsigned k = 0; k < 2 ** SHIFT_W; k++) begin
+        logic [WIDE_W-1:0] wide;
+        wide = WIDE_W'(quantum[ch]) << k;
+        if (jump_shift_r == SHIFT_W'(k)) begin
+          add = (wide >= WIDE_W'(1 << (ADD_W - 1))) ? ADD_W'(1 << (ADD_W - 1)) : ADD_W'(wide);
+        end
+      end
 
       // Cut to the largest bank in every cycle, which only a lowered QUANTUM can reach
+      sum = SUM_W'($signed(deficit_r[ch]));
       if (sum > $signed(bank_top[ch])) begin
         sum = $signed(bank_top[ch]);
       end
 
-      // Raise no deficit above the quantum plus the last charge, and lower none at an addition
-      if (jump_r && i_drr_head[ch]) begin
-        if (sum + $signed(SUM_W'(add)) <= $signed(bank[ch])) begin
-          sum = sum + $signed(SUM_W'(add));
-        end else if (sum < $signed(bank[ch])) begin
-          sum = $signed(bank[ch]);
-        end
+      // Raise no deficit above the quantum plus the last charge, lower none at an addition and
+      // charge the served frame
+      //
+      // The raised and the kept balance are charged apart, and each is marked on its own,
+      // so that the compare of the quanta with the room below the bank only picks results.
+      // The room depends on registers alone and cannot wrap, because both banks stay below 2^17.
+      cost   = i_charge[ch] ? $signed(SUM_W'(i_charge_cost[ch])) : '0;
+      fits   = jump_r && i_drr_head[ch] && $signed(SUM_W'(add)) <= $signed(bank[ch]) - sum;
+      raised = sum + $signed(SUM_W'(add)) - cost;
+      kept   = sum - cost;
+      if (jump_r && i_drr_head[ch] && sum < $signed(bank[ch])) begin
+        kept = $signed(bank[ch]) - cost;
       end
-      if (i_charge[ch]) begin
-        sum = sum - $signed(SUM_W'(i_charge_cost[ch]));
-      end
+      covers_nxt[ch] = fits ?
+          marks_after(quantum[ch], raised, i_drr_head[ch] || i_charge[ch], i_enable[ch]) :
+          marks_after(quantum[ch], kept, i_drr_head[ch] || i_charge[ch], i_enable[ch]);
+      sum = fits ? raised : kept;
 
       // Saturate as a safeguard only, the cap and the charge rule keep the deficit inside
       if (sum > SUM_W'(DEF_LIMIT)) begin
@@ -251,6 +292,11 @@ module hth_sched_drr
   assert property (@(posedge i_clk) BANK_MAX < DEF_LIMIT)
   else $error("hth_sched_drr: bank limit %0d reaches the saturation limit", BANK_MAX);
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check
+    a_bank_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bank[ch] < SUM_W'(DEF_LIMIT) && bank_top[ch] < SUM_W'(DEF_LIMIT))
+    else
+      $error("hth_sched_drr: bank of channel %0d reaches 2^17, where the room compare wraps", ch);
     a_deficit_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'($signed(
         deficit_r[ch]
