@@ -119,14 +119,15 @@ export PRE_CTS_TCL = $(PNR_DIR)/time_reset.tcl
 ifeq ($(DESIGN_NAME),hth_dma)
   export POST_DETAIL_ROUTE_TCL = $(PNR_DIR)/dma_route_hold.tcl
 endif
-# The frame store repairs setup and hold once more on the routed wires
-# (fstore_route_repair.tcl), aiming 0.25 ns past zero setup slack, because its
-# long nets come out of routing far slower than estimated. On 19163f4, with
-# the clock pin moved too, the finished layout met setup by 0.239 ns, where it
-# missed by 0.584 ns with neither change and by 0.090 ns with the repair aimed
-# at zero.
-ifeq ($(DESIGN_NAME),hth_fstore)
-  export POST_DETAIL_ROUTE_TCL = $(PNR_DIR)/fstore_route_repair.tcl
+# The frame store and the scheduler repair setup and hold once more on the
+# routed wires (route_repair.tcl), aiming 0.25 ns past zero setup slack. The
+# frame store's long nets come out of routing far slower than estimated: on
+# 19163f4, with the clock pin moved too, the finished layout met setup by
+# 0.239 ns, where it missed by 0.584 ns with neither change and by 0.090 ns
+# with the repair aimed at zero. The scheduler of 5c8582e without it missed
+# setup by 0.001 ns, from a hold count register to its output port.
+ifneq ($(filter $(DESIGN_NAME),hth_fstore hth_sched),)
+  export POST_DETAIL_ROUTE_TCL = $(PNR_DIR)/route_repair.tcl
 endif
 export HOLD_SLACK_MARGIN ?= 0.2
 # The frame store's repairs left cells of size 1 on long nets near their load
