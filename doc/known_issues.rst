@@ -40,6 +40,16 @@ corruption in CI's Verilator bench, and ``zoom_arith``, whose Verilator
 bench sent only part of its inputs, were mended in their testbenches (see
 Verification under Weaknesses).
 
+``frm_sched_harness`` fails in the simulator (``make test``) and passes in
+CI's Verilator bench. It runs the scheduler's proof harness, whose reset
+lasts one cycle. In the simulator the harness's invariant assertions fail
+at the first cycle after that reset, and the scheduler's own check that a
+channel holding frames is busy (``a_busy_queued``) fails two cycles later;
+started from random two-state values, only the scheduler's check fails.
+It fails the same way on b33487d, before the scheduler's deficit round robin
+was last changed. The cause was not found. It is listed in
+``dv/known_failures.txt``.
+
 Targets and figures
 -------------------
 
