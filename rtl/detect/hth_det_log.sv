@@ -15,6 +15,11 @@ module hth_det_log
 
   localparam int unsigned SQ_W = 2 * DATA_W - 1;
   localparam int unsigned POW_W = 2 * DATA_W;
+  localparam int unsigned HALF_W = DATA_W / 2;
+  localparam int unsigned HIGH_W = DATA_W - HALF_W;
+  localparam int unsigned HH_W = 2 * HIGH_W - 1;
+  localparam int unsigned HL_W = HIGH_W + HALF_W;
+  localparam int unsigned LL_W = 2 * HALF_W;
   localparam int unsigned EXP_W = 6;
   localparam int unsigned FRAC_W = 10;
   localparam int unsigned SUM_W = 10;
@@ -22,10 +27,16 @@ module hth_det_log
   localparam logic [16:0] DB_PER_OCTAVE = 17'd49321;
 
   logic        [       3:0] valid_r;
-  logic signed [    SQ_W:0] re_sq;
-  logic signed [    SQ_W:0] im_sq;
-  logic        [  SQ_W-1:0] re_sq_r;
-  logic        [  SQ_W-1:0] im_sq_r;
+  logic signed [HIGH_W-1:0] re_high;
+  logic signed [HIGH_W-1:0] im_high;
+  logic        [HALF_W-1:0] re_low;
+  logic        [HALF_W-1:0] im_low;
+  logic        [  HH_W-1:0] re_hh_r;
+  logic        [  HH_W-1:0] im_hh_r;
+  logic signed [  HL_W-1:0] re_hl_r;
+  logic signed [  HL_W-1:0] im_hl_r;
+  logic        [  LL_W-1:0] re_ll_r;
+  logic        [  LL_W-1:0] im_ll_r;
   logic        [ POW_W-1:0] pow_r;
   logic        [ EXP_W-1:0] lead;
   logic        [  FRAC_W:0] norm_top;
@@ -49,21 +60,30 @@ module hth_det_log
     end
   end
 
-  // Square the mantissas
-  assign re_sq = i_bin.re * i_bin.re;
-  assign im_sq = i_bin.im * i_bin.im;
+  // Square the mantissas by halves: a signed high half and an unsigned low half, whose products
+  // are each about half as deep as the whole square
+  assign re_high = i_bin.re[DATA_W-1:HALF_W];
+  assign im_high = i_bin.im[DATA_W-1:HALF_W];
+  assign re_low  = i_bin.re[HALF_W-1:0];
+  assign im_low  = i_bin.im[HALF_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      re_sq_r <= SQ_W'(re_sq);
-      im_sq_r <= SQ_W'(im_sq);
+      re_hh_r <= HH_W'(re_high * re_high);
+      im_hh_r <= HH_W'(im_high * im_high);
+      re_hl_r <= re_high * $signed({1'b0, re_low});
+      im_hl_r <= im_high * $signed({1'b0, im_low});
+      re_ll_r <= re_low * re_low;
+      im_ll_r <= im_low * im_low;
     end
   end
 
-  // Add
+  // Add the six products, the cross products twice
   always_ff @(posedge i_clk) begin
     if (valid_r[0]) begin
-      pow_r <= POW_W'(re_sq_r) + POW_W'(im_sq_r);
+      pow_r <= (POW_W'(re_hh_r) << (2 * HALF_W)) + (POW_W'(im_hh_r) << (2 * HALF_W)) +
+          (POW_W'(re_hl_r) << (HALF_W + 1)) + (POW_W'(im_hl_r) << (HALF_W + 1)) +
+          POW_W'(re_ll_r) + POW_W'(im_ll_r);
     end
   end
 
@@ -114,6 +134,17 @@ module hth_det_log
   assign o_log = log_r;
 
 `ifndef SYNTHESIS
+  logic signed [SQ_W:0] re_sq;
+  logic signed [SQ_W:0] im_sq;
+
+  assign re_sq = i_bin.re * i_bin.re;
+  assign im_sq = i_bin.im * i_bin.im;
+
+  a_power :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##2 pow_r == $past(
+      POW_W'(re_sq) + POW_W'(im_sq), 2
+  ))
+  else $error("hth_det_log: power of the split squares is wrong");
   a_square_sign :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !re_sq[SQ_W] && !im_sq[SQ_W])
   else $error("hth_det_log: negative square");
