@@ -778,8 +778,8 @@ module hth_fstore_cap
       if (step_now[c]) begin
         step_r[c] <= step_r[c] + 1'b1;
         roff_r[c] <= (WSIZE_W'(roff_r[c]) + 1'b1 == part_words[c]) ? '0 : roff_r[c] + 1'b1;
-        hold_r[c] <= (step_r[c] == '0) ? hold_r[c] + SCNT_W'(3'd4 - 3'(first_r[c][1:0])) :
-            hold_r[c] + SCNT_W'(4);
+        // The first step rounds the hold count up to the next word, later ones add a word
+        hold_r[c] <= {hold_r[c][SCNT_W-1:2] + 1'b1, 2'b00};
       end
       if (stage_start && (stage_ch == CH_W'(c))) begin
         first_r[c] <= stage_first_r;
@@ -860,6 +860,13 @@ module hth_fstore_cap
           |-> SCNT_W'(len_r[c])
           <= zstart_r[c][SET_W'(hdr_r[c].zset.restarts+1'b1)] - first_r[c])
     else $error("hth_fstore_cap: channel %0d capture reaches past the end of its zoom set", c);
+    a_hold_aligned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act_r[c] && step_r[c] != '0 |-> hold_r[c][1:0] == '0)
+    else $error("hth_fstore_cap: channel %0d hold count off a word after its first step", c);
+    a_step_fits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) step_now[c] |-> step_r[c] != '1)
+    else $error("hth_fstore_cap: channel %0d step count wraps", c);
     a_fifo_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_cnt_r[c]) <= FIFO_DEPTH)
     else $error("hth_fstore_cap: channel %0d beat FIFO overflow", c);
