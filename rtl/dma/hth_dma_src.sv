@@ -120,6 +120,7 @@ module hth_dma_src
   logic        [ AXI_ADDR_W-1:0] cur_addr_r;
   logic        [ AXI_ADDR_W-1:0] ring_base_r;
   logic        [   AXI_ADDR_W:0] ring_end_r;
+  logic signed [     ROOM_W-1:0] ring_span_r;
   logic        [REC_BEATS_W-1:0] seg_left_r;
   logic                          seg_header_r;
 
@@ -421,31 +422,24 @@ module hth_dma_src
       cur_pos_r   <= desc_out.pos;
       cur_beats_r <= desc_out.beats;
     end
-    // Latch the channel's ring bounds once, so that no burst path reads the shared configuration
+    // Latch the channel's ring bounds once, so that no burst path reads the shared configuration.
+    // The ring size is taken from the same fields, so that the room below subtracts only the
+    // slot offset.
     if (load_state_r == LD_OFFSET) begin
-      slot_off_r  <= AXI_ADDR_W'(cur_idx_r) << i_static_cfg[cur_ch_r].slot_log2;
+      slot_off_r <= AXI_ADDR_W'(cur_idx_r) << i_static_cfg[cur_ch_r].slot_log2;
       ring_base_r <= i_static_cfg[cur_ch_r].ring_base;
-      ring_end_r  <= i_ring_end[cur_ch_r];
+      ring_end_r <= i_ring_end[cur_ch_r];
+      ring_span_r <= $signed(
+          {1'b0, i_ring_end[cur_ch_r]}
+      ) - $signed(
+          ROOM_W'(i_static_cfg[cur_ch_r].ring_base)
+      );
     end
     if (load_state_r == LD_BASE) begin
       slot_addr_r <= ring_base_r + slot_off_r;
       cur_addr_r <= ring_base_r + slot_off_r + AXI_ADDR_W'(HDR_BYTES);
-      hdr_room_r <= $signed(
-          {1'b0, ring_end_r}
-      ) - $signed(
-          ROOM_W'(ring_base_r)
-      ) - $signed(
-          ROOM_W'(slot_off_r)
-      );
-      room_r <= $signed(
-          {1'b0, ring_end_r}
-      ) - $signed(
-          ROOM_W'(ring_base_r)
-      ) - $signed(
-          ROOM_W'(slot_off_r)
-      ) - $signed(
-          ROOM_W'(HDR_BYTES)
-      );
+      hdr_room_r <= ring_span_r - $signed(ROOM_W'(slot_off_r));
+      room_r <= ring_span_r - $signed(ROOM_W'(slot_off_r)) - $signed(ROOM_W'(HDR_BYTES));
       seg_left_r <= cur_beats_r - REC_BEATS_W'(HDR_BEATS);
       seg_header_r <= 1'b0;
     end else if (cand_load) begin
@@ -527,6 +521,14 @@ module hth_dma_src
   a_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cand_grant |-> o_cand_valid)
   else $error("hth_dma_src: grant without a burst");
+  a_ring_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_state_r == LD_BASE |-> ring_span_r == $signed(
+      {1'b0, ring_end_r}
+  ) - $signed(
+      ROOM_W'(ring_base_r)
+  ))
+  else $error("hth_dma_src: ring size %0d out of step with the ring bounds", ring_span_r);
   a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_active_r |-> room_r == $signed(
       {1'b0, ring_end_r}
