@@ -57,6 +57,11 @@ module hth_dma_src
   localparam int unsigned DCNT_W = $clog2(DESC_DEPTH + 1);
   localparam int unsigned DESC_W = CH_W + RING_IDX_W + POS_W + REC_BEATS_W;
   localparam int unsigned ROOM_W = AXI_ADDR_W + 2;
+  localparam int unsigned LOW_W = ROOM_W / 2;
+  localparam int unsigned HIGH_W = ROOM_W - LOW_W;
+  localparam int unsigned STEP_W = 10;
+  localparam int unsigned STEP_HIGH_W = ROOM_W - STEP_W;
+  localparam logic [ROOM_W-1:0] ROOM_BIAS = ROOM_W'(1) - ROOM_W'(HDR_BYTES);
 
   typedef struct packed {
     logic [CH_W-1:0]        ch;
@@ -151,6 +156,21 @@ module hth_dma_src
   logic signed [     ROOM_W-1:0] room_r;
   logic signed [     ROOM_W-1:0] hdr_room_r;
   logic        [            8:0] burst_bytes;
+  logic        [     ROOM_W-1:0] slot_off_wide;
+  logic        [     ROOM_W-1:0] room_sum_bits;
+  logic        [     ROOM_W-2:0] room_carry_bits;
+  logic        [     ROOM_W-1:0] room_carry_up;
+  logic        [        LOW_W:0] room_low;
+  logic        [     HIGH_W-1:0] room_high;
+  logic        [     HIGH_W-1:0] room_high_more;
+  logic signed [      LOW_W+1:0] hdr_room_low;
+  logic        [     HIGH_W-1:0] hdr_room_high;
+  logic        [     HIGH_W-1:0] hdr_room_high_less;
+  logic signed [     ROOM_W-1:0] room_start;
+  logic signed [     ROOM_W-1:0] hdr_room_start;
+  logic signed [       STEP_W:0] step_low;
+  logic        [STEP_HIGH_W-1:0] step_high_less;
+  logic signed [     ROOM_W-1:0] room_step;
 
   assign o_rec_ready = i_rst_n && ready_r;
   assign o_fifo_free = free_r;
@@ -208,8 +228,10 @@ module hth_dma_src
     end
   end
 
+  // Stage every beat's data, the keep decision gating only the write. This keeps the other
+  // source's slot decision off the 128 data enables, where the unit layout missed setup.
   always_ff @(posedge i_clk) begin
-    if (stg_valid_r && keep) begin
+    if (stg_valid_r) begin
       wr_data_r <= stg_beat_r.data;
     end
     if (o_stg_first && i_stg_keep) begin
@@ -382,6 +404,38 @@ module hth_dma_src
       (room_r >= ROOM_W'(burst_bytes));
   assign cand_load = rec_active_r && (!cand_valid_r || i_cand_grant);
 
+  // Split the room subtractions at the middle and pick the upper half by the lower half's
+  // carry, because a carry chain over all 34 bits missed the period at the block level. The
+  // room first goes through one carry-save level (ring_span + ~slot_off + ROOM_BIAS), so that
+  // its lower half carries at most one.
+  assign slot_off_wide = ROOM_W'(slot_off_r);
+  assign room_sum_bits = ring_span_r ^ ~slot_off_wide ^ ROOM_BIAS;
+  assign room_carry_bits = (ROOM_W - 1)'((ring_span_r & ~slot_off_wide) |
+      (ring_span_r & ROOM_BIAS) | (~slot_off_wide & ROOM_BIAS));
+  assign room_carry_up = {room_carry_bits, 1'b0};
+  assign room_low = {1'b0, room_sum_bits[LOW_W-1:0]} + {1'b0, room_carry_up[LOW_W-1:0]};
+  assign room_high = room_sum_bits[ROOM_W-1:LOW_W] + room_carry_up[ROOM_W-1:LOW_W];
+  assign room_high_more = room_sum_bits[ROOM_W-1:LOW_W] - ~room_carry_up[ROOM_W-1:LOW_W];
+  assign room_start = {room_low[LOW_W] ? room_high_more : room_high, room_low[LOW_W-1:0]};
+
+  assign hdr_room_low = $signed(
+      {2'b00, ring_span_r[LOW_W-1:0]}
+  ) - $signed(
+      {2'b00, slot_off_wide[LOW_W-1:0]}
+  );
+  assign hdr_room_high = ring_span_r[ROOM_W-1:LOW_W] - slot_off_wide[ROOM_W-1:LOW_W];
+  assign hdr_room_high_less = ring_span_r[ROOM_W-1:LOW_W] + ~slot_off_wide[ROOM_W-1:LOW_W];
+  assign hdr_room_start = {
+    hdr_room_low[LOW_W+1] ? hdr_room_high_less : hdr_room_high, hdr_room_low[LOW_W-1:0]
+  };
+
+  // Take a burst off the room's low bits, with the upper bits less one formed beside them
+  assign step_low = $signed({1'b0, room_r[STEP_W-1:0]}) - $signed((STEP_W + 1)'(burst_bytes));
+  assign step_high_less = room_r[ROOM_W-1:STEP_W] - 1'b1;
+  assign room_step = {
+    step_low[STEP_W] ? step_high_less : room_r[ROOM_W-1:STEP_W], step_low[STEP_W-1:0]
+  };
+
   // Load a record over three cycles (descriptor, slot offset, slot address)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -438,8 +492,8 @@ module hth_dma_src
     if (load_state_r == LD_BASE) begin
       slot_addr_r <= ring_base_r + slot_off_r;
       cur_addr_r <= ring_base_r + slot_off_r + AXI_ADDR_W'(HDR_BYTES);
-      hdr_room_r <= ring_span_r - $signed(ROOM_W'(slot_off_r));
-      room_r <= ring_span_r - $signed(ROOM_W'(slot_off_r)) - $signed(ROOM_W'(HDR_BYTES));
+      hdr_room_r <= hdr_room_start;
+      room_r <= room_start;
       seg_left_r <= cur_beats_r - REC_BEATS_W'(HDR_BEATS);
       seg_header_r <= 1'b0;
     end else if (cand_load) begin
@@ -450,7 +504,7 @@ module hth_dma_src
         seg_header_r <= 1'b1;
       end else begin
         cur_addr_r <= burst_end_addr;
-        room_r     <= room_r - $signed(ROOM_W'(burst_bytes));
+        room_r     <= room_step;
         seg_left_r <= len_page ? left_page : left_max;
       end
     end
@@ -521,6 +575,27 @@ module hth_dma_src
   a_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cand_grant |-> o_cand_valid)
   else $error("hth_dma_src: grant without a burst");
+  a_room_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_state_r == LD_BASE |-> room_start == ring_span_r - $signed(
+      slot_off_wide
+  ) - $signed(
+      ROOM_W'(HDR_BYTES)
+  ) && hdr_room_start == ring_span_r - $signed(
+      slot_off_wide
+  ))
+  else
+    $error(
+        "hth_dma_src: split room %0d or %0d differs from the whole subtraction",
+        room_start,
+        hdr_room_start
+    );
+  a_room_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_active_r |-> room_step == room_r - $signed(
+      ROOM_W'(burst_bytes)
+  ))
+  else $error("hth_dma_src: split burst step %0d differs from the whole subtraction", room_step);
   a_ring_span :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_state_r == LD_BASE |-> ring_span_r == $signed(
