@@ -6,6 +6,7 @@ PNR_CORES ?= 6
 # Lay out: $(1) work folder, $(2) synthesized netlist, $(3) flow targets
 PNR_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+  PDK_ROOT=$(PDK_ROOT) \
   WORK_HOME=$(abspath $(1)) \
   SYNTH_NETLIST_FILES=$(abspath $(2)) \
   OPENROAD_EXE=$$(command -v $(PNR)) \
