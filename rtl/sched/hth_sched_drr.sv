@@ -219,7 +219,9 @@ module hth_sched_drr
       logic signed [SUM_W-1:0] cost;
       logic signed [SUM_W-1:0] raised;
       logic signed [SUM_W-1:0] kept;
+      logic signed [SUM_W-1:0] topped;
       logic                    fits;
+      logic                    cut;
 
       // Limit every doubling to 2^18 ahead of the select by the shift
       add = '0;
@@ -231,11 +233,11 @@ module hth_sched_drr
         end
       end
 
-      // Cut to the largest bank in every cycle, which only a lowered QUANTUM can reach
+      // Cut to the largest bank in every cycle, which only a lowered QUANTUM can reach. A cut
+      // balance sits at or above the bank and so takes no quanta: it is charged beside the
+      // others, and the compare with the largest bank only picks it.
       sum = SUM_W'($signed(deficit_r[ch]));
-      if (sum > $signed(bank_top[ch])) begin
-        sum = $signed(bank_top[ch]);
-      end
+      cut = sum > $signed(bank_top[ch]);
 
       // Raise no deficit above the quantum plus the last charge, lower none at an addition and
       // charge the served frame
@@ -243,17 +245,19 @@ module hth_sched_drr
       // The raised and the kept balance are charged apart, and each is marked on its own,
       // so that the compare of the quanta with the room below the bank only picks results.
       // The room depends on registers alone and cannot wrap, because both banks stay below 2^17.
-      cost   = i_charge[ch] ? $signed(SUM_W'(i_charge_cost[ch])) : '0;
-      fits   = jump_r && i_drr_head[ch] && $signed(SUM_W'(add)) <= $signed(bank[ch]) - sum;
+      cost = i_charge[ch] ? $signed(SUM_W'(i_charge_cost[ch])) : '0;
+      topped = $signed(bank_top[ch]) - cost;
+      fits = jump_r && i_drr_head[ch] && $signed(SUM_W'(add)) <= $signed(bank[ch]) - sum;
       raised = sum + $signed(SUM_W'(add)) - cost;
-      kept   = sum - cost;
+      kept = sum - cost;
       if (jump_r && i_drr_head[ch] && sum < $signed(bank[ch])) begin
         kept = $signed(bank[ch]) - cost;
       end
-      covers_nxt[ch] = fits ?
-          marks_after(quantum[ch], raised, i_drr_head[ch] || i_charge[ch], i_enable[ch]) :
+      covers_nxt[ch] = cut ?
+          marks_after(quantum[ch], topped, i_drr_head[ch] || i_charge[ch], i_enable[ch]) :
+          fits ? marks_after(quantum[ch], raised, i_drr_head[ch] || i_charge[ch], i_enable[ch]) :
           marks_after(quantum[ch], kept, i_drr_head[ch] || i_charge[ch], i_enable[ch]);
-      sum = fits ? raised : kept;
+      sum = cut ? topped : fits ? raised : kept;
 
       // Saturate as a safeguard only, the cap and the charge rule keep the deficit inside
       if (sum > SUM_W'(DEF_LIMIT)) begin
@@ -292,6 +296,13 @@ module hth_sched_drr
   assert property (@(posedge i_clk) BANK_MAX < DEF_LIMIT)
   else $error("hth_sched_drr: bank limit %0d reaches the saturation limit", BANK_MAX);
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check
+    a_bank_below_top :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $signed(
+        bank[ch]
+    ) <= $signed(
+        bank_top[ch]
+    ) && quantum[ch] != '0)
+    else $error("hth_sched_drr: bank of channel %0d above its largest bank", ch);
     a_bank_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bank[ch] < SUM_W'(DEF_LIMIT) && bank_top[ch] < SUM_W'(DEF_LIMIT))
