@@ -96,18 +96,17 @@ module hth_sched_resv
   // Form each head's deadline from its ready time and the last reserved deadline
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      logic [TIME_W-1:0] base;
       logic [TIME_W-1:0] ahead;
-      base  = i_head_ready[ch];
       ahead = last_dl_r[ch] - i_head_ready[ch];
+      // Add the period to each base beside the compares, which then only pick a deadline
+      dl_nxt[ch] = i_head_ready[ch] + TIME_W'(i_resv_cfg[ch].period);
       if (last_valid_r[ch] && $signed(ahead) > 0) begin
-        base = last_dl_r[ch];
+        dl_nxt[ch] = last_dl_r[ch] + TIME_W'(i_resv_cfg[ch].period);
         // Clamp a deadline that ran far ahead so that live deadlines stay comparable
         if (ahead > TIME_W'(HORIZON)) begin
-          base = i_head_ready[ch] + TIME_W'(HORIZON);
+          dl_nxt[ch] = i_head_ready[ch] + TIME_W'(HORIZON) + TIME_W'(i_resv_cfg[ch].period);
         end
       end
-      dl_nxt[ch] = base + TIME_W'(i_resv_cfg[ch].period);
     end
   end
 
