@@ -65,15 +65,8 @@ Targets and figures
        alone under the present constraints, all eleven units meet, by
        0.019 ns (trigger) to 4.091 ns (window), the frame store by 0.239 ns
        on 653d89e, ``make pnr PNR_TOP=...``. Synthesis of the whole block
-       on 88f6b5a misses by 2.666 ns (``make synth``). Its layout estimate
-       charges the reset-gated outputs' port-to-port paths with the clock
-       tree and port buffers, so the one gate from ``i_rst_n`` to
-       ``o_m_bready`` cannot fit in its 2.2 ns, and the period it builds
-       every path for comes to 13.07 ns. The unit layouts meet these paths
-       with 0.39 ns or more to spare. A diagnostic run on the same RTL with
-       a copy of the constraints that leaves only the paths from
-       ``i_rst_n`` to the outputs untimed came to 9.12 ns and +0.467 ns.
-       Nothing was tried beyond it, because the path is one gate
+       meets 12.5 ns by 0.201 ns on 5f89191 (``make synth``), with the
+       units kept apart as in the layout (Sign-off under Weaknesses)
    * - Hold at the fast corner
      - No violation after place and route
      - Met by all eleven units laid out alone under the present
@@ -596,15 +589,35 @@ Layout:
 
 Sign-off:
 
-- Synthesis of the whole block (``make synth`` on 88f6b5a, the release's
-  RTL) gives 1,239,245 cells and 192,828 registers and misses 80 MHz by
-  2.666 ns, because the reset-gated outputs set the period of its estimate
-  (see the clock row under Targets and figures). It is an estimate without
-  placement, and its worst paths run through a detector pipeline's
-  squaring. With the paths from ``i_rst_n`` to the outputs untimed it met
-  by 0.467 ns. The detectors' mask write is copied for each group of
-  macros, because on 773ef50 one register drove 64 macro mask pins through
-  one gate and the block missed by 3.259 ns.
+- Synthesis of the whole block (``make synth`` on 5f89191, the release's
+  RTL) gives 1,286,840 cells and 193,637 registers and meets 12.5 ns by
+  0.201 ns against the constraints, at the window's partial sums. That
+  timing takes ideal clocks and wires estimated from fan-out over the whole
+  block's area, and it has no placement. The script keeps the eleven units
+  apart, as the layout does. Flat, the floating period of the whole was set
+  by the reset-gated outputs' port-to-port paths, which the tool's estimate
+  charges with the clock tree and port buffers, every unit was built for
+  13.07 ns, and b33487d missed by 2.666 ns. Kept apart, the units of
+  b33487d were built for 8.30 ns and missed by 0.583 ns, in the scheduler's
+  deficit round robin, the detectors' squares, the register file's
+  admission bound and the frame store's capture hold count, which were
+  mended in the RTL, as was the DMA's ring room, which missed by up to
+  0.222 ns once other text had changed. The tool's closing estimate of the
+  whole still comes to 14.06 ns, because it counts those port-to-port
+  paths; ``make synth`` checks the worst slack against the constraints.
+- The margin of ``make synth`` is thin and moves with any change of the
+  text: the tool draws all cells anew, and endpoints that no change touched
+  moved by up to 0.6 ns between runs (the scheduler's deficits from +0.29
+  to -0.32 ns after a change in the DMA alone). The nearest endpoints on
+  5f89191 are the window's partial sums (+0.201 ns), the scheduler's
+  doubling marks and deficits (+0.202 and +0.277 ns) and the DMA's capture
+  address (+0.229 ns). A trial with the tool's trade-off of period against
+  area raised from 1 to 3 met by 0.018 ns on 37bc9fa, where the committed
+  setting missed by 0.320 ns, and missed by 0.098 ns on 445f2b6; it was not
+  adopted.
+- The detectors' mask write is copied for each group of macros, because
+  on 773ef50 one register drove 64 macro mask pins through one gate and
+  the block missed by 3.259 ns.
 - The whole block's synthesized netlist was not proved equal to its RTL
   in this release. The proof of about 1.26 million cells was estimated
   from the last whole-block proof (12 GB for 812,588 cells) to need more
