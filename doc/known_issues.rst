@@ -799,6 +799,12 @@ Verification:
   a commit pending at the disable the model therefore keeps the old
   committed set, and a test must read the committed set from the block, as
   ``top_drain`` does.
+- The gate-level runs (``make gls``) were last made on the netlist of
+  88f6b5a, synthesized flat, and were not repeated on the release's RTL,
+  whose scheduler, detectors, register file, frame store and DMA changed
+  and whose synthesis keeps the units apart. The time left beside the
+  layouts and the CI run did not hold a whole-block synthesis for them and
+  their runs.
 - The gate-level runs (``make gls``) have no timing. No delays are
   annotated and no timing checks run, so they show the function and the
   reset behaviour of the netlist only. Only the reset check and four
